@@ -1,0 +1,28 @@
+// Path grants and per-path frame streams from qh_tx to qh_link
+interface qh_txpath_if;
+  import qh_pkg::*;
+
+  // Grant: qh_link picks one path of req_paths whose stream is idle; gnt_path is valid with req_ready
+  logic                     req_valid;
+  logic                     req_ready;
+  logic                     req_vc;
+  logic [N_PATHS-1:0]       req_paths;
+  logic [FRAME_FLITS_W-1:0] req_flits;
+  logic [PATH_W-1:0]        gnt_path;
+
+  // Frame streams, header first and CRC trailer last
+  logic [N_PATHS-1:0]              s_valid;
+  logic [N_PATHS-1:0]              s_ready;
+  logic [N_PATHS-1:0][FLIT_W-1:0]  s_data;
+  logic [N_PATHS-1:0]              s_sop;
+  logic [N_PATHS-1:0]              s_eop;
+  logic [N_PATHS-1:0]              s_vc;
+
+  // Paths that are enabled and initialised
+  logic [N_PATHS-1:0]              path_up;
+
+  modport tx(output req_valid, req_vc, req_paths, req_flits, s_valid, s_data, s_sop, s_eop, s_vc,
+             input req_ready, gnt_path, s_ready, path_up);
+  modport link(input req_valid, req_vc, req_paths, req_flits, s_valid, s_data, s_sop, s_eop, s_vc,
+               output req_ready, gnt_path, s_ready, path_up);
+endinterface

@@ -1,0 +1,1 @@
+rtl/cq/qh_cq.sv

@@ -1,0 +1,1 @@
+rtl/ctx/qh_ctx.sv

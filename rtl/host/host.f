@@ -1,0 +1,1 @@
+rtl/host/qh_host.sv

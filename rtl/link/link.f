@@ -1,0 +1,1 @@
+rtl/link/qh_link.sv

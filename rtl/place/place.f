@@ -1,0 +1,1 @@
+rtl/place/qh_place.sv

@@ -1,0 +1,1 @@
+rtl/rel/qh_rel.sv

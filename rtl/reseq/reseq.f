@@ -1,0 +1,1 @@
+rtl/reseq/qh_reseq.sv

@@ -1,0 +1,1 @@
+rtl/rx/qh_rx.sv

@@ -1,0 +1,1 @@
+rtl/sq/qh_sq.sv

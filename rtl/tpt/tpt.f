@@ -1,0 +1,1 @@
+rtl/tpt/qh_tpt.sv

@@ -1,0 +1,1 @@
+rtl/tx/qh_tx.sv
