@@ -1,5 +1,10 @@
 `verilator_config
 // Package constants and struct fields serve every unit; any one unit uses few of them
-lint_off -rule UNUSEDPARAM -file "*/rtl/common/qh_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*qh_pkg.sv"
 // Interfaces carry signals that some modports leave unused
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/common/qh_*_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*qh_*_if.sv"
+lint_off -rule UNDRIVEN -file "*qh_*_if.sv"
+// Every unit reads only its own fields of the configuration struct
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*Bits of signal are not used: 'cfg'*"
+// Interface members are always reached through the interface port, never by a bare name
+lint_off -rule VARHIDDEN -file "*qh_*_if.sv"

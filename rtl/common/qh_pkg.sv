@@ -214,9 +214,19 @@ package qh_pkg;
     logic               valid;
   } qh_ctx_ro_t;
 
+  // Scheduling state of a connection in qh_sq, kept in its record across eviction
+  typedef enum logic [1:0] {
+    SQ_IDLE    = 2'd0,
+    SQ_PENDING = 2'd1,
+    SQ_LISTED  = 2'd2
+  } qh_sq_state_e;
+
   // Bytes 24..31, owned by qh_sq
   typedef struct packed {
-    logic [31:0]          reserved;
+    logic [12:0]          reserved;
+    logic [WQE_IDX_W-1:0] skip_index;
+    logic                 skip_valid;
+    qh_sq_state_e         state;
     logic [WQE_IDX_W-1:0] sq_fetch;
     logic [WQE_IDX_W-1:0] sq_pi;
   } qh_ctx_sq_t;
@@ -291,7 +301,9 @@ package qh_pkg;
     WQE_READ         = 8'h02,
     WQE_SEND         = 8'h03,
     WQE_FETCH_ADD    = 8'h04,
-    WQE_CMP_SWAP     = 8'h05
+    WQE_CMP_SWAP     = 8'h05,
+    // Given by qh_sq to a work item whose descriptor read returned an AXI error
+    WQE_HOST_ERROR   = 8'hFF
   } qh_wqe_op_e;
 
   typedef struct packed {
@@ -371,6 +383,7 @@ package qh_pkg;
   localparam logic [AXIL_AW-1:0] REG_INT_ADDR_LO   = 16'h0058;
   localparam logic [AXIL_AW-1:0] REG_INT_ADDR_HI   = 16'h005C;
   localparam logic [AXIL_AW-1:0] REG_INT_DATA      = 16'h0060;
+  localparam logic [AXIL_AW-1:0] REG_TPT_FLUSH     = 16'h0064;
   localparam logic [AXIL_AW-1:0] REG_DOORBELL      = 16'h0080;
   localparam logic [AXIL_AW-1:0] REG_DB_STATUS     = 16'h0084;
 

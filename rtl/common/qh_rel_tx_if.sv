@@ -19,6 +19,9 @@ interface qh_rel_tx_if;
   logic                 msg_resp_ok;
   logic [PSN_W-1:0]     msg_resp_psn;
 
+  // The connection is in error: send nothing of the message, qh_rel completes it as flushed
+  logic                 msg_resp_flush;
+
   // Admission of one packet to staging
   logic                 adm_valid;
   logic                 adm_ready;
@@ -57,13 +60,13 @@ interface qh_rel_tx_if;
   modport tx(output msg_valid, msg_idx, msg_conn, msg_opcode, msg_wqe_index, msg_npkts, msg_length,
              msg_cq, msg_wr_id, adm_valid, adm_idx, adm_psn, chain_valid, chain_idx, chain_psn,
              chain_path, chain_vc, chain_retrans, rtx_ready, lerr_valid, lerr_idx, lerr_psn, lerr_status,
-             input msg_ready, msg_resp_valid, msg_resp_ok, msg_resp_psn, adm_ready, adm_resp_valid,
+             input msg_ready, msg_resp_valid, msg_resp_ok, msg_resp_psn, msg_resp_flush, adm_ready, adm_resp_valid,
              adm_resp_ok, chain_ready, chain_resp_valid, chain_resp_has, chain_resp_dist, rtx_valid,
              rtx_idx, rtx_conn, rtx_psn, rtx_first_psn, rtx_wqe_index);
   modport rel(input msg_valid, msg_idx, msg_conn, msg_opcode, msg_wqe_index, msg_npkts, msg_length,
               msg_cq, msg_wr_id, adm_valid, adm_idx, adm_psn, chain_valid, chain_idx, chain_psn,
               chain_path, chain_vc, chain_retrans, rtx_ready, lerr_valid, lerr_idx, lerr_psn, lerr_status,
-              output msg_ready, msg_resp_valid, msg_resp_ok, msg_resp_psn, adm_ready, adm_resp_valid,
+              output msg_ready, msg_resp_valid, msg_resp_ok, msg_resp_psn, msg_resp_flush, adm_ready, adm_resp_valid,
               adm_resp_ok, chain_ready, chain_resp_valid, chain_resp_has, chain_resp_dist, rtx_valid,
               rtx_idx, rtx_conn, rtx_psn, rtx_first_psn, rtx_wqe_index);
 endinterface
