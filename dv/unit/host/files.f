@@ -1,0 +1,12 @@
++incdir+dv/unit/host
+-f rtl/common/common.f
+-f rtl/host/host.f
+-f rtl/cq/cq.f
+rtl/chk/qh_hs_chk.sv
+rtl/chk/qh_fifo_chk.sv
+rtl/chk/qh_host_chk.sv
+rtl/chk/qh_cq_chk.sv
+dv/unit/host/tb_axi_mem.sv
+dv/unit/host/tb_rd_client.sv
+dv/unit/host/tb_wr_client.sv
+dv/unit/host/tb_qh_host.sv

@@ -1,0 +1,479 @@
+  // Completed writes of every write client must be in memory
+  task automatic check_written();
+    int unsigned lines = 0;
+    foreach (u_wr_ctx.done[i]) begin
+      for (int b = 0; b <= int'(u_wr_ctx.done[i].len); b++) begin
+        logic [AXI_AW-7:0] line = u_wr_ctx.done[i].addr[AXI_AW-1:6] + (AXI_AW - 6)'(b);
+        check(u_mem.read_line(line) == u_wr_ctx.payload(line), "ctx write data in memory");
+        lines++;
+      end
+    end
+    foreach (u_wr_place.done[i]) begin
+      for (int b = 0; b <= int'(u_wr_place.done[i].len); b++) begin
+        logic [AXI_AW-7:0] line = u_wr_place.done[i].addr[AXI_AW-1:6] + (AXI_AW - 6)'(b);
+        check(u_mem.read_line(line) == u_wr_place.payload(line), "place write data in memory");
+        lines++;
+      end
+    end
+    $display("  %0d written lines checked", lines);
+  endtask
+
+  task automatic client_errors();
+    check(u_rd_ctx.errors + u_rd_sq.errors + u_rd_tx.errors + u_rd_tpt.errors == 0,
+          "read clients saw no bad response");
+    check(u_wr_ctx.errors + u_wr_place.errors == 0, "write clients saw no bad response");
+    check(u_mem.errors == 0, "memory model saw legal bursts");
+  endtask
+
+  task automatic test_reset_values();
+    $display("reset values");
+    expect_reg(REG_VERSION, 32'h5148_0100);
+    expect_reg(REG_CTRL, 32'h0);
+    expect_reg(REG_NODE_ID, 32'h0);
+    expect_reg(REG_LINK_MODE, 32'hF0);
+    expect_reg(REG_MAX_PAYLOAD, 32'd12);
+    expect_reg(REG_STATUS, 32'hA);
+    expect_reg(REG_CTX_BASE_LO, 32'h0);
+    expect_reg(REG_CTX_BASE_HI, 32'h0);
+    expect_reg(REG_RGN_BASE_LO, 32'h0);
+    expect_reg(REG_RGN_BASE_HI, 32'h0);
+    expect_reg(REG_ACK_COUNT, 32'd8);
+    expect_reg(REG_ACK_TIMER, 32'd256);
+    expect_reg(REG_RETRY_TIMEOUT, 32'd4096);
+    expect_reg(REG_RETRY_LIMIT, 32'd7);
+    expect_reg(REG_WINDOW, 32'd256);
+    expect_reg(REG_BACKOFF, 32'd1024);
+    expect_reg(REG_INT_STATUS, 32'h0);
+    expect_reg(REG_INT_ENABLE, 32'h0);
+    expect_reg(REG_INT_ADDR_LO, 32'h0);
+    expect_reg(REG_INT_ADDR_HI, 32'h0);
+    expect_reg(REG_INT_DATA, 32'h0);
+    expect_reg(REG_TPT_FLUSH, 32'h0);
+    expect_reg(REG_DOORBELL, 32'h0);
+    expect_reg(REG_DB_STATUS, 32'h0);
+    for (int unsigned i = 0; i < N_EVENTS; i++) expect_reg(stat_addr(i), 32'h0);
+    check(cfg.enable == 1'b0 && cfg.max_payload_log2 == 4'd12 && cfg.window == 9'd256 &&
+          cfg.path_enable == 4'hF && cfg.path_width_log2 == 2'd0 && cfg.ack_count == 8'd8 &&
+          cfg.ack_timer == 16'd256 && cfg.retry_timeout == 24'd4096 &&
+          cfg.retry_limit == 4'd7 && cfg.backoff == 16'd1024, "cfg reset values");
+  endtask
+
+  task automatic test_registers();
+    $display("register access");
+    write_reg(REG_NODE_ID, 32'hFFFF_F123);
+    expect_reg(REG_NODE_ID, 32'h123);
+    write_reg(REG_LINK_MODE, 32'hFFFF_FFFF);
+    expect_reg(REG_LINK_MODE, 32'hF3);
+    write_reg(REG_LINK_MODE, 32'h0000_0051);
+    expect_reg(REG_LINK_MODE, 32'h51);
+    check(cfg.path_enable == 4'h5 && cfg.path_width_log2 == 2'd1, "cfg link mode");
+    write_reg(REG_MAX_PAYLOAD, 32'd3);
+    expect_reg(REG_MAX_PAYLOAD, 32'd8);
+    write_reg(REG_MAX_PAYLOAD, 32'd20);
+    expect_reg(REG_MAX_PAYLOAD, 32'd12);
+    write_reg(REG_MAX_PAYLOAD, 32'd10);
+    expect_reg(REG_MAX_PAYLOAD, 32'd10);
+    check(cfg.max_payload_log2 == 4'd10, "cfg max payload");
+    write_reg(REG_WINDOW, 32'd0);
+    expect_reg(REG_WINDOW, 32'd1);
+    write_reg(REG_WINDOW, 32'd1000);
+    expect_reg(REG_WINDOW, 32'd256);
+    write_reg(REG_WINDOW, 32'd77);
+    expect_reg(REG_WINDOW, 32'd77);
+    write_reg(REG_CTX_BASE_LO, 32'h1234_5680);
+    write_reg(REG_CTX_BASE_HI, 32'h0000_00AB);
+    write_reg(REG_RGN_BASE_LO, 32'h8765_4320);
+    write_reg(REG_RGN_BASE_HI, 32'h0000_00CD);
+    check(cfg.ctx_base == 64'hAB_1234_5680 && cfg.region_base == 64'hCD_8765_4320, "cfg bases");
+    expect_reg(REG_CTX_BASE_LO, 32'h1234_5680);
+    expect_reg(REG_RGN_BASE_HI, 32'hCD);
+    write_reg(REG_ACK_COUNT, 32'h1FF);
+    expect_reg(REG_ACK_COUNT, 32'hFF);
+    write_reg(REG_ACK_TIMER, 32'h12345);
+    expect_reg(REG_ACK_TIMER, 32'h2345);
+    write_reg(REG_RETRY_TIMEOUT, 32'hAB12_3456);
+    expect_reg(REG_RETRY_TIMEOUT, 32'h12_3456);
+    write_reg(REG_RETRY_LIMIT, 32'h13);
+    expect_reg(REG_RETRY_LIMIT, 32'h3);
+    write_reg(REG_BACKOFF, 32'h1_0040);
+    expect_reg(REG_BACKOFF, 32'h40);
+    write_reg(REG_INT_ENABLE, 32'hFF);
+    expect_reg(REG_INT_ENABLE, 32'h1F);
+    write_reg(REG_INT_ENABLE, 32'h0);
+    write_reg(REG_INT_ADDR_LO, 32'h0000_0048);
+    write_reg(REG_INT_ADDR_HI, 32'h0000_0001);
+    write_reg(REG_INT_DATA, 32'hDEAD_BEEF);
+    expect_reg(REG_INT_ADDR_LO, 32'h48);
+    expect_reg(REG_INT_ADDR_HI, 32'h1);
+    expect_reg(REG_INT_DATA, 32'hDEAD_BEEF);
+    write_reg(REG_VERSION, 32'h0);
+    expect_reg(REG_VERSION, 32'h5148_0100);
+    write_reg(REG_CTRL, 32'h1);
+    expect_reg(REG_CTRL, 32'h1);
+    check(cfg.enable == 1'b1, "cfg enable");
+    write_reg(REG_TPT_FLUSH, 32'h1);
+    wait_cycles(2);
+    check(tpt_flushes == 1, "TPT flush pulses once");
+
+    $display("unmapped addresses");
+    expect_decerr(16'h0018);
+    expect_decerr(16'h0068);
+    expect_decerr(16'h0100);
+    expect_decerr(REG_STAT_BASE + 16'h80);
+    expect_decerr(REG_INLINE_BASE + 16'h48);
+    expect_decerr(REG_INLINE_BASE + 16'h37C);
+    expect_decerr(REG_CQ_BASE + 16'h800);
+    expect_decerr(REG_NQ_BASE + 16'h800);
+    expect_decerr(REG_RRING_BASE + 16'h800);
+    expect_decerr(16'hFFFC);
+
+    $display("forwarded registers");
+    write_reg(REG_CTX_CMD, 32'h8000_0042);
+    expect_reg(REG_CTX_CMD_STATUS, {16'hC7C7, REG_CTX_CMD_STATUS});
+    expect_reg(REG_RRING_BASE + 16'h7F0, {16'hA9A9, REG_RRING_BASE + 16'h7F0});
+    write_reg(REG_RRING_BASE + 16'h10, 32'h0000_1234);
+    expect_reg(REG_NQ_BASE + 16'h4, 32'h0);
+    check(ctx_wr_addr.size() == 1 && ctx_wr_addr[0] == REG_CTX_CMD &&
+          ctx_wr_data[0] == 32'h8000_0042, "CTX_CMD forwarded");
+    check(place_wr_addr.size() == 1 && place_wr_addr[0] == REG_RRING_BASE + 16'h10 &&
+          place_wr_data[0] == 32'h1234, "ring register forwarded");
+  endtask
+
+  // Write throughput and doorbell back-pressure
+  task automatic test_doorbells();
+    int unsigned cycles = 0;
+    int unsigned sent = 0;
+    int unsigned low_while_full = 0;
+    logic [31:0] value;
+    logic [1:0] resp;
+    $display("doorbells");
+    db_enable = 1'b0;
+    db_seen.delete();
+    write_reg(REG_CTRL, 32'h3);
+    fork
+      begin
+        @(negedge clk);
+        while (sent < 24) begin
+          awvalid = 1'b1;
+          wvalid = 1'b1;
+          awaddr = REG_DOORBELL;
+          wdata = {16'(sent + 100), 16'(sent * 3)};
+          wstrb = 4'hF;
+          #0.5;
+          if (awready && wready) sent++;
+          else if (sent >= 16) low_while_full++;
+          @(negedge clk);
+          cycles++;
+        end
+        awvalid = 1'b0;
+        wvalid = 1'b0;
+      end
+      begin
+        wait_cycles(60);
+        lite_read(REG_DB_STATUS, value, resp);
+        check(value[4:0] == 5'd16, "DB_STATUS shows a full queue");
+        db_enable = 1'b1;
+      end
+    join
+    check(low_while_full > 0, "AWREADY low while the doorbell queue is full");
+    wait_cycles(40);
+    check(db_seen.size() == 24, "every doorbell delivered");
+    foreach (db_seen[i]) begin
+      check(db_seen[i].conn == 16'(i + 100) && db_seen[i].pi == 16'(i * 3) && !db_seen[i].is_inline,
+            "doorbell content and order");
+    end
+    expect_reg(stat_addr(EV_DOORBELL), 32'd24);
+
+    // One write per cycle when nothing holds it back
+    lite_random_ready = 1'b0;
+    wait_cycles(2);
+    cycles = 0;
+    sent = 0;
+    @(negedge clk);
+    while (sent < 32) begin
+      awvalid = 1'b1;
+      wvalid = 1'b1;
+      awaddr = REG_NODE_ID;
+      wdata = 32'(sent);
+      #0.5;
+      if (awready && wready) sent++;
+      @(negedge clk);
+      cycles++;
+    end
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    check(cycles <= 33, $sformatf("32 writes took %0d cycles", cycles));
+    lite_random_ready = 1'b1;
+    expect_reg(REG_NODE_ID, 32'd31);
+  endtask
+
+  task automatic test_inline();
+    logic [511:0] expected;
+    logic [511:0] data;
+    logic [31:0] value;
+    logic [1:0] resp;
+    $display("inline windows");
+    db_seen.delete();
+    write_reg(REG_CTRL, 32'h3);
+    expected = '0;
+    for (int unsigned w = 0; w < 16; w++) begin
+      write_reg(REG_INLINE_BASE + 16'(2 * INLINE_STRIDE + 4 * w), 32'h0);
+    end
+    for (int unsigned w = 0; w < 16; w++) begin
+      logic [31:0] word = $urandom;
+      logic [3:0] strb = (w % 5 == 0) ? 4'b0101 : 4'hF;
+      lite_write(REG_INLINE_BASE + 16'(2 * INLINE_STRIDE + 4 * w), word, strb, resp);
+      check(resp == 2'b00, "inline data write OKAY");
+      for (int b = 0; b < 4; b++) if (strb[b]) expected[w*32+b*8+:8] = word[b*8+:8];
+    end
+    write_reg(REG_INLINE_BASE + 16'(2 * INLINE_STRIDE + INLINE_LEN_OFF), 32'd100);
+    write_reg(REG_INLINE_BASE + 16'(2 * INLINE_STRIDE + INLINE_DB_OFF), 32'h0007_0009);
+    wait_cycles(10);
+    check(db_seen.size() == 1 && db_seen[0].is_inline && db_seen[0].window == 3'd2 &&
+          db_seen[0].len == 7'd64 && db_seen[0].conn == 16'd7 && db_seen[0].pi == 16'd9,
+          "inline doorbell");
+    expect_reg(REG_DB_STATUS, 32'h0000_0400);
+    inline_read(2, data);
+    check(data == expected, "inline window content");
+
+    // Busy window: data and doorbell are not taken into the window
+    write_reg(REG_INLINE_BASE + 16'(2 * INLINE_STRIDE), 32'hFFFF_FFFF);
+    write_reg(REG_INLINE_BASE + 16'(2 * INLINE_STRIDE + INLINE_DB_OFF), 32'h0007_000A);
+    wait_cycles(10);
+    inline_read(2, data);
+    check(data == expected, "busy window unchanged");
+    check(db_seen.size() == 2 && !db_seen[1].is_inline && db_seen[1].pi == 16'd10,
+          "doorbell on a busy window goes as a plain doorbell");
+    expect_reg(stat_addr(EV_DB_OVERFLOW), 32'd2);
+    lite_read(REG_INT_STATUS, value, resp);
+    check(value[INT_DB_OVERFLOW] == 1'b1, "INT_STATUS.DB_OVERFLOW");
+    write_reg(REG_INT_STATUS, 32'h1F);
+    expect_reg(REG_INT_STATUS, 32'h0);
+
+    inline_release(2);
+    expect_reg(REG_DB_STATUS, 32'h0);
+    write_reg(REG_INLINE_BASE + 16'(2 * INLINE_STRIDE + 4), 32'h1234_5678);
+    expected[63:32] = 32'h1234_5678;
+    inline_read(2, data);
+    check(data == expected, "window writable after release");
+  endtask
+
+  // Completion rings and the error interrupt
+  task automatic test_cq();
+    logic [AXI_AW-1:0] base5 = 64'h0000_0002_0030_0020;
+    logic [AXI_AW-1:0] base9 = 64'h0000_0003_0000_0000;
+    int unsigned accepted = 0;
+    $display("completion queues");
+    write_reg(REG_CTRL, 32'h3);
+    write_reg(REG_INT_STATUS, 32'h1F);
+    write_reg(REG_INT_ADDR_LO, 32'h0000_0048);
+    write_reg(REG_INT_ADDR_HI, 32'h0000_0001);
+    write_reg(REG_INT_DATA, 32'hDEAD_BEEF);
+    write_reg(REG_INT_ENABLE, 32'h1 << INT_CQ_OVERFLOW);
+    write_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_BASE_LO_OFF), base5[31:0]);
+    write_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_BASE_HI_OFF), base5[63:32]);
+    write_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_SIZE_OFF), 32'd2);
+    write_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_CTRL_OFF), 32'h0000_0A01);
+    expect_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_BASE_LO_OFF), base5[31:0]);
+    expect_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_BASE_HI_OFF), base5[63:32]);
+    expect_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_SIZE_OFF), 32'd2);
+    expect_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_CTRL_OFF), 32'h0000_0A01);
+    expect_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_PI_OFF), 32'd0);
+    cqe_taken.delete();
+
+    // First pass, four entries of a four-entry ring
+    fork
+      begin
+        push_rel(6'd5, random_cqe());
+        push_rel(6'd5, random_cqe());
+      end
+      begin
+        push_reseq(6'd5, random_cqe());
+        push_reseq(6'd5, random_cqe());
+      end
+    join
+    wait_cycles(300);
+    expect_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_PI_OFF), 32'd4);
+    check(cqe_taken.size() == 4, "four entries taken");
+    foreach (cqe_taken[i]) begin
+      qh_cqe_t e = cqe_taken[i].cqe;
+      e.phase = 1'b1;
+      check(mem_entry(base5 + 64'(32 * i)) == e, $sformatf("entry %0d, first pass", i));
+    end
+
+    // Full ring drops, counts and interrupts
+    push_rel(6'd5, random_cqe());
+    wait_cycles(300);
+    expect_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_OVF_OFF), 32'd1);
+    expect_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_PI_OFF), 32'd4);
+    expect_reg(stat_addr(EV_CQ_OVERFLOW), 32'd1);
+    expect_reg(REG_INT_STATUS, 32'h1 << INT_CQ_OVERFLOW);
+    check(mem_word(64'h1_0000_0048) == 32'hDEAD_BEEF, "interrupt word written");
+    check(mem_word(64'h1_0000_0044) != 32'hDEAD_BEEF, "interrupt strobes limited to its word");
+
+    // Second pass after software frees three slots
+    write_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_CI_OFF), 32'd3);
+    expect_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_CI_OFF), 32'd3);
+    cqe_taken.delete();
+    push_reseq(6'd5, random_cqe());
+    push_rel(6'd5, random_cqe());
+    push_reseq(6'd5, random_cqe());
+    wait_cycles(300);
+    expect_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_PI_OFF), 32'd7);
+    foreach (cqe_taken[i]) begin
+      qh_cqe_t e = cqe_taken[i].cqe;
+      e.phase = 1'b0;
+      check(mem_entry(base5 + 64'(32 * i)) == e, $sformatf("entry %0d, second pass", i));
+    end
+
+    // A disabled CQ drops
+    push_rel(6'd6, random_cqe());
+    wait_cycles(20);
+    expect_reg(REG_CQ_BASE + 16'(6 * CQ_STRIDE + CQ_OVF_OFF), 32'd1);
+    write_reg(REG_CQ_BASE + 16'(6 * CQ_STRIDE + CQ_OVF_OFF), 32'd0);
+    expect_reg(REG_CQ_BASE + 16'(6 * CQ_STRIDE + CQ_OVF_OFF), 32'd0);
+    write_reg(REG_INT_STATUS, 32'h1 << INT_CQ_OVERFLOW);
+    expect_reg(REG_INT_STATUS, 32'h0);
+
+    // Many entries from both producers, in the order taken
+    write_reg(REG_CQ_BASE + 16'(9 * CQ_STRIDE + CQ_BASE_LO_OFF), base9[31:0]);
+    write_reg(REG_CQ_BASE + 16'(9 * CQ_STRIDE + CQ_BASE_HI_OFF), base9[63:32]);
+    write_reg(REG_CQ_BASE + 16'(9 * CQ_STRIDE + CQ_SIZE_OFF), 32'd6);
+    cqe_taken.delete();
+    fork
+      for (int i = 0; i < 50; i++) push_rel(6'd9, random_cqe());
+      for (int i = 0; i < 50; i++) push_reseq(6'd9, random_cqe());
+    join
+    wait_cycles(400);
+    expect_reg(REG_CQ_BASE + 16'(9 * CQ_STRIDE + CQ_PI_OFF), 32'd64);
+    expect_reg(REG_CQ_BASE + 16'(9 * CQ_STRIDE + CQ_OVF_OFF), 32'd36);
+    for (int i = 0; i < 64; i++) begin
+      qh_cqe_t e = cqe_taken[i].cqe;
+      e.phase = 1'b1;
+      check(mem_entry(base9 + 64'(32 * i)) == e, $sformatf("ring 9 entry %0d", i));
+    end
+    accepted = cqe_taken.size();
+    check(accepted == 100, "every entry taken");
+    expect_reg(stat_addr(EV_CQ_OVERFLOW), 32'd38);
+    expect_reg(REG_INT_STATUS, 32'h1 << INT_CQ_OVERFLOW);
+    write_reg(REG_INT_STATUS, 32'h1F);
+  endtask
+
+  // Random traffic from every client, with error responses
+  task automatic test_traffic();
+    logic [31:0] value;
+    logic [1:0] resp;
+    $display("arbiter traffic");
+    write_reg(REG_CTRL, 32'h3);
+    u_rd_ctx.region = 64'h0000_0010_0000_0000;
+    u_rd_sq.region = 64'h0000_0011_0000_0000;
+    u_rd_tx.region = 64'h0000_0012_0000_0000;
+    u_rd_tpt.region = 64'h0000_0013_0000_0000;
+    u_wr_ctx.region = 64'h0000_0020_0000_0000;
+    u_wr_place.region = 64'h0000_0021_0000_0000;
+    u_rd_tpt.error_pct = 10;
+    u_wr_place.error_pct = 10;
+    u_rd_tx.rate_pct = 90;
+    u_wr_place.rate_pct = 90;
+    set_traffic(1);
+    wait_cycles(4000);
+    set_traffic(0);
+    wait_quiet();
+    client_errors();
+    check_written();
+    check(u_rd_tpt.error_beats == u_mem.rd_error_beats && u_mem.rd_error_beats > 0,
+          "read errors reach the client");
+    lite_read(stat_addr(EV_AXI_RD_ERROR), value, resp);
+    check(value == u_mem.rd_error_beats, $sformatf("read error count %0d, memory gave %0d",
+                                                   value, u_mem.rd_error_beats));
+    lite_read(stat_addr(EV_AXI_WR_ERROR), value, resp);
+    check(value == u_mem.wr_error_resps && value > 0,
+          $sformatf("write error count %0d, memory gave %0d", value, u_mem.wr_error_resps));
+    expect_reg(REG_INT_STATUS, 32'h1 << INT_AXI_ERROR);
+    write_reg(REG_INT_STATUS, 32'h1F);
+    $display("  reads %0d %0d %0d %0d, writes %0d %0d, open at most %0d reads %0d writes",
+             u_rd_ctx.completed, u_rd_sq.completed, u_rd_tx.completed, u_rd_tpt.completed,
+             u_wr_ctx.completed, u_wr_place.completed, u_mem.max_rd_open, u_mem.max_wr_open);
+    check(u_mem.max_rd_open == AXI_MAX_RD && u_mem.max_wr_open > 10,
+          "many transactions open at once");
+  endtask
+
+  // rst_n alone in mid-burst
+  task automatic test_reset_in_traffic();
+    int unsigned guard = 0;
+    int unsigned zero_before;
+    int unsigned bursts_before;
+    logic [31:0] value;
+    logic [1:0] resp;
+    $display("rst_n in mid-burst");
+    u_rd_tpt.error_pct = 0;
+    u_wr_place.error_pct = 0;
+    u_mem.lat_min = 100;
+    u_mem.lat_max = 400;
+    zero_before = u_mem.zero_strobe_beats;
+    set_traffic(1);
+    wait_cycles(1500);
+
+    // Wait for a client burst part way through its beats
+    while (!(u_host.u_wr_arb.order_valid && u_host.u_wr_arb.beat != '0 &&
+             u_host.u_wr_arb.head_client != 2'd3 && u_host.u_wr_arb.head_client != 2'd2) &&
+           guard < 10000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(guard < 10000, "found a burst in progress");
+    check(!u_host.u_rd_arb.idle, "reads open at the reset");
+    bursts_before = u_mem.w_bursts;
+    set_traffic(0);
+    rst_n = 1'b0;
+    wait_cycles(4);
+
+    // An access in the first cycle after the reset
+    rst_n = 1'b1;
+    arvalid = 1'b1;
+    araddr = REG_WINDOW;
+    #0.5;
+    check(!arready && !awready && !wready, "slave not ready in the cycle rst_n rises");
+    lite_read(REG_WINDOW, value, resp);
+    check(value == 32'd256 && resp == 2'b00, "first read after reset");
+    check(u_host.drain_q, "still draining");
+    set_traffic(1);
+    wait_cycles(3000);
+    set_traffic(0);
+    wait_quiet();
+    client_errors();
+    check_written();
+    check(u_mem.zero_strobe_beats > zero_before, "the open burst was closed with zero strobes");
+    $display("  %0d zero-strobe beats, %0d bursts before the reset, %0d after",
+             u_mem.zero_strobe_beats - zero_before, bursts_before, u_mem.w_bursts - bursts_before);
+    check(u_mem.aw_count == u_mem.w_bursts, "every address has its full burst");
+  endtask
+
+  initial begin
+    repeat (5) @(negedge clk);
+    por_n = 1'b1;
+    rst_n = 1'b1;
+    arvalid = 1'b1;
+    araddr = REG_VERSION;
+    #0.5;
+    check(!arready, "slave not ready in the cycle reset ends");
+
+    test_reset_values();
+    test_registers();
+    lite_random_ready = 1'b1;
+    test_doorbells();
+    test_inline();
+    test_cq();
+    test_traffic();
+    test_reset_in_traffic();
+
+    if (errors == 0) $display("PASS tb_qh_host");
+    else $display("FAIL tb_qh_host: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("FAIL tb_qh_host: timeout");
+    $finish;
+  end

@@ -1,0 +1,112 @@
+// Checker bound into every qh_cq
+module qh_cq_chk
+  import qh_pkg::*;
+#(
+    parameter  int unsigned N_FLIGHT = 16,
+    localparam int unsigned FLIGHT_W = $clog2(N_FLIGHT)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                            rel_valid,
+    input logic                            rel_ready,
+    input logic [CQ_W+$bits(qh_cqe_t)-1:0] rel_payload,
+    input logic                            reseq_valid,
+    input logic                            reseq_ready,
+    input logic [CQ_W+$bits(qh_cqe_t)-1:0] reseq_payload,
+
+    input logic                aw_valid,
+    input logic [         5:0] aw_offset,
+    input logic [AXI_LENW-1:0] aw_len,
+    input logic                b_valid,
+    input logic [FLIGHT_W-1:0] b_tag,
+
+    input logic                a_issue,
+    input logic                a_full,
+    input logic                b_stage_valid,
+    input logic                b_stage_ready,
+    input logic [  FLIGHT_W:0] flight_count,
+    input logic [FLIGHT_W-1:0] flight_head,
+    input logic [N_FLIGHT-1:0] flight_done,
+    input logic                irq_valid
+);
+
+  logic [FLIGHT_W-1:0] tag_age;
+
+  assign tag_age = b_tag - flight_head;
+
+  // Producers hold an entry until it is taken
+  qh_hs_chk #(
+      .WIDTH(CQ_W + $bits(qh_cqe_t))
+  ) u_rel_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (rel_valid),
+      .ready  (rel_ready),
+      .payload(rel_payload)
+  );
+
+  qh_hs_chk #(
+      .WIDTH(CQ_W + $bits(qh_cqe_t))
+  ) u_reseq_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (reseq_valid),
+      .ready  (reseq_ready),
+      .payload(reseq_payload)
+  );
+
+  // Both producers are never taken in one cycle
+  a_one_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(rel_valid && rel_ready && reseq_valid && reseq_ready));
+
+  // Writes are single 64-byte beats
+  a_single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   aw_valid |-> aw_len == '0 && aw_offset == '0);
+
+  // In-flight table
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_count <= (FLIGHT_W + 1)'(N_FLIGHT));
+
+  a_issue_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   a_issue |-> !a_full && flight_count < (FLIGHT_W + 1)'(N_FLIGHT));
+
+  a_response_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   b_valid |-> (FLIGHT_W + 1)'(tag_age) < flight_count && !flight_done[b_tag]);
+
+  a_stage_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   b_stage_valid && !b_stage_ready |=> b_stage_valid);
+
+  a_no_irq_yet :
+  assert property (@(posedge clk) disable iff (!rst_n) !irq_valid);
+
+endmodule
+
+bind qh_cq qh_cq_chk u_cq_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rel_valid    (cqe_rel.valid),
+    .rel_ready    (cqe_rel.ready),
+    .rel_payload  ({cqe_rel.cq, cqe_rel.cqe}),
+    .reseq_valid  (cqe_reseq.valid),
+    .reseq_ready  (cqe_reseq.ready),
+    .reseq_payload({cqe_reseq.cq, cqe_reseq.cqe}),
+    .aw_valid     (wr.aw_valid),
+    .aw_offset    (wr.aw_addr[5:0]),
+    .aw_len       (wr.aw_len),
+    .b_valid      (wr.b_valid),
+    .b_tag        (wr.b_tag[3:0]),
+    .a_issue      (a_issue),
+    .a_full       (a_full),
+    .b_stage_valid(b_valid),
+    .b_stage_ready(b_ready),
+    .flight_count (flight_count),
+    .flight_head  (flight_head),
+    .flight_done  (flight_done),
+    .irq_valid    (irq.valid)
+);

@@ -1,0 +1,323 @@
+// Completion queues. Entries from qh_rel and qh_reseq are taken round robin, checked against
+// the ring's free space and written as one 32-byte AXI write each, at base + (slot * 32), with
+// the phase bit of the current pass. A small in-flight table keeps issue order so that PI moves
+// over an entry only once its own B response and those of every earlier entry are back.
+module qh_cq
+  import qh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input qh_cfg_t cfg,
+
+    qh_cqe_if.cq_unit   cqe_rel,
+    qh_cqe_if.cq_unit   cqe_reseq,
+    qh_axi_wr_if.client wr,
+    qh_irq_if.source    irq,
+    qh_regbus_if.unit   regs,
+
+    output qh_events_t ev
+);
+
+  localparam int unsigned IDX_W = 16;
+  localparam int unsigned SIZE_W = 4;
+  localparam int unsigned MAX_SIZE_LOG2 = 15;
+  localparam int unsigned OVF_W = 16;
+  localparam int unsigned BASE_W = AXI_AW - 5;
+  localparam int unsigned N_FLIGHT = 16;
+  localparam int unsigned FLIGHT_W = $clog2(N_FLIGHT);
+  localparam int unsigned CQE_W = $bits(qh_cqe_t);
+  localparam int unsigned AW_FIFO_W = BASE_W + FLIGHT_W;
+
+  // Ring state, one row per CQ
+  logic [BASE_W-1:0] base[N_CQS];
+  logic [SIZE_W-1:0] size_log2[N_CQS];
+  logic [IDX_W-1:0] pi[N_CQS];
+  logic [IDX_W-1:0] alloc[N_CQS];
+  logic [IDX_W-1:0] ci[N_CQS];
+  logic arm[N_CQS];
+  logic [NQ_W-1:0] nq[N_CQS];
+  logic [OVF_W-1:0] ovf[N_CQS];
+
+  // Input stage
+  logic take_rel;
+  logic take_reseq;
+  logic last_was_rel;
+  logic in_ready;
+  logic in_valid;
+  logic [CQ_W-1:0] in_cq;
+  qh_cqe_t in_cqe;
+  logic a_valid;
+  logic [CQ_W-1:0] a_cq;
+  qh_cqe_t a_cqe;
+
+  // Space check
+  logic [SIZE_W-1:0] a_size;
+  logic [IDX_W-1:0] a_alloc;
+  logic [IDX_W-1:0] a_used;
+  logic [IDX_W:0] a_entries;
+  logic a_full;
+  logic a_go;
+  logic a_issue;
+  logic a_drop;
+  qh_cqe_t a_entry;
+
+  // Address stage
+  logic b_valid;
+  logic b_ready;
+  logic [BASE_W-1:0] b_base;
+  logic [IDX_W-1:0] b_slot;
+  logic [FLIGHT_W-1:0] b_tag;
+  qh_cqe_t b_cqe;
+  logic [BASE_W-1:0] b_addr;
+
+  // AXI queues
+  logic aw_fifo_ready;
+  logic w_fifo_ready;
+  logic [BASE_W-1:0] aw_line;
+  logic [FLIGHT_W-1:0] aw_flight;
+  logic w_upper;
+  qh_cqe_t w_cqe;
+
+  // In-flight table
+  logic [CQ_W-1:0] flight_cq[N_FLIGHT];
+  logic [N_FLIGHT-1:0] flight_done;
+  logic [FLIGHT_W-1:0] flight_head;
+  logic [FLIGHT_W-1:0] flight_tail;
+  logic [FLIGHT_W:0] flight_count;
+  logic retire;
+  logic [CQ_W-1:0] retire_cq;
+  logic [FLIGHT_W-1:0] done_tag;
+
+  // Register access
+  logic cq_space;
+  logic [CQ_W-1:0] reg_cq;
+  logic [4:0] reg_offset;
+
+  // Round robin between the two producers
+  always_comb begin
+    take_rel   = 1'b0;
+    take_reseq = 1'b0;
+    if (in_ready) begin
+      if (cqe_rel.valid && cqe_reseq.valid) begin
+        take_rel   = !last_was_rel;
+        take_reseq = last_was_rel;
+      end else begin
+        take_rel   = cqe_rel.valid;
+        take_reseq = cqe_reseq.valid;
+      end
+    end
+  end
+
+  assign cqe_rel.ready = in_ready && (take_rel || !cqe_reseq.valid);
+  assign cqe_reseq.ready = in_ready && (take_reseq || !cqe_rel.valid);
+  assign in_valid = take_rel || take_reseq;
+  assign in_cq = take_rel ? cqe_rel.cq : cqe_reseq.cq;
+  assign in_cqe = take_rel ? cqe_rel.cqe : cqe_reseq.cqe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_was_rel <= 1'b0;
+    else if (in_valid) last_was_rel <= take_rel;
+  end
+
+  assign in_ready = !a_valid || a_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) a_valid <= 1'b0;
+    else if (in_ready) a_valid <= in_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_ready && in_valid) begin
+      a_cq  <= in_cq;
+      a_cqe <= in_cqe;
+    end
+  end
+
+  // Space check. alloc counts entries issued, so slots still in flight are never reused.
+  assign a_size = size_log2[a_cq];
+  assign a_alloc = alloc[a_cq];
+  assign a_used = a_alloc - ci[a_cq];
+  assign a_entries = (IDX_W + 1)'(1) << a_size;
+  assign a_full = (a_size == '0) || ({1'b0, a_used} >= a_entries);
+  assign a_go = a_valid && (a_full || ((flight_count != (FLIGHT_W + 1)'(N_FLIGHT)) &&
+                                       (!b_valid || b_ready)));
+  assign a_issue = a_go && !a_full;
+
+  // Phase is 1 on the first pass and flips on every wrap
+  always_comb begin
+    a_entry = a_cqe;
+    a_entry.phase = !a_alloc[a_size];
+  end
+  assign a_drop = a_go && a_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) b_valid <= 1'b0;
+    else if (!b_valid || b_ready) b_valid <= a_issue;
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_issue) begin
+      b_base <= base[a_cq];
+      b_slot <= a_alloc & IDX_W'((32'd1 << a_size) - 1);
+      b_tag  <= flight_tail;
+      b_cqe  <= a_entry;
+    end
+  end
+
+  // Address stage, the line address is in 32-byte units here
+  assign b_addr  = b_base + BASE_W'(b_slot);
+  assign b_ready = aw_fifo_ready && w_fifo_ready;
+
+  // Both queues are pushed together, so fill levels are not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  qh_fifo #(
+      .WIDTH(AW_FIFO_W),
+      .DEPTH(4)
+  ) u_aw_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (b_valid && w_fifo_ready),
+      .in_ready (aw_fifo_ready),
+      .in_data  ({b_addr, b_tag}),
+      .out_valid(wr.aw_valid),
+      .out_ready(wr.aw_ready),
+      .out_data ({aw_line, aw_flight}),
+      .count    ()
+  );
+
+  qh_fifo #(
+      .WIDTH(CQE_W + 1),
+      .DEPTH(4)
+  ) u_w_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (b_valid && aw_fifo_ready),
+      .in_ready (w_fifo_ready),
+      .in_data  ({b_addr[0], b_cqe}),
+      .out_valid(wr.w_valid),
+      .out_ready(wr.w_ready),
+      .out_data ({w_upper, w_cqe}),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign wr.aw_addr = {aw_line[BASE_W-1:1], 6'd0};
+  assign wr.aw_len = '0;
+  assign wr.aw_tag = CLIENT_TAG_W'(aw_flight);
+  assign wr.w_data = {w_cqe, w_cqe};
+  assign wr.w_strb = w_upper ? {32'hFFFF_FFFF, 32'h0} : {32'h0, 32'hFFFF_FFFF};
+  assign wr.w_last = 1'b1;
+
+  // In-flight table, retired in issue order
+  assign done_tag = wr.b_tag[FLIGHT_W-1:0];
+  assign retire = (flight_count != '0) && flight_done[flight_head];
+  assign retire_cq = flight_cq[flight_head];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_done  <= '0;
+      flight_head  <= '0;
+      flight_tail  <= '0;
+      flight_count <= '0;
+    end else begin
+      if (retire) begin
+        flight_done[flight_head] <= 1'b0;
+        flight_head <= flight_head + 1'b1;
+      end
+      if (wr.b_valid) flight_done[done_tag] <= 1'b1;
+      if (a_issue) flight_tail <= flight_tail + 1'b1;
+      flight_count <= flight_count + (FLIGHT_W + 1)'(a_issue) - (FLIGHT_W + 1)'(retire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_issue) flight_cq[flight_tail] <= a_cq;
+  end
+
+  // Register decode, the NQ range reads as zero for now
+  assign cq_space = (regs.addr[AXIL_AW-1:11] == REG_CQ_BASE[AXIL_AW-1:11]);
+  assign reg_cq = regs.addr[5+:CQ_W];
+  assign reg_offset = regs.addr[4:0];
+
+  // Ring state updates. A register write to the same CQ in the same cycle wins.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned q = 0; q < N_CQS; q++) begin
+        base[q] <= '0;
+        size_log2[q] <= '0;
+        pi[q] <= '0;
+        alloc[q] <= '0;
+        ci[q] <= '0;
+        arm[q] <= 1'b0;
+        nq[q] <= '0;
+        ovf[q] <= '0;
+      end
+    end else begin
+      if (a_issue) alloc[a_cq] <= a_alloc + 1'b1;
+      if (a_drop) ovf[a_cq] <= ovf[a_cq] + 1'b1;
+      if (retire) pi[retire_cq] <= pi[retire_cq] + 1'b1;
+      if (regs.wr_valid && cq_space) begin
+        case (reg_offset)
+          5'(CQ_BASE_LO_OFF): base[reg_cq][26:0] <= regs.wdata[31:5];
+          5'(CQ_BASE_HI_OFF): base[reg_cq][BASE_W-1:27] <= regs.wdata;
+          5'(CQ_SIZE_OFF): begin
+            size_log2[reg_cq] <= (regs.wdata > 32'(MAX_SIZE_LOG2)) ? SIZE_W'(MAX_SIZE_LOG2) :
+                regs.wdata[SIZE_W-1:0];
+            pi[reg_cq] <= '0;
+            alloc[reg_cq] <= '0;
+            ci[reg_cq] <= '0;
+          end
+          5'(CQ_CI_OFF): ci[reg_cq] <= regs.wdata[IDX_W-1:0];
+          5'(CQ_CTRL_OFF): begin
+            arm[reg_cq] <= regs.wdata[0];
+            nq[reg_cq]  <= regs.wdata[8+:NQ_W];
+          end
+          5'(CQ_OVF_OFF): ovf[reg_cq] <= '0;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Register reads, data the next cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regs.rdata <= '0;
+    end else if (regs.rd_valid) begin
+      regs.rdata <= '0;
+      if (cq_space) begin
+        case (reg_offset)
+          5'(CQ_BASE_LO_OFF): regs.rdata <= {base[reg_cq][26:0], 5'd0};
+          5'(CQ_BASE_HI_OFF): regs.rdata <= base[reg_cq][BASE_W-1:27];
+          5'(CQ_SIZE_OFF): regs.rdata <= 32'(size_log2[reg_cq]);
+          5'(CQ_PI_OFF): regs.rdata <= 32'(pi[reg_cq]);
+          5'(CQ_CI_OFF): regs.rdata <= 32'(ci[reg_cq]);
+          5'(CQ_CTRL_OFF): regs.rdata <= {19'd0, nq[reg_cq], 7'd0, arm[reg_cq]};
+          5'(CQ_OVF_OFF): regs.rdata <= 32'(ovf[reg_cq]);
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev <= '0;
+    end else begin
+      ev <= '0;
+      ev[EV_CQ_OVERFLOW] <= a_drop;
+    end
+  end
+
+  // Notification queues are not built yet, so no interrupt is ever raised from here
+  assign irq.valid = 1'b0;
+  assign irq.addr  = '0;
+  assign irq.data  = '0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg, irq.ready, wr.b_resp, wr.b_tag[CLIENT_TAG_W-1:FLIGHT_W],
+                           aw_line[0]};
+
+endmodule

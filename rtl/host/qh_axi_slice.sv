@@ -1,0 +1,41 @@
+// Register slice with a skid entry, so that in_ready comes from a flop
+module qh_axi_slice #(
+    parameter int unsigned WIDTH = 8
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data
+);
+
+  logic skid_valid;
+  logic [WIDTH-1:0] skid_data;
+
+  assign in_ready = !skid_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid  <= 1'b0;
+      skid_valid <= 1'b0;
+    end else if (!out_valid || out_ready) begin
+      out_valid  <= skid_valid || in_valid;
+      skid_valid <= 1'b0;
+    end else if (in_valid && in_ready) begin
+      skid_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!out_valid || out_ready) begin
+      if (skid_valid) out_data <= skid_data;
+      else if (in_valid) out_data <= in_data;
+    end else if (in_valid && in_ready) begin
+      skid_data <= in_data;
+    end
+  end
+
+endmodule
