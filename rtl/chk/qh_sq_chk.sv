@@ -1,0 +1,183 @@
+// Checker bound into qh_sq
+module qh_sq_chk
+  import qh_pkg::*;
+  import qh_sq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    db_ready,
+    input logic                    lk_req_valid,
+    input logic                    lk_req_ready,
+    input logic     [  CONN_W-1:0] lk_req_conn,
+    input logic     [         3:0] lk_req_tag,
+    input logic                    lk_resp_valid,
+    input logic     [         3:0] lk_resp_tag,
+    input logic     [  N_TAGS-1:0] tag_busy,
+    input logic                    ar_valid,
+    input logic                    ar_ready,
+    input logic     [  AXI_AW-1:0] ar_addr,
+    input logic     [AXI_LENW-1:0] ar_len,
+    input logic                    work_valid,
+    input logic                    work_ready,
+    input qh_work_t                work_item,
+    input logic                    pin_valid,
+    input logic                    pin_is_long,
+
+    input logic                 ready_in_ready,
+    input logic                 retry_push,
+    input logic                 retry_in_ready,
+    input logic                 fetch_valid,
+    input logic [  BURST_W-1:0] fetch_count,
+    input logic [       PF_W:0] places_used,
+    input logic [      FID_W:0] fetches_used,
+    input logic [          2:0] visits,
+    input logic [     SLOT_W:0] ring_count,
+    input logic                 fill_valid,
+    input logic [CTX_IDX_W-1:0] fill_idx,
+    input logic                 group_write,
+    input logic [CTX_IDX_W-1:0] group_idx,
+    input logic                 emit_group_write,
+    input logic                 g2_go,
+    input logic                 do_alloc,
+    input logic                 take_start,
+    input logic                 set_valid,
+    input logic                 set_ready
+);
+
+  // Handshakes
+  qh_hs_chk #(
+      .WIDTH(CONN_W + 4)
+  ) u_lookup_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (lk_req_valid),
+      .ready  (lk_req_ready),
+      .payload({lk_req_conn, lk_req_tag})
+  );
+
+  qh_hs_chk #(
+      .WIDTH(AXI_AW + AXI_LENW)
+  ) u_ar_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (ar_valid),
+      .ready  (ar_ready),
+      .payload({ar_addr, ar_len})
+  );
+
+  qh_hs_chk #(
+      .WIDTH($bits(qh_work_t))
+  ) u_work_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (work_valid),
+      .ready  (work_ready),
+      .payload(work_item)
+  );
+
+  a_db_ready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(db_ready));
+
+  // Descriptor reads: at most four WQEs, never across 4 KB
+  a_burst_len :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar_len < AXI_LENW'(MAX_BURST));
+
+  a_burst_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ar_valid |-> ({1'b0, ar_addr[11:6]} + 7'(ar_len)) < 7'd64);
+
+  a_burst_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar_addr[5:0] == '0);
+
+  // Lookups
+  a_resp_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_resp_valid |-> tag_busy[lk_resp_tag]);
+
+  a_resp_room :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_resp_valid |-> ready_in_ready);
+
+  a_retry_room :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_push |-> retry_in_ready);
+
+  a_pins_long :
+  assert property (@(posedge clk) disable iff (!rst_n) pin_valid |-> pin_is_long);
+
+  // Prefetch room is reserved before a fetch is made
+  a_fetch_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_valid |-> (fetches_used < (FID_W + 1)'(PF_FETCHES)) &&
+                   ((places_used + (PF_W + 1)'(fetch_count)) <= (PF_W + 1)'(PF_SLOTS)));
+
+  a_fetch_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_valid |-> fetch_count != '0 && fetch_count <= BURST_W'(MAX_BURST));
+
+  a_places_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) places_used <= (PF_W + 1)'(PF_SLOTS));
+
+  a_reserved_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (7'(places_used) + 7'(visits) * 7'(MAX_BURST)) <= 7'(PF_SLOTS) &&
+                   (5'(fetches_used) + 5'(visits)) <= 5'(PF_FETCHES));
+
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_count <= (SLOT_W + 1)'(N_SLOTS));
+
+  // Owners write only pinned entries, so a fill never meets a group write
+  a_fill_vs_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(fill_valid && group_write && fill_idx == group_idx));
+
+  a_one_dirty :
+  assert property (@(posedge clk) disable iff (!rst_n) !(group_write && emit_group_write));
+
+  a_one_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) !(g2_go && do_alloc && take_start));
+
+  a_set_room :
+  assert property (@(posedge clk) disable iff (!rst_n) set_valid |-> set_ready);
+
+endmodule
+
+bind qh_sq qh_sq_chk u_sq_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .db_ready        (db.ready),
+    .lk_req_valid    (lk.req_valid),
+    .lk_req_ready    (lk.req_ready),
+    .lk_req_conn     (lk.req_conn),
+    .lk_req_tag      (lk.req_tag),
+    .lk_resp_valid   (lk.resp_valid),
+    .lk_resp_tag     (lk.resp_tag),
+    .tag_busy        (tag_busy),
+    .ar_valid        (rd.ar_valid),
+    .ar_ready        (rd.ar_ready),
+    .ar_addr         (rd.ar_addr),
+    .ar_len          (rd.ar_len),
+    .work_valid      (work.valid),
+    .work_ready      (work.ready),
+    .work_item       (work.item),
+    .pin_valid       (pin.valid),
+    .pin_is_long     (pin.is_long),
+    .ready_in_ready  (ready_in_ready),
+    .retry_push      (retry_push),
+    .retry_in_ready  (retry_in_ready),
+    .fetch_valid     (fetch_valid),
+    .fetch_count     (fetch_count),
+    .places_used     (places_used),
+    .fetches_used    (fetches_used),
+    .visits          (visits),
+    .ring_count      (ring_count),
+    .fill_valid      (fill.fill_valid),
+    .fill_idx        (fill.fill_idx),
+    .group_write     (group_write),
+    .group_idx       (g1_idx),
+    .emit_group_write(emit_group_write),
+    .g2_go           (g2_go),
+    .do_alloc        (do_alloc),
+    .take_start      (take_start),
+    .set_valid       (g2_go && do_set_pending),
+    .set_ready       (set_ready)
+);
+

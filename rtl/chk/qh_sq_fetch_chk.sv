@@ -1,0 +1,53 @@
+// Checker bound into the prefetcher of qh_sq
+module qh_sq_fetch_chk
+  import qh_pkg::*;
+  import qh_sq_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  req_valid,
+    input logic                  issue_in_ready,
+    input logic                  work_push,
+    input logic                  work_in_ready,
+    input logic                  rel_push,
+    input logic                  release_in_ready,
+    input logic                  r_valid,
+    input logic [     FID_W-1:0] beat_fid,
+    input logic [PF_FETCHES-1:0] fid_busy,
+    input logic                  acq_valid,
+    input logic                  ar_valid
+);
+
+  a_issue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> issue_in_ready);
+
+  a_work_room :
+  assert property (@(posedge clk) disable iff (!rst_n) work_push |-> work_in_ready);
+
+  a_release_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_push |-> release_in_ready);
+
+  a_beat_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> fid_busy[beat_fid]);
+
+  // Every extra pin is taken before the read that needs it goes out
+  a_acquire_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !(acq_valid && ar_valid));
+
+endmodule
+
+bind qh_sq_fetch qh_sq_fetch_chk u_fetch_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .req_valid       (req_valid),
+    .issue_in_ready  (issue_in_ready),
+    .work_push       (work_push),
+    .work_in_ready   (work_in_ready),
+    .rel_push        (rel_push),
+    .release_in_ready(release_in_ready),
+    .r_valid         (rd.r_valid),
+    .beat_fid        (beat_fid),
+    .fid_busy        (fid_busy),
+    .acq_valid       (acq_valid),
+    .ar_valid        (rd.ar_valid)
+);

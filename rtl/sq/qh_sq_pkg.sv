@@ -1,0 +1,55 @@
+// Sizes and records shared by the qh_sq blocks
+package qh_sq_pkg;
+  import qh_pkg::*;
+
+  // Active connections and destinations
+  localparam int unsigned N_SLOTS = 1024;
+  localparam int unsigned SLOT_W = 10;
+  localparam int unsigned DEST_W = NODE_W;
+
+  // DRR deficit in 64-byte units, signed
+  localparam int unsigned DEFICIT_W = 14;
+  localparam int unsigned DEBT_W = 13;
+  localparam int unsigned UNIT_LOG2 = 6;
+
+  // Prefetch
+  localparam int unsigned PF_SLOTS = 32;
+  localparam int unsigned PF_W = 5;
+  localparam int unsigned PF_FETCHES = 8;
+  localparam int unsigned FID_W = 3;
+  localparam int unsigned MAX_BURST = 4;
+  localparam int unsigned BURST_W = 3;
+
+  // Outstanding lookups
+  localparam int unsigned N_TAGS = 16;
+  localparam int unsigned TAG_W = 4;
+
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+
+  // Ring of active destinations
+  typedef struct packed {
+    logic [DEST_W-1:0] dest;
+    deficit_t          deficit;
+  } ring_entry_t;
+
+  // Slot: successor in its list and the connection held by that successor
+  typedef struct packed {
+    logic [SLOT_W-1:0] next;
+    logic [CONN_W-1:0] next_conn;
+  } slot_entry_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+  } tail_entry_t;
+
+  // Descriptor fetch handed from the group stage to the prefetcher
+  typedef struct packed {
+    logic [CONN_W-1:0]    conn;
+    logic [CTX_IDX_W-1:0] idx;
+    qh_ctx_ro_t           ro;
+    logic [WQE_IDX_W-1:0] start;
+    logic [BURST_W-1:0]   count;
+  } fetch_req_t;
+
+endpackage
