@@ -1,0 +1,189 @@
+// Checker bound into qh_link
+module qh_link_chk
+  import qh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [N_LINKS-1:0]             link_tx_valid,
+    input logic [N_LINKS-1:0]             link_tx_ready,
+    input logic [N_LINKS-1:0][FLIT_W-1:0] link_tx_data,
+    input logic [N_LINKS-1:0]             link_tx_sop,
+    input logic [N_LINKS-1:0]             link_tx_eop,
+    input logic [N_LINKS-1:0]             link_tx_vc,
+    input logic [N_LINKS-1:0]             link_tx_ctrl,
+    input logic [N_LINKS-1:0]             link_up,
+
+    // Path grants and streams
+    input logic                                 req_valid,
+    input logic                                 req_ready,
+    input logic                                 req_vc,
+    input logic [      N_PATHS-1:0]             req_paths,
+    input logic [FRAME_FLITS_W-1:0]             req_flits,
+    input logic [       PATH_W-1:0]             gnt_path,
+    input logic [      N_PATHS-1:0]             path_up,
+    input logic [      N_PATHS-1:0]             busy,
+    input logic [      N_PATHS-1:0]             s_valid,
+    input logic [      N_PATHS-1:0]             s_ready,
+    input logic [      N_PATHS-1:0][FLIT_W-1:0] s_data,
+    input logic [      N_PATHS-1:0]             s_sop,
+    input logic [      N_PATHS-1:0]             s_eop,
+    input logic [      N_PATHS-1:0]             s_vc,
+
+    // Port internals
+    input logic [N_LINKS-1:0]                            send_data,
+    input logic [N_LINKS-1:0][N_VCS-1:0][  CREDIT_W-1:0] credit_left,
+    input logic [N_LINKS-1:0][N_VCS-1:0][RXBUF_ADDR_W:0] occupancy,
+
+    // Buffer writes and frees
+    input logic [      N_LINKS-1:0]                   wr_valid,
+    input logic [      N_LINKS-1:0]                   wr_sop,
+    input logic [      N_LINKS-1:0]                   wr_vc,
+    input logic [      N_LINKS-1:0][RXBUF_ADDR_W-1:0] wr_addr,
+    input logic                                       free_valid,
+    input logic [   RXBUF_ID_W-1:0]                   free_buf,
+    input logic [FRAME_FLITS_W-1:0]                   free_flits
+);
+
+  // Grant rules
+  a_grant_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_valid && req_ready |->
+                   req_paths[gnt_path] && path_up[gnt_path] && !busy[gnt_path]);
+
+  a_grant_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(req_ready));
+
+  qh_hs_chk #(
+      .WIDTH(1 + N_PATHS + FRAME_FLITS_W)
+  ) u_req_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (req_valid),
+      .ready  (req_ready),
+      .payload({req_vc, req_paths, req_flits})
+  );
+
+  for (genvar p = 0; p < N_PATHS; p++) begin : g_path
+    a_stream_granted :
+    assert property (@(posedge clk) disable iff (!rst_n) s_valid[p] |-> busy[p]);
+
+    qh_hs_chk #(
+        .WIDTH(FLIT_W + 3)
+    ) u_stream_hs (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (s_valid[p]),
+        .ready  (s_ready[p]),
+        .payload({s_data[p], s_sop[p], s_eop[p], s_vc[p]})
+    );
+  end
+
+  for (genvar l = 0; l < N_LINKS; l++) begin : g_link
+    logic [N_VCS-1:0] seen;
+    logic [N_VCS-1:0][RXBUF_ADDR_W-1:0] last_addr;
+
+    qh_hs_chk #(
+        .WIDTH(FLIT_W + 4)
+    ) u_tx_hs (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (link_tx_valid[l]),
+        .ready  (link_tx_ready[l]),
+        .payload({link_tx_data[l], link_tx_sop[l], link_tx_eop[l], link_tx_vc[l], link_tx_ctrl[l]})
+    );
+
+    a_tx_quiet_in_reset :
+    assert property (@(posedge clk) !rst_n |-> !link_tx_valid[l]);
+
+    a_down_after_reset :
+    assert property (@(posedge clk) !rst_n |=> !link_up[l]);
+
+    a_data_when_up :
+    assert property (@(posedge clk) disable iff (!rst_n) send_data[l] |-> link_up[l]);
+
+    a_data_has_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     send_data[l] |-> credit_left[l][s_vc[l]] != '0);
+
+    // Consecutive buffer addresses within each VC
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        seen <= '0;
+      end else if (wr_valid[l]) begin
+        seen[wr_vc[l]] <= 1'b1;
+        last_addr[wr_vc[l]] <= wr_addr[l];
+      end
+    end
+
+    a_addr_consecutive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wr_valid[l] && seen[wr_vc[l]] |->
+                     wr_addr[l] == RXBUF_ADDR_W'(last_addr[wr_vc[l]] + 1'b1));
+
+    a_first_is_sop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     wr_valid[l] && !seen[wr_vc[l]] |-> wr_sop[l]);
+
+    for (genvar v = 0; v < N_VCS; v++) begin : g_vc
+      a_occupancy_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       occupancy[l][v] <= (RXBUF_ADDR_W + 1)'(RXBUF_FLITS));
+
+      a_free_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       free_valid && (free_buf == RXBUF_ID_W'(l * N_VCS + v)) |->
+                       (RXBUF_ADDR_W + 1)'(free_flits) <= occupancy[l][v]);
+    end
+  end
+
+endmodule
+
+bind qh_link qh_link_chk u_link_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .link_tx_valid(link_tx_valid),
+    .link_tx_ready(link_tx_ready),
+    .link_tx_data(link_tx_data),
+    .link_tx_sop(link_tx_sop),
+    .link_tx_eop(link_tx_eop),
+    .link_tx_vc(link_tx_vc),
+    .link_tx_ctrl(link_tx_ctrl),
+    .link_up(link_up),
+    .req_valid(path.req_valid),
+    .req_ready(path.req_ready),
+    .req_vc(path.req_vc),
+    .req_paths(path.req_paths),
+    .req_flits(path.req_flits),
+    .gnt_path(path.gnt_path),
+    .path_up(path.path_up),
+    .busy(u_grant.busy),
+    .s_valid(path.s_valid),
+    .s_ready(path.s_ready),
+    .s_data(path.s_data),
+    .s_sop(path.s_sop),
+    .s_eop(path.s_eop),
+    .s_vc(path.s_vc),
+    .send_data({
+      g_port[3].u_port.send_data,
+      g_port[2].u_port.send_data,
+      g_port[1].u_port.send_data,
+      g_port[0].u_port.send_data
+    }),
+    .credit_left({
+      g_port[3].u_port.credit_left,
+      g_port[2].u_port.credit_left,
+      g_port[1].u_port.credit_left,
+      g_port[0].u_port.credit_left
+    }),
+    .occupancy({
+      g_port[3].u_port.occ, g_port[2].u_port.occ, g_port[1].u_port.occ, g_port[0].u_port.occ
+    }),
+    .wr_valid(rxs.valid),
+    .wr_sop(rxs.sop),
+    .wr_vc(rxs.vc),
+    .wr_addr(rxs.addr),
+    .free_valid(rxbuf.free_valid),
+    .free_buf(rxbuf.free_buf),
+    .free_flits(rxbuf.free_flits)
+);
