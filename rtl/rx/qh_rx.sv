@@ -1,0 +1,439 @@
+// Receive checks and dispatch. Each frame on rxs takes a packet slot at its sop. The context
+// lookup and, for writes, the translation start as soon as the header is in, so that a host page
+// walk overlaps the rest of the frame, but nothing is acted on before the CRC has passed. Frames
+// then leave each buffer in arrival order as placement segments or frees, and a buffer whose
+// head still waits never holds up the other seven.
+module qh_rx
+  import qh_pkg::*;
+  import qh_rx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Node, payload limit and path width only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input qh_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    qh_rxstream_if.rx          rxs,
+    qh_ctx_lookup_if.requester lk,
+    qh_ctx_pin_if.holder       pin,
+    qh_tpt_if.requester        tpt,
+    qh_reseq_if.rx             chk,
+    qh_place_if.rx             plc,
+    qh_ack_if.rx               ack,
+
+    output qh_events_t ev
+);
+
+  localparam int unsigned QUEUE_DEPTH = 8;
+
+  // ---------------------------------------------------------------------------
+  // Capture per link
+  // ---------------------------------------------------------------------------
+
+  logic [N_LINKS-1:0] cap_new;
+  logic [N_LINKS-1:0][LOCAL_W-1:0] cap_new_slot;
+  logic [N_LINKS-1:0] cap_hdr;
+  logic [N_LINKS-1:0][LOCAL_W-1:0] cap_hdr_slot;
+  logic [N_LINKS-1:0] cap_hdr_vc;
+  qh_hdr_t cap_hdr_data[N_LINKS];
+  logic [N_LINKS-1:0] cap_end;
+  logic [N_LINKS-1:0][LOCAL_W-1:0] cap_end_slot;
+  logic [N_LINKS-1:0] cap_end_crc_ok;
+  logic [N_LINKS-1:0] cap_end_broken;
+  logic [N_LINKS-1:0][FRAME_FLITS_W-1:0] cap_end_flits;
+  logic [N_LINKS-1:0] cap_busy;
+
+  logic [N_RXBUF-1:0] head_valid;
+  logic [N_RXBUF-1:0] head_closed;
+  logic [N_RXBUF-1:0] head_slotted;
+  logic [N_RXBUF-1:0][LOCAL_W-1:0] head_slot;
+  logic [N_RXBUF-1:0][RXBUF_ADDR_W-1:0] head_start;
+  logic [N_RXBUF-1:0][FRAME_FLITS_W-1:0] head_flits;
+  logic [N_RXBUF-1:0] pop;
+
+  for (genvar l = 0; l < N_LINKS; l++) begin : g_cap
+    qh_rx_capture #(
+        .SLOTS(LINK_SLOTS),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_capture (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (rxs.valid[l]),
+        .in_data     (rxs.data[l]),
+        .in_sop      (rxs.sop[l]),
+        .in_eop      (rxs.eop[l]),
+        .in_vc       (rxs.vc[l]),
+        .in_addr     (rxs.addr[l]),
+        .new_valid   (cap_new[l]),
+        .new_slot    (cap_new_slot[l]),
+        .hdr_valid   (cap_hdr[l]),
+        .hdr_slot    (cap_hdr_slot[l]),
+        .hdr_vc      (cap_hdr_vc[l]),
+        .hdr         (cap_hdr_data[l]),
+        .end_valid   (cap_end[l]),
+        .end_slot    (cap_end_slot[l]),
+        .end_crc_ok  (cap_end_crc_ok[l]),
+        .end_broken  (cap_end_broken[l]),
+        .end_flits   (cap_end_flits[l]),
+        .head_valid  (head_valid[l*N_VCS+:N_VCS]),
+        .head_closed (head_closed[l*N_VCS+:N_VCS]),
+        .head_slotted(head_slotted[l*N_VCS+:N_VCS]),
+        .head_slot   (head_slot[l*N_VCS+:N_VCS]),
+        .head_start  (head_start[l*N_VCS+:N_VCS]),
+        .head_flits  (head_flits[l*N_VCS+:N_VCS]),
+        .pop         (pop[l*N_VCS+:N_VCS]),
+        .ev_busy     (cap_busy[l])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Header checks, one per link and cycle
+  // ---------------------------------------------------------------------------
+
+  logic [N_LINKS-1:0] hdr_field_ok;
+  logic [N_LINKS-1:0] hdr_node_ok;
+  logic [N_LINKS-1:0] hdr_is_ack;
+  logic [N_LINKS-1:0][FRAME_FLITS_W-1:0] hdr_expected;
+  logic [PLEN_W:0] max_len;
+
+  // Payloads past 4 KB would not fit a buffer, whatever the register says
+  assign max_len = (cfg.max_payload_log2 >= 4'd12) ? (PLEN_W + 1)'(MAX_PAYLOAD) :
+      (PLEN_W + 1)'(1) << cfg.max_payload_log2;
+
+  always_comb begin
+    for (int l = 0; l < N_LINKS; l++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      qh_hdr_t h;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic is_write;
+      logic on_vc;
+      h = cap_hdr_data[l];
+      is_write = (h.opcode == OP_WRITE) || (h.opcode == OP_WRITE_NOTIFY);
+      hdr_is_ack[l] = (h.opcode == OP_ACK);
+      on_vc = (is_write && (cap_hdr_vc[l] == 1'(VC_REQ))) ||
+          (hdr_is_ack[l] && (cap_hdr_vc[l] == 1'(VC_RSP)));
+      hdr_field_ok[l] = on_vc && ((PLEN_W + 1)'(h.len) <= max_len) &&
+          (!hdr_is_ack[l] || (h.len == '0));
+      hdr_node_ok[l] = (h.dst_node == cfg.node_id);
+      hdr_expected[l] = frame_flits(h.len, cfg.path_width_log2);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot table
+  // ---------------------------------------------------------------------------
+
+  packet_t slot_pkt[N_SLOTS];
+  logic [N_SLOTS-1:0][KEY_W-1:0] slot_rkey;
+  logic [N_SLOTS-1:0] slot_hdr_in;
+  logic [N_SLOTS-1:0] slot_field_ok;
+  logic [N_SLOTS-1:0] slot_node_ok;
+  logic [N_SLOTS-1:0] slot_is_ack;
+  logic [N_SLOTS-1:0][FRAME_FLITS_W-1:0] slot_expected;
+  logic [N_SLOTS-1:0] slot_ended;
+  logic [N_SLOTS-1:0] slot_crc_ok;
+  logic [N_SLOTS-1:0] slot_broken;
+  logic [N_SLOTS-1:0][FRAME_FLITS_W-1:0] slot_flits;
+
+  logic [N_SLOTS-1:0] lk_req;
+  logic [N_SLOTS-1:0] lk_wait;
+  logic [N_SLOTS-1:0] looked;
+  qh_ctx_status_e slot_status[N_SLOTS];
+  logic [N_SLOTS-1:0][CTX_IDX_W-1:0] slot_idx;
+  logic [N_SLOTS-1:0][PD_W-1:0] slot_pd;
+  logic [N_SLOTS-1:0][CQ_W-1:0] slot_rcq;
+  logic [N_SLOTS-1:0] slot_source_ok;
+
+  logic [N_SLOTS-1:0] tpt_req;
+  logic [N_SLOTS-1:0] tpt_wait;
+  logic [N_SLOTS-1:0] slot_fault;
+  logic [N_SLOTS-1:0] slot_second;
+  logic [N_SLOTS-1:0][PLEN_W-1:0] slot_remaining;
+  logic [N_SLOTS-1:0][ROFF_W-1:0] slot_offset;
+  logic [N_SLOTS-1:0][SEGS-1:0][AXI_AW-1:0] seg_paddr;
+  logic [N_SLOTS-1:0][SEGS-1:0][PLEN_W-1:0] seg_len;
+
+  phase_e slot_phase[N_SLOTS];
+  qh_chk_result_e slot_result[N_SLOTS];
+
+  // Request ports
+  logic lk_any;
+  logic [SLOT_W-1:0] lk_pick;
+  logic lk_load;
+  logic tpt_any;
+  logic [SLOT_W-1:0] tpt_pick;
+  logic tpt_load;
+
+  assign lk_load  = lk_any && (!lk.req_valid || lk.req_ready);
+  assign tpt_load = tpt_any && (!tpt.req_valid || tpt.req_ready);
+
+  qh_rx_rr #(
+      .N(N_SLOTS)
+  ) u_lk_rr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (lk_req),
+      .take (lk_load),
+      .any  (lk_any),
+      .grant(lk_pick)
+  );
+
+  qh_rx_rr #(
+      .N(N_SLOTS)
+  ) u_tpt_rr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (tpt_req),
+      .take (tpt_load),
+      .any  (tpt_any),
+      .grant(tpt_pick)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lk.req_valid  <= 1'b0;
+      tpt.req_valid <= 1'b0;
+    end else begin
+      if (lk_load) lk.req_valid <= 1'b1;
+      else if (lk.req_ready) lk.req_valid <= 1'b0;
+      if (tpt_load) tpt.req_valid <= 1'b1;
+      else if (tpt.req_ready) tpt.req_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lk_load) begin
+      lk.req_conn <= slot_pkt[lk_pick].dst_conn;
+      lk.req_tag  <= lk_pick;
+    end
+    if (tpt_load) begin
+      tpt.req_tag <= tpt_pick;
+      tpt.req_key <= slot_rkey[tpt_pick];
+      tpt.req_pd <= slot_pd[tpt_pick];
+      tpt.req_offset <= slot_offset[tpt_pick];
+      tpt.req_len <= slot_remaining[tpt_pick];
+    end
+  end
+
+  assign lk.req_long = 1'b0;
+  assign tpt.req_access = ACC_REMOTE_WRITE;
+
+  // Dispatch decisions
+  logic act;
+  logic [SLOT_W-1:0] act_slot;
+  logic act_slotted;
+  logic act_to_chk;
+  logic act_to_second;
+  logic [SLOT_W-1:0] chk_done_slot;
+
+  // Answers and phase changes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lk_req   <= '0;
+      lk_wait  <= '0;
+      tpt_req  <= '0;
+      tpt_wait <= '0;
+      for (int s = 0; s < N_SLOTS; s++) slot_phase[s] <= PH_DECIDE;
+    end else begin
+      for (int l = 0; l < N_LINKS; l++) begin
+        logic [SLOT_W-1:0] s;
+        s = {LINK_W'(l), cap_new_slot[l]};
+        if (cap_new[l]) begin
+          lk_req[s] <= 1'b0;
+          lk_wait[s] <= 1'b0;
+          tpt_req[s] <= 1'b0;
+          tpt_wait[s] <= 1'b0;
+          slot_phase[s] <= PH_DECIDE;
+        end
+        s = {LINK_W'(l), cap_hdr_slot[l]};
+        if (cap_hdr[l] && hdr_field_ok[l] && hdr_node_ok[l]) lk_req[s] <= 1'b1;
+      end
+
+      if (lk_load) begin
+        lk_req[lk_pick]  <= 1'b0;
+        lk_wait[lk_pick] <= 1'b1;
+      end
+
+      if (lk.resp_valid) begin
+        logic [SLOT_W-1:0] s;
+        s = SLOT_W'(lk.resp_tag);
+        lk_wait[s] <= 1'b0;
+        if ((lk.resp_status == CTX_HIT) && !slot_is_ack[s] &&
+            (lk.resp_ro.peer_node == slot_pkt[s].src_node) &&
+            (lk.resp_ro.peer_conn == slot_pkt[s].src_conn)) begin
+          tpt_req[s]  <= 1'b1;
+          tpt_wait[s] <= 1'b1;
+        end
+      end
+
+      if (tpt_load) tpt_req[tpt_pick] <= 1'b0;
+
+      if (tpt.resp_valid) begin
+        logic [SLOT_W-1:0] s;
+        logic rest;
+        s = SLOT_W'(tpt.resp_tag);
+        rest = (tpt.resp_status == TPT_OK) && !slot_second[s] &&
+            (tpt.resp_seg_len != '0) && (tpt.resp_seg_len < slot_remaining[s]);
+        tpt_req[s]  <= rest;
+        tpt_wait[s] <= rest;
+      end
+
+      if (chk.chk_resp_valid) slot_phase[chk_done_slot] <= PH_CHECKED;
+
+      if (act && act_slotted) begin
+        if (act_to_chk) slot_phase[act_slot] <= PH_WAIT_CHK;
+        else if (act_to_second) slot_phase[act_slot] <= PH_SECOND;
+      end
+    end
+  end
+
+  // Slot contents
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < N_LINKS; l++) begin
+      logic [SLOT_W-1:0] s;
+      s = {LINK_W'(l), cap_new_slot[l]};
+      if (cap_new[l]) begin
+        slot_hdr_in[s] <= 1'b0;
+        slot_ended[s] <= 1'b0;
+        looked[s] <= 1'b0;
+        slot_fault[s] <= 1'b0;
+        slot_second[s] <= 1'b0;
+      end
+
+      s = {LINK_W'(l), cap_hdr_slot[l]};
+      if (cap_hdr[l]) begin
+        slot_hdr_in[s] <= 1'b1;
+        slot_field_ok[s] <= hdr_field_ok[l];
+        slot_node_ok[s] <= hdr_node_ok[l];
+        slot_is_ack[s] <= hdr_is_ack[l];
+        slot_expected[s] <= hdr_expected[l];
+        slot_pkt[s].opcode <= cap_hdr_data[l].opcode;
+        slot_pkt[s].cmark <= cap_hdr_data[l].flags.cmark;
+        slot_pkt[s].nak <= cap_hdr_data[l].flags.nak;
+        slot_pkt[s].last <= cap_hdr_data[l].flags.last;
+        slot_pkt[s].path <= cap_hdr_data[l].path;
+        slot_pkt[s].src_node <= cap_hdr_data[l].src_node;
+        slot_pkt[s].src_conn <= cap_hdr_data[l].src_conn;
+        slot_pkt[s].dst_conn <= cap_hdr_data[l].dst_conn;
+        slot_pkt[s].psn <= cap_hdr_data[l].psn;
+        slot_pkt[s].len <= cap_hdr_data[l].len;
+        slot_pkt[s].aux <= cap_hdr_data[l].aux;
+        slot_rkey[s] <= cap_hdr_data[l].rkey;
+        slot_offset[s] <= cap_hdr_data[l].roffset;
+        slot_remaining[s] <= cap_hdr_data[l].len;
+      end
+
+      s = {LINK_W'(l), cap_end_slot[l]};
+      if (cap_end[l]) begin
+        slot_ended[s]  <= 1'b1;
+        slot_crc_ok[s] <= cap_end_crc_ok[l];
+        slot_broken[s] <= cap_end_broken[l];
+        slot_flits[s]  <= cap_end_flits[l];
+      end
+    end
+
+    if (lk.resp_valid) begin
+      logic [SLOT_W-1:0] s;
+      s = SLOT_W'(lk.resp_tag);
+      looked[s] <= 1'b1;
+      slot_status[s] <= lk.resp_status;
+      slot_idx[s] <= lk.resp_idx;
+      slot_pd[s] <= lk.resp_ro.pd;
+      slot_rcq[s] <= lk.resp_ro.rcq;
+      slot_source_ok[s] <= (lk.resp_ro.peer_node == slot_pkt[s].src_node) &&
+          (lk.resp_ro.peer_conn == slot_pkt[s].src_conn);
+    end
+
+    // A response covers the region up to a page end, so at most two cover 4 KB
+    if (tpt.resp_valid) begin
+      logic [SLOT_W-1:0] s;
+      logic covers;
+      s = SLOT_W'(tpt.resp_tag);
+      covers = (tpt.resp_seg_len >= slot_remaining[s]);
+      seg_paddr[s][slot_second[s]] <= tpt.resp_paddr;
+      seg_len[s][slot_second[s]]   <= covers ? slot_remaining[s] : tpt.resp_seg_len;
+      if (tpt.resp_status != TPT_OK) begin
+        slot_fault[s] <= 1'b1;
+      end else if (!covers) begin
+        if (slot_second[s] || (tpt.resp_seg_len == '0)) begin
+          slot_fault[s] <= 1'b1;
+        end else begin
+          slot_second[s] <= 1'b1;
+          slot_remaining[s] <= slot_remaining[s] - tpt.resp_seg_len;
+          slot_offset[s] <= slot_offset[s] + ROFF_W'(tpt.resp_seg_len);
+        end
+      end
+    end
+
+    if (chk.chk_resp_valid) slot_result[chk_done_slot] <= chk.chk_resp_result;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+
+  // Each slot's drop cause is worked out here, ahead of the head mux, to keep the dispatch
+  // path short
+
+  slot_view_t [N_SLOTS-1:0] view;
+
+  always_comb begin
+    for (int s = 0; s < N_SLOTS; s++) begin
+      logic crc_checked;
+      crc_checked = slot_ended[s] && !slot_broken[s] &&
+          (slot_flits[s] >= FRAME_FLITS_W'(HDR_FLITS + 1));
+      if (crc_checked && !slot_crc_ok[s]) view[s].cause = CAUSE_CRC;
+      else if (!slot_ended[s] || slot_broken[s] || !slot_hdr_in[s] ||
+               (slot_flits[s] != slot_expected[s]))
+        view[s].cause = CAUSE_FRAMING;
+      else if (!slot_field_ok[s]) view[s].cause = CAUSE_FIELD;
+      else if (!slot_node_ok[s]) view[s].cause = CAUSE_NODE;
+      else if ((slot_status[s] == CTX_INVALID) || (slot_status[s] == CTX_ERROR))
+        view[s].cause = CAUSE_CONN;
+      else if (slot_status[s] == CTX_BUSY) view[s].cause = CAUSE_BUSY;
+      else if (!slot_source_ok[s]) view[s].cause = CAUSE_SOURCE;
+      else view[s].cause = CAUSE_NONE;
+
+      view[s].pkt = slot_pkt[s];
+      view[s].pinned = looked[s] && (slot_status[s] == CTX_HIT);
+      view[s].is_ack = slot_is_ack[s];
+      view[s].waiting = lk_req[s] || lk_wait[s] || tpt_req[s] || tpt_wait[s];
+      view[s].idx = slot_idx[s];
+      view[s].rcq = slot_rcq[s];
+      view[s].fault = slot_fault[s];
+      view[s].second = slot_second[s];
+      view[s].seg_paddr = seg_paddr[s];
+      view[s].seg_len = seg_len[s];
+      view[s].phase = slot_phase[s];
+      view[s].result = slot_result[s];
+    end
+  end
+
+  qh_rx_dispatch u_dispatch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .head_valid   (head_valid),
+      .head_closed  (head_closed),
+      .head_slotted (head_slotted),
+      .head_slot    (head_slot),
+      .head_start   (head_start),
+      .head_flits   (head_flits),
+      .pop          (pop),
+      .view         (view),
+      .act          (act),
+      .act_slot     (act_slot),
+      .act_slotted  (act_slotted),
+      .act_to_chk   (act_to_chk),
+      .act_to_second(act_to_second),
+      .chk_done_slot(chk_done_slot),
+      .chk          (chk),
+      .plc          (plc),
+      .ack          (ack),
+      .pin          (pin),
+      .capture_busy (|cap_busy),
+      .ev           (ev)
+  );
+
+endmodule

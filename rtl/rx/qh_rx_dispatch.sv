@@ -1,0 +1,403 @@
+// Dispatch of the eight buffer heads, one action per cycle. A settled head is dropped, handed
+// to qh_rel as an acknowledgment, sent to qh_reseq for its sequence check, or placed. Every output
+// goes through a small FIFO, and a head is only picked when the FIFOs its action may use have
+// room, so a stalled neighbour holds up only the heads that need it. Head readiness is
+// registered to keep the mux chain short.
+module qh_rx_dispatch
+  import qh_pkg::*;
+  import qh_rx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Buffer heads from capture
+    input  logic [N_RXBUF-1:0]                    head_valid,
+    input  logic [N_RXBUF-1:0]                    head_closed,
+    input  logic [N_RXBUF-1:0]                    head_slotted,
+    input  logic [N_RXBUF-1:0][      LOCAL_W-1:0] head_slot,
+    input  logic [N_RXBUF-1:0][ RXBUF_ADDR_W-1:0] head_start,
+    input  logic [N_RXBUF-1:0][FRAME_FLITS_W-1:0] head_flits,
+    output logic [N_RXBUF-1:0]                    pop,
+
+    input slot_view_t [N_SLOTS-1:0] view,
+
+    // Phase changes of the slot acted on
+    output logic              act,
+    output logic [SLOT_W-1:0] act_slot,
+    output logic              act_slotted,
+    output logic              act_to_chk,
+    output logic              act_to_second,
+    output logic [SLOT_W-1:0] chk_done_slot,
+
+    qh_reseq_if.rx       chk,
+    qh_place_if.rx       plc,
+    qh_ack_if.rx         ack,
+    qh_ctx_pin_if.holder pin,
+
+    input  logic       capture_busy,
+    output qh_events_t ev
+);
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [CONN_W-1:0]    conn;
+    logic [PSN_W-1:0]     cum_psn;
+    logic                 nak;
+    qh_nak_e              reason;
+    logic [PSN_W-1:0]     nak_psn;
+    logic [N_PATHS-1:0]   marks;
+  } ack_t;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [PSN_W-1:0]     psn;
+  } chk_req_t;
+
+  logic act_pop;
+
+
+  logic plc_push;
+  qh_place_cmd_t plc_cmd;
+  logic ack_push;
+  ack_t ack_entry;
+  ack_t ack_out;
+  logic chk_push;
+  chk_req_t chk_entry;
+  chk_req_t chk_out;
+  logic wait_in_ready;
+  logic [SLOT_W-1:0] wait_out;
+
+  logic plc_room;
+  logic chk_room;
+  logic ack_room;
+  logic [N_RXBUF-1:0] ready_q;
+  logic [N_RXBUF-1:0] eligible;
+  logic last_act;
+  logic [RXBUF_ID_W-1:0] last_buf;
+
+  logic [2:0] plc_count;
+  logic [2:0] ack_count;
+  logic [2:0] chk_count;
+
+  // Watched by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLOT_W:0] wait_count;
+  logic wait_out_valid;
+  logic plc_in_ready;
+  logic ack_in_ready;
+  logic chk_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [N_RXBUF-1:0] head_ready;
+  logic [RXBUF_ID_W-1:0] act_buf;
+  logic any_ready;
+
+  // Room for two, because the readiness below is a cycle old when it is used
+  assign plc_room = (plc_count <= 3'd2);
+  assign chk_room = (chk_count <= 3'd2) && wait_in_ready;
+  assign ack_room = (ack_count <= 3'd2);
+
+  always_comb begin
+    for (int b = 0; b < N_RXBUF; b++) begin
+      logic [SLOT_W-1:0] s;
+      logic settled;
+      logic deciding;
+      s = {LINK_W'(b / N_VCS), head_slot[b]};
+      settled = !view[s].waiting && (view[s].phase != PH_WAIT_CHK);
+      deciding = head_slotted[b] && (view[s].phase == PH_DECIDE);
+      head_ready[b] = plc_room && head_valid[b] && head_closed[b] &&
+          (!head_slotted[b] || settled) && (!deciding || (view[s].is_ack ? ack_room : chk_room));
+    end
+  end
+
+  // A head only turns ready by itself, so a registered readiness is safe once the buffer acted
+  // on in the last cycle is left out
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q  <= '0;
+      last_act <= 1'b0;
+      last_buf <= '0;
+    end else begin
+      ready_q  <= head_ready;
+      last_act <= act;
+      last_buf <= act_buf;
+    end
+  end
+
+  assign eligible = ready_q & ~(last_act ? N_RXBUF'(1) << last_buf : '0);
+
+  qh_rx_rr #(
+      .N(N_RXBUF)
+  ) u_head_rr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (eligible),
+      .take (act),
+      .any  (any_ready),
+      .grant(act_buf)
+  );
+
+  assign act = any_ready;
+  assign act_slot = {act_buf[RXBUF_ID_W-1:1], head_slot[act_buf]};
+  assign act_slotted = head_slotted[act_buf];
+
+  // The source fields were checked at lookup time
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_view_t sv;
+  packet_t pkt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cause_e cause;
+  logic pinned;
+  qh_ack_aux_t aux;
+
+  assign sv = view[act_slot];
+  assign pkt = sv.pkt;
+  assign aux = qh_ack_aux_t'(pkt.aux);
+  assign cause = sv.cause;
+  assign pinned = sv.pinned;
+
+  // Action for the chosen head
+  logic do_free;
+  logic do_place;
+  logic do_ack;
+  logic do_pin;
+  logic do_reack;
+  logic do_fault;
+  logic place_second;
+  qh_events_t act_ev;
+
+  always_comb begin
+    do_free = 1'b0;
+    do_place = 1'b0;
+    do_ack = 1'b0;
+    do_pin = 1'b0;
+    do_reack = 1'b0;
+    do_fault = 1'b0;
+    place_second = 1'b0;
+    act_to_chk = 1'b0;
+    act_to_second = 1'b0;
+    act_pop = 1'b0;
+    act_ev = '0;
+
+    if (!act_slotted) begin
+      do_free = 1'b1;
+      act_pop = 1'b1;
+    end else begin
+      unique case (sv.phase)
+        PH_DECIDE: begin
+          if (cause != CAUSE_NONE) begin
+            do_free = 1'b1;
+            do_pin  = pinned;
+            act_pop = 1'b1;
+            unique case (cause)
+              CAUSE_CRC: act_ev[EV_DROP_CRC] = 1'b1;
+              CAUSE_FRAMING: act_ev[EV_DROP_FRAMING] = 1'b1;
+              CAUSE_FIELD: act_ev[EV_DROP_FIELD] = 1'b1;
+              CAUSE_NODE: act_ev[EV_DROP_NODE] = 1'b1;
+              CAUSE_CONN: act_ev[EV_DROP_CONN] = 1'b1;
+              CAUSE_BUSY: act_ev[EV_DROP_BUSY] = 1'b1;
+              default: act_ev[EV_DROP_SOURCE] = 1'b1;
+            endcase
+          end else if (sv.is_ack) begin
+            do_free = 1'b1;
+            do_ack = 1'b1;
+            do_pin = 1'b1;
+            act_pop = 1'b1;
+            act_ev[EV_RX_ACK] = 1'b1;
+            act_ev[EV_RX_NAK] = pkt.nak;
+          end else begin
+            act_to_chk = 1'b1;
+          end
+        end
+        PH_CHECKED: begin
+          if (sv.result == CHK_DUP) begin
+            do_free = 1'b1;
+            do_pin = 1'b1;
+            do_reack = 1'b1;
+            act_pop = 1'b1;
+            act_ev[EV_DROP_DUP] = 1'b1;
+          end else if (sv.result != CHK_NEW) begin
+            do_free = 1'b1;
+            do_pin = 1'b1;
+            act_pop = 1'b1;
+            act_ev[EV_DROP_WINDOW] = 1'b1;
+          end else if (sv.fault) begin
+            do_free = 1'b1;
+            do_pin = 1'b1;
+            do_fault = 1'b1;
+            act_pop = 1'b1;
+            act_ev[EV_PROT_FAULT] = 1'b1;
+          end else begin
+            do_place = 1'b1;
+            act_to_second = sv.second;
+            act_pop = !sv.second;
+            act_ev[EV_RX_PKT] = !sv.second;
+          end
+        end
+        PH_SECOND: begin
+          do_place = 1'b1;
+          place_second = 1'b1;
+          act_pop = 1'b1;
+          act_ev[EV_RX_PKT] = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    pop = '0;
+    if (act && act_pop) pop[act_buf] = 1'b1;
+  end
+
+  // Commands
+  always_comb begin
+    plc_cmd = '0;
+    plc_cmd.buf_id = act_buf;
+    plc_cmd.frame_start = head_start[act_buf];
+    plc_cmd.frame_flits = head_flits[act_buf];
+    if (do_place) begin
+      plc_cmd.kind = PLC_PLACE;
+      plc_cmd.src_offset = place_second ? sv.seg_len[0] : '0;
+      plc_cmd.len = sv.seg_len[place_second];
+      plc_cmd.paddr = sv.seg_paddr[place_second];
+      plc_cmd.last_seg = place_second || !sv.second;
+      plc_cmd.report = plc_cmd.last_seg;
+      plc_cmd.idx = sv.idx;
+      plc_cmd.psn = pkt.psn;
+      plc_cmd.has_record = plc_cmd.last_seg && pkt.last && (pkt.opcode == OP_WRITE_NOTIFY);
+      plc_cmd.record.cq = sv.rcq;
+      plc_cmd.record.opcode = CQE_OP_RECV_NOTIFY;
+      plc_cmd.record.imm = pkt.aux;
+      plc_cmd.record.length = 32'(pkt.len);
+      plc_cmd.record.conn = pkt.dst_conn;
+    end else begin
+      plc_cmd.kind = PLC_FREE;
+    end
+  end
+
+  assign plc_push = act && (do_free || do_place);
+  assign ack_push = act && do_ack;
+  assign chk_push = act && act_to_chk;
+
+  always_comb begin
+    ack_entry.idx = sv.idx;
+    ack_entry.conn = pkt.dst_conn;
+    ack_entry.cum_psn = pkt.psn;
+    ack_entry.nak = pkt.nak;
+    ack_entry.reason = qh_nak_e'(aux.reason);
+    ack_entry.nak_psn = aux.nak_psn;
+    ack_entry.marks = aux.marks;
+    chk_entry.idx = sv.idx;
+    chk_entry.psn = pkt.psn;
+  end
+
+  qh_fifo #(
+      .WIDTH($bits(qh_place_cmd_t)),
+      .DEPTH(4)
+  ) u_plc_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (plc_push),
+      .in_ready (plc_in_ready),
+      .in_data  (plc_cmd),
+      .out_valid(plc.valid),
+      .out_ready(plc.ready),
+      .out_data (plc.cmd),
+      .count    (plc_count)
+  );
+
+  qh_fifo #(
+      .WIDTH($bits(ack_t)),
+      .DEPTH(4)
+  ) u_ack_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ack_push),
+      .in_ready (ack_in_ready),
+      .in_data  (ack_entry),
+      .out_valid(ack.valid),
+      .out_ready(ack.ready),
+      .out_data (ack_out),
+      .count    (ack_count)
+  );
+
+  assign ack.idx = ack_out.idx;
+  assign ack.conn = ack_out.conn;
+  assign ack.cum_psn = ack_out.cum_psn;
+  assign ack.nak = ack_out.nak;
+  assign ack.nak_reason = ack_out.reason;
+  assign ack.nak_psn = ack_out.nak_psn;
+  assign ack.marks = ack_out.marks;
+
+  qh_fifo #(
+      .WIDTH($bits(chk_req_t)),
+      .DEPTH(4)
+  ) u_chk_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chk_push),
+      .in_ready (chk_in_ready),
+      .in_data  (chk_entry),
+      .out_valid(chk.chk_valid),
+      .out_ready(chk.chk_ready),
+      .out_data (chk_out),
+      .count    (chk_count)
+  );
+
+  assign chk.chk_idx = chk_out.idx;
+  assign chk.chk_psn = chk_out.psn;
+
+  // Checks are answered in request order, so the slots waiting for them form a queue
+  qh_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(N_SLOTS)
+  ) u_wait_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chk_push),
+      .in_ready (wait_in_ready),
+      .in_data  (act_slot),
+      .out_valid(wait_out_valid),
+      .out_ready(chk.chk_resp_valid),
+      .out_data (wait_out),
+      .count    (wait_count)
+  );
+
+  assign chk_done_slot = wait_out;
+
+  // Pin releases, sequence side ports and events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pin.valid <= 1'b0;
+      chk.reack_valid <= 1'b0;
+      chk.nak_valid <= 1'b0;
+      chk.clr_valid <= 1'b0;
+      chk.mark_valid <= 1'b0;
+      ev <= '0;
+    end else begin
+      pin.valid <= act && do_pin;
+      chk.reack_valid <= act && do_reack;
+      chk.nak_valid <= act && do_fault;
+      chk.clr_valid <= act && do_fault;
+      chk.mark_valid <= chk_push && pkt.cmark;
+      ev <= (act ? act_ev : '0);
+      ev[EV_DROP_BUSY] <= (act && act_ev[EV_DROP_BUSY]) || capture_busy;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pin.idx <= sv.idx;
+    chk.reack_idx <= sv.idx;
+    chk.nak_idx <= sv.idx;
+    chk.nak_reason <= NAK_ACCESS;
+    chk.nak_psn <= pkt.psn;
+    chk.clr_idx <= sv.idx;
+    chk.clr_psn <= pkt.psn;
+    chk.mark_idx <= sv.idx;
+    chk.mark_path <= pkt.path;
+  end
+
+  assign pin.acquire = 1'b0;
+  assign pin.is_long = 1'b0;
+
+endmodule
