@@ -1,0 +1,95 @@
+// Checker bound into qh_rel
+module qh_rel_chk
+  import qh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic fill_valid,
+    input logic fill_q_room,
+    input logic lerr_valid,
+    input logic lerr_q_room,
+    input logic cqe_push,
+    input logic cqe_room,
+    input logic cqe_valid,
+    input logic cqe_ready,
+    input logic [CQ_W-1:0] cqe_cq,
+    input qh_cqe_t cqe_entry,
+    input logic msg_valid,
+    input logic msg_ready,
+    input logic [15:0] msg_npkts,
+    input logic msg_resp_valid,
+    input logic adm_valid,
+    input logic adm_ready,
+    input logic adm_resp_valid,
+    input logic chain_valid,
+    input logic chain_ready,
+    input logic chain_resp_valid,
+    input logic gather_valid,
+    input logic [CTX_ENTRIES-1:0][3:0] count
+);
+
+  a_fill_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> fill_q_room);
+
+  a_lerr_room :
+  assert property (@(posedge clk) disable iff (!rst_n) lerr_valid |-> lerr_q_room);
+
+  a_cqe_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cqe_push |-> cqe_room);
+
+  a_msg_npkts :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> msg_npkts != '0);
+
+  a_msg_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   msg_valid && msg_ready |-> ##2 msg_resp_valid);
+
+  a_adm_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   adm_valid && adm_ready |-> ##2 adm_resp_valid);
+
+  a_chain_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chain_valid && chain_ready |-> ##2 chain_resp_valid);
+
+  a_gather_not_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gather_valid |-> !msg_ready && !adm_ready && !chain_ready);
+
+  a_cqe_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cqe_valid && !cqe_ready |=> cqe_valid && $stable(cqe_cq) && $stable(cqe_entry));
+
+  for (genvar i = 0; i < CTX_ENTRIES; i++) begin : g_count
+    a_table_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) count[i] <= 4'(MSG_TABLE));
+  end
+
+endmodule
+
+bind qh_rel qh_rel_chk u_rel_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fill_valid      (fill.fill_valid),
+    .fill_q_room     (fill_q_room),
+    .lerr_valid      (tx.lerr_valid),
+    .lerr_q_room     (lerr_q_room),
+    .cqe_push        (cqe_push),
+    .cqe_room        (cqe_room),
+    .cqe_valid       (cqe.valid),
+    .cqe_ready       (cqe.ready),
+    .cqe_cq          (cqe.cq),
+    .cqe_entry       (cqe.cqe),
+    .msg_valid       (tx.msg_valid),
+    .msg_ready       (tx.msg_ready),
+    .msg_npkts       (tx.msg_npkts),
+    .msg_resp_valid  (tx.msg_resp_valid),
+    .adm_valid       (tx.adm_valid),
+    .adm_ready       (tx.adm_ready),
+    .adm_resp_valid  (tx.adm_resp_valid),
+    .chain_valid     (tx.chain_valid),
+    .chain_ready     (tx.chain_ready),
+    .chain_resp_valid(tx.chain_resp_valid),
+    .gather_valid    (fill.gather_valid),
+    .count           (count)
+);
