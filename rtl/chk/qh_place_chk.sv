@@ -1,0 +1,123 @@
+// Checker bound into qh_place
+module qh_place_chk
+  import qh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                plc_valid,
+    input logic                                plc_ready,
+    input qh_place_cmd_t                       plc_cmd,
+    input logic                                aw_valid,
+    input logic                                aw_ready,
+    input logic          [         AXI_AW-1:0] aw_addr,
+    input logic          [       AXI_LENW-1:0] aw_len,
+    input logic          [   CLIENT_TAG_W-1:0] aw_tag,
+    input logic                                w_valid,
+    input logic                                w_ready,
+    input logic          [AXI_DW+AXI_SW+1-1:0] w_payload,
+    input logic                                b_valid,
+    input logic          [   CLIENT_TAG_W-1:0] b_tag,
+    input logic                                placed_valid,
+    input logic                                placed_ready,
+    input logic          [PSN_W+CTX_IDX_W-1:0] placed_payload,
+    input logic                                w_push,
+    input logic                                w_in_ready,
+    input logic                                aw_push,
+    input logic                                aw_in_ready,
+    input logic          [               15:0] trk_busy
+);
+
+  qh_hs_chk #(
+      .WIDTH($bits(qh_place_cmd_t))
+  ) u_plc (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (plc_valid),
+      .ready  (plc_ready),
+      .payload(plc_cmd)
+  );
+
+  qh_hs_chk #(
+      .WIDTH(AXI_AW + AXI_LENW + CLIENT_TAG_W)
+  ) u_aw (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (aw_valid),
+      .ready  (aw_ready),
+      .payload({aw_addr, aw_len, aw_tag})
+  );
+
+  qh_hs_chk #(
+      .WIDTH(AXI_DW + AXI_SW + 1)
+  ) u_w (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (w_valid),
+      .ready  (w_ready),
+      .payload(w_payload)
+  );
+
+  qh_hs_chk #(
+      .WIDTH(PSN_W + CTX_IDX_W)
+  ) u_placed (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (placed_valid),
+      .ready  (placed_ready),
+      .payload(placed_payload)
+  );
+
+  // Bursts
+  a_burst_length :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> aw_len < AXI_LENW'(AXI_MAX_BEATS));
+
+  a_burst_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   aw_valid |-> 7'(aw_addr[11:6]) + 7'(aw_len) < 7'd64);
+
+  a_burst_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> aw_addr[5:0] == '0);
+
+  // The credit rules keep both FIFOs from overflowing
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) w_push |-> w_in_ready);
+
+  a_burst_room :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_push |-> aw_in_ready);
+
+  // Every B response belongs to a tracker with bursts outstanding
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   b_valid |-> b_tag[7:4] == '0 && trk_busy[b_tag[3:0]]);
+
+  a_no_accept_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !plc_ready && !aw_valid && !w_valid);
+
+endmodule
+
+bind qh_place qh_place_chk u_place_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .plc_valid     (plc.valid),
+    .plc_ready     (plc.ready),
+    .plc_cmd       (plc.cmd),
+    .aw_valid      (wr.aw_valid),
+    .aw_ready      (wr.aw_ready),
+    .aw_addr       (wr.aw_addr),
+    .aw_len        (wr.aw_len),
+    .aw_tag        (wr.aw_tag),
+    .w_valid       (wr.w_valid),
+    .w_ready       (wr.w_ready),
+    .w_payload     ({wr.w_data, wr.w_strb, wr.w_last}),
+    .b_valid       (wr.b_valid),
+    .b_tag         (wr.b_tag),
+    .placed_valid  (placed.valid),
+    .placed_ready  (placed.ready),
+    .placed_payload({placed.psn, placed.idx}),
+    .w_push        (w_push),
+    .w_in_ready    (w_in_ready),
+    .aw_push       (aw_push),
+    .aw_in_ready   (aw_in_ready),
+    .trk_busy      (trk_busy)
+);

@@ -1,0 +1,151 @@
+// Checker bound into qh_tpt
+module qh_tpt_chk
+  import qh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                              tx_req_valid,
+    input logic                                              tx_req_ready,
+    input logic           [                             4:0] tx_req_access,
+    input logic           [4+KEY_W+PD_W+5+ROFF_W+PLEN_W-1:0] tx_req_payload,
+    input logic                                              tx_resp_valid,
+    input qh_tpt_status_e                                    tx_resp_status,
+    input logic           [                      AXI_AW-1:0] tx_resp_paddr,
+    input logic           [                      PLEN_W-1:0] tx_resp_seg_len,
+    input logic                                              rx_req_valid,
+    input logic                                              rx_req_ready,
+    input logic           [                             4:0] rx_req_access,
+    input logic           [4+KEY_W+PD_W+5+ROFF_W+PLEN_W-1:0] rx_req_payload,
+    input logic                                              rx_resp_valid,
+    input qh_tpt_status_e                                    rx_resp_status,
+    input logic           [                      AXI_AW-1:0] rx_resp_paddr,
+    input logic           [                      PLEN_W-1:0] rx_resp_seg_len,
+
+    input logic                    ar_valid,
+    input logic                    ar_ready,
+    input logic [      AXI_AW-1:0] ar_addr,
+    input logic [    AXI_LENW-1:0] ar_len,
+    input logic [CLIENT_TAG_W-1:0] ar_tag,
+    input logic                    r_valid,
+    input logic [CLIENT_TAG_W-1:0] r_tag,
+    input logic [             3:0] walk_waiting
+);
+
+  qh_hs_chk #(
+      .WIDTH(4 + KEY_W + PD_W + 5 + ROFF_W + PLEN_W)
+  ) u_tx_req (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (tx_req_valid),
+      .ready  (tx_req_ready),
+      .payload(tx_req_payload)
+  );
+
+  qh_hs_chk #(
+      .WIDTH(4 + KEY_W + PD_W + 5 + ROFF_W + PLEN_W)
+  ) u_rx_req (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (rx_req_valid),
+      .ready  (rx_req_ready),
+      .payload(rx_req_payload)
+  );
+
+  qh_hs_chk #(
+      .WIDTH(AXI_AW + AXI_LENW + CLIENT_TAG_W)
+  ) u_ar (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (ar_valid),
+      .ready  (ar_ready),
+      .payload({ar_addr, ar_len, ar_tag})
+  );
+
+  // Requests
+  a_tx_access_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_req_valid |-> $onehot(tx_req_access));
+
+  a_rx_access_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_req_valid |-> $onehot(rx_req_access));
+
+  a_no_accept_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !tx_req_ready && !rx_req_ready && !ar_valid);
+
+  // Responses
+  a_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tx_resp_valid && rx_resp_valid));
+
+  a_tx_fault_no_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tx_resp_valid && tx_resp_status != TPT_OK |-> tx_resp_paddr == '0 &&
+                   tx_resp_seg_len == '0);
+
+  a_rx_fault_no_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rx_resp_valid && rx_resp_status != TPT_OK |-> rx_resp_paddr == '0 &&
+                   rx_resp_seg_len == '0);
+
+  a_tx_within_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tx_resp_valid |-> 13'(tx_resp_paddr[11:0]) + tx_resp_seg_len <= 13'd4096);
+
+  a_rx_within_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rx_resp_valid |-> 13'(rx_resp_paddr[11:0]) + rx_resp_seg_len <= 13'd4096);
+
+  // Table reads
+  a_ar_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar_len == '0);
+
+  a_ar_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar_addr[5:0] == '0);
+
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r_valid |-> r_tag[7:2] == '0 && walk_waiting[r_tag[1:0]]);
+
+endmodule
+
+bind qh_tpt qh_tpt_chk u_tpt_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tx_req_valid(tx_req.req_valid),
+    .tx_req_ready(tx_req.req_ready),
+    .tx_req_access(tx_req.req_access),
+    .tx_req_payload({
+      tx_req.req_tag,
+      tx_req.req_key,
+      tx_req.req_pd,
+      tx_req.req_access,
+      tx_req.req_offset,
+      tx_req.req_len
+    }),
+    .tx_resp_valid(tx_req.resp_valid),
+    .tx_resp_status(tx_req.resp_status),
+    .tx_resp_paddr(tx_req.resp_paddr),
+    .tx_resp_seg_len(tx_req.resp_seg_len),
+    .rx_req_valid(rx_req.req_valid),
+    .rx_req_ready(rx_req.req_ready),
+    .rx_req_access(rx_req.req_access),
+    .rx_req_payload({
+      rx_req.req_tag,
+      rx_req.req_key,
+      rx_req.req_pd,
+      rx_req.req_access,
+      rx_req.req_offset,
+      rx_req.req_len
+    }),
+    .rx_resp_valid(rx_req.resp_valid),
+    .rx_resp_status(rx_req.resp_status),
+    .rx_resp_paddr(rx_req.resp_paddr),
+    .rx_resp_seg_len(rx_req.resp_seg_len),
+    .ar_valid(rd.ar_valid),
+    .ar_ready(rd.ar_ready),
+    .ar_addr(rd.ar_addr),
+    .ar_len(rd.ar_len),
+    .ar_tag(rd.ar_tag),
+    .r_valid(rd.r_valid),
+    .r_tag(rd.r_tag),
+    .walk_waiting(walk_waiting)
+);
