@@ -1,0 +1,858 @@
+// Receive window per cached context. Checks, marks, clears and placed reports share one
+// three-stage pipeline over the window RAM: stage 0 reads, stage 1 applies the operation and
+// rotates the placed map to the cumulative point, stage 2 finds the first hole, advances the
+// cumulative point, clears the passed bits and writes back. An operation on the entry that is in
+// stage 1 waits a cycle; stage 2 writes reach the next read through a bypass register.
+// Acknowledgments are coalesced per entry by count and by a scanning timer, and completion
+// records parked by write-with-notification packets are released in PSN order.
+module qh_reseq
+  import qh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input qh_cfg_t cfg,
+
+    qh_reseq_if.reseq     chk,
+    qh_placed_if.reseq    placed,
+    qh_ctx_fill_if.reseq  fill,
+    qh_ctx_pin_if.holder  pin,
+    qh_ackreq_if.reseq    ackreq,
+    qh_cqe_if.producer    cqe,
+    output qh_events_t    ev
+);
+
+  localparam int unsigned POOL = 64;
+  localparam int unsigned POOL_W = 6;
+  localparam int unsigned SIDE_DEPTH = 8;
+
+  typedef enum logic [3:0] {
+    STEP_NONE,
+    STEP_GATHER,
+    STEP_FILL,
+    STEP_CLEAR,
+    STEP_REACK,
+    STEP_NAK,
+    STEP_MARK,
+    STEP_ACKSENT,
+    STEP_PLACED,
+    STEP_CHECK
+  } reseq_step_e;
+
+  // Per-entry state, kept twice: once for the pipeline and once for the acknowledgment builder
+  typedef struct packed {
+    logic [CONN_W-1:0] conn;
+    logic [NODE_W-1:0] peer_node;
+    logic [CONN_W-1:0] peer_conn;
+    logic              sprayed;
+    logic [PATH_W-1:0] path;
+    logic [PSN_W-1:0]  epsn;
+    logic [7:0]        unacked;
+    logic [N_PATHS-1:0] marks;
+    logic              nak;
+    qh_nak_e           nak_reason;
+    logic [PSN_W-1:0]  nak_psn;
+  } rcv_state_t;
+
+  typedef struct packed {
+    logic [CONN_W-1:0]    conn;
+    logic [PSN_W-1:0]     psn;
+    qh_rcv_record_t       record;
+  } park_t;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [CONN_W-1:0]    conn;
+    qh_ctx_rec_t          rec;
+  } fill_entry_t;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [PSN_W-1:0]     psn;
+    qh_nak_e              reason;
+    logic [PATH_W-1:0]    path;
+  } side_t;
+
+  typedef struct packed {
+    logic [CONN_W-1:0] conn;
+    logic [PSN_W-1:0]  from;
+    logic [8:0]        span;
+  } advance_t;
+
+  // ---------------------------------------------------------------------------
+  // Side queues for requests that come without a ready
+  // ---------------------------------------------------------------------------
+
+  logic        fill_q_valid;
+  logic        fill_q_ready;
+  fill_entry_t fill_q;
+
+  // One entry layout serves every side queue, and each uses only some of its fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        clear_q_valid;
+  logic        clear_q_ready;
+  side_t       clear_q;
+  logic        reack_q_valid;
+  logic        reack_q_ready;
+  side_t       reack_q;
+  logic        nak_q_valid;
+  logic        nak_q_ready;
+  side_t       nak_q;
+  logic        mark_q_valid;
+  logic        mark_q_ready;
+  side_t       mark_q;
+  logic        acksent_q_valid;
+  logic        acksent_q_ready;
+  side_t       acksent_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        acksent_push;
+  side_t       acksent_in;
+
+  // Read only by the bound checker, apart from the ack-sent room
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [5:0]  side_room;
+  logic        adv_room;
+  logic        park_drop;
+  logic [1:0] fifo_level_1;
+  logic [$clog2(SIDE_DEPTH+1)-1:0] fifo_level_2;
+  logic [$clog2(SIDE_DEPTH+1)-1:0] fifo_level_3;
+  logic [$clog2(SIDE_DEPTH+1)-1:0] fifo_level_4;
+  logic [$clog2(SIDE_DEPTH+1)-1:0] fifo_level_5;
+  logic [$clog2(SIDE_DEPTH+1)-1:0] fifo_level_6;
+  logic [$clog2(SIDE_DEPTH+1)-1:0] fifo_level_7;
+  logic [2:0] fifo_level_8;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  qh_fifo #(
+      .WIDTH($bits(fill_entry_t)),
+      .DEPTH(2)
+  ) u_fill_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fill.fill_valid),
+      .in_ready (side_room[0]),
+      .in_data  ({fill.fill_idx, fill.fill_conn, fill.fill_rec}),
+      .out_valid(fill_q_valid),
+      .out_ready(fill_q_ready),
+      .out_data (fill_q),
+      .count    (fifo_level_1)
+  );
+
+  qh_fifo #(
+      .WIDTH($bits(side_t)),
+      .DEPTH(SIDE_DEPTH)
+  ) u_clear_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chk.clr_valid),
+      .in_ready (side_room[1]),
+      .in_data  ({chk.clr_idx, chk.clr_psn, NAK_NONE, PATH_W'(0)}),
+      .out_valid(clear_q_valid),
+      .out_ready(clear_q_ready),
+      .out_data (clear_q),
+      .count    (fifo_level_2)
+  );
+
+  qh_fifo #(
+      .WIDTH($bits(side_t)),
+      .DEPTH(SIDE_DEPTH)
+  ) u_reack_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chk.reack_valid),
+      .in_ready (side_room[2]),
+      .in_data  ({chk.reack_idx, PSN_W'(0), NAK_NONE, PATH_W'(0)}),
+      .out_valid(reack_q_valid),
+      .out_ready(reack_q_ready),
+      .out_data (reack_q),
+      .count    (fifo_level_3)
+  );
+
+  qh_fifo #(
+      .WIDTH($bits(side_t)),
+      .DEPTH(SIDE_DEPTH)
+  ) u_nak_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chk.nak_valid),
+      .in_ready (side_room[3]),
+      .in_data  ({chk.nak_idx, chk.nak_psn, chk.nak_reason, PATH_W'(0)}),
+      .out_valid(nak_q_valid),
+      .out_ready(nak_q_ready),
+      .out_data (nak_q),
+      .count    (fifo_level_4)
+  );
+
+  qh_fifo #(
+      .WIDTH($bits(side_t)),
+      .DEPTH(SIDE_DEPTH)
+  ) u_mark_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chk.mark_valid),
+      .in_ready (side_room[4]),
+      .in_data  ({chk.mark_idx, PSN_W'(0), NAK_NONE, chk.mark_path}),
+      .out_valid(mark_q_valid),
+      .out_ready(mark_q_ready),
+      .out_data (mark_q),
+      .count    (fifo_level_5)
+  );
+
+  qh_fifo #(
+      .WIDTH($bits(side_t)),
+      .DEPTH(SIDE_DEPTH)
+  ) u_acksent_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (acksent_push),
+      .in_ready (side_room[5]),
+      .in_data  (acksent_in),
+      .out_valid(acksent_q_valid),
+      .out_ready(acksent_q_ready),
+      .out_data (acksent_q),
+      .count    (fifo_level_6)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: pick one operation
+  // ---------------------------------------------------------------------------
+
+  reseq_step_e          s0_op;
+  logic [CTX_IDX_W-1:0] s0_idx;
+  reseq_step_e          s1_op;
+  logic [CTX_IDX_W-1:0] s1_idx;
+  reseq_step_e          s2_op;
+  logic [CTX_IDX_W-1:0] s2_idx;
+
+  function automatic logic busy_entry(input reseq_step_e op, input logic [CTX_IDX_W-1:0] op_idx,
+                                      input logic [CTX_IDX_W-1:0] idx);
+    return op != STEP_NONE && op_idx == idx;
+  endfunction
+
+  always_comb begin
+    s0_op = STEP_NONE;
+    s0_idx = '0;
+    if (fill.gather_valid) begin
+      s0_op = STEP_GATHER;
+      s0_idx = fill.gather_idx;
+    end else if (fill_q_valid && !busy_entry(s1_op, s1_idx, fill_q.idx)) begin
+      s0_op = STEP_FILL;
+      s0_idx = fill_q.idx;
+    end else if (clear_q_valid && !busy_entry(s1_op, s1_idx, clear_q.idx)) begin
+      s0_op = STEP_CLEAR;
+      s0_idx = clear_q.idx;
+    end else if (nak_q_valid && !busy_entry(s1_op, s1_idx, nak_q.idx)) begin
+      s0_op = STEP_NAK;
+      s0_idx = nak_q.idx;
+    end else if (reack_q_valid && !busy_entry(s1_op, s1_idx, reack_q.idx)) begin
+      s0_op = STEP_REACK;
+      s0_idx = reack_q.idx;
+    end else if (mark_q_valid && !busy_entry(s1_op, s1_idx, mark_q.idx)) begin
+      s0_op = STEP_MARK;
+      s0_idx = mark_q.idx;
+    end else if (acksent_q_valid && !busy_entry(s1_op, s1_idx, acksent_q.idx)) begin
+      s0_op = STEP_ACKSENT;
+      s0_idx = acksent_q.idx;
+    end else if (placed.valid && !busy_entry(s1_op, s1_idx, placed.idx)) begin
+      s0_op = STEP_PLACED;
+      s0_idx = placed.idx;
+    end else if (chk.chk_valid && !busy_entry(s1_op, s1_idx, chk.chk_idx)) begin
+      s0_op = STEP_CHECK;
+      s0_idx = chk.chk_idx;
+    end
+  end
+
+  assign fill_q_ready = (s0_op == STEP_FILL);
+  assign clear_q_ready = (s0_op == STEP_CLEAR);
+  assign nak_q_ready = (s0_op == STEP_NAK);
+  assign reack_q_ready = (s0_op == STEP_REACK);
+  assign mark_q_ready = (s0_op == STEP_MARK);
+  assign acksent_q_ready = (s0_op == STEP_ACKSENT);
+  assign placed.ready = (s0_op == STEP_PLACED);
+  assign chk.chk_ready = (s0_op == STEP_CHECK);
+
+  // ---------------------------------------------------------------------------
+  // RAMs
+  // ---------------------------------------------------------------------------
+
+  rcv_state_t  state_rd;
+  rcv_state_t  state_wr;
+  qh_ctx_win_t win_rd;
+  qh_ctx_win_t win_wr;
+  logic        s2_we;
+
+  qh_ram_1r1w #(
+      .WIDTH($bits(rcv_state_t)),
+      .DEPTH(CTX_ENTRIES)
+  ) u_state_ram (
+      .clk    (clk),
+      .rd_en  (s0_op != STEP_NONE),
+      .rd_addr(s0_idx),
+      .rd_data(state_rd),
+      .wr_en  (s2_we),
+      .wr_addr(s2_idx),
+      .wr_data(state_wr)
+  );
+
+  qh_ram_1r1w #(
+      .WIDTH($bits(qh_ctx_win_t)),
+      .DEPTH(CTX_ENTRIES)
+  ) u_window_ram (
+      .clk    (clk),
+      .rd_en  (s0_op != STEP_NONE),
+      .rd_addr(s0_idx),
+      .rd_data(win_rd),
+      .wr_en  (s2_we),
+      .wr_addr(s2_idx),
+      .wr_data(win_wr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: apply the operation
+  // ---------------------------------------------------------------------------
+
+  logic                 byp_valid;
+  logic [CTX_IDX_W-1:0] byp_idx;
+  rcv_state_t           byp_state;
+  qh_ctx_win_t          byp_win;
+
+  logic [PSN_W-1:0]     s1_psn;
+  qh_nak_e              s1_reason;
+  logic [PATH_W-1:0]    s1_path;
+  logic                 s1_has_record;
+  qh_rcv_record_t       s1_record;
+  /* verilator lint_off UNUSEDSIGNAL */
+  fill_entry_t          s1_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rcv_state_t           s1_state;
+  qh_ctx_win_t          s1_win;
+  rcv_state_t           s1_state_new;
+  qh_ctx_win_t          s1_win_new;
+  logic [PSN_W-1:0]     s1_offset;
+  qh_chk_result_e       s1_result;
+  logic [WINDOW-1:0]    s1_rotated;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_op <= STEP_NONE;
+    end else begin
+      s1_op <= s0_op;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_idx <= s0_idx;
+    s1_psn <= chk.chk_psn;
+    s1_reason <= NAK_NONE;
+    s1_path <= '0;
+    s1_has_record <= placed.has_record;
+    s1_record <= placed.record;
+    s1_fill <= fill_q;
+    unique case (s0_op)
+      STEP_CLEAR: s1_psn <= clear_q.psn;
+      STEP_NAK: begin
+        s1_psn <= nak_q.psn;
+        s1_reason <= nak_q.reason;
+      end
+      STEP_MARK: s1_path <= mark_q.path;
+      STEP_ACKSENT: s1_psn <= acksent_q.psn;
+      STEP_PLACED: s1_psn <= placed.psn;
+      default: ;
+    endcase
+  end
+
+  assign s1_state = (byp_valid && byp_idx == s1_idx) ? byp_state : state_rd;
+  assign s1_win = (byp_valid && byp_idx == s1_idx) ? byp_win : win_rd;
+  assign s1_offset = s1_psn - s1_state.epsn;
+
+  always_comb begin
+    s1_state_new = s1_state;
+    s1_win_new = s1_win;
+    s1_result = CHK_NEW;
+
+    unique case (s1_op)
+      STEP_FILL: begin
+        s1_state_new = '0;
+        s1_state_new.conn = s1_fill.conn;
+        s1_state_new.peer_node = s1_fill.rec.ro.peer_node;
+        s1_state_new.peer_conn = s1_fill.rec.ro.peer_conn;
+        s1_state_new.sprayed = s1_fill.rec.ro.sprayed;
+        s1_state_new.path = s1_fill.rec.ro.path;
+        s1_state_new.epsn = s1_fill.rec.rcv.epsn;
+        s1_win_new = s1_fill.rec.win;
+      end
+
+      STEP_CHECK: begin
+        if (s1_offset[PSN_W-1]) s1_result = CHK_DUP;
+        else if (s1_offset >= PSN_W'(WINDOW)) s1_result = CHK_WINDOW;
+        else if (s1_win.received[s1_psn[WINDOW_W-1:0]]) s1_result = CHK_DUP;
+        else s1_win_new.received[s1_psn[WINDOW_W-1:0]] = 1'b1;
+      end
+
+      STEP_CLEAR: begin
+        if (!s1_offset[PSN_W-1] && s1_offset < PSN_W'(WINDOW))
+          s1_win_new.received[s1_psn[WINDOW_W-1:0]] = 1'b0;
+      end
+
+      STEP_PLACED: begin
+        if (!s1_offset[PSN_W-1] && s1_offset < PSN_W'(WINDOW))
+          s1_win_new.placed[s1_psn[WINDOW_W-1:0]] = 1'b1;
+      end
+
+      STEP_NAK: begin
+        if (!s1_state.nak) begin
+          s1_state_new.nak = 1'b1;
+          s1_state_new.nak_reason = s1_reason;
+          s1_state_new.nak_psn = s1_psn;
+        end
+      end
+
+      STEP_MARK: s1_state_new.marks[s1_path] = 1'b1;
+
+      // The acknowledgment carried everything up to the PSN it reported
+      STEP_ACKSENT: begin
+        s1_state_new.unacked = (s1_state.epsn == s1_psn) ? 8'd0 : 8'd1;
+        s1_state_new.marks = '0;
+        s1_state_new.nak = 1'b0;
+      end
+
+      default: ;
+    endcase
+  end
+
+  // Placed map seen from the cumulative point
+  assign s1_rotated = WINDOW'({s1_win_new.placed, s1_win_new.placed} >> s1_state.epsn[WINDOW_W-1:0]);
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: advance the cumulative point and write back
+  // ---------------------------------------------------------------------------
+
+  rcv_state_t        s2_state;
+  qh_ctx_win_t       s2_win;
+  logic [WINDOW-1:0] s2_rotated;
+  qh_chk_result_e    s2_result;
+  logic [PSN_W-1:0]  s2_psn;
+  logic              s2_has_record;
+  qh_rcv_record_t    s2_record;
+  logic [8:0]        s2_span;
+  logic [WINDOW-1:0] s2_pass_mask;
+  logic [7:0]        s2_unacked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_op <= STEP_NONE;
+    end else begin
+      s2_op <= s1_op;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_idx <= s1_idx;
+    s2_state <= s1_state_new;
+    s2_win <= s1_win_new;
+    s2_rotated <= s1_rotated;
+    s2_result <= s1_result;
+    s2_psn <= s1_psn;
+    s2_has_record <= s1_has_record;
+    s2_record <= s1_record;
+  end
+
+  // Length of the run of placed PSNs from the cumulative point
+  always_comb begin
+    s2_span = 9'd256;
+    for (int i = WINDOW - 1; i >= 0; i--) begin
+      if (!s2_rotated[i]) s2_span = 9'(i);
+    end
+  end
+
+  always_comb begin
+    logic [2*WINDOW-1:0] run;
+    run = {WINDOW'(0), (s2_span == 9'd256) ? {WINDOW{1'b1}} : ((WINDOW'(1) << s2_span) - 1'b1)};
+    run = run << s2_state.epsn[WINDOW_W-1:0];
+    s2_pass_mask = run[WINDOW-1:0] | run[2*WINDOW-1:WINDOW];
+  end
+
+  always_comb begin
+    logic [8:0] total;
+    total = 9'(s2_state.unacked) + s2_span;
+    s2_unacked = (total > 9'd255) ? 8'd255 : total[7:0];
+  end
+
+  always_comb begin
+    state_wr = s2_state;
+    win_wr = s2_win;
+    s2_we = 1'b0;
+    unique case (s2_op)
+      STEP_FILL, STEP_CLEAR, STEP_NAK, STEP_MARK, STEP_ACKSENT: s2_we = 1'b1;
+      STEP_CHECK: s2_we = (s2_result == CHK_NEW);
+      STEP_PLACED: begin
+        s2_we = 1'b1;
+        if (s2_span != '0) begin
+          state_wr.epsn = s2_state.epsn + PSN_W'(s2_span);
+          state_wr.unacked = s2_unacked;
+          win_wr.received = s2_win.received & ~s2_pass_mask;
+          win_wr.placed = s2_win.placed & ~s2_pass_mask;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      byp_valid <= 1'b0;
+    end else begin
+      byp_valid <= s2_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    byp_idx <= s2_idx;
+    byp_state <= state_wr;
+    byp_win <= win_wr;
+  end
+
+  // Check answers, in request order
+  logic           chk_resp_valid_q;
+  qh_chk_result_e chk_resp_result_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chk_resp_valid_q <= 1'b0;
+    end else begin
+      chk_resp_valid_q <= (s2_op == STEP_CHECK);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    chk_resp_result_q <= s2_result;
+  end
+
+  assign chk.chk_resp_valid = chk_resp_valid_q;
+  assign chk.chk_resp_result = chk_resp_result_q;
+
+  // Pin of each placed packet goes back once it is counted
+  logic pin_valid_q;
+  logic [CTX_IDX_W-1:0] pin_idx_q;
+  logic dirty_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pin_valid_q <= 1'b0;
+      dirty_q <= 1'b0;
+    end else begin
+      pin_valid_q <= (s2_op == STEP_PLACED);
+      dirty_q <= s2_we && (s2_op != STEP_FILL);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pin_idx_q <= s2_idx;
+  end
+
+  assign pin.valid = pin_valid_q;
+  assign pin.acquire = 1'b0;
+  assign pin.is_long = 1'b0;
+  assign pin.idx = pin_idx_q;
+  assign fill.rcv_dirty = dirty_q;
+  assign fill.rcv_dirty_idx = pin_idx_q;
+
+  // Gather answers two cycles after its request, seeing the write of the stage ahead
+  qh_ctx_rcv_t gather_rcv_q;
+  qh_ctx_win_t gather_win_q;
+
+  always_ff @(posedge clk) begin
+    gather_rcv_q <= '0;
+    gather_rcv_q.epsn <= (s2_we && s2_idx == s1_idx) ? state_wr.epsn : s1_state.epsn;
+    gather_win_q <= (s2_we && s2_idx == s1_idx) ? win_wr : s1_win;
+  end
+
+  assign fill.gather_rcv = gather_rcv_q;
+  assign fill.gather_win = gather_win_q;
+
+  // ---------------------------------------------------------------------------
+  // Acknowledgment flags, count and timer
+  // ---------------------------------------------------------------------------
+
+  logic [CTX_ENTRIES-1:0] ack_flag;
+  logic [CTX_ENTRIES-1:0] waiting;
+  logic [15:0]            now;
+  logic [CTX_IDX_W-1:0]   scan_idx;
+  logic [15:0]            scan_start;
+  logic                   arm;
+  logic                   raise;
+  logic                   timer_fire;
+  logic [CTX_IDX_W-1:0]   scan_idx_q;
+
+  always_comb begin
+    arm = 1'b0;
+    raise = 1'b0;
+    unique case (s2_op)
+      STEP_PLACED: begin
+        if (s2_span != '0) begin
+          if (s2_unacked >= cfg.ack_count) raise = 1'b1;
+          else arm = 1'b1;
+        end
+      end
+      STEP_REACK, STEP_NAK: raise = 1'b1;
+      STEP_ACKSENT: arm = (state_wr.unacked != '0);
+      default: ;
+    endcase
+  end
+
+  qh_ram_1r1w #(
+      .WIDTH(16),
+      .DEPTH(CTX_ENTRIES)
+  ) u_timer_ram (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(scan_idx),
+      .rd_data(scan_start),
+      .wr_en  (arm && !waiting[s2_idx]),
+      .wr_addr(s2_idx),
+      .wr_data(now)
+  );
+
+  assign timer_fire = waiting[scan_idx_q] && ((now - scan_start) >= cfg.ack_timer) &&
+      !(arm && s2_idx == scan_idx_q);
+
+  // Builder
+  logic                 build_valid;
+  logic [CTX_IDX_W-1:0] build_idx;
+  logic                 build_pick_valid;
+  logic [CTX_IDX_W-1:0] build_pick;
+  logic                 build_read;
+  logic                 build_ready;
+  rcv_state_t           build_state;
+  logic [CTX_IDX_W-1:0] build_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_flag <= '0;
+      waiting <= '0;
+      now <= '0;
+      scan_idx <= '0;
+      scan_idx_q <= '0;
+    end else begin
+      now <= now + 1'b1;
+      scan_idx <= scan_idx + 1'b1;
+      scan_idx_q <= scan_idx;
+
+      if (timer_fire) begin
+        waiting[scan_idx_q] <= 1'b0;
+        ack_flag[scan_idx_q] <= 1'b1;
+      end
+      if (build_read) ack_flag[build_pick] <= 1'b0;
+      if (arm) waiting[s2_idx] <= 1'b1;
+      if (raise) begin
+        ack_flag[s2_idx] <= 1'b1;
+        waiting[s2_idx] <= 1'b0;
+      end
+      if (s2_op == STEP_FILL) begin
+        ack_flag[s2_idx] <= 1'b0;
+        waiting[s2_idx] <= 1'b0;
+      end
+    end
+  end
+
+  // Round-robin pick among flagged entries
+  always_comb begin
+    logic [CTX_ENTRIES-1:0] masked;
+    masked = CTX_ENTRIES'({ack_flag, ack_flag} >> (build_last + 1'b1));
+    build_pick_valid = 1'b0;
+    build_pick = '0;
+    for (int i = CTX_ENTRIES - 1; i >= 0; i--) begin
+      if (masked[i]) begin
+        build_pick_valid = 1'b1;
+        build_pick = CTX_IDX_W'(i) + build_last + 1'b1;
+      end
+    end
+  end
+
+  // One acknowledgment is read at a time; the ack-sent queue keeps room for it
+  assign build_read = build_pick_valid && !build_valid && !build_ready &&
+      (side_room[5]) && !(s2_op == STEP_FILL && s2_idx == build_pick);
+
+  qh_ram_1r1w #(
+      .WIDTH($bits(rcv_state_t)),
+      .DEPTH(CTX_ENTRIES)
+  ) u_ack_ram (
+      .clk    (clk),
+      .rd_en  (build_read),
+      .rd_addr(build_pick),
+      .rd_data(build_state),
+      .wr_en  (s2_we),
+      .wr_addr(s2_idx),
+      .wr_data(state_wr)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      build_valid <= 1'b0;
+      build_ready <= 1'b0;
+      build_last <= '0;
+    end else begin
+      if (build_read) begin
+        build_ready <= 1'b1;
+        build_idx <= build_pick;
+        build_last <= build_pick;
+      end else if (build_ready) begin
+        build_ready <= 1'b0;
+        build_valid <= 1'b1;
+      end else if (ackreq.valid && ackreq.ready) begin
+        build_valid <= 1'b0;
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  rcv_state_t ack_state_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (build_ready) ack_state_q <= build_state;
+  end
+
+  assign ackreq.valid = build_valid;
+  assign ackreq.conn = ack_state_q.conn;
+  assign ackreq.peer_node = ack_state_q.peer_node;
+  assign ackreq.peer_conn = ack_state_q.peer_conn;
+  assign ackreq.sprayed = ack_state_q.sprayed;
+  assign ackreq.path = ack_state_q.path;
+  assign ackreq.cum_psn = ack_state_q.epsn;
+  assign ackreq.nak = ack_state_q.nak;
+  assign ackreq.nak_reason = ack_state_q.nak_reason;
+  assign ackreq.nak_psn = ack_state_q.nak_psn;
+  assign ackreq.marks = ack_state_q.marks;
+
+  assign acksent_push = ackreq.valid && ackreq.ready;
+  assign acksent_in = '{idx: build_idx, psn: ack_state_q.epsn, reason: NAK_NONE, path: '0};
+
+  // ---------------------------------------------------------------------------
+  // Parked completion records
+  // ---------------------------------------------------------------------------
+
+  park_t                pool[POOL];
+  logic [POOL-1:0]      pool_valid;
+  logic                 pool_free_found;
+  logic [POOL_W-1:0]    pool_free;
+  logic [POOL-1:0]      conn_match;
+  logic                 adv_push;
+  advance_t             adv_in;
+  logic                 adv_valid;
+  logic                 adv_ready;
+  advance_t             adv;
+  logic [POOL-1:0]      cand;
+  logic                 cand_found;
+  logic [POOL_W-1:0]    cand_pick;
+  logic                 cqe_push;
+  qh_cqe_t              cqe_in;
+  logic                 cqe_room;
+  qh_cqe_t              cqe_out_entry;
+  logic [CQ_W-1:0]      cqe_out_cq;
+
+  always_comb begin
+    pool_free_found = 1'b0;
+    pool_free = '0;
+    for (int i = POOL - 1; i >= 0; i--) begin
+      if (!pool_valid[i]) begin
+        pool_free_found = 1'b1;
+        pool_free = POOL_W'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < POOL; i++) conn_match[i] = pool_valid[i] && pool[i].conn == s2_state.conn;
+  end
+
+  // An advance releases records of its connection; it is queued only when some may exist
+  assign adv_push = (s2_op == STEP_PLACED) && (s2_span != '0) &&
+      ((conn_match != '0) || s2_has_record);
+  assign adv_in = '{conn: s2_state.conn, from: s2_state.epsn, span: s2_span};
+  assign park_drop = (s2_op == STEP_PLACED) && s2_has_record && !pool_free_found;
+
+  qh_fifo #(
+      .WIDTH($bits(advance_t)),
+      .DEPTH(8)
+  ) u_advance_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (adv_push),
+      .in_ready (adv_room),
+      .in_data  (adv_in),
+      .out_valid(adv_valid),
+      .out_ready(adv_ready),
+      .out_data (adv),
+      .count    (fifo_level_7)
+  );
+
+  // Records inside the advance, lowest PSN first
+  always_comb begin
+    logic [PSN_W-1:0] offset;
+    logic [7:0] best;
+    cand = '0;
+    cand_found = 1'b0;
+    cand_pick = '0;
+    best = 8'hFF;
+    for (int i = 0; i < POOL; i++) begin
+      offset = pool[i].psn - adv.from;
+      cand[i] = pool_valid[i] && pool[i].conn == adv.conn && (offset < PSN_W'(adv.span));
+      if (cand[i] && (!cand_found || offset[7:0] < best)) begin
+        cand_found = 1'b1;
+        cand_pick = POOL_W'(i);
+        best = offset[7:0];
+      end
+    end
+  end
+
+  assign cqe_push = adv_valid && cand_found && cqe_room;
+  assign adv_ready = adv_valid && !cand_found;
+
+  always_comb begin
+    cqe_in = '0;
+    cqe_in.conn = pool[cand_pick].record.conn;
+    cqe_in.opcode = pool[cand_pick].record.opcode;
+    cqe_in.status = CQE_OK;
+    cqe_in.length = pool[cand_pick].record.length;
+    cqe_in.imm = pool[cand_pick].record.imm;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pool_valid <= '0;
+    end else begin
+      if (cqe_push) pool_valid[cand_pick] <= 1'b0;
+      if ((s2_op == STEP_PLACED) && s2_has_record && pool_free_found) pool_valid[pool_free] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((s2_op == STEP_PLACED) && s2_has_record && pool_free_found) begin
+      pool[pool_free].conn <= s2_state.conn;
+      pool[pool_free].psn <= s2_psn;
+      pool[pool_free].record <= s2_record;
+    end
+  end
+
+  qh_fifo #(
+      .WIDTH(CQ_W + $bits(qh_cqe_t)),
+      .DEPTH(4)
+  ) u_cqe_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cqe_push),
+      .in_ready (cqe_room),
+      .in_data  ({pool[cand_pick].record.cq, cqe_in}),
+      .out_valid(cqe.valid),
+      .out_ready(cqe.ready),
+      .out_data ({cqe_out_cq, cqe_out_entry}),
+      .count    (fifo_level_8)
+  );
+
+  assign cqe.cq = cqe_out_cq;
+  assign cqe.cqe = cqe_out_entry;
+
+  assign ev = '0;
+
+endmodule
