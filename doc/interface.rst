@@ -9,13 +9,14 @@ paths. At the far end every packet is checked and its payload is written straigh
 in whatever order it arrives. A message completes in order once all of its bytes are placed. A
 lost or corrupted packet is rebuilt from host memory and sent again.
 
-This document says what is seen at the ports, in the registers, in host memory and on the links,
-fully enough to verify the block from it. The microarchitecture is in the architecture document.
-Features that are specified here but not built in this release are listed in the last section.
+This document gives what is seen at the ports, in the registers, in host memory and on the links.
+The microarchitecture is described in the Qinghai-RNIC microarchitecture document. Features that
+are specified here but not built in this release are listed in the last section, and nothing
+else in this document depends on them.
 
 All multi-byte fields are little-endian. In every layout table, bit ``i`` of a structure is bit
-``i % 8`` of byte ``i / 8``. The layouts are also given as packed structures in ``qh_pkg``
-(``rtl/common/qh_pkg.sv``), and ``include/qh_regs.h`` gives the register map to software.
+``i % 8`` of byte ``i / 8``. The same layouts are given as packed structures in the package
+``qh_pkg``, and the register header gives the register map to software.
 
 Clocking and reset
 ------------------
@@ -26,28 +27,42 @@ serializer clocks. There are two synchronous active-low resets.
 ========= ===========================================================================
 Reset     Effect
 ========= ===========================================================================
-``rst_n`` Resets every unit. Cached contexts, queued work, link state and counters are
-          lost. The AXI master shim in ``qh_host`` is not reset by it.
+``rst_n`` Resets every unit. Cached contexts, queued doorbells and work, link state,
+          configuration registers and counters are lost. The AXI master shim in
+          ``qh_host`` is not reset by it.
 ``por_n`` Power-on reset of the AXI master shim alone. It must be asserted together with
           ``rst_n`` at power-up, and may stay deasserted across later ``rst_n`` pulses.
 ========= ===========================================================================
 
-While ``rst_n`` is low, and in the cycle in which it rises, ``s_axil_awready``,
-``s_axil_wready`` and ``s_axil_arready`` are low, every ``link_tx_valid`` is low and flits on
-the receive links are ignored. An AXI4-Lite access presented in the first cycle after that is
-accepted normally.
+In every cycle in which ``rst_n`` is low, and in the cycle in which it rises,
+``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready`` and every ``link_tx_valid`` are low,
+and flits on the receive links are ignored. These outputs are gated by ``rst_n`` itself, so they
+are already low in the first cycle in which ``rst_n`` is sampled low. An AXI4-Lite access
+presented in the first cycle after that is accepted normally.
 
-The interconnect is not reset with ``rst_n``. When ``rst_n`` is pulsed alone, the AXI master
-shim finishes what it had started so that the interconnect never sees a broken transaction: an
-address already presented is kept valid until accepted, a write burst whose address was accepted
-is completed with every remaining beat sent with ``wstrb`` zero, and read data and write
-responses of transactions issued before the reset are taken and discarded. New requests from the
-units are issued only once every ID has drained. Software must treat host memory written by
-placements in flight at the reset as undefined.
+While ``por_n`` is low, every valid of the AXI4 master is low and so are ``m_axi_rready`` and
+``m_axi_bready``. From the cycle after ``por_n`` rises, ``m_axi_rready`` and ``m_axi_bready``
+stay high.
 
-After ``rst_n`` every link runs the initialisation handshake (see Links) before any data moves.
-Contexts cached before the reset are lost without writeback, so software must rewrite the context
-records of that instance's connections (and of its peers' connections to it) before new work.
+The interconnect is not reset with ``rst_n``. When ``rst_n`` is pulsed alone, the master shim
+finishes what it had started so that the interconnect never sees a broken transaction:
+
+* An address already presented on AR or AW stays valid until it is accepted. These are the only
+  master valids that can be high while ``rst_n`` is low.
+* Every write burst whose address was granted is completed. The beats that its unit had not yet
+  sent carry ``wstrb`` zero and zero data.
+* Read data and write responses of transactions issued before the reset are taken and dropped.
+  Error responses among them are counted if they arrive after ``rst_n`` has risen, and not counted
+  while it is low.
+* No new AR or AW is presented while ``rst_n`` is low, in the cycle it rises, and until every
+  read and write ID that was open at the reset has come back.
+
+Host memory written by placements in flight at the reset is undefined. After ``rst_n`` every link
+runs the initialisation handshake (see Links) before any data moves. The send scheduler clears
+its destination table in the 4,096 cycles after reset. Doorbells are taken during that time and
+their connections wait as pending. Contexts cached before the reset are lost without writeback,
+so software must rewrite the context records of that instance's connections (and of its peers'
+connections to it) before new work.
 
 Ports
 -----
@@ -57,50 +72,71 @@ Ports
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
 
-============================== ===== ===== ==================================================
-Signal                         Dir   Width Notes
-============================== ===== ===== ==================================================
-``s_axil_awaddr``              in    16    byte address, 32-bit aligned
+============================== ======= ===== ================================================
+Signal                         Dir     Width Notes
+============================== ======= ===== ================================================
+``s_axil_awaddr``              in      16    byte address, bits 1:0 are ignored
 ``s_axil_awvalid/awready``     in/out
-``s_axil_wdata``               in    32
-``s_axil_wstrb``               in    4     a write with ``wstrb`` other than 4'hF is ignored
-                                           but answered OKAY
+``s_axil_wdata``               in      32
+``s_axil_wstrb``               in      4     see Register access
 ``s_axil_wvalid/wready``       in/out
-``s_axil_bresp``               out   2     OKAY, or DECERR for an unmapped address
+``s_axil_bresp``               out     2     OKAY, or DECERR for an unmapped address
 ``s_axil_bvalid/bready``       out/in
-``s_axil_araddr``              in    16
+``s_axil_araddr``              in      16    byte address, bits 1:0 are ignored
 ``s_axil_arvalid/arready``     in/out
-``s_axil_rdata``               out   32
-``s_axil_rresp``               out   2     OKAY, or DECERR for an unmapped address
+``s_axil_rdata``               out     32
+``s_axil_rresp``               out     2     OKAY, or DECERR for an unmapped address
 ``s_axil_rvalid/rready``       out/in
-============================== ===== ===== ==================================================
+============================== ======= ===== ================================================
 
-The slave takes one write per cycle. The address and data of a write may arrive in either order
-or together. A write to the doorbell register or to an inline doorbell is refused with
-``s_axil_awready`` and ``s_axil_wready`` low while the 16-entry doorbell FIFO is full, so no
-doorbell is ever lost.
+The address and data of a write may arrive in either order or together, and the slave carries
+out one write per cycle while ``s_axil_bready`` is high. Read data comes back two cycles after
+the AR handshake at the earliest, and up to four read responses can wait for ``s_axil_rready``.
+While the 16-entry doorbell FIFO is full, ``s_axil_awready`` and ``s_axil_wready`` are low for
+every address, so no doorbell is ever lost. Reads go on meanwhile.
 
 AXI4 master
 ~~~~~~~~~~~
 
 The master has the usual AXI4 channels with 6-bit IDs, 64-bit addresses and 512-bit data
-(``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``). Every burst is INCR
-with a size of 64 bytes (``axsize`` = 6), at most 16 beats long, and never crosses a 4 KB
-boundary. At most 64 reads and 64 writes are outstanding, each on its own ID, so the host may
-return responses of different IDs in any order. ``m_axi_rready`` and ``m_axi_bready`` are high
-whenever the block is out of reset, because every requester holds room for its data before it
-asks. Write data follows the order in which addresses were accepted, and the beats of one burst
-are presented back to back unless ``m_axi_wready`` is low. The master may present a write address
-before, with or after its first data beat.
+(``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``). The master port has
+these properties:
 
-Links
-~~~~~
+* Every burst is INCR with a size of 64 bytes (``axsize`` = 6), is 1 to 16 beats long, starts on
+  a 64-byte boundary and never crosses a 4 KB boundary.
+* At most 64 reads and 64 writes are outstanding, each on its own ID, so the host may return
+  responses of different IDs in any order. R beats of different IDs may be interleaved.
+* ``wlast`` is set on beat ``awlen`` exactly. Write data follows the order in which addresses
+  were granted, and the beats of one burst are presented on consecutive cycles unless
+  ``m_axi_wready`` is low. An address may be presented before, with or after its first data beat.
+* ``m_axi_rready`` and ``m_axi_bready`` are never low out of power-on reset, because every
+  requester holds room for its data before it asks.
+
+No single requester can take every ID. The caps below bound how many transactions of one kind
+are outstanding at once, and a test that fills host memory latency can observe them.
+
+==================================== ======================== ===========
+Transactions                         Issued by                Cap
+==================================== ======================== ===========
+context record reads                 context cache            16 reads
+descriptor reads                     send scheduler           16 reads
+region entry and page-list reads     translation              16 reads
+payload reads                        transmit                 40 reads
+context record writebacks            context cache            16 writes
+completion entry writes              completion queues        16 writes
+payload writes                       placement                40 writes
+interrupt writes                     interrupt writer         4 writes
+==================================== ======================== ===========
+
+Fabric links
+~~~~~~~~~~~~
 
 =================== ===== ========== =====================================================
 Signal              Dir   Width      Notes
 =================== ===== ========== =====================================================
 ``link_tx_valid``   out   4          one bit per link
-``link_tx_ready``   in    4          the link layer takes the flit when valid and ready
+``link_tx_ready``   in    4          the link layer takes the flit when valid and ready,
+                                     and may hold ready low in any cycle
 ``link_tx_data``    out   4 x 128    flit, byte 0 in bits 7:0
 ``link_tx_sop``     out   4          first flit of a frame
 ``link_tx_eop``     out   4          last flit of a frame
@@ -114,121 +150,359 @@ The receive side has no ready. A sender must hold a credit for every data flit (
 Registers
 ---------
 
-Every register is 32 bits wide. Reserved bits read as zero and are ignored on write. An address
-that is not listed answers DECERR. Registers marked RO ignore writes.
+Every register is 32 bits wide. Reserved bits read as zero and are ignored on write.
 
-========== ================= ====== =========== ==============================================
-Offset     Name              Access Reset       Fields
-========== ================= ====== =========== ==============================================
-0x0000     VERSION           RO     0x51480100  block version
-0x0004     CTRL              RW     0           bit 0 enable, bit 1 stat_clear (write 1 clears
-                                                every statistics counter, reads 0)
-0x0008     NODE_ID           RW     0           bits 11:0 this node's fabric ID
-0x000C     LINK_MODE         RW     0xF0        bits 1:0 path width log2 (0: four paths of one
-                                                link), bits 7:4 path enables
-0x0010     MAX_PAYLOAD       RW     12          log2 of the maximum payload, 8 to 12; other
-                                                values are clamped into that range
-0x0014     STATUS            RO     0           bits 3:0 link up per link
-0x0020     CTX_BASE_LO       RW     0           context table base, bits 31:7 (128-byte aligned)
-0x0024     CTX_BASE_HI       RW     0           context table base, bits 63:32
-0x0028     RGN_BASE_LO       RW     0           region table base, bits 31:5
-0x002C     RGN_BASE_HI       RW     0
-0x0030     ACK_COUNT         RW     8           bits 7:0 placed packets per acknowledgment
-0x0034     ACK_TIMER         RW     256         bits 15:0 cycles before an acknowledgment is
-                                                sent anyway
-0x0038     RETRY_TIMEOUT     RW     4096        bits 23:0 cycles without progress before the
-                                                oldest packet is resent
-0x003C     RETRY_LIMIT       RW     7           bits 3:0 resends of one packet before error
-0x0040     WINDOW            RW     256         bits 8:0 largest window in packets, 1 to 256
-0x0044     CTX_CMD           WO     -           bit 31 go, bits 15:0 connection to invalidate
-0x0048     CTX_CMD_STATUS    RO     0           bit 0 busy, bit 1 last command failed (pinned)
-0x004C     BACKOFF           RW     1024        bits 15:0 cycles before a retry-later resend
-0x0050     INT_STATUS        W1C    0           error causes, see below
-0x0054     INT_ENABLE        RW     0           same bits as INT_STATUS
-0x0058     INT_ADDR_LO       RW     0           error interrupt write address
-0x005C     INT_ADDR_HI       RW     0
-0x0060     INT_DATA          RW     0           value written on an error interrupt
-0x0064     TPT_FLUSH         WO     -           any write drops the region cache and the TLB
-0x0080     DOORBELL          WO     -           bits 31:16 connection, bits 15:0 producer index
-0x0084     DB_STATUS         RO     0           bits 4:0 doorbell FIFO level
-0x0400+4e  STAT[e]           RO     0           event counter e, 32-bit wrapping
-0x1000+w*0x80 INLINE[w]      RW     -           window w of 8, words 0x00 to 0x3C are the
-                                                64 data bytes
-+0x40      INLINE_LEN[w]     RW     0           bits 6:0 inline length, 0 to 64
-+0x44      INLINE_DB[w]      WO     -           bits 31:16 connection, bits 15:0 producer index
-0x2000+q*0x20 CQ[q]          RW     0           64 completion queues, see below
-0x3000+n*0x40 NQ[n]          RW     0           32 notification queues (later work)
-0x4000+r*0x20 RRING[r]       RW     0           64 receive rings (later work)
-========== ================= ====== =========== ==============================================
+Register access
+~~~~~~~~~~~~~~~
 
-Interrupt status bits are: 0 CQ overflow, 1 NQ overflow, 2 AXI error response, 3 connection
-moved to error, 4 write to a busy inline window. When a bit of ``INT_STATUS & INT_ENABLE`` becomes
-set, one write of ``INT_DATA`` to ``INT_ADDR`` is issued on the AXI master. It is issued again only
-after software has cleared every enabled bit.
+* A write with ``wstrb`` other than 4'hF is ignored and answered OKAY, except on an inline data
+  word, where each byte is written when its strobe is set.
+* A write to a read-only register is ignored and answered OKAY.
+* Every address outside the ranges below answers DECERR, on reads and writes alike. The mapped
+  ranges are 0x0000 to 0x0014, 0x0020 to 0x0064, 0x0080, 0x0084, 0x0400 to 0x047F, offsets 0x00
+  to 0x44 of each inline window, 0x2000 to 0x27FF, 0x3000 to 0x37FF and 0x4000 to 0x47FF. For
+  example 0x0018, 0x0068, 0x0100, 0x1048, 0x2800 and 0x5000 answer DECERR.
+* A read and a write that reach the slave in the same cycle may be carried out in either order.
+  Software that must read a value it has just written waits for the write response first.
 
-Completion queue registers, at ``0x2000 + q*0x20``:
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - VERSION
+     - RO
+     - 0x51480100
+     - block version
+   * - 0x0004
+     - CTRL
+     - RW
+     - 0
+     - bit 0 enable, bit 1 stat_clear. Descriptors are fetched only while enable is set, and
+       doorbells are taken either way. Writing 1 to stat_clear clears every statistics counter in
+       the next cycle, and the bit reads 0.
+   * - 0x0008
+     - NODE_ID
+     - RW
+     - 0
+     - bits 11:0 this node's fabric ID
+   * - 0x000C
+     - LINK_MODE
+     - RW
+     - 0xF0
+     - bits 1:0 path width log2, bits 7:4 path enables, bits 3:2 read 0
+   * - 0x0010
+     - MAX_PAYLOAD
+     - RW
+     - 12
+     - bits 3:0 log2 of the maximum payload. The whole written value is clamped to 8 to 12, so
+       3 gives 8 and 20 gives 12.
+   * - 0x0014
+     - STATUS
+     - RO
+     - 0
+     - bits 3:0 link up, one bit per link
+   * - 0x0020
+     - CTX_BASE_LO
+     - RW
+     - 0
+     - context table base, bits 31:0. Every bit is kept, and software must keep the base
+       128-byte aligned.
+   * - 0x0024
+     - CTX_BASE_HI
+     - RW
+     - 0
+     - context table base, bits 63:32
+   * - 0x0028
+     - RGN_BASE_LO
+     - RW
+     - 0
+     - region table base, bits 31:0, 32-byte aligned by software
+   * - 0x002C
+     - RGN_BASE_HI
+     - RW
+     - 0
+     - region table base, bits 63:32
+   * - 0x0030
+     - ACK_COUNT
+     - RW
+     - 8
+     - bits 7:0 placed packets per acknowledgment
+   * - 0x0034
+     - ACK_TIMER
+     - RW
+     - 256
+     - bits 15:0 cycles before an acknowledgment is sent anyway
+   * - 0x0038
+     - RETRY_TIMEOUT
+     - RW
+     - 4096
+     - bits 23:0 cycles without progress before the oldest packet is resent
+   * - 0x003C
+     - RETRY_LIMIT
+     - RW
+     - 7
+     - bits 3:0 resends of one packet before error
+   * - 0x0040
+     - WINDOW
+     - RW
+     - 256
+     - bits 8:0 largest window in packets. Writing 0 gives 1, and values above 256 give 256.
+   * - 0x0044
+     - CTX_CMD
+     - RW
+     - 0
+     - write: bit 31 go, bits 15:0 connection to invalidate. Read: bit 31 busy, bits 15:0 the
+       connection of the last command.
+   * - 0x0048
+     - CTX_CMD_STATUS
+     - RO
+     - 0
+     - bit 0 busy, bit 1 the last command failed
+   * - 0x004C
+     - BACKOFF
+     - RW
+     - 1024
+     - bits 15:0 cycles before a retry-later resend
+   * - 0x0050
+     - INT_STATUS
+     - W1C
+     - 0
+     - bits 4:0 error causes, see Interrupts
+   * - 0x0054
+     - INT_ENABLE
+     - RW
+     - 0
+     - bits 4:0, same bits as INT_STATUS
+   * - 0x0058
+     - INT_ADDR_LO
+     - RW
+     - 0
+     - error interrupt write address, bits 31:0
+   * - 0x005C
+     - INT_ADDR_HI
+     - RW
+     - 0
+     - error interrupt write address, bits 63:32
+   * - 0x0060
+     - INT_DATA
+     - RW
+     - 0
+     - value written on an error interrupt
+   * - 0x0064
+     - TPT_FLUSH
+     - WO
+     - 
+     - any write empties the region cache and the TLB. Reads 0.
+   * - 0x0080
+     - DOORBELL
+     - WO
+     - 
+     - bits 31:16 connection, bits 15:0 producer index. Reads 0.
+   * - 0x0084
+     - DB_STATUS
+     - RO
+     - 0
+     - bits 4:0 doorbell FIFO level (0 to 16), bits 15:8 busy inline windows
+   * - 0x0400 + 4e
+     - STAT[e]
+     - RO
+     - 0
+     - counter of event ``e``, 0 to 31, 32-bit wrapping
+   * - 0x1000 + 0x80w
+     - INLINE[w]
+     - WO
+     - 
+     - window ``w`` of 8. Words 0x00 to 0x3C hold the 64 data bytes, which are not reset. All
+       window registers read 0.
+   * - +0x40
+     - INLINE_LEN[w]
+     - WO
+     - 0
+     - bits 6:0 inline length. Values above 64 give 64.
+   * - +0x44
+     - INLINE_DB[w]
+     - WO
+     - 
+     - bits 31:16 connection, bits 15:0 producer index
+   * - 0x2000 + 0x20q
+     - CQ[q]
+     - RW
+     - 0
+     - 64 completion queues, see below
+   * - 0x3000 + 0x40n
+     - NQ[n]
+     - RW
+     - 0
+     - 32 notification queues (not built, read 0, writes ignored)
+   * - 0x4000 + 0x20r
+     - RRING[r]
+     - RW
+     - 0
+     - 64 receive rings, see below
+
+Completion queue registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Queue ``q`` has its registers at ``0x2000 + q*0x20``. Every field resets to 0.
 
 ====== ======== ====== ================================================================
 Offset Name     Access Fields
 ====== ======== ====== ================================================================
-0x00   BASE_LO  RW     ring base bits 31:5 (32-byte aligned)
+0x00   BASE_LO  RW     ring base bits 31:5, bits 4:0 read 0 (32-byte aligned)
 0x04   BASE_HI  RW     ring base bits 63:32
-0x08   SIZE     RW     bits 4:0 log2 of the number of entries (0 disables the queue)
-0x0C   PI       RO     producer index, entries written so far, mod 2^16
-0x10   CI       RW     consumer index written by software, mod 2^16
-0x14   CTRL     RW     bit 0 arm, bits 12:8 notification queue
-0x18   OVF      RO     entries dropped because the queue was full
+0x08   SIZE     RW     bits 3:0 log2 of the number of entries, 0 disables the queue.
+                       Values above 15 give 15. A write sets PI and CI to 0.
+0x0C   PI       RO     bits 15:0 producer index, entries written so far, mod 2^16
+0x10   CI       RW     bits 15:0 consumer index written by software, mod 2^16
+0x14   CTRL     RW     bit 0 arm, bits 12:8 notification queue (stored only)
+0x18   OVF      RO     bits 15:0 entries dropped. Any write clears it.
+0x1C            RO     reads 0
 ====== ======== ====== ================================================================
 
-Statistics events (index ``e`` of ``STAT[e]``), each counted once per occurrence:
+SIZE may be written only while the queue has no entry in flight, which software ensures by
+writing it before any connection names the queue or after its traffic has stopped and PI has
+stopped moving.
+
+Receive ring registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+Ring ``r`` has BASE_LO (+0x00), BASE_HI (+0x04), SIZE (+0x08), PI (+0x0C) and CI (+0x10) at
+``0x4000 + r*0x20``. They are 32 bits each, reset to 0 and read back as written. Offsets 0x14 to
+0x1C read 0. Nothing else uses them in this release.
+
+Interrupts
+~~~~~~~~~~
+
+=== ============= ==================================================================
+Bit Name          Set when
+=== ============= ==================================================================
+0   CQ_OVERFLOW   a completion entry is dropped (CQ_OVERFLOW event)
+1   NQ_OVERFLOW   a notification is dropped (NQ_OVERFLOW event)
+2   AXI_ERROR     a read or write response on the master is SLVERR or DECERR
+3   CONN_ERROR    a received packet fails a protection check, or a connection of this
+                  node moves to error
+4   DB_OVERFLOW   a write to a busy inline window is dropped (DB_OVERFLOW event)
+=== ============= ==================================================================
+
+A bit that is set and cleared in the same cycle stays set. When ``INT_STATUS & INT_ENABLE`` goes
+from zero to non-zero, one error interrupt is issued. Further causes that arrive while it waits
+merge into it, and the next one is issued only after software has cleared every enabled bit.
+Enabling a cause that is already set counts as such a change.
+
+An interrupt is one single-beat AXI write at ``INT_ADDR`` with bits 5:0 cleared. ``INT_DATA`` is
+placed in byte lane ``INT_ADDR[5:2]`` and ``wstrb`` covers only those four bytes
+(``INT_ADDR[1:0]`` is ignored). A waiting error interrupt goes out ahead of notification queue
+interrupts.
+
+Statistics
+~~~~~~~~~~
+
+Counter ``e`` counts event ``e``. Each counter advances by at most one per cycle, so two events of
+one kind in the same cycle (for example busy drops on two links) count once. The counters are
+cleared by ``rst_n`` and by ``CTRL.stat_clear``.
 
 === ===================== ===========================================================
 e   Name                  Counted when
 === ===================== ===========================================================
-0   DOORBELL              a doorbell or inline doorbell is taken from the FIFO
-1   DB_OVERFLOW           a write to a busy inline window is dropped
-2   TX_PKT                a data packet leaves on a link
-3   TX_ACK                an acknowledgment leaves on a link
-4   TX_RETRANS            a retransmitted packet leaves
-5   RX_PKT                a data packet passes every check
-6   RX_ACK                an acknowledgment is taken
-7   RX_NAK                an acknowledgment carrying a NAK is taken
-8   DROP_CRC              a frame fails its CRC
-9   DROP_FRAMING          a frame has a bad length or sop/eop order
-10  DROP_FIELD            a header field is not allowed
-11  DROP_NODE             destination node is not NODE_ID
-12  DROP_CONN             the connection is unknown or invalid
-13  DROP_SOURCE           source node or connection differs from the context
-14  DROP_WINDOW           PSN at or beyond the cumulative point plus 256
-15  DROP_DUP              duplicate PSN
-16  DROP_BUSY             the context set had no room for the packet
-17  PROT_FAULT            a protection check refused a packet
+0   DOORBELL              a doorbell or inline doorbell is pushed into the doorbell FIFO
+1   DB_OVERFLOW           a data, length or doorbell write reaches a busy inline window
+2   TX_PKT                a data packet starts on a path
+3   TX_ACK                an acknowledgment starts on a path
+4   TX_RETRANS            a retransmitted packet starts on a path
+5   RX_PKT                a data packet passes every check and goes to placement
+6   RX_ACK                an acknowledgment passes its checks
+7   RX_NAK                such an acknowledgment carries a NAK
+8   DROP_CRC              receive check 1
+9   DROP_FRAMING          receive check 2, or a run of orphan flits or a flit that
+                          overran a full buffer on a link
+10  DROP_FIELD            receive check 3
+11  DROP_NODE             receive check 4
+12  DROP_CONN             receive check 5
+13  DROP_SOURCE           receive check 7
+14  DROP_WINDOW           receive check 10
+15  DROP_DUP              receive check 9
+16  DROP_BUSY             receive check 6, or a frame that found no packet slot
+17  PROT_FAULT            receive check 11
 18  TIMEOUT               the retransmission timer fired
 19  RETRY_EXCEEDED        a connection reached its retry limit
-20  CQ_OVERFLOW           a completion was dropped on a full CQ
+20  CQ_OVERFLOW           a completion was dropped on a disabled or full CQ
 21  NQ_OVERFLOW           a notification was dropped on a full NQ
-22  AXI_RD_ERROR          a read response was SLVERR or DECERR
-23  AXI_WR_ERROR          a write response was SLVERR or DECERR
-24  CTX_HIT               a context lookup hit
-25  CTX_MISS              a context lookup missed
-26  CTX_WRITEBACK         a dirty context was written back
-27  TLB_MISS              a translation needed a page-list walk
+22  AXI_RD_ERROR          an R beat carried SLVERR or DECERR
+23  AXI_WR_ERROR          a B response carried SLVERR or DECERR
+24  CTX_HIT               a context lookup was answered from the cache
+25  CTX_MISS              a context lookup allocated or joined a miss slot
+26  CTX_WRITEBACK         a dirty context was written back (at its AW handshake)
+27  TLB_MISS              a page-list walk started
 === ===================== ===========================================================
 
-Doorbells
-~~~~~~~~~
+Counters 28 to 31 exist and stay at zero.
 
-A doorbell write carries a connection number and the new producer index of its send queue. The
-producer index counts 64-byte WQE slots mod 2^16 and replaces the previous value. A producer index
-that moves backwards, or more than the ring size ahead of the consumer, is a software error with
-undefined effect on that connection only.
+Doorbells and inline sends
+--------------------------
+
+A doorbell carries a connection number and the new producer index (``pi``) of its send queue,
+which counts 64-byte WQE slots mod 2^16. The block keeps ``sq_pi``, the last producer index it
+accepted, and ``sq_fetch``, the next slot it will read. Each doorbell is looked up in the context
+cache and applied as follows. Ring size is ``2^min(sq_log2, 16)``.
+
+=================================================== ==========================================
+Case                                                Outcome
+=================================================== ==========================================
+``pi - sq_fetch`` (mod 2^16) is at least            ``sq_pi`` becomes ``pi``
+``sq_pi - sq_fetch`` and at most the ring size
+``pi - sq_fetch`` (mod 2^16) is below               ignored, the doorbell moved backwards
+``sq_pi - sq_fetch``
+``pi - sq_fetch`` (mod 2^16) is above the ring      ignored
+size
+the context is busy or its fetch fails              the same doorbell is tried again 64 cycles
+                                                    later, as often as needed
+the context record is not valid                     the doorbell is dropped
+the context is being written back                   the doorbell waits for the writeback, the
+                                                    record is fetched again and the doorbell
+                                                    is applied to it
+=================================================== ==========================================
+
+Two doorbells of one connection may reach the send-queue state in either order, which is why a
+backward producer index is ignored rather than applied. Software must not post a slot before the
+WQE that last used it has completed, because the block measures the ring against ``sq_fetch``
+and a retransmission reads the WQE again.
 
 An inline send writes up to 64 data bytes into one of the 8 inline windows, its length into
-``INLINE_LEN``, and then its doorbell into ``INLINE_DB``. The doorbell write completes the
-sequence, and inline latency is counted from its W handshake. The same WQE and its data are also
-in the send queue in host memory, because a retransmission is rebuilt from there. A window is busy
-from its doorbell until the block has copied it. A data write into a busy window is dropped,
-counted in ``DB_OVERFLOW`` and flagged in ``INT_STATUS``.
+``INLINE_LEN`` and then its doorbell into ``INLINE_DB``. The doorbell write completes the
+sequence, and inline latency is counted from its W handshake. The WQE and its data are also in
+the send queue in host memory, because a retransmission is rebuilt from there. An inline WQE
+takes two slots: the descriptor, with ``inline`` set, at index ``i`` and the data at ``i + 1``
+(mod ring size), and its producer index counts both. The data slot is never taken for a WQE.
+
+A window is busy from its doorbell until the block has copied it. A data or length write to a
+busy window is dropped. A doorbell written to a busy window is still pushed, as a plain doorbell,
+because the WQE is in the send queue too. All three cases count DB_OVERFLOW and set
+``INT_STATUS`` bit 4.
+
+Send scheduling
+~~~~~~~~~~~~~~~
+
+A connection with posted WQEs is active. Active connections of one destination node
+(``peer_node``) are served round robin, and destinations are served by deficit round robin in
+64-byte units with quantum ``quantum`` (0 means 64 units, 4,096 bytes). At each visit the
+credit is the deficit plus the quantum minus the units of the WQEs the connection has sent since
+its previous visit (``ceil(length / 64)`` per WQE, at most 8,191). With credit above zero the
+visit fetches up to four consecutive WQEs of the connection, and the deficit becomes the smaller
+of credit and quantum. Otherwise nothing is fetched and the deficit becomes the larger of credit
+and -8,192. Up to 1,024 connections are active in the lists. A connection that finds them full
+waits and gets the next free place in order of connection number from a rotating start.
+
+Work of one connection is sent in WQE index order. A WQE whose descriptor read returns an AXI
+error completes with status 5.
 
 Host-memory structures
 ----------------------
@@ -237,10 +511,9 @@ Context record
 ~~~~~~~~~~~~~~
 
 Each connection has a 128-byte record at ``CTX_BASE + conn * 128``. Software writes the whole
-record to create a connection, with the bitmaps zero and the sequence fields set to the initial
-PSNs agreed with the peer, and then writes ``CTX_CMD`` for that connection. The block caches up to
-256 records and writes a record back when it evicts it. Each group of fields has one owner
-inside the block.
+record to create a connection and then writes ``CTX_CMD`` for it. The block caches up to 256
+records and writes a record back when it evicts it. Each group of fields has one owner inside the
+block.
 
 ========= ================ ========== ================================================
 Bits      Field            Owner      Meaning
@@ -252,33 +525,65 @@ Bits      Field            Owner      Meaning
 39:24     peer_conn        software   the peer's connection number
 55:40     pd               software   protection domain
 127:64    sq_base          software   send queue base, 64-byte aligned
-132:128   sq_log2          software   send queue size, 2^sq_log2 slots
+132:128   sq_log2          software   send queue size, ``2^min(sq_log2, 16)`` slots
 141:136   scq              software   CQ for send-queue completions
 149:144   rcq              software   CQ for receive notifications
-159:152   quantum          software   scheduling quantum in 64-byte units, 0 means 4096
+159:152   quantum          software   scheduling quantum in 64-byte units, 0 means 64
 175:160   pace_gap         software   cycles between packets, 0 for none
 181:176   rring            software   receive ring for sends
-207:192   sq_pi            qh_sq      producer index
-223:208   sq_fetch         qh_sq      next WQE to schedule
+207:192   sq_pi            qh_sq      last accepted producer index
+223:208   sq_fetch         qh_sq      next WQE slot to fetch
+225:224   state            qh_sq      scheduling state: 0 idle, 1 pending, 2 listed
+226       skip_valid       qh_sq      the slot at skip_index is the data of an inline
+                                      WQE
+242:227   skip_index       qh_sq      that data slot
 279:256   next_psn         qh_rel     next PSN to reserve
 303:280   una              qh_rel     oldest unacknowledged PSN
-312:304   cwnd             qh_rel     window in packets (0 means the WINDOW register)
+312:304   cwnd             qh_rel     window in packets, 0 for none (see Reliability)
 316:313   retries          qh_rel     resends of the oldest packet
 317       error            qh_rel     the connection is in error
 335:320   sq_comp          qh_rel     next WQE to complete
 407:384   epsn             qh_reseq   cumulative point, first PSN not yet placed
-471:448   resp_psn         qh_resp    next response PSN (later work)
+471:448   resp_psn         qh_resp    next response PSN
 767:512   received         qh_reseq   bit i: the PSN in window with low 8 bits i arrived
 1023:768  placed           qh_reseq   bit i: that PSN is placed
 ========= ================ ========== ================================================
 
-Software initialises ``next_psn`` and ``una`` to the same initial PSN and the peer's ``epsn`` to
-that PSN. Other bits are reserved and must be zero.
+When it creates a connection, software writes:
+
+* ``next_psn`` and ``una`` equal to an initial PSN agreed with the peer, and the peer writes its
+  ``epsn`` equal to that PSN
+* ``sq_pi``, ``sq_fetch`` and ``sq_comp`` equal to the first WQE index (normally 0)
+* ``state``, ``skip_valid``, ``skip_index``, ``retries``, ``error``, ``resp_psn`` and both
+  bitmaps as zero, and ``cwnd`` as zero or a window smaller than ``WINDOW``
+* every other bit as zero
+
+A connection in error stays so until software rewrites its record.
+
+Context commands
+~~~~~~~~~~~~~~~~
+
+Writing ``CTX_CMD`` with bit 31 set drops the cached copy of connection ``bits 15:0`` so that the
+next use reads the record from host memory. Busy is set from the cycle after the write until the
+command is decided, normally two cycles later, and a write while busy is ignored. Software polls
+``CTX_CMD_STATUS`` until busy is clear and writes the command again if failed is set.
+
+=================================================== ==========================================
+State of the connection                             Outcome
+=================================================== ==========================================
+cached and unpinned                                 dropped without writeback, failed clear
+cached and pinned (packets or work in flight,       failed set
+including lookups still waiting for a fill)
+being fetched                                       failed set
+dirty copy being written back (until its B          failed set, because the writeback may
+response)                                           land after software's record write
+not cached                                          nothing done, failed clear
+=================================================== ==========================================
 
 Region table and page lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A key is 32 bits: bits 13:0 index one of 16,384 region entries, bits 31:14 are a tag that must
+A key is 32 bits: bits 13:0 index one of 16,384 region entries and bits 31:14 are a tag that must
 match the entry. Entries are 32 bytes at ``RGN_BASE + index * 32``.
 
 ========= ============ ===================================================================
@@ -291,20 +596,20 @@ Bits      Field        Meaning
 47:32     pd           protection domain, must equal the connection's
 111:64    length       region length in bytes
 139:128   fbo          offset of the region's first byte in its first page
-255:192   page_list    address of the page list, 8-byte aligned
+255:192   page_list    address of the page list, 64-byte aligned
 ========= ============ ===================================================================
 
-The page list holds one 8-byte physical address per 4 KB page, and the low 12 bits are ignored.
-A byte at offset ``o`` in a region is at virtual position ``v = fbo + o``, in page ``v >> 12``,
-at physical address ``page_list[v >> 12] + (v & 0xFFF)``. An access of ``n`` bytes at offset ``o``
-is within bounds when ``o + n <= length``. Software must write ``TPT_FLUSH`` after changing an
-entry or a page list that may be cached.
+The page list holds one 8-byte physical address per 4 KB page, and bits 11:0 of each are
+ignored, as are bits 5:0 of ``page_list``. A byte at offset ``o`` in a region is at virtual
+position ``v = fbo + o``, in page ``v >> 12``, at physical address
+``page_list[v >> 12] + (v & 0xFFF)``. For example, with ``fbo`` = 0x800 a 4 KB access at offset
+0x100 starts at offset 0x900 of page 0 and continues from offset 0 of page 1.
 
 Work requests
 ~~~~~~~~~~~~~
 
-A send queue is a ring of ``2^sq_log2`` slots of 64 bytes. WQE index ``i`` (mod 2^16) is at
-``sq_base + (i mod 2^sq_log2) * 64``.
+A send queue is a ring of 64-byte slots. WQE index ``i`` (mod 2^16) is at
+``sq_base + (i mod 2^min(sq_log2, 16)) * 64``.
 
 ========= ============ ===================================================================
 Bits      Field        Meaning
@@ -316,45 +621,58 @@ Bits      Field        Meaning
 63:32     length       message length in bytes
 95:64     lkey         local key of the source (or sink, for a read)
 127:96    rkey         remote key
-191:128   loffset      offset in the local region
-255:192   roffset      offset in the remote region (bits 47:0 are used)
+191:128   loffset      offset in the local region, below 2^48
+255:192   roffset      offset in the remote region, below 2^48
 287:256   imm          notification value for a write with notification
 383:320   compare_add  compare value, or the addend of a fetch-add
 447:384   swap         swap value of a compare-swap
-511:448   wr_id        software tag returned in the completion
+511:448   wr_id        software's own tag, not read by the block in this release
 ========= ============ ===================================================================
+
+A WQE is invalid, and completes with status 6, when its opcode is not built, an offset is 2^48
+or more, it needs more than 65,535 packets, or it is inline with a length above 64.
 
 Completion entries
 ~~~~~~~~~~~~~~~~~~
 
-A completion queue is a ring of 32-byte entries at ``BASE + (PI mod size) * 32``. The phase bit
-is 1 on the first pass through the ring and toggles on every wrap, so software can see new entries
-without reading ``PI``.
+A completion queue is a ring of ``2^SIZE`` entries of 32 bytes.
 
 ========= ============ ===================================================================
 Bits      Field        Meaning
 ========= ============ ===================================================================
-63:0      wr_id        the WQE's wr_id (zero for receive notifications)
+63:0      wr_id        zero in this release
 79:64     conn         connection number
 87:80     opcode       WQE opcode, or 0x81 for a received write with notification
 95:88     status       0 OK, 1 remote access error, 2 retry limit, 3 flushed,
                        4 local access error, 5 host error, 6 invalid request
-127:96    length       message length (for a notification, the last packet's length)
-159:128   imm          notification value
-175:160   wqe_index    index of the completed WQE
-255       phase        pass bit
+127:96    length       zero for send-queue entries in this release. For a
+                       notification, the last packet's length.
+159:128   imm          notification value, zero for send-queue entries
+175:160   wqe_index    index of the completed WQE, zero for notifications
+255       phase        1 on the first pass through the ring, toggled on every wrap
 ========= ============ ===================================================================
 
-A full CQ (``PI - CI == size``) drops the entry, counts it in ``OVF`` and ``CQ_OVERFLOW``, and
-sets ``INT_STATUS`` bit 0. It never stalls, because other connections share the CQ.
+Software finds the WQE of a send-queue entry from ``conn`` and ``wqe_index``, and keeps its own
+``wr_id`` for it.
+
+The block writes each entry as one beat at the 64-byte line address with ``wstrb`` on the 32
+bytes of its half, at ``BASE + (n mod 2^SIZE) * 32`` where ``n`` counts the entries issued to the
+queue. An entry is dropped, counted in ``OVF`` and CQ_OVERFLOW, and sets ``INT_STATUS`` bit 0
+when the queue is disabled or ``n - CI`` (mod 2^16) is at least ``2^SIZE``. Entries still in
+flight count as used. A full queue never stalls, because other connections share it.
+
+``PI`` moves over an entry once its B response, and the B responses of every entry issued before
+it to any queue, are back. At most 16 entries are in flight. An entry whose write gets an error
+response still moves ``PI``.
 
 Packets
 -------
 
 A frame is a 32-byte header, the payload padded with zeros to a multiple of 16 bytes, zero pad
-flits so that the length is a multiple of the path width in links, and one trailer flit. The
-trailer holds the CRC-32 in bytes 0 to 3 and zeros in bytes 4 to 15. A 4,096-byte payload gives a
-frame of 259 flits (4,144 bytes).
+flits and one trailer flit. The frame has ``3 + ceil(len / 16)`` flits rounded up to a multiple
+of the path width in links, and the pad flits go before the trailer. A 4,096-byte payload on a
+one-link path gives 259 flits (4,144 bytes). The trailer holds the CRC-32 in bytes 0 to 3 and
+zeros in bytes 4 to 15.
 
 The CRC is zlib's CRC-32 (``crc32()``) over every byte of the frame before the trailer, with
 header bit 11 (the congestion mark) taken as zero, because the fabric may set that bit on the way.
@@ -388,6 +706,10 @@ Bits      Field        Meaning
 255:208   roffset      offset in the remote region of the first payload byte
 ========= ============ ===================================================================
 
+Other header bits are sent as zero and ignored on receipt. ``chain_valid`` is clear for the
+first packet of a connection on a path and VC, and when the distance does not fit in 9 signed
+bits.
+
 Requests (write, write with notification, read request, send, atomics) travel on VC 0.
 Responses and acknowledgments travel on VC 1, so a full request buffer never holds back the
 acknowledgments that would free it.
@@ -396,15 +718,17 @@ A message of ``L`` bytes with maximum payload ``P`` is sent as ``max(1, ceil(L /
 Packet ``k`` carries bytes ``k*P`` to ``min(L, (k+1)*P) - 1``, has ``roffset`` equal to the
 WQE's ``roffset + k*P`` and takes PSN ``first + k``. A write with notification carries its value
 in ``aux`` of every packet, and the receiver reports it once, for the packet with ``last`` set.
+A zero-length write is one packet with ``len`` zero.
 
 Acknowledgment
 ~~~~~~~~~~~~~~
 
 An acknowledgment has ``len`` zero and no PSN of its own. Its ``psn`` field is the cumulative PSN:
-every PSN before it has been placed. When ``nak`` is set, ``aux`` holds ``nak_psn`` in bits 23:0,
-the reason in bits 27:24 (1 lost, 2 retry later, 3 access error, 4 invalid request) and, in
-bits 31:28, one bit per path on which a congestion-marked packet of the connection arrived since
-the last acknowledgment. Without ``nak``, bits 31:28 carry the marks and the rest is zero.
+every PSN before it has been placed. When ``nak`` is set, ``aux`` holds ``nak_psn`` in bits 23:0
+and the reason in bits 27:24 (1 lost, 2 retry later, 3 access error, 4 invalid request). Bits
+31:28 hold one bit per path on which a congestion-marked packet of the connection arrived since
+the last acknowledgment. Without ``nak``, bits 27:0 are zero. An acknowledgment goes out on
+the connection's own path, or on any enabled path if the connection is sprayed.
 
 Control flits
 ~~~~~~~~~~~~~
@@ -414,12 +738,14 @@ A flit with ``ctrl`` set is a control flit. It may be sent between any two flits
 ========= ============ ===================================================================
 Bits      Field        Meaning
 ========= ============ ===================================================================
-3:0       kind         1 credit, 2 init, 3 init acknowledge, 4 bundling marker
+3:0       kind         0 idle, 1 credit, 2 init, 3 init acknowledge, 4 bundling marker
 5:4       lane         lane number within a bundled path (marker)
 7:6       mode         new path width log2 (marker)
 31:16     credit_req   cumulative credit count of VC 0
 47:32     credit_rsp   cumulative credit count of VC 1
 ========= ============ ===================================================================
+
+Idle and marker flits are ignored on receipt in this release.
 
 Links
 -----
@@ -428,12 +754,16 @@ Credits
 ~~~~~~~
 
 One credit is one flit of receive-buffer space on one link and VC. Each receive buffer holds 512
-flits. A credit flit carries, for each VC, the cumulative count mod 2^16 of flits that the
-receiver has made available since the link was last initialised: 512 at the start, plus every flit
-freed since. A sender may send a data flit on VC ``v`` only while ``count_v - sent_v`` (mod 2^16)
-is above zero, where ``sent_v`` counts its data flits sent on that VC since initialisation. It
-may stop between any two flits of a frame. A receiver sends a credit flit whenever a count has
-changed, and at least every 256 cycles.
+flits. For each VC the receiver keeps ``avail``, the cumulative count mod 2^16 of flits it has
+made available: 512 at reset, plus every flit freed since. A credit flit carries ``avail`` of
+both VCs. A sender may send a data flit on VC ``v`` only while ``limit_v - sent_v`` (mod 2^16)
+is not zero, where ``limit_v`` is the last count it received and ``sent_v`` counts its data flits
+on that VC since its count restart. It may stop between any two flits of a frame. A credit flit
+received in cycle ``c`` can release data from cycle ``c + 2``.
+
+A receiver sends a credit flit when a count has changed and 16 cycles have passed since the
+last one, when 256 cycles have passed since the last one, and right after the handshake.
+Control flits go ahead of data in the order init acknowledge, init, credit.
 
 Whole-frame credit would not do, because two 259-flit frames do not fit in 512 flits and every
 frame would then wait a credit round trip.
@@ -441,20 +771,62 @@ frame would then wait a credit round trip.
 Initialisation
 ~~~~~~~~~~~~~~
 
-After reset a link sends an init flit every 64 cycles. A link that receives an init drops any
-partial frame it holds from that link, restarts its received and sent counts for both VCs and
-answers with an init acknowledge followed by a credit flit. A link sends data only after it has
-received a credit flit that followed the peer's init or init acknowledge. ``STATUS`` shows the
-links that are up.
+Each link is pending after reset, and a link sends data only when it is up.
+
+=============================== ==================================================================
+Event                           Action
+=============================== ==================================================================
+reset                           pending, not up, ``sent`` zero. An init flit is sent at once and
+                                every 64 cycles while pending.
+init received (any state)       The receive side restarts: open frames are cut, and ``avail``
+                                becomes 512 minus the flits still held. ``sent`` becomes zero and
+                                the link is not up. A frame being transmitted is swallowed up to
+                                its end. Then an init acknowledge is sent, and a credit flit once
+                                the link is not pending.
+init acknowledge while pending  not pending, a credit flit follows
+init acknowledge otherwise      ignored
+credit while pending            ignored
+credit otherwise                limits updated, the link is up
+data flit while pending         dropped without credit
+=============================== ==================================================================
+
+``STATUS`` bit ``l`` is set while link ``l`` is up and not pending. Credit is held back until the
+init acknowledge arrives, so every credit reaches the peer after the last init. The round trip of
+a link, from an init flit leaving to its acknowledgment arriving, must be below 64 cycles,
+because a repeated init that arrives after the peer has started sending restarts the peer's
+counts while data is in flight.
+
+Receive framing
+~~~~~~~~~~~~~~~
+
+Received data flits are written to the buffer of their link and VC in arrival order, and frames
+are contiguous. A link carries one frame at a time.
+
+* A data flit that is not a start of frame, with no frame open on its VC, is an orphan. It is
+  dropped and its credit is returned at once. A run of orphans counts DROP_FRAMING once.
+* A frame that reaches 260 flits is cut. Its remaining flits are dropped like orphans until the
+  next start of frame, and the cut frame counts as a framing drop.
+* A start of frame while a frame is open ends the open frame, which becomes a framing drop.
+* A flit of the other VC while a frame is open breaks the open frame (framing drop).
+* A data flit that arrives with the buffer full is dropped without credit and counts
+  DROP_FRAMING. A correct peer never causes it.
 
 Paths
 ~~~~~
 
 ``LINK_MODE`` groups the four links into paths. With path width log2 0 there are four paths of one
-link, and path ``p`` is link ``p``. A connection whose context has ``sprayed`` clear sends every
-packet on its ``path``. A sprayed connection may send each packet on any enabled path that is up,
-and the block picks the path with the most credit and the lowest congestion score. Paths keep
-order, and packets of one connection on different paths may arrive in any order.
+link, and path ``p`` is link ``p``, enabled by bit ``p`` of the path enables. A connection whose
+context has ``sprayed`` clear sends every packet on its ``path``. A sprayed connection sends each
+packet on an enabled path that is up and idle, the one with the most credit on the packet's VC
+(the lower index on a tie). Paths keep order, and packets of one connection on different paths
+may arrive in any order.
+
+Transmit order
+~~~~~~~~~~~~~~
+
+Acknowledgments go out ahead of every other frame. Data packets are ready once their payload has
+been read, and ready packets leave oldest first. A packet whose payload translation or read
+fails is not sent, and neither is any later packet of its message.
 
 Reliability
 -----------
@@ -471,10 +843,11 @@ last one, or ``ACK_TIMER`` cycles after the oldest of them was placed, whichever
 Placement never waits on transmit. A connection simply keeps a flag that an acknowledgment is due.
 
 The sender keeps ``una``, the oldest unacknowledged PSN. A packet is admitted for sending only
-while ``psn - una < window``, where window is the context's ``cwnd`` (or the ``WINDOW`` register
-when ``cwnd`` is zero). An admitted packet may leave even if the window shrinks later. An
-acknowledgment moves ``una`` to its cumulative PSN when that is ahead of ``una``, and an older one
-is ignored.
+while ``psn - una < window``, where window is ``WINDOW``, or ``cwnd`` when that is not zero and
+smaller. An admitted packet may leave even if the window shrinks later. A connection holds at
+most 8 messages between their first packet and their completion, and requests may take only 6 of
+them. An acknowledgment moves ``una`` to its cumulative PSN when that is after ``una`` and not
+after ``next_psn``. Any other cumulative PSN is ignored.
 
 Loss recovery
 ~~~~~~~~~~~~~
@@ -490,8 +863,7 @@ chained like a new packet, which is why the distance is signed.
 With no cumulative progress for ``RETRY_TIMEOUT`` cycles while packets are unacknowledged, the
 sender resends the oldest unacknowledged packet and counts a retry. This recovers tail loss, two
 losses in a row on one path, and lost NAKs. When the oldest packet reaches ``RETRY_LIMIT``
-resends, its message completes with status 2, the connection moves to error (``error`` set,
-``INT_STATUS`` bit 3) and every later WQE of the connection completes with status 3 (flushed).
+resends, its message completes with status 2 and the connection moves to error.
 
 A retry-later NAK makes the sender resend that packet after ``BACKOFF`` cycles. A receiver that
 refuses a packet with retry later after marking it clears the mark, so that the resend is not
@@ -501,77 +873,218 @@ Congestion marks halve the window at most once per window of packets, and the wi
 packet for every window of packets acknowledged. Pacing holds a connection until ``pace_gap``
 cycles after its previous packet.
 
-Completion order
-~~~~~~~~~~~~~~~~
+Completions
+-----------
 
-A WQE completes in send-queue order. A write completes when its last PSN has been acknowledged,
-and every earlier WQE of the connection has completed. Completions of one connection therefore
-appear in WQE order, while completions of different connections sharing a CQ may interleave in any
-order.
+A WQE completes in send-queue order, on the connection's ``scq``. A write completes with status 0
+when its last PSN has been acknowledged and every earlier WQE of the connection has completed.
+Completions of one connection therefore appear in WQE order, while completions of different
+connections sharing a CQ may interleave in any order.
+
+A connection moves to error when one of its messages fails. That message completes with its
+status, every earlier message completes normally once acknowledged, and every later WQE completes
+with status 3 without being sent, including WQEs posted later.
+
+====================================================== ====== ===============================
+Failure                                                Status Where seen
+====================================================== ====== ===============================
+access NAK for a PSN of the message                    1      requester
+retry limit                                            2      requester
+payload translation fault (key, domain, right,         4      requester
+bounds)
+AXI error on a descriptor, payload, region entry or    5      requester
+page-list read
+invalid WQE                                            6      requester
+====================================================== ====== ===============================
+
+An access NAK whose ``nak_psn`` is before ``una`` or not before ``next_psn`` names no packet of
+an open message and is ignored.
 
 A received write with notification is reported on the receiving connection's ``rcq`` when the
-cumulative point passes its last packet, so the entry is written only after every byte of that
-message and of every earlier message on the connection has been placed, and after the B responses
-of those writes.
+cumulative point passes its last packet. The entry is therefore written only after every byte of
+that message and of every earlier message on the connection has been placed, and after the B
+responses of those writes.
 
-Receive checks and errors
--------------------------
+Receive checks
+--------------
 
-Every received frame is checked in this order, and the first failing check decides the outcome.
+Each link has 4 packet slots. A frame takes a slot at its start of frame, and its context lookup
+and (for writes) its translation start as soon as the header is in, but nothing acts on the
+frame before its CRC has passed. A frame that finds no free slot of its link, or 7 or more frames
+already queued in its buffer, is freed without any check and counts DROP_BUSY.
+
+Every other frame is checked in this order, and the first failing check decides the outcome.
 Nothing of a dropped or refused packet reaches host memory.
 
-=== =========================================== ============================================
-#   Check                                       Outcome on failure
-=== =========================================== ============================================
-1   CRC                                         drop, DROP_CRC, no reply
-2   framing (sop/eop order, length equal to the drop, DROP_FRAMING, no reply
-    frame length for ``len`` and the path)
-3   header fields (known opcode, ``len`` within drop, DROP_FIELD, no reply
-    MAX_PAYLOAD)
-4   ``dst_node`` equals NODE_ID                 drop, DROP_NODE, no reply
-5   context valid                               drop, DROP_CONN, no reply
-6   ``src_node`` and ``src_conn`` equal the     drop, DROP_SOURCE, no reply
+=== ================================================= ===============================================
+No. Drop when                                         Outcome
+=== ================================================= ===============================================
+1   the frame ended by end of frame, was not broken,  drop, DROP_CRC, no reply
+    has at least 3 flits and the CRC differs
+2   the frame was cut or broken, has fewer than 2     drop, DROP_FRAMING, no reply
+    flits, or its length differs from the frame
+    length for ``len`` and the path width
+3   the opcode is not write or write with             drop, DROP_FIELD, no reply
+    notification on VC 0 and not acknowledgment on
+    VC 1, an acknowledgment has ``len`` not zero, or
+    ``len`` exceeds ``2^MAX_PAYLOAD``
+4   ``dst_node`` differs from NODE_ID                 drop, DROP_NODE, no reply
+5   the context record is not valid, or its fetch     drop, DROP_CONN, no reply
+    failed
+6   the context set has no room                       drop, DROP_BUSY, no reply (the sender's timer
+                                                      recovers it)
+7   ``src_node`` or ``src_conn`` differs from the     drop, DROP_SOURCE, no reply
     context's peer
-7   context set has room                        drop, DROP_BUSY, no reply (the sender's
-                                                timer recovers it)
-8   PSN not a duplicate                         drop, DROP_DUP, acknowledge again
-9   PSN within the window                       drop, DROP_WINDOW, no reply
-10  key, bounds, right and domain               nothing placed, mark cleared, NAK access
-                                                error, PROT_FAULT
-=== =========================================== ============================================
+8   (acknowledgment passing 1 to 7)                   handed to the sender, RX_ACK, and RX_NAK if
+                                                      ``nak`` is set. Acknowledgments get no
+                                                      sequence check.
+9   the PSN is a duplicate                            drop, DROP_DUP, acknowledge again
+10  the PSN is at or beyond ``epsn + 256``            drop, DROP_WINDOW, no reply
+11  translation fails (key, domain, right, bounds,    nothing placed, mark cleared, NAK access
+    or a host error on the tables)                    error, PROT_FAULT
+12  (write passing every check)                       placed, RX_PKT
+=== ================================================= ===============================================
 
-A protection fault completes the requester's message with status 1, moves the connection to error
-and flushes its later WQEs. A local protection fault on the payload source completes the message
-with status 4. An AXI error response on a payload read completes the message with status 5.
+Within one receive buffer, frames are acted on in arrival order. Frames of different buffers
+are independent, and the order between them is free.
+
+Translation and protection
+--------------------------
+
+Every payload segment is checked against the region named by its key: the remote key and
+``roffset`` with remote-write right at the receiver, the local key and ``loffset`` with local-read
+right at the sender. The protection domain compared is the connection's ``pd``. The first
+failing check decides the status.
+
+===== ================================================================ ==============
+Order Condition                                                        Status
+===== ================================================================ ==============
+1     AXI error on the region-entry read                               host error
+2     entry not valid, or ``key_tag`` differs from key bits 31:14      key
+3     ``pd`` differs                                                   domain
+4     the access right is not set                                      right
+5     ``offset + len > length`` (a zero-length access at ``offset``    bounds
+      equal to ``length`` passes)
+6     AXI error on the page-list read                                  host error
+===== ================================================================ ==============
+
+A translation never crosses a 4 KB page of the region's virtual positions, so a payload that
+spans pages is checked and translated page by page. The block keeps a 64-entry region cache and
+a 256-entry TLB filled from these tables, and reads a page list one 64-byte line of eight pages
+at a time.
+
+Software must write ``TPT_FLUSH`` after changing a region entry or a page list that may be
+cached. A translation that starts in the cycle after the flush write or later sees only table
+contents written before the flush. One that started earlier may see the old or the new contents
+of the region entry and of the page-list entry, each independently.
+
+Placement
+---------
+
+A received write is placed at the translated addresses in bursts of whole 64-byte beats. A
+segment of ``n`` bytes at address ``a`` takes ``ceil(((a mod 64) + n) / 64)`` beats, and its
+bursts are cut at 16 beats and at every 4 KB boundary. The strobes cover exactly the bytes of the
+segment, so only the first and last beats of a segment may be partial. A zero-length write
+writes nothing and is still reported placed.
+
+A packet is reported placed once every B response of its writes is back, even if one of them is
+an error response. The error is counted and flagged in ``INT_STATUS`` bit 2, and the packet is
+still acknowledged, because withholding it would only stall the connection until its retry limit.
+
+Host memory errors
+------------------
+
+Every error response on the master is counted in AXI_RD_ERROR (per R beat) or AXI_WR_ERROR (per
+B response) and sets ``INT_STATUS`` bit 2. Its outcome depends on what the transaction was for.
+
+=================================== =========================================================
+Transaction                         Outcome of an error response
+=================================== =========================================================
+context record read                 the lookup fails: a received packet is dropped (DROP_CONN)
+                                    and a doorbell is tried again 64 cycles later
+context record writeback            ignored, the host copy of the record may be stale
+descriptor read                     the WQE completes with status 5
+region entry or page-list read      at the sender the message completes with status 5, at the
+                                    receiver the packet is refused with an access NAK
+payload read                        the message completes with status 5
+payload write                       see Placement
+completion entry write              ``PI`` still moves over the entry
+interrupt write                     nothing more
+=================================== =========================================================
 
 Collisions
 ----------
 
 Where requests meet on one address or resource, the outcome is as follows.
 
-=============================================== =============================================
-Case                                            Outcome
-=============================================== =============================================
-Packets of one connection on several paths      placed in arrival order. Each byte is written
-                                                once, and completion waits for the cumulative
-                                                point, so the order is free.
-Two messages writing the same remote bytes      the order of the two writes in host memory is
-                                                free. Software must not rely on it.
-Original packet arriving after its resend       the later copy is a duplicate: dropped and
-                                                acknowledged again.
-Many senders on one CQ                          entries are written in the order the CQ takes
-                                                them. Each connection's entries are in order.
-Doorbell while its context is being evicted     the lookup waits for the writeback, fetches
-                                                the record again and takes the doorbell.
-Lookup of a line being written back             waits for the write response, then refetches.
-Lookup of a line being filled                   joins the fill and is answered with it.
-CTX_CMD on a pinned line                        not done, CTX_CMD_STATUS bit 1 set.
-CTX_CMD on a line being filled                  waits for the fill to finish, then drops the
-                                                line when it is unpinned.
-Every way of a set pinned                       the lookup answers busy. A received packet is
-                                                dropped, a doorbell is tried again later.
-Write to a busy inline window                   dropped and counted.
-=============================================== =============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Packets of one connection on several paths
+     - placed in arrival order. Each byte is written once, and completion waits for the
+       cumulative point, so the order is free.
+   * - Two messages writing the same remote bytes
+     - the order of the two writes in host memory is free. Software must not rely on it.
+   * - Original packet arriving after its resend
+     - the later copy is a duplicate: dropped and acknowledged again.
+   * - Many connections on one CQ
+     - entries are written in the order the CQ takes them, at most one per cycle, round robin
+       between send-queue and receive completions. Each connection's entries are in order.
+   * - Two doorbells of one connection close together
+     - applied in either order. A producer index behind the one already applied is ignored, so
+       the larger one stands.
+   * - Doorbell while its context is being evicted
+     - the lookup waits for the writeback, fetches the record again and takes the doorbell.
+       Nothing is lost.
+   * - Lookup of a line being filled
+     - joins the fill and is answered with it. A line has room for 4 waiting lookups, and a
+       fifth is answered busy.
+   * - Lookup of a line being written back
+     - waits for the write response, then fetches the record again.
+   * - Every way of a set pinned, or no miss slot free
+     - the lookup answers busy. A received packet is dropped, a doorbell is tried again later.
+   * - Long pins on three ways of a set
+     - a lookup from the send side that would pin a fourth way answers busy. The fourth way is
+       left to received packets.
+   * - CTX_CMD while a command is busy
+     - ignored.
+   * - CTX_CMD on a pinned, filling or writing-back line
+     - not done, failed set (see Context commands).
+   * - TPT_FLUSH while translations are in flight
+     - see Translation and protection.
+   * - Write to a busy inline window
+     - dropped and counted. A doorbell is pushed as a plain doorbell.
+   * - AXI4-Lite read and write in the same cycle
+     - the order is free.
+   * - CQ SIZE write with entries in flight
+     - not allowed.
+
+Context cache timing
+~~~~~~~~~~~~~~~~~~~~
+
+These are the latencies of the context cache as seen at the master port and by the units that
+look contexts up. They hold with no back-pressure and count from the cycle of the lookup
+handshake.
+
+=========================================== ==================================================
+Case                                        Latency
+=========================================== ==================================================
+hit, or busy answer                         answer 3 cycles later
+clean miss                                  AR valid 3 cycles later. The waiters are answered
+                                            from 4 cycles after the fill, one per cycle, and
+                                            the fill comes 2 cycles after the last R beat.
+dirty miss                                  AW valid 7 cycles later, the record fetch one cycle
+                                            after that without waiting for the B response. The
+                                            two W beats follow the AW handshake on the next
+                                            cycles with every strobe set.
+=========================================== ==================================================
+
+Each record is read as one 2-beat burst. One writeback is in progress at a time. The victim is
+the lowest-numbered invalid way of the set, otherwise the least recently used unpinned way. A
+hit or an allocation makes a way the most recent.
 
 Measured targets
 ----------------
@@ -586,7 +1099,8 @@ two instances                                  instances, 16 connections sprayed
                                                at the receiver between the first and last
                                                placement, over the elapsed cycles at 2.5 ns.
 Throughput with loss              150 Gb/s     as above with 1 in 1,000 packets dropped and
-                                               1 in 10,000 corrupted (later work)
+                                               1 in 10,000 corrupted (test
+                                               ``loss_throughput``)
 Resent packets                    at most 2x   packets resent over packets lost, same run
                                   lost
 On-chip SRAM                      1.5 Mbit     ``make synth`` memory table
@@ -597,11 +1111,21 @@ Inline send latency               30 cycles    from the W handshake of the inlin
 Not built in this release
 -------------------------
 
-The following are specified by this document or by the requirements and are not built yet: reads,
-sends, atomics and the responder; notification queues and their interrupts; receive rings and slot
-allocation; retransmission, the timer wheel, the retry limit, congestion window changes and
-pacing; byte striping, deskew and bundling mode changes; sprayed paths. The rules below were
-settled for them and bind their design.
+The following are specified by this document or by the requirements and are not built yet:
+
+* Reads, sends, atomics and the responder. A WQE with one of these opcodes is invalid, and a
+  received frame with one of them is a field drop.
+* Notification queues and their interrupts, and receive rings with slot allocation. Their
+  registers are stored only.
+* Retransmission, the timer, the retry limit, retry-later backoff, congestion window changes and
+  pacing. The sender acts on an acknowledgment's cumulative PSN and on access NAKs only, and
+  counters 4, 18 and 19 stay at zero.
+* Byte striping, deskew and bundling mode changes. With path width log2 other than 0 no path is
+  up. Congestion scores are not used in the path choice.
+* Reading the inline windows. The inline data is read from the send queue in host memory, so the
+  inline latency target is not met.
+
+The rules below were settled for them and bind their design.
 
 * Read and atomic responses take PSNs from a response sequence of their own, with its own window
   and cumulative acknowledgment, separate from requests. Otherwise a refused request (retry later)
@@ -614,5 +1138,5 @@ settled for them and bind their design.
 * Parked completion records are tagged with connection and PSN and kept through eviction of the
   context. When the pool is nearly full, out-of-order packets that need a record are refused with
   retry later, and one entry is kept for a packet at the cumulative point.
-* A response may take the fourth way of a set. qh_sq then gets busy for new work on that
-  connection until the response is acknowledged and its pin released.
+* A response may take the fourth way of a set. The send scheduler then gets busy for new work on
+  that connection until the response is acknowledged and its pin released.

@@ -35,11 +35,21 @@
 #define QH_CTRL_ENABLE          (1u << 0)
 #define QH_CTRL_STAT_CLEAR      (1u << 1)
 
+/* MAX_PAYLOAD, written values are clamped to this range */
+#define QH_MAX_PAYLOAD_LOG2_MIN 8u
+#define QH_MAX_PAYLOAD_LOG2_MAX 12u
+
+/* WINDOW, 0 reads back as 1 and larger values as the maximum */
+#define QH_WINDOW_MAX           256u
+
 /* LINK_MODE */
 #define QH_LINK_MODE(width_log2, path_enable) (((width_log2) & 0x3u) | (((path_enable) & 0xFu) << 4))
 
-/* CTX_CMD */
+/* CTX_CMD: bit 31 is go on write and busy on read */
 #define QH_CTX_CMD_GO           (1u << 31)
+#define QH_CTX_CMD(conn)        (QH_CTX_CMD_GO | ((conn) & 0xFFFFu))
+
+/* CTX_CMD_STATUS */
 #define QH_CTX_CMD_BUSY         (1u << 0)
 #define QH_CTX_CMD_FAILED       (1u << 1)
 
@@ -57,9 +67,16 @@
 #define QH_INLINE_LEN(w)        (QH_INLINE(w) + 0x40u)
 #define QH_INLINE_DB(w)         (QH_INLINE(w) + 0x44u)
 #define QH_INLINE_WINDOWS       8u
+#define QH_INLINE_MAX_BYTES     64u
+
+/* DB_STATUS */
+#define QH_DB_STATUS_LEVEL(v)   ((v) & 0x1Fu)
+#define QH_DB_STATUS_BUSY(v)    (((v) >> 8) & 0xFFu)
+#define QH_DB_FIFO_DEPTH        16u
 
 /* Statistics counters */
 #define QH_STAT(e)              (0x0400u + (e) * 4u)
+#define QH_STATS                32u
 enum qh_stat_event {
   QH_STAT_DOORBELL = 0,
   QH_STAT_DB_OVERFLOW,
@@ -101,6 +118,9 @@ enum qh_stat_event {
 #define QH_CQ_CTRL(q)           (QH_CQ(q) + 0x14u)
 #define QH_CQ_OVF(q)            (QH_CQ(q) + 0x18u)
 #define QH_CQS                  64u
+#define QH_CQ_SIZE_LOG2_MAX     15u
+#define QH_CQ_CTRL_ARM          (1u << 0)
+#define QH_CQ_CTRL_NQ(n)        (((n) & 0x1Fu) << 8)
 
 /* Notification queues */
 #define QH_NQ(n)                (0x3000u + (n) * 0x40u)
@@ -125,6 +145,33 @@ enum qh_stat_event {
 #define QH_RRING_PI(r)          (QH_RRING(r) + 0x0Cu)
 #define QH_RRING_CI(r)          (QH_RRING(r) + 0x10u)
 #define QH_RRINGS               64u
+
+/* Work request opcodes and flags */
+#define QH_WQE_WRITE            0x00u
+#define QH_WQE_WRITE_NOTIFY     0x01u
+#define QH_WQE_READ             0x02u
+#define QH_WQE_SEND             0x03u
+#define QH_WQE_FETCH_ADD        0x04u
+#define QH_WQE_CMP_SWAP         0x05u
+#define QH_WQE_FLAG_INLINE      (1u << 8)
+
+/* Completion entries */
+#define QH_CQE_OP_RECV_NOTIFY   0x81u
+#define QH_CQE_OK               0u
+#define QH_CQE_REMOTE_ACCESS    1u
+#define QH_CQE_RETRY_EXCEEDED   2u
+#define QH_CQE_FLUSHED          3u
+#define QH_CQE_LOCAL_ACCESS     4u
+#define QH_CQE_HOST_ERROR       5u
+#define QH_CQE_INVALID          6u
+
+/* Access bits of a region entry, word 0 */
+#define QH_ACC_LOCAL_READ       (1u << 1)
+#define QH_ACC_LOCAL_WRITE      (1u << 2)
+#define QH_ACC_REMOTE_WRITE     (1u << 3)
+#define QH_ACC_REMOTE_READ      (1u << 4)
+#define QH_ACC_REMOTE_ATOMIC    (1u << 5)
+#define QH_KEY(index, tag)      (((index) & 0x3FFFu) | (((tag) & 0x3FFFFu) << 14))
 
 /* Host-memory record sizes */
 #define QH_CTX_RECORD_BYTES     128u
