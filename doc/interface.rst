@@ -388,8 +388,8 @@ Bit Name          Set when
 0   CQ_OVERFLOW   a completion entry is dropped (CQ_OVERFLOW event)
 1   NQ_OVERFLOW   a notification is dropped (NQ_OVERFLOW event)
 2   AXI_ERROR     a read or write response on the master is SLVERR or DECERR
-3   CONN_ERROR    a received packet fails a protection check, or a connection of this
-                  node moves to error
+3   CONN_ERROR    a connection of this node moves to error (CONN_ERROR event, or the
+                  retry limit)
 4   DB_OVERFLOW   a write to a busy inline window is dropped (DB_OVERFLOW event)
 === ============= ==================================================================
 
@@ -442,9 +442,11 @@ e   Name                  Counted when
 25  CTX_MISS              a context lookup allocated or joined a miss slot
 26  CTX_WRITEBACK         a dirty context was written back (at its AW handshake)
 27  TLB_MISS              a page-list walk started
+28  CONN_ERROR            a send queue moved to error (access NAK, local fault, host
+                          error or retry limit)
 === ===================== ===========================================================
 
-Counters 28 to 31 exist and stay at zero.
+Counters 29 to 31 exist and stay at zero.
 
 Doorbells and inline sends
 --------------------------

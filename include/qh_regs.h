@@ -105,7 +105,8 @@ enum qh_stat_event {
   QH_STAT_CTX_HIT,
   QH_STAT_CTX_MISS,
   QH_STAT_CTX_WRITEBACK,
-  QH_STAT_TLB_MISS
+  QH_STAT_TLB_MISS,
+  QH_STAT_CONN_ERROR
 };
 
 /* Completion queues */

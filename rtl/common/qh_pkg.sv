@@ -495,6 +495,7 @@ package qh_pkg;
     EV_CTX_MISS,
     EV_CTX_WRITEBACK,
     EV_TLB_MISS,
+    EV_CONN_ERROR,
     EV_COUNT
   } qh_event_e;
 

@@ -185,7 +185,7 @@ module qh_host
     int_set[INT_CQ_OVERFLOW] = events_q[EV_CQ_OVERFLOW];
     int_set[INT_NQ_OVERFLOW] = events_q[EV_NQ_OVERFLOW];
     int_set[INT_AXI_ERROR] = events_q[EV_AXI_RD_ERROR] || events_q[EV_AXI_WR_ERROR];
-    int_set[INT_CONN_ERROR] = events_q[EV_RETRY_EXCEEDED] || events_q[EV_PROT_FAULT];
+    int_set[INT_CONN_ERROR] = events_q[EV_RETRY_EXCEEDED] || events_q[EV_CONN_ERROR];
     int_set[INT_DB_OVERFLOW] = events_q[EV_DB_OVERFLOW];
   end
 

@@ -134,6 +134,7 @@ module qh_host_regs
   logic conflict;
   logic read_first;
   logic exec;
+  logic act;
   logic rd_issue;
 
   // Inline decode
@@ -211,6 +212,10 @@ module qh_host_regs
   assign r_unit = unit_of(r_target);
   assign conflict = write_candidate && read_candidate && ((w_unit & r_unit) != '0);
   assign exec = write_candidate && !(conflict && read_first);
+
+  // A partial-word write is answered but changes nothing, except in inline data words
+  assign act = exec && ((wstrb == 4'hF) ||
+                        (w_target == TARGET_INLINE && window_offset < 7'(INLINE_LEN_OFF)));
   assign rd_issue = read_candidate && !(conflict && !read_first);
 
   always_ff @(posedge clk) begin
@@ -218,15 +223,15 @@ module qh_host_regs
     else if (conflict) read_first <= !read_first;
   end
 
-  assign regs_ctx.wr_valid = exec && w_unit[0];
+  assign regs_ctx.wr_valid = act && w_unit[0];
   assign regs_ctx.rd_valid = rd_issue && r_unit[0];
   assign regs_ctx.addr = regs_ctx.wr_valid ? aw_addr : ar_addr;
   assign regs_ctx.wdata = wdata;
-  assign regs_place.wr_valid = exec && w_unit[1];
+  assign regs_place.wr_valid = act && w_unit[1];
   assign regs_place.rd_valid = rd_issue && r_unit[1];
   assign regs_place.addr = regs_place.wr_valid ? aw_addr : ar_addr;
   assign regs_place.wdata = wdata;
-  assign regs_cq.wr_valid = exec && w_unit[2];
+  assign regs_cq.wr_valid = act && w_unit[2];
   assign regs_cq.rd_valid = rd_issue && r_unit[2];
   assign regs_cq.addr = regs_cq.wr_valid ? aw_addr : ar_addr;
   assign regs_cq.wdata = wdata;
@@ -257,7 +262,7 @@ module qh_host_regs
   ) u_doorbell (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (exec && is_doorbell),
+      .in_valid (act && is_doorbell),
       .in_ready (db_room),
       .in_data  ({wdata, inline_doorbell && !window_busy, window, inline_len[window]}),
       .out_valid(db.valid),
@@ -266,19 +271,19 @@ module qh_host_regs
       .count    (db_count)
   );
 
-  assign db_event = exec && is_doorbell;
+  assign db_event = act && is_doorbell;
 
   // A write into a busy window is dropped. A doorbell on a busy window still goes to qh_sq, as a
   // plain doorbell, because the WQE and its data are in the send queue too.
-  assign db_overflow_event = exec && (w_target == TARGET_INLINE) && window_busy;
-  assign inline_claim = exec && inline_doorbell && !window_busy;
-  assign inline_wr_valid = exec && (w_target == TARGET_INLINE) && !window_busy &&
+  assign db_overflow_event = act && (w_target == TARGET_INLINE) && window_busy;
+  assign inline_claim = act && inline_doorbell && !window_busy;
+  assign inline_wr_valid = act && (w_target == TARGET_INLINE) && !window_busy &&
       (window_offset < 7'(INLINE_LEN_OFF));
   assign inline_window = window;
   assign inline_word = aw_addr[5:2];
   assign inline_strb = wstrb;
   assign inline_data = wdata;
-  assign inline_len_valid = exec && (w_target == TARGET_INLINE) && !window_busy &&
+  assign inline_len_valid = act && (w_target == TARGET_INLINE) && !window_busy &&
       (window_offset == 7'(INLINE_LEN_OFF));
   assign inline_len_data = (wdata > 32'(INLINE_BYTES)) ? 7'(INLINE_BYTES) : wdata[6:0];
 
@@ -306,7 +311,7 @@ module qh_host_regs
     end else begin
       stat_clear <= 1'b0;
       tpt_flush  <= 1'b0;
-      if (exec && w_target == TARGET_LOCAL) begin
+      if (act && w_target == TARGET_LOCAL) begin
         case (aw_addr)
           REG_CTRL: begin
             cfg.enable <= wdata[CTRL_ENABLE];
@@ -353,7 +358,7 @@ module qh_host_regs
       int_status <= '0;
       int_pending_q <= 1'b0;
     end else begin
-      if (exec && w_target == TARGET_LOCAL && aw_addr == REG_INT_STATUS) begin
+      if (act && w_target == TARGET_LOCAL && aw_addr == REG_INT_STATUS) begin
         int_status <= (int_status & ~wdata[INT_BITS-1:0]) | int_set;
       end else begin
         int_status <= int_status | int_set;

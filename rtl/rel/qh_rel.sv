@@ -363,6 +363,8 @@ module qh_rel
   logic                 pin_valid_d;
   logic                 pin_acquire_d;
   logic                 dirty_d;
+  logic                 error_d;
+  logic                 error_q;
 
   assign cnt = count[s1_idx];
   assign hd = head[s1_idx];
@@ -415,6 +417,7 @@ module qh_rel
     pin_valid_d = 1'b0;
     pin_acquire_d = 1'b0;
     dirty_d = 1'b0;
+    error_d = 1'b0;
     cqe_push = 1'b0;
     cqe_in = '0;
 
@@ -434,7 +437,8 @@ module qh_rel
           dirty_d = 1'b1;
           if (ack_advances) state_wr.snd.una = s1_psn;
           if (s1_nak && s1_nak_reason == NAK_ACCESS && !st.snd.error &&
-              !psn_lt(s1_psn2, state_wr.snd.una)) begin
+              !psn_lt(s1_psn2, state_wr.snd.una) && psn_lt(s1_psn2, st.snd.next_psn)) begin
+            error_d = 1'b1;
             state_wr.snd.error = 1'b1;
             state_wr.err_status = CQE_REMOTE_ACCESS;
             state_wr.err_psn = s1_psn2;
@@ -445,6 +449,7 @@ module qh_rel
 
       STEP_LERR: begin
         if (!st.snd.error) begin
+          error_d = 1'b1;
           state_we = 1'b1;
           dirty_d = 1'b1;
           state_wr.snd.error = 1'b1;
@@ -640,6 +645,14 @@ module qh_rel
   assign sq.error_valid = 1'b0;
   assign sq.error_conn = '0;
 
-  assign ev = '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) error_q <= 1'b0;
+    else error_q <= error_d;
+  end
+
+  always_comb begin
+    ev = '0;
+    ev[EV_CONN_ERROR] = error_q;
+  end
 
 endmodule

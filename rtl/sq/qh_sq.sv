@@ -842,13 +842,7 @@ module qh_sq
     end
   end
 
-  // Events
-  always_ff @(posedge clk) begin
-    if (!rst_n) ev <= '0;
-    else begin
-      ev <= '0;
-      ev[EV_DOORBELL] <= load_db;
-    end
-  end
+  // Doorbells are counted where they are accepted, in qh_host
+  assign ev = '0;
 
 endmodule

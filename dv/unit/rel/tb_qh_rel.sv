@@ -187,7 +187,7 @@ module tb_qh_rel;
           if (psn_lt(ent[e].una, ack.cum_psn) && !psn_lt(ent[e].next_psn, ack.cum_psn))
             ent[e].una = ack.cum_psn;
           if (ack.nak && ack.nak_reason == NAK_ACCESS && !ent[e].error &&
-              !psn_lt(ack.nak_psn, ent[e].una)) begin
+              !psn_lt(ack.nak_psn, ent[e].una) && psn_lt(ack.nak_psn, ent[e].next_psn)) begin
             ent[e].error = 1'b1;
             ent[e].err_status = CQE_REMOTE_ACCESS;
             ent[e].err_psn = ack.nak_psn;
