@@ -2,7 +2,9 @@
 // acknowledgment and every fill or gather of the sender group goes through one two-stage
 // pipeline: stage 0 reads the state, chain and message-table RAMs, stage 1 decides, writes them
 // back and answers. A bypass register covers an update of the entry read in the cycle before.
-// Completions leave in message-table order, one per pass, from a per-entry pending bit.
+// Completions leave in message-table order, one per pass, from a per-entry pending bit. A scan
+// over the entries resends the oldest unacknowledged packet of a connection that has made no
+// progress for the retry timeout, and fails it at the retry limit.
 module qh_rel
   import qh_pkg::*;
 (
@@ -31,6 +33,7 @@ module qh_rel
     STEP_ACK,
     STEP_LERR,
     STEP_COMPLETE,
+    STEP_TIMEOUT,
     STEP_CHAIN,
     STEP_ADM,
     STEP_MSG
@@ -38,6 +41,8 @@ module qh_rel
 
   // Per-entry state word
   typedef struct packed {
+    logic [PSN_W-1:0]  head_first;
+    logic [PSN_W-1:0]  sent_next;
     logic [CONN_W-1:0] conn;
     logic [CQ_W-1:0]   cq;
     logic              err_done;
@@ -72,6 +77,14 @@ module qh_rel
     logic [PSN_W-1:0]     psn;
     qh_cqe_status_e       status;
   } lerr_entry_t;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [CONN_W-1:0]    conn;
+    logic [PSN_W-1:0]     psn;
+    logic [PSN_W-1:0]     first_psn;
+    logic [WQE_IDX_W-1:0] wqe_index;
+  } rtx_entry_t;
 
   // Stage 0 request
   rel_step_e                 s0_op;
@@ -124,6 +137,27 @@ module qh_rel
   logic [CTX_ENTRIES-1:0][N_PATHS-1:0] chain_has;
   logic [CTX_ENTRIES-1:0]  pending;
 
+  // Retransmission timer
+  localparam int unsigned TIME_W = 24;
+  logic [CTX_ENTRIES-1:0]  armed;
+  logic [CTX_ENTRIES-1:0]  expired;
+  logic [TIME_W-1:0]       now;
+  logic [CTX_IDX_W-1:0]    scan_idx;
+  logic [CTX_IDX_W-1:0]    scan_idx_q;
+  logic [TIME_W-1:0]       scan_stamp;
+  logic                    scan_fire;
+  logic                    stamp_we;
+  logic                    stamp_touch;
+  logic                    expire_valid;
+  logic [CTX_IDX_W-1:0]    expire_idx;
+  logic                    timeout_ok;
+  logic                    rtx_push;
+  rtx_entry_t              rtx_in;
+  rtx_entry_t              rtx_out;
+  logic [2:0]              rtx_level;
+  logic                    timeout_d;
+  logic                    exceeded_d;
+
   // Fill queue
   logic                    fill_q_valid;
   logic                    fill_q_ready;
@@ -137,6 +171,7 @@ module qh_rel
   logic                    fill_q_room;
   logic [2:0]              fill_q_level;
   logic                    cqe_room;
+  logic                    rtx_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Local error queue
@@ -207,6 +242,21 @@ module qh_rel
     end
   end
 
+  always_comb begin
+    expire_valid = 1'b0;
+    expire_idx = '0;
+    for (int i = CTX_ENTRIES - 1; i >= 0; i--) begin
+      if (expired[i]) begin
+        expire_valid = 1'b1;
+        expire_idx = CTX_IDX_W'(i);
+      end
+    end
+  end
+
+  assign timeout_ok = expire_valid && (rtx_level <= 3'd2) &&
+      (cqe_level <= ($bits(cqe_level))'(CQE_FIFO_DEPTH - 2)) &&
+      !(s1_op != STEP_NONE && s1_idx == expire_idx);
+
   // A completion needs room for its entry, and must not overtake one of the same entry
   assign complete_ok = pick_valid && (cqe_level <= ($bits(cqe_level))'(CQE_FIFO_DEPTH - 2)) &&
       !(s1_op != STEP_NONE && s1_idx == pick_idx);
@@ -229,6 +279,9 @@ module qh_rel
     end else if (complete_ok) begin
       s0_op = STEP_COMPLETE;
       s0_idx = pick_idx;
+    end else if (timeout_ok) begin
+      s0_op = STEP_TIMEOUT;
+      s0_idx = expire_idx;
     end else if (tx.chain_valid) begin
       s0_op = STEP_CHAIN;
       s0_idx = tx.chain_idx;
@@ -284,7 +337,7 @@ module qh_rel
       .DEPTH(CTX_ENTRIES * MSG_TABLE)
   ) u_msg_ram (
       .clk    (clk),
-      .rd_en  (s0_op == STEP_COMPLETE),
+      .rd_en  (s0_op == STEP_COMPLETE || s0_op == STEP_TIMEOUT),
       .rd_addr({s0_idx, s0_slot}),
       .rd_data(msg_rd),
       .wr_en  (msg_we),
@@ -418,6 +471,12 @@ module qh_rel
     pin_acquire_d = 1'b0;
     dirty_d = 1'b0;
     error_d = 1'b0;
+    timeout_d = 1'b0;
+    exceeded_d = 1'b0;
+    rtx_push = 1'b0;
+    rtx_in = '{idx: s1_idx, conn: st.conn, psn: st.snd.una, first_psn: st.head_first,
+               wqe_index: msg_rd.wqe_index};
+    stamp_touch = 1'b0;
     cqe_push = 1'b0;
     cqe_in = '0;
 
@@ -429,13 +488,19 @@ module qh_rel
         state_wr.snd = s1_fill_snd;
         state_wr.err_done = s1_fill_snd.error;
         state_wr.err_status = CQE_FLUSHED;
+        state_wr.sent_next = s1_fill_snd.next_psn;
+        state_wr.head_first = s1_fill_snd.next_psn;
       end
 
       STEP_ACK: begin
         if (s1_conn == st.conn) begin
           state_we = 1'b1;
           dirty_d = 1'b1;
-          if (ack_advances) state_wr.snd.una = s1_psn;
+          if (ack_advances) begin
+            state_wr.snd.una = s1_psn;
+            state_wr.snd.retries = '0;
+            stamp_touch = 1'b1;
+          end
           if (s1_nak && s1_nak_reason == NAK_ACCESS && !st.snd.error &&
               !psn_lt(s1_psn2, state_wr.snd.una) && psn_lt(s1_psn2, st.snd.next_psn)) begin
             error_d = 1'b1;
@@ -464,6 +529,7 @@ module qh_rel
           state_we = 1'b1;
           dirty_d = 1'b1;
           state_wr.snd.sq_comp = msg_rd.wqe_index + 1'b1;
+          state_wr.head_first = msg_rd.last_psn + 1'b1;
           if (!msg_rd.flushed && !head_acked && head_failed) state_wr.err_done = 1'b1;
           cqe_push = 1'b1;
           cqe_in.cq = st.cq;
@@ -480,6 +546,30 @@ module qh_rel
         if (s1_vc == 1'b0) begin
           chain_we = 1'b1;
           chain_wr[s1_path] = s1_psn;
+        end
+        if (!psn_lt(s1_psn, st.sent_next)) begin
+          state_we = 1'b1;
+          state_wr.sent_next = s1_psn + 1'b1;
+        end
+      end
+
+      // Resend the oldest packet, or fail it at the limit
+      STEP_TIMEOUT: begin
+        if (cnt != '0 && !st.snd.error && psn_lt(st.snd.una, st.sent_next)) begin
+          state_we = 1'b1;
+          dirty_d = 1'b1;
+          timeout_d = 1'b1;
+          if (st.snd.retries >= cfg.retry_limit) begin
+            exceeded_d = 1'b1;
+            error_d = 1'b1;
+            state_wr.snd.error = 1'b1;
+            state_wr.err_status = CQE_RETRY_EXCEEDED;
+            state_wr.err_psn = st.snd.una;
+            set_pending = 1'b1;
+          end else begin
+            state_wr.snd.retries = st.snd.retries + 1'b1;
+            rtx_push = 1'b1;
+          end
         end
       end
 
@@ -502,6 +592,8 @@ module qh_rel
           if (cnt == '0) begin
             pin_valid_d = 1'b1;
             pin_acquire_d = 1'b1;
+            state_wr.head_first = st.snd.next_psn;
+            stamp_touch = 1'b1;
           end
         end
       end
@@ -631,13 +723,86 @@ module qh_rel
   assign cqe.cq = cqe_out.cq;
   assign cqe.cqe = cqe_out.cqe;
 
-  // Retransmission and blocking are not built in this release
-  assign tx.rtx_valid = 1'b0;
-  assign tx.rtx_idx = '0;
-  assign tx.rtx_conn = '0;
-  assign tx.rtx_psn = '0;
-  assign tx.rtx_first_psn = '0;
-  assign tx.rtx_wqe_index = '0;
+  // ---------------------------------------------------------------------------
+  // Retransmission timer
+  // ---------------------------------------------------------------------------
+
+  logic                 touch_q;
+  logic [CTX_IDX_W-1:0] touch_idx_q;
+
+  assign stamp_we = stamp_touch || scan_fire;
+
+  qh_ram_1r1w #(
+      .WIDTH(TIME_W),
+      .DEPTH(CTX_ENTRIES)
+  ) u_stamp_ram (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(scan_idx),
+      .rd_data(scan_stamp),
+      .wr_en  (stamp_we),
+      .wr_addr(stamp_touch ? s1_idx : scan_idx_q),
+      .wr_data(now)
+  );
+
+  // A stamp written in the last two cycles may not be in the word just read
+  assign scan_fire = armed[scan_idx_q] && !expired[scan_idx_q] && !stamp_touch &&
+      ((now - scan_stamp) >= cfg.retry_timeout) &&
+      !(touch_q && touch_idx_q == scan_idx_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= '0;
+      expired <= '0;
+      now <= '0;
+      scan_idx <= '0;
+      scan_idx_q <= '0;
+      touch_q <= 1'b0;
+      touch_idx_q <= '0;
+    end else begin
+      now <= now + 1'b1;
+      scan_idx <= scan_idx + 1'b1;
+      scan_idx_q <= scan_idx;
+      touch_q <= stamp_touch;
+      touch_idx_q <= s1_idx;
+
+      if (scan_fire) expired[scan_idx_q] <= 1'b1;
+      if (s0_op == STEP_TIMEOUT) expired[s0_idx] <= 1'b0;
+
+      unique case (s1_op)
+        STEP_FILL: begin
+          armed[s1_idx] <= 1'b0;
+          expired[s1_idx] <= 1'b0;
+        end
+        STEP_MSG: if (msg_fits && cnt == '0) armed[s1_idx] <= 1'b1;
+        STEP_COMPLETE: if (complete_go && cnt == COUNT_W'(1)) armed[s1_idx] <= 1'b0;
+        default: ;
+      endcase
+    end
+  end
+
+  qh_fifo #(
+      .WIDTH($bits(rtx_entry_t)),
+      .DEPTH(4)
+  ) u_rtx_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rtx_push),
+      .in_ready (rtx_room),
+      .in_data  (rtx_in),
+      .out_valid(tx.rtx_valid),
+      .out_ready(tx.rtx_ready),
+      .out_data (rtx_out),
+      .count    (rtx_level)
+  );
+
+  assign tx.rtx_idx = rtx_out.idx;
+  assign tx.rtx_conn = rtx_out.conn;
+  assign tx.rtx_psn = rtx_out.psn;
+  assign tx.rtx_first_psn = rtx_out.first_psn;
+  assign tx.rtx_wqe_index = rtx_out.wqe_index;
+
+  // Blocking is not built in this release
   assign sq.block_valid = 1'b0;
   assign sq.block_conn = '0;
   assign sq.unblock_valid = 1'b0;
@@ -645,14 +810,26 @@ module qh_rel
   assign sq.error_valid = 1'b0;
   assign sq.error_conn = '0;
 
+  logic timeout_q;
+  logic exceeded_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) error_q <= 1'b0;
-    else error_q <= error_d;
+    if (!rst_n) begin
+      error_q <= 1'b0;
+      timeout_q <= 1'b0;
+      exceeded_q <= 1'b0;
+    end else begin
+      error_q <= error_d;
+      timeout_q <= timeout_d;
+      exceeded_q <= exceeded_d;
+    end
   end
 
   always_comb begin
     ev = '0;
     ev[EV_CONN_ERROR] = error_q;
+    ev[EV_TIMEOUT] = timeout_q;
+    ev[EV_RETRY_EXCEEDED] = exceeded_q;
   end
 
 endmodule

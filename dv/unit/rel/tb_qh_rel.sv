@@ -47,6 +47,8 @@ module tb_qh_rel;
     logic                 err_done;
     logic [WQE_IDX_W-1:0] sq_comp;
     logic [WQE_IDX_W-1:0] wqe_next;
+    logic [PSN_W-1:0]     head_first;
+    int                   resends;
     int                   pins;
     logic [N_PATHS-1:0]   chain_has;
     logic [PSN_W-1:0]     chain_psn[N_PATHS];
@@ -103,6 +105,7 @@ module tb_qh_rel;
   } resp_t;
 
   int deferred_msgs = 0;
+  int timeout_entry = 0;
 
   resp_t resp_q[$];
 
@@ -140,6 +143,7 @@ module tb_qh_rel;
       end else if (ent[e].error && ent[e].err_done) c.status = CQE_FLUSHED;
       else break;
       void'(table_q[e].pop_front());
+      ent[e].head_first = m.last + 1'b1;
       expect_q[e].push_back(c);
       ent[e].sq_comp = m.wqe + 1'b1;
     end
@@ -148,6 +152,7 @@ module tb_qh_rel;
   function automatic void apply_msg(int e, logic [7:0] opcode, logic [WQE_IDX_W-1:0] wqe,
                                     logic [15:0] npkts);
     msg_t m;
+    if (table_q[e].size() == 0) ent[e].head_first = ent[e].next_psn;
     m.opcode = opcode;
     m.wqe = wqe;
     m.flushed = ent[e].error;
@@ -293,6 +298,30 @@ module tb_qh_rel;
               fail("gathered sender group");
           end
         endcase
+      end
+
+      // Resends name the oldest unacknowledged packet and its message
+      if (tx.rtx_valid && tx.rtx_ready) begin
+        int e;
+        e = find(tx.rtx_idx);
+        ent[e].resends++;
+        if (tx.rtx_psn != ent[e].una || tx.rtx_conn != ent[e].conn)
+          fail($sformatf("resend of %h, oldest unacknowledged is %h", tx.rtx_psn, ent[e].una));
+        else if (table_q[e].size() == 0) fail("resend with no message outstanding");
+        else if (tx.rtx_first_psn != ent[e].head_first || tx.rtx_wqe_index != table_q[e][0].wqe)
+          fail("resend names the wrong message");
+      end
+
+      // Retry limit: the oldest packet fails its message
+      if (ev[EV_RETRY_EXCEEDED]) begin
+        int e;
+        e = timeout_entry;
+        if (ent[e].resends != int'(cfg.retry_limit))
+          fail($sformatf("retry limit after %0d resends", ent[e].resends));
+        ent[e].error = 1'b1;
+        ent[e].err_status = CQE_RETRY_EXCEEDED;
+        ent[e].err_psn = ent[e].una;
+        settle(e);
       end
 
       // Completion entries
@@ -449,6 +478,8 @@ module tb_qh_rel;
   initial begin
     cfg = '0;
     cfg.window = 9'($urandom_range(4, 16));
+    cfg.retry_timeout = 24'hFF_FFFF;
+    cfg.retry_limit = 4'd7;
     tx.msg_valid = 1'b0;
     tx.adm_valid = 1'b0;
     tx.chain_valid = 1'b0;
@@ -515,6 +546,51 @@ module tb_qh_rel;
     end
 
     $display("drain done at cycle %0d", cycle);
+
+    // Timeouts: one connection sends three messages and hears nothing back
+    cfg.retry_timeout = 24'd300;
+    cfg.retry_limit = 4'd2;
+    timeout_entry = 1;
+    do_fill(1);
+    ent[1].resends = 0;
+    for (int m = 0; m < 3; m++) begin
+      tx.msg_valid <= 1'b1;
+      tx.msg_idx <= ent[1].idx;
+      tx.msg_conn <= ent[1].conn;
+      tx.msg_opcode <= 8'd0;
+      tx.msg_wqe_index <= ent[1].wqe_next;
+      tx.msg_npkts <= 16'd2;
+      tx.msg_cq <= 6'd1;
+      ent[1].wqe_next = ent[1].wqe_next + 1'b1;
+      do @(posedge clk); while (!tx.msg_ready);
+      tx.msg_valid <= 1'b0;
+      repeat (3) @(posedge clk);
+    end
+    while (todo_q[1].size() != 0) begin
+      tx.chain_valid <= 1'b1;
+      tx.chain_idx <= ent[1].idx;
+      tx.chain_psn <= todo_q[1].pop_front();
+      tx.chain_path <= 2'd0;
+      tx.chain_vc <= 1'b0;
+      do @(posedge clk); while (!tx.chain_ready);
+      tx.chain_valid <= 1'b0;
+      @(posedge clk);
+    end
+
+    // First resend, then progress on one packet restarts the count
+    repeat (700) @(posedge clk);
+    if (ent[1].resends == 0) fail("no resend after the timeout");
+    ack.valid <= 1'b1;
+    ack.idx <= ent[1].idx;
+    ack.conn <= ent[1].conn;
+    ack.cum_psn <= ent[1].una + 1'b1;
+    ack.nak <= 1'b0;
+    do @(posedge clk); while (!ack.ready);
+    ack.valid <= 1'b0;
+    ent[1].resends = 0;
+    repeat (3000) @(posedge clk);
+    if (!ent[1].error) fail("retry limit not reached");
+    repeat (200) @(posedge clk);
     // Completion index travels with the record
     final_gather = 1'b1;
     for (int e = 0; e < N_IDX; e++) begin
