@@ -862,12 +862,17 @@ of loss on a multipath connection, and nothing else triggers a NAK. The sender r
 packet once per NAK, rebuilt from the WQE in host memory, with ``retrans`` set. A retransmission is
 chained like a new packet, which is why the distance is signed.
 
-With no cumulative progress for ``RETRY_TIMEOUT`` cycles while packets are unacknowledged, the
-sender resends the oldest unacknowledged packet and counts a retry. This recovers tail loss, two
+With no cumulative progress for ``RETRY_TIMEOUT`` cycles while sent packets are unacknowledged, the
+sender resends the oldest unacknowledged packet and counts a retry. The timer is checked by a scan
+that visits every cache entry once in 256 cycles, so a resend starts between ``RETRY_TIMEOUT`` and
+``RETRY_TIMEOUT + 256`` cycles after the last progress. Cumulative progress clears the retry
+count. This recovers tail loss, two
 losses in a row on one path, and lost NAKs. When the oldest packet reaches ``RETRY_LIMIT``
 resends, its message completes with status 2 and the connection moves to error.
 
-A retry-later NAK makes the sender resend that packet after ``BACKOFF`` cycles. A receiver that
+In this release a NAK for loss or retry later is taken and counted but starts no resend of its own,
+and the timer recovers the packet. A retry-later NAK is meant to make the sender resend that
+packet after ``BACKOFF`` cycles. A receiver that
 refuses a packet with retry later after marking it clears the mark, so that the resend is not
 taken for a duplicate.
 
@@ -885,7 +890,10 @@ connections sharing a CQ may interleave in any order.
 
 A connection moves to error when one of its messages fails. That message completes with its
 status, every earlier message completes normally once acknowledged, and every later WQE completes
-with status 3 without being sent, including WQEs posted later.
+with status 3 without being sent, including WQEs posted later. The packets of the failed message
+and of messages already started before the failure may still be sent, because a connection in
+error admits every packet of a started message. The receiver places or refuses them by its own
+checks, and the sender takes no notice of their acknowledgments.
 
 ====================================================== ====== ===============================
 Failure                                                Status Where seen

@@ -664,7 +664,9 @@ module qh_rel
     msg_resp_ok_q <= msg_fits;
     msg_resp_flush_q <= st.snd.error;
     msg_resp_psn_q <= st.snd.next_psn;
-    adm_resp_ok_q <= !st.snd.error && (adm_offset < PSN_W'(window));
+    // A connection in error admits the rest of a message already started, so qh_tx never waits on
+    // a window that can no longer open. Later messages are flushed at their start instead.
+    adm_resp_ok_q <= st.snd.error || (adm_offset < PSN_W'(window));
     chain_resp_has_q <= (s1_vc == 1'b0) && chain_has[s1_idx][s1_path] && chain_fits && (chain_diff != '0);
     chain_resp_dist_q <= chain_diff[CHAIN_W-1:0];
     gather_q <= st.snd;

@@ -241,7 +241,7 @@ module tb_qh_rel;
         r = '{kind: R_ADM, snd: '0, default: 0};
         r.due = cycle + 2;
         r.idx = e;
-        r.ok = !ent[e].error && ((tx.adm_psn - ent[e].una) < PSN_W'(window()));
+        r.ok = ent[e].error || ((tx.adm_psn - ent[e].una) < PSN_W'(window()));
         resp_q.push_back(r);
       end
 
