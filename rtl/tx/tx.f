@@ -1,1 +1,11 @@
+rtl/tx/qh_tx_pkg.sv
+rtl/tx/qh_ram_1r1w_be.sv
+rtl/tx/qh_tx_seg.sv
+rtl/tx/qh_tx_rtx.sv
+rtl/tx/qh_tx_slots.sv
+rtl/tx/qh_tx_stage.sv
+rtl/tx/qh_tx_fetch.sv
+rtl/tx/qh_tx_realign.sv
+rtl/tx/qh_tx_frame.sv
+rtl/tx/qh_tx_launch.sv
 rtl/tx/qh_tx.sv

@@ -1,0 +1,316 @@
+// Checker bound into qh_tx
+module qh_tx_chk
+  import qh_pkg::*;
+  import qh_tx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Work and qh_rel
+    input logic                     work_valid,
+    input logic                     work_ready,
+    input qh_work_t                 work_item,
+    input logic                     msg_valid,
+    input logic                     msg_ready,
+    input logic     [CTX_IDX_W-1:0] msg_idx,
+    input logic     [         15:0] msg_npkts,
+    input logic                     adm_valid,
+    input logic                     adm_ready,
+    input logic     [    PSN_W-1:0] adm_psn,
+    input logic                     chain_valid,
+    input logic                     chain_ready,
+    input logic     [    PSN_W-1:0] chain_psn,
+    input logic     [   PATH_W-1:0] chain_path,
+    input logic                     chain_resp_valid,
+    input logic                     lerr_valid,
+    input logic                     pin_valid,
+    input logic                     pin_acquire,
+    input logic                     pin_is_long,
+
+    // Translation and reads
+    input logic                              tpt_req_valid,
+    input logic                              tpt_req_ready,
+    input logic           [             3:0] tpt_req_tag,
+    input logic           [      PLEN_W-1:0] tpt_req_len,
+    input logic                              tpt_resp_valid,
+    input logic           [             3:0] tpt_resp_tag,
+    input logic           [      PLEN_W-1:0] tpt_resp_seg_len,
+    input qh_tpt_status_e                    tpt_resp_status,
+    input logic                              ar_valid,
+    input logic                              ar_ready,
+    input logic           [      AXI_AW-1:0] ar_addr,
+    input logic           [    AXI_LENW-1:0] ar_len,
+    input logic           [CLIENT_TAG_W-1:0] ar_tag,
+    input logic                              r_valid,
+    input logic           [CLIENT_TAG_W-1:0] r_tag,
+
+    // Paths and streams
+    input logic                                 ackreq_valid,
+    input logic                                 ackreq_ready,
+    input logic [        PSN_W-1:0]             ackreq_cum_psn,
+    input logic                                 req_valid,
+    input logic                                 req_ready,
+    input logic [      N_PATHS-1:0]             req_paths,
+    input logic [FRAME_FLITS_W-1:0]             req_flits,
+    input logic [       PATH_W-1:0]             gnt_path,
+    input logic [      N_PATHS-1:0]             s_valid,
+    input logic [      N_PATHS-1:0]             s_ready,
+    input logic [      N_PATHS-1:0][FLIT_W-1:0] s_data,
+    input logic [      N_PATHS-1:0]             s_sop,
+    input logic [      N_PATHS-1:0]             s_eop,
+    input logic [      N_PATHS-1:0]             s_vc,
+
+    // Internal
+    input logic [  SLOTS-1:0] xlate_busy,
+    input logic [ BURSTS-1:0] burst_busy,
+    input logic [CHUNK_W-1:0] free_count,
+    input logic               seg_valid,
+    input logic               seg_in_ready,
+    input logic               chain_fifo_ready,
+    input logic [N_PATHS-1:0] start_valid,
+    input logic [N_PATHS-1:0] stream_active
+);
+
+  // Handshakes
+  qh_hs_chk #(
+      .WIDTH($bits(qh_work_t))
+  ) u_work (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (work_valid),
+      .ready  (work_ready),
+      .payload(work_item)
+  );
+
+  qh_hs_chk #(
+      .WIDTH(CTX_IDX_W + 16)
+  ) u_msg (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (msg_valid),
+      .ready  (msg_ready),
+      .payload({msg_idx, msg_npkts})
+  );
+
+  qh_hs_chk #(
+      .WIDTH(PSN_W)
+  ) u_adm (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (adm_valid),
+      .ready  (adm_ready),
+      .payload(adm_psn)
+  );
+
+  qh_hs_chk #(
+      .WIDTH(PSN_W + PATH_W)
+  ) u_chain (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (chain_valid),
+      .ready  (chain_ready),
+      .payload({chain_psn, chain_path})
+  );
+
+  qh_hs_chk #(
+      .WIDTH(4 + PLEN_W)
+  ) u_tpt (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (tpt_req_valid),
+      .ready  (tpt_req_ready),
+      .payload({tpt_req_tag, tpt_req_len})
+  );
+
+  qh_hs_chk #(
+      .WIDTH(AXI_AW + AXI_LENW + CLIENT_TAG_W)
+  ) u_ar (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (ar_valid),
+      .ready  (ar_ready),
+      .payload({ar_addr, ar_len, ar_tag})
+  );
+
+  qh_hs_chk #(
+      .WIDTH(PSN_W)
+  ) u_ackreq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (ackreq_valid),
+      .ready  (ackreq_ready),
+      .payload(ackreq_cum_psn)
+  );
+
+  qh_hs_chk #(
+      .WIDTH(N_PATHS + FRAME_FLITS_W)
+  ) u_path_req (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (req_valid),
+      .ready  (req_ready),
+      .payload({req_paths, req_flits})
+  );
+
+  for (genvar p = 0; p < N_PATHS; p++) begin : g_stream
+    qh_hs_chk #(
+        .WIDTH(FLIT_W + 3)
+    ) u_stream (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (s_valid[p]),
+        .ready  (s_ready[p]),
+        .payload({s_data[p], s_sop[p], s_eop[p], s_vc[p]})
+    );
+  end
+
+  // Translation answers match a request in flight and never overrun the segment queue
+  a_tpt_resp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) tpt_resp_valid |-> xlate_busy[tpt_resp_tag]);
+
+  a_tpt_resp_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tpt_resp_valid && (tpt_resp_status == TPT_OK) |-> tpt_resp_seg_len != '0);
+
+  a_seg_room :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_valid |-> seg_in_ready);
+
+  a_chain_room :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_resp_valid |-> chain_fifo_ready);
+
+  // Bursts: at most 16 beats, inside one 4 KB page, on a tag that is in use
+  a_burst_len :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar_len < AXI_LENW'(AXI_MAX_BEATS));
+
+  a_burst_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ar_valid |-> (32'(ar_addr[11:0]) + (32'(ar_len) + 1) * AXI_BEAT_BYTES) <= 4096);
+
+  a_burst_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar_addr[5:0] == '0);
+
+  a_r_tag_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r_valid |-> (r_tag == WQE_TAG) ||
+                   ((r_tag < CLIENT_TAG_W'(BURSTS)) && burst_busy[BURST_W'(r_tag)]));
+
+  a_wqe_read_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ar_valid && (ar_tag == WQE_TAG) |-> ar_len == '0);
+
+  // Staging never hands out more chunks than it has
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count <= CHUNK_W'(STAGE_CHUNKS));
+
+  // Frames start one at a time, on an idle stream
+  a_start_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(start_valid));
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (start_valid & stream_active) == '0);
+
+  // Pins released here are the long pins of work items
+  a_pin_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) pin_valid |-> pin_is_long && !pin_acquire);
+
+  a_lerr_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(lerr_valid));
+
+  // Frame shape per path: sop opens, eop closes, length as granted
+  logic [N_PATHS-1:0] in_frame;
+  logic [N_PATHS-1:0][FRAME_FLITS_W-1:0] granted;
+  logic [N_PATHS-1:0][FRAME_FLITS_W-1:0] sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame <= '0;
+      sent <= '0;
+    end else begin
+      for (int p = 0; p < N_PATHS; p++) begin
+        if (s_valid[p] && s_ready[p]) begin
+          sent[p] <= s_eop[p] ? '0 : sent[p] + 1'b1;
+          in_frame[p] <= !s_eop[p];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_valid && req_ready) granted[gnt_path] <= req_flits;
+  end
+
+  for (genvar p = 0; p < N_PATHS; p++) begin : g_shape
+    a_sop_first :
+    assert property (@(posedge clk) disable iff (!rst_n) s_valid[p] |-> (s_sop[p] == !in_frame[p]));
+
+    a_length :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     s_valid[p] && s_eop[p] |-> sent[p] + 1'b1 == granted[p]);
+
+    a_grant_in_set :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     req_valid && req_ready && (gnt_path == PATH_W'(p)) |-> req_paths[p]);
+  end
+
+endmodule
+
+bind qh_tx qh_tx_chk u_tx_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .work_valid      (work.valid),
+    .work_ready      (work.ready),
+    .work_item       (work.item),
+    .msg_valid       (rel.msg_valid),
+    .msg_ready       (rel.msg_ready),
+    .msg_idx         (rel.msg_idx),
+    .msg_npkts       (rel.msg_npkts),
+    .adm_valid       (rel.adm_valid),
+    .adm_ready       (rel.adm_ready),
+    .adm_psn         (rel.adm_psn),
+    .chain_valid     (rel.chain_valid),
+    .chain_ready     (rel.chain_ready),
+    .chain_psn       (rel.chain_psn),
+    .chain_path      (rel.chain_path),
+    .chain_resp_valid(rel.chain_resp_valid),
+    .lerr_valid      (rel.lerr_valid),
+    .pin_valid       (pin.valid),
+    .pin_acquire     (pin.acquire),
+    .pin_is_long     (pin.is_long),
+    .tpt_req_valid   (tpt.req_valid),
+    .tpt_req_ready   (tpt.req_ready),
+    .tpt_req_tag     (tpt.req_tag),
+    .tpt_req_len     (tpt.req_len),
+    .tpt_resp_valid  (tpt.resp_valid),
+    .tpt_resp_tag    (tpt.resp_tag),
+    .tpt_resp_seg_len(tpt.resp_seg_len),
+    .tpt_resp_status (tpt.resp_status),
+    .ar_valid        (rd.ar_valid),
+    .ar_ready        (rd.ar_ready),
+    .ar_addr         (rd.ar_addr),
+    .ar_len          (rd.ar_len),
+    .ar_tag          (rd.ar_tag),
+    .r_valid         (rd.r_valid),
+    .r_tag           (rd.r_tag),
+    .ackreq_valid    (ackreq.valid),
+    .ackreq_ready    (ackreq.ready),
+    .ackreq_cum_psn  (ackreq.cum_psn),
+    .req_valid       (path.req_valid),
+    .req_ready       (path.req_ready),
+    .req_paths       (path.req_paths),
+    .req_flits       (path.req_flits),
+    .gnt_path        (path.gnt_path),
+    .s_valid         (path.s_valid),
+    .s_ready         (path.s_ready),
+    .s_data          (path.s_data),
+    .s_sop           (path.s_sop),
+    .s_eop           (path.s_eop),
+    .s_vc            (path.s_vc),
+    .xlate_busy      (xlate_busy),
+    .burst_busy      (burst_busy),
+    .free_count      (free_count),
+    .seg_valid       (seg_valid),
+    .seg_in_ready    (seg_in_ready),
+    .chain_fifo_ready(chain_fifo_ready),
+    .start_valid     (start_valid),
+    .stream_active   (stream_active)
+);

@@ -1,0 +1,243 @@
+// Payload reads of qh_tx. Translated segments are cut into bursts at 1 KB host boundaries, so no
+// burst is longer than 16 beats or crosses 4 KB, and each burst takes one of 32 tags whose table
+// entry tells where its bytes belong in the packet. Read data is never held up, because a burst
+// is issued only once every chunk it lands in has been claimed.
+module qh_tx_fetch
+  import qh_pkg::*;
+  import qh_tx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Segments
+    input  logic                       seg_valid,
+    input  qh_tx_seg_t                 seg_data,
+    output logic       [SEG_CNT_W-1:0] seg_count,
+
+    // Packet still claiming its chunks
+    input  logic                claim_active,
+    input  logic [  SLOT_W-1:0] claim_slot,
+    input  logic [NCHUNK_W-1:0] claim_count,
+    output logic                seg_in_ready,
+
+    // Host reads
+    output logic                    ar_valid,
+    input  logic                    ar_ready,
+    output logic [      AXI_AW-1:0] ar_addr,
+    output logic [    AXI_LENW-1:0] ar_len,
+    output logic [CLIENT_TAG_W-1:0] ar_tag,
+    input  logic                    r_valid,
+    input  logic [      AXI_DW-1:0] r_data,
+    input  logic [             1:0] r_resp,
+    input  logic                    r_last,
+    // Only WQE_TAG and tags below 32 are issued
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [CLIENT_TAG_W-1:0] r_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // WQE reads for resends, one beat each, tagged apart from payload bursts
+    input  logic              wqe_ar_valid,
+    output logic              wqe_ar_ready,
+    input  logic [AXI_AW-1:0] wqe_ar_addr,
+    output logic              wqe_r_valid,
+    output logic [AXI_DW-1:0] wqe_r_data,
+    output logic              wqe_r_err,
+
+    // One more burst than segments for a slot
+    output logic              extra_valid,
+    output logic [SLOT_W-1:0] extra_slot,
+
+    // Beats for the realigner
+    output logic                     beat_valid,
+    output logic        [SLOT_W-1:0] beat_slot,
+    output logic signed [      13:0] beat_base,
+    output logic        [       6:0] beat_lo,
+    output logic        [       6:0] beat_hi,
+    output logic        [AXI_DW-1:0] beat_data,
+    output logic                     beat_err,
+    output logic                     beat_last,
+
+    output logic [BURSTS-1:0] burst_busy
+);
+
+  // Segment queue
+  logic seg_out_valid;
+  logic seg_pop;
+  qh_tx_seg_t head;
+
+  qh_fifo #(
+      .WIDTH($bits(qh_tx_seg_t)),
+      .DEPTH(SEG_DEPTH)
+  ) u_seg_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (seg_valid),
+      .in_ready (seg_in_ready),
+      .in_data  (seg_data),
+      .out_valid(seg_out_valid),
+      .out_ready(seg_pop),
+      .out_data (head),
+      .count    (seg_count)
+  );
+
+  // Burst table
+  logic [SLOT_W-1:0] tab_slot[BURSTS];
+  logic [PLEN_W-1:0] tab_off[BURSTS];
+  logic [5:0] tab_addr_lo[BURSTS];
+  logic [6:0] tab_end_lo[BURSTS];
+  logic [3:0] tab_beat[BURSTS];
+  logic [BURSTS-1:0] tab_err;
+
+  // Next burst of the head segment
+  logic [PLEN_W-1:0] consumed;
+  logic [AXI_AW-1:0] cur_addr;
+  logic [PLEN_W-1:0] remaining;
+  logic [BURST_BYTES_W-1:0] to_boundary;
+  logic [BURST_BYTES_W-1:0] burst_bytes;
+  logic [BURST_BYTES_W:0] burst_end;
+  logic [BURST_W-1:0] free_tag;
+  logic tag_avail;
+  logic burst_load;
+  logic burst_final;
+  logic [PLEN_W:0] burst_pkt_end;
+  logic [NCHUNK_W-1:0] burst_chunks;
+  logic chunks_ready;
+
+  assign cur_addr = head.paddr + AXI_AW'(consumed);
+  assign remaining = head.seg_len - consumed;
+  assign to_boundary = BURST_BYTES_W'(BURST_BYTES) - BURST_BYTES_W'(cur_addr[9:0]);
+  assign burst_bytes = (32'(remaining) < 32'(to_boundary)) ? BURST_BYTES_W'(remaining) :
+      to_boundary;
+  assign burst_end = (BURST_BYTES_W + 1)'(cur_addr[5:0]) + (BURST_BYTES_W + 1)'(burst_bytes) - 1'b1;
+  assign burst_final = (32'(burst_bytes) == 32'(remaining));
+
+  always_comb begin
+    free_tag = '0;
+    for (int t = BURSTS - 1; t >= 0; t--) begin
+      if (!burst_busy[t]) free_tag = BURST_W'(t);
+    end
+  end
+
+  // A burst waits until every chunk it writes has been claimed
+  assign burst_pkt_end = (PLEN_W + 1)'(head.pkt_off) + (PLEN_W + 1)'(consumed) +
+      (PLEN_W + 1)'(burst_bytes);
+  assign burst_chunks = NCHUNK_W'((32'(burst_pkt_end) + 255) >> 8);
+  assign chunks_ready = !claim_active || (claim_slot != head.slot) || (burst_chunks <= claim_count);
+
+  assign tag_avail = !(&burst_busy);
+  assign wqe_ar_ready = !ar_valid || ar_ready;
+  assign burst_load = !wqe_ar_valid && seg_out_valid && tag_avail && chunks_ready &&
+      (!ar_valid || ar_ready);
+  assign seg_pop = burst_load && burst_final;
+  assign extra_valid = burst_load && !burst_final;
+  assign extra_slot = head.slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid <= 1'b0;
+      consumed <= '0;
+    end else begin
+      if (burst_load || (wqe_ar_valid && wqe_ar_ready)) ar_valid <= 1'b1;
+      else if (ar_ready) ar_valid <= 1'b0;
+      if (burst_load) consumed <= burst_final ? '0 : consumed + PLEN_W'(burst_bytes);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wqe_ar_valid && wqe_ar_ready) begin
+      ar_addr <= wqe_ar_addr;
+      ar_len  <= '0;
+      ar_tag  <= WQE_TAG;
+    end else if (burst_load) begin
+      ar_addr <= {cur_addr[AXI_AW-1:6], 6'b0};
+      ar_len  <= AXI_LENW'(burst_end >> 6);
+      ar_tag  <= CLIENT_TAG_W'(free_tag);
+    end
+  end
+
+  // Beat capture
+  logic r0_valid;
+  logic [AXI_DW-1:0] r0_data;
+  logic [BURST_W-1:0] r0_tag;
+  logic r0_err;
+  logic r0_last;
+
+  logic r_is_wqe;
+  assign r_is_wqe = r_tag[CLIENT_TAG_W-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r0_valid <= 1'b0;
+      wqe_r_valid <= 1'b0;
+    end else begin
+      r0_valid <= r_valid && !r_is_wqe;
+      wqe_r_valid <= r_valid && r_is_wqe;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid && r_is_wqe) begin
+      wqe_r_data <= r_data;
+      wqe_r_err  <= (r_resp != AXI_OKAY);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid && !r_is_wqe) begin
+      r0_data <= r_data;
+      r0_tag  <= BURST_W'(r_tag);
+      r0_err  <= (r_resp != AXI_OKAY);
+      r0_last <= r_last;
+    end
+  end
+
+  // Placement of the beat within its packet
+  logic [3:0] r0_beat;
+  logic [5:0] r0_addr_lo;
+
+  assign r0_beat = tab_beat[r0_tag];
+  assign r0_addr_lo = tab_addr_lo[r0_tag];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) beat_valid <= 1'b0;
+    else beat_valid <= r0_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (r0_valid) begin
+      beat_slot <= tab_slot[r0_tag];
+      beat_base <= 14'(tab_off[r0_tag]) - 14'(r0_addr_lo) + 14'({r0_beat, 6'b0});
+      beat_lo   <= (r0_beat == '0) ? 7'(r0_addr_lo) : 7'd0;
+      beat_hi   <= r0_last ? tab_end_lo[r0_tag] : 7'd64;
+      beat_data <= r0_data;
+      beat_err  <= r0_err || tab_err[r0_tag];
+      beat_last <= r0_last;
+    end
+  end
+
+  // Table updates
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_busy <= '0;
+    end else begin
+      if (burst_load) burst_busy[free_tag] <= 1'b1;
+      if (r0_valid && r0_last) burst_busy[r0_tag] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (burst_load) begin
+      tab_slot[free_tag] <= head.slot;
+      tab_off[free_tag] <= head.pkt_off + consumed;
+      tab_addr_lo[free_tag] <= cur_addr[5:0];
+      tab_end_lo[free_tag] <= 7'(burst_end[5:0]) + 7'd1;
+      tab_beat[free_tag] <= '0;
+      tab_err[free_tag] <= 1'b0;
+    end
+    if (r0_valid) begin
+      tab_beat[r0_tag] <= r0_beat + 1'b1;
+      if (r0_err) tab_err[r0_tag] <= 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,165 @@
+// One frame stream of qh_tx, one per path. After a start it sends the two header flits, the
+// payload from staging zero padded to 16 bytes, pad flits up to the frame length that was
+// granted, and the CRC trailer. Staging words are fetched into a three-word queue so that the
+// shared read port, which visits each stream every fourth cycle, keeps a busy link fed.
+module qh_tx_frame
+  import qh_pkg::*;
+  import qh_tx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Frame start
+    input  logic                        start_valid,
+    input  qh_hdr_t                     start_hdr,
+    input  logic    [       SLOT_W-1:0] start_slot,
+    input  logic    [       PLEN_W-1:0] start_len,
+    input  logic    [FRAME_FLITS_W-1:0] start_flits,
+    input  logic                        start_vc,
+    output logic                        active,
+
+    // Staging reads
+    output logic              rd_req,
+    input  logic              rd_gnt,
+    output logic [SLOT_W-1:0] rd_slot,
+    output logic [WORD_W-1:0] rd_word,
+    output logic              rd_free,
+    output logic              rd_last,
+    input  logic              rdata_valid,
+    input  logic [AXI_DW-1:0] rdata,
+    output logic              slot_done,
+
+    // Stream to qh_link
+    output logic              s_valid,
+    input  logic              s_ready,
+    output logic [FLIT_W-1:0] s_data,
+    output logic              s_sop,
+    output logic              s_eop,
+    output logic              s_vc
+);
+
+  localparam int unsigned QW = 2;
+
+  qh_hdr_t hdr;
+  logic [3:0] tail_bytes;
+  logic [FRAME_FLITS_W-1:0] flits;
+  logic [FRAME_FLITS_W-1:0] pos;
+  logic [FRAME_FLITS_W-1:0] pay_flits;
+  logic [WORD_W:0] pay_words;
+  logic [WORD_W:0] rd_next;
+  logic [31:0] crc;
+  logic vc;
+
+  // Word queue
+  logic [AXI_DW-1:0] queue[STREAM_WORDS];
+  logic [QW-1:0] q_wr;
+  logic [QW-1:0] q_rd;
+  logic [QW-1:0] q_count;
+  logic [QW-1:0] inflight;
+
+  // Reads
+  assign rd_req = active && (rd_next < pay_words) &&
+      ((32'(q_count) + 32'(inflight)) < STREAM_WORDS);
+  assign rd_word = WORD_W'(rd_next);
+  assign rd_last = (rd_next == pay_words - 1'b1);
+  assign rd_free = (rd_next[1:0] == 2'd3) || rd_last;
+  assign slot_done = rd_req && rd_gnt && rd_last;
+
+  // Flit selection
+  logic [FRAME_FLITS_W-1:0] pay_index;
+  logic in_payload;
+  logic is_trailer;
+  logic flit_avail;
+  logic flit_load;
+  logic word_pop;
+  logic [FLIT_W-1:0] flit;
+  logic [FLIT_W-1:0] crc_input;
+  logic [FLIT_W-1:0] byte_keep;
+
+  assign pay_index = pos - FRAME_FLITS_W'(HDR_FLITS);
+  assign in_payload = (pos >= FRAME_FLITS_W'(HDR_FLITS)) && (pay_index < pay_flits);
+  assign is_trailer = (pos == flits - 1'b1);
+  assign flit_avail = active && (!in_payload || (q_count != '0));
+  assign flit_load = flit_avail && (!s_valid || s_ready);
+  assign word_pop = flit_load && in_payload &&
+      ((pay_index[1:0] == 2'd3) || (pay_index == pay_flits - 1'b1));
+
+  // Bytes past the end of the payload go out as zeros
+  always_comb begin
+    byte_keep = '1;
+    if (in_payload && (pay_index == pay_flits - 1'b1) && (tail_bytes != '0)) begin
+      for (int b = 0; b < FLIT_BYTES; b++) begin
+        byte_keep[b*8+:8] = (b < 32'(tail_bytes)) ? 8'hFF : 8'h00;
+      end
+    end
+  end
+
+  always_comb begin
+    if (pos == '0) flit = hdr[FLIT_W-1:0];
+    else if (pos == FRAME_FLITS_W'(1)) flit = hdr[2*FLIT_W-1:FLIT_W];
+    else if (in_payload) flit = queue[q_rd][pay_index[1:0]*FLIT_W+:FLIT_W] & byte_keep;
+    else if (is_trailer) flit = {96'b0, ~crc};
+    else flit = '0;
+  end
+
+  always_comb begin
+    crc_input = flit;
+    if (pos == '0) crc_input[HDR_CMARK_BIT] = 1'b0;
+  end
+
+  // Frame state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      pos <= '0;
+      rd_next <= '0;
+      crc <= '1;
+      s_valid <= 1'b0;
+      q_wr <= '0;
+      q_rd <= '0;
+      q_count <= '0;
+      inflight <= '0;
+    end else begin
+      if (start_valid && !active) begin
+        active <= 1'b1;
+        pos <= '0;
+        rd_next <= '0;
+        crc <= '1;
+      end else if (flit_load) begin
+        pos <= pos + 1'b1;
+        if (!is_trailer) crc <= crc32_step128(crc, crc_input);
+        if (is_trailer) active <= 1'b0;
+      end
+
+      if (rd_req && rd_gnt) rd_next <= rd_next + 1'b1;
+
+      if (flit_load) s_valid <= 1'b1;
+      else if (s_ready) s_valid <= 1'b0;
+
+      if (rdata_valid) q_wr <= (q_wr == QW'(STREAM_WORDS - 1)) ? '0 : q_wr + 1'b1;
+      if (word_pop) q_rd <= (q_rd == QW'(STREAM_WORDS - 1)) ? '0 : q_rd + 1'b1;
+      q_count  <= q_count + QW'(rdata_valid) - QW'(word_pop);
+      inflight <= inflight + QW'(rd_req && rd_gnt) - QW'(rdata_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_valid && !active) begin
+      hdr <= start_hdr;
+      rd_slot <= start_slot;
+      tail_bytes <= start_len[3:0];
+      flits <= start_flits;
+      vc <= start_vc;
+      pay_flits <= FRAME_FLITS_W'((32'(start_len) + 15) >> 4);
+      pay_words <= (WORD_W + 1)'((32'(start_len) + 63) >> 6);
+    end
+    if (rdata_valid) queue[q_wr] <= rdata;
+    if (flit_load) begin
+      s_data <= flit;
+      s_sop  <= (pos == '0);
+      s_eop  <= is_trailer;
+      s_vc   <= vc;
+    end
+  end
+
+endmodule

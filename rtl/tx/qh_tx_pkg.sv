@@ -1,0 +1,121 @@
+// Sizes and records shared by the qh_tx submodules
+package qh_tx_pkg;
+  import qh_pkg::*;
+
+  // Packet slots, one translation request in flight each (the slot is the tpt tag)
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned SLOT_W = 4;
+
+  // Staging geometry
+  localparam int unsigned CHUNK_W = 8;
+  localparam int unsigned PKT_CHUNKS = MAX_PAYLOAD / STAGE_CHUNK_BYTES;
+  localparam int unsigned PKT_CHUNK_W = 4;
+  localparam int unsigned NCHUNK_W = 5;
+  localparam int unsigned WORD_W = 6;
+  localparam int unsigned PAIR_W = WORD_W - 1;
+  localparam int unsigned STAGE_WORDS = STAGE_BYTES / AXI_BEAT_BYTES;
+  localparam int unsigned BANK_WORDS = STAGE_WORDS / 2;
+  localparam int unsigned BANK_AW = 9;
+
+  // Payload reads
+  localparam int unsigned BURSTS = 32;
+  localparam int unsigned BURST_W = 5;
+  localparam int unsigned BURST_BYTES = AXI_MAX_BEATS * AXI_BEAT_BYTES;
+  localparam int unsigned BURST_BYTES_W = 11;
+  localparam logic [7:0] WQE_TAG = 8'h80;
+  localparam int unsigned SEG_DEPTH = 8;
+  localparam int unsigned SEG_CNT_W = 4;
+  localparam int unsigned STREAM_WORDS = 3;
+
+  // Gap before a refused message start or admission is asked again
+  localparam int unsigned RETRY_GAP = 32;
+
+  // Everything known about one packet once it is admitted
+  typedef struct packed {
+    logic                 retrans;
+    logic                 notify;
+    logic                 first;
+    logic                 last;
+    logic [PSN_W-1:0]     psn;
+    logic [PSN_W-1:0]     first_psn;
+    logic [PLEN_W-1:0]    len;
+    logic [KEY_W-1:0]     rkey;
+    logic [ROFF_W-1:0]    roffset;
+    logic [31:0]          imm;
+    logic [CTX_IDX_W-1:0] idx;
+    logic [CONN_W-1:0]    conn;
+    logic [NODE_W-1:0]    peer_node;
+    logic [CONN_W-1:0]    peer_conn;
+    logic                 sprayed;
+    logic [PATH_W-1:0]    path;
+    logic [KEY_W-1:0]     lkey;
+    logic [PD_W-1:0]      pd;
+    logic [ROFF_W-1:0]    loffset;
+    logic                 is_inline;
+    logic [AXI_AW-1:0]    inline_addr;
+  } qh_tx_pkt_t;
+
+  // Context fields a resend needs, kept per cache entry
+  typedef struct packed {
+    logic [CONN_W-1:0] conn;
+    logic [63:0]       sq_base;
+    logic [4:0]        sq_log2;
+    logic [PD_W-1:0]   pd;
+    logic [NODE_W-1:0] peer_node;
+    logic [CONN_W-1:0] peer_conn;
+    logic              sprayed;
+    logic [PATH_W-1:0] path;
+  } qh_tx_note_t;
+
+  // A translated piece of one packet, contiguous in host memory
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [PLEN_W-1:0] pkt_off;
+    logic [AXI_AW-1:0] paddr;
+    logic [PLEN_W-1:0] seg_len;
+  } qh_tx_seg_t;
+
+  // Acknowledgment fields carried through the launch pipeline
+  typedef struct packed {
+    logic [CONN_W-1:0] conn;
+    logic [NODE_W-1:0] peer_node;
+    logic [CONN_W-1:0] peer_conn;
+    logic [PSN_W-1:0]  cum_psn;
+    logic              nak;
+    qh_ack_aux_t       aux;
+  } qh_tx_ack_t;
+
+  // Oldest requester under an age matrix, where older[j][i] is set when j was filled before i
+  function automatic logic [SLOTS-1:0] oldest(input logic [SLOTS-1:0] req,
+                                              input logic [SLOTS-1:0][SLOTS-1:0] older);
+    logic [SLOTS-1:0] pick;
+    for (int i = 0; i < SLOTS; i++) begin
+      logic blocked;
+      blocked = 1'b0;
+      for (int j = 0; j < SLOTS; j++) begin
+        if (j != i && req[j] && older[j][i]) blocked = 1'b1;
+      end
+      pick[i] = req[i] && !blocked;
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_index(input logic [SLOTS-1:0] onehot);
+    logic [SLOT_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (onehot[i]) index = index | SLOT_W'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] first_set(input logic [SLOTS-1:0] mask);
+    logic [SLOT_W-1:0] index;
+    index = '0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      if (mask[i]) index = SLOT_W'(i);
+    end
+    return index;
+  endfunction
+
+endpackage

@@ -1,0 +1,204 @@
+// Retransmission of one packet at a time. qh_tx keeps the read-only context fields of every
+// cache entry that has handed it a work item, because qh_rel names a resend only by entry,
+// PSN and WQE index. We read the WQE back from the send queue in host memory, cut out the named
+// packet exactly as the segmenter did, and hand it to the slot table marked as a resend.
+module qh_tx_rtx
+  import qh_pkg::*;
+  import qh_tx_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] max_payload_log2,
+    input logic       running,
+
+    // Context fields taken from each work item
+    input logic                        note_valid,
+    input logic        [CTX_IDX_W-1:0] note_idx,
+    input qh_tx_note_t                 note_in,
+
+    // Requests from qh_rel
+    input  logic                 rtx_valid,
+    output logic                 rtx_ready,
+    input  logic [CTX_IDX_W-1:0] rtx_idx,
+    input  logic [   CONN_W-1:0] rtx_conn,
+    input  logic [    PSN_W-1:0] rtx_psn,
+    input  logic [    PSN_W-1:0] rtx_first_psn,
+    input  logic [WQE_IDX_W-1:0] rtx_wqe_index,
+
+    // WQE read
+    output logic              wqe_ar_valid,
+    input  logic              wqe_ar_ready,
+    output logic [AXI_AW-1:0] wqe_ar_addr,
+    input  logic              wqe_r_valid,
+    input  logic [AXI_DW-1:0] wqe_r_data,
+    input  logic              wqe_r_err,
+
+    // Slot table
+    input  logic       slot_ok,
+    output logic       emit_valid,
+    output qh_tx_pkt_t emit_pkt,
+
+    // A resend that cannot be rebuilt completes its message with an error
+    output logic                           err_req,
+    input  logic                           err_gnt,
+    output logic           [CTX_IDX_W-1:0] err_idx,
+    output logic           [    PSN_W-1:0] err_psn,
+    output qh_cqe_status_e                 err_status
+);
+
+  typedef enum logic [2:0] {
+    RTX_IDLE,
+    RTX_LOOKUP,
+    RTX_READ,
+    RTX_WAIT,
+    RTX_BUILD,
+    RTX_EMIT,
+    RTX_ERROR
+  } rtx_state_e;
+
+  rtx_state_e state;
+  qh_tx_note_t note;
+  logic [CTX_IDX_W-1:0] idx;
+  logic [CONN_W-1:0] conn;
+  logic [PSN_W-1:0] psn;
+  logic [PSN_W-1:0] first_psn;
+  logic [WQE_IDX_W-1:0] wqe_index;
+  // Only the fields a write needs are kept. The upper offset bits were checked when the message
+  // was first sent.
+  /* verilator lint_off UNUSEDSIGNAL */
+  qh_wqe_t wqe_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [7:0] wqe_opcode;
+  logic wqe_inline;
+  logic [MSG_LEN_W-1:0] wqe_length;
+  logic [KEY_W-1:0] wqe_lkey;
+  logic [KEY_W-1:0] wqe_rkey;
+  logic [ROFF_W-1:0] wqe_loffset;
+  logic [ROFF_W-1:0] wqe_roffset;
+  logic [31:0] wqe_imm;
+  qh_cqe_status_e status;
+
+  assign wqe_beat = qh_wqe_t'(wqe_r_data);
+
+  // Context notes, one per cache entry
+  qh_ram_1r1w #(
+      .WIDTH($bits(qh_tx_note_t)),
+      .DEPTH(CTX_ENTRIES)
+  ) u_notes (
+      .clk    (clk),
+      .rd_en  (rtx_valid && rtx_ready),
+      .rd_addr(rtx_idx),
+      .rd_data(note),
+      .wr_en  (note_valid),
+      .wr_addr(note_idx),
+      .wr_data(note_in)
+  );
+
+  // WQE and data slot addresses
+  logic [31:0] sq_mask;
+  logic [AXI_AW-1:0] wqe_addr;
+  logic [AXI_AW-1:0] data_addr;
+
+  assign sq_mask   = (32'd1 << note.sq_log2) - 1'b1;
+  assign wqe_addr  = note.sq_base + AXI_AW'({(32'(wqe_index) & sq_mask), 6'b0});
+  assign data_addr = note.sq_base + AXI_AW'({((32'(wqe_index) + 1) & sq_mask), 6'b0});
+
+  // The packet as the segmenter cut it
+  logic [3:0] payload_log2;
+  logic [PSN_W-1:0] index;
+  logic [MSG_LEN_W:0] offset;
+  logic [MSG_LEN_W:0] remaining;
+  logic [MSG_LEN_W:0] payload;
+  logic rebuild_ok;
+  qh_tx_pkt_t rebuilt;
+
+  always_comb begin
+    payload_log2 = max_payload_log2;
+    if (payload_log2 < 4'd8) payload_log2 = 4'd8;
+    if (payload_log2 > 4'd12) payload_log2 = 4'd12;
+  end
+
+  assign index = psn - first_psn;
+  assign offset = (MSG_LEN_W + 1)'(index) << payload_log2;
+  assign payload = (MSG_LEN_W + 1)'(1) << payload_log2;
+  assign remaining = (MSG_LEN_W + 1)'(wqe_length) - offset;
+  assign rebuild_ok = ((wqe_opcode == WQE_WRITE) || (wqe_opcode == WQE_WRITE_NOTIFY)) &&
+      ((offset < (MSG_LEN_W + 1)'(wqe_length)) || (index == '0)) && (note.conn == conn);
+
+  always_comb begin
+    rebuilt = '0;
+    rebuilt.retrans = 1'b1;
+    rebuilt.notify = (wqe_opcode == WQE_WRITE_NOTIFY);
+    rebuilt.first = (index == '0);
+    rebuilt.last = (remaining <= payload);
+    rebuilt.psn = psn;
+    rebuilt.first_psn = first_psn;
+    rebuilt.len = (remaining > payload) ? PLEN_W'(payload) : PLEN_W'(remaining);
+    rebuilt.rkey = wqe_rkey;
+    rebuilt.roffset = wqe_roffset + ROFF_W'(offset);
+    rebuilt.imm = wqe_imm;
+    rebuilt.idx = idx;
+    rebuilt.conn = conn;
+    rebuilt.peer_node = note.peer_node;
+    rebuilt.peer_conn = note.peer_conn;
+    rebuilt.sprayed = note.sprayed;
+    rebuilt.path = note.path;
+    rebuilt.lkey = wqe_lkey;
+    rebuilt.pd = note.pd;
+    rebuilt.loffset = wqe_loffset + ROFF_W'(offset);
+    rebuilt.is_inline = wqe_inline;
+    rebuilt.inline_addr = data_addr;
+  end
+
+  assign rtx_ready = (state == RTX_IDLE) && running && rst_n;
+  assign wqe_ar_valid = (state == RTX_READ);
+  assign emit_valid = (state == RTX_EMIT) && slot_ok;
+  assign err_req = (state == RTX_ERROR);
+  assign err_idx = idx;
+  assign err_psn = psn;
+  assign err_status = status;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= RTX_IDLE;
+    end else begin
+      unique case (state)
+        RTX_IDLE: if (rtx_valid && rtx_ready) state <= RTX_LOOKUP;
+        RTX_LOOKUP: state <= RTX_READ;
+        RTX_READ: if (wqe_ar_ready) state <= RTX_WAIT;
+        RTX_WAIT: if (wqe_r_valid) state <= wqe_r_err ? RTX_ERROR : RTX_BUILD;
+        RTX_BUILD: state <= rebuild_ok ? RTX_EMIT : RTX_ERROR;
+        RTX_EMIT: if (slot_ok) state <= RTX_IDLE;
+        RTX_ERROR: if (err_gnt) state <= RTX_IDLE;
+        default: state <= RTX_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rtx_valid && rtx_ready) begin
+      idx <= rtx_idx;
+      conn <= rtx_conn;
+      psn <= rtx_psn;
+      first_psn <= rtx_first_psn;
+      wqe_index <= rtx_wqe_index;
+    end
+    if (state == RTX_LOOKUP) wqe_ar_addr <= wqe_addr;
+    if ((state == RTX_WAIT) && wqe_r_valid) begin
+      wqe_opcode <= wqe_beat.opcode;
+      wqe_inline <= wqe_beat.inline_data;
+      wqe_length <= wqe_beat.length;
+      wqe_lkey <= wqe_beat.lkey;
+      wqe_rkey <= wqe_beat.rkey;
+      wqe_loffset <= wqe_beat.loffset[ROFF_W-1:0];
+      wqe_roffset <= wqe_beat.roffset[ROFF_W-1:0];
+      wqe_imm <= wqe_beat.imm;
+      status <= CQE_HOST_ERROR;
+    end
+    if (state == RTX_BUILD) begin
+      emit_pkt <= rebuilt;
+      status   <= CQE_INVALID;
+    end
+  end
+
+endmodule

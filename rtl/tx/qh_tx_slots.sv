@@ -1,0 +1,414 @@
+// Packet slot table of qh_tx. Each admitted packet holds a slot from admission until its last
+// staging read, and moves through chunk claim, translation and payload reads to ready, with
+// every choice going to the oldest candidate and resends first. A failed translation or read
+// kills every packet of its message not yet launched and reports the message once on lerr. A
+// packet launches only once every earlier packet of its message has all of its data, so nothing
+// of a message leaves after one of its packets fails.
+module qh_tx_slots
+  import qh_pkg::*;
+  import qh_tx_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic [N_PATHS-1:0] path_enable,
+
+    // Fill from the segmenter
+    input  logic       emit_valid,
+    input  qh_tx_pkt_t emit_pkt,
+    output logic       slot_free_any,
+    output logic       slot_free_two,
+
+    // Chunk claim in staging
+    output logic                alloc_valid,
+    input  logic                alloc_ready,
+    output logic [  SLOT_W-1:0] alloc_slot,
+    output logic [NCHUNK_W-1:0] alloc_chunks,
+    output logic                alloc_rtx,
+    input  logic                claim_done,
+    input  logic [  SLOT_W-1:0] claim_done_slot,
+
+    // Translation of the local source
+    output logic                        tpt_req_valid,
+    input  logic                        tpt_req_ready,
+    output logic           [       3:0] tpt_req_tag,
+    output logic           [ KEY_W-1:0] tpt_req_key,
+    output logic           [  PD_W-1:0] tpt_req_pd,
+    output logic           [       4:0] tpt_req_access,
+    output logic           [ROFF_W-1:0] tpt_req_offset,
+    output logic           [PLEN_W-1:0] tpt_req_len,
+    input  logic                        tpt_resp_valid,
+    input  logic           [       3:0] tpt_resp_tag,
+    input  qh_tpt_status_e              tpt_resp_status,
+    input  logic           [AXI_AW-1:0] tpt_resp_paddr,
+    input  logic           [PLEN_W-1:0] tpt_resp_seg_len,
+
+    // Segments towards the read engine
+    output logic                       seg_valid,
+    output qh_tx_seg_t                 seg_data,
+    input  logic       [SEG_CNT_W-1:0] seg_count,
+
+    // Outstanding pieces: extra bursts and finished bursts
+    input logic              extra_valid,
+    input logic [SLOT_W-1:0] extra_slot,
+    input logic              done_valid,
+    input logic [SLOT_W-1:0] done_slot,
+    input logic              done_err,
+
+    // Launch
+    input  logic       [N_PATHS-1:0] usable_paths,
+    output logic                     cand_valid,
+    output logic       [ SLOT_W-1:0] cand_slot,
+    input  logic                     take_valid,
+    input  logic       [ SLOT_W-1:0] take_slot,
+    input  logic       [  SLOTS-1:0] free_mask,
+    output qh_tx_pkt_t               pkt_table   [SLOTS],
+
+    // Chunks of a killed slot go back to staging
+    output logic              release_valid,
+    output logic [SLOT_W-1:0] release_slot,
+
+    // Error path
+    input  logic                           kill_gnt,
+    output logic                           kill_valid,
+    output logic           [CTX_IDX_W-1:0] kill_idx,
+    output logic           [    PSN_W-1:0] kill_first_psn,
+    output logic           [    PSN_W-1:0] kill_psn,
+    output qh_cqe_status_e                 kill_status,
+    output logic                           kill_pin,
+    input  logic                           seg_open,
+    input  logic           [CTX_IDX_W-1:0] seg_open_idx,
+    input  logic           [    PSN_W-1:0] seg_open_first_psn,
+
+    // For the checker
+    output logic [SLOTS-1:0] xlate_busy,
+    output logic [SLOTS-1:0] slot_ready
+);
+
+  typedef enum logic [2:0] {
+    SL_FREE,
+    SL_ALLOC,
+    SL_CLAIM,
+    SL_FETCH,
+    SL_READY,
+    SL_LAUNCH
+  } slot_state_e;
+
+  localparam int unsigned PIECE_W = 6;
+  localparam int unsigned OUT_W = 5;
+
+  slot_state_e state[SLOTS];
+  qh_tx_pkt_t pkt[SLOTS];
+  logic [SLOTS-1:0][SLOTS-1:0] older;
+  logic [SLOTS-1:0][SLOTS-1:0] same_msg;
+  logic [SLOTS-1:0] killed;
+  logic [SLOTS-1:0] queued;
+  logic [SLOTS-1:0] err;
+  logic [SLOTS-1:0] err_host;
+  logic [PLEN_W-1:0] xoff[SLOTS];
+  logic [PIECE_W-1:0] pieces[SLOTS];
+  logic [OUT_W-1:0] outstanding;
+
+  logic pseudo_valid;
+  qh_tx_seg_t pseudo_seg;
+
+  logic [SLOTS-1:0] xlate_busy_q;
+
+  assign pkt_table  = pkt;
+  assign xlate_busy = xlate_busy_q;
+
+  // State vectors
+  logic [SLOTS-1:0] free_vec;
+  logic [SLOTS-1:0] alloc_vec;
+  logic [SLOTS-1:0] ready_vec;
+  logic [SLOTS-1:0] last_vec;
+  logic [SLOTS-1:0] need_vec;
+  logic [SLOTS-1:0] usable_vec;
+  logic [SLOTS-1:0] drain_vec;
+  logic [SLOTS-1:0] err_vec;
+  logic [SLOTS-1:0] live_vec;
+  logic [SLOTS-1:0] rtx_vec;
+  logic [SLOTS-1:0] fetching_vec;
+  logic [SLOTS-1:0] behind_vec;
+  logic [SLOTS-1:0] fill_same;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      logic [N_PATHS-1:0] paths;
+      paths = pkt[i].sprayed ? path_enable : N_PATHS'(1) << pkt[i].path;
+      free_vec[i] = (state[i] == SL_FREE);
+      alloc_vec[i] = (state[i] == SL_ALLOC) && !killed[i] && !queued[i];
+      ready_vec[i] = (state[i] == SL_READY) && !killed[i];
+      last_vec[i] = pkt[i].last;
+      need_vec[i] = ((state[i] == SL_CLAIM) || (state[i] == SL_FETCH)) && !killed[i] && !err[i] && !xlate_busy_q[i] &&
+          (xoff[i] != pkt[i].len);
+      usable_vec[i] = |(paths & usable_paths);
+      drain_vec[i] = killed[i] && ((state[i] == SL_FETCH) || (state[i] == SL_READY)) &&
+          !xlate_busy_q[i] && (pieces[i] == '0);
+      err_vec[i] = err[i] && !killed[i] && (state[i] == SL_FETCH);
+      live_vec[i] = (state[i] != SL_FREE) && (state[i] != SL_LAUNCH);
+      rtx_vec[i] = pkt[i].retrans;
+      fetching_vec[i] = (state[i] == SL_ALLOC) || (state[i] == SL_CLAIM) || (state[i] == SL_FETCH);
+      fill_same[i] = (state[i] != SL_FREE) && !pkt[i].retrans && !emit_pkt.retrans &&
+          (pkt[i].idx == emit_pkt.idx) && (pkt[i].first_psn == emit_pkt.first_psn);
+    end
+  end
+
+  // Waiting for an earlier packet of the same message
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      behind_vec[i] = 1'b0;
+      for (int j = 0; j < SLOTS; j++) begin
+        if (same_msg[i][j] && older[j][i] && fetching_vec[j]) behind_vec[i] = 1'b1;
+      end
+    end
+  end
+
+  assign slot_free_any = |free_vec;
+  assign slot_free_two = ($countones(free_vec) >= 2);
+  assign slot_ready = ready_vec;
+
+  // Fill
+  logic [SLOT_W-1:0] fill_slot;
+  assign fill_slot = first_set(free_vec);
+
+  // Chunk claim, oldest first
+  logic [SLOTS-1:0] alloc_pick;
+  logic alloc_load;
+  // Resends go first wherever packets queue
+  assign alloc_pick = oldest((|(alloc_vec & rtx_vec)) ? (alloc_vec & rtx_vec) : alloc_vec, older);
+  assign alloc_load = (|alloc_vec) && (!alloc_valid || alloc_ready);
+
+  // Translation request, oldest first, with room for its answer in the segment FIFO
+  logic credit_ok;
+  logic treq_free;
+  logic [SLOTS-1:0] xlate_cand;
+  logic [SLOTS-1:0] xlate_pick;
+  logic [SLOT_W-1:0] xlate_slot;
+  logic xlate_load;
+
+  assign credit_ok = (32'(seg_count) + 32'(outstanding) + 32'(pseudo_valid)) < SEG_DEPTH;
+  assign treq_free = !tpt_req_valid || tpt_req_ready;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      xlate_cand[i] = need_vec[i] && (pkt[i].is_inline ? !pseudo_valid : treq_free);
+    end
+  end
+
+  assign xlate_pick = oldest(xlate_cand, older);
+  assign xlate_slot = slot_index(xlate_pick);
+  assign xlate_load = (|xlate_cand) && credit_ok;
+
+  // Translation answers and inline pseudo answers into the segment FIFO
+  logic resp_ok;
+  logic pseudo_push;
+  logic [PLEN_W-1:0] resp_off;
+
+  assign resp_ok = tpt_resp_valid && (tpt_resp_status == TPT_OK) && !killed[tpt_resp_tag];
+  assign pseudo_push = pseudo_valid && !tpt_resp_valid;
+  assign resp_off = xoff[tpt_resp_tag];
+
+  always_comb begin
+    seg_valid = 1'b0;
+    seg_data  = pseudo_seg;
+    if (resp_ok) begin
+      seg_valid = 1'b1;
+      seg_data.slot = tpt_resp_tag;
+      seg_data.pkt_off = resp_off;
+      seg_data.paddr = tpt_resp_paddr;
+      seg_data.seg_len = tpt_resp_seg_len;
+    end else if (pseudo_push && !killed[pseudo_seg.slot]) begin
+      seg_valid = 1'b1;
+    end
+  end
+
+  // Launch candidate
+  logic [SLOTS-1:0] launch_pick;
+  logic [SLOTS-1:0] launch_vec;
+  assign launch_vec = (|(ready_vec & usable_vec & rtx_vec)) ? (ready_vec & usable_vec & rtx_vec) :
+      (ready_vec & usable_vec & ~behind_vec);
+  assign launch_pick = oldest(launch_vec, older);
+  assign cand_valid = (|launch_vec) && !kill_valid;
+  assign cand_slot = slot_index(launch_pick);
+
+  // Error path: lowest failing slot first, one message per cycle
+  logic [SLOT_W-1:0] err_slot;
+  logic [SLOTS-1:0] kill_mask;
+  logic seg_match;
+
+  assign err_slot = first_set(err_vec);
+  assign kill_valid = (|err_vec) && kill_gnt;
+  assign kill_idx = pkt[err_slot].idx;
+  assign kill_first_psn = pkt[err_slot].first_psn;
+  assign kill_psn = pkt[err_slot].psn;
+  assign kill_status = err_host[err_slot] ? CQE_HOST_ERROR : CQE_LOCAL_ACCESS;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      kill_mask[i] = live_vec[i] && (pkt[i].idx == kill_idx) &&
+          (pkt[i].first_psn == kill_first_psn);
+    end
+  end
+
+  assign seg_match = seg_open && (seg_open_idx == kill_idx) &&
+      (seg_open_first_psn == kill_first_psn);
+  assign kill_pin = (|(kill_mask & last_vec & ~rtx_vec)) || seg_match;
+
+  // Drain of killed slots
+  assign release_valid = |drain_vec;
+  assign release_slot = first_set(drain_vec);
+
+  // Request registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_valid   <= 1'b0;
+      tpt_req_valid <= 1'b0;
+      pseudo_valid  <= 1'b0;
+      outstanding   <= '0;
+    end else begin
+      if (alloc_load) alloc_valid <= 1'b1;
+      else if (alloc_ready) alloc_valid <= 1'b0;
+
+      if (xlate_load && !pkt[xlate_slot].is_inline) tpt_req_valid <= 1'b1;
+      else if (tpt_req_ready) tpt_req_valid <= 1'b0;
+
+      if (xlate_load && pkt[xlate_slot].is_inline) pseudo_valid <= 1'b1;
+      else if (pseudo_push) pseudo_valid <= 1'b0;
+
+      outstanding <= outstanding + OUT_W'(xlate_load && !pkt[xlate_slot].is_inline) -
+          OUT_W'(tpt_resp_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_load) begin
+      alloc_slot <= slot_index(alloc_pick);
+      alloc_chunks <= NCHUNK_W'((32'(pkt[slot_index(alloc_pick)].len) + 255) >> 8);
+      alloc_rtx <= pkt[slot_index(alloc_pick)].retrans;
+    end
+    if (xlate_load && !pkt[xlate_slot].is_inline) begin
+      tpt_req_tag <= xlate_slot;
+      tpt_req_key <= pkt[xlate_slot].lkey;
+      tpt_req_pd <= pkt[xlate_slot].pd;
+      tpt_req_access <= ACC_LOCAL_READ;
+      tpt_req_offset <= pkt[xlate_slot].loffset + ROFF_W'(xoff[xlate_slot]);
+      tpt_req_len <= pkt[xlate_slot].len - xoff[xlate_slot];
+    end
+    if (xlate_load && pkt[xlate_slot].is_inline) begin
+      pseudo_seg.slot <= xlate_slot;
+      pseudo_seg.pkt_off <= '0;
+      pseudo_seg.paddr <= pkt[xlate_slot].inline_addr;
+      pseudo_seg.seg_len <= pkt[xlate_slot].len;
+    end
+  end
+
+  // Descriptors
+  always_ff @(posedge clk) begin
+    if (emit_valid) pkt[fill_slot] <= emit_pkt;
+  end
+
+  // Age and message matrices
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      older <= '0;
+      same_msg <= '0;
+    end else if (emit_valid) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        older[fill_slot][j] <= 1'b0;
+        if (j != 32'(fill_slot)) older[j][fill_slot] <= 1'b1;
+        same_msg[fill_slot][j] <= fill_same[j] && (j != 32'(fill_slot));
+        same_msg[j][fill_slot] <= fill_same[j] && (j != 32'(fill_slot));
+      end
+    end
+  end
+
+  // Per-slot state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        state[i]  <= SL_FREE;
+        xoff[i]   <= '0;
+        pieces[i] <= '0;
+      end
+      killed <= '0;
+      queued <= '0;
+      err <= '0;
+      err_host <= '0;
+      xlate_busy_q <= '0;
+    end else begin
+      for (int i = 0; i < SLOTS; i++) begin
+        logic is_resp;
+        logic is_pseudo;
+        is_resp   = tpt_resp_valid && (32'(tpt_resp_tag) == i);
+        is_pseudo = pseudo_push && (32'(pseudo_seg.slot) == i);
+
+        // Pieces in flight
+        pieces[i] <= pieces[i] + PIECE_W'(resp_ok && is_resp) +
+            PIECE_W'(is_pseudo && !killed[i]) + PIECE_W'(extra_valid && (32'(extra_slot) == i)) -
+            PIECE_W'(done_valid && (32'(done_slot) == i));
+
+        // Translation progress
+        if (xlate_load && (32'(xlate_slot) == i)) xlate_busy_q[i] <= 1'b1;
+        if (is_resp || is_pseudo) xlate_busy_q[i] <= 1'b0;
+        if (resp_ok && is_resp) xoff[i] <= xoff[i] + tpt_resp_seg_len;
+        if (is_pseudo) xoff[i] <= pkt[i].len;
+
+        // Errors
+        if (is_resp && (tpt_resp_status != TPT_OK) && !err[i]) begin
+          err[i] <= 1'b1;
+          err_host[i] <= (tpt_resp_status == TPT_HOST);
+        end
+        if (done_valid && done_err && (32'(done_slot) == i) && !err[i]) begin
+          err[i] <= 1'b1;
+          err_host[i] <= 1'b1;
+        end
+        if (kill_valid && kill_mask[i]) killed[i] <= 1'b1;
+
+        // Waiting in the claim request register
+        if (alloc_load && alloc_pick[i]) queued[i] <= 1'b1;
+        if (alloc_valid && alloc_ready && (32'(alloc_slot) == i)) queued[i] <= 1'b0;
+
+        // Life cycle
+        unique case (state[i])
+          SL_FREE: begin
+            if (emit_valid && (32'(fill_slot) == i)) begin
+              state[i] <= SL_ALLOC;
+              killed[i] <= 1'b0;
+              err[i] <= 1'b0;
+              err_host[i] <= 1'b0;
+              xoff[i] <= '0;
+              pieces[i] <= '0;
+              xlate_busy_q[i] <= 1'b0;
+            end
+          end
+          SL_ALLOC: begin
+            // Translation starts only once staging has taken the claim, so no burst can run
+            // ahead of its chunks
+            if (alloc_valid && alloc_ready && (32'(alloc_slot) == i)) state[i] <= SL_CLAIM;
+            else if (killed[i] && !queued[i]) state[i] <= SL_FREE;
+          end
+          SL_CLAIM: begin
+            if (claim_done && (32'(claim_done_slot) == i)) state[i] <= SL_FETCH;
+          end
+          SL_FETCH: begin
+            if (drain_vec[i] && (32'(release_slot) == i)) begin
+              state[i] <= SL_FREE;
+            end else if (!killed[i] && !err[i] && !xlate_busy_q[i] && (pieces[i] == '0) &&
+                         (xoff[i] == pkt[i].len)) begin
+              state[i] <= SL_READY;
+            end
+          end
+          SL_READY: begin
+            if (drain_vec[i] && (32'(release_slot) == i)) state[i] <= SL_FREE;
+            else if (take_valid && (32'(take_slot) == i)) state[i] <= SL_LAUNCH;
+          end
+          SL_LAUNCH: begin
+            if (free_mask[i]) state[i] <= SL_FREE;
+          end
+          default: state[i] <= SL_FREE;
+        endcase
+      end
+    end
+  end
+
+endmodule
