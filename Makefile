@@ -10,7 +10,13 @@ RTL_F := rtl/qh_rnic.f
 CHK_F := rtl/chk/chk.f
 VFLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model clean dv-build
+
+DV_BUILD := $(BUILD)/dv
+DV_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/10ps \
+	--x-assign unique --x-initial unique -j $(JOBS) -CFLAGS -O2 -LDFLAGS -lz
+DV_SRC := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c')
+UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
 all: lint test elab
 
@@ -26,6 +32,27 @@ elab:
 clean:
 	rm -rf $(BUILD)
 
+# Builds that fail leave no simulator behind, and dv/run_tests counts them as failed tests
+test:
+	-$(MAKE) -k -j 3 dv-build
+	bash dv/run_tests $(DV_BUILD) $(UNITS)
+
+dv-build: $(DV_BUILD)/top/sim $(foreach u,$(UNITS),$(DV_BUILD)/unit/$(u)/sim)
+
+$(DV_BUILD)/top/sim: $(DV_SRC)
+	rm -f $@
+	mkdir -p $(DV_BUILD)/top
+	$(VERILATOR) $(DV_FLAGS) -f $(RTL_F) -f $(CHK_F) -f dv/tb/tb.f --top-module qh_tb_top \
+	  --Mdir $(DV_BUILD)/top -o sim > $(DV_BUILD)/top.build.log 2>&1 || \
+	  { tail -30 $(DV_BUILD)/top.build.log; exit 1; }
+
+$(DV_BUILD)/unit/%/sim: $(DV_SRC)
+	rm -f $@
+	mkdir -p $(DV_BUILD)/unit/$*
+	$(VERILATOR) $(DV_FLAGS) -f dv/unit/$*/files.f --top-module tb_qh_$* \
+	  --Mdir $(DV_BUILD)/unit/$* -o sim > $(DV_BUILD)/unit/$*.build.log 2>&1 || \
+	  { tail -30 $(DV_BUILD)/unit/$*.build.log; exit 1; }
+
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
 
 model:
@@ -36,3 +63,9 @@ model:
 	  gcc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
 	  echo "== $$m"; timeout 300 $(BUILD)/model/$$m; \
 	done
+
+# Deliberate one-line faults from dv/mutants/mutants.tsv, each built and run on its own copy of the tree
+.PHONY: mutants
+
+mutants:
+	python3 dv/mutants/run.py --build $(BUILD)/mutants

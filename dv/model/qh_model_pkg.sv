@@ -1,0 +1,569 @@
+// Transaction-level reference model of RDMA writes and the scoreboard that checks the design
+package qh_model_pkg;
+  import qh_pkg::*;
+
+  longint unsigned cycle;
+
+  // Sparse host memory
+  class qh_host_mem;
+    bit [511:0] lines[longint unsigned];
+
+    function bit [511:0] read_line(longint unsigned line_no);
+      if (lines.exists(line_no)) return lines[line_no];
+      return '0;
+    endfunction
+
+    function void write_line(longint unsigned line_no, bit [511:0] data, bit [63:0] strb);
+      bit [511:0] old;
+      old = read_line(line_no);
+      for (int b = 0; b < 64; b++) if (strb[b]) old[b*8+:8] = data[b*8+:8];
+      lines[line_no] = old;
+    endfunction
+
+    function bit [7:0] read_byte(longint unsigned addr);
+      bit [511:0] l;
+      l = read_line(addr >> 6);
+      return l[(addr[5:0])*8+:8];
+    endfunction
+
+    function void write_byte(longint unsigned addr, bit [7:0] value);
+      bit [511:0] l;
+      l = read_line(addr >> 6);
+      l[(addr[5:0])*8+:8] = value;
+      lines[addr>>6] = l;
+    endfunction
+
+    // Little-endian vector of up to 128 bytes
+    function void write_vec(longint unsigned addr, bit [1023:0] value, int nbytes);
+      for (int i = 0; i < nbytes; i++) write_byte(addr + i, value[i*8+:8]);
+    endfunction
+
+    function bit [1023:0] read_vec(longint unsigned addr, int nbytes);
+      bit [1023:0] v;
+      v = '0;
+      for (int i = 0; i < nbytes; i++) v[i*8+:8] = read_byte(addr + i);
+      return v;
+    endfunction
+
+    function void clear(longint unsigned addr, longint unsigned nbytes);
+      for (longint unsigned a = addr; a < addr + nbytes; a += 64) lines.delete(a >> 6);
+    endfunction
+  endclass
+
+  class qh_region;
+    int index;
+    bit [KEY_TAG_W-1:0] tag;
+    bit [PD_W-1:0] pd;
+    bit [4:0] access;
+    longint unsigned length;
+    int unsigned fbo;
+    longint unsigned page_list;
+    longint unsigned pages[$];
+    bit valid;
+
+    function bit [KEY_W-1:0] key();
+      return {tag, REGION_IDX_W'(index)};
+    endfunction
+  endclass
+
+  class qh_cq_state;
+    int num;
+    longint unsigned base;
+    int size_log2;
+    int written;
+    int consumed;
+  endclass
+
+  // Work request as posted, with what the model expects of it
+  class qh_msg;
+    int id;
+    int src;
+    int dst;
+    int conn;
+    int peer_conn;
+    int wqe_index;
+    bit [63:0] wr_id;
+    bit [7:0] opcode;
+    int length;
+    bit [KEY_W-1:0] lkey;
+    bit [KEY_W-1:0] rkey;
+    longint unsigned loffset;
+    longint unsigned roffset;
+    bit [31:0] imm;
+    int exp_status;
+    int local_status = -1;
+    int bytes_required;
+    int bytes_landed;
+    bit done;
+    bit notified;
+    bit aborted;
+    longint unsigned post_cycle;
+    longint unsigned done_cycle;
+  endclass
+
+  class qh_conn_state;
+    int node;
+    int conn;
+    int peer_node;
+    int peer_conn;
+    bit [PD_W-1:0] pd;
+    longint unsigned sq_base;
+    int sq_log2;
+    int scq;
+    int rcq;
+    bit sprayed;
+    int path;
+    bit [PSN_W-1:0] psn0;
+    bit [PSN_W-1:0] epsn0;
+    int posted;
+    bit errored;
+    qh_msg pending[$];
+    qh_msg notify_pending[$];
+  endclass
+
+  class qh_node_state;
+    int index;
+    int node_id;
+    qh_host_mem mem;
+    longint unsigned ctx_base;
+    longint unsigned region_base;
+    longint unsigned int_addr;
+    int max_payload_log2;
+    qh_region regions[int];
+    qh_conn_state conns[int];
+    qh_cq_state cqs[int];
+
+    function new(int index);
+      this.index = index;
+      mem = new();
+    endfunction
+  endclass
+
+  // Expected bytes of one 64-byte line
+  class qh_line_exp;
+    bit [7:0] data[64];
+    bit [63:0] required;
+    bit [63:0] optional;
+    bit [63:0] written;
+    bit [63:0] landed;
+    int msg[64];
+  endclass
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+  } qh_range_t;
+
+  // Reference model: translation, segmentation and the outcome of each work request
+  class qh_ref_model;
+    qh_node_state nodes[int];
+    qh_msg msgs[$];
+
+    function int node_of_id(int node_id);
+      foreach (nodes[i]) if (nodes[i].node_id == node_id) return i;
+      return -1;
+    endfunction
+
+    function int check_region(qh_node_state n, bit [KEY_W-1:0] key, bit [PD_W-1:0] pd,
+                              bit [4:0] access, longint unsigned offset, longint unsigned len);
+      qh_region r;
+      int index;
+      index = int'(key[REGION_IDX_W-1:0]);
+      if (!n.regions.exists(index)) return TPT_KEY;
+      r = n.regions[index];
+      if (!r.valid || r.tag != key[KEY_W-1:REGION_IDX_W]) return TPT_KEY;
+      if (r.pd != pd) return TPT_PD;
+      if ((r.access & access) == 0) return TPT_RIGHT;
+      if (offset + len > r.length) return TPT_BOUNDS;
+      return TPT_OK;
+    endfunction
+
+    function longint unsigned translate(qh_node_state n, bit [KEY_W-1:0] key,
+                                        longint unsigned offset);
+      qh_region r;
+      longint unsigned va;
+      r = n.regions[int'(key[REGION_IDX_W-1:0])];
+      va = r.fbo + offset;
+      return r.pages[va>>12] + (va & 64'hFFF);
+    endfunction
+
+    // Outcome of a write: status, and for every byte whether it must, may or must not land
+    function void predict_write(qh_msg m, ref bit [7:0] data[$], ref longint unsigned addr[$],
+                                ref byte kind[$]);
+      qh_node_state s;
+      qh_node_state d;
+      qh_conn_state c;
+      qh_conn_state pc;
+      int payload;
+      int packets;
+      bit fault;
+      s = nodes[m.src];
+      d = nodes[m.dst];
+      c = s.conns[m.conn];
+      pc = d.conns[m.peer_conn];
+      payload = 1 << s.max_payload_log2;
+      packets = (m.length == 0) ? 1 : (m.length + payload - 1) / payload;
+      fault = 0;
+      m.exp_status = c.errored ? CQE_FLUSHED : CQE_OK;
+      for (int k = 0; k < packets; k++) begin
+        int first;
+        int plen;
+        first = k * payload;
+        plen = (m.length - first < payload) ? m.length - first : payload;
+        if (check_region(d, m.rkey, pc.pd, ACC_REMOTE_WRITE, m.roffset + first, plen) != TPT_OK)
+          fault = 1;
+        for (int i = first; i < first + plen; i++) begin
+          // 0 required, 1 optional, 2 forbidden
+          byte k_byte;
+          k_byte = c.errored ? 1 : 0;
+          if (check_region(d, m.rkey, pc.pd, ACC_REMOTE_WRITE, m.roffset + first, plen) != TPT_OK)
+            k_byte = 2;
+          data.push_back((m.local_status == CQE_LOCAL_ACCESS) ? 8'h00 :
+                         s.mem.read_byte(translate(s, m.lkey, m.loffset + i)));
+          addr.push_back((k_byte == 2) ? 0 : translate(d, m.rkey, m.roffset + i));
+          kind.push_back(k_byte);
+        end
+      end
+      // A source the sender cannot read: nothing of the message is required
+      if (m.local_status >= 0 && !c.errored) begin
+        m.exp_status = m.local_status;
+        foreach (kind[i]) if (kind[i] == 0) kind[i] = 1;
+        return;
+      end
+      if (fault && !c.errored) begin
+        m.exp_status = CQE_REMOTE_ACCESS;
+        foreach (kind[i]) if (kind[i] == 0) kind[i] = 1;
+        c.errored = 1;
+      end
+    endfunction
+  endclass
+
+  // Scoreboard: every AXI write of every instance, and every completion entry
+  class qh_scoreboard;
+    qh_ref_model model;
+    qh_line_exp expect_lines[int][longint unsigned];
+    qh_range_t allowed[int][$];
+    int errors;
+    int completions;
+    int bytes_landed;
+    longint unsigned node_bytes[int];
+    longint unsigned first_landed[int];
+    longint unsigned last_landed[int];
+    string test_name;
+
+    function new(qh_ref_model model);
+      this.model = model;
+    endfunction
+
+    int printed;
+    int kind_count[string];
+
+    function void error(string text);
+      errors++;
+      printed++;
+      if (printed <= 60) $display("ERROR @%0d: %s", cycle, text);
+      if (printed == 60) $display("ERROR @%0d: further errors not shown", cycle);
+    endfunction
+
+    // Errors of one kind are shown the first few times only, so that others stay visible
+    function void error_kind(string kind, string text);
+      if (!kind_count.exists(kind)) kind_count[kind] = 0;
+      kind_count[kind]++;
+      if (kind_count[kind] <= 3) error(text);
+      else errors++;
+    endfunction
+
+    // Where did wrong data come from: look for it in the source of the message
+    function void explain(int node, longint unsigned addr, bit [511:0] data, int b, qh_msg m);
+      qh_node_state s;
+      bit [7:0] seen[$];
+      int index;
+      s = model.nodes[m.src];
+      for (int i = b; i < 64 && seen.size() < 8; i++) seen.push_back(data[i*8+:8]);
+      index = -1;
+      for (int i = 0; i < m.length; i++) begin
+        if (model.translate(model.nodes[m.dst], m.rkey, m.roffset + i) == addr) begin
+          index = i;
+          break;
+        end
+      end
+      $display("  message %0d: node %0d conn %0d wqe %0d, %0d bytes, loffset %h roffset %h, byte %0d of it",
+               m.id, m.src, m.conn, m.wqe_index, m.length, m.loffset, m.roffset, index);
+      for (int i = 0; i + seen.size() <= m.length; i++) begin
+        bit match;
+        match = 1;
+        foreach (seen[k])
+          if (s.mem.read_byte(model.translate(s, m.lkey, m.loffset + i + k)) != seen[k]) match = 0;
+        if (match) begin
+          $display("  the data written is message byte %0d onwards (off by %0d)", i, i - index);
+          return;
+        end
+      end
+      $display("  the data written is not found in the message source");
+    endfunction
+
+    function void allow(int node, longint unsigned lo, longint unsigned hi);
+      qh_range_t r;
+      r.lo = lo;
+      r.hi = hi;
+      allowed[node].push_back(r);
+    endfunction
+
+    function bit is_allowed(int node, longint unsigned addr);
+      foreach (allowed[node][i]) if (addr >= allowed[node][i].lo && addr < allowed[node][i].hi)
+        return 1;
+      return 0;
+    endfunction
+
+    // Predict and register a write posted on its send queue
+    function void add_write(qh_msg m);
+      bit [7:0] data[$];
+      longint unsigned addr[$];
+      byte kind[$];
+      qh_node_state s;
+      model.predict_write(m, data, addr, kind);
+      s = model.nodes[m.src];
+      m.id = model.msgs.size();
+      model.msgs.push_back(m);
+      s.conns[m.conn].pending.push_back(m);
+      if (m.opcode == WQE_WRITE_NOTIFY && m.exp_status == CQE_OK)
+        model.nodes[m.dst].conns[m.peer_conn].notify_pending.push_back(m);
+      foreach (kind[i]) begin
+        qh_line_exp l;
+        longint unsigned line_no;
+        int b;
+        if (kind[i] == 2) continue;
+        line_no = addr[i] >> 6;
+        b = int'(addr[i] & 63);
+        if (!expect_lines[m.dst].exists(line_no)) expect_lines[m.dst][line_no] = new();
+        l = expect_lines[m.dst][line_no];
+        if (l.required[b] || l.optional[b]) begin
+          error($sformatf("test setup: destinations overlap at node %0d address %h", m.dst,
+                          addr[i]));
+          continue;
+        end
+        l.data[b] = data[i];
+        l.msg[b] = m.id;
+        if (kind[i] == 0) begin
+          l.required[b] = 1;
+          m.bytes_required++;
+        end else l.optional[b] = 1;
+      end
+    endfunction
+
+    // One W beat accepted by a host memory
+    function void on_write_beat(int node, longint unsigned line_no, bit [511:0] data,
+                                bit [63:0] strb);
+      qh_line_exp l;
+      bit have;
+      have = expect_lines.exists(node) && expect_lines[node].exists(line_no);
+      if (have) l = expect_lines[node][line_no];
+      for (int b = 0; b < 64; b++) begin
+        longint unsigned addr;
+        if (!strb[b]) continue;
+        addr = line_no * 64 + b;
+        if (have && (l.required[b] || l.optional[b])) begin
+          if (l.written[b])
+            error($sformatf("node %0d: byte %h of message %0d written twice", node, addr, l.msg[b]));
+          else if (data[b*8+:8] != l.data[b]) begin
+            error_kind("data", $sformatf("node %0d: byte %h of message %0d is %h, expected %h", node,
+                                         addr, l.msg[b], data[b*8+:8], l.data[b]));
+            if (kind_count["data"] <= 3) explain(node, addr, data, b, model.msgs[l.msg[b]]);
+          end
+          l.written[b] = 1;
+        end else if (!is_allowed(node, addr)) begin
+          error($sformatf("node %0d: write to %h outside every expected destination", node, addr));
+          break;
+        end
+      end
+      check_cqe_beat(node, line_no, data, strb);
+    endfunction
+
+    // B response returned to the design
+    function void on_write_landed(int node, longint unsigned line_no, bit [63:0] strb);
+      qh_line_exp l;
+      if (!expect_lines.exists(node) || !expect_lines[node].exists(line_no)) return;
+      l = expect_lines[node][line_no];
+      for (int b = 0; b < 64; b++) begin
+        if (!strb[b] || !l.written[b] || l.landed[b]) continue;
+        l.landed[b] = 1;
+        bytes_landed++;
+        if (!node_bytes.exists(node)) begin
+          node_bytes[node] = 0;
+          first_landed[node] = cycle;
+        end
+        node_bytes[node]++;
+        last_landed[node] = cycle;
+        if (l.required[b]) model.msgs[l.msg[b]].bytes_landed++;
+      end
+    endfunction
+
+    function void check_cqe_beat(int node, longint unsigned line_no, bit [511:0] data,
+                                 bit [63:0] strb);
+      qh_node_state n;
+      n = model.nodes[node];
+      foreach (n.cqs[q]) begin
+        qh_cq_state c;
+        longint unsigned addr;
+        c = n.cqs[q];
+        addr = line_no * 64;
+        if (addr + 64 <= c.base || addr >= c.base + (longint'(32) << c.size_log2)) continue;
+        for (int h = 0; h < 2; h++) begin
+          bit [31:0] s;
+          s = strb[h*32+:32];
+          if (s == 0) continue;
+          if (s != '1) begin
+            error($sformatf("node %0d: partial write of a completion entry at %h", node,
+                            addr + h * 32));
+            continue;
+          end
+          on_cqe(node, c, int'((addr + h * 32 - c.base) >> 5), qh_cqe_t'(data[h*256+:256]));
+        end
+      end
+    endfunction
+
+    function void on_cqe(int node, qh_cq_state c, int slot, qh_cqe_t e);
+      qh_node_state n;
+      qh_conn_state cs;
+      qh_msg m;
+      int size;
+      bit phase;
+      n = model.nodes[node];
+      size = 1 << c.size_log2;
+      phase = ((c.written >> c.size_log2) & 1) == 0;
+      if (slot != c.written % size)
+        error($sformatf("node %0d cq %0d: entry written at slot %0d, expected %0d", node, c.num,
+                        slot, c.written % size));
+      if (e.phase != phase)
+        error($sformatf("node %0d cq %0d: phase %0d at slot %0d", node, c.num, e.phase, slot));
+      c.written++;
+      completions++;
+      if (e.opcode == CQE_OP_RECV_NOTIFY) begin
+        on_notify(node, c, e);
+        return;
+      end
+      if (e.opcode >= 8'h80) begin
+        error($sformatf("node %0d cq %0d: unexpected receive completion opcode %h conn %0d", node,
+                        c.num, e.opcode, e.conn));
+        return;
+      end
+      if (!n.conns.exists(int'(e.conn))) begin
+        error($sformatf("node %0d: completion for unknown connection %0d", node, e.conn));
+        return;
+      end
+      cs = n.conns[int'(e.conn)];
+      if (cs.pending.size() == 0) begin
+        error($sformatf("node %0d conn %0d: completion with nothing outstanding (wqe %0d)", node,
+                        e.conn, e.wqe_index));
+        return;
+      end
+      m = cs.pending.pop_front();
+      m.done = 1;
+      m.done_cycle = cycle;
+      if (cs.scq != c.num)
+        error($sformatf("node %0d conn %0d: completion in cq %0d, expected cq %0d", node, e.conn,
+                        c.num, cs.scq));
+      if (e.wqe_index != WQE_IDX_W'(m.wqe_index))
+        error($sformatf("node %0d conn %0d: completion for wqe %0d, expected wqe %0d", node, e.conn,
+                        e.wqe_index, m.wqe_index));
+      // Send-queue completions carry no wr_id and no length (interface specification,
+      // Completion entries)
+      if (e.wr_id != 64'h0)
+        error_kind("wr_id", $sformatf("node %0d conn %0d wqe %0d: wr_id %h, expected 0", node,
+                                      e.conn, m.wqe_index, e.wr_id));
+      if (e.status != 8'(m.exp_status))
+        error($sformatf("node %0d conn %0d wqe %0d: status %0d, expected %0d", node, e.conn,
+                        m.wqe_index, e.status, m.exp_status));
+      if (e.opcode != m.opcode)
+        error($sformatf("node %0d conn %0d wqe %0d: opcode %h, expected %h", node, e.conn,
+                        m.wqe_index, e.opcode, m.opcode));
+      if (e.length != 32'h0)
+        error_kind("length", $sformatf("node %0d conn %0d wqe %0d: length %0d, expected 0", node,
+                                       e.conn, m.wqe_index, e.length));
+      if (m.exp_status == CQE_OK && m.bytes_landed != m.bytes_required)
+        error($sformatf("node %0d conn %0d wqe %0d: completed with %0d of %0d bytes placed", node,
+                        e.conn, m.wqe_index, m.bytes_landed, m.bytes_required));
+    endfunction
+
+    // Receive side of a write with notification
+    function void on_notify(int node, qh_cq_state c, qh_cqe_t e);
+      qh_conn_state cs;
+      qh_msg m;
+      int payload;
+      int last_len;
+      if (!model.nodes[node].conns.exists(int'(e.conn))) begin
+        error($sformatf("node %0d: notification for unknown connection %0d", node, e.conn));
+        return;
+      end
+      cs = model.nodes[node].conns[int'(e.conn)];
+      if (cs.notify_pending.size() == 0) begin
+        error($sformatf("node %0d conn %0d: unexpected notification (imm %h)", node, e.conn, e.imm));
+        return;
+      end
+      m = cs.notify_pending.pop_front();
+      m.notified = 1;
+      payload = 1 << model.nodes[m.src].max_payload_log2;
+      last_len = (m.length == 0) ? 0 : m.length - ((m.length - 1) / payload) * payload;
+      if (cs.rcq != c.num)
+        error($sformatf("node %0d conn %0d: notification in cq %0d, expected %0d", node, e.conn,
+                        c.num, cs.rcq));
+      if (e.imm != m.imm || e.length != 32'(last_len) || e.status != CQE_OK || e.wr_id != 0)
+        error($sformatf("node %0d conn %0d: notification imm %h length %0d status %0d wr_id %h, expected imm %h length %0d",
+                        node, e.conn, e.imm, e.length, e.status, e.wr_id, m.imm, last_len));
+      foreach (model.msgs[i]) begin
+        qh_msg earlier;
+        earlier = model.msgs[i];
+        if (earlier.id > m.id) break;
+        if (earlier.src != m.src || earlier.conn != m.conn || earlier.aborted) continue;
+        if (earlier.exp_status == CQE_OK && earlier.bytes_landed != earlier.bytes_required)
+          error($sformatf("node %0d conn %0d: notification of message %0d before message %0d is placed",
+                          node, e.conn, m.id, earlier.id));
+      end
+    endfunction
+
+    function int outstanding();
+      int count;
+      count = 0;
+      foreach (model.msgs[i]) if (!model.msgs[i].done && !model.msgs[i].aborted) count++;
+      return count;
+    endfunction
+
+    // Reset of the instances: what was in flight may or may not have landed
+    function void abort_all();
+      foreach (model.msgs[i]) if (!model.msgs[i].done) model.msgs[i].aborted = 1;
+      foreach (model.nodes[n]) foreach (model.nodes[n].conns[c]) begin
+        model.nodes[n].conns[c].pending.delete();
+        model.nodes[n].conns[c].notify_pending.delete();
+        model.nodes[n].conns[c].errored = 0;
+      end
+    endfunction
+
+    function void final_check();
+      int missing;
+      missing = 0;
+      foreach (model.msgs[i]) begin
+        qh_msg m;
+        m = model.msgs[i];
+        if (!m.done && !m.aborted)
+          error($sformatf("node %0d conn %0d wqe %0d (%0d bytes) never completed", m.src, m.conn,
+                          m.wqe_index, m.length));
+        if (m.opcode == WQE_WRITE_NOTIFY && m.exp_status == CQE_OK && !m.notified && !m.aborted)
+          error($sformatf("node %0d conn %0d: notification of wqe %0d never written", m.dst,
+                          m.peer_conn, m.wqe_index));
+      end
+      foreach (expect_lines[n]) foreach (expect_lines[n][line_no]) begin
+        qh_line_exp l;
+        l = expect_lines[n][line_no];
+        for (int b = 0; b < 64; b++) begin
+          if (!l.required[b] || l.landed[b] || model.msgs[l.msg[b]].aborted) continue;
+          missing++;
+          if (missing <= 5)
+            error($sformatf("node %0d: byte %h of message %0d never placed", n, line_no * 64 + b,
+                            l.msg[b]));
+        end
+      end
+      if (missing > 5) error($sformatf("%0d bytes never placed in all", missing));
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,234 @@
+// Host memory behind the AXI4 master of one node
+module qh_tb_axi_mem
+  import qh_pkg::*;
+  import qh_model_pkg::*;
+  import qh_tb_pkg::*;
+#(
+    parameter int NODE = 0
+) (
+    input logic clk,
+
+    input  logic [ AXI_IDW-1:0] awid,
+    input  logic [  AXI_AW-1:0] awaddr,
+    input  logic [AXI_LENW-1:0] awlen,
+    input  logic [         2:0] awsize,
+    input  logic [         1:0] awburst,
+    input  logic                awvalid,
+    output logic                awready,
+    input  logic [  AXI_DW-1:0] wdata,
+    input  logic [  AXI_SW-1:0] wstrb,
+    input  logic                wlast,
+    input  logic                wvalid,
+    output logic                wready,
+    output logic [ AXI_IDW-1:0] bid,
+    output logic [         1:0] bresp,
+    output logic                bvalid,
+    input  logic                bready,
+    input  logic [ AXI_IDW-1:0] arid,
+    input  logic [  AXI_AW-1:0] araddr,
+    input  logic [AXI_LENW-1:0] arlen,
+    input  logic [         2:0] arsize,
+    input  logic [         1:0] arburst,
+    input  logic                arvalid,
+    output logic                arready,
+    output logic [ AXI_IDW-1:0] rid,
+    output logic [  AXI_DW-1:0] rdata,
+    output logic [         1:0] rresp,
+    output logic                rlast,
+    output logic                rvalid,
+    input  logic                rready
+);
+
+  class qh_axi_txn;
+    int id;
+    longint unsigned addr;
+    int beats;
+    int beat;
+    bit error;
+    longint unsigned due;
+    longint unsigned line_no[$];
+    bit [63:0] mask[$];
+  endclass
+
+  typedef struct {
+    bit [AXI_DW-1:0] data;
+    bit [AXI_SW-1:0] strb;
+    bit last;
+  } w_beat_t;
+
+  qh_axi_txn aw_q[$];
+  qh_axi_txn b_pend[$];
+  qh_axi_txn r_pend[$];
+  qh_axi_txn b_cur;
+  qh_axi_txn r_cur;
+  w_beat_t w_q[$];
+  longint unsigned b_last_due[1<<AXI_IDW];
+  longint unsigned r_last_due[1<<AXI_IDW];
+  int reads;
+  int writes;
+
+  function automatic bit pct(int percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic bit in_error(longint unsigned addr, int beats);
+    return knobs.err_hi[NODE] > knobs.err_lo[NODE] && addr < knobs.err_hi[NODE] &&
+        addr + beats * 64 > knobs.err_lo[NODE];
+  endfunction
+
+  function automatic void check_burst(string kind, longint unsigned addr, int len, int size,
+                                      int burst);
+    if (size != 6) sb.error($sformatf("node %0d: %s size %0d, expected 6", NODE, kind, size));
+    if (burst != 1) sb.error($sformatf("node %0d: %s burst type %0d", NODE, kind, burst));
+    if (len + 1 > AXI_MAX_BEATS)
+      sb.error($sformatf("node %0d: %s burst of %0d beats", NODE, kind, len + 1));
+    if ((addr >> 12) != (((addr & ~64'd63) + longint'(len) * 64) >> 12))
+      sb.error($sformatf("node %0d: %s burst at %h of %0d beats crosses 4 KB", NODE, kind, addr,
+                         len + 1));
+  endfunction
+
+  function automatic longint unsigned latency();
+    return longint'($urandom_range(knobs.lat_max[NODE], knobs.lat_min[NODE]));
+  endfunction
+
+  // Earliest due transaction whose ID has nothing older waiting
+  function automatic int pick(ref qh_axi_txn q[$]);
+    int best;
+    best = -1;
+    foreach (q[i]) begin
+      if (q[i].due > cycle) continue;
+      if (best < 0 || q[i].due < q[best].due) best = i;
+    end
+    return best;
+  endfunction
+
+  initial begin
+    make_globals();
+    awready = 0;
+    wready = 0;
+    arready = 0;
+    bvalid = 0;
+    rvalid = 0;
+    bid = '0;
+    bresp = '0;
+    rid = '0;
+    rdata = '0;
+    rresp = '0;
+    rlast = 0;
+  end
+
+  always @(posedge clk) begin
+    qh_node_state node_state;
+    node_state = model.nodes[NODE];
+
+    // Address channels
+    if (awvalid && awready) begin
+      qh_axi_txn t;
+      t = new();
+      t.id = int'(awid);
+      t.addr = awaddr;
+      t.beats = int'(awlen) + 1;
+      t.error = in_error(awaddr, t.beats);
+      check_burst("write", awaddr, int'(awlen), int'(awsize), int'(awburst));
+      aw_q.push_back(t);
+      writes++;
+    end
+    if (arvalid && arready) begin
+      qh_axi_txn t;
+      t = new();
+      t.id = int'(arid);
+      t.addr = araddr;
+      t.beats = int'(arlen) + 1;
+      t.error = in_error(araddr, t.beats);
+      check_burst("read", araddr, int'(arlen), int'(arsize), int'(arburst));
+      t.due = cycle + latency();
+      if (t.due <= r_last_due[t.id]) t.due = r_last_due[t.id] + 1;
+      r_last_due[t.id] = t.due;
+      r_pend.push_back(t);
+      reads++;
+    end
+
+    // Write data, in address order
+    if (wvalid && wready) begin
+      w_beat_t b;
+      b.data = wdata;
+      b.strb = wstrb;
+      b.last = wlast;
+      w_q.push_back(b);
+    end
+    while (aw_q.size() != 0 && w_q.size() != 0) begin
+      qh_axi_txn t;
+      w_beat_t b;
+      longint unsigned line_no;
+      t = aw_q[0];
+      b = w_q.pop_front();
+      line_no = (t.addr >> 6) + t.beat;
+      if (t.beat == 0 && b.strb != 0 && (b.strb & ~(64'hFFFF_FFFF_FFFF_FFFF << t.addr[5:0])) != 0)
+        sb.error($sformatf("node %0d: strobes below the start address %h", NODE, t.addr));
+      if (!t.error) begin
+        node_state.mem.write_line(line_no, b.data, b.strb);
+        sb.on_write_beat(NODE, line_no, b.data, b.strb);
+        t.line_no.push_back(line_no);
+        t.mask.push_back(b.strb);
+      end
+      t.beat++;
+      if (b.last != (t.beat == t.beats))
+        sb.error($sformatf("node %0d: WLAST on beat %0d of a %0d-beat burst at %h", NODE, t.beat,
+                           t.beats, t.addr));
+      if (b.last || t.beat == t.beats) begin
+        void'(aw_q.pop_front());
+        t.due = cycle + latency();
+        if (t.due <= b_last_due[t.id]) t.due = b_last_due[t.id] + 1;
+        b_last_due[t.id] = t.due;
+        b_pend.push_back(t);
+      end
+    end
+
+    // Write responses
+    if (bvalid && bready) begin
+      foreach (b_cur.line_no[i]) sb.on_write_landed(NODE, b_cur.line_no[i], b_cur.mask[i]);
+      b_cur = null;
+    end
+    if (b_cur == null && !pct(knobs.b_bubble_pct[NODE])) begin
+      int i;
+      i = pick(b_pend);
+      if (i >= 0) begin
+        b_cur = b_pend[i];
+        b_pend.delete(i);
+      end
+    end
+    bvalid <= b_cur != null;
+    if (b_cur != null) begin
+      bid <= AXI_IDW'(b_cur.id);
+      bresp <= b_cur.error ? AXI_SLVERR : AXI_OKAY;
+    end
+
+    // Read data, one burst at a time
+    if (rvalid && rready) begin
+      r_cur.beat++;
+      if (r_cur.beat == r_cur.beats) r_cur = null;
+    end
+    if (r_cur == null) begin
+      int i;
+      i = pick(r_pend);
+      if (i >= 0) begin
+        r_cur = r_pend[i];
+        r_pend.delete(i);
+      end
+    end
+    if (r_cur != null && !(rvalid && !rready) && pct(knobs.r_bubble_pct[NODE])) rvalid <= 0;
+    else if (r_cur != null) begin
+      rvalid <= 1;
+      rid <= AXI_IDW'(r_cur.id);
+      rdata <= node_state.mem.read_line((r_cur.addr >> 6) + r_cur.beat);
+      rresp <= r_cur.error ? AXI_SLVERR : AXI_OKAY;
+      rlast <= r_cur.beat + 1 == r_cur.beats;
+    end else rvalid <= 0;
+
+    // Ready stalls
+    awready <= !pct(knobs.aw_stall_pct[NODE]);
+    wready <= !pct(knobs.w_stall_pct[NODE]);
+    arready <= !pct(knobs.ar_stall_pct[NODE]);
+  end
+
+endmodule

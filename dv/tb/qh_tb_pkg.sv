@@ -1,0 +1,748 @@
+// Testbench environment: knobs, fabric queues, host driver and connection setup
+package qh_tb_pkg;
+  import qh_pkg::*;
+  import qh_model_pkg::*;
+
+  localparam int MAX_NODES = 4;
+
+  // Host memory map of every node
+  localparam longint unsigned CTX_BASE = 64'h0000_0001_0000_0000;
+  localparam longint unsigned RGN_BASE = 64'h0000_0002_0000_0000;
+  localparam longint unsigned PGL_BASE = 64'h0000_0003_0000_0000;
+  localparam longint unsigned SQ_BASE = 64'h0000_0004_0000_0000;
+  localparam longint unsigned CQ_RING_BASE = 64'h0000_0005_0000_0000;
+  localparam longint unsigned INT_ADDR = 64'h0000_0006_0000_0000;
+  localparam longint unsigned DATA_BASE = 64'h0000_0010_0000_0000;
+  localparam int SQ_LOG2 = 8;
+  localparam int CQ_LOG2 = 10;
+  localparam int AXIL_TIMEOUT = 20000;
+
+  import "DPI-C" function int unsigned qh_crc32_flit(
+    input int unsigned crc,
+    input bit [127:0] flit,
+    input int unsigned nbytes
+  );
+
+  class qh_knobs;
+    // Host memory, per node
+    int lat_min[MAX_NODES] = '{100, 100, 100, 100};
+    int lat_max[MAX_NODES] = '{400, 400, 400, 400};
+    int aw_stall_pct[MAX_NODES];
+    int w_stall_pct[MAX_NODES];
+    int ar_stall_pct[MAX_NODES];
+    int r_bubble_pct[MAX_NODES];
+    int b_bubble_pct[MAX_NODES];
+    longint unsigned err_lo[MAX_NODES];
+    longint unsigned err_hi[MAX_NODES];
+
+    // Fabric, per link
+    int path_delay[N_LINKS] = '{4, 9, 15, 22};
+    int drop_ppm;
+    int corrupt_ppm;
+    int mark_ppm;
+    int tx_stall_pct;
+    int rx_bubble_pct;
+    int free_hold_max = 8;
+    int credit_gap = 4;
+    bit flit_after_reset;
+
+    longint unsigned stall_limit = 200000;
+  endclass
+
+  class qh_frame;
+    bit [127:0] flit[$];
+    int vc;
+    int src;
+    int link;
+    longint unsigned due;
+  endclass
+
+  // Switch between the link partners: one queue per destination port and VC
+  class qh_fabric;
+    qh_frame port_q[MAX_NODES*N_LINKS*N_VCS][$];
+    longint unsigned last_due[MAX_NODES*N_LINKS*N_VCS];
+    int frames;
+    int data_frames;
+    int ack_frames;
+    int retrans_frames;
+    int dropped;
+    int corrupted;
+    int marked;
+    int bad_frames;
+    longint unsigned payload_bytes[MAX_NODES];
+    int data_from[MAX_NODES];
+    int ack_from[MAX_NODES];
+    int data_to[MAX_NODES];
+    int injected;
+    longint unsigned link_flits[MAX_NODES][N_LINKS];
+
+    function int port(int node, int link, int vc);
+      return (node * N_LINKS + link) * N_VCS + vc;
+    endfunction
+
+    function void forward(qh_knobs knobs, int src, int link, int dst, int vc, bit [127:0] flits[$],
+                          bit data_frame);
+      qh_frame f;
+      int p;
+      if (data_frame && $urandom_range(999999, 0) < knobs.drop_ppm) begin
+        dropped++;
+        return;
+      end
+      f = new();
+      f.flit = flits;
+      f.vc = vc;
+      f.src = src;
+      f.link = link;
+      if (data_frame && $urandom_range(999999, 0) < knobs.corrupt_ppm) begin
+        int k;
+        int unsigned b;
+        k = $urandom_range(f.flit.size() - 1, 0);
+        b = $urandom_range(127, 0);
+        f.flit[k][b] = ~f.flit[k][b];
+        corrupted++;
+      end
+      if ($urandom_range(999999, 0) < knobs.mark_ppm) begin
+        f.flit[0][HDR_CMARK_BIT] = 1'b1;
+        marked++;
+      end
+      if (data_frame) data_to[dst]++;
+      p = port(dst, link, vc);
+      f.due = cycle + knobs.path_delay[link];
+      if (f.due < last_due[p]) f.due = last_due[p];
+      last_due[p] = f.due;
+      port_q[p].push_back(f);
+    endfunction
+
+    // Frame built by the testbench, with its CRC from zlib unless told otherwise
+    function void inject(int dst, int link, qh_hdr_t hdr, int payload_len, bit bad_crc = 0,
+                         int extra_flits = 0);
+      qh_frame f;
+      int unsigned crc;
+      int flits;
+      bit [255:0] h;
+      f = new();
+      h = hdr;
+      f.flit.push_back(h[127:0]);
+      f.flit.push_back(h[255:128]);
+      flits = int'(frame_flits(PLEN_W'(payload_len), 2'd0)) + extra_flits;
+      for (int i = HDR_FLITS; i < flits - 1; i++) begin
+        bit [127:0] v;
+        v = '0;
+        for (int b = 0; b < 16; b++) if ((i - HDR_FLITS) * 16 + b < payload_len) v[b*8+:8] = 8'($urandom);
+        f.flit.push_back(v);
+      end
+      crc = 0;
+      foreach (f.flit[i]) begin
+        bit [127:0] v;
+        v = f.flit[i];
+        if (i == 0) v[HDR_CMARK_BIT] = 1'b0;
+        crc = qh_crc32_flit(crc, v, 16);
+      end
+      if (bad_crc) crc = ~crc;
+      f.flit.push_back(128'(crc));
+      f.vc = (hdr.opcode == OP_ACK) ? VC_RSP : VC_REQ;
+      f.src = -1;
+      f.link = link;
+      f.due = cycle;
+      if (f.due < last_due[port(dst, link, f.vc)]) f.due = last_due[port(dst, link, f.vc)];
+      last_due[port(dst, link, f.vc)] = f.due;
+      port_q[port(dst, link, f.vc)].push_back(f);
+      injected++;
+    endfunction
+
+    function void flush_port(int node, int link);
+      for (int vc = 0; vc < N_VCS; vc++) port_q[port(node, link, vc)].delete();
+    endfunction
+  endclass
+
+  qh_knobs knobs;
+  qh_fabric fabric;
+  qh_ref_model model;
+  qh_scoreboard sb;
+
+  // A test that cannot go on ends here
+  function automatic void abandon(string text);
+    sb.error(text);
+    $display("fabric: %0d frames (%0d data, %0d ack), %0d outstanding requests, %0d bytes placed",
+             fabric.frames, fabric.data_frames, fabric.ack_frames, sb.outstanding(), sb.bytes_landed);
+    $display("FAIL %s: %0d errors", sb.test_name, sb.errors);
+    $fatal(1, "test abandoned");
+  endfunction
+
+  // AXI4-Lite master tasks; signals change on the falling edge
+  class qh_host_driver;
+    virtual qh_tb_axil_if vif;
+    int node;
+    semaphore lock;
+
+    function new(int node, virtual qh_tb_axil_if vif);
+      this.node = node;
+      this.vif = vif;
+      lock = new(1);
+    endfunction
+
+    task automatic write(bit [AXIL_AW-1:0] addr, bit [31:0] data, output bit [1:0] resp);
+      lock.get(1);
+      write_raw(addr, data, resp);
+      lock.put(1);
+    endtask
+
+    task automatic read(bit [AXIL_AW-1:0] addr, output bit [31:0] data, output bit [1:0] resp);
+      lock.get(1);
+      read_raw(addr, data, resp);
+      lock.put(1);
+    endtask
+
+    task automatic write_strb(bit [AXIL_AW-1:0] addr, bit [31:0] data, bit [3:0] strb,
+                              output bit [1:0] resp);
+      lock.get(1);
+      write_raw(addr, data, resp, strb);
+      lock.put(1);
+    endtask
+
+    // Callers of the raw tasks hold the lock
+    // Readies may depend on our valids, so they are sampled a little after the falling edge
+    task automatic settle();
+      #0.2;
+    endtask
+
+    task automatic write_raw(bit [AXIL_AW-1:0] addr, bit [31:0] data, output bit [1:0] resp,
+                             input bit [3:0] strb = 4'hF);
+      bit aw_hs;
+      bit w_hs;
+      @(negedge vif.clk);
+      vif.awaddr = addr;
+      vif.awvalid = 1;
+      vif.wdata = data;
+      vif.wstrb = strb;
+      vif.wvalid = 1;
+      for (int wait_cycles = 0; vif.awvalid || vif.wvalid; wait_cycles++) begin
+        if (wait_cycles == AXIL_TIMEOUT)
+          abandon($sformatf("node %0d: register write %h not accepted", node, addr));
+        settle();
+        aw_hs = vif.awvalid && vif.awready;
+        w_hs = vif.wvalid && vif.wready;
+        @(negedge vif.clk);
+        if (aw_hs) vif.awvalid = 0;
+        if (w_hs) vif.wvalid = 0;
+      end
+      vif.bready = 1;
+      for (int wait_cycles = 0; ; wait_cycles++) begin
+        if (wait_cycles == AXIL_TIMEOUT)
+          abandon($sformatf("node %0d: no response to register write %h", node, addr));
+        settle();
+        if (vif.bvalid) break;
+        @(negedge vif.clk);
+      end
+      resp = vif.bresp;
+      @(negedge vif.clk);
+      vif.bready = 0;
+    endtask
+
+    task automatic read_raw(bit [AXIL_AW-1:0] addr, output bit [31:0] data, output bit [1:0] resp);
+      @(negedge vif.clk);
+      vif.araddr = addr;
+      vif.arvalid = 1;
+      for (int wait_cycles = 0; ; wait_cycles++) begin
+        if (wait_cycles == AXIL_TIMEOUT)
+          abandon($sformatf("node %0d: register read %h not accepted", node, addr));
+        settle();
+        if (vif.arready) break;
+        @(negedge vif.clk);
+      end
+      @(negedge vif.clk);
+      vif.arvalid = 0;
+      vif.rready = 1;
+      for (int wait_cycles = 0; ; wait_cycles++) begin
+        if (wait_cycles == AXIL_TIMEOUT)
+          abandon($sformatf("node %0d: no data for register read %h", node, addr));
+        settle();
+        if (vif.rvalid) break;
+        @(negedge vif.clk);
+      end
+      data = vif.rdata;
+      resp = vif.rresp;
+      @(negedge vif.clk);
+      vif.rready = 0;
+    endtask
+
+    task automatic write_ok(bit [AXIL_AW-1:0] addr, bit [31:0] data);
+      bit [1:0] resp;
+      write(addr, data, resp);
+      if (resp != 2'b00) sb.error($sformatf("node %0d: register write %h answered %0d", node, addr, resp));
+    endtask
+
+    task automatic read_ok(bit [AXIL_AW-1:0] addr, output bit [31:0] data);
+      bit [1:0] resp;
+      read(addr, data, resp);
+      if (resp != 2'b00) sb.error($sformatf("node %0d: register read %h answered %0d", node, addr, resp));
+    endtask
+
+    task automatic write_raw_ok(bit [AXIL_AW-1:0] addr, bit [31:0] data);
+      bit [1:0] resp;
+      write_raw(addr, data, resp);
+      if (resp != 2'b00) sb.error($sformatf("node %0d: register write %h answered %0d", node, addr, resp));
+    endtask
+
+    task automatic read_raw_ok(bit [AXIL_AW-1:0] addr, output bit [31:0] data);
+      bit [1:0] resp;
+      read_raw(addr, data, resp);
+      if (resp != 2'b00) sb.error($sformatf("node %0d: register read %h answered %0d", node, addr, resp));
+    endtask
+  endclass
+
+  qh_host_driver drv[MAX_NODES];
+  virtual qh_tb_ctl_if ctl;
+  int num_nodes;
+
+  function automatic void make_globals();
+    if (knobs != null) return;
+    knobs = new();
+    fabric = new();
+    model = new();
+    sb = new(model);
+  endfunction
+
+  function automatic int node_id_of(int node);
+    return 'h101 * (node + 1);
+  endfunction
+
+  function automatic void register_node(int node, virtual qh_tb_axil_if vif);
+    qh_node_state n;
+    make_globals();
+    drv[node] = new(node, vif);
+    n = new(node);
+    n.node_id = node_id_of(node);
+    n.ctx_base = CTX_BASE;
+    n.region_base = RGN_BASE;
+    n.int_addr = INT_ADDR;
+    n.max_payload_log2 = 12;
+    model.nodes[node] = n;
+    if (node + 1 > num_nodes) num_nodes = node + 1;
+  endfunction
+
+  function automatic void register_ctl(virtual qh_tb_ctl_if vif);
+    make_globals();
+    ctl = vif;
+  endfunction
+
+  // Connection and memory setup as software would do it
+  class qh_env;
+    int next_region[MAX_NODES];
+    longint unsigned next_page[MAX_NODES];
+    longint unsigned next_pgl[MAX_NODES];
+    longint unsigned next_dst[MAX_NODES];
+    qh_region src_region[MAX_NODES];
+    qh_region dst_region[MAX_NODES];
+    bit [PD_W-1:0] pd[MAX_NODES];
+    bit consumers_paused;
+    int next_path;
+    int epoch;
+    longint unsigned first_post;
+    longint unsigned last_done;
+    longint unsigned bytes_posted;
+
+    function new();
+      for (int n = 0; n < MAX_NODES; n++) begin
+        next_region[n] = 100 + $urandom_range(8000, 0);
+        next_page[n] = DATA_BASE;
+        next_pgl[n] = PGL_BASE;
+        pd[n] = PD_W'('h0100 + n * 'h11);
+      end
+    endfunction
+
+    task automatic cycles(int count);
+      repeat (count) @(posedge ctl.clk);
+    endtask
+
+    task automatic power_on();
+      ctl.por_n = 0;
+      ctl.rst_n = '0;
+      cycles(20);
+      @(negedge ctl.clk);
+      ctl.por_n = 1;
+      ctl.rst_n = '1;
+      cycles(5);
+    endtask
+
+    task automatic configure(int n, int max_payload_log2);
+      qh_node_state s;
+      bit [31:0] value;
+      s = model.nodes[n];
+      s.max_payload_log2 = max_payload_log2;
+      drv[n].read_ok(REG_VERSION, value);
+      if (value != QH_VERSION) sb.error($sformatf("node %0d: VERSION reads %h", n, value));
+      drv[n].write_ok(REG_CTRL, 0);
+      drv[n].write_ok(REG_NODE_ID, s.node_id);
+      drv[n].write_ok(REG_LINK_MODE, 32'hF0);
+      drv[n].write_ok(REG_MAX_PAYLOAD, max_payload_log2);
+      drv[n].write_ok(REG_CTX_BASE_LO, s.ctx_base[31:0]);
+      drv[n].write_ok(REG_CTX_BASE_HI, s.ctx_base[63:32]);
+      drv[n].write_ok(REG_RGN_BASE_LO, s.region_base[31:0]);
+      drv[n].write_ok(REG_RGN_BASE_HI, s.region_base[63:32]);
+      drv[n].write_ok(REG_INT_ADDR_LO, s.int_addr[31:0]);
+      drv[n].write_ok(REG_INT_ADDR_HI, s.int_addr[63:32]);
+      drv[n].write_ok(REG_INT_DATA, 32'h0000_0A11);
+      sb.allow(n, s.int_addr, s.int_addr + 64);
+      drv[n].read_ok(REG_NODE_ID, value);
+      if (value[NODE_W-1:0] != NODE_W'(s.node_id))
+        sb.error($sformatf("node %0d: NODE_ID reads %h", n, value));
+      add_cq(n, 0);
+      drv[n].write_ok(REG_CTRL, 1);
+    endtask
+
+    task automatic add_cq(int n, int q);
+      qh_cq_state c;
+      bit [AXIL_AW-1:0] reg_base;
+      c = new();
+      c.num = q;
+      c.base = CQ_RING_BASE + longint'(q) * 'h10_0000;
+      c.size_log2 = CQ_LOG2;
+      model.nodes[n].cqs[q] = c;
+      model.nodes[n].mem.clear(c.base, 32 << CQ_LOG2);
+      sb.allow(n, c.base, c.base + (32 << CQ_LOG2));
+      reg_base = REG_CQ_BASE + AXIL_AW'(q * CQ_STRIDE);
+      drv[n].write_ok(reg_base + CQ_BASE_LO_OFF, c.base[31:0]);
+      drv[n].write_ok(reg_base + CQ_BASE_HI_OFF, c.base[63:32]);
+      drv[n].write_ok(reg_base + CQ_SIZE_OFF, CQ_LOG2);
+      drv[n].write_ok(reg_base + CQ_CI_OFF, 0);
+      drv[n].write_ok(reg_base + CQ_CTRL_OFF, 0);
+    endtask
+
+    task automatic wait_links(int n);
+      bit [31:0] value;
+      for (int i = 0; i < 200; i++) begin
+        drv[n].read_ok(REG_STATUS, value);
+        if (value[N_LINKS-1:0] == '1) return;
+        cycles(50);
+      end
+      sb.error($sformatf("node %0d: links not up (STATUS %h)", n, value));
+    endtask
+
+    // Physical pages are handed out with gaps and shuffled inside each region
+    function automatic longint unsigned alloc_page(int n);
+      longint unsigned page;
+      page = next_page[n];
+      next_page[n] += 4096 * (1 + $urandom_range(2, 0));
+      return page;
+    endfunction
+
+    function automatic qh_region add_region(int n, longint unsigned length, bit [4:0] access,
+                                            int fbo = -1, bit valid = 1);
+      qh_region r;
+      qh_region_t entry;
+      longint unsigned pages;
+      qh_node_state s;
+      s = model.nodes[n];
+      r = new();
+      r.index = next_region[n];
+      next_region[n] += 1 + $urandom_range(3, 0);
+      r.tag = KEY_TAG_W'($urandom);
+      r.pd = pd[n];
+      r.access = access;
+      r.length = length;
+      r.fbo = (fbo < 0) ? $urandom_range(4095, 0) : fbo;
+      r.valid = valid;
+      pages = (r.fbo + length + 4095) / 4096;
+      if (pages == 0) pages = 1;
+      for (longint unsigned p = 0; p < pages; p++) r.pages.push_back(alloc_page(n));
+      for (longint unsigned p = pages; p > 1; p--) begin
+        int j;
+        longint unsigned t;
+        j = $urandom_range(int'(p - 1), 0);
+        t = r.pages[p-1];
+        r.pages[p-1] = r.pages[j];
+        r.pages[j] = t;
+      end
+      r.page_list = next_pgl[n];
+      next_pgl[n] += ((pages * 8 + 63) / 64) * 64;
+      foreach (r.pages[p]) s.mem.write_vec(r.page_list + p * 8, 1024'(r.pages[p]), 8);
+      entry = '0;
+      entry.valid = valid;
+      entry.access = access;
+      entry.key_tag = r.tag;
+      entry.pd = r.pd;
+      entry.length = ROFF_W'(length);
+      entry.fbo = 12'(r.fbo);
+      entry.page_list = r.page_list;
+      s.mem.write_vec(s.region_base + longint'(r.index) * 32, 1024'(entry), 32);
+      s.regions[r.index] = r;
+      return r;
+    endfunction
+
+    function automatic void fill_random(int n, qh_region r);
+      qh_node_state s;
+      s = model.nodes[n];
+      foreach (r.pages[p]) begin
+        for (int l = 0; l < 64; l++) begin
+          bit [511:0] v;
+          for (int w = 0; w < 16; w++) v[w*32+:32] = $urandom;
+          s.mem.lines[(r.pages[p]>>6)+l] = v;
+        end
+      end
+    endfunction
+
+    // Standard regions: a random source and a large destination on every node
+    function automatic void add_std_regions(int n, longint unsigned src_len = 2 * 1024 * 1024,
+                                            longint unsigned dst_len = 16 * 1024 * 1024);
+      src_region[n] = add_region(n, src_len, ACC_LOCAL_READ | ACC_LOCAL_WRITE);
+      fill_random(n, src_region[n]);
+      dst_region[n] = add_region(n, dst_len, ACC_REMOTE_WRITE | ACC_LOCAL_READ);
+      next_dst[n] = 0;
+    endfunction
+
+    // Offset at or after off whose translated address is align bytes into a 64-byte line
+    function automatic longint unsigned align_offset(qh_region r, longint unsigned off, int align);
+      longint unsigned va;
+      if (align < 0) align = $urandom_range(63, 0);
+      va = r.fbo + off;
+      va = ((va + 63) & ~64'd63) + align;
+      return va - r.fbo;
+    endfunction
+
+    function automatic longint unsigned alloc_dst(int n, int length, int align = -1);
+      longint unsigned off;
+      off = next_dst[n] + 64 * $urandom_range(4, 0);
+      off = align_offset(dst_region[n], off, align);
+      next_dst[n] = off + length;
+      if (next_dst[n] > dst_region[n].length)
+        sb.error($sformatf("test setup: destination region of node %0d exhausted", n));
+      return off;
+    endfunction
+
+    function automatic qh_conn_state add_conn(int n, int conn, int peer, int peer_conn,
+                                              bit [PSN_W-1:0] psn0, bit [PSN_W-1:0] epsn0,
+                                              int cq = 0, bit sprayed = 1, int path = 0);
+      qh_conn_state c;
+      qh_ctx_rec_t rec;
+      qh_node_state s;
+      s = model.nodes[n];
+      c = new();
+      c.node = n;
+      c.conn = conn;
+      c.peer_node = peer;
+      c.peer_conn = peer_conn;
+      c.pd = pd[n];
+      c.sq_base = SQ_BASE + longint'(conn) * 'h1_0000;
+      c.sq_log2 = SQ_LOG2;
+      c.scq = cq;
+      c.rcq = cq;
+      c.sprayed = sprayed;
+      c.path = path;
+      c.psn0 = psn0;
+      c.epsn0 = epsn0;
+      rec = '0;
+      rec.ro.valid = 1;
+      rec.ro.sprayed = sprayed;
+      rec.ro.path = PATH_W'(path);
+      rec.ro.peer_node = NODE_W'(model.nodes[peer].node_id);
+      rec.ro.peer_conn = CONN_W'(peer_conn);
+      rec.ro.pd = c.pd;
+      rec.ro.sq_base = c.sq_base;
+      rec.ro.sq_log2 = 5'(c.sq_log2);
+      rec.ro.scq = CQ_W'(cq);
+      rec.ro.rcq = CQ_W'(cq);
+      rec.snd.next_psn = psn0;
+      rec.snd.una = psn0;
+      rec.rcv.epsn = epsn0;
+      s.mem.write_vec(s.ctx_base + longint'(conn) * CTX_REC_BYTES, 1024'(rec), CTX_REC_BYTES);
+      s.conns[conn] = c;
+      sb.allow(n, s.ctx_base + longint'(conn) * CTX_REC_BYTES,
+               s.ctx_base + longint'(conn + 1) * CTX_REC_BYTES);
+      return c;
+    endfunction
+
+    // Drop a cached copy after software rewrote the record
+    task automatic invalidate(int n, int conn);
+      bit [31:0] value;
+      drv[n].write_ok(REG_CTX_CMD, 32'h8000_0000 | conn);
+      for (int i = 0; i < 100; i++) begin
+        drv[n].read_ok(REG_CTX_CMD_STATUS, value);
+        if (!value[0]) break;
+      end
+      if (value[1:0] != 0)
+        sb.error($sformatf("node %0d: CTX_CMD for conn %0d ends with status %h", n, conn, value));
+    endtask
+
+    // Paths: sprayed 0 pins the pair to path, 1 sprays it, 2 picks either at random
+    task automatic connect(int a, int conn_a, int b, int conn_b, int sprayed = 0, int path = -1,
+                           int cq_a = 0, int cq_b = 0);
+      bit [PSN_W-1:0] psn_a;
+      bit [PSN_W-1:0] psn_b;
+      qh_conn_state c;
+      bit spray;
+      psn_a = PSN_W'($urandom);
+      psn_b = PSN_W'($urandom);
+      spray = (sprayed == 2) ? 1'($urandom) : 1'(sprayed);
+      if (path < 0) path = next_path++ % N_PATHS;
+      c = add_conn(a, conn_a, b, conn_b, psn_a, psn_b, cq_a, spray, path);
+      c = add_conn(b, conn_b, a, conn_a, psn_b, psn_a, cq_b, spray, path);
+      invalidate(a, conn_a);
+      invalidate(b, conn_b);
+    endtask
+
+    task automatic post(int n, int conn, bit [7:0] opcode, int length, longint unsigned loffset,
+                        longint unsigned roffset, bit [KEY_W-1:0] lkey, bit [KEY_W-1:0] rkey,
+                        bit ring = 1, int local_status = -1);
+      qh_conn_state c;
+      qh_msg m;
+      qh_wqe_t w;
+      qh_node_state s;
+      int my_epoch;
+      my_epoch = epoch;
+      s = model.nodes[n];
+      c = s.conns[conn];
+      while (c.pending.size() >= (1 << c.sq_log2) - 2) @(posedge ctl.clk);
+      if (epoch != my_epoch) return;
+      m = new();
+      m.src = n;
+      m.dst = c.peer_node;
+      m.conn = conn;
+      m.peer_conn = c.peer_conn;
+      m.wqe_index = c.posted & 16'hFFFF;
+      m.wr_id = {$urandom, $urandom};
+      m.opcode = opcode;
+      m.length = length;
+      m.lkey = lkey;
+      m.rkey = rkey;
+      m.loffset = loffset;
+      m.roffset = roffset;
+      m.imm = $urandom;
+      m.post_cycle = cycle;
+      m.local_status = local_status;
+      sb.add_write(m);
+      w = '0;
+      w.opcode = opcode;
+      w.length = MSG_LEN_W'(length);
+      w.lkey = lkey;
+      w.rkey = rkey;
+      w.loffset = loffset;
+      w.roffset = roffset;
+      w.imm = m.imm;
+      w.wr_id = m.wr_id;
+      s.mem.write_vec(c.sq_base + longint'(c.posted % (1 << c.sq_log2)) * 64, 1024'(w), 64);
+      c.posted++;
+      if (first_post == 0) first_post = cycle;
+      bytes_posted += length;
+      if (ring) doorbell(n, c, my_epoch);
+    endtask
+
+    // A doorbell that waited through a reset belongs to the old contexts and is not sent
+    task automatic doorbell(int n, qh_conn_state c, int my_epoch);
+      bit [1:0] resp;
+      drv[n].lock.get(1);
+      if (epoch == my_epoch) begin
+        drv[n].write_raw(REG_DOORBELL, {16'(c.conn), 16'(c.posted)}, resp);
+        if (resp != 2'b00) sb.error($sformatf("node %0d: doorbell answered %0d", n, resp));
+      end
+      drv[n].lock.put(1);
+    endtask
+
+    // A write from the standard source region to the peer's destination region
+    task automatic post_std(int n, int conn, int length, int src_align = -1, int dst_align = -1,
+                            bit [7:0] opcode = WQE_WRITE);
+      qh_conn_state c;
+      longint unsigned loff;
+      longint unsigned roff;
+      c = model.nodes[n].conns[conn];
+      loff = $urandom_range(int'(src_region[n].length) - length - 128, 0);
+      loff = align_offset(src_region[n], loff, src_align);
+      roff = alloc_dst(c.peer_node, length, dst_align);
+      post(n, conn, opcode, length, loff, roff, src_region[n].key(),
+           dst_region[c.peer_node].key());
+    endtask
+
+    // Software side of the completion queues: consume entries and return CI
+    task automatic cq_consumer(int n);
+      forever begin
+        cycles(64);
+        if (consumers_paused) continue;
+        foreach (model.nodes[n].cqs[q]) begin
+          qh_cq_state c;
+          int seen;
+          c = model.nodes[n].cqs[q];
+          seen = c.consumed;
+          forever begin
+            qh_cqe_t e;
+            bit phase;
+            longint unsigned addr;
+            addr = c.base + longint'(c.consumed % (1 << c.size_log2)) * 32;
+            e = qh_cqe_t'(model.nodes[n].mem.read_vec(addr, 32));
+            phase = ((c.consumed >> c.size_log2) & 1) == 0;
+            if (e.phase != phase || c.consumed >= c.written) break;
+            c.consumed++;
+          end
+          if (c.consumed != seen) begin
+            bit [1:0] resp;
+            drv[n].lock.get(1);
+            if (!consumers_paused)
+              drv[n].write_raw(REG_CQ_BASE + AXIL_AW'(q * CQ_STRIDE) + CQ_CI_OFF, c.consumed, resp);
+            drv[n].lock.put(1);
+          end
+        end
+      end
+    endtask
+
+    task automatic start_consumers();
+      for (int n = 0; n < num_nodes; n++) begin
+        automatic int node = n;
+        fork
+          cq_consumer(node);
+        join_none
+      end
+    endtask
+
+    // Wait for every posted request, with a progress watchdog
+    task automatic wait_done(longint unsigned limit);
+      longint unsigned start;
+      longint unsigned last_progress;
+      int last_count;
+      start = cycle;
+      last_progress = cycle;
+      last_count = sb.completions;
+      while (sb.outstanding() != 0) begin
+        cycles(16);
+        if (sb.completions != last_count) begin
+          last_count = sb.completions;
+          last_progress = cycle;
+        end
+        if (cycle - last_progress > knobs.stall_limit) begin
+          sb.error($sformatf("watchdog: no completion for %0d cycles, %0d requests outstanding",
+                             knobs.stall_limit, sb.outstanding()));
+          dump_stats();
+          return;
+        end
+        if (cycle - start > limit) begin
+          sb.error($sformatf("watchdog: %0d requests outstanding after %0d cycles",
+                             sb.outstanding(), limit));
+          dump_stats();
+          return;
+        end
+      end
+      last_done = cycle;
+    endtask
+
+    // Non-zero statistics counters of every node, to show where a stuck run lost its packets
+    task automatic dump_stats();
+      for (int n = 0; n < num_nodes; n++) begin
+        string line;
+        line = "";
+        for (int e = 0; e < EV_COUNT; e++) begin
+          bit [31:0] value;
+          qh_event_e event_id;
+          event_id = qh_event_e'(e);
+          drv[n].read_ok(REG_STAT_BASE + AXIL_AW'(4 * e), value);
+          if (value != 0) line = {line, $sformatf(" %s=%0d", event_id.name(), value)};
+        end
+        $display("node %0d statistics:%s", n, line);
+      end
+    endtask
+
+    function automatic void report_fabric();
+      $display("fabric: %0d frames (%0d data, %0d ack, %0d resent), %0d dropped, %0d corrupted, %0d marked",
+               fabric.frames, fabric.data_frames, fabric.ack_frames, fabric.retrans_frames,
+               fabric.dropped, fabric.corrupted, fabric.marked);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,11 @@
+dv/model/qh_model_pkg.sv
+dv/tb/qh_tb_axil_if.sv
+dv/tb/qh_tb_ctl_if.sv
+dv/tb/qh_tb_pkg.sv
+dv/tb/qh_tb_tests.sv
+dv/tb/qh_tb_axi_mem.sv
+dv/tb/qh_tb_link_port.sv
+dv/tb/qh_tb_reset_chk.sv
+dv/tb/qh_tb_node.sv
+dv/tb/qh_tb_top.sv
+dv/dpi/qh_crc_dpi.c

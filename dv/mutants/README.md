@@ -1,0 +1,60 @@
+# Mutants
+
+The mutants are deliberate test bugs. Each row of `mutants.tsv` changes one line of a unit's RTL, and we check that the row's test notices. A mutant is only ever applied to a copy of the tree under `build/mutants/<id>/`, never to the product.
+
+## Table
+
+| Column | Meaning |
+|--------|---------|
+| id | Row name (M01, M02 and so on), never reused |
+| unit | Folder under `rtl/` |
+| file, line | Where the fault is placed |
+| kind | `control` or `data` |
+| old, new | The line before and after the fault, without its indentation |
+| test | `unit-<name>` for the testbench in `dv/unit/<name>/`, or `top-<test>` for a test of `dv/tests/cases/top.list` (`top-all` runs the whole list) |
+
+Lines starting with `#` are notes. The first says what the table is, and each draw adds one naming its seed.
+
+## Drawing rows
+
+`draw.py` lists every single-line statement inside the always blocks, functions and continuous assignments of the files in each unit's `.f` list, leaving out assertions, loop headers and reset conditions. Each line gets the first operator of a fixed list that occurs in it exactly once:
+
+| Operator | Fault |
+|----------|-------|
+| `==`, `!=` | swapped |
+| `&&`, `\|\|` | swapped |
+| ` < `, ` > `, ` >= ` | made `<=`, `>=`, `>` |
+| ` + `, ` - ` | swapped |
+| ` & `, ` \| ` | swapped |
+| `!`, `~` in front of a name | removed |
+| `1'b1`, `1'b0`, `'0`, `'1` | inverted |
+| `if (` | `if (!` |
+| plain move | right-hand side forced to `'0` (never for an enum target) |
+
+A line is `control` when it is a condition or a ternary, or when its target is a one-bit signal or is named like a valid, ready, state, count, pointer or similar. Everything else is `data`. Half of the rows come from each pool. `shuf` picks them, reading its random bytes from AES-CTR keyed with the seed name, so a draw on the same tree can be repeated exactly:
+
+```
+python3 dv/mutants/draw.py --units host ctx sq tx link rx tpt place reseq rel cq --count 30 --seed qinghai-rnic-mutants-1
+```
+
+A later draw takes a new seed, skips lines already in the table and appends its rows. Rows are never edited. A row is deleted only when its line is gone or it does not build.
+
+## Running
+
+`make mutants` runs the rows of the units listed in `in_ci.txt`. A unit is added there in the landing where its own tests first pass. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
+
+For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile, puts the new text on the row's line, builds the row's simulator with the Makefile's own rule and runs the test with its fixed seed. When the file has moved on, the old text is looked up and used if it occurs exactly once. Rows run in parallel, one per core.
+
+| Result | Meaning | Counts as |
+|--------|---------|-----------|
+| killed | the test printed FAIL, gave no PASS or exited non-zero (cycle watchdogs and assertions included) | passed |
+| survived | the test passed | failed |
+| no-build | the copy did not build | failed, the row leaves the table |
+| line-gone | the old text is not in the file | failed, the row leaves the table |
+| timeout | wall-clock limit (300 s for a unit test, 1200 s for a top test) | failed |
+
+The runner prints one line per row and then `N passed, N failed`, and exits non-zero unless every selected row was killed. Results also go to `build/mutants/results.tsv`.
+
+## Survivors
+
+A survivor either gets a new check in its unit's testbench or checker, or is proved equivalent to the original. `equiv.py <id> --nomatch <net>` runs eqy on the row's unit against the unmodified RTL. The `--nomatch` nets are the ones the mutant changes only in cycles where nothing reads them. At most two survivors may be waived, each with a written reason.
