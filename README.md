@@ -2,9 +2,10 @@
 
 Qinghai-RNIC is a multipath RDMA network interface for 65,536 connections, written in
 SystemVerilog for ASAP7 at 400 MHz. It sits between an accelerator's AXI interconnect and four
-128-bit fabric links. It sends RDMA writes as packets over up to four paths, places payload
-straight into host memory in any arrival order, and completes each message in order once all of
-its bytes are placed. Connection state lives in host memory behind a 256-entry context cache.
+128-bit fabric links. It sends RDMA writes as packets over four paths, places payload straight
+into host memory in any arrival order, completes each message in order once all of its bytes are
+placed, and resends lost packets rebuilt from host memory. Connection state lives in host memory
+behind a 256-entry context cache.
 
 ```
  AXI4-Lite --> qh_host (registers, doorbells, statistics, AXI arbiter) <==> AXI4 512-bit master
@@ -17,29 +18,87 @@ its bytes are placed. Connection state lives in host memory behind a 256-entry c
     |                          ^             v
     +------------------------ qh_rel <--- qh_rx ---> qh_tpt (keys, bounds, pages)
                               (PSNs,         |
-                               acks)         v
-                                          qh_place ---> qh_reseq ---> qh_cq
+                               acks,         v
+                               resends)   qh_place ---> qh_reseq ---> qh_cq
 ```
 
-## Layout
+The interface specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`
+and the review of the plan `doc/design_review.rst`. Software sees the registers through
+`include/qh_regs.h`.
 
-| Folder | Contents |
-|---|---|
-| `rtl/` | one module per file, `rtl/qh_rnic.f` lists the design, `rtl/chk/` the bound checkers |
-| `dv/` | testbench, reference model, tests, unit testbenches, mutant table |
-| `doc/` | `interface.rst` (ports, registers, formats, protocol), `architecture.rst`, `design_review.rst` |
-| `include/` | `qh_regs.h`, the register map for software |
-| `model/` | Murphi models of the reliability protocol (`make model`, outside CI) |
-| `syn/` | elaboration and synthesis scripts |
+## Features that work
+
+- RDMA write and write with notification, from 0 bytes to 64 KB and more per message, at any
+  source and destination byte alignment, across pages of multi-page regions.
+- Doorbells through a 16-entry FIFO, descriptor prefetch, per-destination lists with deficit
+  round robin and a 64K-bit pending bitmap for connections past 1,024.
+- Segmentation at the programmed maximum payload (256 to 4,096 bytes), payload reads into 36 KB of
+  staging, frames with CRC-32 (zlib polynomial, congestion mark taken as zero).
+- Four 1-link paths with per-link, per-VC flit credits, control flits and the initialisation
+  handshake after reset.
+- Receive checks in a fixed order (CRC, framing, fields, node, connection, source, sequence window,
+  duplicates, key, bounds, rights and domain), each drop counted by cause.
+- Translation by key and offset through a 64-entry region cache, a 256-entry TLB and four parallel
+  page-list walks, started from the header before the CRC is known.
+- Placement at any alignment in bursts that never cross 4 KB, cumulative acknowledgments coalesced
+  by count and timer, parked notification records released in PSN order.
+- Send completions in WQE order, connection error with flushed later WQEs, retransmission of the
+  oldest unacknowledged packet on timeout, rebuilt from the WQE, and the retry limit.
+- A 4-way write-back context cache with 8 miss slots, pins and a three-way limit on long pins.
+- An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse.
 
 ## Building and testing
 
-The test command is `make lint test elab`. It needs Verilator 5.052, slang, Yosys with
-`read_slang`, and zlib. `bash .ci/run` installs the packages and runs it.
+The test command is `make lint test elab`. `bash .ci/run` installs what it needs (apt packages
+`zlib1g-dev` and `rumur`) and runs it. Verilator 5.052, slang and Yosys with `read_slang` are
+expected on the path.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the whole design |
-| `make test` | unit and top-level tests, printing `N passed, N failed` |
-| `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets |
-| `make model` | rumur on the protocol models |
+| `make lint` | Verilator `-Wall` and slang on the whole design, waivers in `rtl/lint.vlt` with their reasons |
+| `make test` | unit testbenches and the top-level tests of `dv/tests/cases/top.list`, closing with `N passed, N failed` |
+| `make elab` | Yosys elaboration, failing on a latch, a loop, an undriven or a multiply driven net |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` whose unit is listed in `dv/mutants/in_ci.txt` |
+| `make model` | rumur on the protocol models in `model/` (outside CI) |
+
+A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+<n>` after
+`make test`.
+
+## Measured results
+
+| Target | Required | Measured | Where |
+|---|---|---|---|
+| Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 138.2 Gb/s | `make test`, test `throughput` seed 71 |
+| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 137.1 Gb/s (no packet happened to be dropped in this run) | `make test`, test `loss_throughput` seed 81 |
+| Packets resent over packets lost | at most 2 | not measured (no loss occurred in the run) | `make test`, test `loss_throughput` |
+| On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
+| Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
+
+## Known issues
+
+- Write throughput is 138.2 Gb/s against the 190 Gb/s target, and 137.1 Gb/s against 150 Gb/s in
+  the loss test (`make test`, tests `throughput` and `loss_throughput`, listed in
+  `dv/tests/cases/known_fail.list`). A staging chunk is held about 600 cycles from its claim to its
+  read-out at this host latency, so 36 KB less the resend reserve does not cover four links, and
+  qh_tx takes work items in order, so a refused message start holds back other connections.
+- The receive statistics count some frames twice: RX_PKT plus the drop counters exceeds the data
+  frames delivered by a few per thousand, and the rogue test sees DROP_WINDOW and DROP_DUP rise by
+  two for one packet. Tests `random_stream`, `axi_backpressure`, `eviction` and `rogue` fail on
+  this check alone. Events of one kind that happen on several links in one cycle are counted once.
+- qh_rx holds 4 packets per link. A frame that finds no slot is dropped as DROP_BUSY and recovered
+  only by the retransmission timer (RETRY_TIMEOUT, 4,096 cycles by default).
+- NAKs for loss and retry later are counted but start no resend, and the receiver sends no chain
+  NAKs. Loss is recovered by the timer alone.
+- Send-queue completions carry `wr_id` and `length` as zero.
+- The inline data path is not built. Inline windows are never released, so a second inline doorbell
+  on a window counts DB_OVERFLOW. The inline latency target is not measured.
+- A repeated init flit restarts a peer's credit counts while data is in flight when the link round
+  trip exceeds 64 cycles.
+- The parked-record pool of qh_reseq holds 64 records and drops a record when full (asserted in
+  its checker). Refusing out-of-order packets near full is not built.
+- Receive-ring registers have no reset value.
+- Not built yet: reads, sends, atomics and the responder, notification queues and their
+  interrupts, receive rings, congestion window cuts and pacing, sprayed path choice by congestion,
+  byte striping with deskew and bundling mode changes, and the `coverage`, `formal`, `synth` and
+  `pnr` targets.
+- qh_place has no unit testbench and is covered by the top-level tests only.
