@@ -78,6 +78,14 @@ module qh_reseq
     logic [8:0]        span;
   } advance_t;
 
+  // What an acknowledgment reported, so that only that is cleared once it has gone
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [PSN_W-1:0]     psn;
+    logic                 nak;
+    logic [N_PATHS-1:0]   marks;
+  } sent_t;
+
   // ---------------------------------------------------------------------------
   // Side queues for requests that come without a ready
   // ---------------------------------------------------------------------------
@@ -102,10 +110,10 @@ module qh_reseq
   side_t       mark_q;
   logic        acksent_q_valid;
   logic        acksent_q_ready;
-  side_t       acksent_q;
+  sent_t       acksent_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        acksent_push;
-  side_t       acksent_in;
+  sent_t       acksent_in;
 
   // Read only by the bound checker, apart from the ack-sent room
   /* verilator lint_off UNUSEDSIGNAL */
@@ -198,7 +206,7 @@ module qh_reseq
   );
 
   qh_fifo #(
-      .WIDTH($bits(side_t)),
+      .WIDTH($bits(sent_t)),
       .DEPTH(SIDE_DEPTH)
   ) u_acksent_fifo (
       .clk      (clk),
@@ -318,6 +326,8 @@ module qh_reseq
   logic [PSN_W-1:0]     s1_psn;
   qh_nak_e              s1_reason;
   logic [PATH_W-1:0]    s1_path;
+  logic                 s1_sent_nak;
+  logic [N_PATHS-1:0]   s1_sent_marks;
   logic                 s1_has_record;
   qh_rcv_record_t       s1_record;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -346,6 +356,8 @@ module qh_reseq
     s1_reason <= NAK_NONE;
     s1_path <= '0;
     s1_has_record <= placed.has_record;
+    s1_sent_nak <= acksent_q.nak;
+    s1_sent_marks <= acksent_q.marks;
     s1_record <= placed.record;
     s1_fill <= fill_q;
     unique case (s0_op)
@@ -412,8 +424,8 @@ module qh_reseq
       // The acknowledgment carried everything up to the PSN it reported
       STEP_ACKSENT: begin
         s1_state_new.unacked = (s1_state.epsn == s1_psn) ? 8'd0 : 8'd1;
-        s1_state_new.marks = '0;
-        s1_state_new.nak = 1'b0;
+        s1_state_new.marks = s1_state.marks & ~s1_sent_marks;
+        if (s1_sent_nak) s1_state_new.nak = 1'b0;
       end
 
       default: ;
@@ -595,7 +607,12 @@ module qh_reseq
         end
       end
       STEP_REACK, STEP_NAK: raise = 1'b1;
-      STEP_ACKSENT: arm = (state_wr.unacked != '0);
+
+      // A NAK that came after the acknowledgment was read goes out in the next one
+      STEP_ACKSENT: begin
+        arm = (state_wr.unacked != '0);
+        raise = state_wr.nak;
+      end
       default: ;
     endcase
   end
@@ -643,6 +660,7 @@ module qh_reseq
         ack_flag[scan_idx_q] <= 1'b1;
       end
       if (build_read) ack_flag[build_pick] <= 1'b0;
+      if (s2_op == STEP_ACKSENT && state_wr.unacked == '0) waiting[s2_idx] <= 1'b0;
       if (arm) waiting[s2_idx] <= 1'b1;
       if (raise) begin
         ack_flag[s2_idx] <= 1'b1;
@@ -670,8 +688,11 @@ module qh_reseq
   end
 
   // One acknowledgment is read at a time; the ack-sent queue keeps room for it
-  assign build_read = build_pick_valid && !build_valid && !build_ready &&
-      (side_room[5]) && !(s2_op == STEP_FILL && s2_idx == build_pick);
+  // A new acknowledgment is read only after the update of the last one has landed, so that one
+  // NAK or mark is never reported twice
+  assign build_read = build_pick_valid && !build_valid && !build_ready && !acksent_q_valid &&
+      !acksent_push && s1_op != STEP_ACKSENT && s2_op != STEP_ACKSENT && side_room[5] &&
+      !(s2_op == STEP_FILL && s2_idx == build_pick);
 
   qh_ram_1r1w #(
       .WIDTH($bits(rcv_state_t)),
@@ -726,7 +747,8 @@ module qh_reseq
   assign ackreq.marks = ack_state_q.marks;
 
   assign acksent_push = ackreq.valid && ackreq.ready;
-  assign acksent_in = '{idx: build_idx, psn: ack_state_q.epsn, reason: NAK_NONE, path: '0};
+  assign acksent_in = '{idx: build_idx, psn: ack_state_q.epsn, nak: ack_state_q.nak,
+                        marks: ack_state_q.marks};
 
   // ---------------------------------------------------------------------------
   // Parked completion records

@@ -1,18 +1,34 @@
-// Unit testbench of qh_reseq against a sequential model of the receive window
+// Unit testbench for qh_reseq, checked against its own model of the receive window rules
 module tb_qh_reseq;
   import qh_pkg::*;
 
-  localparam int unsigned CONNS = 6;
-  localparam int unsigned SPAN = 48;
-  localparam int unsigned PKTS = 160;
-  localparam int unsigned WATCHDOG = 200000;
+  localparam int N_SLOTS = 6;
+  localparam int N_CONNS = 10;
+  localparam int SETTLE = 24;
+  localparam int HIST = 32;
+  localparam int COUNT_SLACK = 64;
+  localparam int TIMER_SLACK = 64;
+  localparam int FORCE_SLACK = 48;
+  localparam int RECORD_SLACK = 600;
+  localparam int DRAIN_LIMIT = 4000;
+  localparam int WATCHDOG = 200000;
+  // The design parks at most 64 records, so the bench stays below that
+  localparam int RECORD_LIMIT = 48;
+  localparam int MAX_PRINTS = 100000;
+
+  localparam int MODE_EMPTY = 0;
+  localparam int MODE_ACTIVE = 1;
+  localparam int MODE_DRAIN = 2;
+  localparam int MODE_GATHER = 3;
+
+  localparam int EXPECT_NEW = 0;
+  localparam int EXPECT_DUP = 1;
+  localparam int EXPECT_WINDOW = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   qh_cfg_t cfg;
   qh_events_t ev;
-
-  always #1 clk = ~clk;
 
   qh_reseq_if chk ();
   qh_placed_if placed ();
@@ -34,474 +50,1094 @@ module tb_qh_reseq;
       .ev    (ev)
   );
 
-  // ---------------------------------------------------------------------------
-  // Reference: one window per connection, kept by connection so it survives eviction
-  // ---------------------------------------------------------------------------
+  always #1 clk = ~clk;
 
-  typedef struct {
-    int unsigned idx;
-    logic resident;
-    logic [PSN_W-1:0] base;
-    logic [PSN_W-1:0] epsn;
-    bit received[logic [PSN_W-1:0]];
-    bit placed[logic [PSN_W-1:0]];
-    bit nak_ok[logic [PSN_W-1:0]];
-    int unsigned pins;
-    int unsigned pending;
-    logic [PSN_W-1:0] acked;
-  } conn_t;
+  int cycle = 0;
+  logic trace = 1'b0;
+  int errors = 0;
 
-  conn_t conns[CONNS];
-  int unsigned idx_conn[CTX_ENTRIES];
-  qh_rcv_record_t records[CONNS][logic [PSN_W-1:0]];
-  logic [PSN_W-1:0] record_order[CONNS][$];
+  // Connection model
+  logic [CONN_W-1:0] conn_num[N_CONNS];
+  logic [PSN_W-1:0] c_epsn[N_CONNS];
+  logic [WINDOW-1:0] c_rcv[N_CONNS];
+  logic [WINDOW-1:0] c_plc[N_CONNS];
+  qh_ctx_ro_t c_ro[N_CONNS];
+  int c_slot[N_CONNS];
+  logic [PSN_W-1:0] rec_psn[N_CONNS][$];
+  qh_rcv_record_t rec_val[N_CONNS][$];
+  int rec_budget[N_CONNS];
+  int rec_seen[N_CONNS];
 
-  int unsigned errors = 0;
-  int unsigned checks_new = 0;
-  int unsigned checks_dup = 0;
-  int unsigned checks_window = 0;
-  int unsigned acks_seen = 0;
-  int unsigned naks_seen = 0;
-  int unsigned cqes_seen = 0;
-  int unsigned evictions = 0;
-  int unsigned pins_total = 0;
-  int unsigned placed_total = 0;
+  // Cache entries under test
+  logic [CTX_IDX_W-1:0] slot_idx[N_SLOTS];
+  int s_conn[N_SLOTS];
+  int s_mode[N_SLOTS];
+  int s_open[N_SLOTS];
+  logic [PSN_W-1:0] s_hist[N_SLOTS][HIST];
+  logic [PSN_W-1:0] s_new_psn[N_SLOTS][$];
+  int s_new_time[N_SLOTS][$];
+  logic [PSN_W-1:0] s_flight[N_SLOTS][$];
+  logic s_placing[N_SLOTS];
+  int s_pins[N_SLOTS];
+  int s_change[N_SLOTS];
+  int s_dirty[N_SLOTS];
+  int s_clr[N_SLOTS];
+  int s_drain_start[N_SLOTS];
+  logic s_reack_sent[N_SLOTS];
+  int s_last_evicted[N_SLOTS];
+  int s_advance[N_SLOTS];
+  int cfg_time = 0;
 
-  function automatic logic [CONN_W-1:0] conn_id(int unsigned c);
-    return CONN_W'(16'h0100 + c);
-  endfunction
+  // Acknowledgment model
+  logic [PSN_W-1:0] a_cum[N_SLOTS];
+  int a_count_budget[N_SLOTS];
+  int a_timer_budget[N_SLOTS];
+  int a_force_budget[N_SLOTS];
+  int a_force_time[N_SLOTS];
+  int a_last[N_SLOTS];
+  int a_prev[N_SLOTS];
+  int a_seen[N_SLOTS];
+  int a_credit[N_SLOTS];
+  logic a_last_nak[N_SLOTS];
+  qh_nak_e n_reason[N_SLOTS][$];
+  logic [PSN_W-1:0] n_psn[N_SLOTS][$];
+  int n_time[N_SLOTS][$];
+  logic n_maybe[N_SLOTS][$];
+  int m_last[N_SLOTS][N_PATHS];
+  int m_pending[N_SLOTS][N_PATHS];
 
-  function automatic qh_chk_result_e model_check(int unsigned c, logic [PSN_W-1:0] p);
-    logic [PSN_W-1:0] off;
-    off = p - conns[c].epsn;
-    if (off[PSN_W-1]) return CHK_DUP;
-    if (off >= PSN_W'(WINDOW)) return CHK_WINDOW;
-    if (conns[c].received.exists(p)) return CHK_DUP;
-    return CHK_NEW;
-  endfunction
+  // Check answers in request order
+  int x_slot[$];
+  logic [PSN_W-1:0] x_psn[$];
+  int x_expect[$];
+  logic x_either[$];
 
-  task automatic model_advance(int unsigned c);
-    while (conns[c].placed.exists(conns[c].epsn)) begin
-      conns[c].placed.delete(conns[c].epsn);
-      conns[c].received.delete(conns[c].epsn);
-      conns[c].epsn = conns[c].epsn + 1'b1;
-    end
-  endtask
+  // Gathers waiting for their data
+  int g_due[$];
+  int g_slot[$];
+  logic [PSN_W-1:0] g_epsn[$];
+  logic [WINDOW-1:0] g_rcv[$];
+  logic [WINDOW-1:0] g_plc[$];
 
-  task automatic fail(string what);
+  // Driver state
+  logic chk_hold = 1'b0;
+  logic placed_hold = 1'b0;
+  int placed_slot = 0;
+  logic traffic = 1'b0;
+  logic ending = 1'b0;
+  int reset_at = -1;
+  int reset_left = 0;
+  int evict_slot = -1;
+  int next_evict = 0;
+  int ack_ready_pct = 100;
+  int stall_permille = 0;
+  int stall_left = 0;
+  int cqe_ready_pct = 100;
+
+  // Handshake stability
+  logic ack_stall = 1'b0;
+  logic [127:0] ack_held;
+  logic cqe_stall = 1'b0;
+  logic [CQ_W+$bits(qh_cqe_t)-1:0] cqe_held;
+  logic rst_seen = 1'b0;
+
+  function automatic void fail(input string msg);
     errors++;
-    $error("%s", what);
-  endtask
+    if (errors <= MAX_PRINTS) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
 
-  // ---------------------------------------------------------------------------
-  // Responses: check answers, acknowledgments, records, pins
-  // ---------------------------------------------------------------------------
+  function automatic int slot_of_idx(input logic [CTX_IDX_W-1:0] idx);
+    for (int s = 0; s < N_SLOTS; s++) if (slot_idx[s] == idx) return s;
+    return -1;
+  endfunction
 
-  qh_chk_result_e chk_expect[$];
-  int unsigned chk_conn_q[$];
+  function automatic int conn_of_num(input logic [CONN_W-1:0] num);
+    for (int c = 0; c < N_CONNS; c++) if (conn_num[c] == num) return c;
+    return -1;
+  endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && chk.chk_resp_valid) begin
-      if (chk_expect.size() == 0) begin
-        fail("check answer with no check outstanding");
-      end else begin
-        qh_chk_result_e want;
-        want = chk_expect.pop_front();
-        void'(chk_conn_q.pop_front());
-        if (chk.chk_resp_result != want)
-          fail($sformatf("check answered %s, model %s", chk.chk_resp_result.name(), want.name()));
-      end
+  function automatic logic [PSN_W-1:0] settled(input int s);
+    return s_hist[s][(cycle + HIST - SETTLE) % HIST];
+  endfunction
+
+  function automatic int rec_head(input int c);
+    int h;
+    h = -1;
+    for (int i = 0; i < rec_psn[c].size(); i++)
+      if (h < 0 || psn_lt(rec_psn[c][i], rec_psn[c][h])) h = i;
+    return h;
+  endfunction
+
+  function automatic int parked_total();
+    int total;
+    total = 0;
+    for (int c = 0; c < N_CONNS; c++) total += rec_psn[c].size();
+    return total;
+  endfunction
+
+  function automatic logic marks_pending(input int s);
+    for (int p = 0; p < N_PATHS; p++) if (m_pending[s][p] >= 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic firm_nak_pending(input int s);
+    for (int i = 0; i < n_maybe[s].size(); i++) if (!n_maybe[s][i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic in_flight(input int s, input logic [PSN_W-1:0] psn);
+    for (int i = 0; i < s_flight[s].size(); i++) if (s_flight[s][i] == psn) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Fresh connections, as software writes them
+  function automatic void new_connections();
+    for (int c = 0; c < N_CONNS; c++) begin
+      conn_num[c] = CONN_W'((c % 2 == 1 ? 37 : 5) + 64 * (c + 1));
+      if ($urandom % 2 == 0) c_epsn[c] = PSN_W'(24'hFFFFFF - ($urandom % 300));
+      else c_epsn[c] = PSN_W'($urandom);
+      c_rcv[c] = '0;
+      c_plc[c] = '0;
+      c_ro[c] = '0;
+      c_ro[c].valid = 1'b1;
+      c_ro[c].sprayed = 1'($urandom);
+      c_ro[c].path = PATH_W'($urandom);
+      c_ro[c].peer_node = NODE_W'($urandom);
+      c_ro[c].peer_conn = CONN_W'($urandom);
+      c_ro[c].pd = PD_W'($urandom);
+      c_ro[c].rcq = CQ_W'($urandom);
+      c_slot[c] = -1;
+      rec_psn[c].delete();
+      rec_val[c].delete();
+      rec_budget[c] = -1;
     end
-  end
+  endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && ackreq.valid && ackreq.ready) begin
-      int c;
-      logic [PSN_W-1:0] passed;
-      acks_seen++;
-      c = int'(ackreq.conn) - 16'h0100;
-      if (c < 0 || c >= CONNS) begin
-        fail($sformatf("acknowledgment for unknown connection %0h", ackreq.conn));
-      end else begin
-        if (ackreq.peer_conn != conn_id(c) + 16'h1000 || ackreq.peer_node != NODE_W'(c + 7))
-          fail("acknowledgment names the wrong peer");
-        // Every PSN before the cumulative point must be placed in the model
-        passed = ackreq.cum_psn - conns[c].base;
-        if (passed > (conns[c].epsn - conns[c].base))
-          fail($sformatf("conn %0d acknowledged %0h past the model point %0h", c, ackreq.cum_psn,
-                         conns[c].epsn));
-        conns[c].acked = ackreq.cum_psn;
-        if (ackreq.nak) begin
-          naks_seen++;
-          if (ackreq.nak_reason == NAK_LOST && !conns[c].nak_ok.exists(ackreq.nak_psn))
-            fail($sformatf("conn %0d NAKed %0h, which was never a missing predecessor", c,
-                           ackreq.nak_psn));
-        end
-      end
+  function automatic void clear_slot(input int s);
+    s_conn[s] = -1;
+    s_mode[s] = MODE_EMPTY;
+    s_new_psn[s].delete();
+    s_new_time[s].delete();
+    s_flight[s].delete();
+    s_placing[s] = 1'b0;
+    s_pins[s] = 0;
+    s_change[s] = -1;
+    s_dirty[s] = -1;
+    s_clr[s] = -100;
+    s_advance[s] = -1;
+    a_count_budget[s] = -1;
+    a_timer_budget[s] = -1;
+    a_force_budget[s] = -1;
+    a_credit[s] = 0;
+    n_reason[s].delete();
+    n_psn[s].delete();
+    n_time[s].delete();
+    n_maybe[s].delete();
+    for (int p = 0; p < N_PATHS; p++) begin
+      m_last[s][p] = -1;
+      m_pending[s][p] = -1;
     end
-  end
+  endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && cqe.valid && cqe.ready) begin
-      int c;
-      logic [PSN_W-1:0] want_psn;
-      cqes_seen++;
-      c = int'(cqe.cqe.conn) - 16'h0100;
-      if (c < 0 || c >= CONNS || record_order[c].size() == 0) begin
-        fail("record released that was never parked");
-      end else begin
-        want_psn = record_order[c].pop_front();
-        if ((want_psn - conns[c].epsn) < 24'h80_0000 || want_psn == conns[c].epsn)
-          fail($sformatf("conn %0d record %0h released before the cumulative point passed it", c,
-                         want_psn));
-        if (cqe.cqe.imm != records[c][want_psn].imm || cqe.cq != records[c][want_psn].cq ||
-            cqe.cqe.opcode != CQE_OP_RECV_NOTIFY || cqe.cqe.length != records[c][want_psn].length)
-          fail($sformatf("conn %0d record out of PSN order or corrupted", c));
-        records[c].delete(want_psn);
-      end
+  function automatic void model_reset();
+    new_connections();
+    for (int s = 0; s < N_SLOTS; s++) begin
+      clear_slot(s);
+      s_last_evicted[s] = -1;
     end
-  end
+    x_slot.delete();
+    x_psn.delete();
+    x_expect.delete();
+    x_either.delete();
+    g_due.delete();
+    g_slot.delete();
+    g_epsn.delete();
+    g_rcv.delete();
+    g_plc.delete();
+    chk_hold = 1'b0;
+    placed_hold = 1'b0;
+    evict_slot = -1;
+    ack_stall = 1'b0;
+    cqe_stall = 1'b0;
+  endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && pin.valid) begin
-      if (pin.acquire || pin.is_long) fail("unexpected pin change");
-      pins_total++;
-    end
-  end
+  // One-cycle requests, set after the negedge and taken at the next posedge
+  function automatic void clear_pulses();
+    fill.fill_valid = 1'b0;
+    fill.gather_valid = 1'b0;
+    chk.clr_valid = 1'b0;
+    chk.reack_valid = 1'b0;
+    chk.nak_valid = 1'b0;
+    chk.mark_valid = 1'b0;
+    if (!chk_hold) chk.chk_valid = 1'b0;
+    if (!placed_hold) placed.valid = 1'b0;
+  endfunction
 
-  // ---------------------------------------------------------------------------
-  // Drivers
-  // ---------------------------------------------------------------------------
+  function automatic void start_chk(input int s, input logic [PSN_W-1:0] psn);
+    chk.chk_valid = 1'b1;
+    chk.chk_idx = slot_idx[s];
+    chk.chk_psn = psn;
+    chk_hold = 1'b1;
+    s_flight[s].push_back(psn);
+  endfunction
 
-  typedef struct {
-    int unsigned c;
+  function automatic void start_placed(input int s, input logic [PSN_W-1:0] psn,
+                                       input logic has_record, input qh_rcv_record_t record);
+    placed.valid = 1'b1;
+    placed.idx = slot_idx[s];
+    placed.psn = psn;
+    placed.has_record = has_record;
+    placed.record = record;
+    placed_hold = 1'b1;
+    placed_slot = s;
+    s_placing[s] = 1'b1;
+  endfunction
+
+  function automatic qh_rcv_record_t make_record(input int c);
+    qh_rcv_record_t record;
+    record.cq = CQ_W'($urandom);
+    record.opcode = CQE_OP_RECV_NOTIFY;
+    record.imm = $urandom;
+    record.length = 32'($urandom % 4097);
+    record.conn = conn_num[c];
+    return record;
+  endfunction
+
+  function automatic void give_clr(input int s, input int k);
     logic [PSN_W-1:0] psn;
-    int unsigned due;
-    logic has_record;
-  } place_t;
+    psn = s_new_psn[s][k];
+    s_new_psn[s].delete(k);
+    s_new_time[s].delete(k);
+    chk.clr_valid = 1'b1;
+    chk.clr_idx = slot_idx[s];
+    chk.clr_psn = psn;
+    c_rcv[s_conn[s]][psn[WINDOW_W-1:0]] = 1'b0;
+    s_change[s] = cycle + 1;
+    s_clr[s] = cycle + 1;
+  endfunction
 
-  place_t to_place[$];
-  int unsigned cycle = 0;
+  function automatic void arm_force(input int s);
+    a_credit[s]++;
+    if (a_force_budget[s] < 0) begin
+      a_force_budget[s] = FORCE_SLACK;
+      a_force_time[s] = cycle + 1;
+    end
+  endfunction
 
-  always @(posedge clk) cycle++;
+  function automatic void give_reack(input int s);
+    chk.reack_valid = 1'b1;
+    chk.reack_idx = slot_idx[s];
+    if (trace) $display("%0d reack idx %0d", cycle + 1, slot_idx[s]);
+    arm_force(s);
+  endfunction
 
-  task automatic idle_inputs();
-    chk.chk_valid <= 1'b0;
-    chk.clr_valid <= 1'b0;
-    chk.reack_valid <= 1'b0;
-    chk.nak_valid <= 1'b0;
-    chk.mark_valid <= 1'b0;
-    placed.valid <= 1'b0;
-    fill.fill_valid <= 1'b0;
-    fill.gather_valid <= 1'b0;
-  endtask
+  function automatic void give_nak(input int s, input qh_nak_e reason, input logic [PSN_W-1:0] psn);
+    chk.nak_valid = 1'b1;
+    chk.nak_idx = slot_idx[s];
+    chk.nak_reason = reason;
+    chk.nak_psn = psn;
+    n_reason[s].push_back(reason);
+    n_psn[s].push_back(psn);
+    n_time[s].push_back(cycle + 1);
+    n_maybe[s].push_back(1'b0);
+    if (trace) $display("%0d nak idx %0d reason %0d psn %06h", cycle + 1, slot_idx[s], reason, psn);
+    arm_force(s);
+  endfunction
 
-  task automatic fill_conn(int unsigned c, int unsigned idx);
+  function automatic void give_mark(input int s, input int path);
+    chk.mark_valid = 1'b1;
+    chk.mark_idx = slot_idx[s];
+    chk.mark_path = PATH_W'(path);
+    m_last[s][path] = cycle + 1;
+    if (trace) $display("%0d mark idx %0d path %0d", cycle + 1, slot_idx[s], path);
+    if (m_pending[s][path] < 0) m_pending[s][path] = cycle + 1;
+  endfunction
+
+  function automatic void give_fill(input int s, input int c);
     qh_ctx_rec_t rec;
     rec = '0;
-    rec.ro.valid = 1'b1;
-    rec.ro.peer_node = NODE_W'(c + 7);
-    rec.ro.peer_conn = conn_id(c) + 16'h1000;
-    rec.ro.sprayed = 1'b1;
-    rec.rcv.epsn = conns[c].epsn;
-    foreach (conns[c].received[p]) rec.win.received[p[WINDOW_W-1:0]] = 1'b1;
-    foreach (conns[c].placed[p]) rec.win.placed[p[WINDOW_W-1:0]] = 1'b1;
-    fill.fill_valid <= 1'b1;
-    fill.fill_idx <= CTX_IDX_W'(idx);
-    fill.fill_conn <= conn_id(c);
-    fill.fill_rec <= rec;
-    @(posedge clk);
-    fill.fill_valid <= 1'b0;
-    conns[c].idx = idx;
-    conns[c].resident = 1'b1;
-    idx_conn[idx] = c;
-  endtask
+    rec.ro = c_ro[c];
+    rec.snd.next_psn = PSN_W'($urandom);
+    rec.snd.una = PSN_W'($urandom);
+    rec.rcv.epsn = c_epsn[c];
+    rec.win.received = c_rcv[c];
+    rec.win.placed = c_plc[c];
+    fill.fill_valid = 1'b1;
+    fill.fill_idx = slot_idx[s];
+    fill.fill_conn = conn_num[c];
+    if (trace) $display("%0d fill idx %0d conn %04h epsn %06h", cycle + 1, slot_idx[s], conn_num[c], c_epsn[c]);
+    fill.fill_rec = rec;
+    clear_slot(s);
+    s_conn[s] = c;
+    c_slot[c] = s;
+    s_mode[s] = MODE_ACTIVE;
+    s_open[s] = cycle + 4;
+    for (int h = 0; h < HIST; h++) s_hist[s][h] = c_epsn[c];
+    a_cum[s] = c_epsn[c];
+    a_last[s] = cycle + 1;
+    a_prev[s] = cycle + 1;
+  endfunction
 
-  // Gather and compare the window with the model after its advance
-  task automatic evict(int unsigned c);
-    int unsigned idx;
-    logic [PSN_W-1:0] e;
-    idx = conns[c].idx;
-    fill.gather_valid <= 1'b1;
-    fill.gather_idx <= CTX_IDX_W'(idx);
-    @(posedge clk);
-    fill.gather_valid <= 1'b0;
-    @(posedge clk);
-    #0;
-    @(negedge clk);
-    // Walk the gathered window forward to its own cumulative point
-    e = fill.gather_rcv.epsn;
-    for (int unsigned k = 0; k < WINDOW; k++) begin
-      if (!fill.gather_win.placed[e[WINDOW_W-1:0]]) break;
-      e = e + 1'b1;
-    end
-    if (e != conns[c].epsn)
-      fail($sformatf("conn %0d gathered point %0h, model %0h", c, e, conns[c].epsn));
-    for (int unsigned k = 0; k < WINDOW; k++) begin
-      logic [PSN_W-1:0] p;
-      p = conns[c].epsn + PSN_W'(k);
-      if (fill.gather_win.received[p[WINDOW_W-1:0]] != conns[c].received.exists(p) &&
-          (p - fill.gather_rcv.epsn) < PSN_W'(WINDOW))
-        fail($sformatf("conn %0d gathered received bit of %0h differs", c, p));
-    end
-    conns[c].resident = 1'b0;
-    evictions++;
-  endtask
+  function automatic void give_gather(input int s);
+    int c;
+    c = s_conn[s];
+    fill.gather_valid = 1'b1;
+    fill.gather_idx = slot_idx[s];
+    if (trace) $display("%0d gather idx %0d", cycle + 1, slot_idx[s]);
+    g_due.push_back(cycle + 1 + CTX_GATHER_LAT);
+    g_slot.push_back(s);
+    g_epsn.push_back(c_epsn[c]);
+    g_rcv.push_back(c_rcv[c]);
+    g_plc.push_back(c_plc[c]);
+    s_mode[s] = MODE_GATHER;
+  endfunction
 
-  // One packet of connection c: check, then place, refuse or drop as a duplicate
-  task automatic send_check(int unsigned c, logic [PSN_W-1:0] psn, logic [PSN_W-1:0] prev,
-                            logic chain_ok, logic may_refuse);
-    qh_chk_result_e want;
-    logic [CHAIN_W-1:0] distance;
-    logic [PSN_W-1:0] diff;
-    diff = psn - prev;
-    distance = CHAIN_W'(diff);
-    chk.chk_valid <= 1'b1;
-    chk.chk_idx <= CTX_IDX_W'(conns[c].idx);
-    chk.chk_psn <= psn;
-    chk.chk_chain_valid <= chain_ok;
-    chk.chk_chain <= distance;
-    do @(posedge clk); while (!chk.chk_ready);
-    chk.chk_valid <= 1'b0;
-    want = model_check(c, psn);
-    if (chain_ok && prev != psn && (prev - conns[c].epsn) < PSN_W'(WINDOW) &&
-        !conns[c].received.exists(prev) && want != CHK_WINDOW)
-      conns[c].nak_ok[prev] = 1'b1;
-    chk_expect.push_back(want);
-    chk_conn_q.push_back(c);
-    case (want)
-      CHK_NEW: begin
-        place_t item;
-        checks_new++;
-        conns[c].received[psn] = 1'b1;
-        conns[c].pins++;
-        if (may_refuse && $urandom_range(0, 9) == 0) begin
-          // Refused after the check: clear the mark
-          chk.clr_valid <= 1'b1;
-          chk.clr_idx <= CTX_IDX_W'(conns[c].idx);
-          chk.clr_psn <= psn;
-          @(posedge clk);
-          chk.clr_valid <= 1'b0;
-          conns[c].received.delete(psn);
-          conns[c].pins--;
-        end else begin
-          item.c = c;
-          item.psn = psn;
-          item.due = cycle + $urandom_range(2, 60);
-          item.has_record = ($urandom_range(0, 5) == 0);
-          to_place.push_back(item);
+  // Model side of the handshakes
+  function automatic void take_chk();
+    int s;
+    int c;
+    logic [PSN_W-1:0] psn;
+    logic [PSN_W-1:0] distance;
+    logic [PSN_W-1:0] settled_distance;
+    int expect_result;
+    logic either;
+    s = slot_of_idx(chk.chk_idx);
+    psn = chk.chk_psn;
+    if (s < 0 || s_conn[s] < 0) begin
+      fail($sformatf("bench sent chk on unknown idx %0d", chk.chk_idx));
+      return;
+    end
+    c = s_conn[s];
+    distance = psn - c_epsn[c];
+    settled_distance = psn - settled(s);
+    either = 1'b0;
+    if (psn_lt(psn, c_epsn[c])) expect_result = EXPECT_DUP;
+    else if (distance >= PSN_W'(WINDOW)) expect_result = EXPECT_WINDOW;
+    else begin
+      expect_result = c_rcv[c][psn[WINDOW_W-1:0]] ? EXPECT_DUP : EXPECT_NEW;
+      // The design may still see the older cumulative point here, so WINDOW is also correct
+      if (!psn_lt(psn, settled(s)) && settled_distance >= PSN_W'(WINDOW)) either = 1'b1;
+    end
+    if (expect_result == EXPECT_NEW && !either) begin
+      c_rcv[c][psn[WINDOW_W-1:0]] = 1'b1;
+      s_change[s] = cycle;
+    end
+    x_slot.push_back(s);
+    x_psn.push_back(psn);
+    x_expect.push_back(expect_result);
+    x_either.push_back(either);
+  endfunction
+
+  function automatic void take_chk_resp();
+    int s;
+    int c;
+    logic [PSN_W-1:0] psn;
+    int expect_result;
+    logic either;
+    int seen;
+    if (x_slot.size() == 0) begin
+      fail("chk answer with no request outstanding");
+      return;
+    end
+    s = x_slot.pop_front();
+    psn = x_psn.pop_front();
+    expect_result = x_expect.pop_front();
+    either = x_either.pop_front();
+    c = s_conn[s];
+    seen = int'(chk.chk_resp_result);
+    for (int i = 0; i < s_flight[s].size(); i++)
+      if (s_flight[s][i] == psn) begin
+        s_flight[s].delete(i);
+        break;
+      end
+    if (seen == expect_result) begin
+      if (seen == EXPECT_NEW) begin
+        if (either) begin
+          c_rcv[c][psn[WINDOW_W-1:0]] = 1'b1;
+          s_change[s] = cycle;
+        end
+        s_new_psn[s].push_back(psn);
+        s_new_time[s].push_back(cycle + 2 + int'($urandom % 24));
+      end
+    end else if (!(either && seen == EXPECT_WINDOW)) begin
+      fail($sformatf("chk idx %0d psn %06h (epsn %06h): expected %0d, seen %0d", slot_idx[s], psn,
+                     c_epsn[c], expect_result, seen));
+    end
+  endfunction
+
+  function automatic void take_placed();
+    int s;
+    int c;
+    logic [WINDOW_W-1:0] bit_index;
+    s = placed_slot;
+    c = s_conn[s];
+    bit_index = placed.psn[WINDOW_W-1:0];
+    placed_hold = 1'b0;
+    s_placing[s] = 1'b0;
+    if (!c_rcv[c][bit_index] || c_plc[c][bit_index]) fail("bench placed a PSN it does not hold");
+    c_plc[c][bit_index] = 1'b1;
+    if (placed.has_record) begin
+      rec_psn[c].push_back(placed.psn);
+      rec_val[c].push_back(placed.record);
+    end
+    if (c_plc[c][c_epsn[c][WINDOW_W-1:0]]) s_advance[s] = cycle;
+    while (c_plc[c][c_epsn[c][WINDOW_W-1:0]]) begin
+      c_rcv[c][c_epsn[c][WINDOW_W-1:0]] = 1'b0;
+      c_plc[c][c_epsn[c][WINDOW_W-1:0]] = 1'b0;
+      c_epsn[c] = c_epsn[c] + 1'b1;
+    end
+    s_pins[s]++;
+    s_change[s] = cycle;
+    if (trace)
+      $display("%0d placed idx %0d psn %06h record %0d epsn %06h", cycle, slot_idx[s], placed.psn,
+               placed.has_record, c_epsn[c]);
+  endfunction
+
+  function automatic void take_ack();
+    int s;
+    int c;
+    int k;
+    logic same;
+    s = -1;
+    for (int i = 0; i < N_SLOTS; i++)
+      if (s_conn[i] >= 0 && conn_num[s_conn[i]] == ackreq.conn) s = i;
+    if (s < 0) begin
+      fail($sformatf("acknowledgment for conn %04h, which is not cached", ackreq.conn));
+      return;
+    end
+    c = s_conn[s];
+    if (trace)
+      $display("%0d ack conn %04h cum %06h nak %0d %0d %06h marks %b (model epsn %06h, last cum %06h)",
+               cycle, ackreq.conn, ackreq.cum_psn, ackreq.nak, ackreq.nak_reason, ackreq.nak_psn,
+               ackreq.marks, c_epsn[c], a_cum[s]);
+    if (ackreq.peer_node != c_ro[c].peer_node || ackreq.peer_conn != c_ro[c].peer_conn ||
+        ackreq.sprayed != c_ro[c].sprayed || ackreq.path != c_ro[c].path)
+      fail($sformatf("acknowledgment for conn %04h carries wrong peer or path fields", ackreq.conn));
+    if (psn_lt(c_epsn[c], ackreq.cum_psn))
+      fail($sformatf("acknowledgment for conn %04h reports cum %06h beyond epsn %06h", ackreq.conn,
+                     ackreq.cum_psn, c_epsn[c]));
+    if (psn_lt(ackreq.cum_psn, a_cum[s]))
+      fail($sformatf("acknowledgment for conn %04h moves cum back from %06h to %06h", ackreq.conn,
+                     a_cum[s], ackreq.cum_psn));
+    same = ackreq.cum_psn == a_cum[s];
+
+    // NAK contents
+    if (ackreq.nak) begin
+      k = -1;
+      for (int i = 0; i < n_reason[s].size(); i++)
+        if (k < 0 && n_reason[s][i] == ackreq.nak_reason && n_psn[s][i] == ackreq.nak_psn) k = i;
+      if (k < 0) fail($sformatf("NAK reason %0d psn %06h on conn %04h was never given",
+                                ackreq.nak_reason, ackreq.nak_psn, ackreq.conn));
+      else begin
+        if (k > 0 && !n_maybe[s][0])
+          fail($sformatf("conn %04h: first waiting NAK (psn %06h) replaced by a later one",
+                         ackreq.conn, n_psn[s][0]));
+        for (int i = 0; i <= k; i++) begin
+          void'(n_reason[s].pop_front());
+          void'(n_psn[s].pop_front());
+          void'(n_time[s].pop_front());
+          void'(n_maybe[s].pop_front());
         end
       end
-      CHK_DUP: begin
-        checks_dup++;
-        chk.reack_valid <= 1'b1;
-        chk.reack_idx <= CTX_IDX_W'(conns[c].idx);
-        @(posedge clk);
-        chk.reack_valid <= 1'b0;
-      end
-      default: checks_window++;
-    endcase
-  endtask
+      for (int i = 0; i < n_maybe[s].size(); i++) if (n_time[s][i] < cycle) n_maybe[s][i] = 1'b1;
+    end
 
-  // Placed reports in any order, with backpressure from the DUT
-  initial begin
-    placed.valid = 1'b0;
-    wait (rst_n);
-    forever begin
-      @(posedge clk);
-      if (to_place.size() != 0) begin
-        int pick;
-        pick = -1;
-        foreach (to_place[i]) if (pick < 0 && to_place[i].due <= cycle) pick = i;
-        if (pick >= 0) begin
-          place_t item;
-          qh_rcv_record_t rec;
-          item = to_place[pick];
-          to_place.delete(pick);
-          rec = '0;
-          rec.cq = CQ_W'(item.c + 3);
-          rec.opcode = CQE_OP_RECV_NOTIFY;
-          rec.imm = {8'hA5, item.psn};
-          rec.length = 32'(item.psn) * 3;
-          rec.conn = conn_id(item.c);
-          placed.valid <= 1'b1;
-          placed.idx <= CTX_IDX_W'(conns[item.c].idx);
-          placed.psn <= item.psn;
-          placed.has_record <= item.has_record;
-          placed.record <= rec;
-          do @(posedge clk); while (!placed.ready);
-          placed.valid <= 1'b0;
-          conns[item.c].placed[item.psn] = 1'b1;
-          conns[item.c].pins--;
-          conns[item.c].pending++;
-          placed_total++;
-          if (item.has_record) begin
-            records[item.c][item.psn] = rec;
-          end
-          model_advance(item.c);
+    // Congestion marks
+    for (int p = 0; p < N_PATHS; p++) begin
+      if (ackreq.marks[p]) begin
+        if (m_last[s][p] < 0 || m_last[s][p] <= a_prev[s])
+          fail($sformatf("acknowledgment for conn %04h reports a mark on path %0d never given",
+                         ackreq.conn, p));
+        if (m_pending[s][p] >= 0 && m_pending[s][p] < cycle) m_pending[s][p] = -1;
+      end else if (m_pending[s][p] >= 0 && m_pending[s][p] < a_last[s]) begin
+        fail($sformatf("mark on path %0d of conn %04h given at %0d missing from acknowledgment",
+                       p, ackreq.conn, m_pending[s][p]));
+        m_pending[s][p] = -1;
+      end
+    end
+
+    // Cause
+    if (same) begin
+      if (a_credit[s] > 0) a_credit[s]--;
+      else fail($sformatf("acknowledgment for conn %04h without new progress, reack or NAK",
+                          ackreq.conn));
+    end
+    if (a_force_budget[s] >= 0 && cycle > a_force_time[s]) a_force_budget[s] = -1;
+
+    a_cum[s] = ackreq.cum_psn;
+    a_prev[s] = a_last[s];
+    a_last[s] = cycle;
+    a_last_nak[s] = ackreq.nak;
+    a_seen[s]++;
+  endfunction
+
+  function automatic void take_cqe();
+    int c;
+    int h;
+    qh_rcv_record_t record;
+    c = conn_of_num(cqe.cqe.conn);
+    if (c < 0) begin
+      fail($sformatf("completion for unknown conn %04h", cqe.cqe.conn));
+      return;
+    end
+    h = rec_head(c);
+    if (h < 0) begin
+      fail($sformatf("completion for conn %04h with no record parked", cqe.cqe.conn));
+      return;
+    end
+    record = rec_val[c][h];
+    if (!psn_lt(rec_psn[c][h], c_epsn[c]))
+      fail($sformatf("record of conn %04h psn %06h released before epsn %06h passed it",
+                     cqe.cqe.conn, rec_psn[c][h], c_epsn[c]));
+    if (cqe.cq != record.cq || cqe.cqe.opcode != record.opcode || cqe.cqe.imm != record.imm ||
+        cqe.cqe.length != record.length || cqe.cqe.status != 8'd0 || cqe.cqe.wr_id != 64'd0 ||
+        cqe.cqe.wqe_index != '0)
+      fail($sformatf("record of conn %04h psn %06h: expected cq %0d imm %08h len %0d, seen cq %0d imm %08h len %0d status %0d",
+                     cqe.cqe.conn, rec_psn[c][h], record.cq, record.imm, record.length, cqe.cq,
+                     cqe.cqe.imm, cqe.cqe.length, cqe.cqe.status));
+    rec_psn[c].delete(h);
+    rec_val[c].delete(h);
+    rec_budget[c] = -1;
+    rec_seen[c]++;
+  endfunction
+
+  function automatic void check_gather();
+    int s;
+    int c;
+    s = g_slot.pop_front();
+    void'(g_due.pop_front());
+    c = s_conn[s];
+    if (fill.gather_rcv.epsn != g_epsn[0])
+      fail($sformatf("gather idx %0d: epsn expected %06h, seen %06h", slot_idx[s], g_epsn[0],
+                     fill.gather_rcv.epsn));
+    if (fill.gather_win.received != g_rcv[0])
+      fail($sformatf("gather idx %0d: received bitmap expected %h, seen %h", slot_idx[s], g_rcv[0],
+                     fill.gather_win.received));
+    if (fill.gather_win.placed != g_plc[0])
+      fail($sformatf("gather idx %0d: placed bitmap expected %h, seen %h", slot_idx[s], g_plc[0],
+                     fill.gather_win.placed));
+    void'(g_epsn.pop_front());
+    void'(g_rcv.pop_front());
+    void'(g_plc.pop_front());
+    c_slot[c] = -1;
+    s_last_evicted[s] = c;
+    s_conn[s] = -1;
+    s_mode[s] = MODE_EMPTY;
+  endfunction
+
+  // Timed obligations, counted in cycles in which the consumer was ready
+  function automatic void tick_budgets();
+    int c;
+    logic [PSN_W-1:0] distance;
+    int h;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      if (s_conn[s] < 0) continue;
+      c = s_conn[s];
+      s_hist[s][cycle%HIST] = c_epsn[c];
+      distance = c_epsn[c] - a_cum[s];
+
+      // A new count setting applies from the next advance
+      if (cfg.ack_count != 0 && distance >= PSN_W'(cfg.ack_count) && s_advance[s] > cfg_time) begin
+        if (a_count_budget[s] < 0) a_count_budget[s] = COUNT_SLACK;
+        else if (ackreq.ready) a_count_budget[s]--;
+        if (a_count_budget[s] == 0) begin
+          fail($sformatf("conn %04h: %0d PSNs passed since cum %06h and no acknowledgment",
+                         conn_num[c], distance, a_cum[s]));
+          a_count_budget[s] = -1;
+        end
+      end else a_count_budget[s] = -1;
+
+      if (distance != 0) begin
+        if (a_timer_budget[s] < 0) a_timer_budget[s] = int'(cfg.ack_timer) + 256 + TIMER_SLACK;
+        else if (ackreq.ready) a_timer_budget[s]--;
+        if (a_timer_budget[s] == 0) begin
+          fail($sformatf("conn %04h: epsn %06h unacknowledged past the timer (last cum %06h)",
+                         conn_num[c], c_epsn[c], a_cum[s]));
+          a_timer_budget[s] = -1;
+        end
+      end else a_timer_budget[s] = -1;
+
+      if (a_force_budget[s] > 0 && ackreq.ready) begin
+        a_force_budget[s]--;
+        if (a_force_budget[s] == 0) begin
+          fail($sformatf("conn %04h: no acknowledgment after reack or NAK at %0d", conn_num[c],
+                         a_force_time[s]));
+          a_force_budget[s] = -1;
         end
       end
+    end
+
+    for (c = 0; c < N_CONNS; c++) begin
+      h = rec_head(c);
+      if (h >= 0 && psn_lt(rec_psn[c][h], c_epsn[c])) begin
+        if (rec_budget[c] < 0) rec_budget[c] = RECORD_SLACK;
+        else if (cqe.ready) rec_budget[c]--;
+        if (rec_budget[c] == 0) begin
+          fail($sformatf("record of conn %04h psn %06h not released after epsn %06h passed it",
+                         conn_num[c], rec_psn[c][h], c_epsn[c]));
+          rec_budget[c] = -1;
+        end
+      end else rec_budget[c] = -1;
+    end
+  endfunction
+
+  // Monitor
+  always @(posedge clk) begin
+    int s;
+    cycle = cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL: watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+    if (!rst_n) begin
+      if (rst_seen && (ackreq.valid || cqe.valid || chk.chk_resp_valid || pin.valid))
+        fail("output valid during reset");
+      rst_seen = 1'b1;
+    end else begin
+      rst_seen = 1'b0;
+
+      // Requests first, then the answers that may come in the same cycle
+      if (chk.chk_valid && chk.chk_ready) begin
+        take_chk();
+        chk_hold = 1'b0;
+      end
+      if (placed.valid && placed.ready) take_placed();
+      if (chk.chk_resp_valid) take_chk_resp();
+
+      if (pin.valid) begin
+        s = slot_of_idx(pin.idx);
+        if (pin.acquire || pin.is_long) fail("pin change other than a short release");
+        if (s < 0 || s_pins[s] <= 0)
+          fail($sformatf("pin release on idx %0d without a placed report", pin.idx));
+        else s_pins[s]--;
+      end
+
+      if (fill.rcv_dirty) begin
+        s = slot_of_idx(fill.rcv_dirty_idx);
+        if (s < 0) fail($sformatf("rcv_dirty on idx %0d never filled", fill.rcv_dirty_idx));
+        else s_dirty[s] = cycle;
+      end
+
+      if (ack_stall && (!ackreq.valid || ack_held != 128'({ackreq.conn, ackreq.peer_node,
+          ackreq.peer_conn, ackreq.sprayed, ackreq.path, ackreq.cum_psn, ackreq.nak,
+          ackreq.nak_reason, ackreq.nak_psn, ackreq.marks})))
+        fail("ackreq dropped or changed while stalled");
+      ack_stall = ackreq.valid && !ackreq.ready;
+      ack_held = 128'({ackreq.conn, ackreq.peer_node, ackreq.peer_conn, ackreq.sprayed, ackreq.path,
+                       ackreq.cum_psn, ackreq.nak, ackreq.nak_reason, ackreq.nak_psn,
+                       ackreq.marks});
+      if (ackreq.valid && ackreq.ready) take_ack();
+
+      if (cqe_stall && (!cqe.valid || cqe_held != {cqe.cq, cqe.cqe}))
+        fail("cqe dropped or changed while stalled");
+      cqe_stall = cqe.valid && !cqe.ready;
+      cqe_held = {cqe.cq, cqe.cqe};
+      if (cqe.valid && cqe.ready) take_cqe();
+
+      if (g_due.size() > 0 && g_due[0] == cycle) check_gather();
+
+      tick_budgets();
     end
   end
 
-  // Records leave in PSN order per connection: rebuild the expected order whenever the point moves
-  always @(negedge clk) begin
-    for (int c = 0; c < CONNS; c++) begin
-      foreach (records[c][p]) begin
-        bit queued;
-        queued = 0;
-        foreach (record_order[c][k]) if (record_order[c][k] == p) queued = 1;
-        if (!queued && (p - conns[c].base) < (conns[c].epsn - conns[c].base)) begin
-          int at;
-          at = record_order[c].size();
-          for (int k = 0; k < record_order[c].size(); k++) begin
-            if ((p - conns[c].base) < (record_order[c][k] - conns[c].base)) begin
-              at = k;
-              break;
+  // Random stimulus, one call per negedge
+  function automatic int pick_slot(input int mode);
+    int candidates[$];
+    for (int s = 0; s < N_SLOTS; s++)
+      if (s_mode[s] == mode && cycle >= s_open[s]) candidates.push_back(s);
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  function automatic void random_chk();
+    int s;
+    int c;
+    int roll;
+    int span;
+    int offset;
+    logic [PSN_W-1:0] psn;
+    logic [PSN_W-1:0] epsn;
+    s = pick_slot(MODE_ACTIVE);
+    if (s < 0 || cycle - s_clr[s] < 8) return;
+    c = s_conn[s];
+    epsn = c_epsn[c];
+    span = int'(PSN_W'(settled(s) + PSN_W'(WINDOW) - epsn));
+    roll = int'($urandom % 100);
+    if (roll < 65 && span > 0 && span <= WINDOW) begin
+      offset = int'($urandom % 100);
+      if (offset < 55) offset = int'($urandom % 6);
+      else if (offset < 85) offset = int'($urandom % 48);
+      else offset = int'($urandom % WINDOW);
+      psn = epsn + PSN_W'(offset % span);
+    end else if (roll < 75) psn = epsn - PSN_W'(1 + $urandom % 300);
+    else if (roll < 85) begin
+      if ($urandom % 4 == 0) psn = epsn + PSN_W'(24'h800000 - 2 + $urandom % 4);
+      else psn = epsn + PSN_W'(WINDOW + $urandom % 2000);
+    end else begin
+      offset = int'($urandom % WINDOW);
+      psn = epsn + PSN_W'(offset);
+      for (int i = 0; i < WINDOW; i++) begin
+        psn = epsn + PSN_W'((offset + i) % WINDOW);
+        if (c_rcv[c][psn[WINDOW_W-1:0]]) break;
+      end
+      if (PSN_W'(psn - epsn) >= PSN_W'(span)) psn = epsn - 1'b1;
+    end
+    if (in_flight(s, psn)) return;
+    start_chk(s, psn);
+  endfunction
+
+  function automatic void random_placed(input int drain_bias);
+    int s;
+    int k;
+    int ready_entries[$];
+    int candidates[$];
+    for (int i = 0; i < N_SLOTS; i++)
+      if ((s_mode[i] == MODE_ACTIVE || s_mode[i] == MODE_DRAIN) && s_new_psn[i].size() > 0)
+        candidates.push_back(i);
+    if (candidates.size() == 0 || int'($urandom % 100) >= drain_bias) return;
+    s = candidates[$urandom%candidates.size()];
+    for (int i = 0; i < s_new_psn[s].size(); i++)
+      if (s_new_time[s][i] <= cycle) ready_entries.push_back(i);
+    if (ready_entries.size() == 0) return;
+    k = ready_entries[$urandom%ready_entries.size()];
+    if (s_mode[s] == MODE_ACTIVE && $urandom % 100 < 6 && !in_flight(s, s_new_psn[s][k])) begin
+      give_clr(s, k);
+      return;
+    end
+    start_placed(s, s_new_psn[s][k], ($urandom % 100) < 30 && parked_total() < RECORD_LIMIT,
+                 make_record(s_conn[s]));
+    s_new_psn[s].delete(k);
+    s_new_time[s].delete(k);
+  endfunction
+
+  function automatic logic drained(input int s);
+    int c;
+    int h;
+    c = s_conn[s];
+    h = rec_head(c);
+    if (s_flight[s].size() != 0 || s_new_psn[s].size() != 0 || s_placing[s]) return 1'b0;
+    if (s_pins[s] != 0 || settled(s) != c_epsn[c]) return 1'b0;
+    if (s_change[s] >= 0 && (s_dirty[s] <= s_change[s] || cycle - s_dirty[s] < 4)) return 1'b0;
+    if (h >= 0 && psn_lt(rec_psn[c][h], c_epsn[c])) return 1'b0;
+    if (firm_nak_pending(s) || a_force_budget[s] >= 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void run_entries();
+    int c;
+    int free_conns[$];
+    logic gathered;
+    gathered = 1'b0;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      case (s_mode[s])
+        MODE_ACTIVE:
+        if (ending || (evict_slot < 0 && traffic && cycle >= next_evict && s == pick_slot(MODE_ACTIVE)))
+        begin
+          s_mode[s] = MODE_DRAIN;
+          s_drain_start[s] = cycle;
+          s_reack_sent[s] = 1'b0;
+          if (!ending) evict_slot = s;
+        end
+        MODE_DRAIN: begin
+          if (cycle - s_drain_start[s] > DRAIN_LIMIT) begin
+            fail($sformatf("idx %0d did not drain (pins %0d, changed %0d, dirty %0d, cum %06h, epsn %06h, flight %0d, new %0d, naks %0d, force %0d, marks %0d)",
+                           slot_idx[s], s_pins[s], s_change[s], s_dirty[s], a_cum[s],
+                           c_epsn[s_conn[s]], s_flight[s].size(), s_new_psn[s].size(),
+                           n_reason[s].size(), a_force_budget[s], marks_pending(s)));
+            if (trace) $display("placed hold %0d valid %0d ready %0d idx %0d psn %06h, chk hold %0d ready %0d", placed_hold, placed.valid, placed.ready, placed.idx, placed.psn, chk_hold, chk.chk_ready);
+            s_drain_start[s] = cycle;
+          end
+          if (drained(s) && !gathered) begin
+            if (a_cum[s] == c_epsn[s_conn[s]] && !marks_pending(s)) begin
+              give_gather(s);
+              gathered = 1'b1;
+            end else if (!s_reack_sent[s]) begin
+              give_reack(s);
+              s_reack_sent[s] = 1'b1;
             end
           end
-          record_order[c].insert(at, p);
         end
-      end
+        MODE_EMPTY:
+        if (!ending && rst_n && !fill.fill_valid) begin
+          free_conns.delete();
+          for (c = (s < 3 ? 0 : 1); c < N_CONNS; c += 2)
+            if (c_slot[c] < 0 && c != s_last_evicted[s]) free_conns.push_back(c);
+          if (free_conns.size() == 0 && s_last_evicted[s] >= 0) free_conns.push_back(s_last_evicted[s]);
+          if (free_conns.size() > 0) begin
+            give_fill(s, free_conns[$urandom%free_conns.size()]);
+            if (evict_slot == s) begin
+              evict_slot = -1;
+              next_evict = cycle + 600 + int'($urandom % 1200);
+            end
+          end
+        end
+        default: ;
+      endcase
     end
-  end
+  endfunction
 
-  // Random readiness downstream
-  always @(posedge clk) begin
-    ackreq.ready <= ($urandom_range(0, 3) != 0);
-    cqe.ready <= ($urandom_range(0, 3) != 0);
-  end
+  function automatic void drive();
+    int s;
+    clear_pulses();
 
-  // ---------------------------------------------------------------------------
-  // Test sequence
-  // ---------------------------------------------------------------------------
+    if (stall_left > 0) begin
+      stall_left--;
+      ackreq.ready = 1'b0;
+    end else begin
+      if (int'($urandom % 1000) < stall_permille) stall_left = 40 + int'($urandom % 200);
+      ackreq.ready = int'($urandom % 100) < ack_ready_pct;
+    end
+    cqe.ready = int'($urandom % 100) < cqe_ready_pct;
 
-  logic [PSN_W-1:0] last_on_path[CONNS][2];
-  logic path_used[CONNS][2];
+    // Reset in mid-traffic
+    if (cycle == reset_at) begin
+      rst_n = 1'b0;
+      reset_left = 6;
+      model_reset();
+      chk.chk_valid = 1'b0;
+      placed.valid = 1'b0;
+      return;
+    end
+    if (reset_left > 0) begin
+      reset_left--;
+      if (reset_left == 0) rst_n = 1'b1;
+      return;
+    end
+    if (!rst_n) return;
 
-  initial begin
-    int unsigned seed;
-    int unsigned sent[CONNS];
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    cfg = '0;
-    cfg.enable = 1'b1;
-    cfg.ack_count = 8'(4);
-    cfg.ack_timer = 16'(50);
-    idle_inputs();
+    run_entries();
+    if (traffic && !chk_hold && $urandom % 100 < 60) random_chk();
+    if (!placed_hold) random_placed(ending ? 90 : 55);
+
+    s = pick_slot(MODE_ACTIVE);
+    if (s >= 0 && traffic) begin
+      if ($urandom % 1000 < 8) give_reack(s);
+      else if ($urandom % 1000 < 5) begin
+        if (n_reason[s].size() == 0 || $urandom % 4 == 0)
+          give_nak(s, qh_nak_e'(1 + $urandom % 4), c_epsn[s_conn[s]] + PSN_W'($urandom % 64));
+      end else if ($urandom % 1000 < 20) give_mark(s, int'($urandom % N_PATHS));
+    end
+  endfunction
+
+  // Directed steps
+  task automatic step();
+    @(negedge clk);
+    clear_pulses();
+  endtask
+
+  task automatic wait_chk();
+    do step(); while (chk_hold);
+  endtask
+
+  task automatic wait_placed();
+    do step(); while (placed_hold);
+  endtask
+
+  task automatic wait_new(input int s, input int count);
+    int limit;
+    limit = 200;
+    while (s_new_psn[s].size() < count && limit > 0) begin
+      step();
+      limit--;
+    end
+    if (limit == 0) fail("directed: chk answers missing");
+  endtask
+
+  task automatic wait_ack(input int s, input int seen, input int limit);
+    while (a_seen[s] == seen && limit > 0) begin
+      step();
+      limit--;
+    end
+  endtask
+
+  task automatic place_from_new(input int s, input logic [PSN_W-1:0] psn, input logic has_record);
+    for (int i = 0; i < s_new_psn[s].size(); i++)
+      if (s_new_psn[s][i] == psn) begin
+        s_new_psn[s].delete(i);
+        s_new_time[s].delete(i);
+        break;
+      end
+    start_placed(s, psn, has_record, make_record(s_conn[s]));
+    wait_placed();
+  endtask
+
+  task automatic directed();
+    int s;
+    int c;
+    int seen;
+    int start;
+    int records;
+    logic [PSN_W-1:0] epsn;
+    s = 0;
+    c = s_conn[s];
     ackreq.ready = 1'b1;
     cqe.ready = 1'b1;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
 
-    // Start points near the PSN wrap for half the connections
-    for (int c = 0; c < CONNS; c++) begin
-      conns[c].base = (c % 2 == 0) ? 24'hFF_FFF0 - PSN_W'(c) : PSN_W'($urandom_range(0, 1000));
-      conns[c].epsn = conns[c].base;
-      conns[c].acked = conns[c].base;
-      conns[c].pins = 0;
-      conns[c].pending = 0;
-      path_used[c][0] = 0;
-      path_used[c][1] = 0;
-      sent[c] = 0;
-      fill_conn(c, c * 5 + 1);
+    // Timer alone
+    cfg.ack_count = 8'd200;
+    cfg.ack_timer = 16'd300;
+    step();
+    epsn = c_epsn[c];
+    for (int k = 0; k < 3; k++) begin
+      start_chk(s, epsn + PSN_W'(k));
+      wait_chk();
     end
+    wait_new(s, 3);
+    seen = a_seen[s];
+    place_from_new(s, epsn, 1'b0);
+    start = cycle;
+    place_from_new(s, epsn + 1, 1'b0);
+    place_from_new(s, epsn + 2, 1'b0);
+    wait_ack(s, seen, 1000);
+    if (a_seen[s] == seen) fail("directed timer: no acknowledgment");
+    else if (a_last[s] < start + 300 - 8 || a_last[s] > start + 300 + 256 + 40)
+      fail($sformatf("directed timer: acknowledgment %0d cycles after the first advance (timer 300)",
+                     a_last[s] - start));
+    else if (a_cum[s] != epsn + 3) fail("directed timer: wrong cumulative PSN");
 
-    // Traffic: each packet picks a connection and a PSN inside a span ahead of the model point,
-    // sometimes a late duplicate or a PSN past the window
-    for (int n = 0; n < PKTS * CONNS; n++) begin
-      int unsigned c;
-      int unsigned path;
-      logic [PSN_W-1:0] psn;
-      int unsigned kind;
-      c = $urandom_range(0, CONNS - 1);
-      if (!conns[c].resident) begin
-        // Refill, possibly at another entry
-        int unsigned idx;
-        idx = (conns[c].idx + 64 * $urandom_range(1, 3)) % CTX_ENTRIES;
-        if (idx_conn[idx] != c && conns[idx_conn[idx]].resident && conns[idx_conn[idx]].idx == idx)
-          idx = conns[c].idx;
-        fill_conn(c, idx);
-      end
-      kind = $urandom_range(0, 19);
-      if (kind == 0) psn = conns[c].epsn - PSN_W'($urandom_range(1, 8));
-      else if (kind == 1) psn = conns[c].epsn + PSN_W'(WINDOW + $urandom_range(0, 4));
-      else psn = conns[c].epsn + PSN_W'($urandom_range(0, SPAN - 1));
-      path = $urandom_range(0, 1);
-      send_check(c, psn, last_on_path[c][path], path_used[c][path], 1'b1);
-      last_on_path[c][path] = psn;
-      path_used[c][path] = 1;
-      if ($urandom_range(0, 7) == 0) begin
-        chk.mark_valid <= 1'b1;
-        chk.mark_idx <= CTX_IDX_W'(conns[c].idx);
-        chk.mark_path <= PATH_W'(path);
-        @(posedge clk);
-        chk.mark_valid <= 1'b0;
-      end
-      repeat ($urandom_range(0, 3)) @(posedge clk);
+    // Count, placed in reverse order
+    cfg.ack_count = 8'd4;
+    cfg.ack_timer = 16'd5000;
+    epsn = c_epsn[c];
+    for (int k = 0; k < 4; k++) begin
+      start_chk(s, epsn + PSN_W'(k));
+      wait_chk();
+    end
+    wait_new(s, 4);
+    seen = a_seen[s];
+    for (int k = 3; k >= 0; k--) place_from_new(s, epsn + PSN_W'(k), 1'b0);
+    start = cycle;
+    wait_ack(s, seen, 200);
+    if (a_seen[s] == seen || a_last[s] - start > COUNT_SLACK)
+      fail("directed count: acknowledgment late or missing");
+    else if (a_cum[s] != epsn + 4) fail("directed count: wrong cumulative PSN");
 
-      // Evict a connection with nothing pinned
-      if ($urandom_range(0, 59) == 0) begin
-        int unsigned v;
-        v = $urandom_range(0, CONNS - 1);
-        if (conns[v].resident && conns[v].pins == 0) begin
-          repeat (6) @(posedge clk);
-          if (conns[v].pins == 0) evict(v);
-        end
-      end
-    end
+    // Reack and NAK
+    seen = a_seen[s];
+    give_reack(s);
+    start = cycle + 1;
+    wait_ack(s, seen, 100);
+    if (a_seen[s] == seen || a_last[s] - start > 32) fail("directed reack: acknowledgment missing");
+    repeat (4) step();
+    seen = a_seen[s];
+    give_nak(s, NAK_LOST, c_epsn[c] + 10);
+    wait_ack(s, seen, 100);
+    if (a_seen[s] == seen || !a_last_nak[s]) fail("directed NAK: no acknowledgment with NAK");
 
-    // Fill every hole so each connection reaches its final point, then let acknowledgments drain
-    for (int c = 0; c < CONNS; c++) begin
-      logic [PSN_W-1:0] start;
-      start = conns[c].epsn;
-      if (!conns[c].resident) fill_conn(c, conns[c].idx);
-      for (int k = 0; k < SPAN + 8; k++) begin
-        logic [PSN_W-1:0] psn;
-        psn = start + PSN_W'(k);
-        if (!conns[c].received.exists(psn) && model_check(c, psn) == CHK_NEW) begin
-          send_check(c, psn, psn, 1'b0, 1'b0);
-        end
-      end
+    // Records released in PSN order once the hole is filled
+    epsn = c_epsn[c];
+    for (int k = 0; k < 3; k++) begin
+      start_chk(s, epsn + PSN_W'(k));
+      wait_chk();
     end
-    wait (to_place.size() == 0);
-    repeat (200) @(posedge clk);
+    wait_new(s, 3);
+    records = rec_seen[c];
+    place_from_new(s, epsn + 2, 1'b1);
+    place_from_new(s, epsn + 1, 1'b1);
+    repeat (60) step();
+    if (rec_seen[c] != records) fail("directed records: released before the hole was placed");
+    place_from_new(s, epsn, 1'b0);
+    repeat (200) step();
+    if (rec_seen[c] != records + 2) fail("directed records: not released after the hole was placed");
+    repeat (50) step();
+  endtask
 
-    // A duplicate asks for a fresh acknowledgment of every connection
-    for (int c = 0; c < CONNS; c++) begin
-      chk.reack_valid <= 1'b1;
-      chk.reack_idx <= CTX_IDX_W'(conns[c].idx);
-      @(posedge clk);
+  task automatic run(input int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      drive();
     end
-    chk.reack_valid <= 1'b0;
-    repeat (500) @(posedge clk);
-    if (pins_total != placed_total)
-      fail($sformatf("%0d pins released for %0d placed packets", pins_total, placed_total));
-    for (int c = 0; c < CONNS; c++) begin
-      if (conns[c].acked != conns[c].epsn)
-        fail($sformatf("conn %0d last acknowledgment %0h, model point %0h", c, conns[c].acked,
-                       conns[c].epsn));
-      if (records[c].size() != 0)
-        fail($sformatf("conn %0d has %0d records never released", c, records[c].size()));
-    end
-    if (chk_expect.size() != 0) fail("checks left unanswered");
-    if (checks_new < 100 || checks_dup < 10 || checks_window < 5 || cqes_seen < 10 ||
-        evictions < 2)
-      fail($sformatf("too little coverage: new %0d dup %0d window %0d records %0d evictions %0d",
-                     checks_new, checks_dup, checks_window, cqes_seen, evictions));
-    $display("seed %0d: new %0d dup %0d window %0d acks %0d naks %0d records %0d evictions %0d",
-             seed, checks_new, checks_dup, checks_window, acks_seen, naks_seen, cqes_seen,
-             evictions);
-    if (errors == 0) $display("PASS");
-    else $display("FAIL: %0d errors", errors);
-    $finish;
-  end
+  endtask
 
   initial begin
-    repeat (WATCHDOG) @(posedge clk);
-    $error("watchdog: no finish after %0d cycles", WATCHDOG);
-    $display("FAIL: watchdog");
+    int idle;
+    trace = $test$plusargs("trace");
+    slot_idx[0] = 8'd20;
+    slot_idx[1] = 8'd21;
+    slot_idx[2] = 8'd23;
+    slot_idx[3] = 8'd148;
+    slot_idx[4] = 8'd150;
+    slot_idx[5] = 8'd151;
+    for (int c = 0; c < N_CONNS; c++) rec_seen[c] = 0;
+    for (int s = 0; s < N_SLOTS; s++) a_seen[s] = 0;
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.ack_count = 8'd4;
+    cfg.ack_timer = 16'd1500;
+    chk.chk_valid = 1'b0;
+    placed.valid = 1'b0;
+    ackreq.ready = 1'b1;
+    cqe.ready = 1'b1;
+    clear_pulses();
+    model_reset();
+    rst_n = 1'b0;
+    repeat (8) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Fill every entry, then the directed checks on the first
+    run(20);
+    directed();
+
+    // Count-driven acknowledgments, light backpressure, reset in the middle
+    cfg.ack_count = 8'd4;
+    cfg.ack_timer = 16'd1500;
+    ack_ready_pct = 85;
+    stall_permille = 2;
+    cqe_ready_pct = 80;
+    traffic = 1'b1;
+    next_evict = cycle + 500;
+    reset_at = cycle + 9000;
+    run(16000);
+
+    // Timer-driven acknowledgments, heavy backpressure
+    cfg.ack_count = 8'd32;
+    cfg.ack_timer = 16'd150;
+    cfg_time = cycle;
+    ack_ready_pct = 40;
+    stall_permille = 5;
+    cqe_ready_pct = 50;
+    run(14000);
+
+    // An acknowledgment for every advance
+    cfg.ack_count = 8'd1;
+    cfg.ack_timer = 16'd60;
+    cfg_time = cycle;
+    ack_ready_pct = 95;
+    stall_permille = 0;
+    cqe_ready_pct = 90;
+    run(6000);
+
+    // Drain and gather every entry
+    traffic = 1'b0;
+    ending = 1'b1;
+    ack_ready_pct = 100;
+    cqe_ready_pct = 100;
+    idle = 0;
+    while (idle < 20000) begin
+      run(1);
+      idle++;
+      if (s_mode[0] == MODE_EMPTY && s_mode[1] == MODE_EMPTY && s_mode[2] == MODE_EMPTY &&
+          s_mode[3] == MODE_EMPTY && s_mode[4] == MODE_EMPTY && s_mode[5] == MODE_EMPTY &&
+          g_due.size() == 0)
+        break;
+    end
+    if (idle >= 20000) fail("entries did not drain at the end");
+    run(50);
+
+    // Leftovers
+    if (x_slot.size() != 0) fail($sformatf("%0d chk answers missing", x_slot.size()));
+    for (int c = 0; c < N_CONNS; c++) begin
+      if (rec_head(c) >= 0 && psn_lt(rec_psn[c][rec_head(c)], c_epsn[c]))
+        fail($sformatf("conn %04h: passed records never released", conn_num[c]));
+    end
+    for (int s = 0; s < N_SLOTS; s++) if (s_pins[s] != 0) fail("pins never released");
+
+    $display("cycles %0d, records %0d, acknowledgments %0d", cycle, rec_seen.sum(), a_seen.sum());
+    if (errors == 0) $display("PASS tb_qh_reseq");
+    else begin
+      $display("FAIL tb_qh_reseq: %0d errors", errors);
+      $fatal(1, "tb_qh_reseq failed");
+    end
     $finish;
   end
 
