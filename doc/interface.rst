@@ -840,7 +840,7 @@ dropped and the connection is acknowledged again. A packet at or beyond ``epsn +
 without reply. A packet in the window is marked received, placed, and the cumulative point advances
 over every placed PSN.
 
-An acknowledgment is sent after ``ACK_COUNT`` packets of the connection have been placed since the
+An acknowledgment is sent after the cumulative point has passed ``ACK_COUNT`` PSNs since the
 last one, or ``ACK_TIMER`` cycles after the oldest of them was placed, whichever comes first.
 Placement never waits on transmit. A connection simply keeps a flag that an acknowledgment is due.
 
@@ -879,6 +879,41 @@ taken for a duplicate.
 Congestion marks halve the window at most once per window of packets, and the window grows by one
 packet for every window of packets acknowledged. Pacing holds a connection until ``pace_gap``
 cycles after its previous packet.
+
+Protocol models
+~~~~~~~~~~~~~~~
+
+The reliability protocol is model-checked with rumur (``make model``). The message model has two
+nodes joined by two lossy paths that reorder, a 3-bit PSN and a window of 4. It checks that every
+packet is placed exactly once, that completions and parked records leave in order and only after
+their data, that every work request completes or fails, and that nothing deadlocks. The pipeline
+model follows the window update of qh_reseq and the sender update of qh_rel cycle by cycle.
+
+=============== ======================================================== ========= =========
+Model           Scope                                                    States    Result
+=============== ======================================================== ========= =========
+qh_rel_msg      one connection per node pair, a write of two packets,    448,204   pass
+                a read with a two-packet response, one responder entry
+qh_rel_pipe     three-stage window update and sender update, one entry,  52,490    pass
+                four checks, 4-bit PSN
+=============== ======================================================== ========= =========
+
+The models settled these rules, which bind the parts not built yet:
+
+* Read and atomic responses take their own PSN sequence with its own window and cumulative
+  acknowledgment. With one shared sequence, reads in both directions stall with no packet lost.
+* A read or atomic runs only when the cumulative point has passed it, and the last free responder
+  entry is kept for a request at the cumulative point. A write that follows a read on the same
+  connection may be placed before the read runs, so the read may return the newer data.
+* The retry timer keeps running through retry-later refusals and counts from the last cumulative
+  progress.
+* A check must never use a window row whose cumulative advance is still in flight. qh_reseq holds
+  an operation for one cycle when its entry is in the apply stage.
+* A gathered window may hold placed bits at and above its cumulative point. They are passed on the
+  first update after the refill.
+
+The models leave out congestion window changes, pacing, protection faults, message-table limits,
+eviction and more than two losses in a run.
 
 Completions
 -----------

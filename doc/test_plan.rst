@@ -1,0 +1,98 @@
+Test plan
+=========
+
+Every test runs from ``make test`` with assertions on, from random initial state, and with the
+four invariant checkers of the testbench active: each payload byte placed exactly once at its
+translated address and nowhere else, completions in order and only after their bytes, no flit
+without a credit, and every request resolved before the cycle watchdog. Expected values come from
+the reference model in ``dv/model`` and from zlib for CRCs.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it does
+   * - registers
+     - Reset values, read and write of every register, partial-strobe writes ignored, unmapped
+       addresses answered with DECERR.
+   * - single_write
+     - Writes of 1 byte, 4 KB and 5,000 bytes at unaligned addresses in both directions.
+   * - random_stream
+     - Twelve connection pairs in both directions, writes of 1 byte to 64 KB at random source and
+       destination alignments across pages of multi-page regions, a quarter with notification.
+   * - axi_backpressure
+     - The random stream with stalls on every AXI channel of both host memories.
+   * - prot_fault
+     - Protection faults on the first, a middle and the last packet of a message, with status 1 on
+       the faulting message and status 3 on the later ones.
+   * - local_errors
+     - A source key fault (status 4) and a host read error on the payload (status 5).
+   * - shared_set
+     - Connections whose numbers are equal modulo 64 sending in both directions at once.
+   * - eviction
+     - More than four active connections in one set, so that windows are written back and read
+       again while packets are in flight.
+   * - rogue
+     - Frames with a bad CRC, bad framing, unknown opcode, oversized length, wrong node, unknown
+       connection, wrong source, out-of-window and duplicate PSNs, and a wrong key tag.
+   * - reset_mid
+     - Reset of both instances in mid-traffic, then an AXI4-Lite access and a link flit in the first
+       cycle after reset. The host memory is not reset.
+   * - throughput, loss_throughput
+     - The throughput measurement of the specification, without and with loss.
+
+Unit testbenches
+----------------
+
+``qh_ctx``, ``qh_link``, ``qh_tpt``, ``qh_rel``, ``qh_reseq`` and ``qh_host`` (with ``qh_cq``) have
+testbenches of their own in ``dv/unit``, each against a model of its unit's rules.
+
+Planned tests
+-------------
+
+These cases come from the design reviews and from the protocol models. They wait for features that
+are not built yet, and the rule each one checks is in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - Reads in both directions
+     - Two instances share 32 connections, each side posts two reads per connection, and the
+       responders are full after the first 32.
+     - Every read completes, with no retry-limit error.
+   * - Ring full of sends that cannot complete
+     - A ring with 10 free slots, two connections post six sends each, and the first send of each
+       is lost.
+     - Both connections complete once the lost sends are repeated.
+   * - Atomic after a lost write
+     - A write of 5 to a location, then a fetch-add of 1 on a sprayed connection, and the write is
+       lost once.
+     - The fetch-add returns 5 and the location ends as 6.
+   * - Read held behind a write
+     - A write of two packets and a read of the same buffer, with the second write packet delayed.
+     - The read returns the written data.
+   * - Reserved responder entry
+     - One free responder entry, and a write, a read and an atomic on one connection with the
+       atomic arriving first.
+     - The atomic is refused with retry later, everything completes.
+   * - Timer through refusals
+     - A lost write packet below a read that is refused repeatedly.
+     - The lost packet is resent and everything completes.
+   * - Parked record across eviction
+     - A write with notification placed above a hole, the context evicted, then the hole filled.
+     - One notification, for the right connection, after the hole is filled.
+   * - Responses in a full set
+     - Six connections of one set with reads outstanding from both ends.
+     - All reads complete.
+   * - Check after an advance
+     - Placed reports for the cumulative point and the next PSN back to back, then a check of the
+       PSN 255 beyond them.
+     - The check answers new, not out of window.
