@@ -106,6 +106,9 @@ module tb_qh_rel;
 
   int deferred_msgs = 0;
   int timeout_entry = 0;
+  int timeout_events = 0;
+  int resends_total = 0;
+  int exceeded_total = 0;
 
   resp_t resp_q[$];
 
@@ -305,6 +308,7 @@ module tb_qh_rel;
         int e;
         e = find(tx.rtx_idx);
         ent[e].resends++;
+        resends_total++;
         if (tx.rtx_psn != ent[e].una || tx.rtx_conn != ent[e].conn)
           fail($sformatf("resend of %h, oldest unacknowledged is %h", tx.rtx_psn, ent[e].una));
         else if (table_q[e].size() == 0) fail("resend with no message outstanding");
@@ -313,8 +317,11 @@ module tb_qh_rel;
       end
 
       // Retry limit: the oldest packet fails its message
+      if (ev[EV_TIMEOUT]) timeout_events++;
+
       if (ev[EV_RETRY_EXCEEDED]) begin
         int e;
+        exceeded_total++;
         e = timeout_entry;
         if (ent[e].resends != int'(cfg.retry_limit))
           fail($sformatf("retry limit after %0d resends", ent[e].resends));
@@ -607,6 +614,11 @@ module tb_qh_rel;
       if (ent[e].pins != 0) fail($sformatf("entry %0d holds %0d pins", e, ent[e].pins));
     end
     if (cqes_seen < 100) fail($sformatf("only %0d completions", cqes_seen));
+
+    // Every timeout either resends or fails the connection, and each is counted once
+    if (timeout_events != resends_total + exceeded_total || exceeded_total == 0)
+      fail($sformatf("%0d timeout events for %0d resends and %0d retry-limit failures",
+                     timeout_events, resends_total, exceeded_total));
     $display("qh_rel unit test: %0d completions, %0d errors", cqes_seen, errors);
     if (errors == 0) $display("PASS tb_qh_rel");
     else $display("FAIL tb_qh_rel");
