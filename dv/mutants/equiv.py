@@ -48,6 +48,8 @@ def main():
         f"[gold]\n{read} {sources(row['unit'], Path.cwd())}\n{prep}\n\n"
         f"[gate]\n{read} {sources(row['unit'], (work / 'gate').resolve())}\n{prep}\n\n"
         f"[match *]\n{nomatch}\n"
+        # One partition per net rather than per bit keeps the job count near the number of nets
+        "[collect *]\njoin *\n\n"
         "[strategy sat]\nuse sat\ndepth 5\n\n"
         "[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n")
     result = subprocess.run(["eqy", "-f", "-j", "8", "-d", str(work / "run"), str(work / "mutant.eqy")])

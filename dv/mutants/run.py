@@ -42,21 +42,20 @@ def plan(row):
 
 
 def apply(row, copy):
-    """Place the new text on the row's line; a line that moved is found by its unique old text."""
+    """Place the new text on the row's line; a line that moved is the nearest one holding the old text."""
     path = copy / row["file"]
     if not path.exists():
         return "line gone"
     lines = path.read_text().split("\n")
-    number = int(row["line"]) - 1
-    if not (number < len(lines) and lines[number].strip() == row["old"]):
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone"
-        number = matches[0]
+    drawn = int(row["line"]) - 1
+    matches = sorted((abs(i - drawn), i) for i, text in enumerate(lines) if text.strip() == row["old"])
+    if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
+        return "line gone"
+    number = matches[0][1]
     indent = re.match(r"\s*", lines[number]).group(0)
     lines[number] = indent + row["new"]
     path.write_text("\n".join(lines))
-    return None if number == int(row["line"]) - 1 else f"moved to line {number + 1}"
+    return None if number == drawn else f"moved to line {number + 1}"
 
 
 def check_row(row, build):
@@ -124,6 +123,7 @@ def main():
     parser.add_argument("--units", nargs="*", help="rows of these units (default: dv/mutants/in_ci.txt)")
     parser.add_argument("--ids", nargs="*", help="only these rows")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--check", action="store_true", help="only check that each row still applies")
     args = parser.parse_args()
 
@@ -138,6 +138,16 @@ def main():
         rows = [row for row in rows if row["unit"] in units]
     if not rows:
         print("no mutant rows selected")
+        return 1
+
+    waivers = {}
+    if Path(args.waivers).exists():
+        for line in Path(args.waivers).read_text().splitlines():
+            if line and not line.startswith("#"):
+                identifier, reason = line.split("\t", 1)
+                waivers[identifier] = reason
+    if len(waivers) > 2:
+        print(f"{len(waivers)} waivers in {args.waivers}, at most two are allowed")
         return 1
 
     build = Path(args.build)
@@ -155,6 +165,8 @@ def main():
                 status, note = future.result()
             except Exception as error:
                 status, note = "no-run", str(error)
+            if status == "survived" and row["id"] in waivers:
+                status = "waived"
             results[row["id"]] = (status, note)
             print(f"{row['id']} {row['unit']:6} {status:9} {row['test']:12} "
                   f"{row['file']}:{row['line']} {note}".rstrip(), flush=True)
@@ -166,7 +178,7 @@ def main():
         gone = sum(1 for status, _ in results.values() if status == "line-gone")
         print(f"{len(rows) - gone} rows apply, {gone} lines gone")
         return 1 if gone else 0
-    killed = sum(1 for status, _ in results.values() if status == "killed")
+    killed = sum(1 for status, _ in results.values() if status in ("killed", "waived"))
     print(f"{killed} passed, {len(rows) - killed} failed ({time.time() - start:.0f} s)")
     return 0 if killed == len(rows) else 1
 

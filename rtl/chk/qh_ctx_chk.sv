@@ -9,6 +9,8 @@ module qh_ctx_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic is_inval,
+    input logic cmd_busy,
 
     input logic [CTX_ENTRIES-1:0][            1:0] entry_state,
     input logic [CTX_ENTRIES-1:0][      TAG_W-1:0] entry_tag,
@@ -215,6 +217,10 @@ module qh_ctx_chk
   c_long_hit :
   cover property (@(posedge clk) disable iff (!rst_n) do_hit && s1_long);
 
+  // Every invalidate step belongs to a command in flight and ends it
+  a_inval_of_command :
+  assert property (@(posedge clk) disable iff (!rst_n) is_inval |-> cmd_busy ##1 !cmd_busy);
+
 endmodule
 
 bind qh_ctx qh_ctx_chk #(
@@ -225,6 +231,8 @@ bind qh_ctx qh_ctx_chk #(
 ) u_ctx_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .is_inval(is_inval),
+    .cmd_busy(cmd_busy),
     .entry_state     (entry_state),
     .entry_tag       (entry_tag),
     .short_pins      (short_pins),

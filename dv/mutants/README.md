@@ -43,7 +43,7 @@ A later draw takes a new seed, skips lines already in the table and appends its 
 
 `make mutants` runs the rows of the units listed in `in_ci.txt`. A unit is added there in the landing where its own tests first pass. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
 
-For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile, puts the new text on the row's line, builds the row's simulator with the Makefile's own rule and runs the test with its fixed seed. When the file has moved on, the old text is looked up and used if it occurs exactly once. Rows run in parallel, one per core.
+For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile, puts the new text on the row's line, builds the row's simulator with the Makefile's own rule and runs the test with its fixed seed. When the file has moved on, the nearest line holding the old text is used, and a tie between two such lines counts as line gone. Rows run in parallel, one per core.
 
 | Result | Meaning | Counts as |
 |--------|---------|-----------|
@@ -52,9 +52,10 @@ For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile, p
 | no-build | the copy did not build | failed, the row leaves the table |
 | line-gone | the old text is not in the file | failed, the row leaves the table |
 | timeout | wall-clock limit (300 s for a unit test, 1200 s for a top test) | failed |
+| waived | survived, but listed in `waivers.tsv` | passed |
 
 The runner prints one line per row and then `N passed, N failed`, and exits non-zero unless every selected row was killed. Results also go to `build/mutants/results.tsv`.
 
 ## Survivors
 
-A survivor either gets a new check in its unit's testbench or checker, or is proved equivalent to the original. `equiv.py <id> --nomatch <net>` runs eqy on the row's unit against the unmodified RTL. The `--nomatch` nets are the ones the mutant changes only in cycles where nothing reads them. At most two survivors may be waived, each with a written reason.
+A survivor either gets a new check in its unit's testbench or checker, or is proved equivalent to the original. `equiv.py <id> --nomatch <net>` runs eqy on the row's unit against the unmodified RTL. The `--nomatch` nets are the one the mutant changes and the conditions that guard its readers, so that each guard is compared together with what it guards rather than as a free input. At most two survivors may be waived, each with a written reason in `waivers.tsv` (id, tab, reason). The runner refuses a longer list.
