@@ -49,7 +49,7 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 
 ## Building and testing
 
-The test command is `make lint test elab`. `bash .ci/run` installs what it needs (apt packages
+The test command is `make lint test elab mutants`. `bash .ci/run` installs what it needs (apt packages
 `zlib1g-dev` and `rumur`) and runs it. Verilator 5.052, slang and Yosys with `read_slang` are
 expected on the path.
 
