@@ -813,7 +813,6 @@ module qh_reseq
   always_comb begin
     logic [PSN_W-1:0] offset;
     logic [7:0] best;
-    cand = '0;
     cand_found = 1'b0;
     cand_pick = '0;
     best = 8'hFF;
