@@ -26,6 +26,10 @@ module qh_rel
   localparam int unsigned MSGTAB_AW = CTX_IDX_W + SLOT_W;
   localparam int unsigned CQE_FIFO_DEPTH = 4;
 
+  // qh_sq stops scheduling a connection this deep in messages, leaving room for the work items it
+  // has already fetched, so that qh_tx rarely meets a refused message start
+  localparam int unsigned BLOCK_AT = 4;
+
   typedef enum logic [3:0] {
     STEP_NONE,
     STEP_GATHER,
@@ -136,6 +140,9 @@ module qh_rel
   logic [CTX_ENTRIES-1:0][COUNT_W-1:0] count;
   logic [CTX_ENTRIES-1:0][N_PATHS-1:0] chain_has;
   logic [CTX_ENTRIES-1:0]  pending;
+  logic [CTX_ENTRIES-1:0]  blocked;
+  logic                    block_d;
+  logic                    unblock_d;
 
   // Retransmission timer
   localparam int unsigned TIME_W = 24;
@@ -473,6 +480,8 @@ module qh_rel
     error_d = 1'b0;
     timeout_d = 1'b0;
     exceeded_d = 1'b0;
+    block_d = 1'b0;
+    unblock_d = 1'b0;
     rtx_push = 1'b0;
     rtx_in = '{idx: s1_idx, conn: st.conn, psn: st.snd.una, first_psn: st.head_first,
                wqe_index: msg_rd.wqe_index};
@@ -539,6 +548,7 @@ module qh_rel
           cqe_in.cqe.wqe_index = msg_rd.wqe_index;
           if (cnt != COUNT_W'(1)) set_pending = 1'b1;
           else pin_valid_d = 1'b1;
+          if (blocked[s1_idx] && cnt <= COUNT_W'(BLOCK_AT)) unblock_d = 1'b1;
         end
       end
 
@@ -595,6 +605,7 @@ module qh_rel
             state_wr.head_first = st.snd.next_psn;
             stamp_touch = 1'b1;
           end
+          if (!blocked[s1_idx] && cnt + 1'b1 >= COUNT_W'(BLOCK_AT)) block_d = 1'b1;
         end
       end
 
@@ -611,6 +622,7 @@ module qh_rel
       state_byp_valid <= 1'b0;
       chain_byp_valid <= 1'b0;
       pending <= '0;
+      blocked <= '0;
       head <= '0;
       count <= '0;
       chain_has <= '0;
@@ -620,6 +632,8 @@ module qh_rel
 
       if (s0_op == STEP_COMPLETE) pending[s0_idx] <= 1'b0;
       if (set_pending) pending[s1_idx] <= 1'b1;
+      if (block_d) blocked[s1_idx] <= 1'b1;
+      if (unblock_d) blocked[s1_idx] <= 1'b0;
 
       unique case (s1_op)
         STEP_FILL: begin
@@ -627,6 +641,7 @@ module qh_rel
           count[s1_idx] <= '0;
           chain_has[s1_idx] <= '0;
           pending[s1_idx] <= 1'b0;
+          blocked[s1_idx] <= 1'b0;
         end
         STEP_MSG: if (msg_fits) count[s1_idx] <= cnt + 1'b1;
         STEP_COMPLETE: begin
@@ -804,11 +819,23 @@ module qh_rel
   assign tx.rtx_first_psn = rtx_out.first_psn;
   assign tx.rtx_wqe_index = rtx_out.wqe_index;
 
-  // Blocking is not built in this release
-  assign sq.block_valid = 1'b0;
-  assign sq.block_conn = '0;
-  assign sq.unblock_valid = 1'b0;
-  assign sq.unblock_conn = '0;
+  // Blocking on a deep message table
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sq.block_valid <= 1'b0;
+      sq.unblock_valid <= 1'b0;
+    end else begin
+      sq.block_valid <= block_d;
+      sq.unblock_valid <= unblock_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sq.block_conn <= st.conn;
+    sq.unblock_conn <= st.conn;
+  end
+
+  // Errors are flushed through the message table, so qh_sq keeps handing the work over
   assign sq.error_valid = 1'b0;
   assign sq.error_conn = '0;
 
