@@ -292,6 +292,16 @@ last PSN, opcode and WQE index. Completions leave in table order, one per pass, 
 pending bit per entry, through a 4-entry FIFO to ``qh_cq``. The long pin of a connection is taken
 when its table goes from empty to one message and released when it empties.
 
+A connection is blocked at ``qh_sq`` once it holds four messages and unblocked when it drops back
+below, which leaves room for the work items ``qh_sq`` has already fetched. The retransmission
+timer keeps a 24-bit time stamp per entry in a small RAM, renewed on every cumulative progress. A
+scan visits one entry per cycle and marks an entry expired when it has sent packets outstanding and
+no progress for ``RETRY_TIMEOUT`` cycles. An expired entry passes through the pipeline, which either
+queues a resend of ``una`` (with the first PSN and WQE index of the head message, kept in the state
+word) to ``qh_tx`` or, at the retry limit, fails the head message and moves the connection to error.
+A connection in error admits the rest of every message already started, so ``qh_tx`` never waits on
+a window that can no longer open.
+
 qh_cq
 -----
 

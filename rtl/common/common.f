@@ -25,3 +25,4 @@ rtl/common/qh_resp_if.sv
 rtl/common/qh_fifo.sv
 rtl/common/qh_ram_1p.sv
 rtl/common/qh_ram_1r1w.sv
+rtl/common/qh_ram_1r1w_be.sv

@@ -1,5 +1,4 @@
 rtl/tx/qh_tx_pkg.sv
-rtl/tx/qh_ram_1r1w_be.sv
 rtl/tx/qh_tx_seg.sv
 rtl/tx/qh_tx_rtx.sv
 rtl/tx/qh_tx_slots.sv
