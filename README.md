@@ -68,23 +68,32 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 138.2 Gb/s | `make test`, test `throughput` seed 71 |
-| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 137.1 Gb/s (no packet happened to be dropped in this run) | `make test`, test `loss_throughput` seed 81 |
-| Packets resent over packets lost | at most 2 | not measured (no loss occurred in the run) | `make test`, test `loss_throughput` |
+| Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 131.0 Gb/s | `make test`, test `throughput` seed 71 |
+| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 121.9 Gb/s (no packet happened to be dropped in this run) | `make test`, test `loss_throughput` seed 81 |
+| Packets resent over packets lost | at most 2 | 58 resent for 6 lost (5 dropped, 1 corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
 | On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
 ## Known issues
 
-- Write throughput is 138.2 Gb/s against the 190 Gb/s target, and 137.1 Gb/s against 150 Gb/s in
+- Write throughput is 131.0 Gb/s against the 190 Gb/s target, and 121.9 Gb/s against 150 Gb/s in
   the loss test (`make test`, tests `throughput` and `loss_throughput`, listed in
-  `dv/tests/cases/known_fail.list`). A staging chunk is held about 600 cycles from its claim to its
-  read-out at this host latency, so 36 KB less the resend reserve does not cover four links, and
-  qh_tx takes work items in order, so a refused message start holds back other connections.
-- The receive statistics count some frames twice: RX_PKT plus the drop counters exceeds the data
-  frames delivered by a few per thousand, and the rogue test sees DROP_WINDOW and DROP_DUP rise by
-  two for one packet. Tests `random_stream`, `axi_backpressure`, `eviction` and `rogue` fail on
-  this check alone. Events of one kind that happen on several links in one cycle are counted once.
+  `dv/tests/cases/known_fail.list`). Two attempts did not close it: lowering ACK_COUNT, blocking a
+  connection at qh_sq while its message table is deep, and, on a copy, 40 KB of staging all left the
+  figure within a few Gb/s. A probe of the sending instance shows its links idle 30 to 45 % of the
+  time with no packet ready, its payload read channel 64 % busy, and qh_tx refusing qh_sq's work
+  items in 86 % of cycles, so the limit is qh_tx's in-order intake (one work item at a time through
+  message start, admission and translation, with a page-list walk now and then), not the links or
+  the host.
+- The loss test happened to drop no packet with its seed. Loss recovery is exercised by
+  `random_stream` seed 13 with 3,000 drops per million, which passes, but it resends 58 packets
+  for 6 lost, far above the 2 to 1 target, because only the timer recovers a loss and every
+  expiry resends the oldest packet, and frames dropped as busy by qh_rx are resent too.
+- Events of one kind that happen on several links in one cycle are counted once.
+- The qh_reseq unit testbench fails on seeds 2 and 4 (CI runs seed 1): after an eviction and
+  refill in mid-traffic one acknowledgment is built for the entry's previous connection, and one
+  re-acknowledgment is not sent. A congestion mark that arrives after an acknowledgment was read
+  waits for the next acknowledgment, and is never sent if no further progress comes.
 - qh_rx holds 4 packets per link. A frame that finds no slot is dropped as DROP_BUSY and recovered
   only by the retransmission timer (RETRY_TIMEOUT, 4,096 cycles by default).
 - NAKs for loss and retry later are counted but start no resend, and the receiver sends no chain
@@ -102,3 +111,9 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   byte striping with deskew and bundling mode changes, and the `coverage`, `formal`, `synth` and
   `pnr` targets.
 - qh_place has no unit testbench and is covered by the top-level tests only.
+- Mutants: the rows of ctx, link, host, cq, rel, tpt and reseq run in CI and every one is killed,
+  except M22 (qh_ctx), waived as equivalent in `dv/mutants/waivers.tsv`. The 17 rows of sq, tx, rx
+  and place are drawn but not run in CI, because each needs a top-level build and the whole list
+  would take over an hour.
+- The AXI host memory model of the top-level testbench and the one of the qh_host unit testbench
+  are two copies of one idea and could be one model.
