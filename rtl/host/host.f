@@ -1,5 +1,6 @@
 rtl/host/qh_axi_slice.sv
 rtl/host/qh_id_pool.sv
+rtl/host/qh_axi_grant.sv
 rtl/host/qh_axi_rd_arb.sv
 rtl/host/qh_axi_wr_arb.sv
 rtl/host/qh_host_irq.sv

@@ -49,19 +49,18 @@ module qh_axi_rd_arb
   localparam int unsigned COUNT_W = AXI_IDW + 1;
   localparam int unsigned AR_W = AXI_IDW + AXI_AW + AXI_LENW;
 
-  // ID pool and owner table
-  logic id_available;
+  // ID grant
   logic [AXI_IDW-1:0] new_id;
   logic [COUNT_W-1:0] free_count;
-  logic [CLIENT_W-1:0] owner[N_IDS];
-  logic [CLIENT_TAG_W-1:0] owner_tag[N_IDS];
+
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic id_available;
   logic [N_CLIENTS-1:0][COUNT_W-1:0] held;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Arbitration
-  logic [N_CLIENTS-1:0] eligible;
-  logic [CLIENT_W-1:0] rr_next;
   logic [CLIENT_W-1:0] pick;
-  logic found;
   logic grant;
   logic slice_ready;
 
@@ -73,65 +72,32 @@ module qh_axi_rd_arb
   logic [CLIENT_W-1:0] beat_owner;
   logic id_done;
 
-  always_comb begin
-    for (int unsigned c = 0; c < N_CLIENTS; c++) begin
-      eligible[c] = ar_valid[c] && (held[c] < CAPS[c]);
-    end
-  end
-
-  always_comb begin
-    pick  = rr_next;
-    found = 1'b0;
-    for (int unsigned k = 0; k < N_CLIENTS; k++) begin
-      if (!found && eligible[CLIENT_W'(rr_next+CLIENT_W'(k))]) begin
-        pick  = CLIENT_W'(rr_next + CLIENT_W'(k));
-        found = 1'b1;
-      end
-    end
-  end
-
-  assign grant = accept && found && id_available && slice_ready;
+  qh_axi_grant #(
+      .N_CLIENTS(N_CLIENTS),
+      .CLIENT_W (CLIENT_W),
+      .N_IDS    (N_IDS),
+      .CAPS     (CAPS)
+  ) u_grant (
+      .clk         (clk),
+      .por_n       (por_n),
+      .req_valid   (ar_valid),
+      .req_tag     (ar_tag),
+      .open        (accept && slice_ready),
+      .grant       (grant),
+      .pick        (pick),
+      .new_id      (new_id),
+      .id_available(id_available),
+      .ret_id      (beat_id),
+      .ret_done    (id_done),
+      .ret_owner   (beat_owner),
+      .ret_tag     (r_tag),
+      .held        (held),
+      .free_count  (free_count)
+  );
 
   always_comb begin
     ar_ready = '0;
     if (grant) ar_ready[pick] = 1'b1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!por_n) rr_next <= '0;
-    else if (grant) rr_next <= pick + 1'b1;
-  end
-
-  qh_id_pool #(
-      .DEPTH(N_IDS)
-  ) u_pool (
-      .clk       (clk),
-      .rst_n     (por_n),
-      .take      (grant),
-      .available (id_available),
-      .take_id   (new_id),
-      .give      (id_done),
-      .give_id   (beat_id),
-      .free_count(free_count)
-  );
-
-  always_ff @(posedge clk) begin
-    if (grant) begin
-      owner[new_id] <= pick;
-      owner_tag[new_id] <= ar_tag[pick];
-    end
-  end
-
-  // IDs held per client
-  always_ff @(posedge clk) begin
-    if (!por_n) begin
-      held <= '0;
-    end else begin
-      for (int unsigned c = 0; c < N_CLIENTS; c++) begin
-        held[c] <= held[c] + COUNT_W'(grant && (pick == CLIENT_W'(c)))
-            - COUNT_W'(id_done && (beat_owner == CLIENT_W'(c)));
-      end
-    end
   end
 
   // Address channel
@@ -171,7 +137,6 @@ module qh_axi_rd_arb
     end
   end
 
-  assign beat_owner = owner[beat_id];
   assign id_done = beat_valid && beat_last;
 
   always_comb begin
@@ -181,7 +146,6 @@ module qh_axi_rd_arb
 
   assign r_resp = beat_resp;
   assign r_last = beat_last;
-  assign r_tag = owner_tag[beat_id];
 
   assign error_event = beat_valid && beat_resp[1];
   assign idle = (free_count == COUNT_W'(N_IDS));

@@ -57,19 +57,18 @@ module qh_axi_wr_arb
   localparam int unsigned W_W = AXI_DW + AXI_SW + 1;
   localparam int unsigned ORDER_W = CLIENT_W + AXI_LENW;
 
-  // ID pool and owner table
-  logic id_available;
+  // ID grant
   logic [AXI_IDW-1:0] new_id;
   logic [COUNT_W-1:0] free_count;
-  logic [CLIENT_W-1:0] owner[N_IDS];
-  logic [CLIENT_TAG_W-1:0] owner_tag[N_IDS];
+
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic id_available;
   logic [N_CLIENTS-1:0][COUNT_W-1:0] held;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Arbitration
-  logic [N_CLIENTS-1:0] eligible;
-  logic [CLIENT_W-1:0] rr_next;
   logic [CLIENT_W-1:0] pick;
-  logic found;
   logic grant;
   logic aw_slice_ready;
 
@@ -91,65 +90,32 @@ module qh_axi_wr_arb
   logic [1:0] resp_code;
   logic [CLIENT_W-1:0] resp_owner;
 
-  always_comb begin
-    for (int unsigned c = 0; c < N_CLIENTS; c++) begin
-      eligible[c] = aw_valid[c] && (held[c] < CAPS[c]);
-    end
-  end
-
-  always_comb begin
-    pick  = rr_next;
-    found = 1'b0;
-    for (int unsigned k = 0; k < N_CLIENTS; k++) begin
-      if (!found && eligible[CLIENT_W'(rr_next+CLIENT_W'(k))]) begin
-        pick  = CLIENT_W'(rr_next + CLIENT_W'(k));
-        found = 1'b1;
-      end
-    end
-  end
-
-  assign grant = accept && found && id_available && aw_slice_ready && order_ready;
+  qh_axi_grant #(
+      .N_CLIENTS(N_CLIENTS),
+      .CLIENT_W (CLIENT_W),
+      .N_IDS    (N_IDS),
+      .CAPS     (CAPS)
+  ) u_grant (
+      .clk         (clk),
+      .por_n       (por_n),
+      .req_valid   (aw_valid),
+      .req_tag     (aw_tag),
+      .open        (accept && aw_slice_ready && order_ready),
+      .grant       (grant),
+      .pick        (pick),
+      .new_id      (new_id),
+      .id_available(id_available),
+      .ret_id      (resp_id),
+      .ret_done    (resp_valid),
+      .ret_owner   (resp_owner),
+      .ret_tag     (b_tag),
+      .held        (held),
+      .free_count  (free_count)
+  );
 
   always_comb begin
     aw_ready = '0;
     if (grant) aw_ready[pick] = 1'b1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!por_n) rr_next <= '0;
-    else if (grant) rr_next <= pick + 1'b1;
-  end
-
-  qh_id_pool #(
-      .DEPTH(N_IDS)
-  ) u_pool (
-      .clk       (clk),
-      .rst_n     (por_n),
-      .take      (grant),
-      .available (id_available),
-      .take_id   (new_id),
-      .give      (resp_valid),
-      .give_id   (resp_id),
-      .free_count(free_count)
-  );
-
-  always_ff @(posedge clk) begin
-    if (grant) begin
-      owner[new_id] <= pick;
-      owner_tag[new_id] <= aw_tag[pick];
-    end
-  end
-
-  // IDs held per client
-  always_ff @(posedge clk) begin
-    if (!por_n) begin
-      held <= '0;
-    end else begin
-      for (int unsigned c = 0; c < N_CLIENTS; c++) begin
-        held[c] <= held[c] + COUNT_W'(grant && (pick == CLIENT_W'(c)))
-            - COUNT_W'(resp_valid && (resp_owner == CLIENT_W'(c)));
-      end
-    end
   end
 
   // Address channel
@@ -237,7 +203,6 @@ module qh_axi_wr_arb
     end
   end
 
-  assign resp_owner = owner[resp_id];
 
   always_comb begin
     b_valid = '0;
@@ -245,7 +210,6 @@ module qh_axi_wr_arb
   end
 
   assign b_resp = resp_code;
-  assign b_tag = owner_tag[resp_id];
 
   assign error_event = resp_valid && resp_code[1];
   assign idle = (free_count == COUNT_W'(N_IDS));
