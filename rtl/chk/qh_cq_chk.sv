@@ -28,7 +28,12 @@ module qh_cq_chk
     input logic [  FLIGHT_W:0] flight_count,
     input logic [FLIGHT_W-1:0] flight_head,
     input logic [N_FLIGHT-1:0] flight_done,
-    input logic                irq_valid
+
+    input logic               irq_valid,
+    input logic               irq_ready,
+    input logic [AXI_AW+31:0] irq_payload,
+    input logic               w_valid,
+    input logic [ AXI_SW-1:0] w_strb
 );
 
   logic [FLIGHT_W-1:0] tag_age;
@@ -82,8 +87,22 @@ module qh_cq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    b_stage_valid && !b_stage_ready |=> b_stage_valid);
 
-  a_no_irq_yet :
-  assert property (@(posedge clk) disable iff (!rst_n) !irq_valid);
+  // Interrupt requests are held until the writer takes them
+  qh_hs_chk #(
+      .WIDTH(AXI_AW + 32)
+  ) u_irq_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (irq_valid),
+      .ready  (irq_ready),
+      .payload(irq_payload)
+  );
+
+  // A beat carries one 32-byte completion entry or one 8-byte notification entry
+  a_entry_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> $countones(
+      w_strb
+  ) inside {8, 32});
 
 endmodule
 
@@ -99,7 +118,7 @@ bind qh_cq qh_cq_chk u_cq_chk (
     .aw_valid     (wr.aw_valid),
     .aw_offset    (wr.aw_addr[5:0]),
     .aw_len       (wr.aw_len),
-    .b_valid      (wr.b_valid),
+    .b_valid      (wr.b_valid && !wr.b_tag[CLIENT_TAG_W-1]),
     .b_tag        (wr.b_tag[3:0]),
     .a_issue      (a_issue),
     .a_full       (a_full),
@@ -108,5 +127,9 @@ bind qh_cq qh_cq_chk u_cq_chk (
     .flight_count (flight_count),
     .flight_head  (flight_head),
     .flight_done  (flight_done),
-    .irq_valid    (irq.valid)
+    .irq_valid    (irq.valid),
+    .irq_ready    (irq.ready),
+    .irq_payload  ({irq.addr, irq.data}),
+    .w_valid      (wr.w_valid),
+    .w_strb       (wr.w_strb)
 );

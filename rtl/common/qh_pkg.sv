@@ -422,6 +422,13 @@ package qh_pkg;
   localparam int unsigned NQ_TIMER_OFF = 'h24;
   localparam int unsigned NQ_OVF_OFF = 'h28;
 
+  // CQ CTRL, NQ CI and NQ OVF fields
+  localparam int unsigned CQ_CTRL_ARM = 0;
+  localparam int unsigned CQ_CTRL_NQ_LSB = 8;
+  localparam int unsigned NQ_CI_ARM = 31;
+  localparam int unsigned NQ_OVF_FLAG = 31;
+  localparam int unsigned NQ_THRESH_RESET = 1;
+
   // Receive rings, 64 of 32 bytes
   localparam logic [AXIL_AW-1:0] REG_RRING_BASE    = 16'h4000;
   localparam int unsigned RRING_STRIDE = 'h20;
@@ -501,6 +508,30 @@ package qh_pkg;
 
   localparam int unsigned N_EVENTS = 32;
   typedef logic [N_EVENTS-1:0] qh_events_t;
+
+  // Units that raise events, one qh_events_t each at qh_host
+  typedef enum int unsigned {
+    EVS_CTX = 0,
+    EVS_SQ,
+    EVS_TX,
+    EVS_LINK,
+    EVS_RX,
+    EVS_TPT,
+    EVS_PLACE,
+    EVS_RESEQ,
+    EVS_REL,
+    EVS_CQ,
+    N_EV_UNITS
+  } qh_event_source_e;
+
+  // Units that can raise one kind on several links in a cycle, ev[kind][link]
+  typedef logic [N_EVENTS-1:0][N_LINKS-1:0] qh_link_events_t;
+
+  typedef enum int unsigned {
+    EVL_LINK = 0,
+    EVL_RX,
+    N_EV_LINK_UNITS
+  } qh_link_event_source_e;
 
   // ---------------------------------------------------------------------------
   // AXI clients of the arbiter

@@ -1,1 +1,2 @@
+rtl/cq/qh_cq_nq.sv
 rtl/cq/qh_cq.sv

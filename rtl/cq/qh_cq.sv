@@ -1,7 +1,8 @@
 // Completion queues. Entries from qh_rel and qh_reseq are taken round robin, checked against
 // the ring's free space and written as one 32-byte AXI write each, at base + (slot * 32), with
 // the phase bit of the current pass. A small in-flight table keeps issue order so that PI moves
-// over an entry only once its own B response and those of every earlier entry are back.
+// over an entry only once its own B response and those of every earlier entry are back. An armed
+// CQ then disarms and hands its number to qh_cq_nq, whose entry writes share our AXI queues.
 module qh_cq
   import qh_pkg::*;
 (
@@ -27,7 +28,12 @@ module qh_cq
   localparam int unsigned N_FLIGHT = 16;
   localparam int unsigned FLIGHT_W = $clog2(N_FLIGHT);
   localparam int unsigned CQE_W = $bits(qh_cqe_t);
-  localparam int unsigned AW_FIFO_W = BASE_W + FLIGHT_W;
+  localparam int unsigned LINE_W = AXI_AW - 6;
+  localparam int unsigned AW_FIFO_W = LINE_W + CLIENT_TAG_W;
+  localparam int unsigned W_FIFO_W = CQE_W + 4;
+  localparam int unsigned N_NQ_FLIGHT = 8;
+  localparam int unsigned NQ_FLIGHT_W = $clog2(N_NQ_FLIGHT);
+  localparam int unsigned TAG_NQ = CLIENT_TAG_W - 1;
 
   // Ring state, one row per CQ
   logic [BASE_W-1:0] base[N_CQS];
@@ -71,13 +77,33 @@ module qh_cq
   qh_cqe_t b_cqe;
   logic [BASE_W-1:0] b_addr;
 
-  // AXI queues
+  // Notification entries
+  logic notify_ready;
+  logic nq_valid;
+  logic nq_ready;
+  logic [LINE_W-1:0] nq_line;
+  logic [2:0] nq_lane;
+  logic [NQ_FLIGHT_W-1:0] nq_tag;
+  qh_nqe_t nq_entry;
+  logic nq_b_valid;
+  logic nq_overflow;
+  logic [31:0] nq_rdata;
+
+  // AXI queues, completion and notification entries in turn
+  logic fifos_ready;
+  logic pick_nq;
+  logic last_was_nq;
+  logic push_valid;
+  logic [LINE_W-1:0] push_line;
+  logic [CLIENT_TAG_W-1:0] push_tag;
+  logic [W_FIFO_W-1:0] push_w;
   logic aw_fifo_ready;
   logic w_fifo_ready;
-  logic [BASE_W-1:0] aw_line;
-  logic [FLIGHT_W-1:0] aw_flight;
-  logic w_upper;
-  qh_cqe_t w_cqe;
+  logic [LINE_W-1:0] aw_line;
+  logic w_is_nq;
+  logic [2:0] w_lane;
+  logic [CQE_W-1:0] w_payload;
+  qh_nqe_t w_nqe;
 
   // In-flight table
   logic [CQ_W-1:0] flight_cq[N_FLIGHT];
@@ -91,6 +117,9 @@ module qh_cq
 
   // Register access
   logic cq_space;
+  logic nq_space;
+  logic nq_read_q;
+  logic [31:0] cq_rdata;
   logic [CQ_W-1:0] reg_cq;
   logic [4:0] reg_offset;
 
@@ -166,8 +195,22 @@ module qh_cq
   end
 
   // Address stage, the line address is in 32-byte units here
-  assign b_addr  = b_base + BASE_W'(b_slot);
-  assign b_ready = aw_fifo_ready && w_fifo_ready;
+  assign b_addr = b_base + BASE_W'(b_slot);
+
+  // Round robin between completion and notification entries
+  assign fifos_ready = aw_fifo_ready && w_fifo_ready;
+  assign pick_nq = nq_valid && (!b_valid || !last_was_nq);
+  assign b_ready = fifos_ready && !pick_nq;
+  assign nq_ready = fifos_ready && pick_nq;
+  assign push_valid = b_valid || nq_valid;
+  assign push_line = pick_nq ? nq_line : b_addr[BASE_W-1:1];
+  assign push_tag = pick_nq ? {1'b1, (CLIENT_TAG_W - 1)'(nq_tag)} : CLIENT_TAG_W'(b_tag);
+  assign push_w = pick_nq ? {1'b1, nq_lane, CQE_W'(nq_entry)} : {1'b0, 2'b00, b_addr[0], b_cqe};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_was_nq <= 1'b0;
+    else if (push_valid && fifos_ready) last_was_nq <= pick_nq;
+  end
 
   // Both queues are pushed together, so fill levels are not needed
   /* verilator lint_off PINCONNECTEMPTY */
@@ -177,41 +220,45 @@ module qh_cq
   ) u_aw_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (b_valid && w_fifo_ready),
+      .in_valid (push_valid && w_fifo_ready),
       .in_ready (aw_fifo_ready),
-      .in_data  ({b_addr, b_tag}),
+      .in_data  ({push_line, push_tag}),
       .out_valid(wr.aw_valid),
       .out_ready(wr.aw_ready),
-      .out_data ({aw_line, aw_flight}),
+      .out_data ({aw_line, wr.aw_tag}),
       .count    ()
   );
 
   qh_fifo #(
-      .WIDTH(CQE_W + 1),
+      .WIDTH(W_FIFO_W),
       .DEPTH(4)
   ) u_w_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (b_valid && aw_fifo_ready),
+      .in_valid (push_valid && aw_fifo_ready),
       .in_ready (w_fifo_ready),
-      .in_data  ({b_addr[0], b_cqe}),
+      .in_data  (push_w),
       .out_valid(wr.w_valid),
       .out_ready(wr.w_ready),
-      .out_data ({w_upper, w_cqe}),
+      .out_data ({w_is_nq, w_lane, w_payload}),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign wr.aw_addr = {aw_line[BASE_W-1:1], 6'd0};
+  // A completion entry fills half a line, a notification entry one 8-byte lane
+  assign w_nqe = w_payload[$bits(qh_nqe_t)-1:0];
+  assign wr.aw_addr = {aw_line, 6'd0};
   assign wr.aw_len = '0;
-  assign wr.aw_tag = CLIENT_TAG_W'(aw_flight);
-  assign wr.w_data = {w_cqe, w_cqe};
-  assign wr.w_strb = w_upper ? {32'hFFFF_FFFF, 32'h0} : {32'h0, 32'hFFFF_FFFF};
+  assign wr.w_data = w_is_nq ? {8{w_nqe}} : {2{w_payload}};
+  assign wr.w_strb = w_is_nq ? AXI_SW'(8'hFF) << (8 * w_lane) :
+      (w_lane[0] ? {32'hFFFF_FFFF, 32'h0} : {32'h0, 32'hFFFF_FFFF});
   assign wr.w_last = 1'b1;
 
-  // In-flight table, retired in issue order
+  // In-flight table, retired in issue order. A retire waits while the notification queue is
+  // full, whether or not its CQ is armed, to keep the arm lookup off the ready path.
   assign done_tag = wr.b_tag[FLIGHT_W-1:0];
-  assign retire = (flight_count != '0) && flight_done[flight_head];
+  assign nq_b_valid = wr.b_valid && wr.b_tag[TAG_NQ];
+  assign retire = (flight_count != '0) && flight_done[flight_head] && notify_ready;
   assign retire_cq = flight_cq[flight_head];
 
   always_ff @(posedge clk) begin
@@ -225,7 +272,7 @@ module qh_cq
         flight_done[flight_head] <= 1'b0;
         flight_head <= flight_head + 1'b1;
       end
-      if (wr.b_valid) flight_done[done_tag] <= 1'b1;
+      if (wr.b_valid && !wr.b_tag[TAG_NQ]) flight_done[done_tag] <= 1'b1;
       if (a_issue) flight_tail <= flight_tail + 1'b1;
       flight_count <= flight_count + (FLIGHT_W + 1)'(a_issue) - (FLIGHT_W + 1)'(retire);
     end
@@ -235,8 +282,9 @@ module qh_cq
     if (a_issue) flight_cq[flight_tail] <= a_cq;
   end
 
-  // Register decode, the NQ range reads as zero for now
+  // Register decode
   assign cq_space = (regs.addr[AXIL_AW-1:11] == REG_CQ_BASE[AXIL_AW-1:11]);
+  assign nq_space = (regs.addr[AXIL_AW-1:11] == REG_NQ_BASE[AXIL_AW-1:11]);
   assign reg_cq = regs.addr[5+:CQ_W];
   assign reg_offset = regs.addr[4:0];
 
@@ -256,7 +304,10 @@ module qh_cq
     end else begin
       if (a_issue) alloc[a_cq] <= a_alloc + 1'b1;
       if (a_drop) ovf[a_cq] <= ovf[a_cq] + 1'b1;
-      if (retire) pi[retire_cq] <= pi[retire_cq] + 1'b1;
+      if (retire) begin
+        pi[retire_cq]  <= pi[retire_cq] + 1'b1;
+        arm[retire_cq] <= 1'b0;
+      end
       if (regs.wr_valid && cq_space) begin
         case (reg_offset)
           5'(CQ_BASE_LO_OFF): base[reg_cq][26:0] <= regs.wdata[31:5];
@@ -270,8 +321,8 @@ module qh_cq
           end
           5'(CQ_CI_OFF): ci[reg_cq] <= regs.wdata[IDX_W-1:0];
           5'(CQ_CTRL_OFF): begin
-            arm[reg_cq] <= regs.wdata[0];
-            nq[reg_cq]  <= regs.wdata[8+:NQ_W];
+            arm[reg_cq] <= regs.wdata[CQ_CTRL_ARM];
+            nq[reg_cq]  <= regs.wdata[CQ_CTRL_NQ_LSB+:NQ_W];
           end
           5'(CQ_OVF_OFF): ovf[reg_cq] <= '0;
           default: ;
@@ -283,23 +334,55 @@ module qh_cq
   // Register reads, data the next cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      regs.rdata <= '0;
+      cq_rdata  <= '0;
+      nq_read_q <= 1'b0;
     end else if (regs.rd_valid) begin
-      regs.rdata <= '0;
+      cq_rdata  <= '0;
+      nq_read_q <= nq_space;
       if (cq_space) begin
         case (reg_offset)
-          5'(CQ_BASE_LO_OFF): regs.rdata <= {base[reg_cq][26:0], 5'd0};
-          5'(CQ_BASE_HI_OFF): regs.rdata <= base[reg_cq][BASE_W-1:27];
-          5'(CQ_SIZE_OFF): regs.rdata <= 32'(size_log2[reg_cq]);
-          5'(CQ_PI_OFF): regs.rdata <= 32'(pi[reg_cq]);
-          5'(CQ_CI_OFF): regs.rdata <= 32'(ci[reg_cq]);
-          5'(CQ_CTRL_OFF): regs.rdata <= {19'd0, nq[reg_cq], 7'd0, arm[reg_cq]};
-          5'(CQ_OVF_OFF): regs.rdata <= 32'(ovf[reg_cq]);
+          5'(CQ_BASE_LO_OFF): cq_rdata <= {base[reg_cq][26:0], 5'd0};
+          5'(CQ_BASE_HI_OFF): cq_rdata <= base[reg_cq][BASE_W-1:27];
+          5'(CQ_SIZE_OFF): cq_rdata <= 32'(size_log2[reg_cq]);
+          5'(CQ_PI_OFF): cq_rdata <= 32'(pi[reg_cq]);
+          5'(CQ_CI_OFF): cq_rdata <= 32'(ci[reg_cq]);
+          5'(CQ_CTRL_OFF): cq_rdata <= {19'd0, nq[reg_cq], 7'd0, arm[reg_cq]};
+          5'(CQ_OVF_OFF): cq_rdata <= 32'(ovf[reg_cq]);
           default: ;
         endcase
       end
     end
   end
+
+  assign regs.rdata = nq_read_q ? nq_rdata : cq_rdata;
+
+  // Notification queues
+  qh_cq_nq #(
+      .N_FLIGHT(N_NQ_FLIGHT)
+  ) u_nq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .notify_valid(retire && arm[retire_cq]),
+      .notify_ready(notify_ready),
+      .notify_cq   (retire_cq),
+      .notify_nq   (nq[retire_cq]),
+      .out_valid   (nq_valid),
+      .out_ready   (nq_ready),
+      .out_line    (nq_line),
+      .out_lane    (nq_lane),
+      .out_tag     (nq_tag),
+      .out_nqe     (nq_entry),
+      .b_valid     (nq_b_valid),
+      .b_tag       (wr.b_tag[NQ_FLIGHT_W-1:0]),
+      .reg_wr      (regs.wr_valid && nq_space),
+      .reg_rd      (regs.rd_valid && nq_space),
+      .reg_nq      (regs.addr[6+:NQ_W]),
+      .reg_offset  (regs.addr[5:0]),
+      .reg_wdata   (regs.wdata),
+      .reg_rdata   (nq_rdata),
+      .irq         (irq),
+      .overflow    (nq_overflow)
+  );
 
   // Events
   always_ff @(posedge clk) begin
@@ -308,16 +391,12 @@ module qh_cq
     end else begin
       ev <= '0;
       ev[EV_CQ_OVERFLOW] <= a_drop;
+      ev[EV_NQ_OVERFLOW] <= nq_overflow;
     end
   end
 
-  // Notification queues are not built yet, so no interrupt is ever raised from here
-  assign irq.valid = 1'b0;
-  assign irq.addr  = '0;
-  assign irq.data  = '0;
-
+  // B responses of both kinds count as written, errors included
   logic unused_inputs;
-  assign unused_inputs = ^{cfg, irq.ready, wr.b_resp, wr.b_tag[CLIENT_TAG_W-1:FLIGHT_W],
-                           aw_line[0]};
+  assign unused_inputs = ^{cfg, wr.b_resp, wr.b_tag[TAG_NQ-1:FLIGHT_W]};
 
 endmodule

@@ -60,10 +60,11 @@ module qh_host
     output logic                m_axi_rready,
 
     // Configuration, status and events
-    output qh_cfg_t                  cfg,
-    output logic                     tpt_flush,
-    input  logic       [N_LINKS-1:0] link_up,
-    input  qh_events_t               ev,
+    output qh_cfg_t                               cfg,
+    output logic                                  tpt_flush,
+    input  logic            [        N_LINKS-1:0] link_up,
+    input  qh_events_t      [     N_EV_UNITS-1:0] ev,
+    input  qh_link_events_t [N_EV_LINK_UNITS-1:0] ev_link,
 
     // Units
     qh_db_if.host        db,
@@ -99,9 +100,11 @@ module qh_host
   logic rd_idle;
   logic wr_idle;
 
-  // Events
+  // Events, the host's own in the last unit slot
   qh_events_t local_events;
-  qh_events_t events_q;
+  qh_events_t [N_EV_UNITS:0] unit_events_q;
+  qh_link_events_t [N_EV_LINK_UNITS-1:0] link_events_q;
+  qh_events_t events_any;
   logic [4:0] int_set;
   logic db_event;
   logic db_overflow_event;
@@ -175,18 +178,32 @@ module qh_host
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) events_q <= '0;
-    else events_q <= ev | local_events;
+    if (!rst_n) begin
+      unit_events_q <= '0;
+      link_events_q <= '0;
+    end else begin
+      unit_events_q <= {local_events, ev};
+      link_events_q <= ev_link;
+    end
+  end
+
+  // Any raise of a kind, for the interrupt status
+  always_comb begin
+    events_any = '0;
+    for (int unsigned u = 0; u <= N_EV_UNITS; u++) events_any |= unit_events_q[u];
+    for (int unsigned u = 0; u < N_EV_LINK_UNITS; u++) begin
+      for (int unsigned e = 0; e < N_EVENTS; e++) events_any[e] |= |link_events_q[u][e];
+    end
   end
 
   // Interrupt status sources
   always_comb begin
     int_set = '0;
-    int_set[INT_CQ_OVERFLOW] = events_q[EV_CQ_OVERFLOW];
-    int_set[INT_NQ_OVERFLOW] = events_q[EV_NQ_OVERFLOW];
-    int_set[INT_AXI_ERROR] = events_q[EV_AXI_RD_ERROR] || events_q[EV_AXI_WR_ERROR];
-    int_set[INT_CONN_ERROR] = events_q[EV_RETRY_EXCEEDED] || events_q[EV_CONN_ERROR];
-    int_set[INT_DB_OVERFLOW] = events_q[EV_DB_OVERFLOW];
+    int_set[INT_CQ_OVERFLOW] = events_any[EV_CQ_OVERFLOW];
+    int_set[INT_NQ_OVERFLOW] = events_any[EV_NQ_OVERFLOW];
+    int_set[INT_AXI_ERROR] = events_any[EV_AXI_RD_ERROR] || events_any[EV_AXI_WR_ERROR];
+    int_set[INT_CONN_ERROR] = events_any[EV_RETRY_EXCEEDED] || events_any[EV_CONN_ERROR];
+    int_set[INT_DB_OVERFLOW] = events_any[EV_DB_OVERFLOW];
   end
 
   qh_host_regs u_regs (
@@ -238,12 +255,13 @@ module qh_host
   );
 
   qh_host_stats u_stats (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .events  (events_q),
-      .clear   (stat_clear),
-      .rd_index(stat_index),
-      .rd_data (stat_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .unit_events(unit_events_q),
+      .link_events(link_events_q),
+      .clear      (stat_clear),
+      .rd_index   (stat_index),
+      .rd_data    (stat_data)
   );
 
   qh_host_inline u_inline (

@@ -91,10 +91,22 @@ module qh_rnic
   qh_events_t ev_reseq;
   qh_events_t ev_rel;
   qh_events_t ev_cq;
-  qh_events_t ev_all;
+  qh_events_t [N_EV_UNITS-1:0] ev_units;
+  qh_link_events_t [N_EV_LINK_UNITS-1:0] ev_links;
 
-  assign ev_all = ev_ctx | ev_sq | ev_tx | ev_link | ev_rx | ev_tpt | ev_place | ev_reseq | ev_rel |
-      ev_cq;
+  assign ev_units[EVS_CTX] = ev_ctx;
+  assign ev_units[EVS_SQ] = ev_sq;
+  assign ev_units[EVS_TX] = ev_tx;
+  assign ev_units[EVS_LINK] = ev_link;
+  assign ev_units[EVS_RX] = ev_rx;
+  assign ev_units[EVS_TPT] = ev_tpt;
+  assign ev_units[EVS_PLACE] = ev_place;
+  assign ev_units[EVS_RESEQ] = ev_reseq;
+  assign ev_units[EVS_REL] = ev_rel;
+  assign ev_units[EVS_CQ] = ev_cq;
+
+  // qh_link and qh_rx still raise their per-link kinds once on ev_link and ev_rx
+  assign ev_links = '0;
 
   // Host memory clients
   qh_axi_rd_if rd_ctx ();
@@ -198,7 +210,8 @@ module qh_rnic
       .cfg           (cfg),
       .tpt_flush     (tpt_flush),
       .link_up       (link_up),
-      .ev            (ev_all),
+      .ev            (ev_units),
+      .ev_link       (ev_links),
       .db            (db),
       .inl           (inl),
       .rd_ctx        (rd_ctx),

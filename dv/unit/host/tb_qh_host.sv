@@ -62,6 +62,20 @@ module tb_qh_host;
   logic tpt_flush;
   logic [N_LINKS-1:0] link_up = 4'b1010;
   qh_events_t ev_cq;
+  qh_events_t ev_tb[N_EV_UNITS];
+  qh_events_t [N_EV_UNITS-1:0] ev_units;
+  qh_link_events_t [N_EV_LINK_UNITS-1:0] ev_links;
+
+  // Units other than qh_cq are driven by the tests
+  initial begin
+    foreach (ev_tb[u]) ev_tb[u] = '0;
+    ev_links = '0;
+  end
+
+  always_comb begin
+    for (int u = 0; u < N_EV_UNITS; u++) ev_units[u] = ev_tb[u];
+    ev_units[EVS_CQ] = ev_cq;
+  end
 
   qh_axi_rd_if rd_ctx ();
   qh_axi_rd_if rd_sq ();
@@ -134,7 +148,8 @@ module tb_qh_host;
       .cfg           (cfg),
       .tpt_flush     (tpt_flush),
       .link_up       (link_up),
-      .ev            (ev_cq),
+      .ev            (ev_units),
+      .ev_link       (ev_links),
       .db            (db),
       .inl           (inl),
       .rd_ctx        (rd_ctx),
@@ -539,6 +554,80 @@ module tb_qh_host;
     end
     check(guard < 20000, "traffic drained");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Write log of the AXI master: when each AW and first W beat were first presented and when
+  // the B response came back, in cycles
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [AXI_AW-1:0] addr;
+    logic [AXI_IDW-1:0] id;
+    longint aw_start;
+    longint w_start;
+    longint b_cycle;
+    logic [AXI_DW-1:0] data;
+    logic [AXI_SW-1:0] strb;
+  } write_t;
+
+  longint cycle = 0;
+  write_t writes[$];
+  int unsigned write_of_id[AXI_MAX_WR];
+  longint aw_first = -1;
+  longint w_first = -1;
+  bit w_mid_burst = 0;
+  int unsigned w_bursts_seen = 0;
+  longint w_starts[$];
+  logic [AXI_DW-1:0] w_datas[$];
+  logic [AXI_SW-1:0] w_strbs[$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // The master valids are unknown until the first edge with por_n low
+  always @(posedge clk) begin
+    if (por_n) log_write_channels();
+  end
+
+  task automatic log_write_channels();
+    if (m_awvalid && aw_first < 0) aw_first = cycle;
+    if (m_awvalid && m_awready) begin
+      write_t w;
+      w.addr = m_awaddr;
+      w.id = m_awid;
+      w.aw_start = aw_first;
+      w.w_start = -1;
+      w.b_cycle = -1;
+      w.data = '0;
+      w.strb = '0;
+      write_of_id[m_awid] = writes.size();
+      writes.push_back(w);
+      aw_first = -1;
+    end
+    if (m_wvalid && !w_mid_burst && w_first < 0) w_first = cycle;
+    if (m_wvalid && m_wready) begin
+      if (!w_mid_burst) begin
+        w_starts.push_back(w_first);
+        w_datas.push_back(m_wdata);
+        w_strbs.push_back(m_wstrb);
+        w_first = -1;
+      end
+      w_mid_burst = !m_wlast;
+    end
+    while (w_bursts_seen < writes.size() && w_starts.size() != 0) begin
+      writes[w_bursts_seen].w_start = w_starts.pop_front();
+      writes[w_bursts_seen].data = w_datas.pop_front();
+      writes[w_bursts_seen].strb = w_strbs.pop_front();
+      w_bursts_seen++;
+    end
+    if (m_bvalid && m_bready) writes[write_of_id[m_bid]].b_cycle = cycle;
+  endtask
+
+  // The first cycle in which any part of a write was presented
+  function automatic longint write_first(input write_t w);
+    return (w.w_start >= 0 && w.w_start < w.aw_start) ? w.w_start : w.aw_start;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Tests

@@ -130,8 +130,11 @@
     $display("forwarded registers");
     write_reg(REG_CTX_CMD, 32'h8000_0042);
     expect_reg(REG_CTX_CMD_STATUS, {16'hC7C7, REG_CTX_CMD_STATUS});
-    expect_reg(REG_RRING_BASE + 16'h7F0, {16'hA9A9, REG_RRING_BASE + 16'h7F0});
+    expect_reg(REG_RRING_BASE + 16'h7F0, 32'h0);
     write_reg(REG_RRING_BASE + 16'h10, 32'h0000_1234);
+    expect_reg(REG_RRING_BASE + 16'h10, {16'hA9A9, REG_RRING_BASE + 16'h10});
+    expect_reg(REG_RRING_BASE + 16'h30, 32'h0);
+    expect_reg(REG_RRING_BASE + 16'h14, {16'hA9A9, REG_RRING_BASE + 16'h14});
     expect_reg(REG_NQ_BASE + 16'h4, 32'h0);
     check(ctx_wr_addr.size() == 1 && ctx_wr_addr[0] == REG_CTX_CMD &&
           ctx_wr_data[0] == 32'h8000_0042, "CTX_CMD forwarded");
@@ -295,6 +298,14 @@
     wait_cycles(300);
     expect_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_PI_OFF), 32'd4);
     check(cqe_taken.size() == 4, "four entries taken");
+
+    // The armed CQ notified its disabled NQ 10 once, which dropped the entry
+    expect_reg(REG_CQ_BASE + 16'(5 * CQ_STRIDE + CQ_CTRL_OFF), 32'h0000_0A00);
+    expect_reg(REG_NQ_BASE + 16'(10 * NQ_STRIDE + NQ_OVF_OFF), 32'h8000_0001);
+    expect_reg(stat_addr(EV_NQ_OVERFLOW), 32'd1);
+    expect_reg(REG_INT_STATUS, 32'h1 << INT_NQ_OVERFLOW);
+    write_reg(REG_INT_STATUS, 32'h1 << INT_NQ_OVERFLOW);
+    write_reg(REG_NQ_BASE + 16'(10 * NQ_STRIDE + NQ_OVF_OFF), 32'h0);
     foreach (cqe_taken[i]) begin
       qh_cqe_t e = cqe_taken[i].cqe;
       e.phase = 1'b1;
@@ -411,6 +422,10 @@
     u_mem.lat_min = 100;
     u_mem.lat_max = 400;
     zero_before = u_mem.zero_strobe_beats;
+    write_reg(REG_RRING_BASE + 16'hA8, 32'h0000_0077);
+    write_reg(nq_reg(30, NQ_THRESH_OFF), 32'd9);
+    write_reg(cq_reg(40, CQ_CTRL_OFF), 32'h0000_1F01);
+    expect_reg(REG_RRING_BASE + 16'hA8, {16'hA9A9, REG_RRING_BASE + 16'hA8});
     set_traffic(1);
     wait_cycles(1500);
 
@@ -437,6 +452,9 @@
     lite_read(REG_WINDOW, value, resp);
     check(value == 32'd256 && resp == 2'b00, "first read after reset");
     check(u_host.drain_q, "still draining");
+    expect_reg(REG_RRING_BASE + 16'hA8, 32'h0);
+    expect_reg(nq_reg(30, NQ_THRESH_OFF), 32'd1);
+    expect_reg(cq_reg(40, CQ_CTRL_OFF), 32'h0);
     set_traffic(1);
     wait_cycles(3000);
     set_traffic(0);
@@ -449,6 +467,457 @@
     check(u_mem.aw_count == u_mem.w_bursts, "every address has its full burst");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Notification queues and their interrupts
+  // ---------------------------------------------------------------------------
+
+  // Rings and interrupt words of these tests, one region each
+  localparam logic [AXI_AW-1:0] CQ_RINGS = 64'h0000_0007_0000_0000;
+  localparam logic [AXI_AW-1:0] NQ_RINGS = 64'h0000_0008_0000_0000;
+  localparam logic [AXI_AW-1:0] INT_WORDS = 64'h0000_0009_0000_0000;
+
+  // With the interrupt writer and the arbiter idle
+  localparam int unsigned COUNT_LATENCY = 8;
+  localparam int unsigned TIMER_SLACK = 40;
+
+  function automatic logic [AXIL_AW-1:0] cq_reg(input int unsigned q, input int unsigned offset);
+    return REG_CQ_BASE + AXIL_AW'(q * CQ_STRIDE + offset);
+  endfunction
+
+  function automatic logic [AXIL_AW-1:0] nq_reg(input int unsigned n, input int unsigned offset);
+    return REG_NQ_BASE + AXIL_AW'(n * NQ_STRIDE + offset);
+  endfunction
+
+  function automatic logic [AXI_AW-1:0] cq_ring(input int unsigned q);
+    return CQ_RINGS + AXI_AW'(q) * 64'h1_0000;
+  endfunction
+
+  function automatic logic [AXI_AW-1:0] nq_ring(input int unsigned n);
+    return NQ_RINGS + AXI_AW'(n) * 64'h1_0000;
+  endfunction
+
+  function automatic logic [AXI_AW-1:0] int_word(input int unsigned n);
+    return INT_WORDS + AXI_AW'(n) * 64'h100 + 64'h24;
+  endfunction
+
+  task automatic setup_cq(input int unsigned q, input int unsigned size_log2);
+    logic [AXI_AW-1:0] base = cq_ring(q);
+    write_reg(cq_reg(q, CQ_BASE_LO_OFF), base[31:0]);
+    write_reg(cq_reg(q, CQ_BASE_HI_OFF), base[63:32]);
+    write_reg(cq_reg(q, CQ_SIZE_OFF), 32'(size_log2));
+  endtask
+
+  task automatic arm_cq(input int unsigned q, input int unsigned n);
+    write_reg(cq_reg(q, CQ_CTRL_OFF), (32'(n) << CQ_CTRL_NQ_LSB) | (32'h1 << CQ_CTRL_ARM));
+  endtask
+
+  task automatic setup_nq(input int unsigned n, input int unsigned size_log2,
+                          input int unsigned thresh, input int unsigned timer);
+    logic [AXI_AW-1:0] base = nq_ring(n);
+    logic [AXI_AW-1:0] addr = int_word(n);
+    write_reg(nq_reg(n, NQ_BASE_LO_OFF), base[31:0]);
+    write_reg(nq_reg(n, NQ_BASE_HI_OFF), base[63:32]);
+    write_reg(nq_reg(n, NQ_INT_ADDR_LO_OFF), addr[31:0]);
+    write_reg(nq_reg(n, NQ_INT_ADDR_HI_OFF), addr[63:32]);
+    write_reg(nq_reg(n, NQ_INT_DATA_OFF), 32'h1A00_0000 | 32'(n));
+    write_reg(nq_reg(n, NQ_THRESH_OFF), 32'(thresh));
+    write_reg(nq_reg(n, NQ_TIMER_OFF), 32'(timer));
+    write_reg(nq_reg(n, NQ_SIZE_OFF), 32'(size_log2));
+  endtask
+
+  function automatic logic [63:0] mem_nqe(input int unsigned n, input int unsigned slot);
+    logic [AXI_AW-1:0] addr = nq_ring(n) + AXI_AW'(8 * slot);
+    logic [AXI_DW-1:0] line = u_mem.read_line(addr[AXI_AW-1:6]);
+    return line[addr[5:3]*64+:64];
+  endfunction
+
+  function automatic logic [63:0] nqe_value(input int unsigned q, input bit phase);
+    return {phase, 57'd0, 6'(q)};
+  endfunction
+
+  function automatic bit in_region(input logic [AXI_AW-1:0] addr, input logic [AXI_AW-1:0] base);
+    return addr[AXI_AW-1:32] == base[AXI_AW-1:32];
+  endfunction
+
+  // Writes logged from index first on the line of addr
+  function automatic int unsigned writes_to(input logic [AXI_AW-1:0] addr,
+                                            input int unsigned first);
+    int unsigned n = 0;
+    for (int unsigned i = first; i < writes.size(); i++) begin
+      if (writes[i].addr[AXI_AW-1:6] == addr[AXI_AW-1:6]) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int last_write_to(input logic [AXI_AW-1:0] addr, input int unsigned first);
+    int found = -1;
+    for (int unsigned i = first; i < writes.size(); i++) begin
+      if (writes[i].addr[AXI_AW-1:6] == addr[AXI_AW-1:6]) found = int'(i);
+    end
+    return found;
+  endfunction
+
+  // The B cycle of the newest notification entry written to NQ n from index first on
+  function automatic longint last_nqe_b(input int unsigned n, input int unsigned first);
+    longint b = -1;
+    for (int unsigned i = first; i < writes.size(); i++) begin
+      if (writes[i].addr[AXI_AW-1:16] == nq_ring(n) >> 16) b = writes[i].b_cycle;
+    end
+    return b;
+  endfunction
+
+  // Until every logged write has its B response and 40 quiet cycles have passed
+  task automatic wait_writes_done();
+    int unsigned quiet = 0;
+    int unsigned seen = writes.size();
+    int unsigned waited = 0;
+    while (quiet < 40 && waited < 5000) begin
+      bit open = 0;
+      @(negedge clk);
+      waited++;
+      foreach (writes[i]) if (writes[i].b_cycle < 0) open = 1;
+      if (open || writes.size() != seen) quiet = 0;
+      else quiet++;
+      seen = writes.size();
+    end
+    check(waited < 5000, "writes settled");
+  endtask
+
+  task automatic wait_write(input logic [AXI_AW-1:0] addr, input int unsigned first,
+                            input int unsigned count, input int unsigned limit);
+    int unsigned waited = 0;
+    while (writes_to(addr, first) < count && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  // Each entry is presented on AXI only after the B response of what it reports: a notification
+  // entry after its completion entry, an interrupt after every notification entry of its NQ
+  // before it. The tests space their entries, so every earlier write is a covered one.
+  task automatic check_order(input int unsigned first);
+    int unsigned checked = 0;
+    for (int unsigned j = first; j < writes.size(); j++) begin
+      write_t w = writes[j];
+      if (in_region(w.addr, NQ_RINGS)) begin
+        logic [63:0] entry = w.data[w.addr[5:3]*64+:64];
+        int unsigned q = int'(entry[CQ_W-1:0]);
+        for (int i = int'(j) - 1; i >= int'(first); i--) begin
+          if (writes[i].addr[AXI_AW-1:16] == cq_ring(q) >> 16) begin
+            check(writes[i].b_cycle >= 0 && writes[i].b_cycle < write_first(w),
+                  $sformatf("NQ entry for CQ %0d presented at %0d, its CQ entry's B at %0d", q,
+                            write_first(w), writes[i].b_cycle));
+            checked++;
+            break;
+          end
+        end
+      end
+      if (in_region(w.addr, INT_WORDS)) begin
+        int unsigned n = int'(w.addr[15:8]);
+        for (int unsigned i = first; i < j; i++) begin
+          if (writes[i].addr[AXI_AW-1:16] == nq_ring(n) >> 16) begin
+            check(writes[i].b_cycle >= 0 && writes[i].b_cycle < write_first(w),
+                  $sformatf("NQ %0d interrupt presented at %0d, an entry's B at %0d", n,
+                            write_first(w), writes[i].b_cycle));
+            checked++;
+          end
+        end
+      end
+    end
+    check(checked > 0, "ordering checked on some writes");
+    $display("  %0d write orderings checked", checked);
+  endtask
+
+  // Interrupt writes carry the NQ's data in the lane of its address
+  task automatic check_interrupts(input int unsigned n, input int unsigned first,
+                                  input int unsigned expected);
+    int unsigned seen = 0;
+    logic [AXI_AW-1:0] addr = int_word(n);
+    for (int unsigned i = first; i < writes.size(); i++) begin
+      if (writes[i].addr[AXI_AW-1:6] != addr[AXI_AW-1:6]) continue;
+      seen++;
+      check(writes[i].addr[5:0] == 6'd0 && writes[i].strb == (64'hF << (4 * addr[5:2])) &&
+            writes[i].data[addr[5:2]*32+:32] == (32'h1A00_0000 | 32'(n)),
+            $sformatf("NQ %0d interrupt write shape", n));
+    end
+    check(seen == expected, $sformatf("NQ %0d: %0d interrupts, expected %0d", n, seen, expected));
+  endtask
+
+  task automatic test_nq_entries();
+    logic [AXI_AW-1:0] error_addr = INT_WORDS + 64'h1_0000_1008;
+    int unsigned first = writes.size();
+    $display("notification entries");
+    write_reg(REG_CTRL, 32'h3);
+    write_reg(REG_INT_STATUS, 32'h1F);
+    setup_cq(12, 4);
+    setup_cq(13, 4);
+    setup_nq(3, 2, 1, 0);
+    expect_reg(nq_reg(3, NQ_BASE_LO_OFF), nq_ring(3) & 32'hFFFF_FFF8);
+    expect_reg(nq_reg(3, NQ_BASE_HI_OFF), 32'h8);
+    expect_reg(nq_reg(3, NQ_SIZE_OFF), 32'd2);
+    expect_reg(nq_reg(3, NQ_INT_ADDR_LO_OFF), int_word(3) & 32'hFFFF_FFFF);
+    expect_reg(nq_reg(3, NQ_INT_ADDR_HI_OFF), 32'h9);
+    expect_reg(nq_reg(3, NQ_INT_DATA_OFF), 32'h1A00_0003);
+    expect_reg(nq_reg(3, NQ_THRESH_OFF), 32'd1);
+    expect_reg(nq_reg(3, NQ_TIMER_OFF), 32'd0);
+    expect_reg(nq_reg(3, NQ_CI_OFF), 32'h8000_0000);
+    arm_cq(12, 3);
+    expect_reg(cq_reg(12, CQ_CTRL_OFF), 32'h0000_0301);
+
+    // One completion, one notification entry, one interrupt
+    push_rel(6'd12, random_cqe());
+    wait_writes_done();
+    expect_reg(cq_reg(12, CQ_PI_OFF), 32'd1);
+    expect_reg(cq_reg(12, CQ_CTRL_OFF), 32'h0000_0300);
+    expect_reg(nq_reg(3, NQ_PI_OFF), 32'd1);
+    check(mem_nqe(3, 0) == nqe_value(12, 1), "first notification entry");
+    check_interrupts(3, first, 1);
+    expect_reg(nq_reg(3, NQ_CI_OFF), 32'h0);
+
+    // Without a re-arm the CQ stays silent
+    push_reseq(6'd12, random_cqe());
+    wait_writes_done();
+    expect_reg(cq_reg(12, CQ_PI_OFF), 32'd2);
+    expect_reg(nq_reg(3, NQ_PI_OFF), 32'd1);
+
+    // Two CQs share the NQ while its interrupt is disarmed
+    arm_cq(12, 3);
+    arm_cq(13, 3);
+    push_rel(6'd13, random_cqe());
+    wait_writes_done();
+    push_reseq(6'd12, random_cqe());
+    wait_writes_done();
+    expect_reg(nq_reg(3, NQ_PI_OFF), 32'd3);
+    check(mem_nqe(3, 1) == nqe_value(13, 1), "entry of CQ 13");
+    check(mem_nqe(3, 2) == nqe_value(12, 1), "entry of CQ 12");
+    check_interrupts(3, first, 1);
+
+    // A CI write with the arm bit interrupts at once for the waiting entries
+    write_reg(nq_reg(3, NQ_CI_OFF), 32'h8000_0000);
+    wait_cycles(100);
+    check_interrupts(3, first, 2);
+    write_reg(nq_reg(3, NQ_CI_OFF), 32'h0000_0003);
+    expect_reg(nq_reg(3, NQ_CI_OFF), 32'h0000_0003);
+
+    // Slot 3 ends the first pass, slot 0 starts the second with phase 0
+    arm_cq(13, 3);
+    push_rel(6'd13, random_cqe());
+    wait_writes_done();
+    arm_cq(13, 3);
+    push_rel(6'd13, random_cqe());
+    wait_writes_done();
+    expect_reg(nq_reg(3, NQ_PI_OFF), 32'd5);
+    check(mem_nqe(3, 3) == nqe_value(13, 1), "last slot of the first pass");
+    check(mem_nqe(3, 0) == nqe_value(13, 0), "first slot of the second pass");
+    check_interrupts(3, first, 2);
+
+    // Full ring: two more fit and the third is dropped, flagged and counted
+    write_reg(REG_INT_ADDR_LO, error_addr[31:0]);
+    write_reg(REG_INT_ADDR_HI, error_addr[63:32]);
+    write_reg(REG_INT_DATA, 32'hE000_0001);
+    write_reg(REG_INT_ENABLE, 32'h1 << INT_NQ_OVERFLOW);
+    for (int i = 0; i < 3; i++) begin
+      arm_cq(12, 3);
+      push_rel(6'd12, random_cqe());
+      wait_writes_done();
+    end
+    expect_reg(cq_reg(12, CQ_PI_OFF), 32'd6);
+    expect_reg(nq_reg(3, NQ_PI_OFF), 32'd7);
+    check(mem_nqe(3, 1) == nqe_value(12, 0), "second pass, slot 1");
+    check(mem_nqe(3, 2) == nqe_value(12, 0), "second pass, slot 2");
+    check(mem_nqe(3, 3) == nqe_value(13, 1), "slot 3 not overwritten by the dropped entry");
+    expect_reg(nq_reg(3, NQ_OVF_OFF), 32'h8000_0001);
+    expect_reg(stat_addr(EV_NQ_OVERFLOW), 32'd1);
+    expect_reg(REG_INT_STATUS, 32'h1 << INT_NQ_OVERFLOW);
+    check(writes_to(error_addr, first) == 1 && mem_word(error_addr) == 32'hE000_0001,
+          "error interrupt for the overflow");
+    write_reg(nq_reg(3, NQ_OVF_OFF), 32'h0);
+    expect_reg(nq_reg(3, NQ_OVF_OFF), 32'h0);
+    write_reg(REG_INT_STATUS, 32'h1F);
+    write_reg(REG_INT_ENABLE, 32'h0);
+    check_interrupts(3, first, 2);
+    check_order(first);
+  endtask
+
+  task automatic test_nq_coalescing();
+    int unsigned first = writes.size();
+    int last;
+    longint latency;
+    longint entry_b;
+    $display("interrupt coalescing");
+    for (int q = 20; q < 32; q++) setup_cq(q, 2);
+
+    // By count: the fourth entry fires
+    setup_nq(7, 4, 4, 0);
+    for (int q = 20; q < 23; q++) begin
+      arm_cq(q, 7);
+      push_rel(6'(q), random_cqe());
+      wait_writes_done();
+    end
+    wait_cycles(300);
+    check_interrupts(7, first, 0);
+    arm_cq(23, 7);
+    push_rel(6'(23), random_cqe());
+    wait_write(int_word(7), first, 1, 1000);
+    last = last_write_to(int_word(7), first);
+    check(last >= 0, "count interrupt written");
+    if (last >= 0) begin
+      latency = write_first(writes[last]) - last_nqe_b(7, first);
+      $display("  count interrupt %0d cycles after the B of the fourth entry", latency);
+      check(latency > 0 && latency <= longint'(COUNT_LATENCY), "count interrupt latency");
+    end
+    expect_reg(nq_reg(7, NQ_PI_OFF), 32'd4);
+    check_interrupts(7, first, 1);
+
+    // By timer: one entry fires TIMER cycles after its B response
+    setup_nq(8, 4, 100, 500);
+    arm_cq(24, 8);
+    push_rel(6'(24), random_cqe());
+    wait_write(int_word(8), first, 1, 2000);
+    last = last_write_to(int_word(8), first);
+    check(last >= 0, "timer interrupt written");
+    if (last >= 0) begin
+      latency = write_first(writes[last]) - last_nqe_b(8, first);
+      $display("  timer interrupt %0d cycles after the B of its entry, TIMER 500", latency);
+      check(latency >= 500 && latency <= 500 + longint'(TIMER_SLACK), "timer interrupt latency");
+    end
+
+    // A later entry does not restart the timer
+    write_reg(nq_reg(8, NQ_CI_OFF), 32'h8000_0001);
+    arm_cq(25, 8);
+    push_rel(6'(25), random_cqe());
+    wait_writes_done();
+    entry_b = last_nqe_b(8, first);
+    while (cycle < entry_b + 150) @(negedge clk);
+    arm_cq(26, 8);
+    push_rel(6'(26), random_cqe());
+    wait_write(int_word(8), first, 2, 2000);
+    last = last_write_to(int_word(8), first);
+    check(writes_to(int_word(8), first) == 2, "second timer interrupt written");
+    if (last >= 0) begin
+      latency = write_first(writes[last]) - entry_b;
+      $display("  timer interrupt %0d cycles after the B of the older of two entries", latency);
+      check(latency >= 500 && latency <= 500 + longint'(TIMER_SLACK), "timer runs from the older");
+    end
+
+    // An expired timer waits for the re-arm and then fires at once
+    arm_cq(27, 8);
+    push_rel(6'(27), random_cqe());
+    wait_cycles(900);
+    check_interrupts(8, first, 2);
+    write_reg(nq_reg(8, NQ_CI_OFF), 32'h0000_0003);
+    wait_cycles(100);
+    check_interrupts(8, first, 2);
+    write_reg(nq_reg(8, NQ_CI_OFF), 32'h8000_0003);
+    wait_cycles(TIMER_SLACK + 20);
+    check_interrupts(8, first, 3);
+
+    // TIMER 0 turns the timer off
+    write_reg(nq_reg(8, NQ_TIMER_OFF), 32'd0);
+    write_reg(nq_reg(8, NQ_CI_OFF), 32'h8000_0004);
+    arm_cq(28, 8);
+    push_rel(6'(28), random_cqe());
+    wait_cycles(2000);
+    check_interrupts(8, first, 3);
+    expect_reg(nq_reg(8, NQ_PI_OFF), 32'd5);
+
+    // THRESH 0 counts as 1
+    write_reg(nq_reg(8, NQ_THRESH_OFF), 32'd0);
+    wait_cycles(TIMER_SLACK + 20);
+    check_interrupts(8, first, 4);
+    check_interrupts(7, first, 1);
+    check_order(first);
+  endtask
+
+  // Events of one kind from several units and links in one cycle all count
+  task automatic test_event_counts();
+    int unsigned expected[N_EVENTS];
+    int unsigned raised;
+    logic [31:0] value;
+    logic [1:0] resp;
+    $display("simultaneous events");
+    write_reg(REG_CTRL, 32'h3);
+    wait_cycles(4);
+    foreach (expected[e]) expected[e] = 0;
+
+    // Every source at once on two kinds
+    @(negedge clk);
+    for (int u = 0; u < N_EV_UNITS; u++) if (u != EVS_CQ) ev_tb[u][EV_DROP_BUSY] = 1'b1;
+    ev_tb[EVS_LINK][EV_DROP_FRAMING] = 1'b1;
+    ev_links[EVL_RX][EV_DROP_BUSY] = 4'b1011;
+    ev_links[EVL_LINK][EV_DROP_FRAMING] = 4'b1111;
+    ev_links[EVL_RX][EV_DROP_FRAMING] = 4'b0100;
+    @(negedge clk);
+    foreach (ev_tb[u]) ev_tb[u] = '0;
+    ev_links = '0;
+    expected[EV_DROP_BUSY] += N_EV_UNITS - 1 + 3;
+    expected[EV_DROP_FRAMING] += 1 + 4 + 1;
+
+    // Random raises on every source for a while
+    for (int c = 0; c < 400; c++) begin
+      @(negedge clk);
+      for (int u = 0; u < N_EV_UNITS; u++) begin
+        if (u == EVS_CQ) continue;
+        for (int e = EV_TX_PKT; e < N_EVENTS; e++) begin
+          if (e == EV_AXI_RD_ERROR || e == EV_AXI_WR_ERROR) continue;
+          ev_tb[u][e] = ($urandom % 5 == 0);
+          expected[e] += ev_tb[u][e];
+        end
+      end
+      for (int u = 0; u < N_EV_LINK_UNITS; u++) begin
+        for (int e = EV_TX_PKT; e < N_EVENTS; e++) begin
+          if (e == EV_AXI_RD_ERROR || e == EV_AXI_WR_ERROR) continue;
+          ev_links[u][e] = 4'($urandom);
+          expected[e] += $countones(ev_links[u][e]);
+        end
+      end
+    end
+    @(negedge clk);
+    foreach (ev_tb[u]) ev_tb[u] = '0;
+    ev_links = '0;
+    wait_cycles(4);
+    for (int e = 0; e < N_EVENTS; e++) begin
+      lite_read(stat_addr(e), value, resp);
+      check(value == expected[e], $sformatf("counter %0d reads %0d, %0d raised", e, value,
+                                            expected[e]));
+    end
+    raised = expected[EV_DROP_BUSY];
+    $display("  %0d busy drops, %0d framing drops counted", raised, expected[EV_DROP_FRAMING]);
+
+    // A clear empties every counter
+    @(negedge clk);
+    ev_links[EVL_RX][EV_DROP_BUSY] = 4'b1111;
+    @(negedge clk);
+    ev_links = '0;
+    write_reg(REG_CTRL, 32'h3);
+    wait_cycles(4);
+    for (int e = 0; e < N_EVENTS; e++) expect_reg(stat_addr(e), 32'h0);
+    write_reg(REG_INT_STATUS, 32'h1F);
+  endtask
+
+  // Every CQ, NQ and receive-ring register after reset
+  task automatic test_unit_reset_values();
+    $display("unit register reset values");
+    for (int unsigned q = 0; q < N_CQS; q++) begin
+      for (int unsigned offset = 0; offset < CQ_STRIDE; offset += 4) begin
+        expect_reg(cq_reg(q, offset), 32'h0);
+      end
+    end
+    for (int unsigned n = 0; n < N_NQS; n++) begin
+      for (int unsigned offset = 0; offset < NQ_STRIDE; offset += 4) begin
+        logic [31:0] expected = '0;
+        if (offset == NQ_CI_OFF) expected = 32'h8000_0000;
+        if (offset == NQ_THRESH_OFF) expected = 32'd1;
+        expect_reg(nq_reg(n, offset), expected);
+      end
+    end
+    for (int unsigned r = 0; r < N_RRINGS; r++) begin
+      for (int unsigned offset = 0; offset < 20; offset += 4) begin
+        expect_reg(REG_RRING_BASE + AXIL_AW'(r * RRING_STRIDE + offset), 32'h0);
+      end
+    end
+  endtask
+
   initial begin
     repeat (5) @(negedge clk);
     por_n = 1'b1;
@@ -459,11 +928,15 @@
     check(!arready, "slave not ready in the cycle reset ends");
 
     test_reset_values();
+    test_unit_reset_values();
     test_registers();
     lite_random_ready = 1'b1;
     test_doorbells();
     test_inline();
     test_cq();
+    test_nq_entries();
+    test_nq_coalescing();
+    test_event_counts();
     test_traffic();
     test_reset_in_traffic();
 
