@@ -747,7 +747,7 @@ Bits      Field        Meaning
 47:32     credit_rsp   cumulative credit count of VC 1
 ========= ============ ===================================================================
 
-Idle and marker flits are ignored on receipt in this release.
+Idle flits are ignored on receipt. Bundling markers are described under Paths.
 
 Links
 -----
@@ -763,9 +763,13 @@ is not zero, where ``limit_v`` is the last count it received and ``sent_v`` coun
 on that VC since its count restart. It may stop between any two flits of a frame. A credit flit
 received in cycle ``c`` can release data from cycle ``c + 2``.
 
+On a path of several links every data flit is charged to the credit of the path's first link,
+whichever link carries it, because the receiver writes the whole frame into that link's buffer.
+Credit flits still run on every link, each carrying the counts of its own link's buffers.
+
 A receiver sends a credit flit when a count has changed and 16 cycles have passed since the
 last one, when 256 cycles have passed since the last one, and right after the handshake.
-Control flits go ahead of data in the order init acknowledge, init, credit.
+Control flits go ahead of data in the order init acknowledge, init, marker, credit.
 
 Whole-frame credit would not do, because two 259-flit frames do not fit in 512 flits and every
 frame would then wait a credit round trip.
@@ -793,16 +797,25 @@ data flit while pending         dropped without credit
 =============================== ==================================================================
 
 ``STATUS`` bit ``l`` is set while link ``l`` is up and not pending. Credit is held back until the
-init acknowledge arrives, so every credit reaches the peer after the last init. The round trip of
-a link, from an init flit leaving to its acknowledgment arriving, must be below 64 cycles,
-because a repeated init that arrives after the peer has started sending restarts the peer's
-counts while data is in flight.
+init acknowledge arrives, so every credit reaches the peer after the last init. The handshake sets
+no bound on the round trip of a link. When the round trip is longer than 64 cycles a pending side
+sends several inits, and the peer restarts its receive count at each of them. All of them leave
+before the pending side's first credit, and the peer sends no data before that credit arrives, so
+every restart happens before the first data flit the restart must count. For example, with a
+300-cycle round trip the pending side sends five inits, the peer restarts five times within the
+first 450 cycles, and data starts after 450 cycles.
+
+An init received on any link also sends both directions of the block back to four one-link paths
+(see Paths), because it means the peer has restarted with that grouping.
 
 Receive framing
 ~~~~~~~~~~~~~~~
 
-Received data flits are written to the buffer of their link and VC in arrival order, and frames
-are contiguous. A link carries one frame at a time.
+Received data flits are written to the buffer of their path's first link and their VC, in the
+order the path's stream was sent, and frames are contiguous. A path carries one frame at a time.
+The rules below apply to that deskewed stream. A data flit that arrives while the link's deskew
+FIFO is full is dropped and counts DROP_FRAMING. A peer that keeps to the skew bound never causes
+it.
 
 * A data flit that is not a start of frame, with no frame open on its VC, is an orphan. It is
   dropped and its credit is returned at once. A run of orphans counts DROP_FRAMING once.
@@ -816,12 +829,87 @@ are contiguous. A link carries one frame at a time.
 Paths
 ~~~~~
 
-``LINK_MODE`` groups the four links into paths. With path width log2 0 there are four paths of one
-link, and path ``p`` is link ``p``, enabled by bit ``p`` of the path enables. A connection whose
-context has ``sprayed`` clear sends every packet on its ``path``. A sprayed connection sends each
-packet on an enabled path that is up and idle, the one with the most credit on the packet's VC
-(the lower index on a tie). Paths keep order, and packets of one connection on different paths
-may arrive in any order.
+``LINK_MODE`` groups the four links into paths of ``W`` links, where ``W`` is 2 to the path
+width log2. Path ``p`` is links ``p*W`` to ``p*W + W - 1``, and its first link is link ``p*W``.
+A width log2 of 3 acts as 2.
+
+================ ===== ====== ===================== ==========================
+Path width log2  W     Paths  Links of path ``p``   Buffer of path ``p``
+================ ===== ====== ===================== ==========================
+0                1     4      ``p``                 link ``p``
+1                2     2      ``2p``, ``2p + 1``    link ``2p``
+2                4     1      0 to 3                link 0
+================ ===== ====== ===================== ==========================
+
+Path ``p`` is enabled by bit ``p`` of the path enables, and enable bits of paths that do not
+exist are ignored. A path is up while every one of its links is up. A connection whose context
+has ``sprayed`` clear sends every packet on its ``path``. Paths keep order, and packets of one
+connection on different paths may arrive in any order.
+
+Striping
+^^^^^^^^
+
+A path of several links is byte striped. Its frame stream is dealt out one flit per cycle to its
+links in turn, flit ``i`` of a frame on link ``p*W + (i mod W)``, so every frame starts on the
+first link. With the frame padded to ``W`` flits, word ``k`` of ``W x 16`` bytes is flits
+``k*W`` to ``k*W + W - 1``, and link ``j`` carries bytes ``16j`` to ``16j + 15`` of every word.
+For example, on a path of two links a 5-flit frame of a 32-byte payload is padded to 6 flits,
+and each link carries three.
+
+The transmitter takes a path's stream at one flit per cycle, so a path of ``W`` links carries at
+most one link's worth of data. A path of four links therefore carries at most a quarter of what
+four one-link paths carry. Wider paths keep the packets of a pinned connection in order across
+more links, and do not add bandwidth.
+
+Deskew
+^^^^^^
+
+Each link has a 30-flit deskew FIFO in flops. The receiver takes a path's flits back from its
+links in the order they were dealt, starting again at the first link after every end of frame,
+so a late link simply holds the path until its flit arrives. The links of one path may differ in
+delay by at most 16 cycles, and then no deskew FIFO overflows. The deskewed frame is written into
+the buffer of the path's first link, so ``qh_rx`` and ``qh_place`` see it as a frame of that link.
+The buffers of the other links of a path stay unused while the grouping lasts.
+
+Path choice
+^^^^^^^^^^^
+
+Each path keeps an 8-bit congestion score. It rises by 64, saturating at 255, for every
+acknowledgment handed to the sender (the ``valid`` and ``ready`` handshake of ``qh_ack_if``) whose
+``marks`` bit for that path is set, and falls by 1 every 16 cycles down to 0. A frame may go to an
+idle, enabled, up path of its request, and among those the grant takes, in this order:
+
+1. a path whose credit on the frame's VC is at least the frame's length in flits,
+2. the lowest congestion score,
+3. the most credit on the frame's VC, counted up to 1,023 flits,
+4. the lower path number.
+
+A pinned connection names one path, so only that path can be granted. The scores and credits
+are registered, and the grant is decided in the cycle of the request.
+
+Grouping changes
+^^^^^^^^^^^^^^^^
+
+After reset both directions use four one-link paths, and a ``LINK_MODE`` width that differs from
+the grouping in use is reached through markers. The transmitter waits until all four links have
+been up for 32 cycles, then grants no new frames and lets every frame in progress finish. Next it
+sends one marker on every link, with the new width log2 in ``mode``, behind the last data flit of
+the link. After the fourth marker it switches to the new grouping and grants again. Data flits
+sent after the marker on a link belong to the new grouping, and those before it to the old one.
+
+A receiving link holds its marker at the head of its deskew FIFO. Flits behind the marker wait,
+while paths of the old grouping go on taking their flits from the other links up to their own
+markers. Once all four links show a marker, the four markers are dropped together and the
+receiver takes the new grouping from them. No frame is lost or duplicated, and credits stay
+per buffer, so no flit needs a new credit.
+
+The change holds the grants for about one path delay plus the longest frame in progress. Both
+blocks of a link pair should be set to the same width, because each transmitter pads frames for
+its own ``LINK_MODE`` and each receiver checks frame length against its own (see Receive checks).
+
+An init received on any link sends both directions back to four one-link paths at once. The
+frames in progress on a path of several links are swallowed, every deskew FIFO is emptied, and
+the configured width is reached again through markers.
 
 Transmit order
 ~~~~~~~~~~~~~~

@@ -32,8 +32,14 @@ module qh_link_chk
 
     // Port internals
     input logic [N_LINKS-1:0]                            send_data,
+    input logic [N_LINKS-1:0]                            lane_vc,
     input logic [N_LINKS-1:0][N_VCS-1:0][  CREDIT_W-1:0] credit_left,
     input logic [N_LINKS-1:0][N_VCS-1:0][RXBUF_ADDR_W:0] occupancy,
+    input logic [        1:0]                            tx_mode,
+    input logic [        1:0]                            mode_state,
+    input logic [N_LINKS-1:0]                            marker_sent,
+    input logic [N_LINKS-1:0]                            restart,
+    input logic [N_LINKS-1:0]                            overflow,
 
     // Buffer writes and frees
     input logic [      N_LINKS-1:0]                   wr_valid,
@@ -79,6 +85,23 @@ module qh_link_chk
     );
   end
 
+  // One data flit per path and cycle, so at most one charge per buffer
+  a_one_lane_per_path :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_mode == 2'd2 |-> $onehot0(send_data));
+
+  // The grouping changes only after the markers, or back to one link on a peer restart
+  a_mode_by_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      tx_mode
+  ) |-> $past(
+      mode_state
+  ) == 2'd2 || $past(
+      |restart
+  ));
+
+  a_no_grant_while_changing :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_state != 2'd0 |-> !req_ready);
+
   for (genvar l = 0; l < N_LINKS; l++) begin : g_link
     logic [N_VCS-1:0] seen;
     logic [N_VCS-1:0][RXBUF_ADDR_W-1:0] last_addr;
@@ -102,9 +125,20 @@ module qh_link_chk
     a_data_when_up :
     assert property (@(posedge clk) disable iff (!rst_n) send_data[l] |-> link_up[l]);
 
+    // Every lane of a striped path spends the credit of its first lane's buffer
+    logic [1:0] first;
+    assign first = 2'(l) & ~2'((1 << tx_mode) - 1);
+
     a_data_has_credit :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     send_data[l] |-> credit_left[l][s_vc[l]] != '0);
+                     send_data[l] |-> credit_left[first][lane_vc[l]] != '0);
+
+    a_deskew_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) !overflow[l]);
+
+    a_marker_while_draining :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     marker_sent[l] |-> mode_state == 2'd2 && !send_data[l]);
 
     // Consecutive buffer addresses within each VC
     always_ff @(posedge clk) begin
@@ -164,21 +198,20 @@ bind qh_link qh_link_chk u_link_chk (
     .s_sop(path.s_sop),
     .s_eop(path.s_eop),
     .s_vc(path.s_vc),
-    .send_data({
-      g_port[3].u_port.send_data,
-      g_port[2].u_port.send_data,
-      g_port[1].u_port.send_data,
-      g_port[0].u_port.send_data
-    }),
+    .send_data(send_data),
+    .lane_vc(lane_vc),
+    .tx_mode(tx_mode),
+    .mode_state(mode_state),
+    .marker_sent(marker_sent),
+    .restart(restart),
+    .overflow(overflow),
     .credit_left({
       g_port[3].u_port.credit_left,
       g_port[2].u_port.credit_left,
       g_port[1].u_port.credit_left,
       g_port[0].u_port.credit_left
     }),
-    .occupancy({
-      g_port[3].u_port.occ, g_port[2].u_port.occ, g_port[1].u_port.occ, g_port[0].u_port.occ
-    }),
+    .occupancy(occ),
     .wr_valid(rxs.valid),
     .wr_sop(rxs.sop),
     .wr_vc(rxs.vc),

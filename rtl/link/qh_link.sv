@@ -1,7 +1,9 @@
-// Link layer of the block: four links with credits and the initialisation handshake, the eight
-// receive buffers and the path grants. In this release every path is one link (path p is link
-// p). Received data flits are written to the buffer of their link and VC and shown on rxs, and
-// flits freed by placement come back to the peer as credit on the same link.
+// Link layer of the block: four links with credits and the initialisation handshake, lane
+// deskew, the eight receive buffers and the path grants. LINK_MODE groups the links into paths of
+// 1, 2 or 4 lanes. A path's frame stream is dealt out one flit per cycle to its lanes in turn,
+// lane 0 first, and all its flits are charged to the credit of its first lane's buffer, where the
+// receiver writes the deskewed frame. A change of grouping drains the paths and sends a marker on
+// every lane before the new grouping is used.
 module qh_link
   import qh_pkg::*;
 (
@@ -32,23 +34,190 @@ module qh_link
     qh_rxstream_if.link rxs,
     qh_rxbuf_if.link    rxbuf,
 
+    // Congestion marks of each acknowledgment handed to qh_rel
+    input logic               ack_marks_valid,
+    input logic [N_PATHS-1:0] ack_marks,
+
     output logic       [N_LINKS-1:0] link_up,
     output qh_events_t               ev
 );
 
   localparam int unsigned SCORE_W = 10;
+  localparam int unsigned CONG_W = 8;
+  localparam int unsigned SKEW_MAX = 16;
+  localparam int unsigned HOLDOFF = 2 * SKEW_MAX;
+  localparam int unsigned AGE_W = $clog2(HOLDOFF + 1);
 
-  logic [N_LINKS-1:0] frame_done;
-  logic [N_LINKS-1:0] ev_framing;
+  typedef enum logic [1:0] {
+    MODE_RUN,
+    MODE_DRAIN,
+    MODE_MARK
+  } mode_state_e;
+
+  // Port wiring
+  logic [N_LINKS-1:0] lane_valid;
+  logic [N_LINKS-1:0] lane_ready;
+  logic [N_LINKS-1:0] lane_credit_ok;
+  logic [N_LINKS-1:0] send_data;
+  logic [N_LINKS-1:0] charge_valid;
+  logic [N_LINKS-1:0] charge_vc;
+  logic [N_LINKS-1:0][N_VCS-1:0] has_credit;
   logic [N_LINKS-1:0][N_VCS-1:0][SCORE_W-1:0] credit_score;
-  logic [N_LINKS-1:0] free_here;
+  logic [N_LINKS-1:0][FLIT_W-1:0] lane_data;
+  logic [N_LINKS-1:0] lane_sop;
+  logic [N_LINKS-1:0] lane_eop;
+  logic [N_LINKS-1:0] lane_vc;
+  logic [N_LINKS-1:0] marker_req;
+  logic [N_LINKS-1:0] marker_sent;
+  logic [N_LINKS-1:0] d_valid;
+  logic [N_LINKS-1:0][FLIT_W-1:0] d_data;
+  logic [N_LINKS-1:0] d_sop;
+  logic [N_LINKS-1:0] d_eop;
+  logic [N_LINKS-1:0] d_vc;
+  logic [N_LINKS-1:0] m_valid;
+  logic [N_LINKS-1:0][1:0] m_mode;
+  logic [N_LINKS-1:0] restart;
+  logic [N_LINKS-1:0][N_VCS-1:0][CREDIT_W-1:0] avail;
+  // Read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [N_LINKS-1:0][N_VCS-1:0][RXBUF_ADDR_W:0] occ;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [N_LINKS-1:0] ev_framing;
 
-  // Frees by link
-  always_comb begin
-    for (int l = 0; l < N_LINKS; l++) begin
-      free_here[l] = rxbuf.free_valid && (rxbuf.free_buf[RXBUF_ID_W-1:1] == 2'(l));
+  // Transmit grouping
+  mode_state_e mode_state;
+  logic [1:0] tx_mode;
+  logic [1:0] target_mode;
+  logic [1:0] next_mode;
+  logic [1:0] tx_mask;
+  logic [N_LINKS-1:0] markers_out;
+  logic [N_LINKS-1:0][AGE_W-1:0] up_age;
+  logic settled;
+  logic any_restart;
+
+  assign target_mode = (cfg.path_width_log2 == 2'd3) ? 2'd2 : cfg.path_width_log2;
+  assign tx_mask = 2'((1 << tx_mode) - 1);
+  assign any_restart = |restart;
+  assign settled = (up_age == {N_LINKS{AGE_W'(HOLDOFF)}});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_age <= '0;
+    end else begin
+      for (int l = 0; l < N_LINKS; l++) begin
+        if (!link_up[l]) up_age[l] <= '0;
+        else if (up_age[l] != AGE_W'(HOLDOFF)) up_age[l] <= up_age[l] + 1'b1;
+      end
     end
   end
+
+  // Path streams dealt out to lanes
+  logic [N_PATHS-1:0][1:0] next_lane;
+  logic [N_PATHS-1:0] in_frame;
+  logic [N_PATHS-1:0] discard;
+  logic [N_PATHS-1:0] take;
+  logic [N_PATHS-1:0] frame_done;
+  logic [N_PATHS-1:0] path_valid;
+  logic [N_PATHS-1:0] busy;
+
+  always_comb begin
+    for (int l = 0; l < N_LINKS; l++) begin
+      logic [1:0] p;
+      logic [1:0] first;
+      p = 2'(l) >> tx_mode;
+      first = 2'(l) & ~tx_mask;
+      lane_valid[l] = path.s_valid[p] && !discard[p] && (next_lane[p] == (2'(l) & tx_mask));
+      lane_data[l] = path.s_data[p];
+      lane_sop[l] = path.s_sop[p];
+      lane_eop[l] = path.s_eop[p];
+      lane_vc[l] = path.s_vc[p];
+      lane_credit_ok[l] = has_credit[first][path.s_vc[p]];
+    end
+
+    charge_valid = '0;
+    charge_vc = '0;
+    for (int l = 0; l < N_LINKS; l++) begin
+      logic [1:0] p;
+      logic [1:0] first;
+      p = 2'(l) >> tx_mode;
+      first = 2'(l) & ~tx_mask;
+      if (send_data[l]) begin
+        charge_valid[first] = 1'b1;
+        charge_vc[first] = path.s_vc[p];
+      end
+    end
+
+    for (int p = 0; p < N_PATHS; p++) begin
+      logic [1:0] lane;
+      lane = 2'((p << tx_mode) + int'(next_lane[p]));
+      path_valid[p] = (p < (N_LINKS >> tx_mode));
+      path.s_ready[p] = discard[p] || (path_valid[p] && lane_ready[lane]);
+      take[p] = path.s_valid[p] && path.s_ready[p];
+      frame_done[p] = take[p] && path.s_eop[p];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_lane <= '0;
+      in_frame  <= '0;
+      discard   <= '0;
+    end else begin
+      for (int p = 0; p < N_PATHS; p++) begin
+        logic cut;
+        cut = (tx_mode != '0) ? any_restart : restart[p];
+        if (take[p]) begin
+          in_frame[p]  <= !path.s_eop[p];
+          next_lane[p] <= path.s_eop[p] ? '0 : (next_lane[p] + 1'b1) & tx_mask;
+          if (path.s_eop[p]) discard[p] <= 1'b0;
+        end
+
+        // A frame cut short by a peer INIT is swallowed up to its eop so that the path frees up
+        if (cut) begin
+          discard[p]   <= take[p] ? !path.s_eop[p] : in_frame[p];
+          next_lane[p] <= '0;
+        end
+      end
+    end
+  end
+
+  // Grouping changes: drain, one marker per lane, switch
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_state <= MODE_RUN;
+      tx_mode <= '0;
+      next_mode <= '0;
+      markers_out <= '0;
+    end else if (any_restart) begin
+      // The peer restarts with one-link paths, and so do we in both directions
+      mode_state <= MODE_RUN;
+      tx_mode <= '0;
+      markers_out <= '0;
+    end else begin
+      case (mode_state)
+        MODE_RUN: begin
+          if ((target_mode != tx_mode) && settled) mode_state <= MODE_DRAIN;
+        end
+        MODE_DRAIN: begin
+          if (busy == '0 && in_frame == '0) begin
+            mode_state  <= MODE_MARK;
+            next_mode   <= target_mode;
+            markers_out <= '0;
+          end
+        end
+        default: begin
+          if ((markers_out | marker_sent) == '1) begin
+            mode_state <= MODE_RUN;
+            tx_mode <= next_mode;
+          end
+          markers_out <= markers_out | marker_sent;
+        end
+      endcase
+    end
+  end
+
+  assign marker_req = {N_LINKS{(mode_state == MODE_DRAIN) && (busy == '0) && (in_frame == '0) &&
+                                !any_restart}};
 
   for (genvar l = 0; l < N_LINKS; l++) begin : g_port
     qh_link_port #(
@@ -69,25 +238,100 @@ module qh_link
         .rx_eop      (link_rx_eop[l]),
         .rx_vc       (link_rx_vc[l]),
         .rx_ctrl     (link_rx_ctrl[l]),
-        .s_valid     (path.s_valid[l]),
-        .s_ready     (path.s_ready[l]),
-        .s_data      (path.s_data[l]),
-        .s_sop       (path.s_sop[l]),
-        .s_eop       (path.s_eop[l]),
-        .s_vc        (path.s_vc[l]),
-        .frame_done  (frame_done[l]),
-        .wr_valid    (rxs.valid[l]),
-        .wr_data     (rxs.data[l]),
-        .wr_sop      (rxs.sop[l]),
-        .wr_eop      (rxs.eop[l]),
-        .wr_vc       (rxs.vc[l]),
-        .wr_addr     (rxs.addr[l]),
-        .free_valid  (free_here[l]),
-        .free_vc     (rxbuf.free_buf[0]),
-        .free_flits  (rxbuf.free_flits),
-        .up          (link_up[l]),
+        .s_valid     (lane_valid[l]),
+        .s_ready     (lane_ready[l]),
+        .s_data      (lane_data[l]),
+        .s_sop       (lane_sop[l]),
+        .s_eop       (lane_eop[l]),
+        .s_vc        (lane_vc[l]),
+        .credit_ok   (lane_credit_ok[l]),
+        .send_data   (send_data[l]),
+        .charge_valid(charge_valid[l]),
+        .charge_vc   (charge_vc[l]),
+        .has_credit  (has_credit[l]),
         .credit_score(credit_score[l]),
-        .ev_framing  (ev_framing[l])
+        .marker_req  (marker_req[l]),
+        .marker_mode (target_mode),
+        .marker_sent (marker_sent[l]),
+        .d_valid     (d_valid[l]),
+        .d_data      (d_data[l]),
+        .d_sop       (d_sop[l]),
+        .d_eop       (d_eop[l]),
+        .d_vc        (d_vc[l]),
+        .m_valid     (m_valid[l]),
+        .m_mode      (m_mode[l]),
+        .restart     (restart[l]),
+        .avail       (avail[l]),
+        .up          (link_up[l])
+    );
+  end
+
+  // Receive side
+  logic [N_LINKS-1:0] flush;
+  logic [1:0] rx_mode;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic mode_switch;
+  logic [N_LINKS-1:0][4:0] deskew_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [N_LINKS-1:0] overflow;
+  logic [N_LINKS-1:0] ds_valid;
+  logic [N_LINKS-1:0][FLIT_W-1:0] ds_data;
+  logic [N_LINKS-1:0] ds_sop;
+  logic [N_LINKS-1:0] ds_eop;
+  logic [N_LINKS-1:0] ds_vc;
+
+  // Flits held for a striped path would come out as garbage once the grouping falls back to one link
+  assign flush = (rx_mode != '0 && any_restart) ? '1 : restart;
+
+  qh_link_deskew u_deskew (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .d_valid    (d_valid),
+      .d_data     (d_data),
+      .d_sop      (d_sop),
+      .d_eop      (d_eop),
+      .d_vc       (d_vc),
+      .m_valid    (m_valid),
+      .m_mode     (m_mode),
+      .flush      (flush),
+      .mode_reset (any_restart),
+      .out_valid  (ds_valid),
+      .out_data   (ds_data),
+      .out_sop    (ds_sop),
+      .out_eop    (ds_eop),
+      .out_vc     (ds_vc),
+      .rx_mode    (rx_mode),
+      .mode_switch(mode_switch),
+      .overflow   (overflow),
+      .level      (deskew_level)
+  );
+
+  for (genvar l = 0; l < N_LINKS; l++) begin : g_frame
+    logic free_here;
+
+    assign free_here = rxbuf.free_valid && (rxbuf.free_buf[RXBUF_ID_W-1:1] == 2'(l));
+
+    qh_link_frame u_frame (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (ds_valid[l]),
+        .in_data   (ds_data[l]),
+        .in_sop    (ds_sop[l]),
+        .in_eop    (ds_eop[l]),
+        .in_vc     (ds_vc[l]),
+        .restart   (restart[l]),
+        .wr_valid  (rxs.valid[l]),
+        .wr_data   (rxs.data[l]),
+        .wr_sop    (rxs.sop[l]),
+        .wr_eop    (rxs.eop[l]),
+        .wr_vc     (rxs.vc[l]),
+        .wr_addr   (rxs.addr[l]),
+        .free_valid(free_here),
+        .free_vc   (rxbuf.free_buf[0]),
+        .free_flits(rxbuf.free_flits),
+        .avail     (avail[l]),
+        .occ       (occ[l]),
+        .ev_framing(ev_framing[l])
     );
   end
 
@@ -103,11 +347,29 @@ module qh_link
       .rd_data (rxbuf.rd_data)
   );
 
-  // Striped paths are not built yet, so only the one-link mode grants
-  assign path.path_up = (cfg.path_width_log2 == 2'd0) ? (link_up & cfg.path_enable) : '0;
+  // Paths and grants
+  logic [N_PATHS-1:0] grant_up;
+  logic [N_PATHS-1:0][N_VCS-1:0][SCORE_W-1:0] path_credit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [N_PATHS-1:0][CONG_W-1:0] congestion;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int p = 0; p < N_PATHS; p++) begin
+      logic [N_LINKS-1:0] lanes;
+      logic [1:0] first;
+      lanes = N_LINKS'(((1 << (1 << tx_mode)) - 1) << (p << tx_mode));
+      first = 2'(p << tx_mode);
+      path.path_up[p] = path_valid[p] && cfg.path_enable[p] && ((link_up & lanes) == lanes);
+      path_credit[p] = credit_score[first];
+    end
+  end
+
+  assign grant_up = (mode_state == MODE_RUN) ? path.path_up : '0;
 
   qh_link_grant #(
-      .SCORE_W(SCORE_W)
+      .SCORE_W(SCORE_W),
+      .CONG_W (CONG_W)
   ) u_grant (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -115,15 +377,20 @@ module qh_link
       .req_ready   (path.req_ready),
       .req_vc      (path.req_vc),
       .req_paths   (path.req_paths),
+      .req_flits   (path.req_flits),
       .gnt_path    (path.gnt_path),
-      .path_up     (path.path_up),
+      .path_up     (grant_up),
       .frame_done  (frame_done),
-      .credit_score(credit_score)
+      .credit_score(path_credit),
+      .marks_valid (ack_marks_valid),
+      .marks       (ack_marks),
+      .busy        (busy),
+      .congestion  (congestion)
   );
 
   always_comb begin
     ev = '0;
-    ev[EV_DROP_FRAMING] = |ev_framing;
+    ev[EV_DROP_FRAMING] = (|ev_framing) || (|overflow);
   end
 
 endmodule

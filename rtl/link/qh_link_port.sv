@@ -1,7 +1,8 @@
 // One fabric link: receive decode, initialisation handshake, credits and the transmit mux.
-// Received data flits are written to the two receive buffers of this link and control flits
-// update the handshake state and the peer's credit limits. On transmit, control flits go ahead of
-// data, and a data flit leaves only while the peer's cumulative count is ahead of our sent count.
+// Received data flits and markers go on to the deskew stage, and control flits update the
+// handshake state and the peer's credit limits. On transmit, control flits go ahead of data. The
+// credit counters here belong to this link's receive buffer at the peer, which a striped path
+// shares, so the data flit of another lane of the path can be charged to them.
 module qh_link_port
   import qh_pkg::*;
 #(
@@ -25,35 +26,43 @@ module qh_link_port
     input  logic              rx_vc,
     input  logic              rx_ctrl,
 
-    // Frame stream of the path on this link
+    // Data flits for this lane
     input  logic              s_valid,
     output logic              s_ready,
     input  logic [FLIT_W-1:0] s_data,
     input  logic              s_sop,
     input  logic              s_eop,
     input  logic              s_vc,
-    output logic              frame_done,
+    input  logic              credit_ok,
+    output logic              send_data,
 
-    // Receive buffer writes, also shown on rxs
-    output logic                    wr_valid,
-    output logic [      FLIT_W-1:0] wr_data,
-    output logic                    wr_sop,
-    output logic                    wr_eop,
-    output logic                    wr_vc,
-    output logic [RXBUF_ADDR_W-1:0] wr_addr,
-
-    // Frees from the buffer heads
-    input logic                     free_valid,
-    input logic                     free_vc,
-    input logic [FRAME_FLITS_W-1:0] free_flits,
-
-    output logic                          up,
+    // Credit counters of this link's buffer at the peer
+    input  logic                          charge_valid,
+    input  logic                          charge_vc,
+    output logic [N_VCS-1:0]              has_credit,
     output logic [N_VCS-1:0][SCORE_W-1:0] credit_score,
-    output logic                          ev_framing
+
+    // Bundling marker to send
+    input  logic       marker_req,
+    input  logic [1:0] marker_mode,
+    output logic       marker_sent,
+
+    // Received data flits and markers
+    output logic              d_valid,
+    output logic [FLIT_W-1:0] d_data,
+    output logic              d_sop,
+    output logic              d_eop,
+    output logic              d_vc,
+    output logic              m_valid,
+    output logic [       1:0] m_mode,
+    output logic              restart,
+
+    // Space of our own buffer for this link, advertised to the peer
+    input logic [N_VCS-1:0][CREDIT_W-1:0] avail,
+
+    output logic up
 );
 
-  localparam int unsigned OCC_W = RXBUF_ADDR_W + 1;
-  localparam int unsigned COUNT_W = FRAME_FLITS_W;
   localparam int unsigned INIT_PERIOD = 64;
   localparam int unsigned CREDIT_PERIOD = 256;
   localparam int unsigned INIT_TIMER_W = $clog2(INIT_PERIOD);
@@ -61,9 +70,6 @@ module qh_link_port
   localparam int unsigned CREDIT_GAP = 16;
   localparam int unsigned CREDIT_GAP_W = $clog2(CREDIT_GAP);
   localparam int unsigned OUT_W = FLIT_W + 4;
-
-  // Frames longer than the widest path's maximum frame are cut here
-  localparam int unsigned FRAME_LIMIT = (MAX_FRAME_FLITS + N_LINKS - 1) / N_LINKS * N_LINKS;
 
   // Input register
   logic              live;
@@ -92,125 +98,45 @@ module qh_link_port
     in_ctrl <= rx_ctrl;
   end
 
-  // Marker and reserved fields are ignored until bundling changes are built
+  // Control decode
   /* verilator lint_off UNUSEDSIGNAL */
   qh_ctrl_flit_t ctrl_flit;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic is_data;
   logic got_init;
   logic got_init_ack;
   logic got_credit;
-
-  assign ctrl_flit = qh_ctrl_flit_t'(in_data);
-  assign is_data = in_valid && !in_ctrl;
-  assign got_init = in_valid && in_ctrl && (ctrl_flit.kind == CTRL_INIT);
-  assign got_init_ack = in_valid && in_ctrl && (ctrl_flit.kind == CTRL_INIT_ACK);
-  assign got_credit = in_valid && in_ctrl && (ctrl_flit.kind == CTRL_CREDIT);
-
-  // Handshake state
+  logic got_marker;
   logic pending;
   logic tx_up;
 
-  // Receive side per VC
-  logic [N_VCS-1:0][OCC_W-1:0] occ;
-  logic [N_VCS-1:0][OCC_W-1:0] occ_next;
-  logic [N_VCS-1:0][CREDIT_W-1:0] avail;
-  logic [N_VCS-1:0][RXBUF_ADDR_W-1:0] wr_ptr;
-  logic [N_VCS-1:0] open;
-  logic [N_VCS-1:0] skipping;
-  logic [N_VCS-1:0][COUNT_W-1:0] count;
-  logic [N_VCS-1:0] accept;
-  logic [N_VCS-1:0] discard;
-  logic [N_VCS-1:0] overrun;
-  logic [N_VCS-1:0] freed;
+  assign ctrl_flit = qh_ctrl_flit_t'(in_data);
+  assign got_init = in_valid && in_ctrl && (ctrl_flit.kind == CTRL_INIT);
+  assign got_init_ack = in_valid && in_ctrl && (ctrl_flit.kind == CTRL_INIT_ACK);
+  assign got_credit = in_valid && in_ctrl && (ctrl_flit.kind == CTRL_CREDIT);
+  assign got_marker = in_valid && in_ctrl && (ctrl_flit.kind == CTRL_MARKER);
 
-  always_comb begin
-    for (int v = 0; v < N_VCS; v++) begin
-      logic mine;
-      logic full;
-      mine = is_data && !pending && (in_vc == 1'(v));
-      full = (occ[v] == OCC_W'(RXBUF_FLITS));
-      accept[v] = mine && !full && (in_sop || (open[v] && (count[v] != COUNT_W'(FRAME_LIMIT))));
-      discard[v] = mine && !full && !accept[v];
-      overrun[v] = mine && full;
-      freed[v] = free_valid && (free_vc == 1'(v));
-      occ_next[v] = occ[v] + OCC_W'(accept[v]) - (freed[v] ? OCC_W'(free_flits) : '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      occ <= '0;
-      wr_ptr <= '0;
-      open <= '0;
-      skipping <= '0;
-      count <= '0;
-      for (int v = 0; v < N_VCS; v++) avail[v] <= CREDIT_W'(RXBUF_FLITS);
-    end else begin
-      occ <= occ_next;
-      for (int v = 0; v < N_VCS; v++) begin
-        if (accept[v]) begin
-          wr_ptr[v] <= wr_ptr[v] + 1'b1;
-          open[v]   <= !in_eop;
-          count[v]  <= in_sop ? COUNT_W'(1) : count[v] + 1'b1;
-          if (in_sop) skipping[v] <= 1'b0;
-        end
-        if (discard[v]) begin
-          open[v] <= 1'b0;
-          skipping[v] <= 1'b1;
-        end
-
-        // The peer restarts from zero, so we advertise only the space not yet freed
-        if (got_init) begin
-          avail[v] <= CREDIT_W'(RXBUF_FLITS) - CREDIT_W'(occ_next[v]);
-          open[v] <= 1'b0;
-          skipping[v] <= 1'b0;
-        end else begin
-          // A flit we drop still took a credit, so it goes straight back to the peer
-          avail[v] <= avail[v] + (freed[v] ? CREDIT_W'(free_flits) : '0) + CREDIT_W'(discard[v]);
-        end
-      end
-    end
-  end
-
-  // Buffer write stage
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wr_valid <= 1'b0;
-    end else begin
-      wr_valid <= |accept;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    wr_data <= in_data;
-    wr_sop  <= in_sop;
-    wr_eop  <= in_eop;
-    wr_vc   <= in_vc;
-    wr_addr <= wr_ptr[in_vc];
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ev_framing <= 1'b0;
-    end else begin
-      ev_framing <= (|(discard & ~open & ~skipping)) || (|overrun);
-    end
-  end
+  // Received flits
+  assign d_valid = in_valid && !in_ctrl && !pending;
+  assign d_data = in_data;
+  assign d_sop = in_sop;
+  assign d_eop = in_eop;
+  assign d_vc = in_vc;
+  assign m_valid = got_marker && !pending;
+  assign m_mode = ctrl_flit.mode;
+  assign restart = got_init;
 
   // Transmit side
   logic [N_VCS-1:0][CREDIT_W-1:0] limit;
   logic [N_VCS-1:0][CREDIT_W-1:0] sent;
   logic [N_VCS-1:0][CREDIT_W-1:0] credit_left;
-  logic [N_VCS-1:0] has_credit;
   logic [N_VCS-1:0][CREDIT_W-1:0] last_avail;
   logic ack_req;
   logic credit_force;
+  logic marker_wait;
+  logic [1:0] marker_mode_q;
   logic [INIT_TIMER_W-1:0] init_timer;
   logic [CREDIT_TIMER_W-1:0] credit_timer;
   logic [CREDIT_GAP_W-1:0] credit_gap;
-  logic tx_in_frame;
-  logic tx_discard;
 
   logic out_in_ready;
   logic out_in_valid;
@@ -226,9 +152,8 @@ module qh_link_port
   logic ctrl_waiting;
   logic send_ack;
   logic send_init;
+  logic send_marker;
   logic send_credit;
-  logic send_data;
-  logic take_flit;
 
   qh_ctrl_flit_t ctrl_out;
 
@@ -243,17 +168,16 @@ module qh_link_port
   // Changed counts wait out a short gap so that frees of small frames cannot starve data
   assign credit_due = !pending &&
       (credit_force || (credit_timer == '0) || ((avail != last_avail) && (credit_gap == '0)));
-  assign ctrl_waiting = ack_req || init_due || credit_due;
+  assign ctrl_waiting = ack_req || init_due || marker_wait || credit_due;
 
   assign send_ack = out_in_ready && ack_req;
   assign send_init = out_in_ready && !ack_req && init_due;
-  assign send_credit = out_in_ready && !ack_req && !init_due && credit_due;
+  assign send_marker = out_in_ready && !ack_req && !init_due && marker_wait;
+  assign send_credit = out_in_ready && !ack_req && !init_due && !marker_wait && credit_due;
+  assign marker_sent = send_marker;
 
-  // A frame cut short by a peer INIT is swallowed up to its eop so that the path frees up
-  assign s_ready = tx_discard || (out_in_ready && !ctrl_waiting && tx_up && has_credit[s_vc]);
-  assign take_flit = s_valid && s_ready;
-  assign send_data = take_flit && !tx_discard;
-  assign frame_done = take_flit && s_eop;
+  assign s_ready = out_in_ready && !ctrl_waiting && tx_up && credit_ok;
+  assign send_data = s_valid && s_ready;
 
   always_comb begin
     ctrl_out = '0;
@@ -261,6 +185,9 @@ module qh_link_port
       ctrl_out.kind = CTRL_INIT_ACK;
     end else if (init_due) begin
       ctrl_out.kind = CTRL_INIT;
+    end else if (marker_wait) begin
+      ctrl_out.kind = CTRL_MARKER;
+      ctrl_out.mode = marker_mode_q;
     end else begin
       ctrl_out.kind = CTRL_CREDIT;
       ctrl_out.credit_req = avail[VC_REQ];
@@ -268,7 +195,7 @@ module qh_link_port
     end
   end
 
-  assign out_in_valid = send_ack || send_init || send_credit || send_data;
+  assign out_in_valid = send_ack || send_init || send_marker || send_credit || send_data;
   assign out_in_data = send_data ? {1'b0, s_vc, s_sop, s_eop, s_data} :
       {1'b1, 1'b0, 1'b0, 1'b0, FLIT_W'(ctrl_out)};
 
@@ -302,14 +229,14 @@ module qh_link_port
       tx_up <= 1'b0;
       ack_req <= 1'b0;
       credit_force <= 1'b0;
+      marker_wait <= 1'b0;
+      marker_mode_q <= '0;
       init_timer <= '0;
       credit_timer <= '0;
       credit_gap <= '0;
       limit <= '0;
       sent <= '0;
       last_avail <= '0;
-      tx_in_frame <= 1'b0;
-      tx_discard <= 1'b0;
     end else begin
       if (send_init) init_timer <= INIT_TIMER_W'(INIT_PERIOD - 1);
       else if (init_timer != '0) init_timer <= init_timer - 1'b1;
@@ -327,10 +254,14 @@ module qh_link_port
 
       if (send_ack) ack_req <= 1'b0;
 
-      if (send_data) sent[s_vc] <= sent[s_vc] + 1'b1;
+      if (marker_req) begin
+        marker_wait   <= 1'b1;
+        marker_mode_q <= marker_mode;
+      end else if (send_marker) begin
+        marker_wait <= 1'b0;
+      end
 
-      if (take_flit) tx_in_frame <= !s_eop;
-      if (take_flit && s_eop) tx_discard <= 1'b0;
+      if (charge_valid) sent[charge_vc] <= sent[charge_vc] + 1'b1;
 
       if (got_credit && !pending) begin
         limit[VC_REQ] <= ctrl_flit.credit_req;
@@ -347,9 +278,9 @@ module qh_link_port
       if (got_init) begin
         ack_req <= 1'b1;
         credit_force <= 1'b1;
+        marker_wait <= 1'b0;
         tx_up <= 1'b0;
         sent <= '0;
-        tx_discard <= take_flit ? !s_eop : tx_in_frame;
       end
     end
   end

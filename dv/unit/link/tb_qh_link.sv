@@ -1,13 +1,14 @@
-// Two qh_link instances joined back to back through a stalling channel
+// Two qh_link instances joined back to back through a stalling, skewed channel
 module tb_qh_link;
   import qh_pkg::*;
 
   localparam int unsigned SIDES = 2;
   localparam int unsigned WATCHDOG = 3_000_000;
+  localparam int unsigned RISK_SPAN = 4000;
 
   typedef struct {
-    int unsigned seq;
     int unsigned flits;
+    int unsigned vc;
     bit          at_risk;
   } frame_t;
 
@@ -30,7 +31,9 @@ module tb_qh_link;
 
   logic clk = 1'b0;
   logic [SIDES-1:0] rst_n;
-  qh_cfg_t cfg;
+  qh_cfg_t cfg[SIDES];
+  logic [SIDES-1:0] marks_valid;
+  logic [SIDES-1:0][N_PATHS-1:0] marks;
 
   always #1 clk = ~clk;
 
@@ -40,6 +43,8 @@ module tb_qh_link;
   int unsigned stall_pct;
   int unsigned gap_pct;
   int unsigned free_delay_max;
+  int unsigned skew_max;
+  int unsigned mode_changes;
   int unsigned cycle;
   int errors;
 
@@ -66,27 +71,29 @@ module tb_qh_link;
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     qh_link u_link (
-        .clk          (clk),
-        .rst_n        (rst_n[s]),
-        .cfg          (cfg),
-        .link_tx_valid(tx_valid[s]),
-        .link_tx_ready(tx_ready[s]),
-        .link_tx_data (tx_data[s]),
-        .link_tx_sop  (tx_sop[s]),
-        .link_tx_eop  (tx_eop[s]),
-        .link_tx_vc   (tx_vc[s]),
-        .link_tx_ctrl (tx_ctrl[s]),
-        .link_rx_valid(rx_valid[s]),
-        .link_rx_data (rx_data[s]),
-        .link_rx_sop  (rx_sop[s]),
-        .link_rx_eop  (rx_eop[s]),
-        .link_rx_vc   (rx_vc[s]),
-        .link_rx_ctrl (rx_ctrl[s]),
-        .path         (path[s]),
-        .rxs          (rxs[s]),
-        .rxbuf        (rxbuf[s]),
-        .link_up      (link_up[s]),
-        .ev           (ev[s])
+        .clk            (clk),
+        .rst_n          (rst_n[s]),
+        .cfg            (cfg[s]),
+        .link_tx_valid  (tx_valid[s]),
+        .link_tx_ready  (tx_ready[s]),
+        .link_tx_data   (tx_data[s]),
+        .link_tx_sop    (tx_sop[s]),
+        .link_tx_eop    (tx_eop[s]),
+        .link_tx_vc     (tx_vc[s]),
+        .link_tx_ctrl   (tx_ctrl[s]),
+        .link_rx_valid  (rx_valid[s]),
+        .link_rx_data   (rx_data[s]),
+        .link_rx_sop    (rx_sop[s]),
+        .link_rx_eop    (rx_eop[s]),
+        .link_rx_vc     (rx_vc[s]),
+        .link_rx_ctrl   (rx_ctrl[s]),
+        .path           (path[s]),
+        .rxs            (rxs[s]),
+        .rxbuf          (rxbuf[s]),
+        .ack_marks_valid(marks_valid[s]),
+        .ack_marks      (marks[s]),
+        .link_up        (link_up[s]),
+        .ev             (ev[s])
     );
   end
 
@@ -115,10 +122,6 @@ module tb_qh_link;
     return value;
   endfunction
 
-  function automatic int unsigned flits_for(int unsigned len);
-    return HDR_FLITS + (len + FLIT_BYTES - 1) / FLIT_BYTES + 1;
-  endfunction
-
   function automatic int unsigned pick_len();
     int unsigned r = $urandom_range(99);
     if (r < 35) return $urandom_range(64);
@@ -126,24 +129,32 @@ module tb_qh_link;
     return $urandom_range(4096, 3000);
   endfunction
 
-  // Expected frames per receiving side, link and VC, in send order
-  frame_t expected[SIDES][N_LINKS][N_VCS][$];
+  // Expected frames per receiving side by sequence number, and the last one seen per buffer
+  frame_t expected[SIDES][int unsigned];
+  int last_seq[SIDES][N_RXBUF];
   int unsigned sent_frames[SIDES];
   int unsigned got_frames[SIDES];
   int unsigned lost_frames;
   int unsigned epoch[SIDES];
   int unsigned next_seq[SIDES];
+  int unsigned risk_until;
 
   task automatic mark_all_at_risk();
-    for (int s = 0; s < SIDES; s++)
-      for (int l = 0; l < N_LINKS; l++)
-        for (int v = 0; v < N_VCS; v++)
-          foreach (expected[s][l][v][i]) expected[s][l][v][i].at_risk = 1'b1;
+    for (int s = 0; s < SIDES; s++) foreach (expected[s][q]) expected[s][q].at_risk = 1'b1;
+    risk_until = cycle + RISK_SPAN;
   endtask
 
-  // Channel, one FIFO per direction and link
-  wire_flit_t  channel[  SIDES] [N_LINKS][$];
+  // Channel, one FIFO per direction and link. Each lane's delay is a common base plus its own
+  // skew, and the queue keeps order when the base changes.
+  wire_flit_t channel[SIDES][N_LINKS][$];
   int unsigned latency[N_LINKS];
+
+  task automatic set_latency(int unsigned base_min, int unsigned base_max);
+    int unsigned base = $urandom_range(base_max, base_min);
+    for (int l = 0; l < N_LINKS; l++) latency[l] = base + $urandom_range(skew_max);
+    $display("cycle %0d: lane delays %0d %0d %0d %0d", cycle, latency[0], latency[1], latency[2],
+             latency[3]);
+  endtask
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -177,19 +188,34 @@ module tb_qh_link;
     end
   end
 
-  // Credit model per transmitting side and link, written from the link rules
+  // Credit model per transmitting side and buffer, written from the link rules. A data flit is
+  // charged to the first lane of its path in the grouping of the last marker on its lane.
   bit pending_model[SIDES][N_LINKS];
   bit restarting[SIDES][N_LINKS];
   bit fresh[SIDES][N_LINKS];
+  int unsigned lane_mode[SIDES][N_LINKS];
+  int unsigned grace_until[SIDES];
   logic [CREDIT_W-1:0] limit_model[SIDES][N_LINKS][N_VCS];
   logic [CREDIT_W-1:0] sent_model[SIDES][N_LINKS][N_VCS];
   int unsigned checked_flits;
+  int unsigned markers_seen;
+  int unsigned deskew_peak;
+
+  always @(posedge clk) begin
+    for (int l = 0; l < N_LINKS; l++) begin
+      if (g_side[0].u_link.u_deskew.count[l] > deskew_peak)
+        deskew_peak = g_side[0].u_link.u_deskew.count[l];
+      if (g_side[1].u_link.u_deskew.count[l] > deskew_peak)
+        deskew_peak = g_side[1].u_link.u_deskew.count[l];
+    end
+  end
 
   task automatic credit_reset(int unsigned s);
     for (int l = 0; l < N_LINKS; l++) begin
       pending_model[s][l] = 1'b1;
       restarting[s][l] = 1'b0;
       fresh[s][l] = 1'b0;
+      lane_mode[s][l] = 0;
       for (int v = 0; v < N_VCS; v++) sent_model[s][l][v] = '0;
     end
   endtask
@@ -209,6 +235,9 @@ module tb_qh_link;
           if (c.kind == CTRL_INIT) begin
             restarting[s][l] = 1'b1;
             fresh[s][l] = 1'b0;
+            // The whole side falls back to one-link paths within a few cycles
+            for (int k = 0; k < N_LINKS; k++) lane_mode[s][k] = 0;
+            grace_until[s] = cycle + 4;
           end else if (c.kind == CTRL_INIT_ACK) begin
             pending_model[s][l] = 1'b0;
           end else if (c.kind == CTRL_CREDIT && !pending_model[s][l]) begin
@@ -217,6 +246,10 @@ module tb_qh_link;
             fresh[s][l] = 1'b1;
           end
         end
+      end
+
+      for (int l = 0; l < N_LINKS; l++) begin
+        qh_ctrl_flit_t c;
 
         // What this side sends
         c = qh_ctrl_flit_t'(tx_data[s][l]);
@@ -224,16 +257,24 @@ module tb_qh_link;
           if (tx_ctrl[s][l] && c.kind == CTRL_INIT_ACK) begin
             restarting[s][l] = 1'b0;
             for (int v = 0; v < N_VCS; v++) sent_model[s][l][v] = '0;
-          end else if (!tx_ctrl[s][l] && !restarting[s][l]) begin
+          end else if (tx_ctrl[s][l] && c.kind == CTRL_MARKER) begin
+            lane_mode[s][l] = c.mode;
+            markers_seen++;
+          end else if (!tx_ctrl[s][l]) begin
             int unsigned v;
+            int unsigned first;
             v = tx_vc[s][l];
-            if (pending_model[s][l] || !fresh[s][l] ||
-                (CREDIT_W'(limit_model[s][l][v] - sent_model[s][l][v]) == '0)) begin
-              $display("ERROR: side %0d link %0d vc %0d: data flit without credit", s, l, v);
-              errors++;
+            first = l & ~((1 << lane_mode[s][l]) - 1);
+            if (!restarting[s][l] && !restarting[s][first] && cycle > grace_until[s]) begin
+              if (pending_model[s][first] || !fresh[s][first] ||
+                  (CREDIT_W'(limit_model[s][first][v] - sent_model[s][first][v]) == '0)) begin
+                $display("ERROR: side %0d lane %0d buffer %0d vc %0d: data flit without credit",
+                         s, l, first, v);
+                errors++;
+              end
+              sent_model[s][first][v] = sent_model[s][first][v] + 1'b1;
+              checked_flits++;
             end
-            sent_model[s][l][v] = sent_model[s][l][v] + 1'b1;
-            checked_flits++;
           end
         end
       end
@@ -241,6 +282,10 @@ module tb_qh_link;
   end
 
   // Source of frames per side, standing in for qh_tx. Inputs are driven on the falling edge.
+  int unsigned grants[SIDES][N_PATHS];
+  bit light;
+  int unsigned prev_mode[SIDES];
+
   task automatic stream_frame(int unsigned s, int unsigned p, int unsigned seq, int unsigned vc,
                               int unsigned flits, int unsigned my_epoch);
     int unsigned index = 0;
@@ -262,10 +307,10 @@ module tb_qh_link;
       end while (!vpath[s].s_ready[p]);
       if (index == 0) begin
         frame_t f;
-        f.seq = seq;
         f.flits = flits;
-        f.at_risk = !link_up[s][p] || !link_up[1-s][p];
-        expected[1-s][p][vc].push_back(f);
+        f.vc = vc;
+        f.at_risk = (link_up[s] != '1) || (link_up[1-s] != '1);
+        expected[1-s][seq] = f;
       end
       index++;
     end
@@ -276,16 +321,20 @@ module tb_qh_link;
   task automatic source(int unsigned s);
     int unsigned my_epoch = epoch[s];
     while (sent_frames[s] < frames_per_side) begin
-      int unsigned len = pick_len();
+      int unsigned len = (light && s == 0) ? $urandom_range(64) : pick_len();
       int unsigned vc = $urandom_range(1);
-      int unsigned flits = flits_for(len);
+      int unsigned width_log2 = cfg[s].path_width_log2;
+      int unsigned flits = frame_flits(PLEN_W'(len), 2'(width_log2));
+      int unsigned common;
       logic [N_PATHS-1:0] paths;
       int unsigned seq;
       int unsigned granted;
 
       @(negedge clk);
       if (epoch[s] != my_epoch) return;
-      paths = ($urandom_range(3) == 0) ? N_PATHS'(1 << $urandom_range(N_PATHS - 1)) : '1;
+      // A pinned frame names a path that exists in the old and the new grouping alike
+      common = N_PATHS >> ((width_log2 > prev_mode[s]) ? width_log2 : prev_mode[s]);
+      paths = ($urandom_range(3) == 0) ? N_PATHS'(1 << $urandom_range(common - 1)) : '1;
       vpath[s].req_valid = 1'b1;
       vpath[s].req_vc = 1'(vc);
       vpath[s].req_paths = paths;
@@ -299,6 +348,7 @@ module tb_qh_link;
         $display("ERROR: side %0d granted path %0d outside %b", s, granted, paths);
         errors++;
       end
+      if (paths == '1) grants[s][granted]++;
       seq = next_seq[s]++;
       sent_frames[s]++;
       fork
@@ -306,7 +356,7 @@ module tb_qh_link;
       join_none
       @(negedge clk);
       vpath[s].req_valid = 1'b0;
-      repeat ($urandom_range(3)) @(posedge clk);
+      repeat ((light && s == 0) ? 40 : $urandom_range(3)) @(posedge clk);
     end
   endtask
 
@@ -328,45 +378,40 @@ module tb_qh_link;
   held_t held[SIDES][N_RXBUF][$];
   int occupancy_model[SIDES][N_RXBUF];
   int unsigned readbacks;
+  int unsigned striped_frames;
 
   task automatic close_frame(int unsigned s, int unsigned l, int unsigned v, bit complete);
     held_t h = open_frame[s][l][v];
     int unsigned seq;
     int unsigned flits;
-    bit matched = 1'b0;
+    int unsigned b = l * N_VCS + v;
 
     is_open[s][l][v] = 1'b0;
-    held[s][l*N_VCS+v].push_back(h);
+    held[s][b].push_back(h);
     seq   = h.data[0][31:0];
     flits = h.data[0][47:32];
 
-    if (!complete || h.data[0][63:56] != 8'h5A || flits != h.flits) begin
+    if (!complete || h.data[0][63:56] != 8'h5A || flits != h.flits ||
+        !expected[s].exists(seq)) begin
       // Only a frame caught in a reset may arrive cut short
-      if (expected[s][l][v].size() == 0 || !expected[s][l][v][0].at_risk) begin
-        $display("ERROR: side %0d link %0d vc %0d: broken frame of %0d flits", s, l, v, h.flits);
+      if (cycle > risk_until) begin
+        $display("ERROR: side %0d link %0d vc %0d: broken or unknown frame of %0d flits", s, l, v,
+                 h.flits);
         errors++;
       end
       return;
     end
 
-    while (expected[s][l][v].size() != 0) begin
-      frame_t e = expected[s][l][v].pop_front();
-      if (e.seq == seq) begin
-        matched = 1'b1;
-        break;
-      end
-      if (!e.at_risk) begin
-        $display("ERROR: side %0d link %0d vc %0d: frame %0d missing, got %0d", s, l, v, e.seq,
-                 seq);
-        errors++;
-      end
-      lost_frames++;
-    end
-    if (!matched) begin
-      $display("ERROR: side %0d link %0d vc %0d: unexpected frame %0d", s, l, v, seq);
+    if (int'(seq) <= last_seq[s][b]) begin
+      $display("ERROR: side %0d buffer %0d: frame %0d after frame %0d", s, b, seq, last_seq[s][b]);
       errors++;
-      return;
     end
+    last_seq[s][b] = seq;
+    if (expected[s][seq].vc != v) begin
+      $display("ERROR: side %0d link %0d: frame %0d on vc %0d", s, l, seq, v);
+      errors++;
+    end
+    expected[s].delete(seq);
     for (int i = 0; i < h.flits; i++) begin
       if (h.data[i] !== flit_of(1 - s, seq, flits, v, i)) begin
         $display("ERROR: side %0d link %0d vc %0d: frame %0d flit %0d corrupt", s, l, v, seq, i);
@@ -374,6 +419,7 @@ module tb_qh_link;
         break;
       end
     end
+    if (cfg[s].path_width_log2 != 0) striped_frames++;
     got_frames[s]++;
   endtask
 
@@ -415,6 +461,7 @@ module tb_qh_link;
   task automatic read_back(int unsigned s, int unsigned b, const ref held_t h,
                            input int unsigned offset);
     logic [4*FLIT_W-1:0] got;
+    int unsigned my_epoch = epoch[s];
     @(negedge clk);
     vrxbuf[s].rd_valid = 1'b1;
     vrxbuf[s].rd_buf   = RXBUF_ID_W'(b);
@@ -423,6 +470,8 @@ module tb_qh_link;
     vrxbuf[s].rd_valid = 1'b0;
     @(negedge clk);
     got = vrxbuf[s].rd_data;
+    // A reset during the read leaves the buffer to the next frames
+    if (epoch[s] != my_epoch) return;
     for (int i = 0; i < 4; i++) begin
       if (offset + i < h.flits && got[i*FLIT_W+:FLIT_W] !== h.data[offset+i]) begin
         $display("ERROR: side %0d buffer %0d: read-back at %0d differs", s, b,
@@ -491,34 +540,81 @@ module tb_qh_link;
     join_none
   endtask
 
+  // New grouping on both sides, the second one a little later
+  task automatic change_mode(int unsigned width_log2);
+    int unsigned first = $urandom_range(1);
+    $display("cycle %0d: path width log2 %0d", cycle, width_log2);
+    prev_mode[first] = cfg[first].path_width_log2;
+    cfg[first].path_width_log2 = 2'(width_log2);
+    repeat ($urandom_range(400)) @(posedge clk);
+    prev_mode[1-first] = cfg[1-first].path_width_log2;
+    cfg[1-first].path_width_log2 = 2'(width_log2);
+  endtask
+
+  // Sprayed grants per path over a span, with or without marks on one path
+  task automatic grant_share(int unsigned span, int marked, output real share[N_PATHS]);
+    int unsigned at_start[N_PATHS];
+    int unsigned total = 0;
+    for (int p = 0; p < N_PATHS; p++) at_start[p] = grants[0][p];
+    for (int c = 0; c < span; c++) begin
+      @(negedge clk);
+      marks_valid[0] = (marked >= 0) && (c % 50 == 0);
+      marks[0] = (marked >= 0) ? N_PATHS'(1 << marked) : '0;
+    end
+    @(negedge clk);
+    marks_valid[0] = 1'b0;
+    for (int p = 0; p < N_PATHS; p++) total += grants[0][p] - at_start[p];
+    for (int p = 0; p < N_PATHS; p++)
+      share[p] = (total == 0) ? 0.0 : real'(grants[0][p] - at_start[p]) / real'(total);
+    $display("cycle %0d: sprayed grants %0d, shares %0.3f %0.3f %0.3f %0.3f (marked path %0d)",
+             cycle, total, share[0], share[1], share[2], share[3], marked);
+  endtask
+
   function automatic bit all_delivered();
     for (int s = 0; s < SIDES; s++) begin
       if (sent_frames[s] < frames_per_side) return 1'b0;
-      for (int l = 0; l < N_LINKS; l++)
-      for (int v = 0; v < N_VCS; v++)
-      foreach (expected[1-s][l][v][i]) if (!expected[1-s][l][v][i].at_risk) return 1'b0;
+      foreach (expected[1-s][q]) if (!expected[1-s][q].at_risk) return 1'b0;
     end
     return 1'b1;
   endfunction
 
   initial begin
+    real base_share[N_PATHS];
+    real marked_share[N_PATHS];
+    int unsigned base_min;
+    int unsigned base_max;
+    int unsigned grouping;
+
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("frames=%d", frames_per_side)) frames_per_side = 1200;
+    if (!$value$plusargs("frames=%d", frames_per_side)) frames_per_side = 3000;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 20;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 5;
     if (!$value$plusargs("free_delay=%d", free_delay_max)) free_delay_max = 40;
+    if (!$value$plusargs("skew=%d", skew_max)) skew_max = 16;
+    if (!$value$plusargs("mode_changes=%d", mode_changes)) mode_changes = 8;
+    if (!$value$plusargs("latency_min=%d", base_min)) base_min = 2;
+    if (!$value$plusargs("latency_max=%d", base_max)) base_max = 24;
     void'($urandom(seed));
-    for (int l = 0; l < N_LINKS; l++) latency[l] = $urandom_range(40, 2);
-
-    cfg = '0;
-    cfg.enable = 1'b1;
-    cfg.path_enable = '1;
-    cfg.path_width_log2 = 2'd0;
     cycle = 0;
+    set_latency(base_min, base_max);
+
+    for (int s = 0; s < SIDES; s++) begin
+      cfg[s] = '0;
+      cfg[s].enable = 1'b1;
+      cfg[s].path_enable = '1;
+      cfg[s].path_width_log2 = 2'd0;
+      prev_mode[s] = 0;
+      for (int b = 0; b < N_RXBUF; b++) last_seq[s][b] = -1;
+    end
     errors = 0;
+    deskew_peak = 0;
+    risk_until = 0;
+    light = 1'b0;
     rst_n = '0;
     tx_ready = '0;
     rx_valid = '0;
+    marks_valid = '0;
+    marks = '0;
     credit_reset(0);
     credit_reset(1);
     quiet_source(0);
@@ -541,12 +637,42 @@ module tb_qh_link;
     repeat ($urandom_range(6000, 3000)) @(posedge clk);
     reset_side(0, $urandom_range(20, 2));
 
-    // Both sides at once, so that the two INITs cross
+    // Round trips of about 100 and 300 cycles, resets included, so that INITs repeat
+    set_latency(45, 55);
+    repeat (2000) @(posedge clk);
+    reset_side(0, $urandom_range(20, 2));
     repeat ($urandom_range(6000, 3000)) @(posedge clk);
+    set_latency(145, 155);
+    repeat (2000) @(posedge clk);
     fork
       reset_side(0, $urandom_range(20, 2));
       reset_side(1, $urandom_range(20, 2));
     join
+    repeat ($urandom_range(6000, 3000)) @(posedge clk);
+    set_latency(base_min, base_max);
+    repeat (1000) @(posedge clk);
+
+    // Marks steer sprayed frames away from their path
+    light = 1'b1;
+    grant_share(5000, -1, base_share);
+    grant_share(5000, 0, marked_share);
+    light = 1'b0;
+    if (base_share[0] < 0.2 || marked_share[0] > 0.02) begin
+      $display("ERROR: marked path 0 took %0.3f of sprayed grants, %0.3f without marks",
+               marked_share[0], base_share[0]);
+      errors++;
+    end
+
+    // Groupings changed under traffic, each visited, with one reset while striped
+    for (int i = 0; i < mode_changes; i++) begin
+      int unsigned order[6] = '{1, 2, 0, 2, 1, 0};
+      if (i < 6) grouping = order[i];
+      else grouping = (grouping + $urandom_range(2, 1)) % 3;
+      change_mode(grouping);
+      repeat ($urandom_range(8000, 3000)) @(posedge clk);
+      if (i == 3) reset_side($urandom_range(1), $urandom_range(20, 2));
+    end
+    change_mode(0);
 
     while (!all_delivered() && cycle < WATCHDOG) @(posedge clk);
     repeat (200) @(posedge clk);
@@ -560,13 +686,14 @@ module tb_qh_link;
       $display("ERROR: links not up at the end: %b", link_up);
       errors++;
     end
-    if (checked_flits == 0 || readbacks == 0) begin
+    if (checked_flits == 0 || readbacks == 0 || striped_frames == 0 || markers_seen == 0) begin
       $display("ERROR: nothing was checked");
       errors++;
     end
     $display(
-        "seed %0d: %0d and %0d frames received, %0d lost to resets, %0d flits checked, %0d cycles",
-        seed, got_frames[0], got_frames[1], lost_frames, checked_flits, cycle);
+        "seed %0d: %0d and %0d frames received, %0d while striped, %0d markers, %0d flits checked, deskew peak %0d, %0d cycles",
+        seed, got_frames[0], got_frames[1], striped_frames, markers_seen, checked_flits,
+        deskew_peak, cycle);
     if (errors == 0) $display("PASS tb_qh_link seed %0d", seed);
     else $display("FAIL tb_qh_link seed %0d: %0d errors", seed, errors);
     $finish;

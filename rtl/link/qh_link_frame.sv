@@ -1,0 +1,123 @@
+// Framing and space of the two receive buffers (one per VC) of one link. Deskewed data flits are
+// checked against the frame rules and written at consecutive addresses, and the cumulative
+// available count that the link advertises grows with every flit freed or dropped with credit.
+module qh_link_frame
+  import qh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic              in_valid,
+    input logic [FLIT_W-1:0] in_data,
+    input logic              in_sop,
+    input logic              in_eop,
+    input logic              in_vc,
+    input logic              restart,
+
+    output logic                    wr_valid,
+    output logic [      FLIT_W-1:0] wr_data,
+    output logic                    wr_sop,
+    output logic                    wr_eop,
+    output logic                    wr_vc,
+    output logic [RXBUF_ADDR_W-1:0] wr_addr,
+
+    input logic                     free_valid,
+    input logic                     free_vc,
+    input logic [FRAME_FLITS_W-1:0] free_flits,
+
+    output logic [N_VCS-1:0][  CREDIT_W-1:0] avail,
+    output logic [N_VCS-1:0][RXBUF_ADDR_W:0] occ,
+    output logic                             ev_framing
+);
+
+  localparam int unsigned OCC_W = RXBUF_ADDR_W + 1;
+  localparam int unsigned COUNT_W = FRAME_FLITS_W;
+
+  // Frames longer than the widest path's maximum frame are cut here
+  localparam int unsigned FRAME_LIMIT = (MAX_FRAME_FLITS + N_LINKS - 1) / N_LINKS * N_LINKS;
+
+  logic [N_VCS-1:0][OCC_W-1:0] occ_next;
+  logic [N_VCS-1:0][RXBUF_ADDR_W-1:0] wr_ptr;
+  logic [N_VCS-1:0] open;
+  logic [N_VCS-1:0] skipping;
+  logic [N_VCS-1:0][COUNT_W-1:0] count;
+  logic [N_VCS-1:0] accept;
+  logic [N_VCS-1:0] discard;
+  logic [N_VCS-1:0] overrun;
+  logic [N_VCS-1:0] freed;
+
+  always_comb begin
+    for (int v = 0; v < N_VCS; v++) begin
+      logic mine;
+      logic full;
+      mine = in_valid && (in_vc == 1'(v));
+      full = (occ[v] == OCC_W'(RXBUF_FLITS));
+      accept[v] = mine && !full && (in_sop || (open[v] && (count[v] != COUNT_W'(FRAME_LIMIT))));
+      discard[v] = mine && !full && !accept[v];
+      overrun[v] = mine && full;
+      freed[v] = free_valid && (free_vc == 1'(v));
+      occ_next[v] = occ[v] + OCC_W'(accept[v]) - (freed[v] ? OCC_W'(free_flits) : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occ <= '0;
+      wr_ptr <= '0;
+      open <= '0;
+      skipping <= '0;
+      count <= '0;
+      for (int v = 0; v < N_VCS; v++) avail[v] <= CREDIT_W'(RXBUF_FLITS);
+    end else begin
+      occ <= occ_next;
+      for (int v = 0; v < N_VCS; v++) begin
+        if (accept[v]) begin
+          wr_ptr[v] <= wr_ptr[v] + 1'b1;
+          open[v]   <= !in_eop;
+          count[v]  <= in_sop ? COUNT_W'(1) : count[v] + 1'b1;
+          if (in_sop) skipping[v] <= 1'b0;
+        end
+        if (discard[v]) begin
+          open[v] <= 1'b0;
+          skipping[v] <= 1'b1;
+        end
+
+        // The peer restarts from zero, so we advertise only the space not yet freed
+        if (restart) begin
+          avail[v] <= CREDIT_W'(RXBUF_FLITS) - CREDIT_W'(occ_next[v]);
+          open[v] <= 1'b0;
+          skipping[v] <= 1'b0;
+        end else begin
+          // A flit we drop still took a credit, so it goes straight back to the peer
+          avail[v] <= avail[v] + (freed[v] ? CREDIT_W'(free_flits) : '0) + CREDIT_W'(discard[v]);
+        end
+      end
+    end
+  end
+
+  // Buffer write stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid <= 1'b0;
+    end else begin
+      wr_valid <= |accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_data <= in_data;
+    wr_sop  <= in_sop;
+    wr_eop  <= in_eop;
+    wr_vc   <= in_vc;
+    wr_addr <= wr_ptr[in_vc];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev_framing <= 1'b0;
+    end else begin
+      ev_framing <= (|(discard & ~open & ~skipping)) || (|overrun);
+    end
+  end
+
+endmodule
