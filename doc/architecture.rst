@@ -60,10 +60,10 @@ Interface               Between                  Carries
 ``qh_txpath_if``        qh_tx, qh_link           path grants and per-path frame streams
 ``qh_rxstream_if``      qh_link, qh_rx           data flits as they enter the buffers
 ``qh_place_if``         qh_rx, qh_place          placement segments and frees
-``qh_rxbuf_if``         qh_place, qh_link        buffer reads and frees
+``qh_rxbuf_if``         qh_place, qh_link, qh_rx buffer reads and frees, header read-backs
 ``qh_placed_if``        qh_place, qh_reseq       packets whose write responses are back
-``qh_reseq_if``         qh_rx, qh_reseq          check-and-mark, clear, re-acknowledge, NAK,
-                                                 congestion marks
+``qh_reseq_if``         qh_rx, qh_reseq          check-and-mark with chain and record, clear,
+                                                 re-acknowledge, NAK, congestion marks, busy NAKs
 ``qh_ackreq_if``        qh_reseq, qh_tx          acknowledgments to send
 ``qh_ack_if``           qh_rx, qh_rel            acknowledgments received
 ``qh_sq_rel_if``        qh_rel, qh_sq            block, unblock and error of a connection
@@ -209,13 +209,25 @@ qh_rx
 
 Each link has a capture stage that finds frame bounds, takes the header and runs the CRC, 128
 bits a cycle, on the link rather than per VC because a link carries one frame at a time. Every
-frame written to a buffer gets an entry in that buffer's 8-frame order queue, and takes one of the
-link's 4 packet slots. A frame that finds no slot keeps a slotless entry so that it can still be
-freed in order. The slot number is the tag of its context lookup and translation, which start as
-soon as the header is in, so a host page walk overlaps the rest of the frame.
+frame written to a buffer gets an entry in that buffer's 16-frame order queue and, if it can, one
+of the link's 4 packet slots. The slot number is the tag of its context lookup and translation,
+which start as soon as the header is in, so a host page walk overlaps the rest of the frame.
+
+A frame that gets no slot waits in its entry, which keeps its start, length, CRC result and
+framing state. Each VC keeps a pointer to its first waiting entry, and a later frame of that VC
+also waits so that slots go out in arrival order. Once the first waiting frame has ended and a
+slot of its VC is free, the capture stage takes the slot and reads the two header flits back from
+the buffer. The read goes through qh_place, which issues it in a cycle without a read of its own,
+and the header comes back two cycles later. The frame then enters the slot table as a whole, with
+its header and end at once, and from there it is handled like any other. A VC may take the last
+free slot only while the other VC holds one, so acknowledgments on VC 1 never wait behind a burst
+of writes. A frame that arrives with 15 frames queued gets a dropped entry, which absorbs further
+frames while the queue is full and is freed as DROP_BUSY.
 
 Dispatch serves the eight buffer heads, one action per cycle: a settled head is dropped, handed
-to ``qh_rel`` as an acknowledgment, sent to ``qh_reseq`` for its sequence check, or placed. Every
+to ``qh_rel`` as an acknowledgment, sent to ``qh_reseq`` for its sequence check, or placed. A
+write whose lookup answers busy is dropped and, when the busy NAK queue of ``qh_reseq`` has room,
+answered with a retry-later NAK built from its header. Every
 output goes through a small FIFO, and a head is picked only when the FIFOs its action may use
 have room, so a stalled neighbour holds up only the heads that need it. Head readiness is
 registered, so one buffer gets a decision at most every other cycle. A write needs at most two
@@ -279,6 +291,22 @@ flag per entry, coalesced by count and timer, so placement never waits on transm
 records of writes with notification are parked until the cumulative point passes them and then
 go to ``qh_cq`` in PSN order. The window travels with the context on fill and gather, and the
 short pin of each placed packet is released after its report is processed.
+
+The check stage does two more things. The chain predecessor of a new packet is computed from the
+request before the RAM read, so stage 1 only subtracts ``epsn`` and reads one bit of the received
+map, the same depth as the check itself. A missing predecessor sets the entry's NAK and raises
+its acknowledgment flag. A record packet is refused with retry later when the record count is at
+its limit. That count is a 7-bit register of records parked plus record packets marked, raised in
+stage 2 of a check, lowered by a clear of a record packet and by each record sent to ``qh_cq``.
+Stage 1 adds a check in stage 2 to it, so two record checks back to back see each other.
+
+The acknowledgment builder reads one entry at a time and applies what it reported once the
+acknowledgment has been taken by ``qh_tx``. It does not read an entry whose fill is queued or in
+the pipeline, and a report whose connection no longer matches the entry is ignored, so a refill
+never inherits the acknowledgment of the connection before it. After each report the entry's
+unreported advance is recounted from the cumulative point, and a leftover NAK raises the flag
+again while leftover progress or marks restart the timer. Busy NAKs from ``qh_rx`` wait in their
+own 4-entry queue and take turns with the built acknowledgments.
 
 qh_rel
 ------

@@ -430,7 +430,8 @@ e   Name                  Counted when
 13  DROP_SOURCE           receive check 7
 14  DROP_WINDOW           receive check 10
 15  DROP_DUP              receive check 9
-16  DROP_BUSY             receive check 6, or a frame that found no packet slot
+16  DROP_BUSY             receive check 6, a write refused for the record pool, or a
+                          frame that found its buffer's order queue full
 17  PROT_FAULT            receive check 11
 18  TIMEOUT               the retransmission timer fired
 19  RETRY_EXCEEDED        a connection reached its retry limit
@@ -840,9 +841,24 @@ dropped and the connection is acknowledged again. A packet at or beyond ``epsn +
 without reply. A packet in the window is marked received, placed, and the cumulative point advances
 over every placed PSN.
 
-An acknowledgment is sent after the cumulative point has passed ``ACK_COUNT`` PSNs since the
-last one, or ``ACK_TIMER`` cycles after the oldest of them was placed, whichever comes first.
-Placement never waits on transmit. A connection simply keeps a flag that an acknowledgment is due.
+Placement never waits on transmit. A connection simply keeps a flag that an acknowledgment is
+due, and the acknowledgment reports the cumulative point, the congestion marks and the waiting NAK
+as they stand when it is built. An acknowledgment of a connection is due when one of these
+happens:
+
+* the cumulative point has passed ``ACK_COUNT`` PSNs since the one the last acknowledgment
+  reported,
+* ``ACK_TIMER`` cycles have passed since the oldest advance or congestion mark not yet reported,
+* a duplicate arrived (a re-acknowledgment, sent even when nothing else changed),
+* a NAK was raised for the connection (see Loss recovery).
+
+The timer is checked by a scan that visits every cache entry once in 256 cycles, so a timed
+acknowledgment starts between ``ACK_TIMER`` and ``ACK_TIMER + 256`` cycles after its oldest
+event. Reasons that come together before the acknowledgment is built share it. Anything that
+arrives after it was built goes in the next one, and a congestion mark with no later progress
+still goes out on the timer. For example, with ``ACK_COUNT`` 4, an acknowledgment that reported
+PSN 20 while the cumulative point had already reached 23 is followed by the next one as soon as
+the point reaches 24.
 
 The sender keeps ``una``, the oldest unacknowledged PSN. A packet is admitted for sending only
 while ``psn - una < window``, where window is ``WINDOW``, or ``cwnd`` when that is not zero and
@@ -858,7 +874,34 @@ Each data packet carries its chain field: the signed distance to the previous pa
 connection sent on the same path and VC, or none. Paths keep order, so when a packet arrives whose
 chained predecessor is neither received nor below ``epsn``, the predecessor is lost and the
 receiver NAKs it at once with reason "lost". A hole below the highest PSN received is no evidence
-of loss on a multipath connection, and nothing else triggers a NAK. The sender resends a NAKed
+of loss on a multipath connection, and nothing else triggers a NAK.
+
+In detail, the receiver looks at the predecessor of a write that its sequence check finds new (in
+the window and not received) and that has ``chain_valid`` set. The predecessor is
+``p = psn - chain`` modulo 2^24, with ``chain`` taken as a signed 9-bit number. It is lost when
+``p`` differs from ``psn``, is not below ``epsn``, and is either at or beyond ``epsn + 256`` or
+not marked received. The packet itself is marked and placed as usual. Duplicates, packets out of
+the window, refused packets and packets without ``chain_valid`` never NAK a predecessor. With
+``epsn`` 100 and PSN 101 received, for example, PSN 103 with chain 1 NAKs 102, PSN 102 with chain 1
+NAKs nothing, and a resend of 100 with chain -5 NAKs 105 unless 105 has arrived.
+
+A receiver refuses a write with retry later in two cases. Its context lookup may answer busy
+(receive check 6), or the write may need a parked completion record (the last packet of a write
+with notification) while the record pool is nearly full. The pool holds 64 records and counts the
+records parked plus the record packets found new and not yet placed or dropped. A record packet
+at ``epsn`` is refused when that count is 64, and any other record packet when it is 63 or more,
+so the last record is always left for the packet that moves the cumulative point. A refused packet
+is dropped before it is marked and counts DROP_BUSY. Its NAK names its own PSN.
+
+A busy lookup leaves no context, so that NAK is built from the packet header alone. It goes from
+``dst_conn`` to ``src_node`` and ``src_conn`` on the packet's path, and its cumulative PSN is
+``nak_psn + 2^23`` (modulo 2^24). That value lies after the sender's ``next_psn``, so the sender
+ignores it. Busy NAKs wait in a 4-entry queue, and one that would leave fewer than two places
+free is not sent, which leaves its packet to the timer.
+
+A connection holds one NAK at a time. A NAK raised while another waits, from the moment that one
+is raised until its acknowledgment has been sent and taken back into the window state, is dropped
+and its packet is left to the timer. The sender resends a NAKed
 packet once per NAK, rebuilt from the WQE in host memory, with ``retrans`` set. A retransmission is
 chained like a new packet, which is why the distance is signed.
 
@@ -953,10 +996,18 @@ responses of those writes.
 Receive checks
 --------------
 
-Each link has 4 packet slots. A frame takes a slot at its start of frame, and its context lookup
-and (for writes) its translation start as soon as the header is in, but nothing acts on the
-frame before its CRC has passed. A frame that finds no free slot of its link, or 7 or more frames
-already queued in its buffer, is freed without any check and counts DROP_BUSY.
+Each link has 4 packet slots for its two buffers, and a VC may take the last free slot only
+while the other VC holds one, so neither VC ever waits for the other's frames. A frame takes a
+slot at its start of frame when one is free and no older frame of its buffer is waiting. Its
+context lookup and (for writes) its translation start as soon as the header is in, but nothing
+acts on the frame before its CRC has passed.
+
+A frame that finds no slot stays in its buffer, and its credit is held. Once it has ended and a
+slot of its VC is free, its header is read back from the buffer and it is checked like any other
+frame. Each buffer keeps the order of 16 frames. A frame that arrives with 15 already queued in
+its buffer is freed without any check and counts DROP_BUSY, and so is every further frame that
+arrives while the queue is full. With the smallest frames of 3 flits a peer can have up to 170 of
+them in one buffer, so a flood of tiny frames can still be dropped this way.
 
 Every other frame is checked in this order, and the first failing check decides the outcome.
 Nothing of a dropped or refused packet reaches host memory.
@@ -976,8 +1027,8 @@ No. Drop when                                         Outcome
 4   ``dst_node`` differs from NODE_ID                 drop, DROP_NODE, no reply
 5   the context record is not valid, or its fetch     drop, DROP_CONN, no reply
     failed
-6   the context set has no room                       drop, DROP_BUSY, no reply (the sender's timer
-                                                      recovers it)
+6   the context set has no room                       drop, DROP_BUSY, NAK retry later (see Loss
+                                                      recovery)
 7   ``src_node`` or ``src_conn`` differs from the     drop, DROP_SOURCE, no reply
     context's peer
 8   (acknowledgment passing 1 to 7)                   handed to the sender, RX_ACK, and RX_NAK if
@@ -989,6 +1040,9 @@ No. Drop when                                         Outcome
     or a host error on the tables)                    error, PROT_FAULT
 12  (write passing every check)                       placed, RX_PKT
 === ================================================= ===============================================
+
+A write that passes check 10 and needs a parked record is refused with retry later, without being
+marked, when the record pool is nearly full (see Loss recovery). It counts DROP_BUSY.
 
 Within one receive buffer, frames are acted on in arrival order. Frames of different buffers
 are independent, and the order between them is free.
@@ -1090,7 +1144,8 @@ Where requests meet on one address or resource, the outcome is as follows.
    * - Lookup of a line being written back
      - waits for the write response, then fetches the record again.
    * - Every way of a set pinned, or no miss slot free
-     - the lookup answers busy. A received packet is dropped, a doorbell is tried again later.
+     - the lookup answers busy. A received packet is refused with retry later, a doorbell is
+       tried again later.
    * - Long pins on three ways of a set
      - a lookup from the send side that would pin a fourth way answers busy. The fourth way is
        left to received packets.

@@ -51,6 +51,12 @@ Unit testbenches
 ``qh_ctx``, ``qh_link``, ``qh_tpt``, ``qh_rel``, ``qh_reseq`` and ``qh_host`` (with ``qh_cq``) have
 testbenches of their own in ``dv/unit``, each against a model of its unit's rules.
 
+The ``qh_reseq`` testbench runs on every seed listed for it in ``dv/tests/cases/unit_seeds.list``.
+Besides its random traffic with evictions, chains and a phase that keeps the record pool full, it
+has directed cases for the acknowledgment timer and count, chain NAKs (missing, received and
+backward predecessors, and a second loss while one NAK waits), the record pool at its limit, a
+congestion mark with no progress after it, and busy NAKs.
+
 Planned tests
 -------------
 

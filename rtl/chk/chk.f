@@ -10,5 +10,6 @@ rtl/chk/qh_sq_chk.sv
 rtl/chk/qh_sq_fetch_chk.sv
 rtl/chk/qh_rel_chk.sv
 rtl/chk/qh_rx_chk.sv
+rtl/chk/qh_rx_capture_chk.sv
 rtl/chk/qh_place_chk.sv
 rtl/chk/qh_reseq_chk.sv

@@ -25,8 +25,26 @@ module qh_place_chk
     input logic                                w_in_ready,
     input logic                                aw_push,
     input logic                                aw_in_ready,
-    input logic          [               15:0] trk_busy
+    input logic          [               15:0] trk_busy,
+    input logic                                own_read,
+    input logic                                fetch_valid,
+    input logic                                fetch_ready,
+    input logic          [     RXBUF_ID_W-1:0] fetch_buf,
+    input logic          [   RXBUF_ADDR_W-1:0] fetch_addr,
+    input logic                                rd_valid,
+    input logic          [     RXBUF_ID_W-1:0] rd_buf,
+    input logic          [   RXBUF_ADDR_W-1:0] rd_addr
 );
+
+  // A header read-back of qh_rx goes out whole in a cycle without a read of our own
+  a_fetch_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_valid && fetch_ready |->
+                   !own_read && rd_valid && rd_buf == fetch_buf && rd_addr == fetch_addr);
+
+  a_own_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n) own_read |-> !fetch_ready);
+
 
   qh_hs_chk #(
       .WIDTH($bits(qh_place_cmd_t))
@@ -119,5 +137,13 @@ bind qh_place qh_place_chk u_place_chk (
     .w_in_ready    (w_in_ready),
     .aw_push       (aw_push),
     .aw_in_ready   (aw_in_ready),
-    .trk_busy      (trk_busy)
+    .trk_busy      (trk_busy),
+    .own_read      (own_read),
+    .fetch_valid   (rxbuf.fetch_valid),
+    .fetch_ready   (rxbuf.fetch_ready),
+    .fetch_buf     (rxbuf.fetch_buf),
+    .fetch_addr    (rxbuf.fetch_addr),
+    .rd_valid      (rxbuf.rd_valid),
+    .rd_buf        (rxbuf.rd_buf),
+    .rd_addr       (rxbuf.rd_addr)
 );

@@ -19,7 +19,16 @@ module qh_reseq_chk
     input logic [CONN_W-1:0] ack_conn,
     input logic cqe_valid,
     input logic cqe_ready,
-    input qh_cqe_t cqe_entry
+    input qh_cqe_t cqe_entry,
+    input logic busy_nak_valid,
+    input logic busy_nak_ready,
+    input logic [6:0] pool_held,
+    input logic [63:0] pool_valid,
+    input logic ack_direct,
+    input logic ack_nak,
+    input qh_nak_e ack_nak_reason,
+    input logic [PSN_W-1:0] ack_nak_psn,
+    input logic [N_PATHS-1:0] ack_marks
 );
 
   a_fill_room :
@@ -40,13 +49,28 @@ module qh_reseq_chk
   a_advance_room :
   assert property (@(posedge clk) disable iff (!rst_n) adv_push |-> adv_room);
 
-  // The record pool is sized for the notification traffic the tests run
+  a_busy_nak_room :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_nak_valid |-> busy_nak_ready);
+
+  // Every placed record found a free place, because its place was counted at the check
   a_record_pool :
   assert property (@(posedge clk) disable iff (!rst_n) !park_drop);
 
+  a_pool_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_held <= 7'd64);
+
+  a_pool_held_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(pool_valid) <= int'(pool_held));
+
+  a_direct_is_retry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ack_valid && ack_direct |-> ack_nak && ack_nak_reason == NAK_RETRY_LATER &&
+                   ack_marks == '0 && ack_cum_psn == (ack_nak_psn ^ 24'h800000));
+
   a_ack_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ack_valid && !ack_ready |=> ack_valid && $stable(ack_cum_psn) && $stable(ack_conn));
+                   ack_valid && !ack_ready |=> ack_valid && $stable(ack_cum_psn) && $stable(ack_conn)
+                   && $stable(ack_nak) && $stable(ack_nak_psn) && $stable(ack_marks));
 
   a_cqe_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -72,5 +96,14 @@ bind qh_reseq qh_reseq_chk u_reseq_chk (
     .ack_conn   (ackreq.conn),
     .cqe_valid  (cqe.valid),
     .cqe_ready  (cqe.ready),
-    .cqe_entry  (cqe.cqe)
+    .cqe_entry  (cqe.cqe),
+    .busy_nak_valid(chk.busy_nak_valid),
+    .busy_nak_ready(busy_in_ready),
+    .pool_held  (pool_held),
+    .pool_valid (pool_valid),
+    .ack_direct (build_direct),
+    .ack_nak    (ackreq.nak),
+    .ack_nak_reason(ackreq.nak_reason),
+    .ack_nak_psn(ackreq.nak_psn),
+    .ack_marks  (ackreq.marks)
 );

@@ -554,7 +554,8 @@ package qh_pkg;
   typedef enum logic [1:0] {
     CHK_NEW    = 2'd0,
     CHK_DUP    = 2'd1,
-    CHK_WINDOW = 2'd2
+    CHK_WINDOW = 2'd2,
+    CHK_RETRY  = 2'd3
   } qh_chk_result_e;
 
   // Work item from qh_sq to qh_tx

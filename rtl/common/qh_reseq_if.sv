@@ -7,6 +7,9 @@ interface qh_reseq_if;
   logic                 chk_ready;
   logic [CTX_IDX_W-1:0] chk_idx;
   logic [PSN_W-1:0]     chk_psn;
+  logic                 chk_chain_valid;
+  logic [CHAIN_W-1:0]   chk_chain;
+  logic                 chk_record;
   logic                 chk_resp_valid;
   qh_chk_result_e       chk_resp_result;
 
@@ -14,6 +17,7 @@ interface qh_reseq_if;
   logic                 clr_valid;
   logic [CTX_IDX_W-1:0] clr_idx;
   logic [PSN_W-1:0]     clr_psn;
+  logic                 clr_record;
 
   // Acknowledge again, for a duplicate
   logic                 reack_valid;
@@ -30,10 +34,23 @@ interface qh_reseq_if;
   logic [CTX_IDX_W-1:0] mark_idx;
   logic [PATH_W-1:0]    mark_path;
 
+  // Retry-later NAK for a packet whose lookup answered busy, built from its header alone
+  logic                 busy_nak_valid;
+  logic                 busy_nak_room;
+  logic [CONN_W-1:0]    busy_nak_conn;
+  logic [NODE_W-1:0]    busy_nak_peer_node;
+  logic [CONN_W-1:0]    busy_nak_peer_conn;
+  logic [PATH_W-1:0]    busy_nak_path;
+  logic [PSN_W-1:0]     busy_nak_psn;
+
   modport rx(output chk_valid, chk_idx, chk_psn, clr_valid, clr_idx, clr_psn, reack_valid, reack_idx,
              nak_valid, nak_idx, nak_reason, nak_psn, mark_valid, mark_idx, mark_path,
-             input chk_ready, chk_resp_valid, chk_resp_result);
+             chk_chain_valid, chk_chain, chk_record, clr_record, busy_nak_valid, busy_nak_conn,
+             busy_nak_peer_node, busy_nak_peer_conn, busy_nak_path, busy_nak_psn,
+             input chk_ready, chk_resp_valid, chk_resp_result, busy_nak_room);
   modport reseq(input chk_valid, chk_idx, chk_psn, clr_valid, clr_idx, clr_psn, reack_valid, reack_idx,
                 nak_valid, nak_idx, nak_reason, nak_psn, mark_valid, mark_idx, mark_path,
-                output chk_ready, chk_resp_valid, chk_resp_result);
+                chk_chain_valid, chk_chain, chk_record, clr_record, busy_nak_valid, busy_nak_conn,
+                busy_nak_peer_node, busy_nak_peer_conn, busy_nak_path, busy_nak_psn,
+                output chk_ready, chk_resp_valid, chk_resp_result, busy_nak_room);
 endinterface

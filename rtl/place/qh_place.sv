@@ -325,9 +325,14 @@ module qh_place
     end
   end
 
-  assign rxbuf.rd_valid = st_fire && !st.empty;
-  assign rxbuf.rd_buf   = st.buf_id;
-  assign rxbuf.rd_addr  = st.flit;
+  // Header read-backs for qh_rx fill the cycles without a read of our own
+  logic own_read;
+
+  assign own_read = st_fire && !st.empty;
+  assign rxbuf.rd_valid = own_read || rxbuf.fetch_valid;
+  assign rxbuf.rd_buf = own_read ? st.buf_id : rxbuf.fetch_buf;
+  assign rxbuf.rd_addr = own_read ? st.flit : rxbuf.fetch_addr;
+  assign rxbuf.fetch_ready = !own_read;
 
   // Read pipeline, two cycles to the data
   always_ff @(posedge clk) begin

@@ -4,7 +4,9 @@
 // cumulative point, clears the passed bits and writes back. An operation on the entry that is in
 // stage 1 waits a cycle; stage 2 writes reach the next read through a bypass register.
 // Acknowledgments are coalesced per entry by count and by a scanning timer, and completion
-// records parked by write-with-notification packets are released in PSN order.
+// records parked by write-with-notification packets are released in PSN order. A check also
+// looks up the packet's chain predecessor in the received map and NAKs it as lost when it is
+// missing, and refuses a record packet with retry later when the record pool is nearly full.
 module qh_reseq
   import qh_pkg::*;
 (
@@ -24,6 +26,8 @@ module qh_reseq
   localparam int unsigned POOL = 64;
   localparam int unsigned POOL_W = 6;
   localparam int unsigned SIDE_DEPTH = 8;
+  localparam int unsigned HELD_W = 7;
+  localparam int unsigned BUSY_NAK_DEPTH = 4;
 
   typedef enum logic [3:0] {
     STEP_NONE,
@@ -70,6 +74,7 @@ module qh_reseq
     logic [PSN_W-1:0]     psn;
     qh_nak_e              reason;
     logic [PATH_W-1:0]    path;
+    logic                 record;
   } side_t;
 
   typedef struct packed {
@@ -81,10 +86,19 @@ module qh_reseq
   // What an acknowledgment reported, so that only that is cleared once it has gone
   typedef struct packed {
     logic [CTX_IDX_W-1:0] idx;
+    logic [CONN_W-1:0]    conn;
     logic [PSN_W-1:0]     psn;
     logic                 nak;
     logic [N_PATHS-1:0]   marks;
   } sent_t;
+
+  typedef struct packed {
+    logic [CONN_W-1:0] conn;
+    logic [NODE_W-1:0] peer_node;
+    logic [CONN_W-1:0] peer_conn;
+    logic [PATH_W-1:0] path;
+    logic [PSN_W-1:0]  psn;
+  } busy_nak_t;
 
   // ---------------------------------------------------------------------------
   // Side queues for requests that come without a ready
@@ -153,7 +167,7 @@ module qh_reseq
       .rst_n    (rst_n),
       .in_valid (chk.clr_valid),
       .in_ready (side_room[1]),
-      .in_data  ({chk.clr_idx, chk.clr_psn, NAK_NONE, PATH_W'(0)}),
+      .in_data  ({chk.clr_idx, chk.clr_psn, NAK_NONE, PATH_W'(0), chk.clr_record}),
       .out_valid(clear_q_valid),
       .out_ready(clear_q_ready),
       .out_data (clear_q),
@@ -168,7 +182,7 @@ module qh_reseq
       .rst_n    (rst_n),
       .in_valid (chk.reack_valid),
       .in_ready (side_room[2]),
-      .in_data  ({chk.reack_idx, PSN_W'(0), NAK_NONE, PATH_W'(0)}),
+      .in_data  ({chk.reack_idx, PSN_W'(0), NAK_NONE, PATH_W'(0), 1'b0}),
       .out_valid(reack_q_valid),
       .out_ready(reack_q_ready),
       .out_data (reack_q),
@@ -183,7 +197,7 @@ module qh_reseq
       .rst_n    (rst_n),
       .in_valid (chk.nak_valid),
       .in_ready (side_room[3]),
-      .in_data  ({chk.nak_idx, chk.nak_psn, chk.nak_reason, PATH_W'(0)}),
+      .in_data  ({chk.nak_idx, chk.nak_psn, chk.nak_reason, PATH_W'(0), 1'b0}),
       .out_valid(nak_q_valid),
       .out_ready(nak_q_ready),
       .out_data (nak_q),
@@ -198,7 +212,7 @@ module qh_reseq
       .rst_n    (rst_n),
       .in_valid (chk.mark_valid),
       .in_ready (side_room[4]),
-      .in_data  ({chk.mark_idx, PSN_W'(0), NAK_NONE, chk.mark_path}),
+      .in_data  ({chk.mark_idx, PSN_W'(0), NAK_NONE, chk.mark_path, 1'b0}),
       .out_valid(mark_q_valid),
       .out_ready(mark_q_ready),
       .out_data (mark_q),
@@ -324,6 +338,10 @@ module qh_reseq
   qh_ctx_win_t          byp_win;
 
   logic [PSN_W-1:0]     s1_psn;
+  logic [PSN_W-1:0]     s1_pred;
+  logic                 s1_chain_valid;
+  logic                 s1_needs_record;
+  logic [CONN_W-1:0]    s1_sent_conn;
   qh_nak_e              s1_reason;
   logic [PATH_W-1:0]    s1_path;
   logic                 s1_sent_nak;
@@ -339,6 +357,14 @@ module qh_reseq
   rcv_state_t           s1_state_new;
   qh_ctx_win_t          s1_win_new;
   logic [PSN_W-1:0]     s1_offset;
+  logic [PSN_W-1:0]     s1_pred_offset;
+  logic                 s1_lost;
+  logic                 s1_pool_room;
+  logic                 s1_nak_set;
+  logic                 s1_sent_match;
+  logic [7:0]           s1_unreported;
+  logic [HELD_W-1:0]    pool_held;
+  logic                 s2_reserve;
   qh_chk_result_e       s1_result;
   logic [WINDOW-1:0]    s1_rotated;
 
@@ -358,6 +384,10 @@ module qh_reseq
     s1_has_record <= placed.has_record;
     s1_sent_nak <= acksent_q.nak;
     s1_sent_marks <= acksent_q.marks;
+    s1_sent_conn <= acksent_q.conn;
+    s1_pred <= chk.chk_psn - {{(PSN_W - CHAIN_W){chk.chk_chain[CHAIN_W-1]}}, chk.chk_chain};
+    s1_chain_valid <= chk.chk_chain_valid;
+    s1_needs_record <= (s0_op == STEP_CLEAR) ? clear_q.record : chk.chk_record;
     s1_record <= placed.record;
     s1_fill <= fill_q;
     unique case (s0_op)
@@ -376,6 +406,28 @@ module qh_reseq
   assign s1_state = (byp_valid && byp_idx == s1_idx) ? byp_state : state_rd;
   assign s1_win = (byp_valid && byp_idx == s1_idx) ? byp_win : win_rd;
   assign s1_offset = s1_psn - s1_state.epsn;
+  assign s1_pred_offset = s1_pred - s1_state.epsn;
+  assign s1_sent_match = (s1_state.conn == s1_sent_conn);
+
+  // PSNs the cumulative point passed after the acknowledgment was read
+  always_comb begin
+    logic [PSN_W-1:0] ahead;
+    ahead = s1_state.epsn - s1_psn;
+    s1_unreported = (ahead > PSN_W'(255)) ? 8'd255 : ahead[7:0];
+  end
+
+  // A predecessor in the window is lost unless marked. One past the window cannot have been
+  // taken, so it is lost too. The packet itself counts as received.
+  assign s1_lost = s1_chain_valid && !s1_pred_offset[PSN_W-1] && (s1_pred != s1_psn) &&
+      ((s1_pred_offset >= PSN_W'(WINDOW)) || !s1_win.received[s1_pred[WINDOW_W-1:0]]);
+
+  // The last free record is kept for the packet at the cumulative point
+  always_comb begin
+    logic [HELD_W:0] held;
+    held = (HELD_W + 1)'(pool_held) + (HELD_W + 1)'(s2_reserve);
+    if (s1_offset == '0) s1_pool_room = (held < (HELD_W + 1)'(POOL));
+    else s1_pool_room = (held < (HELD_W + 1)'(POOL - 1));
+  end
 
   always_comb begin
     s1_state_new = s1_state;
@@ -398,7 +450,19 @@ module qh_reseq
         if (s1_offset[PSN_W-1]) s1_result = CHK_DUP;
         else if (s1_offset >= PSN_W'(WINDOW)) s1_result = CHK_WINDOW;
         else if (s1_win.received[s1_psn[WINDOW_W-1:0]]) s1_result = CHK_DUP;
+        else if (s1_needs_record && !s1_pool_room) s1_result = CHK_RETRY;
         else s1_win_new.received[s1_psn[WINDOW_W-1:0]] = 1'b1;
+
+        // One NAK waits per entry, and a later one is dropped
+        if (!s1_state.nak && (s1_result == CHK_RETRY)) begin
+          s1_state_new.nak = 1'b1;
+          s1_state_new.nak_reason = NAK_RETRY_LATER;
+          s1_state_new.nak_psn = s1_psn;
+        end else if (!s1_state.nak && (s1_result == CHK_NEW) && s1_lost) begin
+          s1_state_new.nak = 1'b1;
+          s1_state_new.nak_reason = NAK_LOST;
+          s1_state_new.nak_psn = s1_pred;
+        end
       end
 
       STEP_CLEAR: begin
@@ -421,16 +485,21 @@ module qh_reseq
 
       STEP_MARK: s1_state_new.marks[s1_path] = 1'b1;
 
-      // The acknowledgment carried everything up to the PSN it reported
+      // The acknowledgment carried everything up to the PSN it reported. One built before a
+      // refill of its entry reported the old connection and changes nothing.
       STEP_ACKSENT: begin
-        s1_state_new.unacked = (s1_state.epsn == s1_psn) ? 8'd0 : 8'd1;
-        s1_state_new.marks = s1_state.marks & ~s1_sent_marks;
-        if (s1_sent_nak) s1_state_new.nak = 1'b0;
+        if (s1_sent_match) begin
+          s1_state_new.unacked = s1_unreported;
+          s1_state_new.marks = s1_state.marks & ~s1_sent_marks;
+          if (s1_sent_nak) s1_state_new.nak = 1'b0;
+        end
       end
 
       default: ;
     endcase
   end
+
+  assign s1_nak_set = s1_state_new.nak && !s1_state.nak;
 
   // Placed map seen from the cumulative point
   assign s1_rotated = WINDOW'({s1_win_new.placed, s1_win_new.placed} >> s1_state.epsn[WINDOW_W-1:0]);
@@ -444,6 +513,9 @@ module qh_reseq
   logic [WINDOW-1:0] s2_rotated;
   qh_chk_result_e    s2_result;
   logic [PSN_W-1:0]  s2_psn;
+  logic              s2_nak_set;
+  logic              s2_needs_record;
+  logic              s2_sent_match;
   logic              s2_has_record;
   qh_rcv_record_t    s2_record;
   logic [8:0]        s2_span;
@@ -465,6 +537,9 @@ module qh_reseq
     s2_rotated <= s1_rotated;
     s2_result <= s1_result;
     s2_psn <= s1_psn;
+    s2_nak_set <= s1_nak_set;
+    s2_needs_record <= s1_needs_record;
+    s2_sent_match <= s1_sent_match;
     s2_has_record <= s1_has_record;
     s2_record <= s1_record;
   end
@@ -496,7 +571,7 @@ module qh_reseq
     s2_we = 1'b0;
     unique case (s2_op)
       STEP_FILL, STEP_CLEAR, STEP_NAK, STEP_MARK, STEP_ACKSENT: s2_we = 1'b1;
-      STEP_CHECK: s2_we = (s2_result == CHK_NEW);
+      STEP_CHECK: s2_we = (s2_result == CHK_NEW) || s2_nak_set;
       STEP_PLACED: begin
         s2_we = 1'b1;
         if (s2_span != '0) begin
@@ -607,11 +682,18 @@ module qh_reseq
         end
       end
       STEP_REACK, STEP_NAK: raise = 1'b1;
+      STEP_CHECK: raise = s2_nak_set;
 
-      // A NAK that came after the acknowledgment was read goes out in the next one
+      // A mark waits for the next acknowledgment, but no longer than the timer
+      STEP_MARK: arm = 1'b1;
+
+      // Whatever came after the acknowledgment was read goes out in the next one. A NAK raises
+      // it at once, and progress and marks wait for the count or the timer as usual.
       STEP_ACKSENT: begin
-        arm = (state_wr.unacked != '0);
-        raise = state_wr.nak;
+        if (s2_sent_match) begin
+          arm   = (state_wr.unacked != '0) || (state_wr.marks != '0);
+          raise = state_wr.nak || ((state_wr.unacked != '0) && (state_wr.unacked >= cfg.ack_count));
+        end
       end
       default: ;
     endcase
@@ -635,6 +717,17 @@ module qh_reseq
 
   // Builder
   logic                 build_valid;
+  logic                 build_direct;
+  logic                 build_ok;
+  logic                 busy_turn;
+  logic                 busy_go;
+  logic                 busy_q_valid;
+  busy_nak_t            busy_q;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 busy_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [$clog2(BUSY_NAK_DEPTH+1)-1:0] busy_count;
   logic [CTX_IDX_W-1:0] build_idx;
   logic                 build_pick_valid;
   logic [CTX_IDX_W-1:0] build_pick;
@@ -660,7 +753,8 @@ module qh_reseq
         ack_flag[scan_idx_q] <= 1'b1;
       end
       if (build_read) ack_flag[build_pick] <= 1'b0;
-      if (s2_op == STEP_ACKSENT && state_wr.unacked == '0) waiting[s2_idx] <= 1'b0;
+      if (s2_op == STEP_ACKSENT && s2_sent_match && state_wr.unacked == '0)
+        waiting[s2_idx] <= 1'b0;
       if (arm) waiting[s2_idx] <= 1'b1;
       if (raise) begin
         ack_flag[s2_idx] <= 1'b1;
@@ -687,12 +781,38 @@ module qh_reseq
     end
   end
 
-  // One acknowledgment is read at a time; the ack-sent queue keeps room for it
-  // A new acknowledgment is read only after the update of the last one has landed, so that one
-  // NAK or mark is never reported twice
-  assign build_read = build_pick_valid && !build_valid && !build_ready && !acksent_q_valid &&
+  // One acknowledgment is read at a time, and the ack-sent queue keeps room for it. A new one is
+  // read only after the update of the last one has landed, so that one NAK or mark is never
+  // reported twice. An entry with a fill on its way is not read, because the state would be
+  // that of the connection leaving.
+  assign build_ok = build_pick_valid && !build_valid && !build_ready && !acksent_q_valid &&
       !acksent_push && s1_op != STEP_ACKSENT && s2_op != STEP_ACKSENT && side_room[5] &&
+      !(fill_q_valid && fill_q.idx == build_pick) &&
+      !(s1_op == STEP_FILL && s1_idx == build_pick) &&
       !(s2_op == STEP_FILL && s2_idx == build_pick);
+
+  // Busy NAKs and built acknowledgments take turns
+  assign busy_go = busy_q_valid && !build_valid && !build_ready && (busy_turn || !build_ok);
+  assign build_read = build_ok && !busy_go;
+
+  qh_fifo #(
+      .WIDTH($bits(busy_nak_t)),
+      .DEPTH(BUSY_NAK_DEPTH)
+  ) u_busy_nak_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chk.busy_nak_valid),
+      .in_ready (busy_in_ready),
+      .in_data  ({chk.busy_nak_conn, chk.busy_nak_peer_node, chk.busy_nak_peer_conn,
+                  chk.busy_nak_path, chk.busy_nak_psn}),
+      .out_valid(busy_q_valid),
+      .out_ready(busy_go),
+      .out_data (busy_q),
+      .count    (busy_count)
+  );
+
+  // Room for two, because qh_rx pushes a cycle after it looked
+  assign chk.busy_nak_room = (busy_count <= ($clog2(BUSY_NAK_DEPTH+1))'(BUSY_NAK_DEPTH - 2));
 
   qh_ram_1r1w #(
       .WIDTH($bits(rcv_state_t)),
@@ -711,12 +831,20 @@ module qh_reseq
     if (!rst_n) begin
       build_valid <= 1'b0;
       build_ready <= 1'b0;
+      build_direct <= 1'b0;
       build_last <= '0;
+      busy_turn <= 1'b0;
     end else begin
       if (build_read) begin
         build_ready <= 1'b1;
+        build_direct <= 1'b0;
         build_idx <= build_pick;
         build_last <= build_pick;
+        busy_turn <= 1'b1;
+      end else if (busy_go) begin
+        build_valid <= 1'b1;
+        build_direct <= 1'b1;
+        busy_turn <= 1'b0;
       end else if (build_ready) begin
         build_ready <= 1'b0;
         build_valid <= 1'b1;
@@ -730,8 +858,22 @@ module qh_reseq
   rcv_state_t ack_state_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A busy NAK has no entry. Its cumulative PSN lies half the PSN space after the NAKed one, which
+  // is after the sender's next PSN, so the sender ignores it.
   always_ff @(posedge clk) begin
-    if (build_ready) ack_state_q <= build_state;
+    if (build_ready) begin
+      ack_state_q <= build_state;
+    end else if (busy_go) begin
+      ack_state_q <= '0;
+      ack_state_q.conn <= busy_q.conn;
+      ack_state_q.peer_node <= busy_q.peer_node;
+      ack_state_q.peer_conn <= busy_q.peer_conn;
+      ack_state_q.path <= busy_q.path;
+      ack_state_q.epsn <= busy_q.psn ^ PSN_W'(1 << (PSN_W - 1));
+      ack_state_q.nak <= 1'b1;
+      ack_state_q.nak_reason <= NAK_RETRY_LATER;
+      ack_state_q.nak_psn <= busy_q.psn;
+    end
   end
 
   assign ackreq.valid = build_valid;
@@ -746,9 +888,9 @@ module qh_reseq
   assign ackreq.nak_psn = ack_state_q.nak_psn;
   assign ackreq.marks = ack_state_q.marks;
 
-  assign acksent_push = ackreq.valid && ackreq.ready;
-  assign acksent_in = '{idx: build_idx, psn: ack_state_q.epsn, nak: ack_state_q.nak,
-                        marks: ack_state_q.marks};
+  assign acksent_push = ackreq.valid && ackreq.ready && !build_direct;
+  assign acksent_in = '{idx: build_idx, conn: ack_state_q.conn, psn: ack_state_q.epsn,
+                        nak: ack_state_q.nak, marks: ack_state_q.marks};
 
   // ---------------------------------------------------------------------------
   // Parked completion records
@@ -837,6 +979,18 @@ module qh_reseq
     cqe_in.status = CQE_OK;
     cqe_in.length = pool[cand_pick].record.length;
     cqe_in.imm = pool[cand_pick].record.imm;
+  end
+
+  // Records parked plus record packets marked but not yet placed or cleared
+  assign s2_reserve = (s2_op == STEP_CHECK) && (s2_result == CHK_NEW) && s2_needs_record;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pool_held <= '0;
+    end else begin
+      pool_held <= pool_held + HELD_W'(s2_reserve) -
+          HELD_W'((s2_op == STEP_CLEAR) && s2_needs_record) - HELD_W'(cqe_push);
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -1,8 +1,9 @@
-// Receive checks and dispatch. Each frame on rxs takes a packet slot at its sop. The context
-// lookup and, for writes, the translation start as soon as the header is in, so that a host page
-// walk overlaps the rest of the frame, but nothing is acted on before the CRC has passed. Frames
-// then leave each buffer in arrival order as placement segments or frees, and a buffer whose
-// head still waits never holds up the other seven.
+// Receive checks and dispatch. Each frame on rxs takes a packet slot at its sop, or waits in its
+// buffer until one frees and then has its header read back. The context lookup and, for writes,
+// the translation start as soon as the header is in, so that a host page walk overlaps the rest of
+// the frame, but nothing is acted on before the CRC has passed. Frames then leave each buffer in
+// arrival order as placement segments or frees, and a buffer whose head still waits never holds
+// up the other seven.
 module qh_rx
   import qh_pkg::*;
   import qh_rx_pkg::*;
@@ -22,11 +23,12 @@ module qh_rx
     qh_reseq_if.rx             chk,
     qh_place_if.rx             plc,
     qh_ack_if.rx               ack,
+    qh_rxbuf_if.rx             rxbuf,
 
     output qh_events_t ev
 );
 
-  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_DEPTH = 16;
 
   // ---------------------------------------------------------------------------
   // Capture per link
@@ -44,6 +46,20 @@ module qh_rx
   logic [N_LINKS-1:0] cap_end_broken;
   logic [N_LINKS-1:0][FRAME_FLITS_W-1:0] cap_end_flits;
   logic [N_LINKS-1:0] cap_busy;
+  logic [N_LINKS-1:0] fetch_req;
+  logic [N_LINKS-1:0] fetch_req_vc;
+  logic [N_LINKS-1:0][RXBUF_ADDR_W-1:0] fetch_req_addr;
+  logic [N_LINKS-1:0] fetch_take;
+  logic [N_LINKS-1:0] fetch_back;
+  logic [N_LINKS-1:0] late;
+  logic [N_LINKS-1:0][LOCAL_W-1:0] late_slot;
+  logic [N_LINKS-1:0] late_vc;
+  qh_hdr_t late_hdr[N_LINKS];
+  logic [N_LINKS-1:0] late_hdr_in;
+  logic [N_LINKS-1:0] late_ended;
+  logic [N_LINKS-1:0] late_crc_ok;
+  logic [N_LINKS-1:0] late_broken;
+  logic [N_LINKS-1:0][FRAME_FLITS_W-1:0] late_flits;
 
   logic [N_RXBUF-1:0] head_valid;
   logic [N_RXBUF-1:0] head_closed;
@@ -58,62 +74,145 @@ module qh_rx
         .SLOTS(LINK_SLOTS),
         .DEPTH(QUEUE_DEPTH)
     ) u_capture (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .in_valid    (rxs.valid[l]),
-        .in_data     (rxs.data[l]),
-        .in_sop      (rxs.sop[l]),
-        .in_eop      (rxs.eop[l]),
-        .in_vc       (rxs.vc[l]),
-        .in_addr     (rxs.addr[l]),
-        .new_valid   (cap_new[l]),
-        .new_slot    (cap_new_slot[l]),
-        .hdr_valid   (cap_hdr[l]),
-        .hdr_slot    (cap_hdr_slot[l]),
-        .hdr_vc      (cap_hdr_vc[l]),
-        .hdr         (cap_hdr_data[l]),
-        .end_valid   (cap_end[l]),
-        .end_slot    (cap_end_slot[l]),
-        .end_crc_ok  (cap_end_crc_ok[l]),
-        .end_broken  (cap_end_broken[l]),
-        .end_flits   (cap_end_flits[l]),
-        .head_valid  (head_valid[l*N_VCS+:N_VCS]),
-        .head_closed (head_closed[l*N_VCS+:N_VCS]),
-        .head_slotted(head_slotted[l*N_VCS+:N_VCS]),
-        .head_slot   (head_slot[l*N_VCS+:N_VCS]),
-        .head_start  (head_start[l*N_VCS+:N_VCS]),
-        .head_flits  (head_flits[l*N_VCS+:N_VCS]),
-        .pop         (pop[l*N_VCS+:N_VCS]),
-        .ev_busy     (cap_busy[l])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .in_valid        (rxs.valid[l]),
+        .in_data         (rxs.data[l]),
+        .in_sop          (rxs.sop[l]),
+        .in_eop          (rxs.eop[l]),
+        .in_vc           (rxs.vc[l]),
+        .in_addr         (rxs.addr[l]),
+        .new_valid       (cap_new[l]),
+        .new_slot        (cap_new_slot[l]),
+        .hdr_valid       (cap_hdr[l]),
+        .hdr_slot        (cap_hdr_slot[l]),
+        .hdr_vc          (cap_hdr_vc[l]),
+        .hdr             (cap_hdr_data[l]),
+        .end_valid       (cap_end[l]),
+        .end_slot        (cap_end_slot[l]),
+        .end_crc_ok      (cap_end_crc_ok[l]),
+        .end_broken      (cap_end_broken[l]),
+        .end_flits       (cap_end_flits[l]),
+        .fetch_valid     (fetch_req[l]),
+        .fetch_vc        (fetch_req_vc[l]),
+        .fetch_addr      (fetch_req_addr[l]),
+        .fetch_take      (fetch_take[l]),
+        .fetch_data_valid(fetch_back[l]),
+        .fetch_data      (rxbuf.rd_data[2*FLIT_W-1:0]),
+        .late_valid      (late[l]),
+        .late_slot       (late_slot[l]),
+        .late_vc         (late_vc[l]),
+        .late_hdr        (late_hdr[l]),
+        .late_hdr_in     (late_hdr_in[l]),
+        .late_ended      (late_ended[l]),
+        .late_crc_ok     (late_crc_ok[l]),
+        .late_broken     (late_broken[l]),
+        .late_flits      (late_flits[l]),
+        .head_valid      (head_valid[l*N_VCS+:N_VCS]),
+        .head_closed     (head_closed[l*N_VCS+:N_VCS]),
+        .head_slotted    (head_slotted[l*N_VCS+:N_VCS]),
+        .head_slot       (head_slot[l*N_VCS+:N_VCS]),
+        .head_start      (head_start[l*N_VCS+:N_VCS]),
+        .head_flits      (head_flits[l*N_VCS+:N_VCS]),
+        .pop             (pop[l*N_VCS+:N_VCS]),
+        .ev_busy         (cap_busy[l])
     );
   end
 
   // ---------------------------------------------------------------------------
-  // Header checks, one per link and cycle
+  // Header read-back for frames that waited for a slot
   // ---------------------------------------------------------------------------
 
-  logic [N_LINKS-1:0] hdr_field_ok;
-  logic [N_LINKS-1:0] hdr_node_ok;
-  logic [N_LINKS-1:0] hdr_is_ack;
-  logic [N_LINKS-1:0][FRAME_FLITS_W-1:0] hdr_expected;
+  // The read port belongs to qh_place whenever it reads, so a read-back takes the idle cycles
+  logic fetch_any;
+  logic [N_LINKS-1:0] fetch_asked;
+  logic [LINK_W-1:0] fetch_pick;
+  logic fetch_load;
+  logic [LINK_W-1:0] fetch_link;
+  logic [RXBUF_RD_LAT-1:0] back_valid;
+  logic [RXBUF_RD_LAT-1:0][LINK_W-1:0] back_link;
+
+  assign fetch_load = fetch_any && (!rxbuf.fetch_valid || rxbuf.fetch_ready);
+
+  qh_rx_rr #(
+      .N(N_LINKS)
+  ) u_fetch_rr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (fetch_req & ~fetch_asked),
+      .take (fetch_load),
+      .any  (fetch_any),
+      .grant(fetch_pick)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rxbuf.fetch_valid <= 1'b0;
+      fetch_asked <= '0;
+      back_valid <= '0;
+    end else begin
+      if (fetch_load) rxbuf.fetch_valid <= 1'b1;
+      else if (rxbuf.fetch_ready) rxbuf.fetch_valid <= 1'b0;
+      fetch_asked <= (fetch_asked | (fetch_load ? N_LINKS'(1) << fetch_pick : '0)) & ~fetch_take;
+      back_valid  <= {back_valid[RXBUF_RD_LAT-2:0], rxbuf.fetch_valid && rxbuf.fetch_ready};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_load) begin
+      fetch_link <= fetch_pick;
+      rxbuf.fetch_buf <= {fetch_pick, fetch_req_vc[fetch_pick]};
+      rxbuf.fetch_addr <= fetch_req_addr[fetch_pick];
+    end
+    back_link <= {back_link[RXBUF_RD_LAT-2:0], fetch_link};
+  end
+
+  always_comb begin
+    fetch_take = '0;
+    if (rxbuf.fetch_valid && rxbuf.fetch_ready) fetch_take[fetch_link] = 1'b1;
+    fetch_back = '0;
+    if (back_valid[RXBUF_RD_LAT-1]) fetch_back[back_link[RXBUF_RD_LAT-1]] = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Header checks, one per link and cycle, for the stream and for read-backs
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned N_HDRS = 2 * N_LINKS;
+
+  qh_hdr_t hdr_in[N_HDRS];
+  logic [N_HDRS-1:0] hdr_in_vc;
+  logic [N_HDRS-1:0] hdr_field_ok;
+  logic [N_HDRS-1:0] hdr_node_ok;
+  logic [N_HDRS-1:0] hdr_is_ack;
+  logic [N_HDRS-1:0][FRAME_FLITS_W-1:0] hdr_expected;
   logic [PLEN_W:0] max_len;
+
+  always_comb begin
+    for (int l = 0; l < N_LINKS; l++) begin
+      hdr_in[l] = cap_hdr_data[l];
+      hdr_in_vc[l] = cap_hdr_vc[l];
+      hdr_in[N_LINKS+l] = late_hdr[l];
+      hdr_in_vc[N_LINKS+l] = late_vc[l];
+    end
+  end
 
   // Payloads past 4 KB would not fit a buffer, whatever the register says
   assign max_len = (cfg.max_payload_log2 >= 4'd12) ? (PLEN_W + 1)'(MAX_PAYLOAD) :
       (PLEN_W + 1)'(1) << cfg.max_payload_log2;
 
   always_comb begin
-    for (int l = 0; l < N_LINKS; l++) begin
+    for (int l = 0; l < N_HDRS; l++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       qh_hdr_t h;
       /* verilator lint_on UNUSEDSIGNAL */
       logic is_write;
       logic on_vc;
-      h = cap_hdr_data[l];
+      h = hdr_in[l];
       is_write = (h.opcode == OP_WRITE) || (h.opcode == OP_WRITE_NOTIFY);
       hdr_is_ack[l] = (h.opcode == OP_ACK);
-      on_vc = (is_write && (cap_hdr_vc[l] == 1'(VC_REQ))) ||
-          (hdr_is_ack[l] && (cap_hdr_vc[l] == 1'(VC_RSP)));
+      on_vc = (is_write && (hdr_in_vc[l] == 1'(VC_REQ))) ||
+          (hdr_is_ack[l] && (hdr_in_vc[l] == 1'(VC_RSP)));
       hdr_field_ok[l] = on_vc && ((PLEN_W + 1)'(h.len) <= max_len) &&
           (!hdr_is_ack[l] || (h.len == '0));
       hdr_node_ok[l] = (h.dst_node == cfg.node_id);
@@ -124,6 +223,26 @@ module qh_rx
   // ---------------------------------------------------------------------------
   // Slot table
   // ---------------------------------------------------------------------------
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic packet_t header_fields(input qh_hdr_t h);
+    /* verilator lint_on UNUSEDSIGNAL */
+    packet_t p;
+    p.opcode = h.opcode;
+    p.cmark = h.flags.cmark;
+    p.nak = h.flags.nak;
+    p.last = h.flags.last;
+    p.chain_valid = h.flags.chain_valid;
+    p.chain = h.chain;
+    p.path = h.path;
+    p.src_node = h.src_node;
+    p.src_conn = h.src_conn;
+    p.dst_conn = h.dst_conn;
+    p.psn = h.psn;
+    p.len = h.len;
+    p.aux = h.aux;
+    return p;
+  endfunction
 
   packet_t slot_pkt[N_SLOTS];
   logic [N_SLOTS-1:0][KEY_W-1:0] slot_rkey;
@@ -249,6 +368,15 @@ module qh_rx
         end
         s = {LINK_W'(l), cap_hdr_slot[l]};
         if (cap_hdr[l] && hdr_field_ok[l] && hdr_node_ok[l]) lk_req[s] <= 1'b1;
+
+        s = {LINK_W'(l), late_slot[l]};
+        if (late[l]) begin
+          lk_req[s] <= late_hdr_in[l] && hdr_field_ok[N_LINKS+l] && hdr_node_ok[N_LINKS+l];
+          lk_wait[s] <= 1'b0;
+          tpt_req[s] <= 1'b0;
+          tpt_wait[s] <= 1'b0;
+          slot_phase[s] <= PH_DECIDE;
+        end
       end
 
       if (lk_load) begin
@@ -309,17 +437,7 @@ module qh_rx
         slot_node_ok[s] <= hdr_node_ok[l];
         slot_is_ack[s] <= hdr_is_ack[l];
         slot_expected[s] <= hdr_expected[l];
-        slot_pkt[s].opcode <= cap_hdr_data[l].opcode;
-        slot_pkt[s].cmark <= cap_hdr_data[l].flags.cmark;
-        slot_pkt[s].nak <= cap_hdr_data[l].flags.nak;
-        slot_pkt[s].last <= cap_hdr_data[l].flags.last;
-        slot_pkt[s].path <= cap_hdr_data[l].path;
-        slot_pkt[s].src_node <= cap_hdr_data[l].src_node;
-        slot_pkt[s].src_conn <= cap_hdr_data[l].src_conn;
-        slot_pkt[s].dst_conn <= cap_hdr_data[l].dst_conn;
-        slot_pkt[s].psn <= cap_hdr_data[l].psn;
-        slot_pkt[s].len <= cap_hdr_data[l].len;
-        slot_pkt[s].aux <= cap_hdr_data[l].aux;
+        slot_pkt[s] <= header_fields(cap_hdr_data[l]);
         slot_rkey[s] <= cap_hdr_data[l].rkey;
         slot_offset[s] <= cap_hdr_data[l].roffset;
         slot_remaining[s] <= cap_hdr_data[l].len;
@@ -331,6 +449,27 @@ module qh_rx
         slot_crc_ok[s] <= cap_end_crc_ok[l];
         slot_broken[s] <= cap_end_broken[l];
         slot_flits[s]  <= cap_end_flits[l];
+      end
+
+      // A frame handed over after waiting brings everything at once
+      s = {LINK_W'(l), late_slot[l]};
+      if (late[l]) begin
+        slot_hdr_in[s] <= late_hdr_in[l];
+        slot_ended[s] <= late_ended[l];
+        slot_crc_ok[s] <= late_crc_ok[l];
+        slot_broken[s] <= late_broken[l];
+        slot_flits[s] <= late_flits[l];
+        looked[s] <= 1'b0;
+        slot_fault[s] <= 1'b0;
+        slot_second[s] <= 1'b0;
+        slot_field_ok[s] <= hdr_field_ok[N_LINKS+l];
+        slot_node_ok[s] <= hdr_node_ok[N_LINKS+l];
+        slot_is_ack[s] <= hdr_is_ack[N_LINKS+l];
+        slot_expected[s] <= hdr_expected[N_LINKS+l];
+        slot_pkt[s] <= header_fields(late_hdr[l]);
+        slot_rkey[s] <= late_hdr[l].rkey;
+        slot_offset[s] <= late_hdr[l].roffset;
+        slot_remaining[s] <= late_hdr[l].len;
       end
     end
 

@@ -51,6 +51,9 @@ module qh_rx_dispatch
   typedef struct packed {
     logic [CTX_IDX_W-1:0] idx;
     logic [PSN_W-1:0]     psn;
+    logic                 chain_valid;
+    logic [CHAIN_W-1:0]   chain;
+    logic                 record;
   } chk_req_t;
 
   logic act_pop;
@@ -147,11 +150,13 @@ module qh_rx_dispatch
   /* verilator lint_on UNUSEDSIGNAL */
   cause_e cause;
   logic pinned;
+  logic needs_record;
   qh_ack_aux_t aux;
 
   assign sv = view[act_slot];
   assign pkt = sv.pkt;
   assign aux = qh_ack_aux_t'(pkt.aux);
+  assign needs_record = pkt.last && (pkt.opcode == OP_WRITE_NOTIFY);
   assign cause = sv.cause;
   assign pinned = sv.pinned;
 
@@ -162,6 +167,7 @@ module qh_rx_dispatch
   logic do_pin;
   logic do_reack;
   logic do_fault;
+  logic do_busy_nak;
   logic place_second;
   qh_events_t act_ev;
 
@@ -172,6 +178,7 @@ module qh_rx_dispatch
     do_pin = 1'b0;
     do_reack = 1'b0;
     do_fault = 1'b0;
+    do_busy_nak = 1'b0;
     place_second = 1'b0;
     act_to_chk = 1'b0;
     act_to_second = 1'b0;
@@ -194,7 +201,11 @@ module qh_rx_dispatch
               CAUSE_FIELD: act_ev[EV_DROP_FIELD] = 1'b1;
               CAUSE_NODE: act_ev[EV_DROP_NODE] = 1'b1;
               CAUSE_CONN: act_ev[EV_DROP_CONN] = 1'b1;
-              CAUSE_BUSY: act_ev[EV_DROP_BUSY] = 1'b1;
+              // The sender hears retry later, unless the NAK finds no room
+              CAUSE_BUSY: begin
+                act_ev[EV_DROP_BUSY] = 1'b1;
+                do_busy_nak = !sv.is_ack && chk.busy_nak_room;
+              end
               default: act_ev[EV_DROP_SOURCE] = 1'b1;
             endcase
           end else if (sv.is_ack) begin
@@ -215,6 +226,11 @@ module qh_rx_dispatch
             do_reack = 1'b1;
             act_pop = 1'b1;
             act_ev[EV_DROP_DUP] = 1'b1;
+          end else if (sv.result == CHK_RETRY) begin
+            do_free = 1'b1;
+            do_pin = 1'b1;
+            act_pop = 1'b1;
+            act_ev[EV_DROP_BUSY] = 1'b1;
           end else if (sv.result != CHK_NEW) begin
             do_free = 1'b1;
             do_pin = 1'b1;
@@ -289,6 +305,9 @@ module qh_rx_dispatch
     ack_entry.marks = aux.marks;
     chk_entry.idx = sv.idx;
     chk_entry.psn = pkt.psn;
+    chk_entry.chain_valid = pkt.chain_valid;
+    chk_entry.chain = pkt.chain;
+    chk_entry.record = needs_record;
   end
 
   qh_fifo #(
@@ -346,6 +365,9 @@ module qh_rx_dispatch
 
   assign chk.chk_idx = chk_out.idx;
   assign chk.chk_psn = chk_out.psn;
+  assign chk.chk_chain_valid = chk_out.chain_valid;
+  assign chk.chk_chain = chk_out.chain;
+  assign chk.chk_record = chk_out.record;
 
   // Checks are answered in request order, so the slots waiting for them form a queue
   qh_fifo #(
@@ -373,6 +395,7 @@ module qh_rx_dispatch
       chk.nak_valid <= 1'b0;
       chk.clr_valid <= 1'b0;
       chk.mark_valid <= 1'b0;
+      chk.busy_nak_valid <= 1'b0;
       ev <= '0;
     end else begin
       pin.valid <= act && do_pin;
@@ -380,6 +403,7 @@ module qh_rx_dispatch
       chk.nak_valid <= act && do_fault;
       chk.clr_valid <= act && do_fault;
       chk.mark_valid <= chk_push && pkt.cmark;
+      chk.busy_nak_valid <= act && do_busy_nak;
       ev <= (act ? act_ev : '0);
       ev[EV_DROP_BUSY] <= (act && act_ev[EV_DROP_BUSY]) || capture_busy;
     end
@@ -393,6 +417,12 @@ module qh_rx_dispatch
     chk.nak_psn <= pkt.psn;
     chk.clr_idx <= sv.idx;
     chk.clr_psn <= pkt.psn;
+    chk.clr_record <= needs_record;
+    chk.busy_nak_conn <= pkt.dst_conn;
+    chk.busy_nak_peer_node <= pkt.src_node;
+    chk.busy_nak_peer_conn <= pkt.src_conn;
+    chk.busy_nak_path <= pkt.path;
+    chk.busy_nak_psn <= pkt.psn;
     chk.mark_idx <= sv.idx;
     chk.mark_path <= pkt.path;
   end

@@ -18,17 +18,19 @@ package qh_rx_pkg;
 
   // Header fields kept per slot
   typedef struct packed {
-    logic [7:0]        opcode;
-    logic              cmark;
-    logic              nak;
-    logic              last;
-    logic [PATH_W-1:0] path;
-    logic [NODE_W-1:0] src_node;
-    logic [CONN_W-1:0] src_conn;
-    logic [CONN_W-1:0] dst_conn;
-    logic [PSN_W-1:0]  psn;
-    logic [PLEN_W-1:0] len;
-    logic [31:0]       aux;
+    logic [7:0]         opcode;
+    logic               cmark;
+    logic               nak;
+    logic               last;
+    logic               chain_valid;
+    logic [CHAIN_W-1:0] chain;
+    logic [PATH_W-1:0]  path;
+    logic [NODE_W-1:0]  src_node;
+    logic [CONN_W-1:0]  src_conn;
+    logic [CONN_W-1:0]  dst_conn;
+    logic [PSN_W-1:0]   psn;
+    logic [PLEN_W-1:0]  len;
+    logic [31:0]        aux;
   } packet_t;
 
   // Drop causes in check order

@@ -296,6 +296,7 @@ module qh_rnic
       .chk  (chk),
       .plc  (plc),
       .ack  (ack),
+      .rxbuf(rxbuf),
       .ev   (ev_rx)
   );
 

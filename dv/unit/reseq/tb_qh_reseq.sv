@@ -12,8 +12,12 @@ module tb_qh_reseq;
   localparam int RECORD_SLACK = 600;
   localparam int DRAIN_LIMIT = 4000;
   localparam int WATCHDOG = 200000;
-  // The design parks at most 64 records, so the bench stays below that
-  localparam int RECORD_LIMIT = 48;
+  localparam int POOL = 64;
+  localparam int CLEAR_SETTLE = 16;
+  localparam int NAK_SETTLE = 12;
+  localparam int POOL_ACCEPT = 0;
+  localparam int POOL_REFUSE = 1;
+  localparam int POOL_EITHER = 2;
   localparam int MAX_PRINTS = 100000;
 
   localparam int MODE_EMPTY = 0;
@@ -24,6 +28,7 @@ module tb_qh_reseq;
   localparam int EXPECT_NEW = 0;
   localparam int EXPECT_DUP = 1;
   localparam int EXPECT_WINDOW = 2;
+  localparam int EXPECT_RETRY = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -75,6 +80,7 @@ module tb_qh_reseq;
   int s_open[N_SLOTS];
   logic [PSN_W-1:0] s_hist[N_SLOTS][HIST];
   logic [PSN_W-1:0] s_new_psn[N_SLOTS][$];
+  logic s_new_rec[N_SLOTS][$];
   int s_new_time[N_SLOTS][$];
   logic [PSN_W-1:0] s_flight[N_SLOTS][$];
   logic s_placing[N_SLOTS];
@@ -88,6 +94,25 @@ module tb_qh_reseq;
   int s_advance[N_SLOTS];
   int cfg_time = 0;
 
+  // Busy NAKs, expected in the order given
+  logic [CONN_W-1:0] b_conn[$];
+  logic [NODE_W-1:0] b_node[$];
+  logic [CONN_W-1:0] b_peer[$];
+  logic [PATH_W-1:0] b_path[$];
+  logic [PSN_W-1:0] b_psn[$];
+  int b_time[$];
+  int busy_seen = 0;
+  int retry_seen = 0;
+  int lost_seen = 0;
+  int mark_only_seen = 0;
+
+  // Record pool model: packets marked with a record and not yet placed or cleared
+  int reserved[N_SLOTS];
+  int clear_times[$];
+  int record_pct = 30;
+  int record_limit = 48;
+  int chain_pct = 0;
+
   // Acknowledgment model
   logic [PSN_W-1:0] a_cum[N_SLOTS];
   int a_count_budget[N_SLOTS];
@@ -99,6 +124,10 @@ module tb_qh_reseq;
   int a_seen[N_SLOTS];
   int a_credit[N_SLOTS];
   logic a_last_nak[N_SLOTS];
+  qh_nak_e a_last_reason[N_SLOTS];
+  logic [PSN_W-1:0] a_last_nak_psn[N_SLOTS];
+  int a_nak_done[N_SLOTS];
+  int m_budget[N_SLOTS][N_PATHS];
   qh_nak_e n_reason[N_SLOTS][$];
   logic [PSN_W-1:0] n_psn[N_SLOTS][$];
   int n_time[N_SLOTS][$];
@@ -111,6 +140,11 @@ module tb_qh_reseq;
   logic [PSN_W-1:0] x_psn[$];
   int x_expect[$];
   logic x_either[$];
+  logic x_record[$];
+  int x_pool[$];
+  int x_lost[$];
+  logic [PSN_W-1:0] x_pred[$];
+  int last_result = -1;
 
   // Gathers waiting for their data
   int g_due[$];
@@ -190,6 +224,53 @@ module tb_qh_reseq;
     return 1'b0;
   endfunction
 
+  function automatic int reserved_total();
+    int total;
+    total = 0;
+    for (int s = 0; s < N_SLOTS; s++) total += reserved[s];
+    return total;
+  endfunction
+
+  // Parked records the design may already have released
+  function automatic int releasable();
+    int total;
+    total = 0;
+    for (int c = 0; c < N_CONNS; c++)
+      for (int i = 0; i < rec_psn[c].size(); i++) if (psn_lt(rec_psn[c][i], c_epsn[c])) total++;
+    return total;
+  endfunction
+
+  function automatic int recent_clears();
+    int total;
+    total = 0;
+    for (int i = 0; i < clear_times.size(); i++) if (cycle - clear_times[i] < CLEAR_SETTLE) total++;
+    return total;
+  endfunction
+
+  function automatic int records_in_flight();
+    int total;
+    total = 0;
+    for (int i = 0; i < x_record.size(); i++) if (x_record[i]) total++;
+    return total;
+  endfunction
+
+  // A NAK is dropped while another waits, and one waits until the report of its acknowledgment
+  // has landed
+  function automatic void design_nak(input int s, input qh_nak_e reason, input logic [PSN_W-1:0] psn,
+                                     input logic certain);
+    logic maybe;
+    maybe = !certain || n_reason[s].size() > 0 || cycle < a_nak_done[s];
+    n_reason[s].push_back(reason);
+    n_psn[s].push_back(psn);
+    n_time[s].push_back(cycle);
+    n_maybe[s].push_back(maybe);
+    if (trace)
+      $display("%0d design nak idx %0d reason %0d psn %06h maybe %0d", cycle, slot_idx[s], reason,
+               psn, maybe);
+    if (maybe) a_credit[s]++;
+    else arm_force(s);
+  endfunction
+
   // Fresh connections, as software writes them
   function automatic void new_connections();
     for (int c = 0; c < N_CONNS; c++) begin
@@ -217,8 +298,11 @@ module tb_qh_reseq;
     s_conn[s] = -1;
     s_mode[s] = MODE_EMPTY;
     s_new_psn[s].delete();
+    s_new_rec[s].delete();
     s_new_time[s].delete();
     s_flight[s].delete();
+    reserved[s] = 0;
+    a_nak_done[s] = -100;
     s_placing[s] = 1'b0;
     s_pins[s] = 0;
     s_change[s] = -1;
@@ -236,6 +320,7 @@ module tb_qh_reseq;
     for (int p = 0; p < N_PATHS; p++) begin
       m_last[s][p] = -1;
       m_pending[s][p] = -1;
+      m_budget[s][p] = -1;
     end
   endfunction
 
@@ -249,6 +334,17 @@ module tb_qh_reseq;
     x_psn.delete();
     x_expect.delete();
     x_either.delete();
+    x_record.delete();
+    x_pool.delete();
+    x_lost.delete();
+    x_pred.delete();
+    clear_times.delete();
+    b_conn.delete();
+    b_node.delete();
+    b_peer.delete();
+    b_path.delete();
+    b_psn.delete();
+    b_time.delete();
     g_due.delete();
     g_slot.delete();
     g_epsn.delete();
@@ -269,14 +365,20 @@ module tb_qh_reseq;
     chk.reack_valid = 1'b0;
     chk.nak_valid = 1'b0;
     chk.mark_valid = 1'b0;
+    chk.busy_nak_valid = 1'b0;
     if (!chk_hold) chk.chk_valid = 1'b0;
     if (!placed_hold) placed.valid = 1'b0;
   endfunction
 
-  function automatic void start_chk(input int s, input logic [PSN_W-1:0] psn);
+  function automatic void start_chk(input int s, input logic [PSN_W-1:0] psn,
+                                    input logic record = 1'b0, input logic chain_valid = 1'b0,
+                                    input int chain = 0);
     chk.chk_valid = 1'b1;
     chk.chk_idx = slot_idx[s];
     chk.chk_psn = psn;
+    chk.chk_record = record;
+    chk.chk_chain_valid = chain_valid;
+    chk.chk_chain = CHAIN_W'(chain);
     chk_hold = 1'b1;
     s_flight[s].push_back(psn);
   endfunction
@@ -306,7 +408,13 @@ module tb_qh_reseq;
   function automatic void give_clr(input int s, input int k);
     logic [PSN_W-1:0] psn;
     psn = s_new_psn[s][k];
+    chk.clr_record = s_new_rec[s][k];
+    if (s_new_rec[s][k]) begin
+      reserved[s]--;
+      clear_times.push_back(cycle + 1);
+    end
     s_new_psn[s].delete(k);
+    s_new_rec[s].delete(k);
     s_new_time[s].delete(k);
     chk.clr_valid = 1'b1;
     chk.clr_idx = slot_idx[s];
@@ -339,7 +447,7 @@ module tb_qh_reseq;
     n_reason[s].push_back(reason);
     n_psn[s].push_back(psn);
     n_time[s].push_back(cycle + 1);
-    n_maybe[s].push_back(1'b0);
+    n_maybe[s].push_back(n_reason[s].size() > 0 || cycle + 1 < a_nak_done[s]);
     if (trace) $display("%0d nak idx %0d reason %0d psn %06h", cycle + 1, slot_idx[s], reason, psn);
     arm_force(s);
   endfunction
@@ -350,7 +458,25 @@ module tb_qh_reseq;
     chk.mark_path = PATH_W'(path);
     m_last[s][path] = cycle + 1;
     if (trace) $display("%0d mark idx %0d path %0d", cycle + 1, slot_idx[s], path);
-    if (m_pending[s][path] < 0) m_pending[s][path] = cycle + 1;
+    if (m_pending[s][path] < 0) begin
+      m_pending[s][path] = cycle + 1;
+      m_budget[s][path] = int'(cfg.ack_timer) + 256 + TIMER_SLACK;
+    end
+  endfunction
+
+  function automatic void give_busy_nak(input logic [PSN_W-1:0] psn);
+    chk.busy_nak_valid = 1'b1;
+    chk.busy_nak_conn = CONN_W'($urandom);
+    chk.busy_nak_peer_node = NODE_W'($urandom);
+    chk.busy_nak_peer_conn = CONN_W'($urandom);
+    chk.busy_nak_path = PATH_W'($urandom);
+    chk.busy_nak_psn = psn;
+    b_conn.push_back(chk.busy_nak_conn);
+    b_node.push_back(chk.busy_nak_peer_node);
+    b_peer.push_back(chk.busy_nak_peer_conn);
+    b_path.push_back(chk.busy_nak_path);
+    b_psn.push_back(psn);
+    b_time.push_back(cycle + 1);
   endfunction
 
   function automatic void give_fill(input int s, input int c);
@@ -401,6 +527,9 @@ module tb_qh_reseq;
     logic [PSN_W-1:0] settled_distance;
     int expect_result;
     logic either;
+    int pool;
+    int lost;
+    logic [PSN_W-1:0] pred;
     s = slot_of_idx(chk.chk_idx);
     psn = chk.chk_psn;
     if (s < 0 || s_conn[s] < 0) begin
@@ -418,7 +547,33 @@ module tb_qh_reseq;
       // The design may still see the older cumulative point here, so WINDOW is also correct
       if (!psn_lt(psn, settled(s)) && settled_distance >= PSN_W'(WINDOW)) either = 1'b1;
     end
-    if (expect_result == EXPECT_NEW && !either) begin
+
+    // Record pool: the design counts records parked and record packets marked, keeping the last
+    // place for the packet at the cumulative point
+    pool = POOL_ACCEPT;
+    if (chk.chk_record && expect_result == EXPECT_NEW) begin
+      int high;
+      int low;
+      logic at_cum_certain;
+      logic at_cum_possible;
+      high = parked_total() + reserved_total() + recent_clears() + records_in_flight();
+      low = parked_total() + reserved_total() - releasable();
+      at_cum_certain = (psn == c_epsn[c]) && (settled(s) == c_epsn[c]);
+      at_cum_possible = !psn_lt(psn, settled(s)) && !psn_lt(c_epsn[c], psn);
+      if (high < POOL - 1 || (high < POOL && at_cum_certain)) pool = POOL_ACCEPT;
+      else if (low >= POOL || (low >= POOL - 1 && !at_cum_possible)) pool = POOL_REFUSE;
+      else pool = POOL_EITHER;
+    end
+
+    // Chain predecessor: lost unless received or below the cumulative point
+    pred = psn - PSN_W'(int'($signed(chk.chk_chain)));
+    lost = 0;
+    if (chk.chk_chain_valid && pred != psn && !psn_lt(pred, c_epsn[c])) begin
+      if (PSN_W'(pred - c_epsn[c]) >= PSN_W'(WINDOW) || !c_rcv[c][pred[WINDOW_W-1:0]]) lost = 1;
+      if (in_flight(s, pred)) lost = 2;
+    end
+
+    if (expect_result == EXPECT_NEW && !either && pool == POOL_ACCEPT) begin
       c_rcv[c][psn[WINDOW_W-1:0]] = 1'b1;
       s_change[s] = cycle;
     end
@@ -426,6 +581,10 @@ module tb_qh_reseq;
     x_psn.push_back(psn);
     x_expect.push_back(expect_result);
     x_either.push_back(either);
+    x_record.push_back(chk.chk_record);
+    x_pool.push_back(pool);
+    x_lost.push_back(lost);
+    x_pred.push_back(pred);
   endfunction
 
   function automatic void take_chk_resp();
@@ -434,7 +593,12 @@ module tb_qh_reseq;
     logic [PSN_W-1:0] psn;
     int expect_result;
     logic either;
+    logic record;
+    int pool;
+    int lost;
+    logic [PSN_W-1:0] pred;
     int seen;
+    logic allowed;
     if (x_slot.size() == 0) begin
       fail("chk answer with no request outstanding");
       return;
@@ -443,25 +607,46 @@ module tb_qh_reseq;
     psn = x_psn.pop_front();
     expect_result = x_expect.pop_front();
     either = x_either.pop_front();
+    record = x_record.pop_front();
+    pool = x_pool.pop_front();
+    lost = x_lost.pop_front();
+    pred = x_pred.pop_front();
     c = s_conn[s];
     seen = int'(chk.chk_resp_result);
+    last_result = seen;
     for (int i = 0; i < s_flight[s].size(); i++)
       if (s_flight[s][i] == psn) begin
         s_flight[s].delete(i);
         break;
       end
-    if (seen == expect_result) begin
-      if (seen == EXPECT_NEW) begin
-        if (either) begin
-          c_rcv[c][psn[WINDOW_W-1:0]] = 1'b1;
-          s_change[s] = cycle;
-        end
-        s_new_psn[s].push_back(psn);
-        s_new_time[s].push_back(cycle + 2 + int'($urandom % 24));
+
+    // What the rules allow: a packet that would be new may be refused for the pool
+    allowed = (seen == expect_result);
+    if (either && seen == EXPECT_WINDOW) allowed = 1'b1;
+    if (expect_result == EXPECT_NEW && pool == POOL_REFUSE && seen == EXPECT_NEW) allowed = 1'b0;
+    if (expect_result == EXPECT_NEW && pool != POOL_ACCEPT && seen == EXPECT_RETRY) allowed = 1'b1;
+    if (!allowed) begin
+      fail($sformatf("chk idx %0d psn %06h (epsn %06h, record %0d, pool %0d): expected %0d, seen %0d",
+                     slot_idx[s], psn, c_epsn[c], record, pool, expect_result, seen));
+      return;
+    end
+
+    if (seen == EXPECT_NEW) begin
+      if (either || pool != POOL_ACCEPT) begin
+        c_rcv[c][psn[WINDOW_W-1:0]] = 1'b1;
+        s_change[s] = cycle;
       end
-    end else if (!(either && seen == EXPECT_WINDOW)) begin
-      fail($sformatf("chk idx %0d psn %06h (epsn %06h): expected %0d, seen %0d", slot_idx[s], psn,
-                     c_epsn[c], expect_result, seen));
+      s_new_psn[s].push_back(psn);
+      s_new_rec[s].push_back(record);
+      s_new_time[s].push_back(cycle + 2 + int'($urandom % 24));
+      if (record) reserved[s]++;
+      if (lost != 0) begin
+        design_nak(s, NAK_LOST, pred, lost == 1);
+        lost_seen++;
+      end
+    end else if (seen == EXPECT_RETRY) begin
+      design_nak(s, NAK_RETRY_LATER, psn, 1'b1);
+      retry_seen++;
     end
   endfunction
 
@@ -479,6 +664,7 @@ module tb_qh_reseq;
     if (placed.has_record) begin
       rec_psn[c].push_back(placed.psn);
       rec_val[c].push_back(placed.record);
+      reserved[s]--;
     end
     if (c_plc[c][c_epsn[c][WINDOW_W-1:0]]) s_advance[s] = cycle;
     while (c_plc[c][c_epsn[c][WINDOW_W-1:0]]) begin
@@ -498,6 +684,26 @@ module tb_qh_reseq;
     int c;
     int k;
     logic same;
+    logic mark_cause;
+
+    // Busy NAKs carry the header fields they were given and a cumulative PSN the sender ignores
+    if (b_conn.size() > 0 && ackreq.nak && ackreq.nak_reason == NAK_RETRY_LATER &&
+        ackreq.conn == b_conn[0] && ackreq.nak_psn == b_psn[0]) begin
+      if (ackreq.peer_node != b_node[0] || ackreq.peer_conn != b_peer[0] || ackreq.sprayed ||
+          ackreq.path != b_path[0] || ackreq.marks != '0 ||
+          ackreq.cum_psn != (b_psn[0] ^ PSN_W'(24'h800000)))
+        fail($sformatf("busy NAK for conn %04h psn %06h carries wrong fields", ackreq.conn,
+                       ackreq.nak_psn));
+      void'(b_conn.pop_front());
+      void'(b_node.pop_front());
+      void'(b_peer.pop_front());
+      void'(b_path.pop_front());
+      void'(b_psn.pop_front());
+      void'(b_time.pop_front());
+      busy_seen++;
+      return;
+    end
+
     s = -1;
     for (int i = 0; i < N_SLOTS; i++)
       if (s_conn[i] >= 0 && conn_num[s_conn[i]] == ackreq.conn) s = i;
@@ -543,24 +749,32 @@ module tb_qh_reseq;
     end
 
     // Congestion marks
+    mark_cause = 1'b0;
     for (int p = 0; p < N_PATHS; p++) begin
       if (ackreq.marks[p]) begin
         if (m_last[s][p] < 0 || m_last[s][p] <= a_prev[s])
           fail($sformatf("acknowledgment for conn %04h reports a mark on path %0d never given",
                          ackreq.conn, p));
-        if (m_pending[s][p] >= 0 && m_pending[s][p] < cycle) m_pending[s][p] = -1;
+        if (m_pending[s][p] >= 0) mark_cause = 1'b1;
+        if (m_pending[s][p] >= 0 && m_pending[s][p] < cycle) begin
+          m_pending[s][p] = -1;
+          m_budget[s][p] = -1;
+        end
       end else if (m_pending[s][p] >= 0 && m_pending[s][p] < a_last[s]) begin
         fail($sformatf("mark on path %0d of conn %04h given at %0d missing from acknowledgment",
                        p, ackreq.conn, m_pending[s][p]));
         m_pending[s][p] = -1;
+        m_budget[s][p] = -1;
       end
     end
 
     // Cause
     if (same) begin
       if (a_credit[s] > 0) a_credit[s]--;
-      else fail($sformatf("acknowledgment for conn %04h without new progress, reack or NAK",
-                          ackreq.conn));
+      else if (!mark_cause)
+        fail($sformatf("acknowledgment for conn %04h without new progress, reack, NAK or mark",
+                       ackreq.conn));
+      else mark_only_seen++;
     end
     if (a_force_budget[s] >= 0 && cycle > a_force_time[s]) a_force_budget[s] = -1;
 
@@ -568,6 +782,9 @@ module tb_qh_reseq;
     a_prev[s] = a_last[s];
     a_last[s] = cycle;
     a_last_nak[s] = ackreq.nak;
+    a_last_reason[s] = ackreq.nak_reason;
+    a_last_nak_psn[s] = ackreq.nak_psn;
+    if (ackreq.nak) a_nak_done[s] = cycle + NAK_SETTLE;
     a_seen[s]++;
   endfunction
 
@@ -657,6 +874,17 @@ module tb_qh_reseq;
         end
       end else a_timer_budget[s] = -1;
 
+      for (int p = 0; p < N_PATHS; p++) begin
+        if (m_budget[s][p] > 0 && ackreq.ready) begin
+          m_budget[s][p]--;
+          if (m_budget[s][p] == 0) begin
+            fail($sformatf("conn %04h: mark on path %0d given at %0d never sent", conn_num[c], p,
+                           m_pending[s][p]));
+            m_budget[s][p] = -1;
+          end
+        end
+      end
+
       if (a_force_budget[s] > 0 && ackreq.ready) begin
         a_force_budget[s]--;
         if (a_force_budget[s] == 0) begin
@@ -666,6 +894,11 @@ module tb_qh_reseq;
         end
       end
     end
+
+    if (b_time.size() > 0 && cycle - b_time[0] > 4000)
+      fail($sformatf("busy NAK psn %06h given at %0d never sent", b_psn[0], b_time[0]));
+    while (clear_times.size() > 0 && cycle - clear_times[0] >= CLEAR_SETTLE)
+      void'(clear_times.pop_front());
 
     for (c = 0; c < N_CONNS; c++) begin
       h = rec_head(c);
@@ -757,6 +990,9 @@ module tb_qh_reseq;
     int offset;
     logic [PSN_W-1:0] psn;
     logic [PSN_W-1:0] epsn;
+    logic record;
+    logic chain_valid;
+    int chain;
     s = pick_slot(MODE_ACTIVE);
     if (s < 0 || cycle - s_clr[s] < 8) return;
     c = s_conn[s];
@@ -783,7 +1019,11 @@ module tb_qh_reseq;
       if (PSN_W'(psn - epsn) >= PSN_W'(span)) psn = epsn - 1'b1;
     end
     if (in_flight(s, psn)) return;
-    start_chk(s, psn);
+    record = int'($urandom % 100) < record_pct && parked_total() + reserved_total() < record_limit;
+    chain_valid = int'($urandom % 100) < chain_pct;
+    if ($urandom % 5 == 0) chain = -(1 + int'($urandom % 6));
+    else chain = 1 + int'($urandom % 12);
+    start_chk(s, psn, record, chain_valid, chain);
   endfunction
 
   function automatic void random_placed(input int drain_bias);
@@ -804,9 +1044,9 @@ module tb_qh_reseq;
       give_clr(s, k);
       return;
     end
-    start_placed(s, s_new_psn[s][k], ($urandom % 100) < 30 && parked_total() < RECORD_LIMIT,
-                 make_record(s_conn[s]));
+    start_placed(s, s_new_psn[s][k], s_new_rec[s][k], make_record(s_conn[s]));
     s_new_psn[s].delete(k);
+    s_new_rec[s].delete(k);
     s_new_time[s].delete(k);
   endfunction
 
@@ -851,7 +1091,7 @@ module tb_qh_reseq;
             if (a_cum[s] == c_epsn[s_conn[s]] && !marks_pending(s)) begin
               give_gather(s);
               gathered = 1'b1;
-            end else if (!s_reack_sent[s]) begin
+            end else if (!s_reack_sent[s] && !chk.reack_valid) begin
               give_reack(s);
               s_reack_sent[s] = 1'b1;
             end
@@ -910,13 +1150,18 @@ module tb_qh_reseq;
     if (!placed_hold) random_placed(ending ? 90 : 55);
 
     s = pick_slot(MODE_ACTIVE);
+    // One request per side port and cycle. A NAK is given only while no check of its entry is
+    // in flight, so that the order of NAKs is known.
     if (s >= 0 && traffic) begin
-      if ($urandom % 1000 < 8) give_reack(s);
-      else if ($urandom % 1000 < 5) begin
-        if (n_reason[s].size() == 0 || $urandom % 4 == 0)
+      if ($urandom % 1000 < 8) begin
+        if (!chk.reack_valid) give_reack(s);
+      end else if ($urandom % 1000 < 5) begin
+        if ((n_reason[s].size() == 0 || $urandom % 4 == 0) && s_flight[s].size() == 0 &&
+            !(chk.chk_valid && chk.chk_idx == slot_idx[s]))
           give_nak(s, qh_nak_e'(1 + $urandom % 4), c_epsn[s_conn[s]] + PSN_W'($urandom % 64));
       end else if ($urandom % 1000 < 20) give_mark(s, int'($urandom % N_PATHS));
     end
+    if (traffic && chk.busy_nak_room && $urandom % 1000 < 3) give_busy_nak(PSN_W'($urandom));
   endfunction
 
   // Directed steps
@@ -950,15 +1195,42 @@ module tb_qh_reseq;
     end
   endtask
 
-  task automatic place_from_new(input int s, input logic [PSN_W-1:0] psn, input logic has_record);
+  task automatic place_from_new(input int s, input logic [PSN_W-1:0] psn);
+    logic has_record;
+    has_record = 1'b0;
     for (int i = 0; i < s_new_psn[s].size(); i++)
       if (s_new_psn[s][i] == psn) begin
+        has_record = s_new_rec[s][i];
         s_new_psn[s].delete(i);
+        s_new_rec[s].delete(i);
         s_new_time[s].delete(i);
         break;
       end
     start_placed(s, psn, has_record, make_record(s_conn[s]));
     wait_placed();
+  endtask
+
+  task automatic check_one(input int s, input logic [PSN_W-1:0] psn, input logic record,
+                           input logic chain_valid, input int chain, input int expect_result);
+    int limit;
+    start_chk(s, psn, record, chain_valid, chain);
+    wait_chk();
+    limit = 50;
+    while (x_slot.size() != 0 && limit > 0) begin
+      step();
+      limit--;
+    end
+    if (last_result != expect_result)
+      fail($sformatf("directed: psn %06h answered %0d, expected %0d", psn, last_result,
+                     expect_result));
+  endtask
+
+  task automatic expect_nak(input int s, input int seen, input qh_nak_e reason,
+                            input logic [PSN_W-1:0] psn, input string what);
+    wait_ack(s, seen, 100);
+    if (a_seen[s] == seen || !a_last_nak[s] || a_last_reason[s] != reason || a_last_nak_psn[s] != psn)
+      fail($sformatf("directed %s: no NAK reason %0d psn %06h", what, reason, psn));
+    repeat (NAK_SETTLE) step();
   endtask
 
   task automatic directed();
@@ -984,10 +1256,10 @@ module tb_qh_reseq;
     end
     wait_new(s, 3);
     seen = a_seen[s];
-    place_from_new(s, epsn, 1'b0);
+    place_from_new(s, epsn);
     start = cycle;
-    place_from_new(s, epsn + 1, 1'b0);
-    place_from_new(s, epsn + 2, 1'b0);
+    place_from_new(s, epsn + 1);
+    place_from_new(s, epsn + 2);
     wait_ack(s, seen, 1000);
     if (a_seen[s] == seen) fail("directed timer: no acknowledgment");
     else if (a_last[s] < start + 300 - 8 || a_last[s] > start + 300 + 256 + 40)
@@ -1005,7 +1277,7 @@ module tb_qh_reseq;
     end
     wait_new(s, 4);
     seen = a_seen[s];
-    for (int k = 3; k >= 0; k--) place_from_new(s, epsn + PSN_W'(k), 1'b0);
+    for (int k = 3; k >= 0; k--) place_from_new(s, epsn + PSN_W'(k));
     start = cycle;
     wait_ack(s, seen, 200);
     if (a_seen[s] == seen || a_last[s] - start > COUNT_SLACK)
@@ -1027,18 +1299,98 @@ module tb_qh_reseq;
     // Records released in PSN order once the hole is filled
     epsn = c_epsn[c];
     for (int k = 0; k < 3; k++) begin
-      start_chk(s, epsn + PSN_W'(k));
+      start_chk(s, epsn + PSN_W'(k), k != 0);
       wait_chk();
     end
     wait_new(s, 3);
     records = rec_seen[c];
-    place_from_new(s, epsn + 2, 1'b1);
-    place_from_new(s, epsn + 1, 1'b1);
+    place_from_new(s, epsn + 2);
+    place_from_new(s, epsn + 1);
     repeat (60) step();
     if (rec_seen[c] != records) fail("directed records: released before the hole was placed");
-    place_from_new(s, epsn, 1'b0);
+    place_from_new(s, epsn);
     repeat (200) step();
     if (rec_seen[c] != records + 2) fail("directed records: not released after the hole was placed");
+    repeat (50) step();
+
+    // Chain NAKs: a missing predecessor is NAKed as lost. A received one, one below the
+    // cumulative point and the packet itself are not.
+    cfg.ack_count = 8'd200;
+    cfg.ack_timer = 16'd5000;
+    repeat (20) step();
+    epsn = c_epsn[c];
+    seen = a_seen[s];
+    check_one(s, epsn + 2, 1'b0, 1'b1, 1, EXPECT_NEW);
+    expect_nak(s, seen, NAK_LOST, epsn + 1, "chain");
+    seen = a_seen[s];
+    check_one(s, epsn + 3, 1'b0, 1'b1, 1, EXPECT_NEW);
+    check_one(s, epsn + 1, 1'b0, 1'b1, 5, EXPECT_NEW);
+    check_one(s, epsn + 5, 1'b0, 1'b1, 0, EXPECT_NEW);
+    check_one(s, epsn + 2, 1'b0, 1'b1, 1, EXPECT_DUP);
+    repeat (40) step();
+    if (a_seen[s] != seen) fail("directed chain: acknowledgment without a lost predecessor");
+
+    // A resend is chained backwards
+    check_one(s, epsn + 4, 1'b0, 1'b1, -3, EXPECT_NEW);
+    expect_nak(s, seen, NAK_LOST, epsn + 7, "backward chain");
+
+    // A second loss while the first NAK waits is dropped
+    seen = a_seen[s];
+    ackreq.ready = 1'b0;
+    check_one(s, epsn + 9, 1'b0, 1'b1, 1, EXPECT_NEW);
+    check_one(s, epsn + 11, 1'b0, 1'b1, 1, EXPECT_NEW);
+    ackreq.ready = 1'b1;
+    expect_nak(s, seen, NAK_LOST, epsn + 8, "first of two");
+    seen = a_seen[s];
+    repeat (60) step();
+    if (a_seen[s] != seen) fail("directed chain: the dropped NAK was sent");
+    for (int k = 0; k < 12; k++)
+      if (!c_rcv[c][WINDOW_W'(epsn + PSN_W'(k))])
+        check_one(s, epsn + PSN_W'(k), 1'b0, 1'b0, 0, EXPECT_NEW);
+    for (int k = 0; k < 12; k++) place_from_new(s, epsn + PSN_W'(k));
+    repeat (50) step();
+
+    // Record pool: with the records held back, out-of-order record packets are taken until one
+    // place is left, and that place still goes to the packet at the cumulative point
+    cqe.ready = 1'b0;
+    epsn = c_epsn[c];
+    records = rec_seen[c];
+    for (int k = 1; k < POOL; k++) check_one(s, epsn + PSN_W'(k), 1'b1, 1'b0, 0, EXPECT_NEW);
+    seen = a_seen[s];
+    check_one(s, epsn + PSN_W'(POOL), 1'b1, 1'b0, 0, EXPECT_RETRY);
+    expect_nak(s, seen, NAK_RETRY_LATER, epsn + PSN_W'(POOL), "pool");
+    check_one(s, epsn + PSN_W'(POOL + 1), 1'b0, 1'b0, 0, EXPECT_NEW);
+    check_one(s, epsn, 1'b1, 1'b0, 0, EXPECT_NEW);
+    check_one(s, epsn + PSN_W'(POOL + 2), 1'b1, 1'b0, 0, EXPECT_RETRY);
+    for (int k = POOL - 1; k >= 0; k--) place_from_new(s, epsn + PSN_W'(k));
+    repeat (100) step();
+    if (rec_seen[c] != records) fail("directed pool: records released while the CQ was stalled");
+    cqe.ready = 1'b1;
+    repeat (400) step();
+    if (rec_seen[c] != records + POOL) fail("directed pool: parked records not all released");
+    check_one(s, epsn + PSN_W'(POOL), 1'b1, 1'b0, 0, EXPECT_NEW);
+    place_from_new(s, epsn + PSN_W'(POOL));
+    place_from_new(s, epsn + PSN_W'(POOL + 1));
+    repeat (100) step();
+
+    // A mark with no progress to carry it goes out on the timer
+    cfg.ack_timer = 16'd300;
+    repeat (700) step();
+    seen = a_seen[s];
+    give_mark(s, 2);
+    start = cycle + 1;
+    wait_ack(s, seen, 1000);
+    if (a_seen[s] == seen) fail("directed mark: never sent");
+    else if (a_last[s] < start + 300 - 8 || a_last[s] > start + 300 + 256 + 40)
+      fail($sformatf("directed mark: sent %0d cycles after the mark (timer 300)", a_last[s] - start));
+
+    // Busy NAKs go out as given
+    seen = busy_seen;
+    give_busy_nak(24'h123456);
+    step();
+    give_busy_nak(24'hFFFFFF);
+    repeat (40) step();
+    if (busy_seen != seen + 2) fail("directed busy NAK: not sent");
     repeat (50) step();
   endtask
 
@@ -1085,6 +1437,7 @@ module tb_qh_reseq;
     stall_permille = 2;
     cqe_ready_pct = 80;
     traffic = 1'b1;
+    chain_pct = 40;
     next_evict = cycle + 500;
     reset_at = cycle + 9000;
     run(16000);
@@ -1106,6 +1459,18 @@ module tb_qh_reseq;
     stall_permille = 0;
     cqe_ready_pct = 90;
     run(6000);
+
+    // Record pool under pressure, with chains
+    cfg.ack_count = 8'd8;
+    cfg.ack_timer = 16'd200;
+    cfg_time = cycle;
+    ack_ready_pct = 90;
+    cqe_ready_pct = 8;
+    record_pct = 70;
+    record_limit = 1000;
+    run(10000);
+    record_pct = 30;
+    record_limit = 48;
 
     // Drain and gather every entry
     traffic = 1'b0;
@@ -1133,6 +1498,8 @@ module tb_qh_reseq;
     for (int s = 0; s < N_SLOTS; s++) if (s_pins[s] != 0) fail("pins never released");
 
     $display("cycles %0d, records %0d, acknowledgments %0d", cycle, rec_seen.sum(), a_seen.sum());
+    $display("refused for the pool %0d, lost predecessors %0d, busy NAKs %0d, mark-only acknowledgments %0d",
+             retry_seen, lost_seen, busy_seen, mark_only_seen);
     if (errors == 0) $display("PASS tb_qh_reseq");
     else begin
       $display("FAIL tb_qh_reseq: %0d errors", errors);

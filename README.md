@@ -90,21 +90,16 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   for 6 lost, far above the 2 to 1 target, because only the timer recovers a loss and every
   expiry resends the oldest packet, and frames dropped as busy by qh_rx are resent too.
 - Events of one kind that happen on several links in one cycle are counted once.
-- The qh_reseq unit testbench fails on seeds 2 and 4 (CI runs seed 1): after an eviction and
-  refill in mid-traffic one acknowledgment is built for the entry's previous connection, and one
-  re-acknowledgment is not sent. A congestion mark that arrives after an acknowledgment was read
-  waits for the next acknowledgment, and is never sent if no further progress comes.
-- qh_rx holds 4 packets per link. A frame that finds no slot is dropped as DROP_BUSY and recovered
-  only by the retransmission timer (RETRY_TIMEOUT, 4,096 cycles by default).
-- NAKs for loss and retry later are counted but start no resend, and the receiver sends no chain
-  NAKs. Loss is recovered by the timer alone.
+- qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
+  dropped as DROP_BUSY and recovered only by the retransmission timer, which a flood of frames of
+  a few flits can cause.
+- The receiver sends chain NAKs and retry-later NAKs, but the sender counts them and starts no
+  resend. Loss is recovered by the timer alone.
 - Send-queue completions carry `wr_id` and `length` as zero.
 - The inline data path is not built. Inline windows are never released, so a second inline doorbell
   on a window counts DB_OVERFLOW. The inline latency target is not measured.
 - A repeated init flit restarts a peer's credit counts while data is in flight when the link round
   trip exceeds 64 cycles.
-- The parked-record pool of qh_reseq holds 64 records and drops a record when full (asserted in
-  its checker). Refusing out-of-order packets near full is not built.
 - Receive-ring registers have no reset value.
 - Not built yet: reads, sends, atomics and the responder, notification queues and their
   interrupts, receive rings, congestion window cuts and pacing, sprayed path choice by congestion,
