@@ -83,9 +83,22 @@ write reach the same forwarding unit in one cycle they take turns. Doorbells go 
 FIFO and leave on ``qh_db_if`` one cycle after the W handshake. The eight inline windows are 64
 bytes each.
 
-Events from every unit are OR-ed, registered once and then counted and used to set
-``INT_STATUS``. The interrupt writer issues one 4-byte write per interrupt, for the error status
-or for ``qh_cq``, with a waiting error interrupt first.
+Each unit brings its own ``qh_events_t`` to ``qh_host``, and a unit that can raise one kind on
+several links in a cycle brings a ``qh_link_events_t`` as well, one bit per kind and link. All of
+them are registered on arrival. The next stage counts, per kind, how many sources raised it (at
+most 19 with the host's own events), and the stage after that adds the count to the counter, so
+no cycle holds more than a small adder tree and one 32-bit add. ``INT_STATUS`` takes the OR of the
+registered events. ``qh_link`` and ``qh_rx`` still OR their per-link events into their
+``qh_events_t``, and the top level ties their ``qh_link_events_t`` inputs (``EVL_LINK`` and
+``EVL_RX``) to zero until they drive them. A unit that moves a kind to the per-link input must stop
+raising it on its ``qh_events_t``, or it will be counted twice.
+
+The receive-ring registers sit in a RAM in ``qh_place``, which cannot be reset. ``qh_host`` keeps a
+written bit for each of their 320 fields, cleared by ``rst_n``, and answers 0 for a field that has
+not been written since.
+
+The interrupt writer issues one 4-byte write per interrupt, for the error status or for
+``qh_cq``, with a waiting error interrupt first.
 
 The AXI4 master is split into a read arbiter and a write arbiter, each with a free list of 64 IDs
 and a table that maps every open ID to its client and tag. Clients are granted round robin, one
@@ -311,6 +324,24 @@ keeps issue order, so ``PI`` moves over an entry only when its own B response an
 earlier entry are back. The 64 queues keep base, size, indices, arm bit and overflow count in
 flops.
 
+When an entry retires and its CQ is armed, the CQ disarms and its number goes into a 4-entry
+queue to ``qh_cq_nq``, the notification side. Retiring waits while that queue is full, whatever
+the arm bit, so that the 64-way arm lookup stays off the ready path. ``qh_cq_nq`` runs the same
+pipeline for its 32 rings (space check, address stage, an 8-entry in-flight table) and hands its
+8-byte entries back to ``qh_cq``, which takes completion and notification entries in turn into
+one pair of AW and W queues. Client tag bit 7 tells the B responses apart.
+
+Coalescing keeps, per NQ, the number of uncovered entries, the time stamp of the oldest, and
+armed, queued and expired bits. A retiring entry checks its own NQ for both causes. Separately, a
+scan visits one NQ per cycle and checks the timer and the count, which covers the timer, a
+re-arm and a ``THRESH`` write. The scan skips the NQ that is retiring in that cycle and holds
+its fire when the retire fires, so at most one NQ is queued per cycle. Each NQ is queued at most
+once, so a 32-entry FIFO of NQ numbers never fills. The head of that FIFO picks up its NQ's
+address and data and waits on ``qh_irq_if`` for the interrupt writer. Time stamps are 17 bits
+against a 16-bit ``TIMER``, and the scan sees every NQ at least once in 32 cycles, so an elapsed
+time never wraps before it is seen. An expired timer is remembered in the expired bit while the
+NQ is disarmed.
+
 qh_resp
 -------
 
@@ -336,9 +367,9 @@ qh_reseq    256 x 2 x 256-bit bitmaps, 64 parked records               139,264
 qh_rel      message tables 256 x 8 x 30, path chains 256 x 8 x 9,      88,064
             timer wheel
 qh_tpt      region cache 64 x 256, TLB 256 x 96                        40,960
-qh_cq       64 CQs and 32 NQs of 192 bits                              18,432
+qh_cq       64 CQs of 133 bits and 32 NQs of 294 bits, in flops         17,920
 qh_place    64 receive rings of 128 bits                               8,192
 qh_host,    inline buffers, ID tables, counters, responder table       18,432
 qh_resp
-Total                                                                  1,508,352
+Total                                                                  1,507,840
 =========== ========================================================== ===========

@@ -123,7 +123,8 @@ descriptor reads                     send scheduler           16 reads
 region entry and page-list reads     translation              16 reads
 payload reads                        transmit                 40 reads
 context record writebacks            context cache            16 writes
-completion entry writes              completion queues        16 writes
+completion and notification entry     completion queues        16 writes
+writes
 payload writes                       placement                40 writes
 interrupt writes                     interrupt writer         4 writes
 ==================================== ======================== ===========
@@ -342,7 +343,7 @@ Register map
      - NQ[n]
      - RW
      - 0
-     - 32 notification queues (not built, read 0, writes ignored)
+     - 32 notification queues, see below
    * - 0x4000 + 0x20r
      - RRING[r]
      - RW
@@ -363,7 +364,7 @@ Offset Name     Access Fields
                        Values above 15 give 15. A write sets PI and CI to 0.
 0x0C   PI       RO     bits 15:0 producer index, entries written so far, mod 2^16
 0x10   CI       RW     bits 15:0 consumer index written by software, mod 2^16
-0x14   CTRL     RW     bit 0 arm, bits 12:8 notification queue (stored only)
+0x14   CTRL     RW     bit 0 arm, bits 12:8 notification queue
 0x18   OVF      RO     bits 15:0 entries dropped. Any write clears it.
 0x1C            RO     reads 0
 ====== ======== ====== ================================================================
@@ -372,12 +373,50 @@ SIZE may be written only while the queue has no entry in flight, which software 
 writing it before any connection names the queue or after its traffic has stopped and PI has
 stopped moving.
 
+Software arms a CQ by writing CTRL with bit 0 set. When ``PI`` of an armed CQ next moves, the CQ
+disarms and posts its number to the notification queue in CTRL bits 12:8. Entries after that post
+nothing until the CQ is armed again. Many CQs may share one NQ. The usual pattern is to drain the
+CQ, re-arm it and then read ``PI`` once more, because an entry that lands between the last read
+and the re-arm posts nothing. A CTRL write in the same cycle as the disarm wins.
+
+Notification queue registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Queue ``n`` has its registers at ``0x3000 + n*0x40``.
+
+====== =========== ====== ========== =====================================================
+Offset Name        Access Reset      Fields
+====== =========== ====== ========== =====================================================
+0x00   BASE_LO     RW     0          ring base bits 31:3, bits 2:0 read 0 (8-byte aligned)
+0x04   BASE_HI     RW     0          ring base bits 63:32
+0x08   SIZE        RW     0          bits 3:0 log2 of the number of entries, 0 disables the
+                                     queue. Values above 15 give 15. A write sets PI and
+                                     CI to 0, forgets the uncovered entries and arms the
+                                     interrupt.
+0x0C   PI          RO     0          bits 15:0 entries written, mod 2^16
+0x10   CI          RW     0x80000000 bits 15:0 consumer index written by software. Writing
+                                     bit 31 as 1 arms the interrupt, and bit 31 reads
+                                     whether it is armed.
+0x14   INT_ADDR_LO RW     0          interrupt write address, bits 31:0
+0x18   INT_ADDR_HI RW     0          interrupt write address, bits 63:32
+0x1C   INT_DATA    RW     0          value written on an interrupt
+0x20   THRESH      RW     1          bits 15:0 uncovered entries that fire the interrupt,
+                                     0 counts as 1
+0x24   TIMER       RW     0          bits 15:0 cycles from the oldest uncovered entry to the
+                                     interrupt, 0 turns the timer off
+0x28   OVF         RO     0          bits 15:0 entries dropped, mod 2^16, bit 31 set by a
+                                     drop. Any write clears both.
+0x2C               RO     0          offsets 0x2C to 0x3C read 0
+====== =========== ====== ========== =====================================================
+
+SIZE may be written only while no entry of the queue is in flight, as for a CQ.
+
 Receive ring registers
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Ring ``r`` has BASE_LO (+0x00), BASE_HI (+0x04), SIZE (+0x08), PI (+0x0C) and CI (+0x10) at
 ``0x4000 + r*0x20``. They are 32 bits each, reset to 0 and read back as written. Offsets 0x14 to
-0x1C read 0. Nothing else uses them in this release.
+0x1C read 0. Nothing else uses them in this release. Every ``rst_n`` pulse returns them to 0.
 
 Interrupts
 ~~~~~~~~~~
@@ -403,12 +442,46 @@ placed in byte lane ``INT_ADDR[5:2]`` and ``wstrb`` covers only those four bytes
 (``INT_ADDR[1:0]`` is ignored). A waiting error interrupt goes out ahead of notification queue
 interrupts.
 
+Notification queue interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each NQ has an interrupt of its own, written like the error interrupt with the NQ's ``INT_ADDR``
+and ``INT_DATA``. An entry is uncovered from the moment the NQ's ``PI`` moves over it until an
+interrupt of that NQ is issued. The interrupt is issued when the NQ is armed, has uncovered
+entries, and either their number reaches ``THRESH`` or ``TIMER`` is not 0 and ``TIMER`` cycles
+have passed since the oldest of them was counted. Issuing it disarms the NQ and covers every
+entry counted so far. Software arms the NQ again by writing ``CI`` with bit 31 set, normally
+together with the consumer index of the entries it has handled. If uncovered entries already meet
+either condition at that point, the next interrupt follows at once. After reset every NQ is armed
+with ``THRESH`` 1, so each entry raises an interrupt until software changes it.
+
+For example, with ``THRESH`` 8 and ``TIMER`` 4000, a burst of 20 entries raises an interrupt at
+the 8th entry. The next 12 wait, uncovered, until software re-arms, and if that happens after
+the 16th, the interrupt follows the re-arm at once.
+
+The timer is checked by a scan that visits one NQ per cycle, and on every entry. With the
+interrupt writer and the AXI master otherwise idle, the interrupt write's AW is presented:
+
+================================= =========================================================
+Cause                             Timing
+================================= =========================================================
+count reaches ``THRESH``          at most 8 cycles after the B response of that entry
+timer                             between ``TIMER`` and ``TIMER + 40`` cycles after the B
+                                  response of the oldest uncovered entry
+re-arm with a cause already met   within 40 cycles of the ``CI`` write
+================================= =========================================================
+
+A notification entry is presented on AW and W only after the B response of the completion entry
+that posted it, and an interrupt write only after the B responses of every entry it covers.
+
 Statistics
 ~~~~~~~~~~
 
-Counter ``e`` counts event ``e``. Each counter advances by at most one per cycle, so two events of
-one kind in the same cycle (for example busy drops on two links) count once. The counters are
-cleared by ``rst_n`` and by ``CTRL.stat_clear``.
+Counter ``e`` counts event ``e``. Every event counts, so two events of one kind in the same cycle
+(for example busy drops on two links, or AXI write errors seen by two units) advance the counter
+by two. A counter shows an event 3 cycles after its unit raises it. The counters are cleared by
+``rst_n`` and by ``CTRL.stat_clear``, and events that reach ``qh_host`` in the cycle of the clear
+or the cycle before are dropped with it.
 
 === ===================== ===========================================================
 e   Name                  Counted when
@@ -435,7 +508,7 @@ e   Name                  Counted when
 18  TIMEOUT               the retransmission timer fired
 19  RETRY_EXCEEDED        a connection reached its retry limit
 20  CQ_OVERFLOW           a completion was dropped on a disabled or full CQ
-21  NQ_OVERFLOW           a notification was dropped on a full NQ
+21  NQ_OVERFLOW           a notification was dropped on a disabled or full NQ
 22  AXI_RD_ERROR          an R beat carried SLVERR or DECERR
 23  AXI_WR_ERROR          a B response carried SLVERR or DECERR
 24  CTX_HIT               a context lookup was answered from the cache
@@ -666,6 +739,26 @@ flight count as used. A full queue never stalls, because other connections share
 ``PI`` moves over an entry once its B response, and the B responses of every entry issued before
 it to any queue, are back. At most 16 entries are in flight. An entry whose write gets an error
 response still moves ``PI``.
+
+Notification entry
+~~~~~~~~~~~~~~~~~~
+
+A notification queue is a ring of ``2^SIZE`` entries of 8 bytes.
+
+========= ============ ===================================================================
+Bits      Field        Meaning
+========= ============ ===================================================================
+5:0       cq           the CQ that posted the entry
+63        phase        1 on the first pass through the ring, toggled on every wrap
+========= ============ ===================================================================
+
+Each entry is one beat at its 64-byte line address with ``wstrb`` on its 8 bytes, at
+``BASE + (n mod 2^SIZE) * 8`` where ``n`` counts the entries issued to the queue. A queue that is
+disabled, or full with ``n - CI`` (mod 2^16) at least ``2^SIZE``, drops the entry. The drop is
+counted in ``OVF`` and NQ_OVERFLOW, sets ``OVF`` bit 31 and ``INT_STATUS`` bit 1, and raises
+the error interrupt when that bit is enabled. Entries still in flight count as used. ``PI`` moves
+over an entry in issue order once the B responses of it and of every earlier entry of any NQ are
+back, even for an error response, and at most 8 entries are in flight.
 
 Packets
 -------
@@ -1054,6 +1147,8 @@ region entry or page-list read      at the sender the message completes with sta
 payload read                        the message completes with status 5
 payload write                       see Placement
 completion entry write              ``PI`` still moves over the entry
+notification entry write            ``PI`` still moves over the entry, and it counts towards
+                                    the interrupt
 interrupt write                     nothing more
 =================================== =========================================================
 
@@ -1160,8 +1255,10 @@ The following are specified by this document or by the requirements and are not 
 
 * Reads, sends, atomics and the responder. A WQE with one of these opcodes is invalid, and a
   received frame with one of them is a field drop.
-* Notification queues and their interrupts, and receive rings with slot allocation. Their
-  registers are stored only.
+* Receive rings with slot allocation. Their registers are stored only.
+* Per-link counts from ``qh_link`` and ``qh_rx``. Until those units report per link, framing
+  drops (DROP_FRAMING) and busy drops of a full packet slot (DROP_BUSY) on several links in one
+  cycle count once.
 * Retransmission, the timer, the retry limit, retry-later backoff, congestion window changes and
   pacing. The sender acts on an acknowledgment's cumulative PSN and on access NAKs only, and
   counters 4, 18 and 19 stay at zero.

@@ -51,6 +51,31 @@ Unit testbenches
 ``qh_ctx``, ``qh_link``, ``qh_tpt``, ``qh_rel``, ``qh_reseq`` and ``qh_host`` (with ``qh_cq``) have
 testbenches of their own in ``dv/unit``, each against a model of its unit's rules.
 
+The ``qh_host`` testbench drives ``qh_cq`` through its real registers and AXI master, so we did not
+give ``qh_cq`` a testbench of its own. It logs every write on the master with the cycles of its
+AW, first W beat and B response. Its notification and statistics cases are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - What it checks
+   * - unit register reset values
+     - Every CQ, NQ and receive-ring register after reset, and again after an ``rst_n`` pulse in
+       traffic.
+   * - notification entries
+     - An armed CQ posts once and disarms, two CQs share an NQ, entry content and phase across a
+       wrap, a full NQ drops with ``OVF``, NQ_OVERFLOW, ``INT_STATUS`` and the error interrupt,
+       and no write presented before the B response of the entry it reports.
+   * - interrupt coalescing
+     - The count fires at ``THRESH`` within 8 cycles, the timer between ``TIMER`` and
+       ``TIMER + 40`` cycles from the oldest entry, a re-arm fires at once for waiting entries,
+       ``TIMER`` 0 never fires, ``THRESH`` 0 counts as 1.
+   * - simultaneous events
+     - Nine units and two per-link sources raising one kind in the same cycle, then 400 cycles of
+       random events on every source, against a count kept by the testbench.
+
 Planned tests
 -------------
 

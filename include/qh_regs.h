@@ -137,6 +137,11 @@ enum qh_stat_event {
 #define QH_NQ_TIMER(n)          (QH_NQ(n) + 0x24u)
 #define QH_NQ_OVF(n)            (QH_NQ(n) + 0x28u)
 #define QH_NQS                  32u
+#define QH_NQ_SIZE_LOG2_MAX     15u
+#define QH_NQ_CI_ARM            (1u << 31)
+#define QH_NQ_OVF_FLAG          (1u << 31)
+#define QH_NQ_OVF_COUNT(v)      ((v) & 0xFFFFu)
+#define QH_NQ_THRESH_RESET      1u
 
 /* Receive rings */
 #define QH_RRING(r)             (0x4000u + (r) * 0x20u)
@@ -179,5 +184,10 @@ enum qh_stat_event {
 #define QH_REGION_ENTRY_BYTES   32u
 #define QH_WQE_BYTES            64u
 #define QH_CQE_BYTES            32u
+#define QH_NQE_BYTES            8u
+
+/* Notification entries, as a 64-bit little-endian word */
+#define QH_NQE_CQ(e)            ((unsigned)((e) & 0x3Fu))
+#define QH_NQE_PHASE(e)         ((unsigned)(((e) >> 63) & 1u))
 
 #endif

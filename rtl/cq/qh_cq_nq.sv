@@ -1,8 +1,8 @@
-// Notification queues. An armed CQ that has just moved its PI sends us its number, and we write it
-// as an 8-byte entry into the ring of its NQ, with the phase bit of the current pass. NQ entries
-// retire in issue order after their B responses, and each NQ coalesces the retired entries into
-// one interrupt write by count (THRESH) and by timer (TIMER). The timer is checked on every retire
-// and by a scan that visits one NQ per cycle, so no cycle looks at all 32 queues.
+// Notification queues. An armed CQ whose PI has moved sends us its number, and we write it as an
+// 8-byte entry into its NQ's ring with the phase bit of the current pass. Entries retire in issue
+// order after their B responses and are coalesced per NQ into one interrupt write, by count
+// (THRESH) and by timer (TIMER). The timer is checked on each retire and by a scan that visits
+// one NQ per cycle, so no cycle looks at all 32 queues.
 module qh_cq_nq
   import qh_pkg::*;
 #(

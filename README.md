@@ -44,6 +44,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   by count and timer, parked notification records released in PSN order.
 - Send completions in WQE order, connection error with flushed later WQEs, retransmission of the
   oldest unacknowledged packet on timeout, rebuilt from the WQE, and the retry limit.
+- 32 notification queues shared by armed CQs, with interrupts coalesced per queue by count and by
+  timer. Each notification entry and interrupt write waits for the B responses of what it reports.
+- Statistics counters that add up events of one kind raised by several units in the same cycle.
 - A 4-way write-back context cache with 8 miss slots, pins and a three-way limit on long pins.
 - An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse.
 
@@ -89,7 +92,8 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   `random_stream` seed 13 with 3,000 drops per million, which passes, but it resends 58 packets
   for 6 lost, far above the 2 to 1 target, because only the timer recovers a loss and every
   expiry resends the oldest packet, and frames dropped as busy by qh_rx are resent too.
-- Events of one kind that happen on several links in one cycle are counted once.
+- qh_link and qh_rx still OR their per-link events, so framing drops or slot-busy drops on several
+  links in one cycle count once. qh_host already takes per-link inputs for them.
 - The qh_reseq unit testbench fails on seeds 2 and 4 (CI runs seed 1): after an eviction and
   refill in mid-traffic one acknowledgment is built for the entry's previous connection, and one
   re-acknowledgment is not sent. A congestion mark that arrives after an acknowledgment was read
@@ -105,11 +109,9 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   trip exceeds 64 cycles.
 - The parked-record pool of qh_reseq holds 64 records and drops a record when full (asserted in
   its checker). Refusing out-of-order packets near full is not built.
-- Receive-ring registers have no reset value.
-- Not built yet: reads, sends, atomics and the responder, notification queues and their
-  interrupts, receive rings, congestion window cuts and pacing, sprayed path choice by congestion,
-  byte striping with deskew and bundling mode changes, and the `coverage`, `formal`, `synth` and
-  `pnr` targets.
+- Not built yet: reads, sends, atomics and the responder, receive rings, congestion window cuts
+  and pacing, sprayed path choice by congestion, byte striping with deskew and bundling mode
+  changes, and the `coverage`, `formal`, `synth` and `pnr` targets.
 - qh_place has no unit testbench and is covered by the top-level tests only.
 - Mutants: the rows of ctx, link, host, cq, rel, tpt and reseq run in CI and every one is killed,
   except M22 (qh_ctx), waived as equivalent in `dv/mutants/waivers.tsv`. The 17 rows of sq, tx, rx
