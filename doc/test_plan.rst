@@ -72,6 +72,11 @@ AW, first W beat and B response. Its notification and statistics cases are below
      - The count fires at ``THRESH`` within 8 cycles, the timer between ``TIMER`` and
        ``TIMER + 40`` cycles from the oldest entry, a re-arm fires at once for waiting entries,
        ``TIMER`` 0 never fires, ``THRESH`` 0 counts as 1.
+   * - notification queues under random traffic
+     - Sixteen CQs on four NQs, random arming and re-arming, 400 entries from both producers.
+       Each NQ entry sits at the next slot with the right content, the k-th entry of a CQ is
+       presented only after k of its completion entries are written, and the k-th interrupt of an
+       NQ only after k of its entries are written.
    * - simultaneous events
      - Nine units and two per-link sources raising one kind in the same cycle, then 400 cycles of
        random events on every source, against a count kept by the testbench.

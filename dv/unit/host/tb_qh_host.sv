@@ -624,6 +624,17 @@ module tb_qh_host;
     if (m_bvalid && m_bready) writes[write_of_id[m_bid]].b_cycle = cycle;
   endtask
 
+  // Cycles in which qh_cq held a retire for a full notification queue, and in which the NQ
+  // in-flight table was full
+  int unsigned retire_held = 0;
+  int unsigned nq_flight_full = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_cq.flight_count != 0 && u_cq.flight_done[u_cq.flight_head] && !u_cq.notify_ready)
+      retire_held++;
+    if (rst_n && u_cq.u_nq.flight_count == 8) nq_flight_full++;
+  end
+
   // The first cycle in which any part of a write was presented
   function automatic longint write_first(input write_t w);
     return (w.w_start >= 0 && w.w_start < w.aw_start) ? w.w_start : w.aw_start;

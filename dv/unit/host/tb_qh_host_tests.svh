@@ -829,6 +829,109 @@
     check_order(first);
   endtask
 
+  // Sixteen CQs on four NQs with random arming, entries from both producers and random memory
+  // latency. Every check here holds whatever the interleaving.
+  task automatic test_nq_random();
+    int unsigned first = writes.size();
+    int unsigned arms[N_CQS];
+    int unsigned posted[N_CQS];
+    int unsigned entries[N_NQS];
+    int unsigned interrupts[N_NQS];
+    bit done = 0;
+    $display("notification queues under random traffic");
+    foreach (arms[q]) arms[q] = 0;
+    for (int q = 32; q < 48; q++) setup_cq(q, 6);
+    for (int n = 16; n < 20; n++) setup_nq(n, 8, 1 + $urandom % 6, ($urandom % 2) * 200);
+    fork
+      begin
+        for (int i = 0; i < 200; i++) begin
+          push_rel(6'(32 + $urandom % 16), random_cqe());
+          wait_cycles($urandom % 12);
+        end
+      end
+      begin
+        for (int i = 0; i < 200; i++) begin
+          push_reseq(6'(32 + $urandom % 16), random_cqe());
+          wait_cycles($urandom % 12);
+        end
+      end
+      begin
+        while (!done) begin
+          int unsigned q = 32 + $urandom % 16;
+          arm_cq(q, 16 + q % 4);
+          arms[q]++;
+          if ($urandom % 4 == 0) write_reg(nq_reg(16 + $urandom % 4, NQ_CI_OFF), 32'h8000_0000);
+        end
+      end
+      begin
+        wait_cycles(3000);
+        done = 1;
+      end
+    join
+    wait_writes_done();
+    wait_cycles(300);
+    wait_writes_done();
+
+    foreach (posted[q]) posted[q] = 0;
+    foreach (entries[n]) entries[n] = 0;
+    foreach (interrupts[n]) interrupts[n] = 0;
+    for (int unsigned j = first; j < writes.size(); j++) begin
+      write_t w = writes[j];
+      if (in_region(w.addr, NQ_RINGS)) begin
+        int unsigned n = int'(w.addr[23:16]);
+        logic [AXI_AW-1:0] slot = nq_ring(n) + AXI_AW'(8 * entries[n]);
+        logic [63:0] entry = w.data[slot[5:3]*64+:64];
+        int unsigned q = int'(entry[CQ_W-1:0]);
+        int unsigned reported = 0;
+        check(w.addr == {slot[AXI_AW-1:6], 6'd0} && w.strb == 64'hFF << (8 * slot[5:3]),
+              $sformatf("NQ %0d entry %0d address and strobes", n, entries[n]));
+        check(entry == nqe_value(q, 1) && q >= 32 && q < 48 && 16 + q % 4 == n,
+              $sformatf("NQ %0d entry %0d content %h", n, entries[n], entry));
+        entries[n]++;
+        posted[q]++;
+
+        // The k-th entry of a CQ needs at least k of its completion entries written before it
+        for (int unsigned i = first; i < j; i++) begin
+          if (writes[i].addr[AXI_AW-1:16] == cq_ring(q) >> 16 && writes[i].b_cycle >= 0 &&
+              writes[i].b_cycle < write_first(w)) begin
+            reported++;
+          end
+        end
+        check(reported >= posted[q], $sformatf(
+              "NQ entry %0d of CQ %0d presented with %0d of its completion entries written",
+              posted[q], q, reported));
+      end
+      if (in_region(w.addr, INT_WORDS)) begin
+        int unsigned n = int'(w.addr[15:8]);
+        int unsigned written = 0;
+        interrupts[n]++;
+        for (int unsigned i = first; i < j; i++) begin
+          if (writes[i].addr[AXI_AW-1:16] == nq_ring(n) >> 16 && writes[i].b_cycle >= 0 &&
+              writes[i].b_cycle < write_first(w)) begin
+            written++;
+          end
+        end
+        check(written >= interrupts[n], $sformatf(
+              "interrupt %0d of NQ %0d presented with %0d of its entries written",
+              interrupts[n], n, written));
+      end
+    end
+    for (int n = 16; n < 20; n++) begin
+      expect_reg(nq_reg(n, NQ_PI_OFF), 32'(entries[n]));
+      expect_reg(nq_reg(n, NQ_OVF_OFF), 32'h0);
+      for (int unsigned i = 0; i < entries[n]; i++) begin
+        check(mem_nqe(n, i)[63] == 1'b1, $sformatf("NQ %0d slot %0d written", n, i));
+      end
+      $display("  NQ %0d: %0d entries, %0d interrupts", n, entries[n], interrupts[n]);
+    end
+    $display("  retires held for a full notification queue in %0d cycles, NQ writes full in %0d",
+             retire_held, nq_flight_full);
+    for (int q = 32; q < 48; q++) begin
+      check(posted[q] <= arms[q], $sformatf("CQ %0d posted %0d times for %0d arms", q, posted[q],
+                                            arms[q]));
+    end
+  endtask
+
   // Events of one kind from several units and links in one cycle all count
   task automatic test_event_counts();
     int unsigned expected[N_EVENTS];
@@ -936,6 +1039,7 @@
     test_cq();
     test_nq_entries();
     test_nq_coalescing();
+    test_nq_random();
     test_event_counts();
     test_traffic();
     test_reset_in_traffic();
