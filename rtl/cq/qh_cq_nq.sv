@@ -102,6 +102,8 @@ module qh_cq_nq
   // Retire check
   logic [COUNT_W-1:0] r_pending;
   logic [COUNT_W-1:0] r_next;
+  logic r_count_met;
+  logic r_timer_met;
   logic r_expire;
   logic r_fire;
 
@@ -110,6 +112,7 @@ module qh_cq_nq
   logic [COUNT_W-1:0] s_pending;
   logic s_expire;
   logic s_visit;
+  logic s_count_met;
   logic s_fire;
 
   // Interrupt queue and output
@@ -209,22 +212,21 @@ module qh_cq_nq
   // A retiring entry counts towards its NQ and may fire it at once
   assign r_pending = pending[retire_nq];
   assign r_next = (r_pending == '1) ? r_pending : r_pending + 1'b1;
-  assign r_expire = expired[retire_nq] || ((timer[retire_nq] != '0) && (r_pending != '0) &&
-                                            ((now - start[retire_nq]) >= TIME_W'(timer[retire_nq])));
-  assign r_fire = retire && armed[retire_nq] && !queued[retire_nq] && ((r_next >= threshold(
-      thresh[retire_nq]
-  )) || r_expire);
+  assign r_count_met = r_next >= threshold(thresh[retire_nq]);
+  assign r_timer_met = (timer[retire_nq] != '0) && (r_pending != '0) &&
+      ((now - start[retire_nq]) >= TIME_W'(timer[retire_nq]));
+  assign r_expire = expired[retire_nq] || r_timer_met;
+  assign r_fire = retire && armed[retire_nq] && !queued[retire_nq] && (r_count_met || r_expire);
 
   // The scan skips the retiring NQ and holds its own fire while a retire fires, so that at most
   // one NQ is queued per cycle. A held fire comes back on the next visit, 32 cycles later.
   assign s_pending = pending[scan_nq];
   assign s_visit = !(retire && retire_nq == scan_nq);
+  assign s_count_met = s_pending >= threshold(thresh[scan_nq]);
   assign s_expire = (timer[scan_nq] != '0) && (s_pending != '0) &&
       ((now - start[scan_nq]) >= TIME_W'(timer[scan_nq]));
   assign s_fire = s_visit && !r_fire && armed[scan_nq] && !queued[scan_nq] && (s_pending != '0) &&
-      ((s_pending >= threshold(
-      thresh[scan_nq]
-  )) || expired[scan_nq] || s_expire);
+      (s_count_met || expired[scan_nq] || s_expire);
 
   assign fire = r_fire || s_fire;
   assign fire_nq = r_fire ? retire_nq : scan_nq;
