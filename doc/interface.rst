@@ -477,11 +477,11 @@ that posted it, and an interrupt write only after the B responses of every entry
 Statistics
 ~~~~~~~~~~
 
-Counter ``e`` counts event ``e``. Every event counts, so two events of one kind in the same cycle
-(for example busy drops on two links, or AXI write errors seen by two units) advance the counter
-by two. A counter shows an event 3 cycles after its unit raises it. The counters are cleared by
-``rst_n`` and by ``CTRL.stat_clear``, and events that reach ``qh_host`` in the cycle of the clear
-or the cycle before are dropped with it.
+Counter ``e`` counts event ``e``. Every event counts, so two events of one kind raised in the same
+cycle by two units, or by one unit on two links, advance the counter by two. A counter shows an
+event 3 cycles after its unit raises it. The counters are cleared by ``rst_n`` and by
+``CTRL.stat_clear``, and events that reach ``qh_host`` in the cycle of the clear or the cycle
+before are dropped with it.
 
 === ===================== ===========================================================
 e   Name                  Counted when
@@ -1201,6 +1201,10 @@ Where requests meet on one address or resource, the outcome is as follows.
      - the order is free.
    * - CQ SIZE write with entries in flight
      - not allowed.
+   * - NQ SIZE write with entries in flight
+     - not allowed.
+   * - NQ re-armed while its last interrupt has not been written yet
+     - the waiting interrupt is written, and the NQ can fire again only after that.
 
 Context cache timing
 ~~~~~~~~~~~~~~~~~~~~
