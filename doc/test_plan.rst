@@ -57,6 +57,36 @@ has directed cases for the acknowledgment timer and count, chain NAKs (missing, 
 backward predecessors, and a second loss while one NAK waits), the record pool at its limit, a
 congestion mark with no progress after it, and busy NAKs.
 
+The ``qh_host`` testbench drives ``qh_cq`` through its real registers and AXI master, so we did not
+give ``qh_cq`` a testbench of its own. It logs every write on the master with the cycles of its
+AW, first W beat and B response. Its notification and statistics cases are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - What it checks
+   * - unit register reset values
+     - Every CQ, NQ and receive-ring register after reset, and again after an ``rst_n`` pulse in
+       traffic.
+   * - notification entries
+     - An armed CQ posts once and disarms, two CQs share an NQ, entry content and phase across a
+       wrap, a full NQ drops with ``OVF``, NQ_OVERFLOW, ``INT_STATUS`` and the error interrupt,
+       and no write presented before the B response of the entry it reports.
+   * - interrupt coalescing
+     - The count fires at ``THRESH`` within 8 cycles, the timer between ``TIMER`` and
+       ``TIMER + 40`` cycles from the oldest entry, a re-arm fires at once for waiting entries,
+       ``TIMER`` 0 never fires, ``THRESH`` 0 counts as 1.
+   * - notification queues under random traffic
+     - Sixteen CQs on four NQs, random arming and re-arming, 400 entries from both producers.
+       Each NQ entry sits at the next slot with the right content, the k-th entry of a CQ is
+       presented only after k of its completion entries are written, and the k-th interrupt of an
+       NQ only after k of its entries are written.
+   * - simultaneous events
+     - Nine units and two per-link sources raising one kind in the same cycle, then 400 cycles of
+       random events on every source, against a count kept by the testbench.
+
 Planned tests
 -------------
 

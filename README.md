@@ -44,6 +44,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   by count and timer, parked notification records released in PSN order.
 - Send completions in WQE order, connection error with flushed later WQEs, retransmission of the
   oldest unacknowledged packet on timeout, rebuilt from the WQE, and the retry limit.
+- 32 notification queues shared by armed CQs, with interrupts coalesced per queue by count and by
+  timer. Each notification entry and interrupt write waits for the B responses of what it reports.
+- Statistics counters that add up events of one kind raised by several units in the same cycle.
 - A 4-way write-back context cache with 8 miss slots, pins and a three-way limit on long pins.
 - An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse.
 
@@ -95,6 +98,16 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   a few flits can cause.
 - The receiver sends chain NAKs and retry-later NAKs, but the sender counts them and starts no
   resend. Loss is recovered by the timer alone.
+- qh_link and qh_rx still OR their per-link events, so framing drops or slot-busy drops on several
+  links in one cycle count once. qh_host already takes per-link inputs for them.
+- The qh_reseq unit testbench fails on seeds 2 and 4 (CI runs seed 1): after an eviction and
+  refill in mid-traffic one acknowledgment is built for the entry's previous connection, and one
+  re-acknowledgment is not sent. A congestion mark that arrives after an acknowledgment was read
+  waits for the next acknowledgment, and is never sent if no further progress comes.
+- qh_rx holds 4 packets per link. A frame that finds no slot is dropped as DROP_BUSY and recovered
+  only by the retransmission timer (RETRY_TIMEOUT, 4,096 cycles by default).
+- NAKs for loss and retry later are counted but start no resend, and the receiver sends no chain
+  NAKs. Loss is recovered by the timer alone.
 - Send-queue completions carry `wr_id` and `length` as zero.
 - The inline data path is not built. Inline windows are never released, so a second inline doorbell
   on a window counts DB_OVERFLOW. The inline latency target is not measured.
@@ -105,6 +118,11 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   interrupts, receive rings, congestion window cuts and pacing, sprayed path choice by congestion,
   byte striping with deskew and bundling mode changes, and the `coverage`, `formal`, `synth` and
   `pnr` targets.
+- The parked-record pool of qh_reseq holds 64 records and drops a record when full (asserted in
+  its checker). Refusing out-of-order packets near full is not built.
+- Not built yet: reads, sends, atomics and the responder, receive rings, congestion window cuts
+  and pacing, sprayed path choice by congestion, byte striping with deskew and bundling mode
+  changes, and the `coverage`, `formal`, `synth` and `pnr` targets.
 - qh_place has no unit testbench and is covered by the top-level tests only.
 - Mutants: the rows of ctx, link, host, cq, rel, tpt and reseq run in CI and every one is killed,
   except M22 (qh_ctx), waived as equivalent in `dv/mutants/waivers.tsv`. The 17 rows of sq, tx, rx
