@@ -10,11 +10,12 @@ RTL_F := rtl/qh_rnic.f
 CHK_F := rtl/chk/chk.f
 VFLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
 
-.PHONY: all lint test elab model clean dv-build
+.PHONY: all lint test elab model clean dv-build synth
 
 DV_BUILD := $(BUILD)/dv
+DV_OPT ?= -O2
 DV_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/10ps \
-	--x-assign unique --x-initial unique -j $(JOBS) -CFLAGS -O2 -LDFLAGS -lz
+	--x-assign unique --x-initial unique -j $(JOBS) -CFLAGS $(DV_OPT) -LDFLAGS -lz
 DV_SRC := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c')
 UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
@@ -69,3 +70,17 @@ model:
 
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD)/mutants
+
+# ASAP7 synthesis through the OpenROAD flow, then SRAM, cell and timing tables (outside CI)
+FLOW_HOME ?= /opt/orfs/flow
+SYN_BUILD := $(abspath $(BUILD))/synth
+SYN_FLOW := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD)
+SYN_REPORTS := $(SYN_BUILD)/reports/asap7/qh_rnic/base
+
+synth:
+	mkdir -p $(SYN_BUILD)
+	TMPDIR=/tmp $(SYN_FLOW) synth
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl > $(SYN_BUILD)/timing.log 2>&1 || \
+	  { tail -30 $(SYN_BUILD)/timing.log; exit 1; }
+	python3 syn/tables.py --stat $(SYN_REPORTS)/synth_stat.txt --paths $(SYN_BUILD)/paths.tsv \
+	  --log $(SYN_BUILD)/logs/asap7/qh_rnic/base/1_2_yosys.log --out $(SYN_BUILD)/tables.md

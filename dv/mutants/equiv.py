@@ -20,12 +20,37 @@ def sources(unit, root):
     return " ".join(files)
 
 
+def induct(row, top, work):
+    """Flatten both sides, pair their registers by name and prove every output and next state equal.
+
+    Both copies start from the same state, so a proof that one step keeps every paired signal equal
+    holds for every cycle after it.
+    """
+    read = "read_slang --allow-toplevel-iface-ports --top " + top
+    sides = {"gold": Path.cwd(), "gate": (work / "gate").resolve()}
+    script = []
+    for side, root in sides.items():
+        script += [f"{read} {sources(row['unit'], root)}",
+                   f"hierarchy -top {top}", "proc", "flatten", "memory_map", "opt_clean",
+                   f"rename {top} {side}", "design -stash " + side]
+    script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+               "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync", "equiv_struct",
+               "equiv_simple -seq 2",
+               "equiv_induct -seq 2", "equiv_status -assert"]
+    (work / "induct.ys").write_text("\n".join(script) + "\n")
+    result = subprocess.run(["yosys", "-q", "-l", str(work / "induct.log"), "-s", str(work / "induct.ys")])
+    print(f"{row['id']}: {'equivalent' if result.returncode == 0 else 'not proved'} ({work / 'induct.log'})")
+    return result.returncode
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("id")
     parser.add_argument("--top", help="module to compare (default qh_<unit>)")
     parser.add_argument("--nomatch", nargs="*", default=[],
                         help="nets the mutant changes only where nothing reads them")
+    parser.add_argument("--method", choices=["eqy", "induct"], default="eqy",
+                        help="eqy partitions, or one Yosys equivalence induction over the whole unit")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--build", default="build/mutants")
     args = parser.parse_args()
@@ -36,9 +61,13 @@ def main():
     shutil.rmtree(work, ignore_errors=True)
     (work / "gate").mkdir(parents=True)
     shutil.copytree("rtl", work / "gate" / "rtl")
-    if apply(row, work / "gate") == "line gone":
-        print(f"{row['id']}: line gone")
+    status = apply(row, work / "gate") or ""
+    if status.startswith("line gone"):
+        print(f"{row['id']}: {status}")
         return 1
+
+    if args.method == "induct":
+        return induct(row, top, work)
 
     read = "read_slang --keep-hierarchy --allow-toplevel-iface-ports --top " + top
     # The RAM wrappers never carry a mutant, so both sides keep them as the same black boxes

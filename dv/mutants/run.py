@@ -21,37 +21,69 @@ def read_table(path):
     return [dict(zip(header, line.split("\t"))) for line in lines[1:]]
 
 
+def known_failures():
+    path = Path("dv/tests/cases/known_fail.list")
+    if not path.exists():
+        return set()
+    return {line.split()[0] for line in path.read_text().splitlines() if line.strip() and not line.startswith("#")}
+
+
 def top_runs(test):
+    """Runs of dv/tests/cases/top.list named by test: a name, name.seed, or all."""
+    name_wanted, _, seed_wanted = test.partition(".")
+    skipped = known_failures()
     runs = []
     for line in Path("dv/tests/cases/top.list").read_text().splitlines():
         fields = line.split()
         if not fields or line.startswith("#"):
             continue
         name, seed, extra = fields[0], fields[1], fields[2:]
-        if test in ("all", name):
-            runs.append((f"{name}.{seed}", [f"+test={name}", f"+verilator+seed+{seed}"] + extra))
+        if name_wanted not in ("all", name) or seed_wanted not in ("", seed):
+            continue
+        # A run that already fails would kill every row it is given
+        if f"{name}.{seed}" in skipped:
+            continue
+        runs.append((f"{name}.{seed}", [f"+test={name}", f"+verilator+seed+{seed}"] + extra))
     return runs
 
 
-def plan(row):
-    """Simulator target and the runs that make up the row's test."""
+def plan(row, order):
+    """Simulator target and the runs that make up the row's test, shortest first when timed."""
     scope, name = row["test"].split("-", 1)
     if scope == "unit":
         return f"build/dv/unit/{name}/sim", [(f"unit_{name}", ["+verilator+seed+1"])], UNIT_TIMEOUT
-    return "build/dv/top/sim", top_runs(name), TOP_TIMEOUT
+    runs = sorted(top_runs(name), key=lambda run: order.get(run[0], float("inf")))
+    return "build/dv/top/sim", runs, TOP_TIMEOUT
+
+
+def read_order(path):
+    """Seconds each top-level run takes on the unmodified tree (name.seed, tab, seconds)."""
+    if not path:
+        return {}
+    order = {}
+    for line in Path(path).read_text().splitlines():
+        if line and not line.startswith("#"):
+            name, seconds = line.split("\t")[:2]
+            order[name] = float(seconds)
+    return order
 
 
 def apply(row, copy):
-    """Place the new text on the row's line; a line that moved is the nearest one holding the old text."""
+    """Place the new text on the row's line, or on the one line of the file that holds the old text."""
     path = copy / row["file"]
     if not path.exists():
-        return "line gone"
+        return "line gone: file removed"
     lines = path.read_text().split("\n")
     drawn = int(row["line"]) - 1
-    matches = sorted((abs(i - drawn), i) for i, text in enumerate(lines) if text.strip() == row["old"])
-    if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
-        return "line gone"
-    number = matches[0][1]
+    if 0 <= drawn < len(lines) and lines[drawn].strip() == row["old"]:
+        number = drawn
+    else:
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            return "line gone: old text not in file"
+        if len(matches) > 1:
+            return f"line gone: old text on {len(matches)} lines"
+        number = matches[0]
     indent = re.match(r"\s*", lines[number]).group(0)
     lines[number] = indent + row["new"]
     path.write_text("\n".join(lines))
@@ -65,11 +97,25 @@ def check_row(row, build):
     (copy / row["file"]).parent.mkdir(parents=True)
     if Path(row["file"]).exists():
         shutil.copy2(row["file"], copy / row["file"])
-    status = apply(row, copy)
-    return ("line-gone", "") if status == "line gone" else ("applies", status or "")
+    status = apply(row, copy) or ""
+    return ("line-gone", status) if status.startswith("line gone") else ("applies", status)
 
 
-def run_row(row, build, jobs):
+def read_selection(path):
+    """Units whose rows run with their own test, and rows named by id with the test they run."""
+    units, tests = [], {}
+    for line in Path(path).read_text().splitlines():
+        fields = line.split()
+        if not fields or line.startswith("#"):
+            continue
+        if len(fields) == 2:
+            tests[fields[0]] = fields[1]
+        else:
+            units.append(fields[0])
+    return units, tests
+
+
+def run_row(row, build, jobs, order_file, opt):
     copy = build / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
@@ -79,22 +125,25 @@ def run_row(row, build, jobs):
         elif Path(name).exists():
             shutil.copy2(name, copy / name)
 
-    status = apply(row, copy)
-    if status == "line gone":
-        return "line-gone", ""
-    note = status or ""
+    note = apply(row, copy) or ""
+    if note.startswith("line gone"):
+        return "line-gone", note
 
     # The copy gets its own make, free of any flags or build folder of the caller
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    sim, runs, limit = plan(row)
+    sim, runs, limit = plan(row, {})
     if not runs:
         return "no-run", f"no runs for {row['test']}"
-    built = subprocess.run(["make", "-C", str(copy), "BUILD=build", f"JOBS={jobs}", sim],
+    built = subprocess.run(["/usr/bin/time", "-f", "build cpu %U s user %S s system", "make", "-C", str(copy),
+                            "BUILD=build", f"JOBS={jobs}", f"DV_OPT={opt}", sim],
                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, env=env)
     (copy / "build.log").write_bytes(built.stdout)
     if built.returncode != 0 or not (copy / sim).exists():
         return "no-build", note
 
+    # Run times are read only now, so that they can be measured while the rows build
+    sim, runs, limit = plan(row, read_order(order_file))
+    timed_out = []
     for name, args in runs:
         log = copy / f"{name}.log"
         try:
@@ -103,10 +152,14 @@ def run_row(row, build, jobs):
                                         stdin=subprocess.DEVNULL, stdout=out, stderr=subprocess.STDOUT,
                                         timeout=limit)
         except subprocess.TimeoutExpired:
-            return "timeout", f"{name} {note}".strip()
+            # Not a kill, but a later run of the row may still kill it
+            timed_out.append(name)
+            continue
         text = log.read_text(errors="replace")
         if result.returncode != 0 or not re.search(r"^PASS", text, re.M) or re.search(r"^FAIL", text, re.M):
             return "killed", f"{name} {note}".strip()
+    if timed_out:
+        return "timeout", f"{' '.join(timed_out)} {note}".strip()
     return "survived", note
 
 
@@ -122,20 +175,27 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--units", nargs="*", help="rows of these units (default: dv/mutants/in_ci.txt)")
     parser.add_argument("--ids", nargs="*", help="only these rows")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--selection", default="dv/mutants/in_ci.txt")
+    parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() // 2), help="rows built at once")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each row's build")
+    parser.add_argument("--opt", default="-O0",
+                        help="C++ optimization of the row builds; compile time dominates a short test")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--check", action="store_true", help="only check that each row still applies")
+    parser.add_argument("--order", help="run times of the top-level runs, so that a row's runs go shortest "
+                        "first and the first run that kills it is the shortest that does")
     args = parser.parse_args()
 
     rows = read_table(args.table)
+    units, tests = read_selection(args.selection)
+    for row in rows:
+        row["test"] = tests.get(row["id"], row["test"])
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
+    elif args.units is not None:
+        rows = [row for row in rows if row["unit"] in args.units]
     else:
-        units = args.units
-        if units is None:
-            units = [line.strip() for line in Path("dv/mutants/in_ci.txt").read_text().splitlines()
-                     if line.strip() and not line.startswith("#")]
-        rows = [row for row in rows if row["unit"] in units]
+        rows = [row for row in rows if row["unit"] in units or row["id"] in tests]
     if not rows:
         print("no mutant rows selected")
         return 1
@@ -158,7 +218,8 @@ def main():
         if args.check:
             futures = {pool.submit(check_row, row, build): row for row in rows}
         else:
-            futures = {pool.submit(timed, run_row, row, build, 1): row for row in rows}
+            futures = {pool.submit(timed, run_row, row, build, args.build_jobs, args.order, args.opt): row
+                       for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             try:

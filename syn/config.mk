@@ -1,0 +1,55 @@
+# OpenROAD flow configuration for qh_rnic on ASAP7
+SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Expand a Verilator-style file list, following nested -f lists
+syn_expand = $(foreach word,$(shell cat $(1)),$(if $(filter -f,$(word)),,$(if $(filter %.f,$(word)),$(call syn_expand,$(SYN_ROOT)/$(word)),$(SYN_ROOT)/$(word))))
+
+export PLATFORM = asap7
+
+export VERILOG_FILES = $(call syn_expand,$(SYN_ROOT)/rtl/qh_rnic.f)
+export VERILOG_DEFINES = -D QH_FAKERAM
+export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# SYN_UNIT=<unit> synthesizes that unit alone and flat, for quick timing work on it. The whole
+# design keeps one module per unit so that cells and paths can be counted per unit.
+ifneq ($(SYN_UNIT),)
+export DESIGN_NAME = qh_$(SYN_UNIT)
+export DESIGN_NICKNAME = qh_$(SYN_UNIT)
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+else
+export DESIGN_NAME = qh_rnic
+export DESIGN_NICKNAME = qh_rnic
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+SYN_UNITS = host ctx sq tx link rx tpt place reseq rel cq
+export SYNTH_KEEP_MODULES = $(foreach unit,$(SYN_UNITS),qh_$(unit)$$qh_rnic.u_$(unit))
+endif
+
+# RAM macros used by the wrappers in rtl/common
+SYN_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeram7_2048x39 \
+	fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# qh_sq (256 x 64), qh_reseq (64 x 134) and qh_place (8 x 577) still hold flop arrays over 4,096
+# bits outside the RAM wrappers. The limit is raised to let them through, and syn/tables.py lists
+# every such array so that they stay visible.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+# The speed script of ABC takes hours on the whole design, so the area script maps it. Paths come
+# out somewhat slower than a speed mapping would give.
+export ABC_AREA = 1
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# The asap7 adder map is not used
+export ADDER_MAP_FILE =

@@ -58,8 +58,9 @@ expected on the path.
 | `make lint` | Verilator `-Wall` and slang on the whole design, waivers in `rtl/lint.vlt` with their reasons |
 | `make test` | unit testbenches and the top-level tests of `dv/tests/cases/top.list`, closing with `N passed, N failed` |
 | `make elab` | Yosys elaboration, failing on a latch, a loop, an undriven or a multiply driven net |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` whose unit is listed in `dv/mutants/in_ci.txt` |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` selected by `dv/mutants/in_ci.txt` |
 | `make model` | rumur on the protocol models in `model/` (outside CI) |
+| `make synth` | ASAP7 synthesis through the OpenROAD flow (`$FLOW_HOME`), then the SRAM, cell and timing tables in `build/synth/` (outside CI) |
 
 A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+<n>` after
 `make test`.

@@ -41,20 +41,22 @@ A later draw takes a new seed, skips lines already in the table and appends its 
 
 ## Running
 
-`make mutants` runs the rows of the units listed in `in_ci.txt`. A unit is added there in the landing where its own tests first pass. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
+`make mutants` runs the rows selected by `in_ci.txt`. A line holding a unit name selects every row of that unit with the test in its row, and is added in the landing where the unit's own tests first pass. A line holding a row id and a test selects that row with that test instead, which is how rows of units without a unit testbench run against one top-level test and seed rather than `top-all`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
 
-For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile, puts the new text on the row's line, builds the row's simulator with the Makefile's own rule and runs the test with its fixed seed. When the file has moved on, the nearest line holding the old text is used, and a tie between two such lines counts as line gone. Rows run in parallel, one per core.
+For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile to `build/mutants/<id>/`, puts the new text on the row's line, builds the row's simulator there with the Makefile's own rule and runs the test. `--jobs` rows are built at once, each with `--build-jobs` compiler jobs (4 and 2 by default, which fills 8 cores). When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone and should be deleted from the table.
+
+Runs listed in `dv/tests/cases/known_fail.list` are never used, because they would kill every row. With `--order <file>` (run name, tab, seconds on the unmodified tree) the runs of a `top-all` row go shortest first and stop at the first that kills it, so the run named in the result is the shortest killing test. The top-level rows in `in_ci.txt` were chosen that way.
 
 | Result | Meaning | Counts as |
 |--------|---------|-----------|
 | killed | the test printed FAIL, gave no PASS or exited non-zero (cycle watchdogs and assertions included) | passed |
 | survived | the test passed | failed |
 | no-build | the copy did not build | failed, the row leaves the table |
-| line-gone | the old text is not in the file | failed, the row leaves the table |
+| line-gone | the old text is on no line, or on several, of the file | failed, the row leaves the table |
 | timeout | wall-clock limit (300 s for a unit test, 1200 s for a top test) | failed |
 | waived | survived, but listed in `waivers.tsv` | passed |
 
-The runner prints one line per row and then `N passed, N failed`, and exits non-zero unless every selected row was killed. Results also go to `build/mutants/results.tsv`.
+A build error or a wall-clock timeout is never counted as a kill. The runner prints one line per row and then `N passed, N failed`, and exits non-zero unless every selected row was killed. Results also go to `build/mutants/results.tsv`.
 
 ## Survivors
 
