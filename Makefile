@@ -69,3 +69,11 @@ model:
 
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD)/mutants
+
+# Loss target run of about 30,000 packets, too long for CI
+.PHONY: perf
+
+perf: $(DV_BUILD)/top/sim
+	$(DV_BUILD)/top/sim +test=loss_perf +verilator+seed+87 +verilator+rand+reset+2 \
+	  +max_cycles=16000000 < /dev/null | tee $(DV_BUILD)/perf.log
+	grep -q "^PASS" $(DV_BUILD)/perf.log

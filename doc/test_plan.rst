@@ -44,6 +44,66 @@ Top-level tests
        cycle after reset. The host memory is not reset.
    * - throughput, loss_throughput
      - The throughput measurement of the specification, without and with loss.
+   * - tail_loss
+     - The last packet of a message is dropped on a pinned and on a sprayed connection, with no
+       later traffic. Each connection must resend exactly that packet, once.
+   * - orig_after_retrans
+     - The fabric holds an original back and delivers it after its retransmission. The original
+       must be dropped as a duplicate (DROP_DUP), so no byte is written twice.
+   * - psn_wrap
+     - Contexts start 4 to 12 PSNs below 2^24 in both directions, with 1 % random drops, drops of
+       PSNs 0xFFFFFF and 0, a double loss across the wrap and a held original at PSN 1. Every
+       connection must cross the wrap.
+   * - lost_nak
+     - A packet and then the NAK naming it are dropped on a pinned connection. The NAK must have
+       been sent and the timer must recover the packet.
+   * - lost_ack
+     - The second acknowledgment of a stream is dropped and must cost no resend. The only
+       acknowledgment of a one-packet write is dropped, and the one resend must count one
+       DROP_DUP at the receiver.
+   * - two_losses_one_path
+     - Two packets in a row are dropped on the path of a pinned connection, and the first two
+       packets of a sprayed connection on path 1.
+   * - corrupt_header, corrupt_payload
+     - One header byte (PSN, destination connection, an acknowledgment's cumulative PSN) or one
+       payload byte (first, last, the only byte of a 1-byte write) is damaged. Each frame must count
+       exactly one DROP_CRC where it arrives and be recovered.
+   * - retry_limit
+     - The path of a pinned connection dies after its first two writes. The next write must
+       complete with status 2 after exactly RETRY_LIMIT resends of its first packet, the rest of the
+       queue and two WQEs posted after the failure with status 3, with no packet beyond the failed
+       queue sent. Connections on the other paths complete normally. RETRY_EXCEEDED and CONN_ERROR
+       go up by one.
+   * - eviction_holes
+     - 1,200 connection pairs, each posting one write of 1 byte to 4 KB in 1 KB packets (half with
+       notification) at 1 % drops. The sender's host memory answers in 3,000 to 4,000 cycles while
+       the doorbells go in, so that more than 1,024 of its connections are active at once, and
+       receive windows with holes and parked records are evicted. The test fails if fewer than
+       1,025 connections were active or no context was written back.
+   * - cwnd_marks
+     - One pinned connection with WINDOW 32, 256-byte payloads and a 300-cycle path. Packets in
+       flight are measured at the fabric (PSNs sent less the cumulative PSN that has reached the
+       sender). Every sample must stay within WINDOW. The peak must be at least 24 in packets 60 to
+       199, before the marks. Every packet from 200 to 279 is marked, and the peak in packets 250
+       to 279 must be at most half the first. The peak in packets 420 to 479 must be at least
+       twice that and above it.
+   * - pacing
+     - A pinned connection with ``pace_gap`` 600 and an unpaced one, both sending 1 KB packets.
+       Frame ends of the paced connection must be at least 584 cycles apart (16 cycles allow for
+       control flits inside a frame), and the unpaced one must show shorter gaps.
+   * - loss_ratio
+     - 16 sprayed connections write 1,024 packets of 4 KB at 3 % drops and 0.3 % corruption. At
+       least 20 packets must be lost, and the packets resent at most twice the packets lost.
+   * - loss_perf (``make perf``)
+     - The loss target: about 30,000 packets of 4 KB at 1 in 1,000 dropped and 1 in 10,000
+       corrupted, at least 20 lost, at least 150 Gb/s and at most 2 resent per lost packet.
+
+Every loss test also checks that each fault rule of the fabric acted as often as asked, that
+every held frame was released by its retransmission, and that every lost packet of a message
+that completed was resent. The fabric counts drops, corruptions and resends itself, so the
+resent-to-lost ratio never comes from the design. A NAK for loss that names a packet the fabric
+did not lose is an error, except in eviction_holes, where a packet refused for want of room may
+be named.
 
 Unit testbenches
 ----------------

@@ -97,6 +97,7 @@ package qh_model_pkg;
     bit done;
     bit notified;
     bit aborted;
+    bit retired;
     longint unsigned post_cycle;
     longint unsigned done_cycle;
   endclass
@@ -117,6 +118,7 @@ package qh_model_pkg;
     bit [PSN_W-1:0] epsn0;
     int posted;
     bit errored;
+    bit doomed;
     qh_msg pending[$];
     qh_msg notify_pending[$];
   endclass
@@ -224,6 +226,14 @@ package qh_model_pkg;
           kind.push_back(k_byte);
         end
       end
+      // The path of the connection is dead, so its next message reaches the retry limit
+      if (c.doomed && !c.errored) begin
+        m.exp_status = CQE_RETRY_EXCEEDED;
+        foreach (kind[i]) if (kind[i] == 0) kind[i] = 1;
+        c.errored = 1;
+        return;
+      end
+
       // A source the sender cannot read: nothing of the message is required
       if (m.local_status >= 0 && !c.errored) begin
         m.exp_status = m.local_status;
@@ -521,11 +531,47 @@ package qh_model_pkg;
       end
     endfunction
 
+    int scan_from;
+
     function int outstanding();
       int count;
       count = 0;
-      foreach (model.msgs[i]) if (!model.msgs[i].done && !model.msgs[i].aborted) count++;
+      while (scan_from < model.msgs.size() &&
+             (model.msgs[scan_from].done || model.msgs[scan_from].aborted))
+        scan_from++;
+      for (int i = scan_from; i < model.msgs.size(); i++)
+        if (!model.msgs[i].done && !model.msgs[i].aborted) count++;
       return count;
+    endfunction
+
+    // Forget the lines of a completed message, so that long runs keep a bounded memory. A late
+    // write to a forgotten line is still caught, as a write outside every expected destination.
+    function void retire(qh_msg m);
+      qh_node_state d;
+      longint unsigned line_no;
+      longint unsigned seen[longint unsigned];
+      if (!m.done || m.retired || m.exp_status != CQE_OK || m.length == 0) return;
+      d = model.nodes[m.dst];
+      for (int i = 0; i < m.length; i += 64) begin
+        line_no = model.translate(d, m.rkey, m.roffset + i) >> 6;
+        seen[line_no] = 1;
+      end
+      line_no = model.translate(d, m.rkey, m.roffset + m.length - 1) >> 6;
+      seen[line_no] = 1;
+      foreach (seen[l]) begin
+        qh_line_exp e;
+        bit own;
+        if (!expect_lines[m.dst].exists(l)) continue;
+        e = expect_lines[m.dst][l];
+        own = 1;
+        for (int b = 0; b < 64; b++)
+          if ((e.required[b] || e.optional[b]) && e.msg[b] != m.id && !model.msgs[e.msg[b]].retired)
+            own = 0;
+        if (!own) continue;
+        expect_lines[m.dst].delete(l);
+        d.mem.lines.delete(l);
+      end
+      m.retired = 1;
     endfunction
 
     // Reset of the instances: what was in flight may or may not have landed

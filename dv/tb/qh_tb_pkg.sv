@@ -57,6 +57,65 @@ package qh_tb_pkg;
     longint unsigned due;
   endclass
 
+  // Targeted faults: a frame that matches every field set in a rule gets its action
+  typedef enum int {
+    FAULT_DROP,
+    FAULT_CORRUPT_HEADER,
+    FAULT_CORRUPT_PAYLOAD,
+    FAULT_HOLD,
+    FAULT_MARK
+  } qh_fault_e;
+
+  typedef enum int {
+    FRAME_ANY,
+    FRAME_DATA,
+    FRAME_ACK,
+    FRAME_NAK
+  } qh_frame_kind_e;
+
+  class qh_fault_rule;
+    qh_fault_e action;
+    qh_frame_kind_e kind = FRAME_ANY;
+    int node = -1;
+    int conn = -1;
+    longint psn = -1;
+    int opcode = -1;
+    int retrans = -1;
+    int last = -1;
+    int path = -1;
+    int skip;
+    int count = 1;
+    int ppm = 1000000;
+    int byte_index;
+    int seen;
+    int hits;
+    bit [PSN_W-1:0] hit_psn;
+
+    function new(qh_fault_e action);
+      this.action = action;
+    endfunction
+
+    function bit matches_frame(int src, int link, qh_hdr_t hdr, qh_frame_kind_e frame_kind);
+      if (kind != FRAME_ANY && kind != frame_kind) return 0;
+      if (node >= 0 && node != src) return 0;
+      if (conn >= 0 && conn != int'(hdr.src_conn)) return 0;
+      if (psn >= 0 && PSN_W'(psn) != hdr.psn) return 0;
+      if (opcode >= 0 && opcode != int'(hdr.opcode)) return 0;
+      if (retrans >= 0 && retrans != int'(hdr.flags.retrans)) return 0;
+      if (last >= 0 && last != int'(hdr.flags.last)) return 0;
+      if (path >= 0 && path != link) return 0;
+      return 1;
+    endfunction
+  endclass
+
+  // A frame held back until its retransmission has passed
+  class qh_held_frame;
+    qh_frame frame;
+    int port;
+    int key;
+    bit [PSN_W-1:0] psn;
+  endclass
+
   // Switch between the link partners: one queue per destination port and VC
   class qh_fabric;
     qh_frame port_q[MAX_NODES*N_LINKS*N_VCS][$];
@@ -76,41 +135,237 @@ package qh_tb_pkg;
     int injected;
     longint unsigned link_flits[MAX_NODES][N_LINKS];
 
+    // Targeted faults and what they did
+    qh_fault_rule rules[$];
+    qh_held_frame held[$];
+    int held_count;
+    int released;
+    int acks_dropped;
+    int acks_corrupted;
+    int naks_lost;
+    int naks_unexplained;
+    bit strict_naks = 1;
+    bit trace;
+    qh_scoreboard board;
+
+    // Per sending connection, keyed by node * 65536 + connection
+    int resent_of[int];
+    int lost_of[int];
+    int resends_at[int][int];
+    bit lost_at[int][int];
+    bit [PSN_W-1:0] sent_end[int];
+    bit [PSN_W-1:0] acked_to[int];
+    longint unsigned ack_due[int][$];
+    bit [PSN_W-1:0] ack_psn[int][$];
+    bit watched[int];
+    longint unsigned frame_ends[int][$];
+    int in_flight[int][$];
+
     function int port(int node, int link, int vc);
       return (node * N_LINKS + link) * N_VCS + vc;
+    endfunction
+
+    function int conn_key(int node, int conn);
+      return node * 65536 + conn;
+    endfunction
+
+    function qh_fault_rule add_rule(qh_fault_e action);
+      qh_fault_rule r;
+      r = new(action);
+      rules.push_back(r);
+      return r;
+    endfunction
+
+    function void watch(int node, int conn, bit [PSN_W-1:0] first_psn);
+      watched[conn_key(node, conn)] = 1;
+      acked_to[conn_key(node, conn)] = first_psn;
+    endfunction
+
+    // Invert a few bits of one byte. 0xA5 leaves bit 3 alone, so that the congestion mark, which
+    // the CRC does not cover, is never the only bit changed.
+    function void corrupt_byte(qh_frame f, int byte_index);
+      f.flit[byte_index/16][(byte_index%16)*8+:8] ^= 8'hA5;
+    endfunction
+
+    // A random bit that the CRC covers: neither the congestion mark nor the zero bytes of the
+    // trailer
+    function void corrupt_random(qh_frame f);
+      int k;
+      int unsigned b;
+      k = $urandom_range(f.flit.size() - 1, 0);
+      b = (k == f.flit.size() - 1) ? $urandom_range(31, 0) : $urandom_range(127, 0);
+      if (k == 0 && b == HDR_CMARK_BIT) b = 0;
+      f.flit[k][b] = ~f.flit[k][b];
+    endfunction
+
+    function void note_lost(int key, bit [PSN_W-1:0] psn);
+      if (!lost_of.exists(key)) lost_of[key] = 0;
+      lost_of[key]++;
+      lost_at[key][int'(psn)] = 1;
+    endfunction
+
+    // Accounting seen at the switch input, before any fault
+    function void account(int src, int dst, qh_hdr_t hdr, qh_frame_kind_e frame_kind);
+      int key;
+      qh_ack_aux_t aux;
+      if (frame_kind == FRAME_DATA) begin
+        key = conn_key(src, int'(hdr.src_conn));
+        if (hdr.flags.retrans) begin
+          if (!resent_of.exists(key)) resent_of[key] = 0;
+          resent_of[key]++;
+          if (!resends_at[key].exists(int'(hdr.psn))) resends_at[key][int'(hdr.psn)] = 0;
+          resends_at[key][int'(hdr.psn)]++;
+        end
+        if (!sent_end.exists(key) || PSN_W'(hdr.psn + 1 - sent_end[key]) < PSN_W'(1 << 23))
+          sent_end[key] = hdr.psn + 1;
+        if (watched.exists(key)) begin
+          while (ack_due[key].size() != 0 && ack_due[key][0] <= cycle) begin
+            void'(ack_due[key].pop_front());
+            acked_to[key] = ack_psn[key].pop_front();
+          end
+          frame_ends[key].push_back(cycle);
+          in_flight[key].push_back(int'(PSN_W'(sent_end[key] - acked_to[key])));
+        end
+      end
+      if (frame_kind == FRAME_NAK) begin
+        aux = qh_ack_aux_t'(hdr.aux);
+        key = conn_key(dst, int'(hdr.dst_conn));
+        if (aux.reason == NAK_LOST && !(lost_at.exists(key) && lost_at[key].exists(int'(aux.nak_psn)))) begin
+          naks_unexplained++;
+          if (strict_naks)
+            board.error($sformatf("node %0d conn %0d: NAK lost for psn %h, which the fabric did not lose",
+                               src, hdr.src_conn, aux.nak_psn));
+        end
+      end
     endfunction
 
     function void forward(qh_knobs knobs, int src, int link, int dst, int vc, bit [127:0] flits[$],
                           bit data_frame);
       qh_frame f;
+      qh_hdr_t hdr;
+      qh_frame_kind_e frame_kind;
       int p;
-      if (data_frame && $urandom_range(999999, 0) < knobs.drop_ppm) begin
-        dropped++;
-        return;
-      end
+      int key;
+      bit drop;
+      bit hold;
+      bit damaged;
+      hdr = qh_hdr_t'({flits[1], flits[0]});
+      frame_kind = data_frame ? FRAME_DATA : hdr.flags.nak ? FRAME_NAK : FRAME_ACK;
+      key = data_frame ? conn_key(src, int'(hdr.src_conn)) : conn_key(dst, int'(hdr.dst_conn));
+      account(src, dst, hdr, frame_kind);
+      if (trace)
+        $display("fabric @%0d: node %0d link %0d %s conn %0d psn %h%s%s aux %h", cycle, src, link,
+                 frame_kind.name(), hdr.src_conn, hdr.psn, hdr.flags.retrans ? " retrans" : "",
+                 hdr.flags.last ? " last" : "", hdr.aux);
       f = new();
       f.flit = flits;
       f.vc = vc;
       f.src = src;
       f.link = link;
+      p = port(dst, link, vc);
+
+      // Rules first, then the random knobs
+      foreach (rules[i]) begin
+        qh_fault_rule r;
+        r = rules[i];
+        if (!r.matches_frame(src, link, hdr, frame_kind)) continue;
+        r.seen++;
+        if (r.seen <= r.skip || (r.count >= 0 && r.hits >= r.count)) continue;
+        if ($urandom_range(999999, 0) >= r.ppm) continue;
+        r.hits++;
+        r.hit_psn = hdr.psn;
+        case (r.action)
+          FAULT_DROP: drop = 1;
+          FAULT_HOLD: hold = 1;
+          FAULT_MARK: begin
+            f.flit[0][HDR_CMARK_BIT] = 1'b1;
+            marked++;
+          end
+          FAULT_CORRUPT_HEADER: begin
+            corrupt_byte(f, r.byte_index % HDR_BYTES);
+            damaged = 1;
+            if (data_frame) begin
+              corrupted++;
+              note_lost(key, hdr.psn);
+            end else acks_corrupted++;
+          end
+          FAULT_CORRUPT_PAYLOAD: begin
+            if (hdr.len == 0) corrupt_byte(f, r.byte_index % HDR_BYTES);
+            else corrupt_byte(f, HDR_BYTES + r.byte_index % int'(hdr.len));
+            damaged = 1;
+            if (data_frame) begin
+              corrupted++;
+              note_lost(key, hdr.psn);
+            end else acks_corrupted++;
+          end
+          default: ;
+        endcase
+      end
+      if (data_frame && !drop && !hold && $urandom_range(999999, 0) < knobs.drop_ppm) drop = 1;
+      if (drop) begin
+        if (data_frame) begin
+          dropped++;
+          note_lost(key, hdr.psn);
+        end else begin
+          acks_dropped++;
+          if (frame_kind == FRAME_NAK) naks_lost++;
+        end
+        return;
+      end
+      if (hold) begin
+        qh_held_frame h;
+        h = new();
+        h.frame = f;
+        h.port = p;
+        h.key = key;
+        h.psn = hdr.psn;
+        held.push_back(h);
+        held_count++;
+        note_lost(key, hdr.psn);
+        return;
+      end
       if (data_frame && $urandom_range(999999, 0) < knobs.corrupt_ppm) begin
-        int k;
-        int unsigned b;
-        k = $urandom_range(f.flit.size() - 1, 0);
-        b = $urandom_range(127, 0);
-        f.flit[k][b] = ~f.flit[k][b];
+        corrupt_random(f);
+        damaged = 1;
         corrupted++;
+        note_lost(key, hdr.psn);
       end
       if ($urandom_range(999999, 0) < knobs.mark_ppm) begin
         f.flit[0][HDR_CMARK_BIT] = 1'b1;
         marked++;
       end
-      if (data_frame) data_to[dst]++;
-      p = port(dst, link, vc);
+      if (data_frame && !damaged) data_to[dst]++;
       f.due = cycle + knobs.path_delay[link];
       if (f.due < last_due[p]) f.due = last_due[p];
       last_due[p] = f.due;
       port_q[p].push_back(f);
+
+      // The sender sees a cumulative PSN when the acknowledgment reaches it
+      if (!data_frame && !damaged && watched.exists(key)) begin
+        bit [PSN_W-1:0] newest;
+        newest = ack_psn[key].size() != 0 ? ack_psn[key][$] : acked_to[key];
+        if (PSN_W'(hdr.psn - newest) < PSN_W'(1 << 23)) begin
+          ack_due[key].push_back(f.due + HDR_FLITS);
+          ack_psn[key].push_back(hdr.psn);
+        end
+      end
+
+      // The original follows its retransmission, with a margin so that it arrives after it even
+      // when the two took paths of different delay
+      if (data_frame && hdr.flags.retrans) begin
+        for (int i = held.size() - 1; i >= 0; i--) begin
+          qh_held_frame h;
+          h = held[i];
+          if (h.key != key || h.psn != hdr.psn) continue;
+          h.frame.due = f.due + 2 * flits.size() + 64;
+          if (h.frame.due < last_due[h.port]) h.frame.due = last_due[h.port];
+          last_due[h.port] = h.frame.due;
+          port_q[h.port].push_back(h.frame);
+          data_to[dst]++;
+          released++;
+          held.delete(i);
+        end
+      end
     endfunction
 
     // Frame built by the testbench, with its CRC from zlib unless told otherwise
@@ -301,6 +556,8 @@ package qh_tb_pkg;
     fabric = new();
     model = new();
     sb = new(model);
+    fabric.board = sb;
+    fabric.trace = $test$plusargs("fabric_trace");
   endfunction
 
   function automatic int node_id_of(int node);
@@ -512,7 +769,8 @@ package qh_tb_pkg;
 
     function automatic qh_conn_state add_conn(int n, int conn, int peer, int peer_conn,
                                               bit [PSN_W-1:0] psn0, bit [PSN_W-1:0] epsn0,
-                                              int cq = 0, bit sprayed = 1, int path = 0);
+                                              int cq = 0, bit sprayed = 1, int path = 0,
+                                              int pace_gap = 0);
       qh_conn_state c;
       qh_ctx_rec_t rec;
       qh_node_state s;
@@ -542,6 +800,7 @@ package qh_tb_pkg;
       rec.ro.sq_log2 = 5'(c.sq_log2);
       rec.ro.scq = CQ_W'(cq);
       rec.ro.rcq = CQ_W'(cq);
+      rec.ro.pace_gap = 16'(pace_gap);
       rec.snd.next_psn = psn0;
       rec.snd.una = psn0;
       rec.rcv.epsn = epsn0;
@@ -577,6 +836,18 @@ package qh_tb_pkg;
       if (path < 0) path = next_path++ % N_PATHS;
       c = add_conn(a, conn_a, b, conn_b, psn_a, psn_b, cq_a, spray, path);
       c = add_conn(b, conn_b, a, conn_a, psn_b, psn_a, cq_b, spray, path);
+      invalidate(a, conn_a);
+      invalidate(b, conn_b);
+    endtask
+
+    // A connection pair with chosen initial PSNs, and a pacing gap on a's side
+    task automatic connect_at(int a, int conn_a, int b, int conn_b, bit [PSN_W-1:0] psn_a,
+                              bit [PSN_W-1:0] psn_b, int sprayed = 0, int path = -1,
+                              int pace_gap = 0);
+      qh_conn_state c;
+      if (path < 0) path = next_path++ % N_PATHS;
+      c = add_conn(a, conn_a, b, conn_b, psn_a, psn_b, 0, 1'(sprayed), path, pace_gap);
+      c = add_conn(b, conn_b, a, conn_a, psn_b, psn_a, 0, 1'(sprayed), path);
       invalidate(a, conn_a);
       invalidate(b, conn_b);
     endtask
@@ -742,6 +1013,10 @@ package qh_tb_pkg;
       $display("fabric: %0d frames (%0d data, %0d ack, %0d resent), %0d dropped, %0d corrupted, %0d marked",
                fabric.frames, fabric.data_frames, fabric.ack_frames, fabric.retrans_frames,
                fabric.dropped, fabric.corrupted, fabric.marked);
+      if (fabric.rules.size() != 0 || fabric.held_count != 0)
+        $display("fabric: %0d acks dropped (%0d NAKs), %0d acks corrupted, %0d held, %0d released",
+                 fabric.acks_dropped, fabric.naks_lost, fabric.acks_corrupted, fabric.held_count,
+                 fabric.released);
     endfunction
   endclass
 

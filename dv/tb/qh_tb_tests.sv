@@ -523,6 +523,8 @@ class qh_tb_tests;
     measure(target, resent_ratio);
   endtask
 
+`include "qh_tb_loss_tests.svh"
+
   task automatic run();
     int value;
     if (!$value$plusargs("test=%s", name)) name = "single_write";
@@ -549,6 +551,20 @@ class qh_tb_tests;
         qh_tb_pkg::knobs.corrupt_ppm = 100;
         test_throughput(24, 150, 2);
       end
+      "tail_loss": test_tail_loss();
+      "orig_after_retrans": test_orig_after_retrans();
+      "psn_wrap": test_psn_wrap();
+      "lost_nak": test_lost_nak();
+      "lost_ack": test_lost_ack();
+      "two_losses_one_path": test_two_losses_one_path();
+      "corrupt_header": test_corrupt_header();
+      "corrupt_payload": test_corrupt_payload();
+      "retry_limit": test_retry_limit();
+      "eviction_holes": test_eviction_holes();
+      "cwnd_marks": test_cwnd_marks();
+      "pacing": test_pacing();
+      "loss_ratio": test_loss_ratio();
+      "loss_perf": test_loss_perf();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/model/qh_model_pkg.sv
 dv/tb/qh_tb_axil_if.sv
 dv/tb/qh_tb_ctl_if.sv

@@ -1,0 +1,588 @@
+  // Loss recovery tests, included in qh_tb_tests
+
+  int min_lost;
+
+  function automatic int conn_key(int node, int conn);
+    return qh_tb_pkg::fabric.conn_key(node, conn);
+  endfunction
+
+  function automatic bit [PSN_W-1:0] first_psn(int node, int conn);
+    return model.nodes[node].conns[conn].psn0;
+  endfunction
+
+  function automatic int resends(int node, int conn);
+    int key;
+    key = conn_key(node, conn);
+    return qh_tb_pkg::fabric.resent_of.exists(key) ? qh_tb_pkg::fabric.resent_of[key] : 0;
+  endfunction
+
+  function automatic int resends_at(int node, int conn, bit [PSN_W-1:0] psn);
+    int key;
+    key = conn_key(node, conn);
+    if (!qh_tb_pkg::fabric.resends_at.exists(key)) return 0;
+    if (!qh_tb_pkg::fabric.resends_at[key].exists(int'(psn))) return 0;
+    return qh_tb_pkg::fabric.resends_at[key][int'(psn)];
+  endfunction
+
+  function automatic qh_fault_rule data_rule(qh_fault_e action, int node, int conn,
+                                             longint psn = -1);
+    qh_fault_rule r;
+    r = qh_tb_pkg::fabric.add_rule(action);
+    r.kind = FRAME_DATA;
+    r.node = node;
+    r.conn = conn;
+    r.psn = psn;
+    r.retrans = 0;
+    return r;
+  endfunction
+
+  function automatic qh_fault_rule ack_rule(qh_fault_e action, qh_frame_kind_e kind, int node,
+                                            int conn);
+    qh_fault_rule r;
+    r = qh_tb_pkg::fabric.add_rule(action);
+    r.kind = kind;
+    r.node = node;
+    r.conn = conn;
+    return r;
+  endfunction
+
+  // Every rule acted as often as asked, every held frame came out after its retransmission, and
+  // resends stay within the ratio to the packets the fabric lost
+  function automatic void check_faults(int max_resent_per_lost);
+    int lost;
+    foreach (qh_tb_pkg::fabric.rules[i]) begin
+      qh_fault_rule r;
+      r = qh_tb_pkg::fabric.rules[i];
+      if (r.hits == 0 || (r.count > 0 && r.hits != r.count))
+        sb.error($sformatf("fault rule %0d (%s, node %0d conn %0d) acted %0d times, expected %0d",
+                           i, r.action.name(), r.node, r.conn, r.hits, r.count));
+    end
+    if (qh_tb_pkg::fabric.released != qh_tb_pkg::fabric.held_count)
+      sb.error($sformatf("%0d held frames never released, their retransmission never came",
+                         qh_tb_pkg::fabric.held_count - qh_tb_pkg::fabric.released));
+    lost = qh_tb_pkg::fabric.dropped + qh_tb_pkg::fabric.corrupted + qh_tb_pkg::fabric.held_count;
+    $display("loss: %0d packets lost (%0d dropped, %0d corrupted, %0d held), %0d resent", lost,
+             qh_tb_pkg::fabric.dropped, qh_tb_pkg::fabric.corrupted,
+             qh_tb_pkg::fabric.held_count, qh_tb_pkg::fabric.retrans_frames);
+    if (max_resent_per_lost > 0 &&
+        qh_tb_pkg::fabric.retrans_frames > max_resent_per_lost * lost)
+      sb.error($sformatf("%0d packets resent for %0d lost, more than %0d to 1",
+                         qh_tb_pkg::fabric.retrans_frames, lost, max_resent_per_lost));
+    if (qh_tb_pkg::fabric.naks_unexplained != 0)
+      $display("loss: %0d NAKs named a packet that the fabric did not lose",
+               qh_tb_pkg::fabric.naks_unexplained);
+  endfunction
+
+  // A lost packet of a message that completed must have been sent again
+  function automatic void check_lost_resent();
+    foreach (qh_tb_pkg::fabric.lost_at[key]) begin
+      foreach (qh_tb_pkg::fabric.lost_at[key][psn]) begin
+        if (qh_tb_pkg::fabric.resends_at.exists(key) &&
+            qh_tb_pkg::fabric.resends_at[key].exists(psn))
+          continue;
+        sb.error($sformatf("node %0d conn %0d: psn %h was lost and never resent", key / 65536,
+                           key % 65536, psn));
+      end
+    end
+  endfunction
+
+  function automatic void expect_resends(int node, int conn, bit [PSN_W-1:0] psn, int count);
+    if (resends(node, conn) != count || resends_at(node, conn, psn) != count)
+      sb.error($sformatf("node %0d conn %0d: %0d resends (%0d of psn %h), expected %0d of psn %h",
+                         node, conn, resends(node, conn), resends_at(node, conn, psn), psn, count,
+                         psn));
+  endfunction
+
+  task automatic wait_until_sent(int key, int count, int limit = 500000);
+    for (int waited = 0; qh_tb_pkg::fabric.frame_ends[key].size() < count; waited += 20) begin
+      if (waited >= limit) begin
+        sb.error($sformatf("only %0d packets sent after %0d cycles, waiting for %0d",
+                           qh_tb_pkg::fabric.frame_ends[key].size(), limit, count));
+        return;
+      end
+      env.cycles(20);
+    end
+  endtask
+
+  task automatic stat_delta(int n, qh_event_e e, bit [31:0] start_value, int expected,
+                            bit at_least = 0);
+    bit [31:0] value;
+    read_stat(n, e, value);
+    if (at_least ? int'(value - start_value) < expected : int'(value - start_value) != expected)
+      sb.error($sformatf("node %0d: STAT %s went up by %0d, expected %s%0d", n, e.name(),
+                         value - start_value, at_least ? "at least " : "", expected));
+  endtask
+
+  // Tests
+
+  // The last packet of a message is lost with nothing behind it, so only the timer finds it
+  task automatic test_tail_loss();
+    qh_fault_rule pinned;
+    qh_fault_rule sprayed;
+    start(10);
+    check_stats = 0;
+    env.connect(0, 21, 1, 121, 0, 1);
+    env.connect(0, 22, 1, 122, 1);
+    pinned = data_rule(FAULT_DROP, 0, 21);
+    pinned.last = 1;
+    sprayed = data_rule(FAULT_DROP, 0, 22);
+    sprayed.last = 1;
+    env.post_std(0, 21, 3000);
+    env.post_std(0, 22, 5000);
+    env.wait_done(200000);
+    check_faults(2);
+    check_lost_resent();
+    expect_resends(0, 21, pinned.hit_psn, 1);
+    expect_resends(0, 22, sprayed.hit_psn, 1);
+  endtask
+
+  // An original held in the fabric arrives after its retransmission and must be taken as a
+  // duplicate
+  task automatic test_orig_after_retrans();
+    bit [31:0] dup;
+    start(10);
+    check_stats = 0;
+    env.connect(0, 31, 1, 131, 0, 2);
+    env.connect(0, 32, 1, 132, 1);
+    void'(data_rule(FAULT_HOLD, 0, 31, first_psn(0, 31) + 1));
+    void'(data_rule(FAULT_HOLD, 0, 32, first_psn(0, 32) + 2));
+    read_stat(1, EV_DROP_DUP, dup);
+    for (int i = 0; i < 2; i++) begin
+      env.post_std(0, 31, 4000);
+      env.post_std(0, 32, 4000);
+    end
+    env.wait_done(200000);
+    for (int i = 0; i < 100 && qh_tb_pkg::fabric.released != qh_tb_pkg::fabric.held_count; i++)
+      env.cycles(100);
+    env.cycles(2000);
+    stat_delta(1, EV_DROP_DUP, dup, 2, 1);
+    check_faults(2);
+    check_lost_resent();
+  endtask
+
+  // Contexts start a few PSNs below 2^24, and losses, a hold and a double loss sit on the wrap
+  task automatic test_psn_wrap();
+    int a[$];
+    int b[$];
+    start(10);
+    check_stats = 0;
+    qh_tb_pkg::knobs.drop_ppm = 10000;
+    for (int i = 0; i < 4; i++) begin
+      a.push_back(41 + i);
+      b.push_back(141 + i);
+      env.connect_at(0, a[i], 1, b[i], PSN_W'(24'hFFFFFF - $urandom_range(12, 4)),
+                     PSN_W'(24'hFFFFFF - $urandom_range(12, 4)), i % 2, i);
+    end
+    void'(data_rule(FAULT_DROP, 0, 41, 24'hFFFFFF));
+    void'(data_rule(FAULT_DROP, 0, 42, 24'h000000));
+    void'(data_rule(FAULT_DROP, 0, 43, 24'hFFFFFF));
+    void'(data_rule(FAULT_DROP, 0, 43, 24'h000000));
+    void'(data_rule(FAULT_HOLD, 0, 44, 24'h000001));
+    fork
+      begin
+        foreach (a[i]) begin
+          automatic int ca = a[i];
+          automatic int cb = b[i];
+          fork
+            for (int k = 0; k < 8; k++) env.post_std(0, ca, $urandom_range(8192, 2049));
+            for (int k = 0; k < 8; k++) env.post_std(1, cb, $urandom_range(8192, 2049));
+          join_none
+        end
+        wait fork;
+      end
+    join
+    env.wait_done(1000000);
+    for (int n = 0; n < 2; n++)
+      foreach (a[i]) begin
+        int conn;
+        int key;
+        conn = (n == 0) ? a[i] : b[i];
+        key = conn_key(n, conn);
+        if (!qh_tb_pkg::fabric.sent_end.exists(key) || qh_tb_pkg::fabric.sent_end[key] > 24'h1000)
+          sb.error($sformatf("test setup: node %0d conn %0d never crossed PSN 2^24", n, conn));
+      end
+    check_faults(2);
+    check_lost_resent();
+  endtask
+
+  // The NAK for a lost packet is lost too, so the timer has to recover it
+  task automatic test_lost_nak();
+    bit [PSN_W-1:0] lost;
+    start(10);
+    check_stats = 0;
+    env.connect(0, 51, 1, 151, 0, 1);
+    lost = first_psn(0, 51) + 1;
+    void'(data_rule(FAULT_DROP, 0, 51, lost));
+    void'(ack_rule(FAULT_DROP, FRAME_NAK, 1, 151));
+    env.post_std(0, 51, 6000);
+    env.post_std(0, 51, 3000);
+    env.wait_done(200000);
+    if (resends_at(0, 51, lost) == 0) sb.error($sformatf("psn %h never resent", lost));
+    check_faults(2);
+    check_lost_resent();
+  endtask
+
+  // The second acknowledgment of a stream is covered by the next one. The only acknowledgment of
+  // a single packet is not, and the resend meets a receiver that already has it.
+  task automatic test_lost_ack();
+    bit [31:0] dup;
+    start(10);
+    check_stats = 0;
+    env.connect(0, 61, 1, 161, 0, 0);
+    env.connect(0, 62, 1, 162, 0, 3);
+    begin
+      qh_fault_rule mid;
+      mid = ack_rule(FAULT_DROP, FRAME_ACK, 1, 161);
+      mid.skip = 1;
+    end
+    void'(ack_rule(FAULT_DROP, FRAME_ACK, 1, 162));
+    read_stat(1, EV_DROP_DUP, dup);
+    for (int i = 0; i < 8; i++) env.post_std(0, 61, 3000);
+    env.post_std(0, 62, 800);
+    env.wait_done(200000);
+    check_faults(0);
+    if (resends(0, 61) != 0)
+      sb.error($sformatf("node 0 conn 61: %0d resends after a lost acknowledgment in mid-stream",
+                         resends(0, 61)));
+    expect_resends(0, 62, first_psn(0, 62), 1);
+    stat_delta(1, EV_DROP_DUP, dup, 1);
+  endtask
+
+  // Two packets in a row lost on one path, pinned and sprayed
+  task automatic test_two_losses_one_path();
+    qh_fault_rule sprayed;
+    start(10);
+    check_stats = 0;
+    env.connect(0, 71, 1, 171, 0, 2);
+    env.connect(0, 72, 1, 172, 1);
+    void'(data_rule(FAULT_DROP, 0, 71, first_psn(0, 71) + 2));
+    void'(data_rule(FAULT_DROP, 0, 71, first_psn(0, 71) + 3));
+    sprayed = data_rule(FAULT_DROP, 0, 72);
+    sprayed.path = 1;
+    sprayed.count = 2;
+    env.post_std(0, 71, 8000);
+    env.post_std(0, 71, 4000);
+    env.post_std(0, 72, 12000);
+    env.post_std(0, 72, 4000);
+    env.wait_done(200000);
+    check_faults(2);
+    check_lost_resent();
+  endtask
+
+  // A damaged byte in a frame fails its CRC: a data packet on each kind of connection, and an
+  // acknowledgment
+  task automatic corrupt_frames(qh_fault_e action, int bytes[3]);
+    bit [31:0] crc0;
+    bit [31:0] crc1;
+    qh_fault_rule r;
+    start(10);
+    check_stats = 0;
+    env.connect(0, 81, 1, 181, 0, 1);
+    env.connect(0, 82, 1, 182, 1);
+    env.connect(0, 83, 1, 183, 0, 3);
+    r = data_rule(action, 0, 81, first_psn(0, 81) + 1);
+    r.byte_index = bytes[0];
+    r = data_rule(action, 0, 82, first_psn(0, 82) + 2);
+    r.byte_index = bytes[1];
+    if (action == FAULT_CORRUPT_HEADER) r = ack_rule(action, FRAME_ACK, 1, 183);
+    else r = data_rule(action, 0, 83, first_psn(0, 83));
+    r.byte_index = bytes[2];
+    read_stat(0, EV_DROP_CRC, crc0);
+    read_stat(1, EV_DROP_CRC, crc1);
+    env.post_std(0, 81, 4000);
+    env.post_std(0, 82, 6000);
+    env.post_std(0, 83, (action == FAULT_CORRUPT_HEADER) ? 500 : 1);
+    env.wait_done(200000);
+    check_faults(2);
+    check_lost_resent();
+    if (action == FAULT_CORRUPT_HEADER) begin
+      stat_delta(0, EV_DROP_CRC, crc0, 1);
+      stat_delta(1, EV_DROP_CRC, crc1, 2);
+    end else begin
+      stat_delta(0, EV_DROP_CRC, crc0, 0);
+      stat_delta(1, EV_DROP_CRC, crc1, 3);
+    end
+  endtask
+
+  // Header bytes 12 (PSN), 10 (destination connection) and 12 of an acknowledgment (cumulative
+  // PSN). Payload bytes first, last (4095 wraps to the packet's last byte) and the only one.
+  task automatic test_corrupt_header();
+    corrupt_frames(FAULT_CORRUPT_HEADER, '{12, 10, 12});
+  endtask
+
+  task automatic test_corrupt_payload();
+    corrupt_frames(FAULT_CORRUPT_PAYLOAD, '{0, 4095, 0});
+  endtask
+
+  // A pinned connection whose path dies: its head message fails at the retry limit, the rest of
+  // its queue is flushed, and connections on the other paths carry on
+  task automatic test_retry_limit();
+    int a[$];
+    int b[$];
+    int key;
+    int packets;
+    bit [PSN_W-1:0] head;
+    bit [31:0] retry;
+    bit [31:0] conn_error;
+    qh_fault_rule dead;
+    int lengths[4] = '{3000, 2000, 5000, 1000};
+    qh_msg failing;
+    start(10);
+    check_stats = 0;
+    env.connect(0, 91, 1, 191, 0, 3);
+    for (int i = 0; i < 3; i++) begin
+      a.push_back(92 + i);
+      b.push_back(192 + i);
+      env.connect(0, a[i], 1, b[i], 0, i);
+    end
+    read_stat(0, EV_RETRY_EXCEEDED, retry);
+    read_stat(0, EV_CONN_ERROR, conn_error);
+    env.post_std(0, 91, 3000);
+    env.post_std(0, 91, 3000);
+    fork
+      streams(a, b, 6, 3000, 16384);
+      begin
+        for (int i = 0; i < 2000 && model.nodes[0].conns[91].pending.size() != 0; i++)
+          env.cycles(100);
+
+        // Path 3 dies
+        key = conn_key(0, 91);
+        head = qh_tb_pkg::fabric.sent_end[key];
+        dead = qh_tb_pkg::fabric.add_rule(FAULT_DROP);
+        dead.path = 3;
+        dead.count = -1;
+        model.nodes[0].conns[91].doomed = 1;
+        packets = 0;
+        foreach (lengths[i]) begin
+          env.post_std(0, 91, lengths[i]);
+          packets += (lengths[i] + 1023) / 1024;
+        end
+
+        // Work posted after the failure
+        failing = model.nodes[0].conns[91].pending[0];
+        for (int i = 0; i < 2000 && !failing.done; i++) env.cycles(100);
+        env.post_std(0, 91, 2000);
+        env.post_std(0, 91, 700);
+      end
+    join
+    env.wait_done(600000);
+
+    if (resends_at(0, 91, head) != 7)
+      sb.error($sformatf("node 0 conn 91: psn %h resent %0d times, RETRY_LIMIT is 7", head,
+                         resends_at(0, 91, head)));
+    if (PSN_W'(qh_tb_pkg::fabric.sent_end[key] - head) > PSN_W'(packets))
+      sb.error($sformatf("node 0 conn 91: PSNs up to %h sent, the failed queue ends at %h",
+                         qh_tb_pkg::fabric.sent_end[key], head + packets));
+    stat_delta(0, EV_RETRY_EXCEEDED, retry, 1);
+    stat_delta(0, EV_CONN_ERROR, conn_error, 1);
+    check_faults(0);
+  endtask
+
+  // More active connections than the cache holds, and past 1,024 on the sender, under loss. Half
+  // the writes carry a notification, so parked records meet evicted windows with holes.
+  task automatic test_eviction_holes();
+    int a[$];
+    int b[$];
+    int peak;
+    bit [31:0] writebacks;
+    start(10);
+    check_stats = 0;
+    notify_pct = 50;
+    qh_tb_pkg::knobs.drop_ppm = 10000;
+    qh_tb_pkg::fabric.strict_naks = 0;
+    pairs(1200, a, b, 2);
+
+    // Node 0 reads its host memory slowly while the doorbells go in, so that the work piles up
+    qh_tb_pkg::knobs.lat_min[0] = 3000;
+    qh_tb_pkg::knobs.lat_max[0] = 4000;
+    foreach (a[i])
+      env.post_std(0, a[i], $urandom_range(4096, 1), -1, -1,
+                   ($urandom_range(99, 0) < notify_pct) ? WQE_WRITE_NOTIFY : WQE_WRITE);
+    foreach (a[i]) if (model.nodes[0].conns[a[i]].pending.size() != 0) peak++;
+    qh_tb_pkg::knobs.lat_min[0] = 100;
+    qh_tb_pkg::knobs.lat_max[0] = 400;
+    env.wait_done(3000000);
+    $display("eviction_holes: at most %0d connections of node 0 had work outstanding", peak);
+    if (peak <= 1024)
+      sb.error($sformatf("test setup: only %0d connections active at once, not past 1,024", peak));
+    read_stat(1, EV_CTX_WRITEBACK, writebacks);
+    if (writebacks == 0) sb.error("node 1: no context was written back");
+    if (qh_tb_pkg::fabric.dropped == 0) sb.error("test setup: no packet was dropped");
+    check_faults(2);
+    check_lost_resent();
+  endtask
+
+  // Marks on the path of one connection cut its window, and it grows back once they stop. The
+  // long path delay and a 32-packet WINDOW make the window, not the link, the limit.
+  function automatic int peak_in_flight(int key, int from, int to);
+    int peak;
+    peak = 0;
+    for (int i = from; i < to && i < qh_tb_pkg::fabric.in_flight[key].size(); i++)
+      if (qh_tb_pkg::fabric.in_flight[key][i] > peak) peak = qh_tb_pkg::fabric.in_flight[key][i];
+    return peak;
+  endfunction
+
+  task automatic test_cwnd_marks();
+    int key;
+    int open_peak;
+    int marked_peak;
+    int recovered_peak;
+    qh_fault_rule marks;
+    qh_tb_pkg::knobs.path_delay[0] = 300;
+    start(8);
+    check_stats = 0;
+    for (int n = 0; n < 2; n++) drv[n].write_ok(REG_WINDOW, 32);
+    env.connect(0, 11, 1, 111, 0, 0);
+    key = conn_key(0, 11);
+    qh_tb_pkg::fabric.watch(0, 11, first_psn(0, 11));
+    fork
+      for (int i = 0; i < 8; i++) env.post_std(0, 11, 16384);
+    join_none
+    wait_until_sent(key, 200);
+    marks = data_rule(FAULT_MARK, 0, 11);
+    marks.retrans = -1;
+    marks.count = -1;
+    wait_until_sent(key, 280);
+    marks.count = marks.hits;
+    env.wait_done(1500000);
+
+    open_peak = peak_in_flight(key, 60, 200);
+    marked_peak = peak_in_flight(key, 250, 280);
+    recovered_peak = peak_in_flight(key, 420, 480);
+    $display("cwnd_marks: at most %0d packets in flight before the marks, %0d under them, %0d after",
+             open_peak, marked_peak, recovered_peak);
+    foreach (qh_tb_pkg::fabric.in_flight[key][i])
+      if (qh_tb_pkg::fabric.in_flight[key][i] > 32) begin
+        sb.error($sformatf("packet %0d left with %0d in flight, WINDOW is 32", i,
+                           qh_tb_pkg::fabric.in_flight[key][i]));
+        break;
+      end
+    if (open_peak < 24)
+      sb.error($sformatf("test setup: only %0d packets in flight without marks", open_peak));
+    if (marked_peak > open_peak / 2)
+      sb.error($sformatf("%0d packets in flight under marks, no cut from %0d", marked_peak,
+                         open_peak));
+    if (recovered_peak <= marked_peak || recovered_peak < 2 * marked_peak)
+      sb.error($sformatf("%0d packets in flight after the marks, no recovery from %0d",
+                         recovered_peak, marked_peak));
+    check_faults(0);
+  endtask
+
+  // Gaps are taken between frame ends. Every frame carries 1 KB, so ends are spaced like starts
+  // except for control flits the design slips into a frame, which we allow for with 16 cycles.
+  function automatic void gaps(int key, output int least, output int mean);
+    longint unsigned sum;
+    int count;
+    least = 1 << 30;
+    sum = 0;
+    count = qh_tb_pkg::fabric.frame_ends[key].size();
+    for (int i = 1; i < count; i++) begin
+      int gap;
+      gap = int'(qh_tb_pkg::fabric.frame_ends[key][i] - qh_tb_pkg::fabric.frame_ends[key][i-1]);
+      if (gap < least) least = gap;
+      sum += gap;
+    end
+    mean = (count > 1) ? int'(sum / (count - 1)) : 0;
+  endfunction
+
+  task automatic test_pacing();
+    int paced_least;
+    int paced_mean;
+    int free_least;
+    int free_mean;
+    int pace_gap = 600;
+    start(10);
+    check_stats = 0;
+    env.connect_at(0, 13, 1, 113, PSN_W'($urandom), PSN_W'($urandom), 0, 1, pace_gap);
+    env.connect(0, 14, 1, 114, 0, 2);
+    qh_tb_pkg::fabric.watch(0, 13, first_psn(0, 13));
+    qh_tb_pkg::fabric.watch(0, 14, first_psn(0, 14));
+    for (int i = 0; i < 6; i++) begin
+      env.post_std(0, 13, 4096);
+      env.post_std(0, 14, 4096);
+    end
+    env.wait_done(400000);
+    gaps(conn_key(0, 13), paced_least, paced_mean);
+    gaps(conn_key(0, 14), free_least, free_mean);
+    $display("pacing: gap %0d cycles, paced connection at least %0d (mean %0d), unpaced at least %0d (mean %0d)",
+             pace_gap, paced_least, paced_mean, free_least, free_mean);
+    if (paced_least < pace_gap - 16)
+      sb.error($sformatf("packets of the paced connection %0d cycles apart, pace_gap is %0d",
+                         paced_least, pace_gap));
+    if (free_least >= pace_gap - 16)
+      sb.error($sformatf("test setup: the unpaced connection is spaced %0d cycles too", free_least));
+  endtask
+
+  // Lossy stream of 4,096-byte writes on 16 sprayed connections. Sources cycle through the source
+  // region and destinations never repeat, and completed messages are forgotten as we go.
+  task automatic loss_run(int messages, int max_resent_per_lost, int target_gbps);
+    int lost;
+    longint unsigned dst_len;
+    int retire_from;
+    bit done_posting;
+    real gbps;
+    longint unsigned bytes;
+    longint unsigned span;
+    check_stats = 0;
+    env.power_on();
+    for (int n = 0; n < num_nodes; n++) env.configure(n, 12);
+    dst_len = longint'(16 * messages + 2) * 4096;
+    for (int n = 0; n < num_nodes; n++) env.add_std_regions(n, 2 * 1024 * 1024, dst_len);
+    for (int n = 0; n < num_nodes; n++) env.wait_links(n);
+    env.start_consumers();
+    for (int i = 0; i < 16; i++) env.connect(0, 100 + i, 1, 200 + 3 * i, 1);
+    fork
+      begin
+        for (int k = 0; k < messages; k++)
+          for (int i = 0; i < 16; i++) begin
+            longint unsigned loff;
+            longint unsigned roff;
+            loff = longint'((i * messages + k) % 480 + 1) * 4096 - env.src_region[0].fbo;
+            roff = longint'(i * messages + k + 1) * 4096 - env.dst_region[1].fbo;
+            env.post(0, 100 + i, WQE_WRITE, 4096, loff, roff, env.src_region[0].key(),
+                     env.dst_region[1].key());
+          end
+        done_posting = 1;
+      end
+      while (!done_posting || sb.outstanding() != 0) begin
+        env.cycles(2000);
+        while (retire_from < model.msgs.size() && model.msgs[retire_from].done) begin
+          sb.retire(model.msgs[retire_from]);
+          retire_from++;
+        end
+      end
+    join_none
+    wait (done_posting);
+    env.wait_done(longint'(messages) * 6400 + 1000000);
+
+    bytes = sb.node_bytes.exists(1) ? sb.node_bytes[1] : 0;
+    span = bytes != 0 ? sb.last_landed[1] - sb.first_landed[1] + 1 : 1;
+    gbps = real'(bytes) * 8.0 / (real'(span) * 2.5);
+    lost = qh_tb_pkg::fabric.dropped + qh_tb_pkg::fabric.corrupted;
+    $display("throughput: %0d bytes placed in %0d cycles, %.1f Gb/s", bytes, span, gbps);
+    if (target_gbps > 0 && gbps < target_gbps)
+      sb.error($sformatf("throughput %.1f Gb/s below the %0d Gb/s target", gbps, target_gbps));
+    if (lost < min_lost)
+      sb.error($sformatf("only %0d packets lost, the run needs at least %0d", lost, min_lost));
+    check_faults(max_resent_per_lost);
+    check_lost_resent();
+  endtask
+
+  task automatic test_loss_ratio();
+    int messages;
+    if (!$value$plusargs("messages=%d", messages)) messages = 64;
+    if (qh_tb_pkg::knobs.drop_ppm == 0) qh_tb_pkg::knobs.drop_ppm = 30000;
+    if (qh_tb_pkg::knobs.corrupt_ppm == 0) qh_tb_pkg::knobs.corrupt_ppm = 3000;
+    min_lost = 20;
+    loss_run(messages, 2, 0);
+  endtask
+
+  // The loss target run of make perf
+  task automatic test_loss_perf();
+    int messages;
+    if (!$value$plusargs("messages=%d", messages)) messages = 1900;
+    qh_tb_pkg::knobs.drop_ppm = 1000;
+    qh_tb_pkg::knobs.corrupt_ppm = 100;
+    min_lost = 20;
+    loss_run(messages, 2, 150);
+  endtask

@@ -60,6 +60,7 @@ expected on the path.
 | `make elab` | Yosys elaboration, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` whose unit is listed in `dv/mutants/in_ci.txt` |
 | `make model` | rumur on the protocol models in `model/` (outside CI) |
+| `make perf` | the loss target run, test `loss_perf` seed 87: about 30,000 packets of 4 KB at 1 in 1,000 dropped and 1 in 10,000 corrupted (outside CI) |
 
 A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+<n>` after
 `make test`.
