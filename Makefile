@@ -84,3 +84,11 @@ synth:
 	  { tail -30 $(SYN_BUILD)/timing.log; exit 1; }
 	python3 syn/tables.py --stat $(SYN_REPORTS)/synth_stat.txt --paths $(SYN_BUILD)/paths.tsv \
 	  --log $(SYN_BUILD)/logs/asap7/qh_rnic/base/1_2_yosys.log --out $(SYN_BUILD)/tables.md
+
+# Loss target run of about 30,000 packets, too long for CI
+.PHONY: perf
+
+perf: $(DV_BUILD)/top/sim
+	$(DV_BUILD)/top/sim +test=loss_perf +verilator+seed+87 +verilator+rand+reset+2 \
+	  +max_cycles=16000000 < /dev/null | tee $(DV_BUILD)/perf.log
+	grep -q "^PASS" $(DV_BUILD)/perf.log
