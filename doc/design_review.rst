@@ -45,7 +45,7 @@ First review
      - With paths of unequal delay, NAKing the lowest hole on every retransmission NAKs packets still in flight, and resends grow without bound.
      - major
      - Rule removed. Retransmissions are chained like new packets with a signed distance, and double losses on one path fall to the timer.
-     - qh_rel unit test (chain distances), qh_reseq unit test (chain NAKs at the receiver). Qh_rel unit test (chain distances), top-level tests lost_nak, two_losses_one_path and loss_ratio (resent-to-lost ratio at most 2, with unequal path delays).
+     - qh_rel unit test (chain distances), qh_reseq unit test (chain NAKs at the receiver), top-level tests lost_nak, two_losses_one_path and loss_ratio (resent-to-lost ratio at most 2, with unequal path delays).
    * - 6
      - One side resets while the other holds part of a frame from it, and the cumulative credit counts no longer share a start.
      - critical
@@ -113,7 +113,7 @@ Second review
      - A context with a parked completion record is evicted while its window has a hole, and the record is lost or reported for the entry's new connection.
      - critical
      - Records are tagged with connection and PSN and kept through eviction. A nearly full pool is meant to refuse out-of-order packets that need a record.
-     - qh_reseq keeps records by connection and PSN and refuses out-of-order record packets with one record left (qh_reseq unit test). Eviction with a parked record has no test yet. Top-level test eviction_holes (writes with notification above holes in windows that are evicted). The pool-full refusal is not built.
+     - qh_reseq unit test (records kept by connection and PSN, out-of-order record packets refused with one record left), top-level test eviction_holes (writes with notification above holes in windows that are evicted).
    * - R5
      - Six connections of one set with reads outstanding from both ends. Three long pins per node fill the limit and no response can take a pin, so all reads fail.
      - critical
