@@ -305,7 +305,9 @@ acknowledgment has been taken by ``qh_tx``. It does not read an entry whose fill
 the pipeline, and a report whose connection no longer matches the entry is ignored, so a refill
 never inherits the acknowledgment of the connection before it. After each report the entry's
 unreported advance is recounted from the cumulative point, and a leftover NAK raises the flag
-again while leftover progress or marks restart the timer. Busy NAKs from ``qh_rx`` wait in their
+again while leftover progress or marks restart the timer. A mark on a path that the
+acknowledgment in flight already reports is kept in a separate register until the report is
+applied, because clearing the reported bit would otherwise clear it too. Busy NAKs from ``qh_rx`` wait in their
 own 4-entry queue and take turns with the built acknowledgments.
 
 qh_rel

@@ -848,7 +848,9 @@ happens:
 
 * the cumulative point has passed ``ACK_COUNT`` PSNs since the one the last acknowledgment
   reported,
-* ``ACK_TIMER`` cycles have passed since the oldest advance or congestion mark not yet reported,
+* ``ACK_TIMER`` cycles have passed since the oldest advance or congestion mark not yet reported
+  (for one that arrived while an acknowledgment was on its way, counted from when that
+  acknowledgment was taken by the transmitter),
 * a duplicate arrived (a re-acknowledgment, sent even when nothing else changed),
 * a NAK was raised for the connection (see Loss recovery).
 
@@ -856,7 +858,9 @@ The timer is checked by a scan that visits every cache entry once in 256 cycles,
 acknowledgment starts between ``ACK_TIMER`` and ``ACK_TIMER + 256`` cycles after its oldest
 event. Reasons that come together before the acknowledgment is built share it. Anything that
 arrives after it was built goes in the next one, and a congestion mark with no later progress
-still goes out on the timer. For example, with ``ACK_COUNT`` 4, an acknowledgment that reported
+still goes out on the timer. An acknowledgment built before its context was replaced reports
+the connection that left and is still sent, while one that was due but not yet built is not
+sent at all. For example, with ``ACK_COUNT`` 4, an acknowledgment that reported
 PSN 20 while the cumulative point had already reached 23 is followed by the next one as soon as
 the point reaches 24.
 
@@ -874,7 +878,9 @@ Each data packet carries its chain field: the signed distance to the previous pa
 connection sent on the same path and VC, or none. Paths keep order, so when a packet arrives whose
 chained predecessor is neither received nor below ``epsn``, the predecessor is lost and the
 receiver NAKs it at once with reason "lost". A hole below the highest PSN received is no evidence
-of loss on a multipath connection, and nothing else triggers a NAK.
+of loss on a multipath connection, and nothing else triggers a NAK. The sender resends a NAKed
+packet once per NAK, rebuilt from the WQE in host memory, with ``retrans`` set. A retransmission is
+chained like a new packet, which is why the distance is signed.
 
 In detail, the receiver looks at the predecessor of a write that its sequence check finds new (in
 the window and not received) and that has ``chain_valid`` set. The predecessor is
@@ -901,9 +907,7 @@ free is not sent, which leaves its packet to the timer.
 
 A connection holds one NAK at a time. A NAK raised while another waits, from the moment that one
 is raised until its acknowledgment has been sent and taken back into the window state, is dropped
-and its packet is left to the timer. The sender resends a NAKed
-packet once per NAK, rebuilt from the WQE in host memory, with ``retrans`` set. A retransmission is
-chained like a new packet, which is why the distance is signed.
+and its packet is left to the timer.
 
 With no cumulative progress for ``RETRY_TIMEOUT`` cycles while sent packets are unacknowledged, the
 sender resends the oldest unacknowledged packet and counts a retry. The timer is checked by a scan

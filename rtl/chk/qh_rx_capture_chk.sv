@@ -67,6 +67,17 @@ module qh_rx_capture_chk
   a_fetch_answered :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_take |-> ##[1:4] late_valid);
 
+  // Read-backs seen, printed with +cover
+  int unsigned fetches = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && fetch_take) fetches <= fetches + 1;
+  end
+
+  final begin
+    if ($test$plusargs("cover")) $display("%m: %0d header read-backs", fetches);
+  end
+
 endmodule
 
 bind qh_rx_capture qh_rx_capture_chk #(

@@ -363,6 +363,7 @@ module qh_reseq
   logic                 s1_nak_set;
   logic                 s1_sent_match;
   logic [7:0]           s1_unreported;
+  logic [N_PATHS-1:0]   late_marks;
   logic [HELD_W-1:0]    pool_held;
   logic                 s2_reserve;
   qh_chk_result_e       s1_result;
@@ -490,7 +491,7 @@ module qh_reseq
       STEP_ACKSENT: begin
         if (s1_sent_match) begin
           s1_state_new.unacked = s1_unreported;
-          s1_state_new.marks = s1_state.marks & ~s1_sent_marks;
+          s1_state_new.marks = (s1_state.marks & ~s1_sent_marks) | late_marks;
           if (s1_sent_nak) s1_state_new.nak = 1'b0;
         end
       end
@@ -516,6 +517,7 @@ module qh_reseq
   logic              s2_nak_set;
   logic              s2_needs_record;
   logic              s2_sent_match;
+  logic [PATH_W-1:0] s2_path;
   logic              s2_has_record;
   qh_rcv_record_t    s2_record;
   logic [8:0]        s2_span;
@@ -540,6 +542,7 @@ module qh_reseq
     s2_nak_set <= s1_nak_set;
     s2_needs_record <= s1_needs_record;
     s2_sent_match <= s1_sent_match;
+    s2_path <= s1_path;
     s2_has_record <= s1_has_record;
     s2_record <= s1_record;
   end
@@ -794,6 +797,28 @@ module qh_reseq
   // Busy NAKs and built acknowledgments take turns
   assign busy_go = busy_q_valid && !build_valid && !build_ready && (busy_turn || !build_ok);
   assign build_read = build_ok && !busy_go;
+
+  // A mark on a path that the acknowledgment in flight already reports would be cleared with it,
+  // so it is kept aside until the report is applied. The read returns the old word when a mark is
+  // written in the same cycle, so such a mark counts as late too.
+  logic pending_apply;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_apply <= 1'b0;
+      late_marks <= '0;
+    end else begin
+      if (build_read) pending_apply <= 1'b1;
+      else if (s1_op == STEP_ACKSENT) pending_apply <= 1'b0;
+
+      if (s1_op == STEP_ACKSENT) begin
+        late_marks <= '0;
+      end else if ((s2_op == STEP_MARK) && ((pending_apply && (s2_idx == build_idx)) ||
+                                            (build_read && (s2_idx == build_pick)))) begin
+        late_marks <= late_marks | (N_PATHS'(1) << s2_path);
+      end
+    end
+  end
 
   qh_fifo #(
       .WIDTH($bits(busy_nak_t)),

@@ -92,6 +92,9 @@ module tb_qh_reseq;
   logic s_reack_sent[N_SLOTS];
   int s_last_evicted[N_SLOTS];
   int s_advance[N_SLOTS];
+  int s_fill_edge[N_SLOTS];
+  int ack_offer = 0;
+  int stale_seen = 0;
   int cfg_time = 0;
 
   // Busy NAKs, expected in the order given
@@ -493,6 +496,7 @@ module tb_qh_reseq;
     fill.fill_conn = conn_num[c];
     if (trace) $display("%0d fill idx %0d conn %04h epsn %06h", cycle + 1, slot_idx[s], conn_num[c], c_epsn[c]);
     fill.fill_rec = rec;
+    s_fill_edge[s] = cycle + 1;
     clear_slot(s);
     s_conn[s] = c;
     c_slot[c] = s;
@@ -626,6 +630,7 @@ module tb_qh_reseq;
     if (expect_result == EXPECT_NEW && pool == POOL_REFUSE && seen == EXPECT_NEW) allowed = 1'b0;
     if (expect_result == EXPECT_NEW && pool != POOL_ACCEPT && seen == EXPECT_RETRY) allowed = 1'b1;
     if (!allowed) begin
+      if (expect_result == EXPECT_NEW && pool == POOL_REFUSE) expect_result = EXPECT_RETRY;
       fail($sformatf("chk idx %0d psn %06h (epsn %06h, record %0d, pool %0d): expected %0d, seen %0d",
                      slot_idx[s], psn, c_epsn[c], record, pool, expect_result, seen));
       return;
@@ -707,8 +712,23 @@ module tb_qh_reseq;
     s = -1;
     for (int i = 0; i < N_SLOTS; i++)
       if (s_conn[i] >= 0 && conn_num[s_conn[i]] == ackreq.conn) s = i;
+    // An acknowledgment read before the fill of the entry's next connection arrived reports the
+    // connection that left. It was offered at most two cycles after the fill.
     if (s < 0) begin
-      fail($sformatf("acknowledgment for conn %04h, which is not cached", ackreq.conn));
+      for (int i = 0; i < N_SLOTS; i++) begin
+        c = s_last_evicted[i];
+        if (c >= 0 && conn_num[c] == ackreq.conn && (s_conn[i] < 0 || ack_offer <= s_fill_edge[i] + 2))
+        begin
+          if (ackreq.peer_node != c_ro[c].peer_node || ackreq.peer_conn != c_ro[c].peer_conn)
+            fail($sformatf("acknowledgment for evicted conn %04h carries wrong peer fields",
+                           ackreq.conn));
+          if (trace) $display("%0d stale ack conn %04h offered %0d", cycle, ackreq.conn, ack_offer);
+          stale_seen++;
+          return;
+        end
+      end
+      fail($sformatf("acknowledgment for conn %04h, which is not cached (offered at %0d)",
+                     ackreq.conn, ack_offer));
       return;
     end
     c = s_conn[s];
@@ -955,6 +975,7 @@ module tb_qh_reseq;
           ackreq.peer_conn, ackreq.sprayed, ackreq.path, ackreq.cum_psn, ackreq.nak,
           ackreq.nak_reason, ackreq.nak_psn, ackreq.marks})))
         fail("ackreq dropped or changed while stalled");
+      if (ackreq.valid && !ack_stall) ack_offer = cycle;
       ack_stall = ackreq.valid && !ackreq.ready;
       ack_held = 128'({ackreq.conn, ackreq.peer_node, ackreq.peer_conn, ackreq.sprayed, ackreq.path,
                        ackreq.cum_psn, ackreq.nak, ackreq.nak_reason, ackreq.nak_psn,
@@ -1391,6 +1412,29 @@ module tb_qh_reseq;
     give_busy_nak(24'hFFFFFF);
     repeat (40) step();
     if (busy_seen != seen + 2) fail("directed busy NAK: not sent");
+    repeat (50) step();
+
+    // Refill while an acknowledgment of the leaving connection is held and another one is due.
+    // The fill lands at each cycle around the point where the builder frees up, and nothing of
+    // the leaving connection may be read once the fill has arrived.
+    seen = stale_seen;
+    for (int d = 0; d < 10; d++) begin
+      int next;
+      ackreq.ready = 1'b0;
+      give_reack(s);
+      repeat (8) step();
+      give_reack(s);
+      repeat (6) step();
+      give_gather(s);
+      repeat (5) step();
+      next = -1;
+      for (int k = 0; k < N_CONNS; k += 2) if (c_slot[k] < 0 && k != s_last_evicted[s]) next = k;
+      ackreq.ready = 1'b1;
+      repeat (d) step();
+      give_fill(s, next);
+      repeat (40) step();
+    end
+    if (stale_seen < seen + 10) fail("directed refill: held acknowledgments of the leaving connection lost");
     repeat (50) step();
   endtask
 

@@ -70,7 +70,7 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 |---|---|---|---|
 | Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 131.0 Gb/s | `make test`, test `throughput` seed 71 |
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 121.9 Gb/s (no packet happened to be dropped in this run) | `make test`, test `loss_throughput` seed 81 |
-| Packets resent over packets lost | at most 2 | 58 resent for 6 lost (5 dropped, 1 corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
+| Packets resent over packets lost | at most 2 | 7 resent for 5 lost (5 dropped, 0 corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
 | On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
@@ -86,15 +86,17 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   message start, admission and translation, with a page-list walk now and then), not the links or
   the host.
 - The loss test happened to drop no packet with its seed. Loss recovery is exercised by
-  `random_stream` seed 13 with 3,000 drops per million, which passes, but it resends 58 packets
-  for 6 lost, far above the 2 to 1 target, because only the timer recovers a loss and every
-  expiry resends the oldest packet, and frames dropped as busy by qh_rx are resent too.
+  `random_stream` seed 13 with 3,000 drops per million, which passes and resends 7 packets for 5
+  lost. That is one run. Only the timer recovers a loss and every expiry resends the oldest
+  packet, so a run with losses close together can resend more.
 - Events of one kind that happen on several links in one cycle are counted once.
 - qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
   dropped as DROP_BUSY and recovered only by the retransmission timer, which a flood of frames of
   a few flits can cause.
 - The receiver sends chain NAKs and retry-later NAKs, but the sender counts them and starts no
   resend. Loss is recovered by the timer alone.
+- An acknowledgment that is due but not yet built when its context is evicted is not sent. The
+  sender's retransmission timer then recovers, and the duplicate it resends is acknowledged.
 - Send-queue completions carry `wr_id` and `length` as zero.
 - The inline data path is not built. Inline windows are never released, so a second inline doorbell
   on a window counts DB_OVERFLOW. The inline latency target is not measured.
