@@ -1414,6 +1414,22 @@ module tb_qh_reseq;
     if (busy_seen != seen + 2) fail("directed busy NAK: not sent");
     repeat (50) step();
 
+    // A mark on a path that the acknowledgment in flight already reports, taken in the cycle
+    // that acknowledgment is sent, still goes out in the next one
+    ackreq.ready = 1'b0;
+    give_mark(s, 3);
+    step();
+    give_reack(s);
+    for (int k = 0; k < 20 && !ackreq.valid; k++) step();
+    repeat (4) step();
+    ackreq.ready = 1'b1;
+    give_mark(s, 3);
+    step();
+    seen = a_seen[s];
+    wait_ack(s, seen, 1000);
+    if (a_seen[s] == seen) fail("directed late mark: the second mark was never sent");
+    repeat (50) step();
+
     // Refill while an acknowledgment of the leaving connection is held and another one is due.
     // The fill lands at each cycle around the point where the builder frees up, and nothing of
     // the leaving connection may be read once the fill has arrived.
