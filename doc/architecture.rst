@@ -187,18 +187,41 @@ qh_link
 -------
 
 Each of the four ports decodes received flits, runs the initialisation handshake, keeps the
-credit counts of both VCs and muxes control flits ahead of data into a two-entry output FIFO.
-The eight receive buffers of 512 flits are each built from four flit-interleaved banks of
-128 x 128 bits (bank = address bits 1:0), so a read returns four consecutive flits. In this
-release every path is one link. A grant goes to an idle, initialised path of the request with the
-most credit on its VC, and the path stays busy until the end of its frame.
+credit counts of both VCs for its link's buffers at the peer and muxes control flits ahead of
+data into a two-entry output FIFO. The eight receive buffers of 512 flits are each built from
+four flit-interleaved banks of 128 x 128 bits (bank = address bits 1:0), so a read returns four
+consecutive flits. The framing and the available count of each link's pair of buffers sit in
+``qh_link_frame``, after the deskew stage.
+
+On transmit, each path stream is dealt out to the lanes of its group by a per-path lane pointer,
+and the lane that takes a flit charges it to the credit counter of the path's first lane. Only one
+lane of a path can take a flit in a cycle, so each counter sees at most one charge per cycle. On
+receive, ``qh_link_deskew`` pushes every data flit and marker into a 30-entry lane FIFO. Each path
+then pops its lanes in the same round-robin order into a registered stream on its first lane's
+index, which feeds ``qh_link_frame`` and the buffer of that link. Because the pop follows the
+dealing order, the deskew needs no timing alignment at all, and the FIFO depth only has to cover
+the 16-cycle skew bound plus the transmitter's two-flit output FIFO. We keep the FIFOs in flops
+(4 x 30 x 134 bits) to stay under the RAM wrapper threshold.
+
+A grouping change runs through a small state machine. RUN moves to DRAIN once the target width
+differs and all links have been up for 32 cycles. DRAIN blocks grants and waits for every path to
+be idle. MARK queues one marker per port and switches the grouping when the last one has left.
+The 32-cycle wait is there because a peer that was pending can still have a repeated init in
+flight on one lane, and the skew could let it overtake a marker on another lane. An init from
+the peer would empty the deskew FIFOs, so a marker must never be in one at that point.
+
+The grant logic keeps an 8-bit congestion score per path and orders the eligible paths by
+{enough credit, inverted score, credit}, so a two-level compare tree over four 19-bit keys picks
+the winner within the cycle.
 
 ========================================================= =====================================
 Step                                                      Cycle
 ========================================================= =====================================
 flit valid on ``link_rx``                                 c
-flit shown on ``qh_rxstream_if`` and written              c + 2
-buffer read request                                       c + 3 or later, data 2 cycles after
+flit in the deskew FIFO                                   c + 2
+flit shown on ``qh_rxstream_if`` and written, one-link    c + 4
+path
+buffer read request                                       c + 5 or later, data 2 cycles after
 path grant                                                g
 first frame flit accepted on the path                     g + 1 or later
 that flit valid on ``link_tx``                            one cycle after it is accepted

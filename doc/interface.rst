@@ -843,7 +843,8 @@ Path width log2  W     Paths  Links of path ``p``   Buffer of path ``p``
 
 Path ``p`` is enabled by bit ``p`` of the path enables, and enable bits of paths that do not
 exist are ignored. A path is up while every one of its links is up. A connection whose context
-has ``sprayed`` clear sends every packet on its ``path``. Paths keep order, and packets of one
+has ``sprayed`` clear sends every packet, and every acknowledgment, on its ``path``, and waits
+while that path does not exist in the grouping in use. Paths keep order, and packets of one
 connection on different paths may arrive in any order.
 
 Striping

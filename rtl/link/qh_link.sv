@@ -251,6 +251,7 @@ module qh_link
         .has_credit  (has_credit[l]),
         .credit_score(credit_score[l]),
         .marker_req  (marker_req[l]),
+        .marker_cancel(any_restart),
         .marker_mode (target_mode),
         .marker_sent (marker_sent[l]),
         .d_valid     (d_valid[l]),

@@ -44,6 +44,7 @@ module qh_link_port
 
     // Bundling marker to send
     input  logic       marker_req,
+    input  logic       marker_cancel,
     input  logic [1:0] marker_mode,
     output logic       marker_sent,
 
@@ -257,7 +258,7 @@ module qh_link_port
       if (marker_req) begin
         marker_wait   <= 1'b1;
         marker_mode_q <= marker_mode;
-      end else if (send_marker) begin
+      end else if (send_marker || marker_cancel) begin
         marker_wait <= 1'b0;
       end
 
