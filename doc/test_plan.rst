@@ -42,6 +42,11 @@ Top-level tests
    * - reset_mid
      - Reset of both instances in mid-traffic, then an AXI4-Lite access and a link flit in the first
        cycle after reset. The host memory is not reset.
+   * - mode_change
+     - Eight sprayed connection pairs in both directions while ``LINK_MODE`` steps through path
+       widths 1, 2, 1, 0 and 2 and back to 0 on both instances, each write a little after the
+       other. The fabric ports skew each lane by up to 16 cycles and withhold credit for random
+       spans, and the test fails unless markers and striped frames reached the fabric.
    * - throughput, loss_throughput
      - The throughput measurement of the specification, without and with loss.
 
@@ -50,6 +55,14 @@ Unit testbenches
 
 ``qh_ctx``, ``qh_link``, ``qh_tpt``, ``qh_rel``, ``qh_reseq`` and ``qh_host`` (with ``qh_cq``) have
 testbenches of their own in ``dv/unit``, each against a model of its unit's rules.
+
+The ``qh_link`` testbench joins two instances through a channel with a common delay and a skew of
+up to 16 cycles per lane. One run covers resets of either side and of both at once with round
+trips of about 40, 100 and 300 cycles, the share of sprayed grants taken by a path with and
+without congestion marks, and eight grouping changes under traffic through widths 1, 2 and 4
+with a reset while striped. Every frame must arrive once, intact and in order per buffer, except
+frames caught in a reset, and a credit model checks every data flit against the buffer it is
+charged to.
 
 Planned tests
 -------------

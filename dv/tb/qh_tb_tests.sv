@@ -480,6 +480,47 @@ class qh_tb_tests;
     env.wait_done(3000000);
   endtask
 
+  // LINK_MODE stepped through every grouping on both nodes while sprayed traffic drains
+  task automatic test_mode_change();
+    int a[$];
+    int b[$];
+    int widths[6] = '{1, 2, 1, 0, 2, 0};
+    bit [31:0] framing;
+    // Frames padded for the sender's old width that reach a receiver already set to the new one
+    // fail qh_rx's length check and are resent by the timer, so receive counts are not compared
+    check_rx_stats = 0;
+    start(12);
+    pairs(8, a, b, 1);
+    fork
+      streams(a, b, 8, 300, 16384);
+    join_none
+    foreach (widths[i]) begin
+      int w;
+      w = widths[i];
+      env.cycles($urandom_range(8000, 4000));
+      $display("cycle %0d: LINK_MODE width log2 %0d", cycle, w);
+      fork
+        drv[0].write_ok(REG_LINK_MODE, 32'hF0 | 32'(w));
+        begin
+          env.cycles($urandom_range(200, 0));
+          drv[1].write_ok(REG_LINK_MODE, 32'hF0 | 32'(w));
+        end
+      join
+    end
+    env.wait_done(3000000);
+    for (int n = 0; n < num_nodes; n++) begin
+      qh_tb_lane_pkg::qh_lane_group g;
+      read_stat(n, EV_DROP_FRAMING, framing);
+      $display("node %0d: DROP_FRAMING %0d", n, framing);
+      g = qh_tb_lane_pkg::group_of(n);
+      $display("node %0d: %0d markers from the design, %0d sent to it, %0d flits in striped frames",
+               n, g.markers_in, g.markers_out, g.striped_flits);
+      // Every change sends one marker per link in each direction
+      if (g.markers_in != 4 * 6 || g.markers_out != 4 * 6 || g.striped_flits == 0)
+        sb.error($sformatf("node %0d: not every grouping change reached the fabric", n));
+    end
+  endtask
+
   // Payload placed at the receiver between its first and last placement
   task automatic measure(int gbps_target, int max_resent_per_lost);
     real gbps;
@@ -540,6 +581,7 @@ class qh_tb_tests;
       "shared_set": test_shared_set();
       "eviction": test_eviction();
       "reset_mid": test_reset_mid();
+      "mode_change": test_mode_change();
       "registers": test_registers();
       "rogue": test_rogue();
       "local_errors": test_local_errors();

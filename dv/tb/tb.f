@@ -2,6 +2,7 @@ dv/model/qh_model_pkg.sv
 dv/tb/qh_tb_axil_if.sv
 dv/tb/qh_tb_ctl_if.sv
 dv/tb/qh_tb_pkg.sv
+dv/tb/qh_tb_lane_pkg.sv
 dv/tb/qh_tb_tests.sv
 dv/tb/qh_tb_axi_mem.sv
 dv/tb/qh_tb_link_port.sv

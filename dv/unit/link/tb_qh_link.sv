@@ -210,8 +210,13 @@ module tb_qh_link;
     end
   end
 
+  // Inits one lane sent since its side's reset, to show that long round trips repeat them
+  int unsigned inits_since_reset[SIDES][N_LINKS];
+  int unsigned most_inits;
+
   task automatic credit_reset(int unsigned s);
     for (int l = 0; l < N_LINKS; l++) begin
+      inits_since_reset[s][l] = 0;
       pending_model[s][l] = 1'b1;
       restarting[s][l] = 1'b0;
       fresh[s][l] = 1'b0;
@@ -254,7 +259,10 @@ module tb_qh_link;
         // What this side sends
         c = qh_ctrl_flit_t'(tx_data[s][l]);
         if (tx_valid[s][l] && tx_ready[s][l]) begin
-          if (tx_ctrl[s][l] && c.kind == CTRL_INIT_ACK) begin
+          if (tx_ctrl[s][l] && c.kind == CTRL_INIT) begin
+            inits_since_reset[s][l]++;
+            if (inits_since_reset[s][l] > most_inits) most_inits = inits_since_reset[s][l];
+          end else if (tx_ctrl[s][l] && c.kind == CTRL_INIT_ACK) begin
             restarting[s][l] = 1'b0;
             for (int v = 0; v < N_VCS; v++) sent_model[s][l][v] = '0;
           end else if (tx_ctrl[s][l] && c.kind == CTRL_MARKER) begin
@@ -608,6 +616,7 @@ module tb_qh_link;
     end
     errors = 0;
     deskew_peak = 0;
+    most_inits = 0;
     risk_until = 0;
     light = 1'b0;
     rst_n = '0;
@@ -686,14 +695,18 @@ module tb_qh_link;
       $display("ERROR: links not up at the end: %b", link_up);
       errors++;
     end
+    if (most_inits < 3) begin
+      $display("ERROR: no lane repeated its init, at most %0d after a reset", most_inits);
+      errors++;
+    end
     if (checked_flits == 0 || readbacks == 0 || striped_frames == 0 || markers_seen == 0) begin
       $display("ERROR: nothing was checked");
       errors++;
     end
     $display(
-        "seed %0d: %0d and %0d frames received, %0d while striped, %0d markers, %0d flits checked, deskew peak %0d, %0d cycles",
+        "seed %0d: %0d and %0d frames received, %0d while striped, %0d markers, %0d flits checked, deskew peak %0d, up to %0d inits per reset, %0d cycles",
         seed, got_frames[0], got_frames[1], striped_frames, markers_seen, checked_flits,
-        deskew_peak, cycle);
+        deskew_peak, most_inits, cycle);
     if (errors == 0) $display("PASS tb_qh_link seed %0d", seed);
     else $display("FAIL tb_qh_link seed %0d: %0d errors", seed, errors);
     $finish;
