@@ -904,9 +904,12 @@ markers. Once all four links show a marker, the four markers are dropped togethe
 receiver takes the new grouping from them. No frame is lost or duplicated, and credits stay
 per buffer, so no flit needs a new credit.
 
-The change holds the grants for about one path delay plus the longest frame in progress. Both
-blocks of a link pair should be set to the same width, because each transmitter pads frames for
-its own ``LINK_MODE`` and each receiver checks frame length against its own (see Receive checks).
+The change holds the grants for about one path delay plus the longest frame in progress. The
+link layer itself does not need the padding, because every lane count and credit is per flit.
+Both blocks of a link pair should still be set to the same width, because each transmitter pads
+frames for its own ``LINK_MODE`` and each receiver checks frame length against its own (see
+Receive checks). A frame padded for the old width that reaches a receiver already set to the new
+one fails that check and is recovered by the retransmission timer.
 
 An init received on any link sends both directions back to four one-link paths at once. The
 frames in progress on a path of several links are swallowed, every deskew FIFO is emptied, and

@@ -223,57 +223,53 @@ module qh_link
     qh_link_port #(
         .SCORE_W(SCORE_W)
     ) u_port (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .tx_valid    (link_tx_valid[l]),
-        .tx_ready    (link_tx_ready[l]),
-        .tx_data     (link_tx_data[l]),
-        .tx_sop      (link_tx_sop[l]),
-        .tx_eop      (link_tx_eop[l]),
-        .tx_vc       (link_tx_vc[l]),
-        .tx_ctrl     (link_tx_ctrl[l]),
-        .rx_valid    (link_rx_valid[l]),
-        .rx_data     (link_rx_data[l]),
-        .rx_sop      (link_rx_sop[l]),
-        .rx_eop      (link_rx_eop[l]),
-        .rx_vc       (link_rx_vc[l]),
-        .rx_ctrl     (link_rx_ctrl[l]),
-        .s_valid     (lane_valid[l]),
-        .s_ready     (lane_ready[l]),
-        .s_data      (lane_data[l]),
-        .s_sop       (lane_sop[l]),
-        .s_eop       (lane_eop[l]),
-        .s_vc        (lane_vc[l]),
-        .credit_ok   (lane_credit_ok[l]),
-        .send_data   (send_data[l]),
-        .charge_valid(charge_valid[l]),
-        .charge_vc   (charge_vc[l]),
-        .has_credit  (has_credit[l]),
-        .credit_score(credit_score[l]),
-        .marker_req  (marker_req[l]),
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .tx_valid     (link_tx_valid[l]),
+        .tx_ready     (link_tx_ready[l]),
+        .tx_data      (link_tx_data[l]),
+        .tx_sop       (link_tx_sop[l]),
+        .tx_eop       (link_tx_eop[l]),
+        .tx_vc        (link_tx_vc[l]),
+        .tx_ctrl      (link_tx_ctrl[l]),
+        .rx_valid     (link_rx_valid[l]),
+        .rx_data      (link_rx_data[l]),
+        .rx_sop       (link_rx_sop[l]),
+        .rx_eop       (link_rx_eop[l]),
+        .rx_vc        (link_rx_vc[l]),
+        .rx_ctrl      (link_rx_ctrl[l]),
+        .s_valid      (lane_valid[l]),
+        .s_ready      (lane_ready[l]),
+        .s_data       (lane_data[l]),
+        .s_sop        (lane_sop[l]),
+        .s_eop        (lane_eop[l]),
+        .s_vc         (lane_vc[l]),
+        .credit_ok    (lane_credit_ok[l]),
+        .send_data    (send_data[l]),
+        .charge_valid (charge_valid[l]),
+        .charge_vc    (charge_vc[l]),
+        .has_credit   (has_credit[l]),
+        .credit_score (credit_score[l]),
+        .marker_req   (marker_req[l]),
         .marker_cancel(any_restart),
-        .marker_mode (target_mode),
-        .marker_sent (marker_sent[l]),
-        .d_valid     (d_valid[l]),
-        .d_data      (d_data[l]),
-        .d_sop       (d_sop[l]),
-        .d_eop       (d_eop[l]),
-        .d_vc        (d_vc[l]),
-        .m_valid     (m_valid[l]),
-        .m_mode      (m_mode[l]),
-        .restart     (restart[l]),
-        .avail       (avail[l]),
-        .up          (link_up[l])
+        .marker_mode  (target_mode),
+        .marker_sent  (marker_sent[l]),
+        .d_valid      (d_valid[l]),
+        .d_data       (d_data[l]),
+        .d_sop        (d_sop[l]),
+        .d_eop        (d_eop[l]),
+        .d_vc         (d_vc[l]),
+        .m_valid      (m_valid[l]),
+        .m_mode       (m_mode[l]),
+        .restart      (restart[l]),
+        .avail        (avail[l]),
+        .up           (link_up[l])
     );
   end
 
   // Receive side
   logic [N_LINKS-1:0] flush;
   logic [1:0] rx_mode;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic mode_switch;
-  logic [N_LINKS-1:0][4:0] deskew_level;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [N_LINKS-1:0] overflow;
   logic [N_LINKS-1:0] ds_valid;
   logic [N_LINKS-1:0][FLIT_W-1:0] ds_data;
@@ -285,26 +281,24 @@ module qh_link
   assign flush = (rx_mode != '0 && any_restart) ? '1 : restart;
 
   qh_link_deskew u_deskew (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .d_valid    (d_valid),
-      .d_data     (d_data),
-      .d_sop      (d_sop),
-      .d_eop      (d_eop),
-      .d_vc       (d_vc),
-      .m_valid    (m_valid),
-      .m_mode     (m_mode),
-      .flush      (flush),
-      .mode_reset (any_restart),
-      .out_valid  (ds_valid),
-      .out_data   (ds_data),
-      .out_sop    (ds_sop),
-      .out_eop    (ds_eop),
-      .out_vc     (ds_vc),
-      .rx_mode    (rx_mode),
-      .mode_switch(mode_switch),
-      .overflow   (overflow),
-      .level      (deskew_level)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .d_valid   (d_valid),
+      .d_data    (d_data),
+      .d_sop     (d_sop),
+      .d_eop     (d_eop),
+      .d_vc      (d_vc),
+      .m_valid   (m_valid),
+      .m_mode    (m_mode),
+      .flush     (flush),
+      .mode_reset(any_restart),
+      .out_valid (ds_valid),
+      .out_data  (ds_data),
+      .out_sop   (ds_sop),
+      .out_eop   (ds_eop),
+      .out_vc    (ds_vc),
+      .rx_mode   (rx_mode),
+      .overflow  (overflow)
   );
 
   for (genvar l = 0; l < N_LINKS; l++) begin : g_frame
@@ -351,9 +345,6 @@ module qh_link
   // Paths and grants
   logic [N_PATHS-1:0] grant_up;
   logic [N_PATHS-1:0][N_VCS-1:0][SCORE_W-1:0] path_credit;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [N_PATHS-1:0][CONG_W-1:0] congestion;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int p = 0; p < N_PATHS; p++) begin
@@ -385,8 +376,7 @@ module qh_link
       .credit_score(path_credit),
       .marks_valid (ack_marks_valid),
       .marks       (ack_marks),
-      .busy        (busy),
-      .congestion  (congestion)
+      .busy        (busy)
   );
 
   always_comb begin

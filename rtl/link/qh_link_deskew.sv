@@ -28,10 +28,8 @@ module qh_link_deskew
     output logic [N_LINKS-1:0]             out_eop,
     output logic [N_LINKS-1:0]             out_vc,
 
-    output logic [        1:0]                      rx_mode,
-    output logic                                    mode_switch,
-    output logic [N_LINKS-1:0]                      overflow,
-    output logic [N_LINKS-1:0][$clog2(DEPTH+1)-1:0] level
+    output logic [        1:0] rx_mode,
+    output logic [N_LINKS-1:0] overflow
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -66,8 +64,6 @@ module qh_link_deskew
       at_marker[l] = (count[l] != '0) && head[l].marker;
     end
   end
-
-  assign level = count;
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < N_LINKS; l++) begin
@@ -123,12 +119,10 @@ module qh_link_deskew
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lane_ptr <= '0;
-      rx_mode <= '0;
+      lane_ptr  <= '0;
+      rx_mode   <= '0;
       out_valid <= '0;
-      mode_switch <= 1'b0;
     end else begin
-      mode_switch <= barrier && !mode_reset;
       for (int l = 0; l < N_LINKS; l++) begin
         out_valid[l] <= take[l];
         if (take[l]) lane_ptr[l] <= head[take_lane[l]].eop ? '0 : (lane_ptr[l] + 1'b1) & mask;

@@ -25,14 +25,14 @@ module qh_link_grant
     input logic               marks_valid,
     input logic [N_PATHS-1:0] marks,
 
-    output logic [N_PATHS-1:0]             busy,
-    output logic [N_PATHS-1:0][CONG_W-1:0] congestion
+    output logic [N_PATHS-1:0] busy
 );
 
   localparam int unsigned DECAY_W = $clog2(DECAY_PERIOD);
   localparam int unsigned ORDER_W = 1 + CONG_W + SCORE_W;
 
   // Congestion scores
+  logic [N_PATHS-1:0][CONG_W-1:0] congestion;
   logic [DECAY_W-1:0] decay_timer;
   logic decay;
 
