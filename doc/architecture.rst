@@ -283,24 +283,54 @@ short pin of each placed packet is released after its report is processed.
 qh_rel
 ------
 
-Every request from ``qh_tx``, every received acknowledgment and every fill or gather of the
-sender group goes through one two-stage pipeline. Stage 0 reads the state, chain and
-message-table RAMs (256 entries, 256 entries of four chain PSNs, and 256 x 8 messages). Stage 1
-decides, writes them back and answers, and a bypass register covers an update of the entry read
-in the cycle before. A connection's message table is a ring of 8 entries holding each message's
-last PSN, opcode and WQE index. Completions leave in table order, one per pass, driven by a
-pending bit per entry, through a 4-entry FIFO to ``qh_cq``. The long pin of a connection is taken
-when its table goes from empty to one message and released when it empties.
+Every request from ``qh_tx``, every received acknowledgment, every fill or gather of the sender
+group and every entry due on the timer wheel goes through one two-stage pipeline. Stage 0 reads the
+state, chain, first-PSN and message-table RAMs, and stage 1 decides, writes them back and answers.
+A bypass register per RAM covers an update of the entry read in the cycle before. A connection's
+message table is a ring of 8 entries holding each message's last PSN, opcode and WQE index, and a
+separate RAM holds the first PSN of all 8 in one word. Completions leave in table order, one per
+pass, driven by a pending bit per entry, through a 4-entry FIFO to ``qh_cq``. The long pin of a
+connection is taken when its table goes from empty to one message and released when it empties.
 
-A connection is blocked at ``qh_sq`` once it holds four messages and unblocked when it drops back
-below, which leaves room for the work items ``qh_sq`` has already fetched. The retransmission
-timer keeps a 24-bit time stamp per entry in a small RAM, renewed on every cumulative progress. A
-scan visits one entry per cycle and marks an entry expired when it has sent packets outstanding and
-no progress for ``RETRY_TIMEOUT`` cycles. An expired entry passes through the pipeline, which either
-queues a resend of ``una`` (with the first PSN and WQE index of the head message, kept in the state
-word) to ``qh_tx`` or, at the retry limit, fails the head message and moves the connection to error.
-A connection in error admits the rest of every message already started, so ``qh_tx`` never waits on
-a window that can no longer open.
+Resends take two passes. A lost NAK, or a refused PSN whose backoff has run out, is matched
+against the eight first PSNs in stage 1: the message is the slot whose first PSN is at or below the
+PSN and whose successor's is above it (or the newest message). The PSN, that first PSN and the slot
+wait in a 4-entry resend queue. Their second pass reads the WQE index from the message table,
+checks that the PSN is still open and queues the resend to ``qh_tx``. Timer resends of ``una``
+take one pass, because the head slot is read in stage 0 anyway. A pass that may queue a resend,
+link a timer or push a completion enters stage 0 only while its queue has room for it and for the
+operation already in stage 1.
+
+The timers are a wheel of 32 slots of 256 bits, one bit per cache entry, in a 1R1W RAM
+(``qh_rel_wheel``). Every 64 cycles one slot is read and cleared, and its entries are handed to
+the pipeline one every two cycles. The pipeline checks each entry's retry, backoff and pacing
+times against its state word, acts on those that are due and links the entry again at the
+earliest one still ahead. Linking sets one bit with a read-modify-write, so inserts wait in a
+4-entry queue while a visit has the read port. An entry is live in one slot only, recorded in
+flops, and a stale bit is dropped when its slot comes up. Cumulative progress only rewrites the
+timer start in the state word, because the old link comes up earlier and relinks.
+
+The slot is chosen two ticks past the deadline's tick, so a visit that happens between the
+request and the insert never leaves the slot behind the pointer. A deadline beyond the 2,048
+cycles of the wheel is parked in the farthest slot and relinked at each visit, which at the reset
+``RETRY_TIMEOUT`` costs each busy connection one extra pass per 2,048 cycles. Late visits are
+owed and made up back to back, so the wheel falls behind under load but never skips a slot.
+
+A connection is held at ``qh_sq`` while it has 4 or more messages, while its reserved PSNs fill
+the window, or while it is paced. Each pass that touches an entry recomputes the three
+conditions, and a block or an unblock goes out when their union changes. The congestion window,
+the recovery point and the acknowledged count live in the state word next to ``cwnd``.
+
+A connection in error admits the rest of every message already started, so ``qh_tx`` never
+waits on a window that can no longer open. Acknowledgments still move ``una`` in error, so that
+messages before the failed one complete normally, and the failed message and the ones after it
+are decided by the error before any acknowledgment is looked at.
+
+Send completions carry ``wr_id`` and ``length`` as zero. Keeping them in the message table would
+take 96 bits for each of the 2,048 messages (196,608 bits), more than twice the unit's budget,
+so they are to be read from the WQE (one 64-byte read at ``sq_base``) when the message completes.
+That needs a read client of ``qh_host`` and the send queue base and size per entry (63 bits, or
+16,128 bits for 256 entries), and is not built.
 
 qh_cq
 -----

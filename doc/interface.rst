@@ -851,6 +851,15 @@ most 8 messages between their first packet and their completion, and requests ma
 them. An acknowledgment moves ``una`` to its cumulative PSN when that is after ``una`` and not
 after ``next_psn``. Any other cumulative PSN is ignored.
 
+The send scheduler stops taking new work from a connection while any of these holds, and the
+connection leaves its list until the last of them ends:
+
+* it has 4 or more messages in its table
+* it is not in error and its reserved PSNs fill the window (``next_psn - una >= window``)
+* it is paced (see Congestion window and pacing)
+
+Work items already fetched are not recalled. Their packets still wait for admission.
+
 Loss recovery
 ~~~~~~~~~~~~~
 
@@ -858,27 +867,61 @@ Each data packet carries its chain field: the signed distance to the previous pa
 connection sent on the same path and VC, or none. Paths keep order, so when a packet arrives whose
 chained predecessor is neither received nor below ``epsn``, the predecessor is lost and the
 receiver NAKs it at once with reason "lost". A hole below the highest PSN received is no evidence
-of loss on a multipath connection, and nothing else triggers a NAK. The sender resends a NAKed
-packet once per NAK, rebuilt from the WQE in host memory, with ``retrans`` set. A retransmission is
-chained like a new packet, which is why the distance is signed.
-
-With no cumulative progress for ``RETRY_TIMEOUT`` cycles while sent packets are unacknowledged, the
-sender resends the oldest unacknowledged packet and counts a retry. The timer is checked by a scan
-that visits every cache entry once in 256 cycles, so a resend starts between ``RETRY_TIMEOUT`` and
-``RETRY_TIMEOUT + 256`` cycles after the last progress. Cumulative progress clears the retry
-count. This recovers tail loss, two
-losses in a row on one path, and lost NAKs. When the oldest packet reaches ``RETRY_LIMIT``
-resends, its message completes with status 2 and the connection moves to error.
-
-In this release a NAK for loss or retry later is taken and counted but starts no resend of its own,
-and the timer recovers the packet. A retry-later NAK is meant to make the sender resend that
-packet after ``BACKOFF`` cycles. A receiver that
+of loss on a multipath connection, and nothing else triggers a NAK. A retransmission carries
+``retrans`` and is chained like a new packet, which is why the distance is signed. A receiver that
 refuses a packet with retry later after marking it clears the mark, so that the resend is not
 taken for a duplicate.
 
-Congestion marks halve the window at most once per window of packets, and the window grows by one
-packet for every window of packets acknowledged. Pacing holds a connection until ``pace_gap``
-cycles after its previous packet.
+A NAK names an open packet when its ``nak_psn`` is at or after ``una`` (as moved by the same
+acknowledgment's cumulative PSN) and before the first PSN not yet sent, and the connection is not
+in error. A lost NAK for an open packet makes the sender resend exactly that packet once, rebuilt
+from its WQE in host memory. Two NAKs for one PSN give two resends. A lost NAK for any other PSN
+is ignored.
+
+A retry-later NAK for an open packet makes the sender resend that PSN ``BACKOFF`` cycles later,
+provided it is still open then. One refused PSN per connection waits at a time, and a retry-later
+NAK that arrives while one waits is ignored, leaving that packet to a later NAK or the timer.
+
+The retransmission timer covers tail loss, two losses in a row on one path, a lost NAK and a lost
+acknowledgment. A connection with sent, unacknowledged packets has one deadline, ``RETRY_TIMEOUT``
+cycles after its timer start. The timer starts when a packet is sent while no sent packet is
+unacknowledged, and starts again on every acknowledgment that moves ``una`` and after every timer
+resend. NAKs do not touch it, so a peer that refuses for ever still runs into the retry limit. At
+the deadline the sender resends ``una`` alone and counts a retry, and cumulative progress clears
+the count. At the first deadline after ``RETRY_LIMIT`` timer resends, the message holding ``una``
+completes with status 2 and the connection moves to error. With the reset values (4,096 and 7), a
+connection that hears nothing resends ``una`` about 4,096, 8,192 and up to 28,672 cycles after its
+first packet and fails about 32,768 cycles after it.
+
+Deadlines are kept on a wheel of 32 slots, one visited every 64 cycles. A timer resend, a
+retry-later resend and the end of a pacing hold come at or after their nominal cycle and at most
+160 cycles later, plus two cycles for every other connection that falls due in the same slot.
+
+Congestion window and pacing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cwnd`` of zero means no congestion window. Marks and growth are ignored while the connection
+is in error. An acknowledgment with any mark bit set cuts the window once ``una`` (as moved by it)
+has reached the recovery point: ``cwnd`` becomes half the current window, at least 1, and the
+recovery point becomes the first PSN not yet sent. The window is therefore cut at most once for
+the packets that were in flight at the previous cut. The recovery point starts at ``next_psn``
+when the record is read, so the first mark always cuts.
+
+An acknowledgment that moves ``una`` without cutting adds the number of PSNs it acknowledges (at
+most 511) to a count, while ``cwnd`` is not zero and below ``WINDOW``. When the count reaches
+``cwnd``, ``cwnd`` grows by one and the count restarts at zero. The count and the recovery point
+are not in the context record and start afresh when the record is read.
+
+For example, with ``WINDOW`` 16, ``cwnd`` 0 and PSNs 0 to 11 sent, a marked acknowledgment of 1
+gives ``cwnd`` 8 and recovery point 12. A marked acknowledgment of 2 is below the recovery point
+and only counts 1. An acknowledgment of 12 counts 10 more, so ``cwnd`` becomes 9. After PSNs 12 to
+17 are sent, a marked acknowledgment of 12 gives ``cwnd`` 4 and recovery point 18, and an
+acknowledgment of 18 then gives 5.
+
+A connection whose ``pace_gap`` is not zero is paced. Each of its packets on VC 0, resends
+included, holds it at the send scheduler from the packet's path grant until ``pace_gap`` cycles
+later. Packets of a message already handed to the transmitter are not held, so pacing spaces
+messages rather than the packets of one message.
 
 Protocol models
 ~~~~~~~~~~~~~~~
@@ -886,17 +929,24 @@ Protocol models
 The reliability protocol is model-checked with rumur (``make model``). The message model has two
 nodes joined by two lossy paths that reorder, a 3-bit PSN and a window of 4. It checks that every
 packet is placed exactly once, that completions and parked records leave in order and only after
-their data, that every work request completes or fails, and that nothing deadlocks. The pipeline
-model follows the window update of qh_reseq and the sender update of qh_rel cycle by cycle.
+their data, that every work request completes or fails, and that nothing deadlocks. Its receiver
+NAKs a chained predecessor that is neither received nor below ``epsn``, and its sender resends a
+NAKed packet, resends ``una`` on a timer expiry and counts the retry, and resends a refused PSN
+after the backoff, with one refused PSN waiting per connection as in qh_rel. The pipeline model
+follows the window update of qh_reseq and the sender update of qh_rel cycle by cycle.
 
-=============== ======================================================== ========= =========
-Model           Scope                                                    States    Result
-=============== ======================================================== ========= =========
-qh_rel_msg      one connection per node pair, a write of two packets,    448,204   pass
+=============== ======================================================== ========= ====== ======
+Model           Scope                                                    States    Time   Result
+=============== ======================================================== ========= ====== ======
+qh_rel_msg      one connection per node pair, a write of two packets,    448,204   108 s  pass
                 a read with a two-packet response, one responder entry
-qh_rel_pipe     three-stage window update and sender update, one entry,  52,490    pass
+qh_rel_pipe     three-stage window update and sender update, one entry,  52,490    4 s    pass
                 four checks, 4-bit PSN
-=============== ======================================================== ========= =========
+=============== ======================================================== ========= ====== ======
+
+The times are for two threads. No counterexample was found with the rules as built. The message
+model gives the same state count with and without the rule of one waiting refusal, so its runs
+never hold two refusals of one connection at once and that rule is not exercised.
 
 The models settled these rules, which bind the parts not built yet:
 
@@ -913,7 +963,9 @@ The models settled these rules, which bind the parts not built yet:
   first update after the refill.
 
 The models leave out congestion window changes, pacing, protection faults, message-table limits,
-eviction and more than two losses in a run.
+eviction and more than two losses in a run. The message model keeps one pending resend per PSN, so
+two NAKs for one PSN before its resend give one resend there, and its timer expires at any quiet
+point (or once while traffic moves) rather than after a count of cycles.
 
 Completions
 -----------
@@ -1162,9 +1214,8 @@ The following are specified by this document or by the requirements and are not 
   received frame with one of them is a field drop.
 * Notification queues and their interrupts, and receive rings with slot allocation. Their
   registers are stored only.
-* Retransmission, the timer, the retry limit, retry-later backoff, congestion window changes and
-  pacing. The sender acts on an acknowledgment's cumulative PSN and on access NAKs only, and
-  counters 4, 18 and 19 stay at zero.
+* ``wr_id`` and ``length`` in send-queue completion entries, which are zero.
+* Pacing between the packets of one message.
 * Byte striping, deskew and bundling mode changes. With path width log2 other than 0 no path is
   up. Congestion scores are not used in the path choice.
 * Reading the inline windows. The inline data is read from the send queue in host memory, so the

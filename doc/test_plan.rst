@@ -51,6 +51,41 @@ Unit testbenches
 ``qh_ctx``, ``qh_link``, ``qh_tpt``, ``qh_rel``, ``qh_reseq`` and ``qh_host`` (with ``qh_cq``) have
 testbenches of their own in ``dv/unit``, each against a model of its unit's rules.
 
+The ``qh_rel`` testbench runs a random phase on four cache entries and then directed cases. Its
+model follows the Reliability and Completions sections of the specification, and the directed
+cases compare it with numbers worked by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Checked
+   * - Random phase
+     - Every answer to a message start, admission and chain request, every completion (status,
+       order, WQE index), the gathered sender group including ``cwnd``, and pins. Lost NAKs on half
+       the acknowledgments sent while packets are outstanding, and marks on an eighth. Every NAK
+       resend names its PSN and the first PSN and WQE index of its message, in NAK order, and a
+       NAK resend may be missing only if its PSN was acknowledged since.
+   * - Lost NAKs
+     - Six NAKs on three messages of three packets, one for an unsent PSN and one acknowledged by
+       its own acknowledgment. Exactly the six expected resends, in order, with their first PSNs
+       and WQE indices.
+   * - Window
+     - The worked example of Congestion window and pacing, step by step.
+   * - Pacing and window holds
+     - A block at the first packet of a paced connection and one unblock between ``pace_gap`` and
+       ``pace_gap + 160`` cycles after the last packet. A block when five PSNs are reserved against
+       a window of four, kept with four outstanding and released with three.
+   * - Timer
+     - Each timer resend is ``una`` of the head message, between ``RETRY_TIMEOUT`` and
+       ``RETRY_TIMEOUT + 160`` cycles after the last start. Progress restarts the count, and the
+       retry limit comes after exactly ``RETRY_LIMIT`` resends.
+   * - Retry later
+     - The refused PSN is resent between ``BACKOFF`` and ``BACKOFF + 160`` cycles after the NAK, a
+       second refusal while one waits is ignored, and a peer that refuses ``una`` every 250 cycles
+       still reaches the retry limit after four timeouts.
+
 Planned tests
 -------------
 

@@ -20,6 +20,7 @@ const
   RESERVE_CUM: true;
   LOSSY: true;
   TIMER_ANYTIME: true;
+  ONE_REFUSAL: true;
 
   -- Per run, at most this many packets or acknowledgments are lost, and the timer expires at
   -- most this many times while traffic is still moving. Without the bounds the run takes hours.
@@ -939,6 +940,11 @@ ruleset n: node_t; i: aslot_t do
       if pd(a.npsn, seq[d][s].una) < outstanding(d, s) then
         if a.reason = R_LOST then
           seq[d][s].rtx[a.npsn] := true;
+        elsif ONE_REFUSAL then
+          -- One refused PSN waits per connection, and a refusal meanwhile is dropped
+          if forall q: psn_t do !seq[d][s].rnr[q] endforall then
+            seq[d][s].rnr[a.npsn] := true;
+          end;
         else
           seq[d][s].rnr[a.npsn] := true;
         end;

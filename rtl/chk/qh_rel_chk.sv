@@ -25,7 +25,15 @@ module qh_rel_chk
     input logic chain_ready,
     input logic chain_resp_valid,
     input logic gather_valid,
-    input logic [CTX_ENTRIES-1:0][3:0] count
+    input logic [CTX_ENTRIES-1:0][3:0] count,
+    input logic rtx_push,
+    input logic rtx_room,
+    input logic resend_push,
+    input logic resend_room,
+    input logic insert_push,
+    input logic insert_in_ready,
+    input logic block_valid,
+    input logic unblock_valid
 );
 
   a_fill_room :
@@ -60,6 +68,18 @@ module qh_rel_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    cqe_valid && !cqe_ready |=> cqe_valid && $stable(cqe_cq) && $stable(cqe_entry));
 
+  a_rtx_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rtx_push |-> rtx_room);
+
+  a_resend_room :
+  assert property (@(posedge clk) disable iff (!rst_n) resend_push |-> resend_room);
+
+  a_insert_room :
+  assert property (@(posedge clk) disable iff (!rst_n) insert_push |-> insert_in_ready);
+
+  a_hold_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(block_valid && unblock_valid));
+
   for (genvar i = 0; i < CTX_ENTRIES; i++) begin : g_count
     a_table_bound :
     assert property (@(posedge clk) disable iff (!rst_n) count[i] <= 4'(MSG_TABLE));
@@ -91,5 +111,13 @@ bind qh_rel qh_rel_chk u_rel_chk (
     .chain_ready     (tx.chain_ready),
     .chain_resp_valid(tx.chain_resp_valid),
     .gather_valid    (fill.gather_valid),
-    .count           (count)
+    .count           (count),
+    .rtx_push        (rtx_push),
+    .rtx_room        (rtx_room),
+    .resend_push     (resend_push),
+    .resend_room     (resend_room),
+    .insert_push     (insert_push),
+    .insert_in_ready (u_wheel.queue_in_ready),
+    .block_valid     (sq.block_valid),
+    .unblock_valid   (sq.unblock_valid)
 );

@@ -1,10 +1,9 @@
 // Sender reliability state per cached context. Every request from qh_tx, every received
-// acknowledgment and every fill or gather of the sender group goes through one two-stage
-// pipeline: stage 0 reads the state, chain and message-table RAMs, stage 1 decides, writes them
-// back and answers. A bypass register covers an update of the entry read in the cycle before.
-// Completions leave in message-table order, one per pass, from a per-entry pending bit. A scan
-// over the entries resends the oldest unacknowledged packet of a connection that has made no
-// progress for the retry timeout, and fails it at the retry limit.
+// acknowledgment, every fill or gather and every entry due on the timer wheel goes through one
+// two-stage pipeline: stage 0 reads the state, chain, first-PSN and message-table RAMs, stage 1
+// decides, writes them back and answers, and a bypass register covers an update of the entry read
+// in the cycle before. A NAK for a lost packet or an expired retry-later backoff finds its message
+// among the eight first PSNs and comes round once more to read the WQE index for the resend.
 module qh_rel
   import qh_pkg::*;
 (
@@ -12,19 +11,21 @@ module qh_rel
     input logic rst_n,
     input qh_cfg_t cfg,
 
-    qh_rel_tx_if.rel        tx,
-    qh_ack_if.rel           ack,
-    qh_ctx_fill_if.rel      fill,
-    qh_ctx_pin_if.holder    pin,
-    qh_sq_rel_if.rel        sq,
-    qh_cqe_if.producer      cqe,
-    output qh_events_t      ev
+           qh_rel_tx_if.rel     tx,
+           qh_ack_if.rel        ack,
+           qh_ctx_fill_if.rel   fill,
+           qh_ctx_pin_if.holder pin,
+           qh_sq_rel_if.rel     sq,
+           qh_cqe_if.producer   cqe,
+    output qh_events_t          ev
 );
 
   localparam int unsigned SLOT_W = 3;
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned MSGTAB_AW = CTX_IDX_W + SLOT_W;
   localparam int unsigned CQE_FIFO_DEPTH = 4;
+  localparam int unsigned CQE_LEVEL_W = $clog2(CQE_FIFO_DEPTH + 1);
+  localparam int unsigned TIME_W = 24;
 
   // qh_sq stops scheduling a connection this deep in messages, leaving room for the work items it
   // has already fetched, so that qh_tx rarely meets a refused message start
@@ -37,7 +38,8 @@ module qh_rel
     STEP_ACK,
     STEP_LERR,
     STEP_COMPLETE,
-    STEP_TIMEOUT,
+    STEP_RESEND,
+    STEP_WHEEL,
     STEP_CHAIN,
     STEP_ADM,
     STEP_MSG
@@ -52,6 +54,15 @@ module qh_rel
     logic              err_done;
     qh_cqe_status_e    err_status;
     logic [PSN_W-1:0]  err_psn;
+    logic [TIME_W-1:0] progress_at;
+    logic              refused;
+    logic [PSN_W-1:0]  refused_psn;
+    logic [TIME_W-1:0] refused_at;
+    logic [15:0]       pace_gap;
+    logic              paced;
+    logic [TIME_W-1:0] sent_at;
+    logic [PSN_W-1:0]  recover_psn;
+    logic [CWND_W-1:0] acked;
     qh_ctx_snd_t       snd;
   } rel_state_t;
 
@@ -64,10 +75,12 @@ module qh_rel
   } rel_msg_t;
 
   typedef logic [N_PATHS-1:0][PSN_W-1:0] chain_word_t;
+  typedef logic [MSG_TABLE-1:0][PSN_W-1:0] first_word_t;
 
   typedef struct packed {
     logic [CTX_IDX_W-1:0] idx;
     logic [CONN_W-1:0]    conn;
+    logic [15:0]          pace_gap;
     qh_ctx_snd_t          snd;
   } fill_entry_t;
 
@@ -90,118 +103,170 @@ module qh_rel
     logic [WQE_IDX_W-1:0] wqe_index;
   } rtx_entry_t;
 
+  // A packet to resend once its WQE index has been read
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [CONN_W-1:0]    conn;
+    logic [PSN_W-1:0]     psn;
+    logic [PSN_W-1:0]     first_psn;
+    logic [SLOT_W-1:0]    slot;
+  } resend_entry_t;
+
+  function automatic logic [CWND_W-1:0] window_of(input logic [CWND_W-1:0] cwnd,
+                                                  input logic [CWND_W-1:0] limit);
+    if (cwnd != '0 && cwnd < limit) return cwnd;
+    return limit;
+  endfunction
+
+  function automatic logic [23:0] earliest(input logic a_valid, input logic [23:0] a,
+                                           input logic b_valid, input logic [23:0] b,
+                                           input logic c_valid, input logic [23:0] c);
+    logic [23:0] low;
+    low = '1;
+    if (a_valid && a < low) low = a;
+    if (b_valid && b < low) low = b;
+    if (c_valid && c < low) low = c;
+    return low;
+  endfunction
+
   // Stage 0 request
-  rel_step_e                 s0_op;
-  logic [CTX_IDX_W-1:0]    s0_idx;
-  logic [SLOT_W-1:0]       s0_slot;
+  rel_step_e s0_op;
+  logic [CTX_IDX_W-1:0] s0_idx;
+  logic [SLOT_W-1:0] s0_slot;
 
   // Stage 1 request
-  rel_step_e                 s1_op;
-  logic [CTX_IDX_W-1:0]    s1_idx;
-  logic [CONN_W-1:0]       s1_conn;
-  logic [PSN_W-1:0]        s1_psn;
-  logic [PSN_W-1:0]        s1_psn2;
-  logic [15:0]             s1_npkts;
-  logic [7:0]              s1_opcode;
-  logic [WQE_IDX_W-1:0]    s1_wqe_index;
-  logic [CQ_W-1:0]         s1_cq;
-  logic                    s1_nak;
-  qh_nak_e                 s1_nak_reason;
-  logic [PATH_W-1:0]       s1_path;
-  logic                    s1_vc;
-  qh_cqe_status_e          s1_status;
-  qh_ctx_snd_t             s1_fill_snd;
+  rel_step_e s1_op;
+  logic [CTX_IDX_W-1:0] s1_idx;
+  logic [CONN_W-1:0] s1_conn;
+  logic [PSN_W-1:0] s1_psn;
+  logic [PSN_W-1:0] s1_psn2;
+  logic [15:0] s1_npkts;
+  logic [7:0] s1_opcode;
+  logic [WQE_IDX_W-1:0] s1_wqe_index;
+  logic [CQ_W-1:0] s1_cq;
+  logic s1_nak;
+  qh_nak_e s1_nak_reason;
+  logic [N_PATHS-1:0] s1_marks;
+  logic [PATH_W-1:0] s1_path;
+  logic s1_vc;
+  qh_cqe_status_e s1_status;
+  qh_ctx_snd_t s1_fill_snd;
+  logic [15:0] s1_pace_gap;
 
   // RAM ports
-  rel_state_t              state_rd;
-  rel_state_t              state_wr;
-  logic                    state_we;
-  chain_word_t             chain_rd;
-  chain_word_t             chain_wr;
-  logic                    chain_we;
-  rel_msg_t                msg_rd;
-  rel_msg_t                msg_wr;
-  logic                    msg_we;
-  logic [MSGTAB_AW-1:0]    msg_waddr;
+  rel_state_t state_rd;
+  rel_state_t state_wr;
+  logic state_we;
+  chain_word_t chain_rd;
+  chain_word_t chain_wr;
+  logic chain_we;
+  first_word_t first_rd;
+  logic first_we;
+  logic [MSG_TABLE*3-1:0] first_be;
+  first_word_t first_wr;
+  rel_msg_t msg_rd;
+  rel_msg_t msg_wr;
+  logic msg_we;
+  logic [MSGTAB_AW-1:0] msg_waddr;
 
   // Bypass of the previous cycle's writes
-  logic                    state_byp_valid;
-  logic [CTX_IDX_W-1:0]    state_byp_idx;
-  rel_state_t              state_byp;
-  logic                    chain_byp_valid;
-  logic [CTX_IDX_W-1:0]    chain_byp_idx;
-  chain_word_t             chain_byp;
+  logic state_byp_valid;
+  logic [CTX_IDX_W-1:0] state_byp_idx;
+  rel_state_t state_byp;
+  logic chain_byp_valid;
+  logic [CTX_IDX_W-1:0] chain_byp_idx;
+  chain_word_t chain_byp;
+  logic first_byp_valid;
+  logic [CTX_IDX_W-1:0] first_byp_idx;
+  logic [SLOT_W-1:0] first_byp_slot;
+  logic [PSN_W-1:0] first_byp;
 
-  rel_state_t              st;
-  chain_word_t             chains;
+  rel_state_t st;
+  chain_word_t chains;
+  first_word_t firsts;
 
   // Table bookkeeping in flops
-  logic [CTX_ENTRIES-1:0][SLOT_W-1:0]  head;
+  logic [CTX_ENTRIES-1:0][SLOT_W-1:0] head;
   logic [CTX_ENTRIES-1:0][COUNT_W-1:0] count;
   logic [CTX_ENTRIES-1:0][N_PATHS-1:0] chain_has;
-  logic [CTX_ENTRIES-1:0]  pending;
-  logic [CTX_ENTRIES-1:0]  blocked;
-  logic                    block_d;
-  logic                    unblock_d;
+  logic [CTX_ENTRIES-1:0] pending;
 
-  // Retransmission timer
-  localparam int unsigned TIME_W = 24;
-  logic [CTX_ENTRIES-1:0]  armed;
-  logic [CTX_ENTRIES-1:0]  expired;
-  logic [TIME_W-1:0]       now;
-  logic [CTX_IDX_W-1:0]    scan_idx;
-  logic [CTX_IDX_W-1:0]    scan_idx_q;
-  logic [TIME_W-1:0]       scan_stamp;
-  logic                    scan_fire;
-  logic                    stamp_we;
-  logic                    stamp_touch;
-  logic                    expire_valid;
-  logic [CTX_IDX_W-1:0]    expire_idx;
-  logic                    timeout_ok;
-  logic                    rtx_push;
-  rtx_entry_t              rtx_in;
-  rtx_entry_t              rtx_out;
-  logic [2:0]              rtx_level;
-  logic                    timeout_d;
-  logic                    exceeded_d;
+  // Reasons to hold a connection at qh_sq, and what qh_sq was last told
+  logic [CTX_ENTRIES-1:0] blocked;
+  logic block_d;
+  logic unblock_d;
+  logic table_deep;
+  logic window_full;
+  logic pace_hold;
+  logic hold_update;
+
+  // Timers
+  logic [TIME_W-1:0] now;
+  logic insert_push;
+  logic [TIME_W-1:0] insert_deadline;
+  logic insert_room;
+  logic wheel_valid;
+  logic [CTX_IDX_W-1:0] wheel_idx;
+  logic wheel_ok;
+
+  // Resends
+  logic rtx_push;
+  rtx_entry_t rtx_in;
+  rtx_entry_t rtx_out;
+  logic [2:0] rtx_level;
+  logic resend_push;
+  resend_entry_t resend_in;
+  resend_entry_t resend_out;
+  logic resend_valid;
+  logic [2:0] resend_level;
+  logic resend_ok;
+  logic timeout_d;
+  logic exceeded_d;
 
   // Fill queue
-  logic                    fill_q_valid;
-  logic                    fill_q_ready;
-  fill_entry_t             fill_q_data;
-  fill_entry_t             fill_in;
+  logic fill_q_valid;
+  logic fill_q_ready;
+  fill_entry_t fill_q_data;
+  fill_entry_t fill_in;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                    lerr_q_room;
-  logic [2:0]              lerr_q_level;
-  logic                    fill_q_room;
-  logic [2:0]              fill_q_level;
-  logic                    cqe_room;
-  logic                    rtx_room;
+  logic lerr_q_room;
+  logic [2:0] lerr_q_level;
+  logic fill_q_room;
+  logic [2:0] fill_q_level;
+  logic cqe_room;
+  logic rtx_room;
+  logic resend_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Local error queue
-  logic                    lerr_q_valid;
-  logic                    lerr_q_ready;
-  lerr_entry_t             lerr_q_data;
+  logic lerr_q_valid;
+  logic lerr_q_ready;
+  lerr_entry_t lerr_q_data;
 
   // Completion queue
-  logic                    cqe_push;
-  cqe_entry_t              cqe_in;
-  cqe_entry_t              cqe_out;
-  logic [$clog2(CQE_FIFO_DEPTH+1)-1:0] cqe_level;
+  logic cqe_push;
+  cqe_entry_t cqe_in;
+  cqe_entry_t cqe_out;
+  logic [CQE_LEVEL_W-1:0] cqe_level;
 
   // Pending completion pick
-  logic                    pick_valid;
-  logic [CTX_IDX_W-1:0]    pick_idx;
-  logic                    complete_ok;
+  logic pick_valid;
+  logic [CTX_IDX_W-1:0] pick_idx;
+  logic complete_ok;
+  logic ack_ok;
+  logic chain_ok;
+  logic room_rtx;
+  logic room_resend;
 
-  // ---------------------------------------------------------------------------
   // Fill capture
-  // ---------------------------------------------------------------------------
-
-  assign fill_in = '{idx: fill.fill_idx, conn: fill.fill_conn, snd: fill.fill_rec.snd};
+  assign fill_in = '{
+          idx: fill.fill_idx,
+          conn: fill.fill_conn,
+          pace_gap: fill.fill_rec.ro.pace_gap,
+          snd: fill.fill_rec.snd
+      };
 
   qh_fifo #(
       .WIDTH($bits(fill_entry_t)),
@@ -218,7 +283,8 @@ module qh_rel
       .count    (fill_q_level)
   );
 
-  // Local errors come without a ready, so they wait here for their turn
+  // Local errors come without a ready, so they wait here for their turn. They go ahead of
+  // acknowledgments, which therefore always see an error reported before them.
   qh_fifo #(
       .WIDTH($bits(lerr_entry_t)),
       .DEPTH(4)
@@ -240,66 +306,71 @@ module qh_rel
 
   always_comb begin
     pick_valid = 1'b0;
-    pick_idx = '0;
+    pick_idx   = '0;
     for (int i = CTX_ENTRIES - 1; i >= 0; i--) begin
       if (pending[i]) begin
         pick_valid = 1'b1;
-        pick_idx = CTX_IDX_W'(i);
+        pick_idx   = CTX_IDX_W'(i);
       end
     end
   end
 
-  always_comb begin
-    expire_valid = 1'b0;
-    expire_idx = '0;
-    for (int i = CTX_ENTRIES - 1; i >= 0; i--) begin
-      if (expired[i]) begin
-        expire_valid = 1'b1;
-        expire_idx = CTX_IDX_W'(i);
-      end
-    end
-  end
+  // Each queue keeps room for the push of the operation already in stage 1
+  assign room_rtx = (rtx_level <= 3'd2);
+  assign room_resend = (resend_level <= 3'd2);
 
-  assign timeout_ok = expire_valid && (rtx_level <= 3'd2) &&
-      (cqe_level <= ($bits(cqe_level))'(CQE_FIFO_DEPTH - 2)) &&
-      !(s1_op != STEP_NONE && s1_idx == expire_idx);
+  assign ack_ok = ack.valid &&
+      (!(ack.nak && ack.nak_reason == NAK_LOST) || room_resend) &&
+      (!(ack.nak && ack.nak_reason == NAK_RETRY_LATER) || insert_room);
 
   // A completion needs room for its entry, and must not overtake one of the same entry
-  assign complete_ok = pick_valid && (cqe_level <= ($bits(cqe_level))'(CQE_FIFO_DEPTH - 2)) &&
-      !(s1_op != STEP_NONE && s1_idx == pick_idx);
+  assign complete_ok = pick_valid && (cqe_level <= ($bits(
+      cqe_level
+  ))'(CQE_FIFO_DEPTH - 2)) && !(s1_op != STEP_NONE && s1_idx == pick_idx);
+
+  // These two read the head or a stored slot of the message table, so they wait out a change of
+  // the same entry in stage 1
+  assign resend_ok = resend_valid && room_rtx && !(s1_op != STEP_NONE && s1_idx == resend_out.idx);
+  assign wheel_ok = wheel_valid && room_rtx && room_resend && insert_room &&
+      !(s1_op != STEP_NONE && s1_idx == wheel_idx);
+
+  assign chain_ok = tx.chain_valid && insert_room;
 
   always_comb begin
-    s0_op = STEP_NONE;
+    s0_op  = STEP_NONE;
     s0_idx = '0;
     if (fill.gather_valid) begin
-      s0_op = STEP_GATHER;
+      s0_op  = STEP_GATHER;
       s0_idx = fill.gather_idx;
     end else if (fill_q_valid) begin
-      s0_op = STEP_FILL;
+      s0_op  = STEP_FILL;
       s0_idx = fill_q_data.idx;
-    end else if (ack.valid) begin
-      s0_op = STEP_ACK;
-      s0_idx = ack.idx;
     end else if (lerr_q_valid) begin
-      s0_op = STEP_LERR;
+      s0_op  = STEP_LERR;
       s0_idx = lerr_q_data.idx;
+    end else if (ack_ok) begin
+      s0_op  = STEP_ACK;
+      s0_idx = ack.idx;
     end else if (complete_ok) begin
-      s0_op = STEP_COMPLETE;
+      s0_op  = STEP_COMPLETE;
       s0_idx = pick_idx;
-    end else if (timeout_ok) begin
-      s0_op = STEP_TIMEOUT;
-      s0_idx = expire_idx;
-    end else if (tx.chain_valid) begin
-      s0_op = STEP_CHAIN;
+    end else if (resend_ok) begin
+      s0_op  = STEP_RESEND;
+      s0_idx = resend_out.idx;
+    end else if (wheel_ok) begin
+      s0_op  = STEP_WHEEL;
+      s0_idx = wheel_idx;
+    end else if (chain_ok) begin
+      s0_op  = STEP_CHAIN;
       s0_idx = tx.chain_idx;
     end else if (tx.adm_valid) begin
-      s0_op = STEP_ADM;
+      s0_op  = STEP_ADM;
       s0_idx = tx.adm_idx;
     end else if (tx.msg_valid) begin
-      s0_op = STEP_MSG;
+      s0_op  = STEP_MSG;
       s0_idx = tx.msg_idx;
     end
-    s0_slot = head[s0_idx];
+    s0_slot = (s0_op == STEP_RESEND) ? resend_out.slot : head[s0_idx];
   end
 
   assign fill_q_ready = (s0_op == STEP_FILL);
@@ -339,12 +410,27 @@ module qh_rel
       .wr_data(chain_wr)
   );
 
+  // First PSN of each message, one 24-bit lane per table slot
+  qh_ram_1r1w_be #(
+      .WIDTH($bits(first_word_t)),
+      .DEPTH(CTX_ENTRIES)
+  ) u_first_ram (
+      .clk    (clk),
+      .rd_en  (s0_op == STEP_ACK || s0_op == STEP_WHEEL),
+      .rd_addr(s0_idx),
+      .rd_data(first_rd),
+      .wr_en  (first_we),
+      .wr_addr(s1_idx),
+      .wr_be  (first_be),
+      .wr_data(first_wr)
+  );
+
   qh_ram_1r1w #(
       .WIDTH($bits(rel_msg_t)),
       .DEPTH(CTX_ENTRIES * MSG_TABLE)
   ) u_msg_ram (
       .clk    (clk),
-      .rd_en  (s0_op == STEP_COMPLETE || s0_op == STEP_TIMEOUT),
+      .rd_en  (s0_op == STEP_COMPLETE || s0_op == STEP_WHEEL || s0_op == STEP_RESEND),
       .rd_addr({s0_idx, s0_slot}),
       .rd_data(msg_rd),
       .wr_en  (msg_we),
@@ -371,6 +457,7 @@ module qh_rel
     s1_psn2 <= ack.nak_psn;
     s1_nak <= ack.nak;
     s1_nak_reason <= ack.nak_reason;
+    s1_marks <= ack.marks;
     s1_npkts <= tx.msg_npkts;
     s1_opcode <= tx.msg_opcode;
     s1_wqe_index <= tx.msg_wqe_index;
@@ -379,9 +466,15 @@ module qh_rel
     s1_vc <= tx.chain_vc;
     s1_status <= lerr_q_data.status;
     s1_fill_snd <= fill_q_data.snd;
+    s1_pace_gap <= fill_q_data.pace_gap;
     unique case (s0_op)
       STEP_FILL: s1_conn <= fill_q_data.conn;
       STEP_LERR: s1_psn <= lerr_q_data.psn;
+      STEP_RESEND: begin
+        s1_conn <= resend_out.conn;
+        s1_psn  <= resend_out.psn;
+        s1_psn2 <= resend_out.first_psn;
+      end
       STEP_CHAIN: s1_psn <= tx.chain_psn;
       STEP_ADM: s1_psn <= tx.adm_psn;
       default: ;
@@ -391,48 +484,50 @@ module qh_rel
   assign st = (state_byp_valid && state_byp_idx == s1_idx) ? state_byp : state_rd;
   assign chains = (chain_byp_valid && chain_byp_idx == s1_idx) ? chain_byp : chain_rd;
 
+  always_comb begin
+    firsts = first_rd;
+    if (first_byp_valid && first_byp_idx == s1_idx) firsts[first_byp_slot] = first_byp;
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 1: decide
   // ---------------------------------------------------------------------------
 
-  logic [COUNT_W-1:0]   cnt;
-  logic [SLOT_W-1:0]    hd;
-  logic [CWND_W-1:0]    window;
-  logic [PSN_W-1:0]     adm_offset;
-  logic [PSN_W-1:0]     chain_diff;
-  logic                 chain_fits;
-  logic                 ack_advances;
-  logic                 msg_fits;
-  logic                 head_acked;
-  logic                 head_failed;
-  logic                 complete_go;
-  qh_cqe_status_e       complete_status;
+  logic [COUNT_W-1:0] cnt;
+  logic [COUNT_W-1:0] count_next;
+  logic [SLOT_W-1:0] hd;
+  logic [CWND_W-1:0] window;
+  logic [PSN_W-1:0] adm_offset;
+  logic [PSN_W-1:0] chain_diff;
+  logic chain_fits;
+  logic ack_advances;
+  logic msg_fits;
+  logic head_acked;
+  logic head_failed;
+  logic complete_go;
+  qh_cqe_status_e complete_status;
 
   // Responses, registered
-  logic                 msg_resp_valid_q;
-  logic                 msg_resp_ok_q;
-  logic                 msg_resp_flush_q;
-  logic [PSN_W-1:0]     msg_resp_psn_q;
-  logic                 adm_resp_valid_q;
-  logic                 adm_resp_ok_q;
-  logic                 chain_resp_valid_q;
-  logic                 chain_resp_has_q;
-  logic [CHAIN_W-1:0]   chain_resp_dist_q;
-  qh_ctx_snd_t          gather_q;
-  logic                 set_pending;
-  logic                 pin_valid_d;
-  logic                 pin_acquire_d;
-  logic                 dirty_d;
-  logic                 error_d;
-  logic                 error_q;
+  logic msg_resp_valid_q;
+  logic msg_resp_ok_q;
+  logic msg_resp_flush_q;
+  logic [PSN_W-1:0] msg_resp_psn_q;
+  logic adm_resp_valid_q;
+  logic adm_resp_ok_q;
+  logic chain_resp_valid_q;
+  logic chain_resp_has_q;
+  logic [CHAIN_W-1:0] chain_resp_dist_q;
+  qh_ctx_snd_t gather_q;
+  logic set_pending;
+  logic pin_valid_d;
+  logic pin_acquire_d;
+  logic dirty_d;
+  logic error_d;
+  logic error_q;
 
   assign cnt = count[s1_idx];
   assign hd = head[s1_idx];
-
-  always_comb begin
-    window = cfg.window;
-    if (st.snd.cwnd != '0 && st.snd.cwnd < cfg.window) window = st.snd.cwnd;
-  end
+  assign window = window_of(st.snd.cwnd, cfg.window);
 
   assign adm_offset = s1_psn - st.snd.una;
   assign chain_diff = s1_psn - chains[s1_path];
@@ -441,7 +536,8 @@ module qh_rel
   assign ack_advances = psn_lt(st.snd.una, s1_psn) && !psn_lt(st.snd.next_psn, s1_psn);
   assign msg_fits = (cnt < COUNT_W'(MSG_TABLE_REQ));
 
-  // Head message: acknowledged, or the one that failed
+  // Head message. Acknowledgments still move una in error, so the failed message and those after
+  // it are decided by the error before any acknowledgment is looked at.
   assign head_acked = psn_lt(msg_rd.last_psn, st.snd.una);
   assign head_failed = st.snd.error && !st.err_done && !psn_lt(msg_rd.last_psn, st.err_psn);
 
@@ -449,30 +545,99 @@ module qh_rel
     complete_go = 1'b0;
     complete_status = CQE_OK;
     if (cnt != '0) begin
-      if (msg_rd.flushed) begin
+      if (msg_rd.flushed || (st.snd.error && st.err_done)) begin
         complete_go = 1'b1;
         complete_status = CQE_FLUSHED;
-      end else if (head_acked) begin
-        complete_go = 1'b1;
-        complete_status = CQE_OK;
       end else if (head_failed) begin
         complete_go = 1'b1;
         complete_status = st.err_status;
-      end else if (st.snd.error && st.err_done) begin
+      end else if (head_acked) begin
         complete_go = 1'b1;
-        complete_status = CQE_FLUSHED;
+        complete_status = CQE_OK;
       end
     end
   end
+
+  // Message of a NAKed or refused PSN: the slot whose first PSN is at or below it and whose
+  // successor's is above it, or the newest message
+  logic [PSN_W-1:0] lookup_psn;
+  logic lookup_found;
+  logic [SLOT_W-1:0] lookup_slot;
+  logic [SLOT_W-1:0] lookup_at;
+  logic [SLOT_W-1:0] lookup_after;
+
+  assign lookup_psn = (s1_op == STEP_WHEEL) ? st.refused_psn : s1_psn2;
+
+  always_comb begin
+    lookup_found = 1'b0;
+    lookup_slot = '0;
+    lookup_at = '0;
+    lookup_after = '0;
+    for (int k = 0; k < MSG_TABLE; k++) begin
+      lookup_at = hd + SLOT_W'(k);
+      lookup_after = lookup_at + 1'b1;
+      if (COUNT_W'(k) < cnt && !psn_lt(
+              lookup_psn, firsts[lookup_at]
+          ) && (COUNT_W'(k + 1) == cnt || psn_lt(
+              lookup_psn, firsts[lookup_after]
+          ))) begin
+        lookup_found = 1'b1;
+        lookup_slot  = lookup_at;
+      end
+    end
+  end
+
+  // Acknowledgment terms
+  logic [PSN_W-1:0] una_after;
+  logic nak_open;
+  logic [PSN_W-1:0] advance;
+  logic [CWND_W:0] acked_sum;
+  logic [CWND_W-1:0] cwnd_half;
+
+  assign una_after = ack_advances ? s1_psn : st.snd.una;
+  assign nak_open = !psn_lt(s1_psn2, una_after) && psn_lt(s1_psn2, st.sent_next);
+  assign advance = s1_psn - st.snd.una;
+  assign acked_sum = {1'b0, st.acked} +
+      ((advance > PSN_W'({CWND_W{1'b1}})) ? {1'b0, {CWND_W{1'b1}}} : {1'b0, advance[CWND_W-1:0]});
+  assign cwnd_half = (window > CWND_W'(1)) ? window >> 1 : CWND_W'(1);
+
+  // Timer terms
+  logic [TIME_W-1:0] retry_elapsed;
+  logic [TIME_W-1:0] refused_elapsed;
+  logic [TIME_W-1:0] pace_elapsed;
+  logic retry_armed;
+  logic retry_due;
+  logic retry_left;
+  logic refused_left;
+  logic pace_left;
+  logic [TIME_W-1:0] retry_remain;
+  logic [TIME_W-1:0] refused_remain;
+  logic [TIME_W-1:0] pace_remain;
+  logic chain_new;
+  logic chain_arm;
+  logic chain_pace;
+
+  assign retry_elapsed = now - st.progress_at;
+  assign refused_elapsed = now - st.refused_at;
+  assign pace_elapsed = now - st.sent_at;
+  assign retry_armed = (cnt != '0) && !st.snd.error && psn_lt(st.snd.una, st.sent_next);
+  assign retry_due = retry_armed && (retry_elapsed >= cfg.retry_timeout);
+  assign chain_new = !psn_lt(s1_psn, st.sent_next);
+  assign chain_arm = chain_new && (st.snd.una == st.sent_next) && !st.snd.error;
+  assign chain_pace = (s1_vc == 1'b0) && (st.pace_gap != '0) && !st.snd.error;
 
   always_comb begin
     state_we = 1'b0;
     state_wr = st;
     chain_we = 1'b0;
     chain_wr = chains;
+    first_we = 1'b0;
+    first_be = '0;
+    first_wr = '0;
     msg_we = 1'b0;
     msg_wr = '0;
     msg_waddr = {s1_idx, SLOT_W'(hd + SLOT_W'(cnt))};
+    count_next = cnt;
     set_pending = 1'b0;
     pin_valid_d = 1'b0;
     pin_acquire_d = 1'b0;
@@ -480,12 +645,31 @@ module qh_rel
     error_d = 1'b0;
     timeout_d = 1'b0;
     exceeded_d = 1'b0;
-    block_d = 1'b0;
-    unblock_d = 1'b0;
+    hold_update = 1'b0;
     rtx_push = 1'b0;
-    rtx_in = '{idx: s1_idx, conn: st.conn, psn: st.snd.una, first_psn: st.head_first,
-               wqe_index: msg_rd.wqe_index};
-    stamp_touch = 1'b0;
+    rtx_in = '{
+        idx: s1_idx,
+        conn: st.conn,
+        psn: st.snd.una,
+        first_psn: st.head_first,
+        wqe_index: msg_rd.wqe_index
+    };
+    resend_push = 1'b0;
+    resend_in = '{
+        idx: s1_idx,
+        conn: st.conn,
+        psn: lookup_psn,
+        first_psn: firsts[lookup_slot],
+        slot: lookup_slot
+    };
+    insert_push = 1'b0;
+    insert_deadline = now;
+    retry_left = 1'b0;
+    refused_left = 1'b0;
+    pace_left = 1'b0;
+    retry_remain = cfg.retry_timeout;
+    refused_remain = TIME_W'(cfg.backoff) - refused_elapsed;
+    pace_remain = TIME_W'(st.pace_gap) - pace_elapsed;
     cqe_push = 1'b0;
     cqe_in = '0;
 
@@ -499,29 +683,63 @@ module qh_rel
         state_wr.err_status = CQE_FLUSHED;
         state_wr.sent_next = s1_fill_snd.next_psn;
         state_wr.head_first = s1_fill_snd.next_psn;
+        state_wr.recover_psn = s1_fill_snd.next_psn;
+        state_wr.pace_gap = s1_pace_gap;
       end
 
       STEP_ACK: begin
         if (s1_conn == st.conn) begin
           state_we = 1'b1;
           dirty_d = 1'b1;
+          hold_update = 1'b1;
           if (ack_advances) begin
             state_wr.snd.una = s1_psn;
             state_wr.snd.retries = '0;
-            stamp_touch = 1'b1;
+            state_wr.progress_at = now;
           end
-          if (s1_nak && s1_nak_reason == NAK_ACCESS && !st.snd.error &&
-              !psn_lt(s1_psn2, state_wr.snd.una) && psn_lt(s1_psn2, st.snd.next_psn)) begin
+          if (s1_nak && s1_nak_reason == NAK_ACCESS && !st.snd.error && !psn_lt(
+                  s1_psn2, state_wr.snd.una
+              ) && psn_lt(
+                  s1_psn2, st.snd.next_psn
+              )) begin
             error_d = 1'b1;
             state_wr.snd.error = 1'b1;
             state_wr.err_status = CQE_REMOTE_ACCESS;
             state_wr.err_psn = s1_psn2;
+          end
+
+          // One window cut per window of packets in flight, one packet more per window acknowledged
+          if (!st.snd.error) begin
+            if (s1_marks != '0 && !psn_lt(una_after, st.recover_psn)) begin
+              state_wr.snd.cwnd = cwnd_half;
+              state_wr.recover_psn = st.sent_next;
+              state_wr.acked = '0;
+            end else if (ack_advances && st.snd.cwnd != '0 && st.snd.cwnd < cfg.window) begin
+              if (acked_sum >= {1'b0, st.snd.cwnd}) begin
+                state_wr.snd.cwnd = st.snd.cwnd + 1'b1;
+                state_wr.acked = '0;
+              end else begin
+                state_wr.acked = acked_sum[CWND_W-1:0];
+              end
+            end
+          end
+
+          if (s1_nak && nak_open && !st.snd.error) begin
+            if (s1_nak_reason == NAK_LOST && lookup_found) resend_push = 1'b1;
+            if (s1_nak_reason == NAK_RETRY_LATER && !st.refused) begin
+              state_wr.refused = 1'b1;
+              state_wr.refused_psn = s1_psn2;
+              state_wr.refused_at = now;
+              insert_push = 1'b1;
+              insert_deadline = now + TIME_W'(cfg.backoff);
+            end
           end
           if (cnt != '0) set_pending = 1'b1;
         end
       end
 
       STEP_LERR: begin
+        hold_update = 1'b1;
         if (!st.snd.error) begin
           error_d = 1'b1;
           state_we = 1'b1;
@@ -537,9 +755,11 @@ module qh_rel
         if (complete_go) begin
           state_we = 1'b1;
           dirty_d = 1'b1;
+          hold_update = 1'b1;
+          count_next = cnt - 1'b1;
           state_wr.snd.sq_comp = msg_rd.wqe_index + 1'b1;
           state_wr.head_first = msg_rd.last_psn + 1'b1;
-          if (!msg_rd.flushed && !head_acked && head_failed) state_wr.err_done = 1'b1;
+          if (!msg_rd.flushed && !st.err_done && head_failed) state_wr.err_done = 1'b1;
           cqe_push = 1'b1;
           cqe_in.cq = st.cq;
           cqe_in.cqe.conn = st.conn;
@@ -548,49 +768,111 @@ module qh_rel
           cqe_in.cqe.wqe_index = msg_rd.wqe_index;
           if (cnt != COUNT_W'(1)) set_pending = 1'b1;
           else pin_valid_d = 1'b1;
-          if (blocked[s1_idx] && cnt <= COUNT_W'(BLOCK_AT)) unblock_d = 1'b1;
+        end
+      end
+
+      // The packet may have been acknowledged while its WQE index was read
+      STEP_RESEND: begin
+        if (s1_conn == st.conn && !st.snd.error && !psn_lt(
+                s1_psn, st.snd.una
+            ) && psn_lt(
+                s1_psn, st.sent_next
+            )) begin
+          rtx_push = 1'b1;
+          rtx_in.psn = s1_psn;
+          rtx_in.first_psn = s1_psn2;
         end
       end
 
       STEP_CHAIN: begin
+        hold_update = 1'b1;
         if (s1_vc == 1'b0) begin
           chain_we = 1'b1;
           chain_wr[s1_path] = s1_psn;
         end
-        if (!psn_lt(s1_psn, st.sent_next)) begin
+        if (chain_new) begin
           state_we = 1'b1;
           state_wr.sent_next = s1_psn + 1'b1;
         end
+        if (chain_arm) begin
+          state_wr.progress_at = now;
+          retry_left = 1'b1;
+        end
+        if (chain_pace) begin
+          state_we = 1'b1;
+          state_wr.paced = 1'b1;
+          state_wr.sent_at = now;
+          pace_left = 1'b1;
+          pace_remain = TIME_W'(st.pace_gap);
+        end
+        insert_push = retry_left || pace_left;
+        insert_deadline = now + earliest(retry_left, retry_remain, refused_left, refused_remain,
+                                         pace_left, pace_remain);
       end
 
-      // Resend the oldest packet, or fail it at the limit
-      STEP_TIMEOUT: begin
-        if (cnt != '0 && !st.snd.error && psn_lt(st.snd.una, st.sent_next)) begin
+      // An entry due on the wheel may resend una, resend a refused PSN or end its pacing, and is
+      // linked again for whatever is still ahead
+      STEP_WHEEL: begin
+        hold_update  = 1'b1;
+        retry_left   = retry_armed;
+        retry_remain = cfg.retry_timeout - retry_elapsed;
+        if (retry_due) begin
           state_we = 1'b1;
           dirty_d = 1'b1;
           timeout_d = 1'b1;
+          retry_remain = cfg.retry_timeout;
           if (st.snd.retries >= cfg.retry_limit) begin
             exceeded_d = 1'b1;
             error_d = 1'b1;
+            retry_left = 1'b0;
             state_wr.snd.error = 1'b1;
             state_wr.err_status = CQE_RETRY_EXCEEDED;
             state_wr.err_psn = st.snd.una;
             set_pending = 1'b1;
           end else begin
             state_wr.snd.retries = st.snd.retries + 1'b1;
+            state_wr.progress_at = now;
             rtx_push = 1'b1;
           end
         end
+
+        if (st.refused) begin
+          state_we = 1'b1;
+          if (state_wr.snd.error) begin
+            state_wr.refused = 1'b0;
+          end else if (refused_elapsed >= TIME_W'(cfg.backoff)) begin
+            state_wr.refused = 1'b0;
+            resend_push = lookup_found && !psn_lt(st.refused_psn, st.snd.una) &&
+                psn_lt(st.refused_psn, st.sent_next);
+          end else begin
+            refused_left = 1'b1;
+          end
+        end
+
+        if (st.paced) begin
+          state_we = 1'b1;
+          if (state_wr.snd.error || pace_elapsed >= TIME_W'(st.pace_gap)) state_wr.paced = 1'b0;
+          else pace_left = 1'b1;
+        end
+
+        insert_push = retry_left || refused_left || pace_left;
+        insert_deadline = now + earliest(retry_left, retry_remain, refused_left, refused_remain,
+                                         pace_left, pace_remain);
       end
 
       STEP_MSG: begin
         if (msg_fits) begin
           state_we = 1'b1;
           dirty_d = 1'b1;
+          hold_update = 1'b1;
+          count_next = cnt + 1'b1;
           state_wr.cq = s1_cq;
           msg_we = 1'b1;
           msg_wr.opcode = s1_opcode;
           msg_wr.wqe_index = s1_wqe_index;
+          first_we = 1'b1;
+          first_be[3*msg_waddr[SLOT_W-1:0]+:3] = 3'b111;
+          first_wr[msg_waddr[SLOT_W-1:0]] = st.snd.next_psn;
           if (st.snd.error) begin
             msg_wr.flushed = 1'b1;
             msg_wr.last_psn = st.snd.next_psn;
@@ -603,15 +885,25 @@ module qh_rel
             pin_valid_d = 1'b1;
             pin_acquire_d = 1'b1;
             state_wr.head_first = st.snd.next_psn;
-            stamp_touch = 1'b1;
           end
-          if (!blocked[s1_idx] && cnt + 1'b1 >= COUNT_W'(BLOCK_AT)) block_d = 1'b1;
         end
       end
 
       default: ;
     endcase
   end
+
+  // Holds at qh_sq: a deep message table, a full window (not in error, so that flushed work still
+  // passes) and pacing
+  assign table_deep = (count_next >= COUNT_W'(BLOCK_AT));
+  assign window_full = !state_wr.snd.error &&
+      ((state_wr.snd.next_psn - state_wr.snd.una) >=
+       PSN_W'(window_of(
+      state_wr.snd.cwnd, cfg.window
+  )));
+  assign pace_hold = state_wr.paced;
+  assign block_d = hold_update && (table_deep || window_full || pace_hold) && !blocked[s1_idx];
+  assign unblock_d = hold_update && !(table_deep || window_full || pace_hold) && blocked[s1_idx];
 
   // ---------------------------------------------------------------------------
   // Stage 1: commit
@@ -621,6 +913,7 @@ module qh_rel
     if (!rst_n) begin
       state_byp_valid <= 1'b0;
       chain_byp_valid <= 1'b0;
+      first_byp_valid <= 1'b0;
       pending <= '0;
       blocked <= '0;
       head <= '0;
@@ -629,11 +922,13 @@ module qh_rel
     end else begin
       state_byp_valid <= state_we;
       chain_byp_valid <= chain_we;
+      first_byp_valid <= first_we;
 
       if (s0_op == STEP_COMPLETE) pending[s0_idx] <= 1'b0;
       if (set_pending) pending[s1_idx] <= 1'b1;
       if (block_d) blocked[s1_idx] <= 1'b1;
       if (unblock_d) blocked[s1_idx] <= 1'b0;
+      count[s1_idx] <= count_next;
 
       unique case (s1_op)
         STEP_FILL: begin
@@ -643,13 +938,7 @@ module qh_rel
           pending[s1_idx] <= 1'b0;
           blocked[s1_idx] <= 1'b0;
         end
-        STEP_MSG: if (msg_fits) count[s1_idx] <= cnt + 1'b1;
-        STEP_COMPLETE: begin
-          if (complete_go) begin
-            head[s1_idx] <= hd + 1'b1;
-            count[s1_idx] <= cnt - 1'b1;
-          end
-        end
+        STEP_COMPLETE: if (complete_go) head[s1_idx] <= hd + 1'b1;
         STEP_CHAIN: if (s1_vc == 1'b0) chain_has[s1_idx][s1_path] <= 1'b1;
         default: ;
       endcase
@@ -661,16 +950,19 @@ module qh_rel
     state_byp <= state_wr;
     chain_byp_idx <= s1_idx;
     chain_byp <= chain_wr;
+    first_byp_idx <= s1_idx;
+    first_byp_slot <= msg_waddr[SLOT_W-1:0];
+    first_byp <= st.snd.next_psn;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      msg_resp_valid_q <= 1'b0;
-      adm_resp_valid_q <= 1'b0;
+      msg_resp_valid_q   <= 1'b0;
+      adm_resp_valid_q   <= 1'b0;
       chain_resp_valid_q <= 1'b0;
     end else begin
-      msg_resp_valid_q <= (s1_op == STEP_MSG);
-      adm_resp_valid_q <= (s1_op == STEP_ADM);
+      msg_resp_valid_q   <= (s1_op == STEP_MSG);
+      adm_resp_valid_q   <= (s1_op == STEP_ADM);
       chain_resp_valid_q <= (s1_op == STEP_CHAIN);
     end
   end
@@ -737,66 +1029,52 @@ module qh_rel
       .count    (cqe_level)
   );
 
-  assign cqe.cq = cqe_out.cq;
+  assign cqe.cq  = cqe_out.cq;
   assign cqe.cqe = cqe_out.cqe;
 
   // ---------------------------------------------------------------------------
-  // Retransmission timer
+  // Timers and resends
   // ---------------------------------------------------------------------------
-
-  logic                 touch_q;
-  logic [CTX_IDX_W-1:0] touch_idx_q;
-
-  assign stamp_we = stamp_touch || scan_fire;
-
-  qh_ram_1r1w #(
-      .WIDTH(TIME_W),
-      .DEPTH(CTX_ENTRIES)
-  ) u_stamp_ram (
-      .clk    (clk),
-      .rd_en  (1'b1),
-      .rd_addr(scan_idx),
-      .rd_data(scan_stamp),
-      .wr_en  (stamp_we),
-      .wr_addr(stamp_touch ? s1_idx : scan_idx_q),
-      .wr_data(now)
-  );
-
-  // A stamp written in the last two cycles may not be in the word just read
-  assign scan_fire = armed[scan_idx_q] && !expired[scan_idx_q] && !stamp_touch &&
-      ((now - scan_stamp) >= cfg.retry_timeout) &&
-      !(touch_q && touch_idx_q == scan_idx_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      armed <= '0;
-      expired <= '0;
       now <= '0;
-      scan_idx <= '0;
-      scan_idx_q <= '0;
-      touch_q <= 1'b0;
-      touch_idx_q <= '0;
     end else begin
       now <= now + 1'b1;
-      scan_idx <= scan_idx + 1'b1;
-      scan_idx_q <= scan_idx;
-      touch_q <= stamp_touch;
-      touch_idx_q <= s1_idx;
-
-      if (scan_fire) expired[scan_idx_q] <= 1'b1;
-      if (s0_op == STEP_TIMEOUT) expired[s0_idx] <= 1'b0;
-
-      unique case (s1_op)
-        STEP_FILL: begin
-          armed[s1_idx] <= 1'b0;
-          expired[s1_idx] <= 1'b0;
-        end
-        STEP_MSG: if (msg_fits && cnt == '0) armed[s1_idx] <= 1'b1;
-        STEP_COMPLETE: if (complete_go && cnt == COUNT_W'(1)) armed[s1_idx] <= 1'b0;
-        default: ;
-      endcase
     end
   end
+
+  qh_rel_wheel #(
+      .TIME_W(TIME_W)
+  ) u_wheel (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .insert_valid   (insert_push),
+      .insert_room    (insert_room),
+      .insert_idx     (s1_idx),
+      .insert_deadline(insert_deadline),
+      .fill_valid     (s1_op == STEP_FILL),
+      .fill_idx       (s1_idx),
+      .due_valid      (wheel_valid),
+      .due_ready      (s0_op == STEP_WHEEL),
+      .due_idx        (wheel_idx)
+  );
+
+  qh_fifo #(
+      .WIDTH($bits(resend_entry_t)),
+      .DEPTH(4)
+  ) u_resend_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (resend_push),
+      .in_ready (resend_room),
+      .in_data  (resend_in),
+      .out_valid(resend_valid),
+      .out_ready(s0_op == STEP_RESEND),
+      .out_data (resend_out),
+      .count    (resend_level)
+  );
 
   qh_fifo #(
       .WIDTH($bits(rtx_entry_t)),
@@ -819,25 +1097,25 @@ module qh_rel
   assign tx.rtx_first_psn = rtx_out.first_psn;
   assign tx.rtx_wqe_index = rtx_out.wqe_index;
 
-  // Blocking on a deep message table
+  // Blocking at qh_sq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sq.block_valid <= 1'b0;
+      sq.block_valid   <= 1'b0;
       sq.unblock_valid <= 1'b0;
     end else begin
-      sq.block_valid <= block_d;
+      sq.block_valid   <= block_d;
       sq.unblock_valid <= unblock_d;
     end
   end
 
   always_ff @(posedge clk) begin
-    sq.block_conn <= st.conn;
+    sq.block_conn   <= st.conn;
     sq.unblock_conn <= st.conn;
   end
 
   // Errors are flushed through the message table, so qh_sq keeps handing the work over
   assign sq.error_valid = 1'b0;
-  assign sq.error_conn = '0;
+  assign sq.error_conn  = '0;
 
   logic timeout_q;
   logic exceeded_q;

@@ -1,1 +1,2 @@
+rtl/rel/qh_rel_wheel.sv
 rtl/rel/qh_rel.sv

@@ -1,6 +1,5 @@
-// Unit testbench for qh_rel: random message starts, admissions, chains, acknowledgments, NAKs,
-// local errors, fills and gathers on a few cache entries, checked against a model of the sender
-// rules in the interface specification (Reliability, Completion order, Receive checks and errors).
+// Unit testbench for qh_rel, checked against a model of the sender rules in the interface
+// specification (Reliability, Loss recovery, Completions)
 module tb_qh_rel;
   import qh_pkg::*;
 
@@ -52,9 +51,14 @@ module tb_qh_rel;
     int                   pins;
     logic [N_PATHS-1:0]   chain_has;
     logic [PSN_W-1:0]     chain_psn[N_PATHS];
+    logic [CWND_W-1:0]    cwnd;
+    logic [PSN_W-1:0]     recover;
+    int                   acked;
+    int                   timer_start;
   } entry_t;
 
   typedef struct {
+    logic [PSN_W-1:0]     first;
     logic [PSN_W-1:0]     last;
     logic [7:0]           opcode;
     logic [WQE_IDX_W-1:0] wqe;
@@ -68,9 +72,42 @@ module tb_qh_rel;
     logic [WQE_IDX_W-1:0] wqe;
   } cqe_t;
 
+  // A resend owed for a NAK
+  typedef struct {
+    logic [PSN_W-1:0]     psn;
+    logic [PSN_W-1:0]     first;
+    logic [WQE_IDX_W-1:0] wqe;
+  } resend_t;
+
+  typedef struct {
+    int                   cycle;
+    int                   e;
+    logic [PSN_W-1:0]     psn;
+    logic [PSN_W-1:0]     first;
+    logic [WQE_IDX_W-1:0] wqe;
+  } rtx_seen_t;
+
+  // How resends are judged: against the owed NAK resends, as timer resends of una, or only logged
+  // for a directed check
+  typedef enum {
+    RTX_NAK,
+    RTX_TIMER,
+    RTX_LOG
+  } rtx_mode_e;
+
   entry_t ent[N_IDX];
   msg_t table_q[N_IDX][$];
   cqe_t expect_q[N_IDX][$];
+  resend_t owed_q[N_IDX][$];
+  rtx_seen_t rtx_log[$];
+  rtx_mode_e rtx_mode = RTX_NAK;
+  int nak_resends = 0;
+  int naks_excused = 0;
+  int cuts = 0;
+  int growths = 0;
+
+  // Timer slack: up to two 64-cycle ticks of the wheel and a few pipeline cycles
+  localparam int TIMER_SLACK = 160;
 
   // Packets of messages accepted but not yet chained: psn, whether admitted
   logic [PSN_W-1:0] todo_q[N_IDX][$];
@@ -104,6 +141,13 @@ module tb_qh_rel;
     logic       deferred;
   } resp_t;
 
+  typedef struct {
+    int                cycle;
+    logic [CONN_W-1:0] conn;
+    logic              block;
+  } hold_t;
+
+  hold_t hold_log[$];
   int deferred_msgs = 0;
   int timeout_entry = 0;
   int timeout_events = 0;
@@ -117,8 +161,19 @@ module tb_qh_rel;
     return -1;
   endfunction
 
-  function automatic logic [CWND_W-1:0] window();
+  function automatic logic [CWND_W-1:0] window(int e);
+    if (ent[e].cwnd != '0 && ent[e].cwnd < cfg.window) return ent[e].cwnd;
     return cfg.window;
+  endfunction
+
+  // Message holding a PSN, by the model's own table
+  function automatic int msg_of(int e, logic [PSN_W-1:0] psn);
+    foreach (table_q[e][i]) begin
+      if (!table_q[e][i].flushed && !psn_lt(psn, table_q[e][i].first) &&
+          !psn_lt(table_q[e][i].last, psn))
+        return i;
+    end
+    return -1;
   endfunction
 
   function automatic void fail(string what);
@@ -138,12 +193,11 @@ module tb_qh_rel;
       c.conn = ent[e].conn;
       c.opcode = m.opcode;
       c.wqe = m.wqe;
-      if (m.flushed) c.status = CQE_FLUSHED;
-      else if (psn_lt(m.last, ent[e].una)) c.status = CQE_OK;
-      else if (ent[e].error && !ent[e].err_done && !psn_lt(m.last, ent[e].err_psn)) begin
+      if (m.flushed || (ent[e].error && ent[e].err_done)) c.status = CQE_FLUSHED;
+      else if (ent[e].error && !psn_lt(m.last, ent[e].err_psn)) begin
         c.status = ent[e].err_status;
         ent[e].err_done = 1'b1;
-      end else if (ent[e].error && ent[e].err_done) c.status = CQE_FLUSHED;
+      end else if (psn_lt(m.last, ent[e].una)) c.status = CQE_OK;
       else break;
       void'(table_q[e].pop_front());
       ent[e].head_first = m.last + 1'b1;
@@ -158,6 +212,7 @@ module tb_qh_rel;
     if (table_q[e].size() == 0) ent[e].head_first = ent[e].next_psn;
     m.opcode = opcode;
     m.wqe = wqe;
+    m.first = ent[e].next_psn;
     m.flushed = ent[e].error;
     if (ent[e].error) m.last = ent[e].next_psn;
     else begin
@@ -185,6 +240,7 @@ module tb_qh_rel;
         r.snd.una = ent[e].una;
         r.snd.error = ent[e].error;
         r.snd.sq_comp = ent[e].sq_comp;
+        r.snd.cwnd = ent[e].cwnd;
         resp_q.push_back(r);
       end
 
@@ -192,8 +248,48 @@ module tb_qh_rel;
         int e;
         e = find(ack.idx);
         if (ack.conn == ent[e].conn) begin
-          if (psn_lt(ent[e].una, ack.cum_psn) && !psn_lt(ent[e].next_psn, ack.cum_psn))
+          logic advances;
+          logic err_before;
+          logic [CWND_W-1:0] win;
+          logic [PSN_W-1:0] step;
+          advances = psn_lt(ent[e].una, ack.cum_psn) && !psn_lt(ent[e].next_psn, ack.cum_psn);
+          err_before = ent[e].error;
+          win = window(e);
+          step = ack.cum_psn - ent[e].una;
+          if (advances) begin
             ent[e].una = ack.cum_psn;
+            ent[e].timer_start = cycle;
+            ent[e].resends = 0;
+          end
+
+          // Window: a cut once the packets in flight at the last cut are acknowledged, growth by
+          // one for every window of packets acknowledged
+          if (!err_before) begin
+            if (ack.marks != '0 && !psn_lt(ent[e].una, ent[e].recover)) begin
+              ent[e].cwnd = (win > 1) ? win >> 1 : 1;
+              ent[e].recover = ent[e].sent;
+              ent[e].acked = 0;
+              cuts++;
+            end else if (advances && ent[e].cwnd != '0 && ent[e].cwnd < cfg.window) begin
+              ent[e].acked += (step > 511) ? 511 : int'(step);
+              if (ent[e].acked >= int'(ent[e].cwnd)) begin
+                ent[e].cwnd++;
+                ent[e].acked = 0;
+                growths++;
+              end
+            end
+          end
+
+          // A lost NAK for a sent, unacknowledged PSN is owed one resend
+          if (ack.nak && ack.nak_reason == NAK_LOST && !err_before &&
+              !psn_lt(ack.nak_psn, ent[e].una) && psn_lt(ack.nak_psn, ent[e].sent)) begin
+            int m;
+            m = msg_of(e, ack.nak_psn);
+            if (m < 0) fail("NAK for a PSN outside the model's messages");
+            else owed_q[e].push_back('{psn: ack.nak_psn, first: table_q[e][m].first,
+                                       wqe: table_q[e][m].wqe});
+          end
+
           if (ack.nak && ack.nak_reason == NAK_ACCESS && !ent[e].error &&
               !psn_lt(ack.nak_psn, ent[e].una) && psn_lt(ack.nak_psn, ent[e].next_psn)) begin
             ent[e].error = 1'b1;
@@ -207,6 +303,7 @@ module tb_qh_rel;
       if (tx.lerr_valid) begin
         int e;
         e = find(tx.lerr_idx);
+        lerr_cycle = cycle;
         if (!ent[e].error) begin
           ent[e].error = 1'b1;
           ent[e].err_status = tx.lerr_status;
@@ -244,7 +341,7 @@ module tb_qh_rel;
         r = '{kind: R_ADM, snd: '0, default: 0};
         r.due = cycle + 2;
         r.idx = e;
-        r.ok = ent[e].error || ((tx.adm_psn - ent[e].una) < PSN_W'(window()));
+        r.ok = ent[e].error || ((tx.adm_psn - ent[e].una) < PSN_W'(window(e)));
         resp_q.push_back(r);
       end
 
@@ -262,7 +359,10 @@ module tb_qh_rel;
         r.distance = diff[CHAIN_W-1:0];
         ent[e].chain_has[tx.chain_path] = 1'b1;
         ent[e].chain_psn[tx.chain_path] = tx.chain_psn;
-        if (psn_lt(ent[e].sent, tx.chain_psn + 1'b1)) ent[e].sent = tx.chain_psn + 1'b1;
+        if (psn_lt(ent[e].sent, tx.chain_psn + 1'b1)) begin
+          if (ent[e].sent == ent[e].una) ent[e].timer_start = cycle;
+          ent[e].sent = tx.chain_psn + 1'b1;
+        end
         resp_q.push_back(r);
       end
 
@@ -296,35 +396,79 @@ module tb_qh_rel;
           end
           R_GATHER: begin
             if (fill.gather_snd.next_psn != r.snd.next_psn || fill.gather_snd.una != r.snd.una ||
-                fill.gather_snd.error != r.snd.error ||
+                fill.gather_snd.error != r.snd.error || fill.gather_snd.cwnd != r.snd.cwnd ||
                 (final_gather && fill.gather_snd.sq_comp != r.snd.sq_comp))
-              fail("gathered sender group");
+              fail($sformatf("gathered next %h una %h error %b cwnd %0d, model %h %h %b %0d",
+                             fill.gather_snd.next_psn, fill.gather_snd.una, fill.gather_snd.error,
+                             fill.gather_snd.cwnd, r.snd.next_psn, r.snd.una, r.snd.error,
+                             r.snd.cwnd));
           end
         endcase
       end
 
-      // Resends name the oldest unacknowledged packet and its message
       if (tx.rtx_valid && tx.rtx_ready) begin
         int e;
         e = find(tx.rtx_idx);
-        ent[e].resends++;
-        resends_total++;
-        if (tx.rtx_psn != ent[e].una || tx.rtx_conn != ent[e].conn)
-          fail($sformatf("resend of %h, oldest unacknowledged is %h", tx.rtx_psn, ent[e].una));
-        else if (table_q[e].size() == 0) fail("resend with no message outstanding");
-        else if (tx.rtx_first_psn != ent[e].head_first || tx.rtx_wqe_index != table_q[e][0].wqe)
-          fail("resend names the wrong message");
+        rtx_log.push_back('{cycle: cycle, e: e, psn: tx.rtx_psn, first: tx.rtx_first_psn,
+                            wqe: tx.rtx_wqe_index});
+        if (tx.rtx_conn != ent[e].conn) fail("resend names the wrong connection");
+        unique case (rtx_mode)
+          // Owed resends come in NAK order. One may be skipped only when its PSN has been
+          // acknowledged since.
+          RTX_NAK: begin
+            int k;
+            k = -1;
+            foreach (owed_q[e][i]) begin
+              if (k < 0 && owed_q[e][i].psn == tx.rtx_psn) k = i;
+            end
+            if (k < 0) fail($sformatf("resend of %h owed to no NAK", tx.rtx_psn));
+            else begin
+              for (int i = 0; i < k; i++) begin
+                if (!psn_lt(owed_q[e][0].psn, ent[e].una))
+                  fail($sformatf("NAK resend of %h skipped", owed_q[e][0].psn));
+                else naks_excused++;
+                void'(owed_q[e].pop_front());
+              end
+              if (tx.rtx_first_psn != owed_q[e][0].first || tx.rtx_wqe_index != owed_q[e][0].wqe)
+                fail($sformatf("NAK resend of %h names first %h WQE %0d, expected %h and %0d",
+                               tx.rtx_psn, tx.rtx_first_psn, tx.rtx_wqe_index,
+                               owed_q[e][0].first, owed_q[e][0].wqe));
+              void'(owed_q[e].pop_front());
+              nak_resends++;
+            end
+          end
+
+          // A timer resend is una of the head message, one retry timeout after the last start
+          RTX_TIMER: begin
+            ent[e].resends++;
+            resends_total++;
+            if (tx.rtx_psn != ent[e].una)
+              fail($sformatf("resend of %h, oldest unacknowledged is %h", tx.rtx_psn, ent[e].una));
+            else if (table_q[e].size() == 0) fail("resend with no message outstanding");
+            else if (tx.rtx_first_psn != ent[e].head_first || tx.rtx_wqe_index != table_q[e][0].wqe)
+              fail("resend names the wrong message");
+            if (cycle - ent[e].timer_start < int'(cfg.retry_timeout) ||
+                cycle - ent[e].timer_start > int'(cfg.retry_timeout) + TIMER_SLACK)
+              fail($sformatf("timer resend %0d cycles after the last start, timeout %0d",
+                             cycle - ent[e].timer_start, cfg.retry_timeout));
+            ent[e].timer_start = cycle;
+          end
+          default: ;
+        endcase
       end
 
       // Retry limit: the oldest packet fails its message
-      if (ev[EV_TIMEOUT]) timeout_events++;
+      if (ev[EV_TIMEOUT] && rtx_mode == RTX_TIMER) timeout_events++;
 
       if (ev[EV_RETRY_EXCEEDED]) begin
         int e;
         exceeded_total++;
         e = timeout_entry;
-        if (ent[e].resends != int'(cfg.retry_limit))
+        if (rtx_mode == RTX_TIMER && ent[e].resends != int'(cfg.retry_limit))
           fail($sformatf("retry limit after %0d resends", ent[e].resends));
+        if (rtx_mode == RTX_TIMER && (cycle - ent[e].timer_start < int'(cfg.retry_timeout) ||
+            cycle - ent[e].timer_start > int'(cfg.retry_timeout) + TIMER_SLACK))
+          fail($sformatf("retry limit %0d cycles after the last start", cycle - ent[e].timer_start));
         ent[e].error = 1'b1;
         ent[e].err_status = CQE_RETRY_EXCEEDED;
         ent[e].err_psn = ent[e].una;
@@ -349,6 +493,9 @@ module tb_qh_rel;
         end
       end
 
+      if (sq.block_valid) hold_log.push_back('{cycle: cycle, conn: sq.block_conn, block: 1'b1});
+      if (sq.unblock_valid) hold_log.push_back('{cycle: cycle, conn: sq.unblock_conn, block: 1'b0});
+
       // Pins
       if (pin.valid) begin
         int e;
@@ -362,7 +509,7 @@ module tb_qh_rel;
   end
 
   // Stimulus
-  task automatic do_fill(int e);
+  task automatic do_fill(int e, logic [15:0] pace_gap = '0, int cwnd = -1);
     qh_ctx_rec_t rec;
     rec = '0;
     ent[e].conn = 16'(e * 64 + $urandom_range(0, 63) * 256);
@@ -375,8 +522,15 @@ module tb_qh_rel;
     ent[e].sq_comp = 16'($urandom);
     ent[e].wqe_next = ent[e].sq_comp;
     ent[e].chain_has = '0;
+    if (cwnd >= 0) ent[e].cwnd = CWND_W'(cwnd);
+    else ent[e].cwnd = ($urandom_range(0, 1) == 0) ? '0 : CWND_W'($urandom_range(1, 8));
+    ent[e].recover = ent[e].una;
+    ent[e].acked = 0;
     table_q[e].delete();
     todo_q[e].delete();
+    owed_q[e].delete();
+    rec.ro.pace_gap = pace_gap;
+    rec.snd.cwnd = ent[e].cwnd;
     rec.snd.next_psn = ent[e].next_psn;
     rec.snd.una = ent[e].una;
     rec.snd.sq_comp = ent[e].sq_comp;
@@ -387,6 +541,67 @@ module tb_qh_rel;
     @(posedge clk);
     fill.fill_valid <= 1'b0;
     @(posedge clk);
+  endtask
+
+  // Directed stimulus
+  int chain_cycle = 0;
+  logic refilling = 1'b0;
+  int lerr_cycle = 0;
+  int ack_cycle = 0;
+
+  task automatic send_msg(int e, int npkts);
+    tx.msg_valid <= 1'b1;
+    tx.msg_idx <= ent[e].idx;
+    tx.msg_conn <= ent[e].conn;
+    tx.msg_opcode <= 8'd0;
+    tx.msg_wqe_index <= ent[e].wqe_next;
+    tx.msg_npkts <= 16'(npkts);
+    tx.msg_cq <= 6'(e);
+    ent[e].wqe_next = ent[e].wqe_next + 1'b1;
+    do @(posedge clk); while (!tx.msg_ready);
+    tx.msg_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic send_chains(int e, int gap = 0);
+    while (todo_q[e].size() != 0) begin
+      tx.chain_valid <= 1'b1;
+      tx.chain_idx <= ent[e].idx;
+      tx.chain_psn <= todo_q[e].pop_front();
+      tx.chain_path <= 2'd0;
+      tx.chain_vc <= 1'b0;
+      do @(posedge clk); while (!tx.chain_ready);
+      chain_cycle = cycle;
+      tx.chain_valid <= 1'b0;
+      repeat (gap + 1) @(posedge clk);
+    end
+  endtask
+
+  task automatic send_ack(int e, logic [PSN_W-1:0] cum, qh_nak_e reason = NAK_NONE,
+                          logic [PSN_W-1:0] nak_psn = '0, logic [N_PATHS-1:0] marks = '0);
+    ack.valid <= 1'b1;
+    ack.idx <= ent[e].idx;
+    ack.conn <= ent[e].conn;
+    ack.cum_psn <= cum;
+    ack.nak <= (reason != NAK_NONE);
+    ack.nak_reason <= reason;
+    ack.nak_psn <= nak_psn;
+    ack.marks <= marks;
+    do @(posedge clk); while (!ack.ready);
+    ack_cycle = cycle;
+    ack.valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // The gather monitor compares the design with the model, and here the model with the hand count
+  task automatic expect_cwnd(int e, int cwnd);
+    if (int'(ent[e].cwnd) != cwnd)
+      fail($sformatf("model window %0d, worked by hand %0d", ent[e].cwnd, cwnd));
+    fill.gather_valid <= 1'b1;
+    fill.gather_idx <= ent[e].idx;
+    @(posedge clk);
+    fill.gather_valid <= 1'b0;
+    repeat (4) @(posedge clk);
   endtask
 
   // Each valid is assigned once per step, because a clear followed by a set of the same valid in
@@ -404,9 +619,26 @@ module tb_qh_rel;
       want_msg = (choice < 20 && table_q[e].size() < MSG_TABLE);
       want_adm = !want_msg && choice < 60 && todo_q[e].size() != 0;
       want_chain = !want_msg && !want_adm && choice < 90 && todo_q[e].size() != 0 &&
-          (todo_q[e][0] - ent[e].una) < PSN_W'(window());
+          (todo_q[e][0] - ent[e].una) < PSN_W'(window(e));
       want_lerr = !want_msg && !want_adm && !want_chain && choice == 95 && !ent[e].error &&
           todo_q[e].size() != 0;
+      // A connection in error with nothing left is created again, so that NAKs keep mattering
+      if (!want_msg && !want_adm && !want_chain && !want_lerr && ent[e].error &&
+          table_q[e].size() == 0 && expect_q[e].size() == 0 &&
+          deferred_msgs == 0 && choice >= 96) begin
+        tx.msg_valid <= 1'b0;
+        tx.adm_valid <= 1'b0;
+        tx.chain_valid <= 1'b0;
+        tx.lerr_valid <= 1'b0;
+        refilling = 1'b1;
+        repeat (8) @(posedge clk);
+        if (table_q[e].size() == 0 && expect_q[e].size() == 0 && deferred_msgs == 0 &&
+            resp_q.size() == 0 && !cqe.valid)
+          do_fill(e);
+        repeat (4) @(posedge clk);
+        refilling = 1'b0;
+        continue;
+      end
       tx.msg_valid <= want_msg;
       tx.adm_valid <= want_adm;
       tx.chain_valid <= want_chain;
@@ -449,7 +681,7 @@ module tb_qh_rel;
       limit = ent[e].sent;
       if (ent[e].error && psn_lt(ent[e].err_psn, limit)) limit = ent[e].err_psn;
       span = limit - ent[e].una;
-      want = !psn_lt(limit, ent[e].una) && $urandom_range(0, 3) != 0;
+      want = !psn_lt(limit, ent[e].una) && $urandom_range(0, 3) != 0 && !refilling;
       ack.valid <= want;
       if (want) begin
         ack.idx <= ent[e].idx;
@@ -458,11 +690,15 @@ module tb_qh_rel;
         ack.nak <= 1'b0;
         ack.nak_reason <= NAK_NONE;
         ack.nak_psn <= '0;
-        ack.marks <= '0;
+        ack.marks <= ($urandom_range(0, 7) == 0) ? 4'($urandom_range(1, 15)) : '0;
         if ($urandom_range(0, 60) == 0 && span != 0) begin
           ack.nak <= 1'b1;
           ack.nak_reason <= NAK_ACCESS;
           ack.nak_psn <= limit - 1'b1;
+        end else if (span != 0 && $urandom_range(0, 1) == 0) begin
+          ack.nak <= 1'b1;
+          ack.nak_reason <= NAK_LOST;
+          ack.nak_psn <= ent[e].una + PSN_W'($urandom_range(0, int'(span) + 2)) - PSN_W'(1);
         end
         do @(posedge clk); while (!ack.ready);
       end else begin
@@ -474,7 +710,10 @@ module tb_qh_rel;
   task automatic gather_driver();
     repeat (CYCLES) begin
       repeat ($urandom_range(20, 80)) @(posedge clk);
-      while (deferred_msgs != 0 || tx.msg_valid) @(posedge clk);
+      // A local error waits a cycle in the design's queue, and the model takes it at once
+      while (deferred_msgs != 0 || tx.msg_valid || refilling || tx.lerr_valid ||
+             cycle - lerr_cycle < 4)
+        @(posedge clk);
       fill.gather_valid <= 1'b1;
       fill.gather_idx <= ent[$urandom_range(0, N_IDX - 1)].idx;
       @(posedge clk);
@@ -540,10 +779,11 @@ module tb_qh_rel;
         do @(posedge clk); while (!ack.ready);
         ack.valid <= 1'b0;
         @(posedge clk);
-        if (!ent[e].error && todo_q[e].size() != 0) begin
+        // The first PSN never chained, which may be one the stopped driver had taken
+        if (!ent[e].error && psn_lt(ent[e].sent, ent[e].next_psn)) begin
           tx.lerr_valid <= 1'b1;
           tx.lerr_idx <= ent[e].idx;
-          tx.lerr_psn <= todo_q[e][0];
+          tx.lerr_psn <= ent[e].sent;
           tx.lerr_status <= CQE_HOST_ERROR;
           @(posedge clk);
           tx.lerr_valid <= 1'b0;
@@ -554,50 +794,193 @@ module tb_qh_rel;
 
     $display("drain done at cycle %0d", cycle);
 
+    // Owed resends left after the drain must all have been acknowledged meanwhile
+    for (int e = 0; e < N_IDX; e++) begin
+      foreach (owed_q[e][i]) begin
+        if (!psn_lt(owed_q[e][i].psn, ent[e].una))
+          fail($sformatf("NAK resend of %h never sent", owed_q[e][i].psn));
+        else naks_excused++;
+      end
+      owed_q[e].delete();
+    end
+    if (nak_resends < 30) fail($sformatf("only %0d NAK resends in the random phase", nak_resends));
+    if (cuts < 10 || growths < 10) fail($sformatf("%0d window cuts and %0d growths", cuts, growths));
+    $display("random phase: %0d NAK resends, %0d excused by a later acknowledgment, %0d cuts, %0d growths",
+             nak_resends, naks_excused, cuts, growths);
+
+    // Lost NAKs, one resend each, named by message; an unsent or acknowledged PSN is ignored
+    begin
+      logic [PSN_W-1:0] p;
+      logic [WQE_IDX_W-1:0] w;
+      resend_t want[$];
+      rtx_mode = RTX_NAK;
+      do_fill(2, '0, 0);
+      p = ent[2].next_psn;
+      w = ent[2].wqe_next;
+      for (int m = 0; m < 3; m++) send_msg(2, 3);
+      send_chains(2);
+      rtx_log.delete();
+      send_ack(2, p, NAK_LOST, p + 4);
+      send_ack(2, p, NAK_LOST, p + 1);
+      send_ack(2, p, NAK_LOST, p + 8);
+      send_ack(2, p, NAK_LOST, p + 4);
+      send_ack(2, p, NAK_LOST, p + 4);
+      send_ack(2, p, NAK_LOST, p + 9);
+      send_ack(2, p + 2, NAK_LOST, p + 1);
+      send_ack(2, p + 2, NAK_LOST, p + 2);
+      repeat (50) @(posedge clk);
+      want = '{'{p + 4, p + 3, w + 1}, '{p + 1, p, w}, '{p + 8, p + 6, w + 2},
+               '{p + 4, p + 3, w + 1}, '{p + 4, p + 3, w + 1}, '{p + 2, p, w}};
+      if (rtx_log.size() != want.size())
+        fail($sformatf("%0d NAK resends, expected %0d", rtx_log.size(), want.size()));
+      else begin
+        foreach (want[i]) begin
+          if (rtx_log[i].psn != want[i].psn || rtx_log[i].first != want[i].first ||
+              rtx_log[i].wqe != want[i].wqe)
+            fail($sformatf("NAK resend %0d is %h (first %h WQE %0d), expected %h (%h, %0d)", i,
+                           rtx_log[i].psn, rtx_log[i].first, rtx_log[i].wqe, want[i].psn,
+                           want[i].first, want[i].wqe));
+        end
+      end
+      send_ack(2, ent[2].sent);
+      repeat (20) @(posedge clk);
+    end
+
+    // Window cuts and growth, with the numbers worked by hand
+    begin
+      logic [PSN_W-1:0] p;
+      cfg.window = 9'd16;
+      do_fill(2, '0, 0);
+      p = ent[2].next_psn;
+      send_msg(2, 6);
+      send_msg(2, 6);
+      send_chains(2);
+      send_ack(2, p + 1, NAK_NONE, '0, 4'b0010);
+      expect_cwnd(2, 8);
+      send_ack(2, p + 2, NAK_NONE, '0, 4'b0001);
+      expect_cwnd(2, 8);
+      send_ack(2, p + 12);
+      expect_cwnd(2, 9);
+      send_msg(2, 6);
+      send_chains(2);
+      send_ack(2, p + 12, NAK_NONE, '0, 4'b1000);
+      expect_cwnd(2, 4);
+      send_ack(2, p + 18);
+      expect_cwnd(2, 5);
+      repeat (20) @(posedge clk);
+    end
+
+    // Pacing: held from each packet until pace_gap cycles after it
+    begin
+      logic [PSN_W-1:0] p;
+      int last_chain;
+      cfg.window = 9'd4;
+      do_fill(0, 16'd300, 0);
+      p = ent[0].next_psn;
+      send_msg(0, 2);
+      hold_log.delete();
+      send_chains(0, 50);
+      last_chain = chain_cycle;
+      repeat (300 + TIMER_SLACK + 20) @(posedge clk);
+      if (hold_log.size() != 2 || !hold_log[0].block || hold_log[1].block ||
+          hold_log[0].conn != ent[0].conn || hold_log[1].conn != ent[0].conn)
+        fail($sformatf("pacing gave %0d block and unblock events", hold_log.size()));
+      else if (hold_log[1].cycle - last_chain < 300 ||
+               hold_log[1].cycle - last_chain > 300 + TIMER_SLACK)
+        fail($sformatf("pacing released %0d cycles after the last packet",
+                       hold_log[1].cycle - last_chain));
+      else $display("pacing: released %0d cycles after the last packet, gap 300",
+                    hold_log[1].cycle - last_chain);
+      send_ack(0, p + 2);
+      repeat (20) @(posedge clk);
+
+      // Five PSNs reserved against a window of four, then three acknowledged
+      do_fill(0, '0, 0);
+      p = ent[0].next_psn;
+      hold_log.delete();
+      send_msg(0, 5);
+      repeat (5) @(posedge clk);
+      if (hold_log.size() != 1 || !hold_log[0].block) fail("full window did not block");
+      send_chains(0);
+      send_ack(0, p + 1);
+      repeat (5) @(posedge clk);
+      if (hold_log.size() != 1) fail("window of four with four outstanding unblocked");
+      send_ack(0, p + 2);
+      repeat (5) @(posedge clk);
+      if (hold_log.size() != 2 || hold_log[1].block) fail("open window did not unblock");
+      send_ack(0, p + 5);
+      cfg.window = 9'd16;
+      repeat (20) @(posedge clk);
+    end
+
     // Timeouts: one connection sends three messages and hears nothing back
+    rtx_mode = RTX_TIMER;
     cfg.retry_timeout = 24'd300;
     cfg.retry_limit = 4'd2;
     timeout_entry = 1;
     do_fill(1);
     ent[1].resends = 0;
-    for (int m = 0; m < 3; m++) begin
-      tx.msg_valid <= 1'b1;
-      tx.msg_idx <= ent[1].idx;
-      tx.msg_conn <= ent[1].conn;
-      tx.msg_opcode <= 8'd0;
-      tx.msg_wqe_index <= ent[1].wqe_next;
-      tx.msg_npkts <= 16'd2;
-      tx.msg_cq <= 6'd1;
-      ent[1].wqe_next = ent[1].wqe_next + 1'b1;
-      do @(posedge clk); while (!tx.msg_ready);
-      tx.msg_valid <= 1'b0;
-      repeat (3) @(posedge clk);
-    end
-    while (todo_q[1].size() != 0) begin
-      tx.chain_valid <= 1'b1;
-      tx.chain_idx <= ent[1].idx;
-      tx.chain_psn <= todo_q[1].pop_front();
-      tx.chain_path <= 2'd0;
-      tx.chain_vc <= 1'b0;
-      do @(posedge clk); while (!tx.chain_ready);
-      tx.chain_valid <= 1'b0;
-      @(posedge clk);
-    end
+    for (int m = 0; m < 3; m++) send_msg(1, 2);
+    send_chains(1);
 
     // First resend, then progress on one packet restarts the count
     repeat (700) @(posedge clk);
     if (ent[1].resends == 0) fail("no resend after the timeout");
-    ack.valid <= 1'b1;
-    ack.idx <= ent[1].idx;
-    ack.conn <= ent[1].conn;
-    ack.cum_psn <= ent[1].una + 1'b1;
-    ack.nak <= 1'b0;
-    do @(posedge clk); while (!ack.ready);
-    ack.valid <= 1'b0;
-    ent[1].resends = 0;
+    send_ack(1, ent[1].una + 1'b1);
     repeat (3000) @(posedge clk);
     if (!ent[1].error) fail("retry limit not reached");
     repeat (200) @(posedge clk);
+
+    // Retry later: the refused PSN goes again after the backoff, one refusal waits at a time, and
+    // refusals do not hold off the retry timer
+    begin
+      logic [PSN_W-1:0] p;
+      logic [WQE_IDX_W-1:0] w;
+      int refused_at;
+      int start;
+      rtx_mode = RTX_LOG;
+      cfg.retry_timeout = 24'd3000;
+      cfg.retry_limit = 4'd3;
+      cfg.backoff = 16'd400;
+      timeout_entry = 3;
+      do_fill(3);
+      p = ent[3].next_psn;
+      w = ent[3].wqe_next;
+      send_msg(3, 4);
+      send_chains(3);
+      start = ent[3].timer_start;
+      rtx_log.delete();
+      send_ack(3, p, NAK_RETRY_LATER, p + 1);
+      refused_at = ack_cycle;
+      send_ack(3, p, NAK_RETRY_LATER, p + 2);
+      repeat (400 + TIMER_SLACK + 300) @(posedge clk);
+      if (rtx_log.size() != 1) fail($sformatf("%0d resends after two refusals", rtx_log.size()));
+      else if (rtx_log[0].psn != p + 1 || rtx_log[0].first != p || rtx_log[0].wqe != w)
+        fail("retry-later resend names the wrong packet");
+      else if (rtx_log[0].cycle - refused_at < 400 || rtx_log[0].cycle - refused_at > 400 + TIMER_SLACK)
+        fail($sformatf("retry-later resend %0d cycles after the refusal, backoff 400",
+                       rtx_log[0].cycle - refused_at));
+      else $display("backoff: resend %0d cycles after the refusal, backoff 400",
+                    rtx_log[0].cycle - refused_at);
+
+      send_ack(3, p, NAK_RETRY_LATER, p + 2);
+      refused_at = ack_cycle;
+      repeat (400 + TIMER_SLACK) @(posedge clk);
+      if (rtx_log.size() != 2 || rtx_log[1].psn != p + 2 ||
+          rtx_log[1].cycle - refused_at < 400 || rtx_log[1].cycle - refused_at > 400 + TIMER_SLACK)
+        fail("second refusal not resent after its backoff");
+
+      // A peer that refuses una for ever
+      while (!ent[3].error && cycle - start < 5 * (3000 + TIMER_SLACK)) begin
+        send_ack(3, p, NAK_RETRY_LATER, p);
+        repeat (250) @(posedge clk);
+      end
+      if (!ent[3].error) fail("endless refusals never reached the retry limit");
+      else if (cycle - start < 4 * 3000) fail("retry limit before four timeouts");
+      send_ack(3, p + 4);
+      repeat (100) @(posedge clk);
+    end
+
     // Completion index travels with the record
     final_gather = 1'b1;
     for (int e = 0; e < N_IDX; e++) begin
@@ -616,7 +999,8 @@ module tb_qh_rel;
     if (cqes_seen < 100) fail($sformatf("only %0d completions", cqes_seen));
 
     // Every timeout either resends or fails the connection, and each is counted once
-    if (timeout_events != resends_total + exceeded_total || exceeded_total == 0)
+    // The timer phase ends in one retry-limit expiry, and the backoff phase in the second
+    if (timeout_events != resends_total + 1 || exceeded_total != 2)
       fail($sformatf("%0d timeout events for %0d resends and %0d retry-limit failures",
                      timeout_events, resends_total, exceeded_total));
     $display("qh_rel unit test: %0d completions, %0d errors", cqes_seen, errors);
