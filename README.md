@@ -99,8 +99,8 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   `dv/tests/cases/known_fail.list`) fail the receive statistics check on node 1, where RX_PKT,
   DROP_BUSY and DROP_DUP add up to one more than the frames delivered. They passed before the
   resend changes of qh_rel, which changed the traffic timing. The design before those changes fails
-  `random_stream` seed 14 in the same way (one above as well), so the count itself is at fault, and
-  its cause in the receive path is not found yet.
+  `random_stream` seeds 14 and 17 in the same way, so the count itself is at fault, and its cause in
+  the receive path is not found yet.
 - The qh_reseq unit testbench fails on seeds 2 and 4 (CI runs seed 1): after an eviction and
   refill in mid-traffic one acknowledgment is built for the entry's previous connection, and one
   re-acknowledgment is not sent. A congestion mark that arrives after an acknowledgment was read
