@@ -91,10 +91,22 @@ module qh_rnic
   qh_events_t ev_reseq;
   qh_events_t ev_rel;
   qh_events_t ev_cq;
-  qh_events_t ev_all;
+  qh_events_t [N_EV_UNITS-1:0] ev_units;
+  qh_link_events_t [N_EV_LINK_UNITS-1:0] ev_links;
 
-  assign ev_all = ev_ctx | ev_sq | ev_tx | ev_link | ev_rx | ev_tpt | ev_place | ev_reseq | ev_rel |
-      ev_cq;
+  assign ev_units[EVS_CTX] = ev_ctx;
+  assign ev_units[EVS_SQ] = ev_sq;
+  assign ev_units[EVS_TX] = ev_tx;
+  assign ev_units[EVS_LINK] = ev_link;
+  assign ev_units[EVS_RX] = ev_rx;
+  assign ev_units[EVS_TPT] = ev_tpt;
+  assign ev_units[EVS_PLACE] = ev_place;
+  assign ev_units[EVS_RESEQ] = ev_reseq;
+  assign ev_units[EVS_REL] = ev_rel;
+  assign ev_units[EVS_CQ] = ev_cq;
+
+  // qh_link and qh_rx still raise their per-link kinds once on ev_link and ev_rx
+  assign ev_links = '0;
 
   // Host memory clients
   qh_axi_rd_if rd_ctx ();
@@ -198,7 +210,8 @@ module qh_rnic
       .cfg           (cfg),
       .tpt_flush     (tpt_flush),
       .link_up       (link_up),
-      .ev            (ev_all),
+      .ev            (ev_units),
+      .ev_link       (ev_links),
       .db            (db),
       .inl           (inl),
       .rd_ctx        (rd_ctx),
@@ -262,27 +275,29 @@ module qh_rnic
   );
 
   qh_link u_link (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg          (cfg),
-      .link_tx_valid(link_tx_valid),
-      .link_tx_ready(link_tx_ready),
-      .link_tx_data (link_tx_data),
-      .link_tx_sop  (link_tx_sop),
-      .link_tx_eop  (link_tx_eop),
-      .link_tx_vc   (link_tx_vc),
-      .link_tx_ctrl (link_tx_ctrl),
-      .link_rx_valid(link_rx_valid),
-      .link_rx_data (link_rx_data),
-      .link_rx_sop  (link_rx_sop),
-      .link_rx_eop  (link_rx_eop),
-      .link_rx_vc   (link_rx_vc),
-      .link_rx_ctrl (link_rx_ctrl),
-      .path         (txpath),
-      .rxs          (rxs),
-      .rxbuf        (rxbuf),
-      .link_up      (link_up),
-      .ev           (ev_link)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .link_tx_valid  (link_tx_valid),
+      .link_tx_ready  (link_tx_ready),
+      .link_tx_data   (link_tx_data),
+      .link_tx_sop    (link_tx_sop),
+      .link_tx_eop    (link_tx_eop),
+      .link_tx_vc     (link_tx_vc),
+      .link_tx_ctrl   (link_tx_ctrl),
+      .link_rx_valid  (link_rx_valid),
+      .link_rx_data   (link_rx_data),
+      .link_rx_sop    (link_rx_sop),
+      .link_rx_eop    (link_rx_eop),
+      .link_rx_vc     (link_rx_vc),
+      .link_rx_ctrl   (link_rx_ctrl),
+      .path           (txpath),
+      .rxs            (rxs),
+      .rxbuf          (rxbuf),
+      .ack_marks_valid(ack.valid && ack.ready),
+      .ack_marks      (ack.marks),
+      .link_up        (link_up),
+      .ev             (ev_link)
   );
 
   qh_rx u_rx (
@@ -296,6 +311,7 @@ module qh_rnic
       .chk  (chk),
       .plc  (plc),
       .ack  (ack),
+      .rxbuf(rxbuf),
       .ev   (ev_rx)
   );
 

@@ -95,20 +95,9 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   for 7 lost, far above the 2 to 1 target. The receiver sends no chain NAKs yet, so only the timer
   recovers a loss, and frames dropped as busy by qh_rx are resent too.
 - Events of one kind that happen on several links in one cycle are counted once.
-- `random_stream` seed 11 and `axi_backpressure` seed 21 (listed in
-  `dv/tests/cases/known_fail.list`) fail the receive statistics check on node 1, where RX_PKT,
-  DROP_BUSY and DROP_DUP add up to one more than the frames delivered. They passed before the
-  resend changes of qh_rel, which changed the traffic timing. The design before those changes fails
-  `random_stream` seeds 14 and 17 in the same way, so the count itself is at fault, and its cause in
-  the receive path is not found yet.
-- The qh_reseq unit testbench fails on seeds 2 and 4 (CI runs seed 1): after an eviction and
-  refill in mid-traffic one acknowledgment is built for the entry's previous connection, and one
-  re-acknowledgment is not sent. A congestion mark that arrives after an acknowledgment was read
-  waits for the next acknowledgment, and is never sent if no further progress comes.
-- qh_rx holds 4 packets per link. A frame that finds no slot is dropped as DROP_BUSY and recovered
-  only by the retransmission timer (RETRY_TIMEOUT, 4,096 cycles by default).
-- The receiver sends no chain NAKs, so the NAK resend path of qh_rel is exercised by its unit
-  testbench only.
+- qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
+  dropped as DROP_BUSY and recovered only by the retransmission timer, which a flood of frames of
+  a few flits can cause.
 - Send-queue completions carry `wr_id` and `length` as zero. Keeping them in qh_rel would take
   196,608 bits, so they are to be read from the WQE at completion through a read client of
   qh_host that is not built.
@@ -121,8 +110,6 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   on a window counts DB_OVERFLOW. The inline latency target is not measured.
 - A repeated init flit restarts a peer's credit counts while data is in flight when the link round
   trip exceeds 64 cycles.
-- The parked-record pool of qh_reseq holds 64 records and drops a record when full (asserted in
-  its checker). Refusing out-of-order packets near full is not built.
 - Receive-ring registers have no reset value.
 - Not built yet: reads, sends, atomics and the responder, notification queues and their
   interrupts, receive rings, sprayed path choice by congestion,
