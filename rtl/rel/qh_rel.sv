@@ -1,9 +1,9 @@
 // Sender reliability state per cached context. Every request from qh_tx, every received
 // acknowledgment, every fill or gather and every entry due on the timer wheel goes through one
-// two-stage pipeline: stage 0 reads the state, chain, first-PSN and message-table RAMs, stage 1
-// decides, writes them back and answers, and a bypass register covers an update of the entry read
-// in the cycle before. A NAK for a lost packet or an expired retry-later backoff finds its message
-// among the eight first PSNs and comes round once more to read the WQE index for the resend.
+// two-stage pipeline, in which stage 0 reads the state, chain, first-PSN and message-table RAMs and
+// stage 1 decides, writes them back and answers. A bypass register covers an update of the entry
+// read in the cycle before. A lost NAK or an expired backoff finds its message among the eight
+// first PSNs and comes round once more to read the WQE index for the resend.
 module qh_rel
   import qh_pkg::*;
 (
@@ -558,8 +558,8 @@ module qh_rel
     end
   end
 
-  // Message of a NAKed or refused PSN: the slot whose first PSN is at or below it and whose
-  // successor's is above it, or the newest message
+  // The message of a NAKed or refused PSN is the slot whose first PSN is at or below it and whose
+  // successor's is above it, or else the newest message
   logic [PSN_W-1:0] lookup_psn;
   logic lookup_found;
   logic [SLOT_W-1:0] lookup_slot;
@@ -893,8 +893,8 @@ module qh_rel
     endcase
   end
 
-  // Holds at qh_sq: a deep message table, a full window (not in error, so that flushed work still
-  // passes) and pacing
+  // Holds at qh_sq. A full window does not hold a connection in error, so that its flushed work
+  // still passes.
   assign table_deep = (count_next >= COUNT_W'(BLOCK_AT));
   assign window_full = !state_wr.snd.error &&
       ((state_wr.snd.next_psn - state_wr.snd.una) >=

@@ -80,8 +80,8 @@ module qh_rel_wheel
   logic [CTX_ENTRIES-1:0] linked;
   logic [CTX_ENTRIES-1:0][SLOT_W-1:0] linked_slot;
 
-  // Insert: slot two ticks past the deadline's tick, so that a visit between the push and this
-  // cycle still leaves it ahead of the pointer
+  // Inserts go two ticks past the deadline's tick, so that a visit between the push and this
+  // cycle still leaves the slot ahead of the pointer
   logic [TIME_W-1:0] ahead;
   logic [TIME_W-TICK_LOG2-1:0] ahead_ticks;
   logic [SLOT_W-1:0] offset;
@@ -174,7 +174,7 @@ module qh_rel_wheel
     wr_data_q <= wr_data;
   end
 
-  // Hand-off: the lowest set bit, found a cycle ahead
+  // Lowest set bit, found a cycle ahead
   logic [GROUPS-1:0] group_any;
   logic [GROUP_W-1:0] group_pick;
   logic [4:0] bit_pick;

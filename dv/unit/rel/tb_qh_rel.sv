@@ -87,8 +87,8 @@ module tb_qh_rel;
     logic [WQE_IDX_W-1:0] wqe;
   } rtx_seen_t;
 
-  // How resends are judged: against the owed NAK resends, as timer resends of una, or only logged
-  // for a directed check
+  // Resends are judged against the owed NAK resends, as timer resends of una, or only logged for a
+  // directed check
   typedef enum {
     RTX_NAK,
     RTX_TIMER,
@@ -106,7 +106,7 @@ module tb_qh_rel;
   int cuts = 0;
   int growths = 0;
 
-  // Timer slack: up to two 64-cycle ticks of the wheel and a few pipeline cycles
+  // Timer slack of two 64-cycle wheel ticks and a few pipeline cycles
   localparam int TIMER_SLACK = 160;
 
   // Packets of messages accepted but not yet chained: psn, whether admitted
@@ -262,8 +262,8 @@ module tb_qh_rel;
             ent[e].resends = 0;
           end
 
-          // Window: a cut once the packets in flight at the last cut are acknowledged, growth by
-          // one for every window of packets acknowledged
+          // A window cut once the packets in flight at the last cut are acknowledged, and growth
+          // by one for every window of packets acknowledged
           if (!err_before) begin
             if (ack.marks != '0 && !psn_lt(ent[e].una, ent[e].recover)) begin
               ent[e].cwnd = (win > 1) ? win >> 1 : 1;
@@ -808,7 +808,7 @@ module tb_qh_rel;
     $display("random phase: %0d NAK resends, %0d excused by a later acknowledgment, %0d cuts, %0d growths",
              nak_resends, naks_excused, cuts, growths);
 
-    // Lost NAKs, one resend each, named by message; an unsent or acknowledged PSN is ignored
+    // Lost NAKs give one resend each, and an unsent or acknowledged PSN is ignored
     begin
       logic [PSN_W-1:0] p;
       logic [WQE_IDX_W-1:0] w;
@@ -870,7 +870,7 @@ module tb_qh_rel;
       repeat (20) @(posedge clk);
     end
 
-    // Pacing: held from each packet until pace_gap cycles after it
+    // Pacing holds from each packet until pace_gap cycles after it
     begin
       logic [PSN_W-1:0] p;
       int last_chain;
@@ -931,8 +931,8 @@ module tb_qh_rel;
     if (!ent[1].error) fail("retry limit not reached");
     repeat (200) @(posedge clk);
 
-    // Retry later: the refused PSN goes again after the backoff, one refusal waits at a time, and
-    // refusals do not hold off the retry timer
+    // The refused PSN goes again after the backoff, one refusal waits at a time, and refusals do
+    // not hold off the retry timer
     begin
       logic [PSN_W-1:0] p;
       logic [WQE_IDX_W-1:0] w;
