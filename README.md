@@ -47,6 +47,13 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - 32 notification queues shared by armed CQs, with interrupts coalesced per queue by count and by
   timer. Each notification entry and interrupt write waits for the B responses of what it reports.
 - Statistics counters that add up events of one kind raised by several units in the same cycle.
+- Send completions in WQE order, connection error with flushed later WQEs, and the retry limit.
+- Resends rebuilt from the WQE: one per lost NAK, the oldest unacknowledged packet when the
+  retransmission timer expires, and a refused packet after the retry-later backoff, with the
+  timers on a 32-slot wheel.
+- Congestion window cuts on marked acknowledgments and growth per window acknowledged, and
+  connections held at the scheduler while their window is full, their message table is deep or
+  they are paced.
 - A 4-way write-back context cache with 8 miss slots, pins and a three-way limit on long pins.
 - An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse.
 
@@ -76,6 +83,7 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 | Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 131.0 Gb/s | `make test`, test `throughput` seed 71 |
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 121.9 Gb/s (no packet happened to be dropped in this run) | `make test`, test `loss_throughput` seed 81 |
 | Packets resent over packets lost | at most 2 | 7 resent for 5 lost (5 dropped, 0 corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
+| Packets resent over packets lost | at most 2 | 40 resent for 7 lost (6 dropped, 1 corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
 | On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
@@ -94,6 +102,9 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   `random_stream` seed 13 with 3,000 drops per million, which passes and resends 7 packets for 5
   lost. That is one run. Only the timer recovers a loss and every expiry resends the oldest
   packet, so a run with losses close together can resend more.
+  `random_stream` seed 13 with 3,000 drops per million, which passes, but it resends 40 packets
+  for 7 lost, far above the 2 to 1 target. The receiver sends no chain NAKs yet, so only the timer
+  recovers a loss, and frames dropped as busy by qh_rx are resent too.
 - Events of one kind that happen on several links in one cycle are counted once.
 - qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
   dropped as DROP_BUSY and recovered only by the retransmission timer, which a flood of frames of
@@ -113,13 +124,21 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 - An acknowledgment that is due but not yet built when its context is evicted is not sent. The
   sender's retransmission timer then recovers, and the duplicate it resends is acknowledged.
 - Send-queue completions carry `wr_id` and `length` as zero.
+- Send-queue completions carry `wr_id` and `length` as zero. Keeping them in qh_rel would take
+  196,608 bits, so they are to be read from the WQE at completion through a read client of
+  qh_host that is not built.
+- qh_rel holds 279,040 bits of RAM (state 96,768, message table 100,352, first PSNs 49,152,
+  path chains 24,576, timer wheel 8,192) against its budget of 88,064. It held 190,208 before the
+  timer wheel, NAK resends and congestion window were added.
+- Pacing holds a connection at the scheduler, so it spaces messages and not the packets of one
+  message.
 - The inline data path is not built. Inline windows are never released, so a second inline doorbell
   on a window counts DB_OVERFLOW. The inline latency target is not measured.
 - A repeated init flit restarts a peer's credit counts while data is in flight when the link round
   trip exceeds 64 cycles.
 - Receive-ring registers have no reset value.
 - Not built yet: reads, sends, atomics and the responder, notification queues and their
-  interrupts, receive rings, congestion window cuts and pacing, sprayed path choice by congestion,
+  interrupts, receive rings, sprayed path choice by congestion,
   byte striping with deskew and bundling mode changes, and the `coverage`, `formal`, `synth` and
   `pnr` targets.
 - The parked-record pool of qh_reseq holds 64 records and drops a record when full (asserted in
