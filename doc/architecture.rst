@@ -162,15 +162,41 @@ destination table clear after reset              4,096
 qh_tx
 -----
 
-The intake takes one work item at a time, reserves the message's PSNs from ``qh_rel`` (retrying
-after 32 cycles when the message table is full), asks admission for each packet against the
-window and hands admitted packets to a table of 16 packet slots. Each slot holds one translation
-request in flight, and the slot number is its ``qh_tpt`` tag.
+The intake holds up to eight work items at once, each in a message entry with its own packet
+walk. Message starts go to ``qh_rel`` one at a time, oldest entry first, and a start that
+``qh_rel`` refuses because the connection's message table is full is asked again 32 cycles later
+while younger entries of other connections go ahead. Admission requests are pipelined, one per
+cycle, taken from the oldest started entry that still has packets to admit. An admission answer
+comes back two cycles after its request, and an admitted packet is written into one of 16 packet
+slots in that cycle. A slot is promised to every admission request when it is loaded, so an answer
+never waits for room. Admission is only a query in ``qh_rel``, so we do not wait for one answer
+before asking the next. When a packet is refused, its entry rewinds to that PSN, drops the answers
+of its message that are still in flight and asks again 32 cycles later. Entries of one connection
+start, and load their packets, in work order.
+
+Each slot is translated by ``qh_tpt`` as soon as it is filled, and the slot number is the
+translation tag. A translated piece waits in its slot until the slot claims its chunks, so a
+page-list walk of 100 to 400 cycles holds no staging and does not hold back packets of other
+messages. Claims go to the oldest translated packet, except that packets of one message claim in
+order. Without that rule a later packet that had all of its data would wait at launch for an
+earlier one of its message, while holding the chunks the earlier one needs.
+
+========================================================= =====================================
+Step (``qh_rel`` free, translation hit)                   Cycle
+========================================================= =====================================
+work item accepted                                        c
+message start request                                     c + 2
+message start answer                                      c + 4, next start request c + 5
+first admission request                                   c + 6, then one per cycle
+admission answer, packet written to a slot                request + 2
+translation request of the slot                           slot write + 2
+========================================================= =====================================
 
 The staging buffer is 36 KB, 144 chunks of 256 bytes in two banks of 512-bit words, with even and
 odd packet words in separate banks so that one realigned beat can write both words it touches in
-the same cycle. Packets claim chunks one at a time, oldest first, and a payload burst is issued
-only once the chunks it lands in are claimed, so read data is never held up. Translated segments
+the same cycle. Packets claim chunks one at a time, and a payload burst is issued only once the
+chunks it lands in are claimed, so read data is never held up. Four chunks are kept back for
+resends, which is enough for a resend to issue its first burst at once. Translated segments
 are cut into bursts at 1 KB host boundaries, each taking one of 32 burst tags whose entry says
 where its bytes go. A rotator stage turns each host beat into up to two byte-masked staging words.
 A failed translation or read kills every packet of its message not yet launched and reports the

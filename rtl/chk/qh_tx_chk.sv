@@ -14,9 +14,11 @@ module qh_tx_chk
     input logic                     msg_ready,
     input logic     [CTX_IDX_W-1:0] msg_idx,
     input logic     [         15:0] msg_npkts,
+    input logic                     msg_resp_valid,
     input logic                     adm_valid,
     input logic                     adm_ready,
     input logic     [    PSN_W-1:0] adm_psn,
+    input logic                     adm_resp_valid,
     input logic                     chain_valid,
     input logic                     chain_ready,
     input logic     [    PSN_W-1:0] chain_psn,
@@ -68,7 +70,14 @@ module qh_tx_chk
     input logic               seg_in_ready,
     input logic               chain_fifo_ready,
     input logic [N_PATHS-1:0] start_valid,
-    input logic [N_PATHS-1:0] stream_active
+    input logic [N_PATHS-1:0] stream_active,
+
+    // Intake
+    input logic                 seg_emit_valid,
+    input logic                 rtx_emit_valid,
+    input logic [     SLOT_W:0] slot_free_count,
+    input logic [ADM_CNT_W-1:0] slots_promised,
+    input logic [      MSG_W:0] open_count
 );
 
   // Handshakes
@@ -163,6 +172,54 @@ module qh_tx_chk
         .payload({s_data[p], s_sop[p], s_eop[p], s_vc[p]})
     );
   end
+
+  // Message starts: one in flight, answered once
+  logic [1:0] msg_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) msg_out <= '0;
+    else msg_out <= msg_out + 2'(msg_valid && msg_ready) - 2'(msg_resp_valid);
+  end
+
+  a_msg_single :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> msg_out == '0);
+
+  a_msg_resp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_resp_valid |-> msg_out == 2'd1);
+
+  // Admissions: at most ADM_DEPTH between acceptance and answer, each answered once
+  logic [ADM_CNT_W:0] adm_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) adm_out <= '0;
+    else
+      adm_out <= adm_out + (ADM_CNT_W + 1)'(adm_valid && adm_ready) - (ADM_CNT_W + 1)'(adm_resp_valid);
+  end
+
+  a_adm_resp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_resp_valid |-> adm_out != '0);
+
+  a_adm_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_out <= (ADM_CNT_W + 1)'(ADM_DEPTH));
+
+  // Every promised slot is still free, and a fill always finds one
+  a_promised :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (SLOT_W + 1)'(slots_promised) <= slot_free_count);
+
+  a_fill_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seg_emit_valid || rtx_emit_valid |-> slot_free_count != '0);
+
+  a_fill_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(seg_emit_valid && rtx_emit_valid));
+
+  a_open_count :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count <= (MSG_W + 1)'(MSGS));
+
+  a_work_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   open_count == (MSG_W + 1)'(MSGS) |-> !work_ready);
 
   // Translation answers match a request in flight and never overrun the segment queue
   a_tpt_resp_expected :
@@ -264,9 +321,11 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .msg_ready       (rel.msg_ready),
     .msg_idx         (rel.msg_idx),
     .msg_npkts       (rel.msg_npkts),
+    .msg_resp_valid  (rel.msg_resp_valid),
     .adm_valid       (rel.adm_valid),
     .adm_ready       (rel.adm_ready),
     .adm_psn         (rel.adm_psn),
+    .adm_resp_valid  (rel.adm_resp_valid),
     .chain_valid     (rel.chain_valid),
     .chain_ready     (rel.chain_ready),
     .chain_psn       (rel.chain_psn),
@@ -312,5 +371,10 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .seg_in_ready    (seg_in_ready),
     .chain_fifo_ready(chain_fifo_ready),
     .start_valid     (start_valid),
-    .stream_active   (stream_active)
+    .stream_active   (stream_active),
+    .seg_emit_valid  (seg_emit_valid),
+    .rtx_emit_valid  (rtx_emit_valid),
+    .slot_free_count (slot_free_count),
+    .slots_promised  (slots_promised),
+    .open_count      (open_count)
 );

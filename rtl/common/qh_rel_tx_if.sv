@@ -22,7 +22,8 @@ interface qh_rel_tx_if;
   // The connection is in error: send nothing of the message, qh_rel completes it as flushed
   logic                 msg_resp_flush;
 
-  // Admission of one packet to staging
+  // Admission of one packet to staging, answered in request order. Asking changes no state, because
+  // qh_tx may have several requests in flight and asks again for a PSN whose answer it dropped.
   logic                 adm_valid;
   logic                 adm_ready;
   logic [CTX_IDX_W-1:0] adm_idx;

@@ -39,8 +39,9 @@ module qh_tx
   logic [BURSTS-1:0] burst_busy;
   logic [CHUNK_W-1:0] free_count;
   logic [N_PATHS-1:0] rd_last;
-  logic seg_in_ready;
   logic chain_fifo_ready;
+  logic [SEG_CNT_W-1:0] seg_count;
+  logic [MSG_W:0] open_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Nothing is accepted in the cycle reset is released
@@ -55,8 +56,7 @@ module qh_tx
   logic seg_emit_valid;
   qh_tx_pkt_t seg_emit_pkt;
   logic seg_open;
-  logic [CTX_IDX_W-1:0] seg_open_idx;
-  logic [PSN_W-1:0] seg_open_first_psn;
+  logic [ADM_CNT_W-1:0] slots_promised;
   logic inv_req;
   logic inv_gnt;
   logic [CTX_IDX_W-1:0] inv_idx;
@@ -66,7 +66,6 @@ module qh_tx
   logic rtx_emit_valid;
   qh_tx_pkt_t rtx_emit_pkt;
   logic rtx_slot_ok;
-  logic seg_reserving;
   logic wqe_ar_valid;
   logic wqe_ar_ready;
   logic [AXI_AW-1:0] wqe_ar_addr;
@@ -93,9 +92,8 @@ module qh_tx
   // Slot table
   logic fill_valid;
   qh_tx_pkt_t fill_pkt;
-  logic slot_free_two;
   logic alloc_rtx;
-  logic slot_free_any;
+  logic [SLOT_W:0] slot_free_count;
   logic alloc_valid;
   logic alloc_ready;
   logic [SLOT_W-1:0] alloc_slot;
@@ -106,7 +104,7 @@ module qh_tx
   logic [NCHUNK_W-1:0] claim_count;
   logic seg_valid;
   qh_tx_seg_t seg_data;
-  logic [SEG_CNT_W-1:0] seg_count;
+  logic seg_in_ready;
   logic extra_valid;
   logic [SLOT_W-1:0] extra_slot;
   logic done_valid;
@@ -203,21 +201,20 @@ module qh_tx
       .adm_psn         (rel.adm_psn),
       .adm_resp_valid  (rel.adm_resp_valid),
       .adm_resp_ok     (rel.adm_resp_ok),
-      .slot_free_any   (slot_free_any),
-      .hold            (kill_valid || rtx_emit_valid),
+      .slot_free_count (slot_free_count),
+      .slot_taken      (rtx_emit_valid),
       .emit_valid      (seg_emit_valid),
       .emit_pkt        (seg_emit_pkt),
-      .reserving       (seg_reserving),
+      .slots_promised  (slots_promised),
       .kill_valid      (kill_valid),
       .kill_idx        (kill_idx),
       .kill_first_psn  (kill_first_psn),
-      .open            (seg_open),
-      .open_idx        (seg_open_idx),
-      .open_first_psn  (seg_open_first_psn),
+      .kill_open       (seg_open),
       .inv_req         (inv_req),
       .inv_gnt         (inv_gnt),
       .inv_idx         (inv_idx),
-      .inv_psn         (inv_psn)
+      .inv_psn         (inv_psn),
+      .open_count      (open_count)
   );
 
   qh_tx_rtx u_rtx (
@@ -251,68 +248,67 @@ module qh_tx
       .err_status      (rtx_err_status)
   );
 
-  // A resend takes a slot ahead of new work, but never the one kept for a packet being admitted
-  assign rtx_slot_ok = !kill_valid && (seg_reserving ? slot_free_two : slot_free_any);
+  // A resend takes a free slot that no admission request has been promised, in a cycle with no
+  // admitted packet to fill
+  assign rtx_slot_ok = !kill_valid && !seg_emit_valid &&
+      (slot_free_count > (SLOT_W + 1)'(slots_promised));
   assign fill_valid = rtx_emit_valid || seg_emit_valid;
-  assign fill_pkt = rtx_emit_valid ? rtx_emit_pkt : seg_emit_pkt;
+  assign fill_pkt = seg_emit_valid ? seg_emit_pkt : rtx_emit_pkt;
 
   qh_tx_slots u_slots (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .path_enable       (cfg.path_enable),
-      .emit_valid        (fill_valid),
-      .emit_pkt          (fill_pkt),
-      .slot_free_any     (slot_free_any),
-      .slot_free_two     (slot_free_two),
-      .alloc_valid       (alloc_valid),
-      .alloc_ready       (alloc_ready),
-      .alloc_slot        (alloc_slot),
-      .alloc_chunks      (alloc_chunks),
-      .alloc_rtx         (alloc_rtx),
-      .claim_done        (claim_done),
-      .claim_done_slot   (claim_done_slot),
-      .tpt_req_valid     (tpt.req_valid),
-      .tpt_req_ready     (tpt.req_ready),
-      .tpt_req_tag       (tpt.req_tag),
-      .tpt_req_key       (tpt.req_key),
-      .tpt_req_pd        (tpt.req_pd),
-      .tpt_req_access    (tpt.req_access),
-      .tpt_req_offset    (tpt.req_offset),
-      .tpt_req_len       (tpt.req_len),
-      .tpt_resp_valid    (tpt.resp_valid),
-      .tpt_resp_tag      (tpt.resp_tag),
-      .tpt_resp_status   (tpt.resp_status),
-      .tpt_resp_paddr    (tpt.resp_paddr),
-      .tpt_resp_seg_len  (tpt.resp_seg_len),
-      .seg_valid         (seg_valid),
-      .seg_data          (seg_data),
-      .seg_count         (seg_count),
-      .extra_valid       (extra_valid),
-      .extra_slot        (extra_slot),
-      .done_valid        (done_valid),
-      .done_slot         (done_slot),
-      .done_err          (done_err),
-      .usable_paths      (usable_paths),
-      .cand_valid        (cand_valid),
-      .cand_slot         (cand_slot),
-      .take_valid        (take_valid),
-      .take_slot         (take_slot),
-      .free_mask         (free_mask),
-      .pkt_table         (pkt_table),
-      .release_valid     (release_valid),
-      .release_slot      (release_slot),
-      .kill_gnt          (kill_gnt),
-      .kill_valid        (kill_valid),
-      .kill_idx          (kill_idx),
-      .kill_first_psn    (kill_first_psn),
-      .kill_psn          (kill_psn),
-      .kill_status       (kill_status),
-      .kill_pin          (kill_pin),
-      .seg_open          (seg_open),
-      .seg_open_idx      (seg_open_idx),
-      .seg_open_first_psn(seg_open_first_psn),
-      .xlate_busy        (xlate_busy),
-      .slot_ready        (slot_ready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .path_enable     (cfg.path_enable),
+      .emit_valid      (fill_valid),
+      .emit_pkt        (fill_pkt),
+      .slot_free_count (slot_free_count),
+      .alloc_valid     (alloc_valid),
+      .alloc_ready     (alloc_ready),
+      .alloc_slot      (alloc_slot),
+      .alloc_chunks    (alloc_chunks),
+      .alloc_rtx       (alloc_rtx),
+      .claim_done      (claim_done),
+      .claim_done_slot (claim_done_slot),
+      .tpt_req_valid   (tpt.req_valid),
+      .tpt_req_ready   (tpt.req_ready),
+      .tpt_req_tag     (tpt.req_tag),
+      .tpt_req_key     (tpt.req_key),
+      .tpt_req_pd      (tpt.req_pd),
+      .tpt_req_access  (tpt.req_access),
+      .tpt_req_offset  (tpt.req_offset),
+      .tpt_req_len     (tpt.req_len),
+      .tpt_resp_valid  (tpt.resp_valid),
+      .tpt_resp_tag    (tpt.resp_tag),
+      .tpt_resp_status (tpt.resp_status),
+      .tpt_resp_paddr  (tpt.resp_paddr),
+      .tpt_resp_seg_len(tpt.resp_seg_len),
+      .seg_valid       (seg_valid),
+      .seg_data        (seg_data),
+      .seg_in_ready    (seg_in_ready),
+      .extra_valid     (extra_valid),
+      .extra_slot      (extra_slot),
+      .done_valid      (done_valid),
+      .done_slot       (done_slot),
+      .done_err        (done_err),
+      .usable_paths    (usable_paths),
+      .cand_valid      (cand_valid),
+      .cand_slot       (cand_slot),
+      .take_valid      (take_valid),
+      .take_slot       (take_slot),
+      .free_mask       (free_mask),
+      .pkt_table       (pkt_table),
+      .release_valid   (release_valid),
+      .release_slot    (release_slot),
+      .kill_gnt        (kill_gnt),
+      .kill_valid      (kill_valid),
+      .kill_idx        (kill_idx),
+      .kill_first_psn  (kill_first_psn),
+      .kill_psn        (kill_psn),
+      .kill_status     (kill_status),
+      .kill_pin        (kill_pin),
+      .seg_open        (seg_open),
+      .xlate_busy      (xlate_busy),
+      .slot_ready      (slot_ready)
   );
 
   qh_tx_stage u_stage (

@@ -13,6 +13,7 @@ package qh_tx_pkg;
   localparam int unsigned NCHUNK_W = 5;
   localparam int unsigned WORD_W = 6;
   localparam int unsigned PAIR_W = WORD_W - 1;
+  localparam int unsigned RESEND_CHUNKS = 4;
   localparam int unsigned STAGE_WORDS = STAGE_BYTES / AXI_BEAT_BYTES;
   localparam int unsigned BANK_WORDS = STAGE_WORDS / 2;
   localparam int unsigned BANK_AW = 9;
@@ -29,6 +30,12 @@ package qh_tx_pkg;
 
   // Gap before a refused message start or admission is asked again
   localparam int unsigned RETRY_GAP = 32;
+
+  // Messages open in the intake, and admission requests between load and answer
+  localparam int unsigned MSGS = 8;
+  localparam int unsigned MSG_W = 3;
+  localparam int unsigned ADM_DEPTH = 4;
+  localparam int unsigned ADM_CNT_W = 3;
 
   // Everything known about one packet once it is admitted
   typedef struct packed {
@@ -54,6 +61,32 @@ package qh_tx_pkg;
     logic                 is_inline;
     logic [AXI_AW-1:0]    inline_addr;
   } qh_tx_pkt_t;
+
+  // One work item as the intake keeps it
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [CONN_W-1:0]    conn;
+    logic [WQE_IDX_W-1:0] wqe_index;
+    logic [7:0]           opcode;
+    logic [MSG_LEN_W-1:0] length;
+    logic [CQ_W-1:0]      scq;
+    logic [63:0]          wr_id;
+    logic [KEY_W-1:0]     rkey;
+    logic [KEY_W-1:0]     lkey;
+    logic [ROFF_W-1:0]    roffset;
+    logic [ROFF_W-1:0]    loffset;
+    logic [31:0]          imm;
+    logic [PD_W-1:0]      pd;
+    logic [NODE_W-1:0]    peer_node;
+    logic [CONN_W-1:0]    peer_conn;
+    logic                 sprayed;
+    logic [PATH_W-1:0]    path;
+    logic                 is_inline;
+    logic [AXI_AW-1:0]    inline_addr;
+    logic                 invalid;
+    logic [3:0]           payload_log2;
+    logic [15:0]          npkts;
+  } qh_tx_msg_t;
 
   // Context fields a resend needs, kept per cache entry
   typedef struct packed {

@@ -1,7 +1,8 @@
-// Work intake for qh_tx. We take one work item at a time, reserve its PSNs with qh_rel, then ask
-// admission for each packet and hand the admitted packet to the slot table. WRITE and WRITE_NOTIFY
-// are cut at 2^max_payload_log2 bytes. Any other opcode, or a write whose offsets or packet count
-// do not fit the header, still takes one PSN and is completed with CQE_INVALID through lerr.
+// Work intake for qh_tx. Up to four work items are open at once. Message starts go to qh_rel one
+// at a time, oldest first, and a refused start waits 32 cycles while the items behind it move on.
+// Admission requests are pipelined one per cycle over the started messages, oldest first, and an
+// admitted packet goes straight into the slot table. A refused admission rewinds its message to
+// the refused PSN, and the answers already in flight for that message are dropped.
 module qh_tx_seg
   import qh_pkg::*;
   import qh_tx_pkg::*;
@@ -40,83 +41,141 @@ module qh_tx_seg
     input  logic                 adm_resp_ok,
 
     // Slot table
-    input  logic       slot_free_any,
-    input  logic       hold,
-    output logic       emit_valid,
-    output qh_tx_pkt_t emit_pkt,
-    output logic       reserving,
+    input  logic       [     SLOT_W:0] slot_free_count,
+    input  logic                       slot_taken,
+    output logic                       emit_valid,
+    output qh_tx_pkt_t                 emit_pkt,
+    output logic       [ADM_CNT_W-1:0] slots_promised,
 
     // Message kill from the error path
     input  logic                 kill_valid,
     input  logic [CTX_IDX_W-1:0] kill_idx,
     input  logic [    PSN_W-1:0] kill_first_psn,
-    output logic                 open,
-    output logic [CTX_IDX_W-1:0] open_idx,
-    output logic [    PSN_W-1:0] open_first_psn,
+    output logic                 kill_open,
 
     // Invalid work item: lerr and pin release together
     output logic                 inv_req,
     input  logic                 inv_gnt,
     output logic [CTX_IDX_W-1:0] inv_idx,
-    output logic [    PSN_W-1:0] inv_psn
+    output logic [    PSN_W-1:0] inv_psn,
+
+    // For the checker
+    output logic [MSG_W:0] open_count
 );
 
   typedef enum logic [2:0] {
-    SEG_IDLE,
-    SEG_MSG,
-    SEG_MSG_WAIT,
-    SEG_PKT,
-    SEG_ADM_WAIT,
-    SEG_EMIT,
-    SEG_BACKOFF,
-    SEG_INVALID
-  } seg_state_e;
+    M_FREE,
+    M_START,
+    M_STARTING,
+    M_WAIT,
+    M_WALK,
+    M_INVALID
+  } msg_state_e;
+
+  typedef struct packed {
+    logic [MSG_W-1:0]     entry;
+    logic [1:0]           gen;
+    logic [15:0]          left;
+    logic [MSG_LEN_W-1:0] offset;
+    qh_tx_pkt_t           pkt;
+  } adm_req_t;
 
   localparam int unsigned GAP_W = $clog2(RETRY_GAP + 1);
 
-  seg_state_e state;
-  logic [GAP_W-1:0] gap_count;
-  logic backoff_msg;
-  logic abort;
+  msg_state_e state[MSGS];
+  qh_tx_msg_t msg[MSGS];
+  logic [PSN_W-1:0] first_psn[MSGS];
+  logic [PSN_W-1:0] next_psn[MSGS];
+  logic [15:0] next_left[MSGS];
+  logic [MSG_LEN_W-1:0] next_off[MSGS];
+  logic [15:0] emit_left[MSGS];
+  logic [GAP_W-1:0] gap[MSGS];
+  logic [1:0] gen[MSGS];
+  logic [ADM_CNT_W-1:0] inflight[MSGS];
+  logic [MSGS-1:0] abort;
+  logic [MSGS-1:0][MSGS-1:0] older;
+  logic [MSGS-1:0][MSGS-1:0] same_conn;
 
-  // Work item fields kept for the message
-  logic [CTX_IDX_W-1:0] idx;
-  logic [CONN_W-1:0] conn;
-  logic [WQE_IDX_W-1:0] wqe_index;
-  logic [7:0] opcode;
-  logic [MSG_LEN_W-1:0] length;
-  logic [CQ_W-1:0] scq;
-  logic [63:0] wr_id;
-  logic [KEY_W-1:0] rkey;
-  logic [KEY_W-1:0] lkey;
-  logic [ROFF_W-1:0] roffset;
-  logic [ROFF_W-1:0] loffset;
-  logic [31:0] imm;
-  logic [PD_W-1:0] pd;
-  logic [NODE_W-1:0] peer_node;
-  logic [CONN_W-1:0] peer_conn;
-  logic sprayed;
-  logic [PATH_W-1:0] path;
-  logic is_inline;
-  logic [AXI_AW-1:0] inline_addr;
-  logic invalid;
-  logic [3:0] payload_log2;
-  logic [15:0] npkts;
+  function automatic logic [MSGS-1:0] oldest_msg(input logic [MSGS-1:0] req,
+                                                 input logic [MSGS-1:0][MSGS-1:0] age);
+    logic [MSGS-1:0] pick;
+    for (int i = 0; i < MSGS; i++) begin
+      logic blocked;
+      blocked = 1'b0;
+      for (int j = 0; j < MSGS; j++) begin
+        if (j != i && req[j] && age[j][i]) blocked = 1'b1;
+      end
+      pick[i] = req[i] && !blocked;
+    end
+    return pick;
+  endfunction
 
-  // Packet walk
-  logic [PSN_W-1:0] first_psn;
-  logic [PSN_W-1:0] psn;
-  logic [15:0] pkts_left;
-  logic [MSG_LEN_W-1:0] offset;
-  qh_tx_pkt_t next_pkt;
+  function automatic logic [MSG_W-1:0] msg_index(input logic [MSGS-1:0] onehot);
+    logic [MSG_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < MSGS; i++) begin
+      if (onehot[i]) index = index | MSG_W'(i);
+    end
+    return index;
+  endfunction
 
-  // Checks on a new item
+  // Entry vectors
+  logic [MSGS-1:0] free_vec;
+  logic [MSGS-1:0] unstarted_vec;
+  logic [MSGS-1:0] loading_vec;
+  logic [MSGS-1:0] start_vec;
+  logic [MSGS-1:0] walk_vec;
+  logic [MSGS-1:0] invalid_vec;
+  logic [MSGS-1:0] open_vec;
+  logic [MSGS-1:0] kill_hit;
+
+  always_comb begin
+    for (int e = 0; e < MSGS; e++) begin
+      free_vec[e] = (state[e] == M_FREE);
+      unstarted_vec[e] = (state[e] == M_START) || (state[e] == M_STARTING) || (state[e] == M_WAIT);
+      open_vec[e] = (state[e] == M_WALK) && !abort[e];
+      loading_vec[e] = unstarted_vec[e] || (open_vec[e] && (next_left[e] != '0));
+      invalid_vec[e] = (state[e] == M_INVALID);
+      kill_hit[e] = open_vec[e] && (msg[e].idx == kill_idx) && (first_psn[e] == kill_first_psn);
+    end
+  end
+
+  // Messages of one connection start and load their packets in work order
+  always_comb begin
+    for (int e = 0; e < MSGS; e++) begin
+      start_vec[e] = (state[e] == M_START) && ((same_conn[e] & unstarted_vec) == '0);
+      walk_vec[e] = open_vec[e] && (next_left[e] != '0) && (gap[e] == '0) &&
+          ((same_conn[e] & loading_vec) == '0);
+    end
+  end
+
+  assign kill_open = |kill_hit;
+
+  always_comb begin
+    open_count = '0;
+    for (int e = 0; e < MSGS; e++) open_count = open_count + (MSG_W + 1)'(!free_vec[e]);
+  end
+
+  // Intake of a work item
+  logic [MSG_W-1:0] fill_entry;
+  logic fill;
   logic [3:0] item_log2;
   logic [MSG_LEN_W:0] item_npkts;
   logic item_op_ok;
   logic item_invalid;
   logic [WQE_IDX_W-1:0] data_slot;
   logic [31:0] sq_mask;
+  qh_tx_msg_t item;
+
+  always_comb begin
+    fill_entry = '0;
+    for (int e = MSGS - 1; e >= 0; e--) begin
+      if (free_vec[e]) fill_entry = MSG_W'(e);
+    end
+  end
+
+  assign work_ready = (|free_vec) && running && rst_n;
+  assign fill = work_valid && work_ready;
 
   always_comb begin
     item_log2 = max_payload_log2;
@@ -134,185 +193,290 @@ module qh_tx_seg
   assign sq_mask = (32'd1 << work_item.ro.sq_log2) - 1'b1;
   assign data_slot = WQE_IDX_W'((32'(work_item.wqe_index) + 1) & sq_mask);
 
-  assign work_ready = (state == SEG_IDLE) && running && rst_n;
+  always_comb begin
+    item.idx = work_item.idx;
+    item.conn = work_item.conn;
+    item.wqe_index = work_item.wqe_index;
+    item.opcode = work_item.wqe.opcode;
+    item.length = work_item.wqe.length;
+    item.scq = work_item.ro.scq;
+    item.wr_id = work_item.wqe.wr_id;
+    item.rkey = work_item.wqe.rkey;
+    item.lkey = work_item.wqe.lkey;
+    item.roffset = work_item.wqe.roffset[ROFF_W-1:0];
+    item.loffset = work_item.wqe.loffset[ROFF_W-1:0];
+    item.imm = work_item.wqe.imm;
+    item.pd = work_item.ro.pd;
+    item.peer_node = work_item.ro.peer_node;
+    item.peer_conn = work_item.ro.peer_conn;
+    item.sprayed = work_item.ro.sprayed;
+    item.path = work_item.ro.path;
+    item.is_inline = work_item.wqe.inline_data;
+    item.inline_addr = work_item.ro.sq_base + AXI_AW'({data_slot, 6'b0});
+    item.invalid = item_invalid;
+    item.payload_log2 = item_log2;
+    item.npkts = item_invalid ? 16'd1 : 16'(item_npkts);
+  end
 
-  // Next packet of the walk
+  // Message start, one in flight
+  logic msg_wait;
+  logic [MSG_W-1:0] msg_entry;
+  logic [MSGS-1:0] start_pick;
+  logic start_load;
+
+  assign start_pick = oldest_msg(start_vec, older);
+  assign start_load = (|start_vec) && !msg_valid && (!msg_wait || msg_resp_valid);
+
+  assign msg_idx = msg[msg_entry].idx;
+  assign msg_conn = msg[msg_entry].conn;
+  assign msg_opcode = msg[msg_entry].opcode;
+  assign msg_wqe_index = msg[msg_entry].wqe_index;
+  assign msg_npkts = msg[msg_entry].npkts;
+  assign msg_length = msg[msg_entry].length;
+  assign msg_cq = msg[msg_entry].scq;
+  assign msg_wr_id = msg[msg_entry].wr_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      msg_valid <= 1'b0;
+      msg_wait  <= 1'b0;
+      msg_entry <= '0;
+    end else begin
+      if (msg_valid && msg_ready) begin
+        msg_valid <= 1'b0;
+        msg_wait  <= 1'b1;
+      end else if (msg_resp_valid) begin
+        msg_wait <= 1'b0;
+      end
+      if (start_load) begin
+        msg_valid <= 1'b1;
+        msg_entry <= msg_index(start_pick);
+      end
+    end
+  end
+
+  // Admission requests
+  logic [MSGS-1:0] walk_pick;
+  logic [MSG_W-1:0] walk_entry;
+  logic [ADM_CNT_W-1:0] adm_count;
+  logic adm_load;
+  logic adm_accept;
+  adm_req_t adm_req;
+  adm_req_t adm_next;
+
+  assign walk_pick = oldest_msg(walk_vec, older);
+  assign walk_entry = msg_index(walk_pick);
+  assign adm_accept = adm_valid && adm_ready;
+  assign adm_load = (|walk_vec) && (!adm_valid || adm_ready) && running &&
+      (adm_count < ADM_CNT_W'(ADM_DEPTH)) &&
+      ((SLOT_W + 1)'(adm_count) + (SLOT_W + 1)'(slot_taken) < slot_free_count);
+  assign slots_promised = adm_count;
+
   always_comb begin
     logic [MSG_LEN_W-1:0] remaining;
     logic [MSG_LEN_W-1:0] payload;
-    remaining = length - offset;
-    payload = MSG_LEN_W'(1) << payload_log2;
-    next_pkt = '0;
-    next_pkt.notify = (opcode == WQE_WRITE_NOTIFY);
-    next_pkt.first = (psn == first_psn);
-    next_pkt.last = (pkts_left == 16'd1);
-    next_pkt.psn = psn;
-    next_pkt.first_psn = first_psn;
-    next_pkt.len = (remaining > payload) ? PLEN_W'(payload) : PLEN_W'(remaining);
-    next_pkt.rkey = rkey;
-    next_pkt.roffset = roffset + ROFF_W'(offset);
-    next_pkt.imm = imm;
-    next_pkt.idx = idx;
-    next_pkt.conn = conn;
-    next_pkt.peer_node = peer_node;
-    next_pkt.peer_conn = peer_conn;
-    next_pkt.sprayed = sprayed;
-    next_pkt.path = path;
-    next_pkt.lkey = lkey;
-    next_pkt.pd = pd;
-    next_pkt.loffset = loffset + ROFF_W'(offset);
-    next_pkt.is_inline = is_inline;
-    next_pkt.inline_addr = inline_addr;
+    remaining = msg[walk_entry].length - next_off[walk_entry];
+    payload = MSG_LEN_W'(1) << msg[walk_entry].payload_log2;
+    adm_next = '0;
+    adm_next.entry = walk_entry;
+    adm_next.gen = gen[walk_entry];
+    adm_next.left = next_left[walk_entry];
+    adm_next.offset = next_off[walk_entry];
+    adm_next.pkt.notify = (msg[walk_entry].opcode == WQE_WRITE_NOTIFY);
+    adm_next.pkt.first = (next_psn[walk_entry] == first_psn[walk_entry]);
+    adm_next.pkt.last = (next_left[walk_entry] == 16'd1);
+    adm_next.pkt.psn = next_psn[walk_entry];
+    adm_next.pkt.first_psn = first_psn[walk_entry];
+    adm_next.pkt.len = (remaining > payload) ? PLEN_W'(payload) : PLEN_W'(remaining);
+    adm_next.pkt.rkey = msg[walk_entry].rkey;
+    adm_next.pkt.roffset = msg[walk_entry].roffset + ROFF_W'(next_off[walk_entry]);
+    adm_next.pkt.imm = msg[walk_entry].imm;
+    adm_next.pkt.idx = msg[walk_entry].idx;
+    adm_next.pkt.conn = msg[walk_entry].conn;
+    adm_next.pkt.peer_node = msg[walk_entry].peer_node;
+    adm_next.pkt.peer_conn = msg[walk_entry].peer_conn;
+    adm_next.pkt.sprayed = msg[walk_entry].sprayed;
+    adm_next.pkt.path = msg[walk_entry].path;
+    adm_next.pkt.lkey = msg[walk_entry].lkey;
+    adm_next.pkt.pd = msg[walk_entry].pd;
+    adm_next.pkt.loffset = msg[walk_entry].loffset + ROFF_W'(next_off[walk_entry]);
+    adm_next.pkt.is_inline = msg[walk_entry].is_inline;
+    adm_next.pkt.inline_addr = msg[walk_entry].inline_addr;
   end
 
-  // Requests towards qh_rel
-  assign msg_valid = (state == SEG_MSG);
-  assign msg_idx = idx;
-  assign msg_conn = conn;
-  assign msg_opcode = opcode;
-  assign msg_wqe_index = wqe_index;
-  assign msg_npkts = invalid ? 16'd1 : npkts;
-  assign msg_length = length;
-  assign msg_cq = scq;
-  assign msg_wr_id = wr_id;
+  assign adm_idx = adm_req.pkt.idx;
+  assign adm_psn = adm_req.pkt.psn;
 
-  assign adm_valid = (state == SEG_PKT) && slot_free_any;
-  assign adm_idx = idx;
-  assign adm_psn = psn;
-
-  assign emit_valid = (state == SEG_EMIT) && !abort && !hold;
-
-  // From the admission request on, one free slot is kept for the packet being admitted
-  assign reserving = adm_valid || (state == SEG_ADM_WAIT) || (state == SEG_EMIT);
-
-  assign open = (state == SEG_PKT) || (state == SEG_ADM_WAIT) || (state == SEG_EMIT) ||
-      ((state == SEG_BACKOFF) && !backoff_msg);
-  assign open_idx = idx;
-  assign open_first_psn = first_psn;
-
-  assign inv_req = (state == SEG_INVALID);
-  assign inv_idx = idx;
-  assign inv_psn = first_psn;
-
-  // Item capture
   always_ff @(posedge clk) begin
-    if (work_valid && work_ready) begin
-      idx <= work_item.idx;
-      conn <= work_item.conn;
-      wqe_index <= work_item.wqe_index;
-      opcode <= work_item.wqe.opcode;
-      length <= work_item.wqe.length;
-      scq <= work_item.ro.scq;
-      wr_id <= work_item.wqe.wr_id;
-      rkey <= work_item.wqe.rkey;
-      lkey <= work_item.wqe.lkey;
-      roffset <= work_item.wqe.roffset[ROFF_W-1:0];
-      loffset <= work_item.wqe.loffset[ROFF_W-1:0];
-      imm <= work_item.wqe.imm;
-      pd <= work_item.ro.pd;
-      peer_node <= work_item.ro.peer_node;
-      peer_conn <= work_item.ro.peer_conn;
-      sprayed <= work_item.ro.sprayed;
-      path <= work_item.ro.path;
-      is_inline <= work_item.wqe.inline_data;
-      inline_addr <= work_item.ro.sq_base + AXI_AW'({data_slot, 6'b0});
-      invalid <= item_invalid;
-      payload_log2 <= item_log2;
-      npkts <= item_invalid ? 16'd1 : 16'(item_npkts);
+    if (!rst_n) adm_valid <= 1'b0;
+    else if (adm_load) adm_valid <= 1'b1;
+    else if (adm_ready) adm_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (adm_load) adm_req <= adm_next;
+  end
+
+  // Requests waiting for their answers, which come back in request order
+  adm_req_t answer;
+  logic answer_drop;
+  logic [MSG_W-1:0] answer_entry;
+  // Bounded by adm_count, and every answer has its request here, so these go unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic answer_valid;
+  logic [ADM_CNT_W-1:0] answer_level;
+  logic answer_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  qh_fifo #(
+      .WIDTH($bits(adm_req_t)),
+      .DEPTH(ADM_DEPTH)
+  ) u_answer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (adm_accept),
+      .in_ready (answer_room),
+      .in_data  (adm_req),
+      .out_valid(answer_valid),
+      .out_ready(adm_resp_valid),
+      .out_data (answer),
+      .count    (answer_level)
+  );
+
+  assign answer_entry = answer.entry;
+  assign answer_drop = abort[answer_entry] || (kill_valid && kill_hit[answer_entry]) ||
+      (answer.gen != gen[answer_entry]);
+  assign emit_valid = adm_resp_valid && adm_resp_ok && !answer_drop;
+  assign emit_pkt = answer.pkt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) adm_count <= '0;
+    else adm_count <= adm_count + ADM_CNT_W'(adm_load) - ADM_CNT_W'(adm_resp_valid);
+  end
+
+  // Invalid work items leave one at a time
+  logic [MSG_W-1:0] inv_entry;
+
+  always_comb begin
+    inv_entry = '0;
+    for (int e = MSGS - 1; e >= 0; e--) begin
+      if (invalid_vec[e]) inv_entry = MSG_W'(e);
     end
   end
 
-  // Walk state
+  assign inv_req = |invalid_vec;
+  assign inv_idx = msg[inv_entry].idx;
+  assign inv_psn = first_psn[inv_entry];
+
+  // Age and connection matrices
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= SEG_IDLE;
-      gap_count <= '0;
-      backoff_msg <= 1'b0;
-      abort <= 1'b0;
-      first_psn <= '0;
-      psn <= '0;
-      pkts_left <= '0;
-      offset <= '0;
-    end else begin
-      if (kill_valid && open && (kill_idx == idx) && (kill_first_psn == first_psn)) abort <= 1'b1;
-
-      unique case (state)
-        SEG_IDLE: begin
-          abort <= 1'b0;
-          if (work_valid && work_ready) state <= SEG_MSG;
-        end
-
-        SEG_MSG: begin
-          if (msg_ready) state <= SEG_MSG_WAIT;
-        end
-
-        SEG_MSG_WAIT: begin
-          if (msg_resp_valid) begin
-            if (msg_resp_ok) begin
-              first_psn <= msg_resp_psn;
-              psn <= msg_resp_psn;
-              pkts_left <= npkts;
-              offset <= '0;
-              state <= invalid ? SEG_INVALID : SEG_PKT;
-            end else begin
-              gap_count <= GAP_W'(RETRY_GAP);
-              backoff_msg <= 1'b1;
-              state <= SEG_BACKOFF;
-            end
-          end
-        end
-
-        SEG_PKT: begin
-          if (adm_ready && adm_valid) state <= SEG_ADM_WAIT;
-        end
-
-        SEG_ADM_WAIT: begin
-          if (adm_resp_valid) begin
-            if (abort) begin
-              state <= SEG_IDLE;
-            end else if (adm_resp_ok) begin
-              state <= SEG_EMIT;
-            end else begin
-              gap_count <= GAP_W'(RETRY_GAP);
-              backoff_msg <= 1'b0;
-              state <= SEG_BACKOFF;
-            end
-          end
-        end
-
-        SEG_EMIT: begin
-          if (abort) begin
-            state <= SEG_IDLE;
-          end else if (!hold) begin
-            psn <= psn + 1'b1;
-            pkts_left <= pkts_left - 1'b1;
-            offset <= offset + (MSG_LEN_W'(1) << payload_log2);
-            state <= (pkts_left == 16'd1) ? SEG_IDLE : SEG_PKT;
-          end
-        end
-
-        SEG_BACKOFF: begin
-          if (abort && !backoff_msg) begin
-            state <= SEG_IDLE;
-          end else if (gap_count == '0) begin
-            state <= backoff_msg ? SEG_MSG : SEG_PKT;
-          end else begin
-            gap_count <= gap_count - 1'b1;
-          end
-        end
-
-        SEG_INVALID: begin
-          if (inv_gnt) state <= SEG_IDLE;
-        end
-
-        default: state <= SEG_IDLE;
-      endcase
+      older <= '0;
+      same_conn <= '0;
+    end else if (fill) begin
+      for (int j = 0; j < MSGS; j++) begin
+        older[fill_entry][j] <= 1'b0;
+        if (j != 32'(fill_entry)) older[j][fill_entry] <= 1'b1;
+        same_conn[fill_entry][j] <= !free_vec[j] && (msg[j].idx == work_item.idx) &&
+            (j != 32'(fill_entry));
+        same_conn[j][fill_entry] <= 1'b0;
+      end
     end
   end
 
-  // Descriptor handed to the slot table
   always_ff @(posedge clk) begin
-    if ((state == SEG_PKT) && adm_valid && adm_ready) emit_pkt <= next_pkt;
+    if (fill) msg[fill_entry] <= item;
+  end
+
+  // Per-entry state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < MSGS; e++) begin
+        state[e] <= M_FREE;
+        gap[e] <= '0;
+        gen[e] <= '0;
+        inflight[e] <= '0;
+        first_psn[e] <= '0;
+        next_psn[e] <= '0;
+        next_left[e] <= '0;
+        next_off[e] <= '0;
+        emit_left[e] <= '0;
+      end
+      abort <= '0;
+    end else begin
+      for (int e = 0; e < MSGS; e++) begin
+        logic is_msg_resp;
+        logic is_load;
+        logic is_answer;
+        logic [ADM_CNT_W-1:0] inflight_next;
+        is_msg_resp = msg_resp_valid && (32'(msg_entry) == e);
+        is_load = adm_load && (32'(walk_entry) == e);
+        is_answer = adm_resp_valid && (32'(answer_entry) == e);
+        inflight_next = inflight[e] + ADM_CNT_W'(is_load) - ADM_CNT_W'(is_answer);
+        inflight[e] <= inflight_next;
+
+        if (gap[e] != '0) gap[e] <= gap[e] - 1'b1;
+        if (kill_valid && kill_hit[e]) abort[e] <= 1'b1;
+
+        // Packet walk
+        if (is_load) begin
+          next_psn[e]  <= next_psn[e] + 1'b1;
+          next_left[e] <= next_left[e] - 1'b1;
+          next_off[e]  <= next_off[e] + (MSG_LEN_W'(1) << msg[e].payload_log2);
+        end
+        if (is_answer && !answer_drop && !adm_resp_ok) begin
+          next_psn[e] <= answer.pkt.psn;
+          next_left[e] <= answer.left;
+          next_off[e] <= answer.offset;
+          gap[e] <= GAP_W'(RETRY_GAP);
+          gen[e] <= gen[e] + 1'b1;
+        end
+
+        unique case (state[e])
+          M_FREE: begin
+            if (fill && (32'(fill_entry) == e)) begin
+              state[e] <= M_START;
+              abort[e] <= 1'b0;
+              gap[e]   <= '0;
+            end
+          end
+          M_START: begin
+            if (start_load && start_pick[e]) state[e] <= M_STARTING;
+          end
+          M_STARTING: begin
+            if (is_msg_resp) begin
+              if (msg_resp_ok) begin
+                first_psn[e] <= msg_resp_psn;
+                next_psn[e] <= msg_resp_psn;
+                next_left[e] <= msg[e].npkts;
+                next_off[e] <= '0;
+                emit_left[e] <= msg[e].npkts;
+                state[e] <= msg[e].invalid ? M_INVALID : M_WALK;
+              end else begin
+                gap[e]   <= GAP_W'(RETRY_GAP);
+                state[e] <= M_WAIT;
+              end
+            end
+          end
+          M_WAIT: begin
+            if (gap[e] == '0) state[e] <= M_START;
+          end
+          M_WALK: begin
+            if (is_answer && emit_valid) begin
+              emit_left[e] <= emit_left[e] - 1'b1;
+              if (emit_left[e] == 16'd1) state[e] <= M_FREE;
+            end
+            if ((abort[e] || (kill_valid && kill_hit[e])) && (inflight_next == '0)) begin
+              state[e] <= M_FREE;
+            end
+          end
+          M_INVALID: begin
+            if (inv_gnt && (32'(inv_entry) == e)) state[e] <= M_FREE;
+          end
+          default: state[e] <= M_FREE;
+        endcase
+      end
+    end
   end
 
 endmodule

@@ -13,10 +13,9 @@ module qh_tx_slots
     input logic [N_PATHS-1:0] path_enable,
 
     // Fill from the segmenter
-    input  logic       emit_valid,
-    input  qh_tx_pkt_t emit_pkt,
-    output logic       slot_free_any,
-    output logic       slot_free_two,
+    input  logic                  emit_valid,
+    input  qh_tx_pkt_t            emit_pkt,
+    output logic       [SLOT_W:0] slot_free_count,
 
     // Chunk claim in staging
     output logic                alloc_valid,
@@ -43,9 +42,9 @@ module qh_tx_slots
     input  logic           [PLEN_W-1:0] tpt_resp_seg_len,
 
     // Segments towards the read engine
-    output logic                       seg_valid,
-    output qh_tx_seg_t                 seg_data,
-    input  logic       [SEG_CNT_W-1:0] seg_count,
+    output logic       seg_valid,
+    output qh_tx_seg_t seg_data,
+    input  logic       seg_in_ready,
 
     // Outstanding pieces: extra bursts and finished bursts
     input logic              extra_valid,
@@ -76,8 +75,6 @@ module qh_tx_slots
     output qh_cqe_status_e                 kill_status,
     output logic                           kill_pin,
     input  logic                           seg_open,
-    input  logic           [CTX_IDX_W-1:0] seg_open_idx,
-    input  logic           [    PSN_W-1:0] seg_open_first_psn,
 
     // For the checker
     output logic [SLOTS-1:0] xlate_busy,
@@ -94,7 +91,6 @@ module qh_tx_slots
   } slot_state_e;
 
   localparam int unsigned PIECE_W = 6;
-  localparam int unsigned OUT_W = 5;
 
   slot_state_e state[SLOTS];
   qh_tx_pkt_t pkt[SLOTS];
@@ -106,10 +102,12 @@ module qh_tx_slots
   logic [SLOTS-1:0] err_host;
   logic [PLEN_W-1:0] xoff[SLOTS];
   logic [PIECE_W-1:0] pieces[SLOTS];
-  logic [OUT_W-1:0] outstanding;
 
-  logic pseudo_valid;
-  qh_tx_seg_t pseudo_seg;
+  // Translated piece waiting for the slot's chunks
+  logic [SLOTS-1:0] held;
+  logic [AXI_AW-1:0] held_paddr[SLOTS];
+  logic [PLEN_W-1:0] held_off[SLOTS];
+  logic [PLEN_W-1:0] held_len[SLOTS];
 
   logic [SLOTS-1:0] xlate_busy_q;
 
@@ -129,22 +127,28 @@ module qh_tx_slots
   logic [SLOTS-1:0] rtx_vec;
   logic [SLOTS-1:0] fetching_vec;
   logic [SLOTS-1:0] behind_vec;
+  logic [SLOTS-1:0] unclaimed_vec;
+  logic [SLOTS-1:0] claim_behind;
   logic [SLOTS-1:0] fill_same;
+  logic [SLOTS-1:0] claimed_vec;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       logic [N_PATHS-1:0] paths;
       paths = pkt[i].sprayed ? path_enable : N_PATHS'(1) << pkt[i].path;
       free_vec[i] = (state[i] == SL_FREE);
-      alloc_vec[i] = (state[i] == SL_ALLOC) && !killed[i] && !queued[i];
+      alloc_vec[i] = (state[i] == SL_ALLOC) && !killed[i] && !queued[i] && !err[i] &&
+          (held[i] || (xoff[i] == pkt[i].len)) && !claim_behind[i];
+      unclaimed_vec[i] = (state[i] == SL_ALLOC) && !queued[i];
+      claimed_vec[i] = (state[i] == SL_CLAIM) || (state[i] == SL_FETCH);
       ready_vec[i] = (state[i] == SL_READY) && !killed[i];
       last_vec[i] = pkt[i].last;
-      need_vec[i] = ((state[i] == SL_CLAIM) || (state[i] == SL_FETCH)) && !killed[i] && !err[i] && !xlate_busy_q[i] &&
-          (xoff[i] != pkt[i].len);
+      need_vec[i] = ((state[i] == SL_ALLOC) || claimed_vec[i]) && !killed[i] && !err[i] &&
+          !xlate_busy_q[i] && !held[i] && (xoff[i] != pkt[i].len);
       usable_vec[i] = |(paths & usable_paths);
       drain_vec[i] = killed[i] && ((state[i] == SL_FETCH) || (state[i] == SL_READY)) &&
           !xlate_busy_q[i] && (pieces[i] == '0);
-      err_vec[i] = err[i] && !killed[i] && (state[i] == SL_FETCH);
+      err_vec[i] = err[i] && !killed[i] && ((state[i] == SL_ALLOC) || claimed_vec[i]);
       live_vec[i] = (state[i] != SL_FREE) && (state[i] != SL_LAUNCH);
       rtx_vec[i] = pkt[i].retrans;
       fetching_vec[i] = (state[i] == SL_ALLOC) || (state[i] == SL_CLAIM) || (state[i] == SL_FETCH);
@@ -153,18 +157,21 @@ module qh_tx_slots
     end
   end
 
-  // Waiting for an earlier packet of the same message
+  // Waiting for an earlier packet of the same message. Packets of one message also claim their
+  // chunks in order, because a later packet that claimed first would wait for the earlier one at
+  // launch and could hold the chunks the earlier one needs.
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      behind_vec[i] = 1'b0;
+      behind_vec[i]   = 1'b0;
+      claim_behind[i] = 1'b0;
       for (int j = 0; j < SLOTS; j++) begin
         if (same_msg[i][j] && older[j][i] && fetching_vec[j]) behind_vec[i] = 1'b1;
+        if (same_msg[i][j] && older[j][i] && unclaimed_vec[j]) claim_behind[i] = 1'b1;
       end
     end
   end
 
-  assign slot_free_any = |free_vec;
-  assign slot_free_two = ($countones(free_vec) >= 2);
+  assign slot_free_count = ($bits(slot_free_count))'($countones(free_vec));
   assign slot_ready = ready_vec;
 
   // Fill
@@ -178,49 +185,42 @@ module qh_tx_slots
   assign alloc_pick = oldest((|(alloc_vec & rtx_vec)) ? (alloc_vec & rtx_vec) : alloc_vec, older);
   assign alloc_load = (|alloc_vec) && (!alloc_valid || alloc_ready);
 
-  // Translation request, oldest first, with room for its answer in the segment FIFO
-  logic credit_ok;
+  // Translation request, oldest first. Packets are translated before they claim chunks, so a
+  // page-list walk holds no staging.
   logic treq_free;
   logic [SLOTS-1:0] xlate_cand;
   logic [SLOTS-1:0] xlate_pick;
   logic [SLOT_W-1:0] xlate_slot;
   logic xlate_load;
 
-  assign credit_ok = (32'(seg_count) + 32'(outstanding) + 32'(pseudo_valid)) < SEG_DEPTH;
   assign treq_free = !tpt_req_valid || tpt_req_ready;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      xlate_cand[i] = need_vec[i] && (pkt[i].is_inline ? !pseudo_valid : treq_free);
+      xlate_cand[i] = need_vec[i] && (pkt[i].is_inline || treq_free);
     end
   end
 
   assign xlate_pick = oldest(xlate_cand, older);
   assign xlate_slot = slot_index(xlate_pick);
-  assign xlate_load = (|xlate_cand) && credit_ok;
+  assign xlate_load = |xlate_cand;
 
-  // Translation answers and inline pseudo answers into the segment FIFO
+  // Translated pieces go to the read engine once their slot is claiming or has its chunks
   logic resp_ok;
-  logic pseudo_push;
-  logic [PLEN_W-1:0] resp_off;
+  logic [SLOTS-1:0] push_cand;
+  logic [SLOTS-1:0] push_pick;
+  logic [SLOT_W-1:0] push_slot;
 
   assign resp_ok = tpt_resp_valid && (tpt_resp_status == TPT_OK) && !killed[tpt_resp_tag];
-  assign pseudo_push = pseudo_valid && !tpt_resp_valid;
-  assign resp_off = xoff[tpt_resp_tag];
+  assign push_cand = held & claimed_vec & ~killed;
+  assign push_pick = oldest(push_cand, older);
+  assign push_slot = slot_index(push_pick);
+  assign seg_valid = (|push_cand) && seg_in_ready;
 
-  always_comb begin
-    seg_valid = 1'b0;
-    seg_data  = pseudo_seg;
-    if (resp_ok) begin
-      seg_valid = 1'b1;
-      seg_data.slot = tpt_resp_tag;
-      seg_data.pkt_off = resp_off;
-      seg_data.paddr = tpt_resp_paddr;
-      seg_data.seg_len = tpt_resp_seg_len;
-    end else if (pseudo_push && !killed[pseudo_seg.slot]) begin
-      seg_valid = 1'b1;
-    end
-  end
+  assign seg_data.slot = push_slot;
+  assign seg_data.pkt_off = held_off[push_slot];
+  assign seg_data.paddr = held_paddr[push_slot];
+  assign seg_data.seg_len = held_len[push_slot];
 
   // Launch candidate
   logic [SLOTS-1:0] launch_pick;
@@ -250,8 +250,7 @@ module qh_tx_slots
     end
   end
 
-  assign seg_match = seg_open && (seg_open_idx == kill_idx) &&
-      (seg_open_first_psn == kill_first_psn);
+  assign seg_match = seg_open;
   assign kill_pin = (|(kill_mask & last_vec & ~rtx_vec)) || seg_match;
 
   // Drain of killed slots
@@ -263,8 +262,6 @@ module qh_tx_slots
     if (!rst_n) begin
       alloc_valid   <= 1'b0;
       tpt_req_valid <= 1'b0;
-      pseudo_valid  <= 1'b0;
-      outstanding   <= '0;
     end else begin
       if (alloc_load) alloc_valid <= 1'b1;
       else if (alloc_ready) alloc_valid <= 1'b0;
@@ -272,11 +269,6 @@ module qh_tx_slots
       if (xlate_load && !pkt[xlate_slot].is_inline) tpt_req_valid <= 1'b1;
       else if (tpt_req_ready) tpt_req_valid <= 1'b0;
 
-      if (xlate_load && pkt[xlate_slot].is_inline) pseudo_valid <= 1'b1;
-      else if (pseudo_push) pseudo_valid <= 1'b0;
-
-      outstanding <= outstanding + OUT_W'(xlate_load && !pkt[xlate_slot].is_inline) -
-          OUT_W'(tpt_resp_valid);
     end
   end
 
@@ -294,11 +286,17 @@ module qh_tx_slots
       tpt_req_offset <= pkt[xlate_slot].loffset + ROFF_W'(xoff[xlate_slot]);
       tpt_req_len <= pkt[xlate_slot].len - xoff[xlate_slot];
     end
-    if (xlate_load && pkt[xlate_slot].is_inline) begin
-      pseudo_seg.slot <= xlate_slot;
-      pseudo_seg.pkt_off <= '0;
-      pseudo_seg.paddr <= pkt[xlate_slot].inline_addr;
-      pseudo_seg.seg_len <= pkt[xlate_slot].len;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (resp_ok && (32'(tpt_resp_tag) == i)) begin
+        held_paddr[i] <= tpt_resp_paddr;
+        held_off[i]   <= xoff[i];
+        held_len[i]   <= tpt_resp_seg_len;
+      end
+      if (xlate_load && pkt[i].is_inline && (32'(xlate_slot) == i)) begin
+        held_paddr[i] <= pkt[i].inline_addr;
+        held_off[i]   <= '0;
+        held_len[i]   <= pkt[i].len;
+      end
     end
   end
 
@@ -335,23 +333,27 @@ module qh_tx_slots
       err <= '0;
       err_host <= '0;
       xlate_busy_q <= '0;
+      held <= '0;
     end else begin
       for (int i = 0; i < SLOTS; i++) begin
         logic is_resp;
-        logic is_pseudo;
+        logic is_inline;
+        logic is_push;
         is_resp   = tpt_resp_valid && (32'(tpt_resp_tag) == i);
-        is_pseudo = pseudo_push && (32'(pseudo_seg.slot) == i);
+        is_inline = xlate_load && pkt[i].is_inline && (32'(xlate_slot) == i);
+        is_push   = seg_valid && (32'(push_slot) == i);
 
         // Pieces in flight
-        pieces[i] <= pieces[i] + PIECE_W'(resp_ok && is_resp) +
-            PIECE_W'(is_pseudo && !killed[i]) + PIECE_W'(extra_valid && (32'(extra_slot) == i)) -
+        pieces[i] <= pieces[i] + PIECE_W'(is_push) + PIECE_W'(extra_valid && (32'(extra_slot) == i)) -
             PIECE_W'(done_valid && (32'(done_slot) == i));
 
         // Translation progress
-        if (xlate_load && (32'(xlate_slot) == i)) xlate_busy_q[i] <= 1'b1;
-        if (is_resp || is_pseudo) xlate_busy_q[i] <= 1'b0;
+        if (xlate_load && !pkt[i].is_inline && (32'(xlate_slot) == i)) xlate_busy_q[i] <= 1'b1;
+        if (is_resp) xlate_busy_q[i] <= 1'b0;
         if (resp_ok && is_resp) xoff[i] <= xoff[i] + tpt_resp_seg_len;
-        if (is_pseudo) xoff[i] <= pkt[i].len;
+        if (is_inline) xoff[i] <= pkt[i].len;
+        if ((resp_ok && is_resp) || is_inline) held[i] <= 1'b1;
+        if (is_push) held[i] <= 1'b0;
 
         // Errors
         if (is_resp && (tpt_resp_status != TPT_OK) && !err[i]) begin
@@ -379,13 +381,12 @@ module qh_tx_slots
               xoff[i] <= '0;
               pieces[i] <= '0;
               xlate_busy_q[i] <= 1'b0;
+              held[i] <= 1'b0;
             end
           end
           SL_ALLOC: begin
-            // Translation starts only once staging has taken the claim, so no burst can run
-            // ahead of its chunks
             if (alloc_valid && alloc_ready && (32'(alloc_slot) == i)) state[i] <= SL_CLAIM;
-            else if (killed[i] && !queued[i]) state[i] <= SL_FREE;
+            else if (killed[i] && !queued[i] && !xlate_busy_q[i]) state[i] <= SL_FREE;
           end
           SL_CLAIM: begin
             if (claim_done && (32'(claim_done_slot) == i)) state[i] <= SL_FETCH;
@@ -393,8 +394,8 @@ module qh_tx_slots
           SL_FETCH: begin
             if (drain_vec[i] && (32'(release_slot) == i)) begin
               state[i] <= SL_FREE;
-            end else if (!killed[i] && !err[i] && !xlate_busy_q[i] && (pieces[i] == '0) &&
-                         (xoff[i] == pkt[i].len)) begin
+            end else if (!killed[i] && !err[i] && !xlate_busy_q[i] && !held[i] &&
+                         (pieces[i] == '0) && (xoff[i] == pkt[i].len)) begin
               state[i] <= SL_READY;
             end
           end

@@ -69,6 +69,7 @@ module qh_tx_stage
     if (payload_log2 < 4'd8) payload_log2 = 4'd8;
     if (payload_log2 > 4'd12) payload_log2 = 4'd12;
     reserve = CHUNK_W'(1) << (payload_log2 - 4'd8);
+    if (reserve > CHUNK_W'(RESEND_CHUNKS)) reserve = CHUNK_W'(RESEND_CHUNKS);
   end
 
   // Claiming one chunk at a time cannot deadlock, because only the packet being claimed can hold

@@ -68,23 +68,26 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 131.0 Gb/s | `make test`, test `throughput` seed 71 |
-| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 121.9 Gb/s (no packet happened to be dropped in this run) | `make test`, test `loss_throughput` seed 81 |
+| Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 177.3 Gb/s | `make test`, test `throughput` seed 71 |
+| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 177.9 Gb/s (no packet happened to be dropped in this run) | `make test`, test `loss_throughput` seed 81 |
 | Packets resent over packets lost | at most 2 | 58 resent for 6 lost (5 dropped, 1 corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
 | On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
 ## Known issues
 
-- Write throughput is 131.0 Gb/s against the 190 Gb/s target, and 121.9 Gb/s against 150 Gb/s in
-  the loss test (`make test`, tests `throughput` and `loss_throughput`, listed in
-  `dv/tests/cases/known_fail.list`). Two attempts did not close it: lowering ACK_COUNT, blocking a
-  connection at qh_sq while its message table is deep, and, on a copy, 40 KB of staging all left the
-  figure within a few Gb/s. A probe of the sending instance shows its links idle 30 to 45 % of the
-  time with no packet ready, its payload read channel 64 % busy, and qh_tx refusing qh_sq's work
-  items in 86 % of cycles, so the limit is qh_tx's in-order intake (one work item at a time through
-  message start, admission and translation, with a page-list walk now and then), not the links or
-  the host.
+- Write throughput is 177.3 Gb/s against the 190 Gb/s target (`make test`, test `throughput`,
+  listed in `dv/tests/cases/known_fail.list`). Between cycles 8,192 and 24,576 after the first
+  packet the sending instance keeps each link busy 94 to 95 % of the cycles, about 191 Gb/s of
+  payload. The idle cycles of a link there split into 1.9 % in the launch pipeline between two
+  frames, 1.8 % with no packet ready, 0.7 % waiting for credit and 0.5 % inside a frame waiting
+  for staging data. Most of the gap is lost at the start. In the first 8,192 cycles the links are
+  busy 71 to 76 %, and path 0 spends 1,120 of them with no packet in the slot table at all. That
+  cause has not been broken down further.
+- `random_stream` seeds 11 and 12 fail one statistics check at the receiving instance: RX_PKT,
+  DROP_BUSY and DROP_DUP add up to one more than the data frames the fabric delivered (730 for
+  729, and 208 for 207). Every payload and completion check of these runs passes. The cause has
+  not been found.
 - The loss test happened to drop no packet with its seed. Loss recovery is exercised by
   `random_stream` seed 13 with 3,000 drops per million, which passes, but it resends 58 packets
   for 6 lost, far above the 2 to 1 target, because only the timer recovers a loss and every
