@@ -1,5 +1,5 @@
-// Transmit unit. Work items are cut into packets, each admitted by qh_rel, given staging chunks,
-// translated by qh_tpt and read from host memory at any alignment into staging. A packet is ready
+// Transmit unit. Work items are cut into packets, each admitted by qh_rel, translated by qh_tpt,
+// given staging chunks and read from host memory at any alignment into staging. A packet is ready
 // once all of its bytes are in, and ready packets leave oldest first on whichever path qh_link
 // grants, with the header built after qh_rel's chain answer and a CRC-32 trailer. Acknowledgments
 // from qh_reseq go ahead of everything else, then resends rebuilt from the WQE in host memory.

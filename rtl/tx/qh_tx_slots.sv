@@ -1,5 +1,5 @@
 // Packet slot table of qh_tx. Each admitted packet holds a slot from admission until its last
-// staging read, and moves through chunk claim, translation and payload reads to ready, with
+// staging read, and moves through translation, chunk claim and payload reads to ready, with
 // every choice going to the oldest candidate and resends first. A failed translation or read
 // kills every packet of its message not yet launched and reports the message once on lerr. A
 // packet launches only once every earlier packet of its message has all of its data, so nothing

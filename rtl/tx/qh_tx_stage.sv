@@ -1,9 +1,8 @@
 // Staging buffer of qh_tx: 144 chunks of 256 bytes in two banks of 512-bit words, even and odd
 // packet words in separate banks so that one realigned beat can write both words it touches in
-// the same cycle. Packets claim chunks one at a time, oldest first, and a burst is issued only
-// once the chunks it lands in are claimed. One maximum packet of chunks is kept back for resends,
-// so a full buffer never blocks the resend that would open the window. A chunk is freed as soon
-// as its last word has been read out.
+// the same cycle. Packets claim chunks one at a time, and a burst is issued only once the chunks
+// it lands in are claimed. Four chunks are kept back so that a resend can issue its first burst
+// at once. A chunk is freed as soon as its last word has been read out.
 module qh_tx_stage
   import qh_pkg::*;
   import qh_tx_pkg::*;

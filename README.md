@@ -77,13 +77,14 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 ## Known issues
 
 - Write throughput is 177.3 Gb/s against the 190 Gb/s target (`make test`, test `throughput`,
-  listed in `dv/tests/cases/known_fail.list`). Between cycles 8,192 and 24,576 after the first
-  packet the sending instance keeps each link busy 94 to 95 % of the cycles, about 191 Gb/s of
-  payload. The idle cycles of a link there split into 1.9 % in the launch pipeline between two
-  frames, 1.8 % with no packet ready, 0.7 % waiting for credit and 0.5 % inside a frame waiting
-  for staging data. Most of the gap is lost at the start. In the first 8,192 cycles the links are
-  busy 71 to 76 %, and path 0 spends 1,120 of them with no packet in the slot table at all. That
-  cause has not been broken down further.
+  listed in `dv/tests/cases/known_fail.list`). Counted in 1,024-cycle windows from the first packet
+  sent, path 0 of the sending instance is busy 1,000, 295 and 0 cycles in the first three windows
+  and 914 to 995 cycles in every later window up to the last messages. During the stall qh_tx holds
+  no open message for 1,593 cycles, so qh_sq offers it no work item. Why qh_sq stalls there has
+  not been looked into. Between cycles 8,192 and 24,576 each link is busy 94 to 95 % of the
+  cycles, about 191 Gb/s of payload, and the idle cycles split into 1.9 % in the launch pipeline
+  between two frames, 1.8 % with no packet ready, 0.7 % waiting for credit and 0.5 % inside a
+  frame waiting for staging data.
 - `random_stream` seeds 11 and 12 fail one statistics check at the receiving instance: RX_PKT,
   DROP_BUSY and DROP_DUP add up to one more than the data frames the fabric delivered (730 for
   729, and 208 for 207). Every payload and completion check of these runs passes. The cause has
