@@ -80,8 +80,9 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   listed in `dv/tests/cases/known_fail.list`). Counted in 1,024-cycle windows from the first packet
   sent, path 0 of the sending instance is busy 1,000, 295 and 0 cycles in the first three windows
   and 914 to 995 cycles in every later window up to the last messages. During the stall qh_tx holds
-  no open message for 1,593 cycles, so qh_sq offers it no work item. Why qh_sq stalls there has
-  not been looked into. Between cycles 8,192 and 24,576 each link is busy 94 to 95 % of the
+  no open message, because qh_sq offers no work item between cycles 1,500 and 4,250 after reset
+  although all 384 doorbells have reached it by cycle 2,250. Why qh_sq stalls there has not been
+  looked into. Between cycles 8,192 and 24,576 each link is busy 94 to 95 % of the
   cycles, about 191 Gb/s of payload, and the idle cycles split into 1.9 % in the launch pipeline
   between two frames, 1.8 % with no packet ready, 0.7 % waiting for credit and 0.5 % inside a
   frame waiting for staging data.
