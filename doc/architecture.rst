@@ -172,9 +172,10 @@ slots in that cycle. A slot is promised to every admission request when it is lo
 never waits for room. Admission is only a query in ``qh_rel``, so we do not wait for one answer
 before asking the next. When a packet is refused, its entry rewinds to that PSN, drops the answers
 of its message that are still in flight and asks again 32 cycles later. Entries of one connection
-start, and load their packets, in work order.
+start, and load their packets, in work order. A resend rebuilt from its WQE takes a free slot that
+no admission request has been promised, in a cycle with no admitted packet to write.
 
-Each slot is translated by ``qh_tpt`` as soon as it is filled, and the slot number is the
+Each packet is translated by ``qh_tpt`` as soon as it is filled, and the slot number is the
 translation tag. A translated piece waits in its slot until the slot claims its chunks, so a
 page-list walk of 100 to 400 cycles holds no staging and does not hold back packets of other
 messages. Claims go to the oldest translated packet, except that packets of one message claim in

@@ -1,4 +1,4 @@
-// Work intake for qh_tx. Up to four work items are open at once. Message starts go to qh_rel one
+// Work intake for qh_tx. Up to eight work items are open at once. Message starts go to qh_rel one
 // at a time, oldest first, and a refused start waits 32 cycles while the items behind it move on.
 // Admission requests are pipelined one per cycle over the started messages, oldest first, and an
 // admitted packet goes straight into the slot table. A refused admission rewinds its message to
