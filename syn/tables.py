@@ -24,8 +24,9 @@ def read_stat(path):
             continue
         if name is None:
             continue
-        total = re.match(r"\s+(\d+) cells$", line)
-        kind = re.match(r"\s+(\d+)\s{3}(\S+)$", line)
+        # The area column is there only when stat was given the libraries
+        total = re.match(r"\s+(\d+)(?:\s+[\d.]+|\s+-)? cells$", line)
+        kind = re.match(r"\s+(\d+)(?:\s+[\d.]+|\s+-)?\s{3}(\S+)$", line)
         if total:
             modules[name]["cells"] = int(total.group(1))
         elif kind and modules[name]["cells"] is not None:

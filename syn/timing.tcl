@@ -1,8 +1,10 @@
 # Worst setup path per unit of the synthesized netlist, slow corner, ideal clocks
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+if { ![info exists ::timing_loaded] } {
+  source $::env(SCRIPTS_DIR)/load.tcl
+  load_design 1_synth.odb 1_synth.sdc
+  set out_dir [file dirname [file dirname [file dirname [file dirname $::env(RESULTS_DIR)]]]]
+}
 
-set out_dir [file dirname [file dirname [file dirname [file dirname $::env(RESULTS_DIR)]]]]
 set units {u_host u_ctx u_sq u_tx u_link u_rx u_tpt u_place u_reseq u_rel u_cq}
 
 proc unit_of { name } {
@@ -13,21 +15,30 @@ proc unit_of { name } {
   return top
 }
 
-# Paths come sorted by slack, so the first path seen for a unit is its worst
+proc pin_or_port { name } {
+  if { [string first / $name] >= 0 } {
+    return [get_pins $name]
+  }
+  return [get_ports $name]
+}
+
+# Paths come sorted by slack, so the first path seen for a unit is its worst. The path objects
+# give seconds.
 set worst [dict create]
 set failing [dict create]
 foreach path [find_timing_paths -path_delay max -group_path_count 10000000 -endpoint_path_count 1] {
   set end [get_full_name [$path pin]]
+  set start [get_full_name [[[$path path] start_path] pin]]
   set unit [unit_of $end]
   if { $unit == "top" } {
-    set unit [unit_of [get_full_name [$path startpoint]]]
+    set unit [unit_of $start]
   }
-  set slack [$path slack]
+  set slack [expr { [$path slack] * 1e12 }]
   if { $slack < 0 } {
     dict incr failing $unit
   }
   if { ![dict exists $worst $unit] } {
-    dict set worst $unit $path
+    dict set worst $unit [list $start $end [expr { [$path data_arrival_time] * 1e12 }] $slack]
   }
 }
 
@@ -38,18 +49,16 @@ foreach unit [concat $units top] {
   if { ![dict exists $worst $unit] } {
     continue
   }
-  set path [dict get $worst $unit]
+  lassign [dict get $worst $unit] start end arrival slack
   set count 0
   if { [dict exists $failing $unit] } {
     set count [dict get $failing $unit]
   }
-  set start [get_full_name [$path startpoint]]
-  set end [get_full_name [$path pin]]
-  puts $tsv [format "%s\t%s\t%s\t%.0f\t%.0f\t%d" $unit $start $end [$path arrival] [$path slack] $count]
+  puts $tsv [format "%s\t%s\t%s\t%.0f\t%.0f\t%d" $unit $start $end $arrival $slack $count]
   puts $text "== $unit"
   sta::redirect_string_begin
-  report_checks -path_delay max -from [$path startpoint] -to [$path pin] -format full_clock_expanded \
-    -fields {fanout cap slew} -digits 1
+  report_checks -path_delay max -through [pin_or_port $start] -to [pin_or_port $end] \
+    -format full_clock_expanded -fields {fanout cap slew} -digits 1
   puts $text [sta::redirect_string_end]
 }
 close $tsv
