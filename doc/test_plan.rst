@@ -3,8 +3,8 @@ Test plan
 
 Every test runs from ``make test`` with assertions on, from random initial state, and with the
 four invariant checkers of the testbench active: each payload byte placed exactly once at its
-translated address and nowhere else, completions in order and only after their bytes, no flit
-without a credit, and every request resolved before the cycle watchdog. Expected values come from
+translated address and nowhere else, completions in order and only after their bytes (a send
+completion carrying the ``wr_id`` and length that were posted), no flit without a credit, and every request resolved before the cycle watchdog. Expected values come from
 the reference model in ``dv/model`` and from zlib for CRCs.
 
 Top-level tests
@@ -44,6 +44,47 @@ Top-level tests
        cycle after reset. The host memory is not reset.
    * - throughput, loss_throughput
      - The throughput measurement of the specification, without and with loss.
+   * - stats
+     - Sprayed writes both ways on eight connections, a host read error, a local key fault and a
+       remote access fault, then nine kinds of rogue frame (orphan flits among them) sent on all
+       four links of node 1 so that they end in the same cycle, and a flood of 96 short
+       wrong-node frames over the four links, each of which must count once as DROP_NODE or
+       DROP_BUSY. Every counter is compared with what the testbench saw:
+       doorbells written, data frames, acknowledgments and NAKs carried by the fabric, R beats
+       and B responses with an error, context writebacks and page-list reads at the host memory,
+       and connections in error in the reference model. CTX_HIT must be non-zero and CTX_MISS at
+       least the number of context reads. The counters are read again after ``stat_clear``.
+   * - nq_coalesce
+     - Twelve connections, each with its own armed CQ, all reporting to NQ 3, and an interrupt
+       handler that arms the queue again through ``CI`` bit 31. With a count of 4 the twelve
+       entries bring three interrupts. With a timer of 2,000 cycles, three entries bring one
+       interrupt 2,000 to 2,300 cycles after the first entry's W beat. A CQ that was not armed
+       again reports nothing, and reports once after it is armed. An NQ left unarmed after an
+       interrupt raises no other one for 6,000 cycles, and raises one within 2,300 cycles of
+       being armed. Every entry must come after the B response of a completion entry of its CQ,
+       and every interrupt after the B response of a new entry. Host latency is fixed at 40
+       cycles.
+   * - cq_nq_full
+     - A CQ of 4 entries that is never consumed gets 7 completions, and an NQ of 2 entries gets 5
+       notifications. The CQ's OVF count and PI, the NQ's OVF flag (bit 31), the CQ_OVERFLOW and
+       NQ_OVERFLOW counters, ``INT_STATUS`` and one error interrupt per cause carrying
+       ``INT_DATA`` are checked, and a second connection on CQ 0 completes meanwhile.
+   * - reset_one
+     - ``rst_n`` of one instance (``+reset_node``), and with ``+reset_por`` its ``por_n`` too,
+       pulsed while frames are open in both directions on its links. Software reconfigures it and
+       writes its connection records as invalid. The other instance's writes must then complete,
+       or end with one retry-limit failure followed by flushed entries, and nothing may be placed
+       twice. Both sides then build the connections again and new traffic must complete.
+   * - rogue_full
+     - The rogue test, then truncated frames, frames of 1 and 2 flits, a frame without end of
+       frame, the read, send and atomic opcodes, responses and acknowledgments that break the
+       field rules, a wrong source node, the window edge, an old duplicate and five translation
+       faults (no right, wrong domain, invalid region, out of bounds, missing entry) on links 1
+       and 3 while honest writes run on paths 0 and 2. Each counter must move by exactly its
+       frames, every access fault must bring one access NAK and no other NAK may be sent.
+   * - throughput_striped
+     - The throughput measurement with ``LINK_MODE`` set to one path of four links (0x12) and 16
+       connections pinned to it. The figure is printed, and only the placed bytes are checked.
 
 Unit testbenches
 ----------------

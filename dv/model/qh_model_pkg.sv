@@ -72,6 +72,32 @@ package qh_model_pkg;
     int size_log2;
     int written;
     int consumed;
+    bit paused;
+
+    // Notification side: the queue it reports to, and its arm
+    int nq = -1;
+    bit armed;
+    int answered;
+    int answered_at_arm;
+  endclass
+
+  // Notification queue with its interrupt
+  class qh_nq_state;
+    int num;
+    longint unsigned base;
+    int size_log2;
+    int written;
+    int answered;
+    longint unsigned int_addr;
+    bit [31:0] int_data;
+    int thresh;
+    int timer;
+    int attempts;
+    int irqs;
+    int answered_at_irq;
+    longint unsigned entry_cycle[$];
+    longint unsigned irq_cycle[$];
+    int irq_covered[$];
   endclass
 
   // Work request as posted, with what the model expects of it
@@ -97,6 +123,9 @@ package qh_model_pkg;
     bit done;
     bit notified;
     bit aborted;
+    bit peer_reset;
+    bit cqe_dropped;
+    int seen_status = -1;
     longint unsigned post_cycle;
     longint unsigned done_cycle;
   endclass
@@ -117,6 +146,7 @@ package qh_model_pkg;
     bit [PSN_W-1:0] epsn0;
     int posted;
     bit errored;
+    bit reset_failed;
     qh_msg pending[$];
     qh_msg notify_pending[$];
   endclass
@@ -132,6 +162,9 @@ package qh_model_pkg;
     qh_region regions[int];
     qh_conn_state conns[int];
     qh_cq_state cqs[int];
+    qh_nq_state nqs[int];
+    int err_irqs;
+    longint unsigned err_irq_cycle;
 
     function new(int index);
       this.index = index;
@@ -377,11 +410,13 @@ package qh_model_pkg;
         end
       end
       check_cqe_beat(node, line_no, data, strb);
+      check_nq_beat(node, line_no, data, strb);
     endfunction
 
     // B response returned to the design
     function void on_write_landed(int node, longint unsigned line_no, bit [63:0] strb);
       qh_line_exp l;
+      count_answered(node, line_no, strb);
       if (!expect_lines.exists(node) || !expect_lines[node].exists(line_no)) return;
       l = expect_lines[node][line_no];
       for (int b = 0; b < 64; b++) begin
@@ -471,7 +506,15 @@ package qh_model_pkg;
       if (e.wr_id != 64'h0)
         error_kind("wr_id", $sformatf("node %0d conn %0d wqe %0d: wr_id %h, expected 0", node,
                                       e.conn, m.wqe_index, e.wr_id));
-      if (e.status != 8'(m.exp_status))
+      m.seen_status = int'(e.status);
+      if (m.peer_reset) begin
+        // Its peer was reset: OK, then at most one retry-limit failure, then flushed
+        if (!(e.status inside {CQE_OK, CQE_RETRY_EXCEEDED, CQE_FLUSHED}) ||
+            (cs.reset_failed && e.status != CQE_FLUSHED))
+          error($sformatf("node %0d conn %0d wqe %0d: status %0d after the peer's reset", node,
+                          e.conn, m.wqe_index, e.status));
+        if (e.status != CQE_OK) cs.reset_failed = 1;
+      end else if (e.status != 8'(m.exp_status))
         error($sformatf("node %0d conn %0d wqe %0d: status %0d, expected %0d", node, e.conn,
                         m.wqe_index, e.status, m.exp_status));
       if (e.opcode != m.opcode)
@@ -480,7 +523,7 @@ package qh_model_pkg;
       if (e.length != 32'h0)
         error_kind("length", $sformatf("node %0d conn %0d wqe %0d: length %0d, expected 0", node,
                                        e.conn, m.wqe_index, e.length));
-      if (m.exp_status == CQE_OK && m.bytes_landed != m.bytes_required)
+      if (m.exp_status == CQE_OK && e.status == CQE_OK && m.bytes_landed != m.bytes_required)
         error($sformatf("node %0d conn %0d wqe %0d: completed with %0d of %0d bytes placed", node,
                         e.conn, m.wqe_index, m.bytes_landed, m.bytes_required));
     endfunction
@@ -514,10 +557,139 @@ package qh_model_pkg;
         qh_msg earlier;
         earlier = model.msgs[i];
         if (earlier.id > m.id) break;
-        if (earlier.src != m.src || earlier.conn != m.conn || earlier.aborted) continue;
+        if (earlier.src != m.src || earlier.conn != m.conn || earlier.aborted || earlier.peer_reset)
+          continue;
         if (earlier.exp_status == CQE_OK && earlier.bytes_landed != earlier.bytes_required)
           error($sformatf("node %0d conn %0d: notification of message %0d before message %0d is placed",
                           node, e.conn, m.id, earlier.id));
+      end
+    endfunction
+
+    // Notification entries and interrupt writes seen at a host memory
+    function void check_nq_beat(int node, longint unsigned line_no, bit [511:0] data,
+                                bit [63:0] strb);
+      qh_node_state n;
+      n = model.nodes[node];
+      if (line_no == (n.int_addr >> 6) && strb != 0) begin
+        int lane;
+        lane = int'(n.int_addr[5:2]);
+        if (strb != 64'hF << (lane * 4))
+          error($sformatf("node %0d: error interrupt with strobes %h", node, strb));
+        n.err_irqs++;
+        n.err_irq_cycle = cycle;
+      end
+      foreach (n.nqs[q]) begin
+        qh_nq_state nq;
+        longint unsigned addr;
+        nq = n.nqs[q];
+        addr = line_no * 64;
+        if (line_no == (nq.int_addr >> 6) && strb != 0) on_nq_irq(node, nq, data, strb);
+        if (addr + 64 <= nq.base || addr >= nq.base + (longint'(8) << nq.size_log2)) continue;
+        for (int h = 0; h < 8; h++) begin
+          bit [7:0] s;
+          s = strb[h*8+:8];
+          if (s == 0) continue;
+          if (s != '1) begin
+            error($sformatf("node %0d nq %0d: partial write of a notification entry", node, q));
+            continue;
+          end
+          on_nqe(node, nq, int'((addr + h * 8 - nq.base) >> 3), qh_nqe_t'(data[h*64+:64]));
+        end
+      end
+    endfunction
+
+    function void on_nqe(int node, qh_nq_state nq, int slot, qh_nqe_t e);
+      qh_node_state n;
+      qh_cq_state c;
+      bit phase;
+      n = model.nodes[node];
+      phase = ((nq.written >> nq.size_log2) & 1) == 0;
+      if (slot != nq.written % (1 << nq.size_log2))
+        error($sformatf("node %0d nq %0d: entry written at slot %0d, expected %0d", node, nq.num,
+                        slot, nq.written % (1 << nq.size_log2)));
+      if (e.phase != phase)
+        error($sformatf("node %0d nq %0d: phase %0d at slot %0d", node, nq.num, e.phase, slot));
+      nq.written++;
+      nq.entry_cycle.push_back(cycle);
+      if (!n.cqs.exists(int'(e.cq))) begin
+        error($sformatf("node %0d nq %0d: notification for cq %0d, which is not set up", node,
+                        nq.num, e.cq));
+        return;
+      end
+      c = n.cqs[int'(e.cq)];
+      if (c.nq != nq.num)
+        error($sformatf("node %0d: notification of cq %0d in nq %0d, expected nq %0d", node, c.num,
+                        nq.num, c.nq));
+      if (!c.armed)
+        error($sformatf("node %0d nq %0d: notification of cq %0d, which is not armed", node,
+                        nq.num, c.num));
+      else if (c.answered == c.answered_at_arm)
+        error($sformatf("node %0d nq %0d: notification of cq %0d before a completion entry of it was answered",
+                        node, nq.num, c.num));
+      c.armed = 0;
+    endfunction
+
+    function void on_nq_irq(int node, qh_nq_state nq, bit [511:0] data, bit [63:0] strb);
+      int lane;
+      lane = int'(nq.int_addr[5:2]);
+      if (strb != 64'hF << (lane * 4) || data[lane*32+:32] != nq.int_data)
+        error($sformatf("node %0d nq %0d: interrupt writes %h with strobes %h, expected %h in lane %0d",
+                        node, nq.num, data[lane*32+:32], strb, nq.int_data, lane));
+      if (nq.answered == nq.answered_at_irq)
+        error($sformatf("node %0d nq %0d: interrupt with no notification entry answered since the last one",
+                        node, nq.num));
+      nq.irqs++;
+      nq.irq_cycle.push_back(cycle);
+      nq.irq_covered.push_back(nq.answered - nq.answered_at_irq);
+      nq.answered_at_irq = nq.answered;
+    endfunction
+
+    // B responses of completion and notification entries
+    function void count_answered(int node, longint unsigned line_no, bit [63:0] strb);
+      qh_node_state n;
+      longint unsigned addr;
+      n = model.nodes[node];
+      addr = line_no * 64;
+      foreach (n.cqs[q]) begin
+        qh_cq_state c;
+        c = n.cqs[q];
+        if (addr + 64 <= c.base || addr >= c.base + (longint'(32) << c.size_log2)) continue;
+        for (int h = 0; h < 2; h++) if (strb[h*32+:32] != 0) c.answered++;
+      end
+      foreach (n.nqs[q]) begin
+        qh_nq_state nq;
+        nq = n.nqs[q];
+        if (addr + 64 <= nq.base || addr >= nq.base + (longint'(8) << nq.size_log2)) continue;
+        for (int h = 0; h < 8; h++) if (strb[h*8+:8] != 0) nq.answered++;
+      end
+    endfunction
+
+    // Completions of a connection that a full queue dropped: whatever is still pending
+    function int drop_pending(int node, int conn);
+      qh_conn_state cs;
+      int count;
+      cs = model.nodes[node].conns[conn];
+      count = cs.pending.size();
+      foreach (cs.pending[i]) begin
+        cs.pending[i].done = 1;
+        cs.pending[i].cqe_dropped = 1;
+      end
+      cs.pending.delete();
+      return count;
+    endfunction
+
+    // Reset of one instance: its own requests are lost, its peers' requests may fail
+    function void reset_node(int node);
+      foreach (model.msgs[i]) begin
+        qh_msg m;
+        m = model.msgs[i];
+        if (m.done || m.aborted) continue;
+        if (m.src == node) m.aborted = 1;
+        else if (m.dst == node) m.peer_reset = 1;
+      end
+      foreach (model.nodes[node].conns[c]) begin
+        model.nodes[node].conns[c].pending.delete();
+        model.nodes[node].conns[c].notify_pending.delete();
       end
     endfunction
 
@@ -556,6 +728,8 @@ package qh_model_pkg;
         l = expect_lines[n][line_no];
         for (int b = 0; b < 64; b++) begin
           if (!l.required[b] || l.landed[b] || model.msgs[l.msg[b]].aborted) continue;
+          if (model.msgs[l.msg[b]].peer_reset && model.msgs[l.msg[b]].seen_status != CQE_OK)
+            continue;
           missing++;
           if (missing <= 5)
             error($sformatf("node %0d: byte %h of message %0d never placed", n, line_no * 64 + b,

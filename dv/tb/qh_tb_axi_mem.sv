@@ -7,6 +7,7 @@ module qh_tb_axi_mem
     parameter int NODE = 0
 ) (
     input logic clk,
+    input logic por_n,
 
     input  logic [ AXI_IDW-1:0] awid,
     input  logic [  AXI_AW-1:0] awaddr,
@@ -117,118 +118,150 @@ module qh_tb_axi_mem
     rlast = 0;
   end
 
+  qh_mem_counts counts;
+
   always @(posedge clk) begin
     qh_node_state node_state;
     node_state = model.nodes[NODE];
+    counts = mem_counts[NODE];
 
-    // Address channels
-    if (awvalid && awready) begin
-      qh_axi_txn t;
-      t = new();
-      t.id = int'(awid);
-      t.addr = awaddr;
-      t.beats = int'(awlen) + 1;
-      t.error = in_error(awaddr, t.beats);
-      check_burst("write", awaddr, int'(awlen), int'(awsize), int'(awburst));
-      aw_q.push_back(t);
-      writes++;
-    end
-    if (arvalid && arready) begin
-      qh_axi_txn t;
-      t = new();
-      t.id = int'(arid);
-      t.addr = araddr;
-      t.beats = int'(arlen) + 1;
-      t.error = in_error(araddr, t.beats);
-      check_burst("read", araddr, int'(arlen), int'(arsize), int'(arburst));
-      t.due = cycle + latency();
-      if (t.due <= r_last_due[t.id]) t.due = r_last_due[t.id] + 1;
-      r_last_due[t.id] = t.due;
-      r_pend.push_back(t);
-      reads++;
-    end
-
-    // Write data, in address order
-    if (wvalid && wready) begin
-      w_beat_t b;
-      b.data = wdata;
-      b.strb = wstrb;
-      b.last = wlast;
-      w_q.push_back(b);
-    end
-    while (aw_q.size() != 0 && w_q.size() != 0) begin
-      qh_axi_txn t;
-      w_beat_t b;
-      longint unsigned line_no;
-      t = aw_q[0];
-      b = w_q.pop_front();
-      line_no = (t.addr >> 6) + t.beat;
-      if (t.beat == 0 && b.strb != 0 && (b.strb & ~(64'hFFFF_FFFF_FFFF_FFFF << t.addr[5:0])) != 0)
-        sb.error($sformatf("node %0d: strobes below the start address %h", NODE, t.addr));
-      if (!t.error) begin
-        node_state.mem.write_line(line_no, b.data, b.strb);
-        sb.on_write_beat(NODE, line_no, b.data, b.strb);
-        t.line_no.push_back(line_no);
-        t.mask.push_back(b.strb);
-      end
-      t.beat++;
-      if (b.last != (t.beat == t.beats))
-        sb.error($sformatf("node %0d: WLAST on beat %0d of a %0d-beat burst at %h", NODE, t.beat,
-                           t.beats, t.addr));
-      if (b.last || t.beat == t.beats) begin
-        void'(aw_q.pop_front());
-        t.due = cycle + latency();
-        if (t.due <= b_last_due[t.id]) t.due = b_last_due[t.id] + 1;
-        b_last_due[t.id] = t.due;
-        b_pend.push_back(t);
-      end
-    end
-
-    // Write responses
-    if (bvalid && bready) begin
-      foreach (b_cur.line_no[i]) sb.on_write_landed(NODE, b_cur.line_no[i], b_cur.mask[i]);
+    // The interconnect is powered up with the shim, so nothing it held survives por_n. The
+    // four draws of a normal idle cycle are still made, so that a seed keeps its stimulus.
+    if (!por_n) begin
+      void'(pct(knobs.b_bubble_pct[NODE]));
+      void'(pct(knobs.aw_stall_pct[NODE]));
+      void'(pct(knobs.w_stall_pct[NODE]));
+      void'(pct(knobs.ar_stall_pct[NODE]));
+      aw_q.delete();
+      w_q.delete();
+      b_pend.delete();
+      r_pend.delete();
       b_cur = null;
-    end
-    if (b_cur == null && !pct(knobs.b_bubble_pct[NODE])) begin
-      int i;
-      i = pick(b_pend);
-      if (i >= 0) begin
-        b_cur = b_pend[i];
-        b_pend.delete(i);
+      r_cur = null;
+      bvalid <= 0;
+      rvalid <= 0;
+      awready <= 0;
+      wready <= 0;
+      arready <= 0;
+      foreach (b_last_due[i]) b_last_due[i] = 0;
+      foreach (r_last_due[i]) r_last_due[i] = 0;
+    end else begin
+      // Address channels
+      if (awvalid && awready) begin
+        qh_axi_txn t;
+        t = new();
+        t.id = int'(awid);
+        t.addr = awaddr;
+        t.beats = int'(awlen) + 1;
+        t.error = in_error(awaddr, t.beats);
+        check_burst("write", awaddr, int'(awlen), int'(awsize), int'(awburst));
+        aw_q.push_back(t);
+        writes++;
+        counts.aw_count++;
+        if (awaddr >= CTX_BASE && awaddr < RGN_BASE) counts.ctx_writes++;
       end
-    end
-    bvalid <= b_cur != null;
-    if (b_cur != null) begin
-      bid <= AXI_IDW'(b_cur.id);
-      bresp <= b_cur.error ? AXI_SLVERR : AXI_OKAY;
-    end
-
-    // Read data, one burst at a time
-    if (rvalid && rready) begin
-      r_cur.beat++;
-      if (r_cur.beat == r_cur.beats) r_cur = null;
-    end
-    if (r_cur == null) begin
-      int i;
-      i = pick(r_pend);
-      if (i >= 0) begin
-        r_cur = r_pend[i];
-        r_pend.delete(i);
+      if (arvalid && arready) begin
+        qh_axi_txn t;
+        t = new();
+        t.id = int'(arid);
+        t.addr = araddr;
+        t.beats = int'(arlen) + 1;
+        t.error = in_error(araddr, t.beats);
+        check_burst("read", araddr, int'(arlen), int'(arsize), int'(arburst));
+        counts.ar_count++;
+        if (araddr >= CTX_BASE && araddr < RGN_BASE) counts.ctx_reads++;
+        if (araddr >= PGL_BASE && araddr < SQ_BASE) counts.pgl_reads++;
+        t.due = cycle + latency();
+        if (t.due <= r_last_due[t.id]) t.due = r_last_due[t.id] + 1;
+        r_last_due[t.id] = t.due;
+        r_pend.push_back(t);
+        reads++;
       end
-    end
-    if (r_cur != null && !(rvalid && !rready) && pct(knobs.r_bubble_pct[NODE])) rvalid <= 0;
-    else if (r_cur != null) begin
-      rvalid <= 1;
-      rid <= AXI_IDW'(r_cur.id);
-      rdata <= node_state.mem.read_line((r_cur.addr >> 6) + r_cur.beat);
-      rresp <= r_cur.error ? AXI_SLVERR : AXI_OKAY;
-      rlast <= r_cur.beat + 1 == r_cur.beats;
-    end else rvalid <= 0;
 
-    // Ready stalls
-    awready <= !pct(knobs.aw_stall_pct[NODE]);
-    wready <= !pct(knobs.w_stall_pct[NODE]);
-    arready <= !pct(knobs.ar_stall_pct[NODE]);
+      // Write data, in address order
+      if (wvalid && wready) begin
+        w_beat_t b;
+        b.data = wdata;
+        b.strb = wstrb;
+        b.last = wlast;
+        w_q.push_back(b);
+      end
+      while (aw_q.size() != 0 && w_q.size() != 0) begin
+        qh_axi_txn t;
+        w_beat_t b;
+        longint unsigned line_no;
+        t = aw_q[0];
+        b = w_q.pop_front();
+        line_no = (t.addr >> 6) + t.beat;
+        if (t.beat == 0 && b.strb != 0 && (b.strb & ~(64'hFFFF_FFFF_FFFF_FFFF << t.addr[5:0])) != 0)
+          sb.error($sformatf("node %0d: strobes below the start address %h", NODE, t.addr));
+        if (!t.error) begin
+          node_state.mem.write_line(line_no, b.data, b.strb);
+          sb.on_write_beat(NODE, line_no, b.data, b.strb);
+          t.line_no.push_back(line_no);
+          t.mask.push_back(b.strb);
+        end
+        t.beat++;
+        if (b.last != (t.beat == t.beats))
+          sb.error($sformatf("node %0d: WLAST on beat %0d of a %0d-beat burst at %h", NODE, t.beat,
+                             t.beats, t.addr));
+        if (b.last || t.beat == t.beats) begin
+          void'(aw_q.pop_front());
+          t.due = cycle + latency();
+          if (t.due <= b_last_due[t.id]) t.due = b_last_due[t.id] + 1;
+          b_last_due[t.id] = t.due;
+          b_pend.push_back(t);
+        end
+      end
+
+      // Write responses
+      if (bvalid && bready) begin
+        if (bresp != AXI_OKAY) counts.wr_error_resps++;
+        foreach (b_cur.line_no[i]) sb.on_write_landed(NODE, b_cur.line_no[i], b_cur.mask[i]);
+        b_cur = null;
+      end
+      if (b_cur == null && !pct(knobs.b_bubble_pct[NODE])) begin
+        int i;
+        i = pick(b_pend);
+        if (i >= 0) begin
+          b_cur = b_pend[i];
+          b_pend.delete(i);
+        end
+      end
+      bvalid <= b_cur != null;
+      if (b_cur != null) begin
+        bid <= AXI_IDW'(b_cur.id);
+        bresp <= b_cur.error ? AXI_SLVERR : AXI_OKAY;
+      end
+
+      // Read data, one burst at a time
+      if (rvalid && rready) begin
+        if (rresp != AXI_OKAY) counts.rd_error_beats++;
+        r_cur.beat++;
+        if (r_cur.beat == r_cur.beats) r_cur = null;
+      end
+      if (r_cur == null) begin
+        int i;
+        i = pick(r_pend);
+        if (i >= 0) begin
+          r_cur = r_pend[i];
+          r_pend.delete(i);
+        end
+      end
+      if (r_cur != null && !(rvalid && !rready) && pct(knobs.r_bubble_pct[NODE])) rvalid <= 0;
+      else if (r_cur != null) begin
+        rvalid <= 1;
+        rid <= AXI_IDW'(r_cur.id);
+        rdata <= node_state.mem.read_line((r_cur.addr >> 6) + r_cur.beat);
+        rresp <= r_cur.error ? AXI_SLVERR : AXI_OKAY;
+        rlast <= r_cur.beat + 1 == r_cur.beats;
+      end else rvalid <= 0;
+
+      // Ready stalls
+      awready <= !pct(knobs.aw_stall_pct[NODE]);
+      wready <= !pct(knobs.w_stall_pct[NODE]);
+      arready <= !pct(knobs.ar_stall_pct[NODE]);
+    end
   end
 
 endmodule

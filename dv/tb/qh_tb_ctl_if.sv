@@ -4,4 +4,5 @@ interface qh_tb_ctl_if (
 );
   logic       por_n;
   logic [3:0] rst_n;
+  logic [3:0] por_node_n;
 endinterface

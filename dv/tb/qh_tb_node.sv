@@ -55,8 +55,59 @@ module qh_tb_node
   logic [N_LINKS-1:0]             rx_eop;
   logic [N_LINKS-1:0]             rx_vc;
   logic [N_LINKS-1:0]             rx_ctrl;
+  logic [N_LINKS-1:0]             rx_sop_dut;
+  logic [N_LINKS-1:0]             rx_eop_dut;
+  logic [N_LINKS-1:0]             sop_cut;
+  logic [N_LINKS-1:0]             eop_cut;
 
   assign axil.rst_n = rst_n;
+
+  // Frame monitors
+  always @(posedge clk) begin
+    int tx_starts;
+    int rx_ends;
+    tx_starts = 0;
+    rx_ends = 0;
+    for (int l = 0; l < N_LINKS; l++) begin
+      if (tx_valid[l] && tx_ready[l] && !tx_ctrl[l]) begin
+        if (tx_sop[l]) tx_starts++;
+        if (tx_sop[l] && !tx_eop[l]) fabric.tx_open[NODE][l] = 1;
+        else if (tx_eop[l]) fabric.tx_open[NODE][l] = 0;
+      end
+      if (rx_valid[l] && !rx_ctrl[l]) begin
+        if (rx_eop_dut[l]) rx_ends++;
+        if (rx_sop_dut[l] && !rx_eop_dut[l]) fabric.rx_open[NODE][l] = 1;
+        else if (rx_eop_dut[l]) fabric.rx_open[NODE][l] = 0;
+      end
+    end
+    if (!rst_n) begin
+      for (int l = 0; l < N_LINKS; l++) fabric.tx_open[NODE][l] = 0;
+    end
+    if (tx_starts > 1) fabric.tx_multi_sop[NODE]++;
+    if (rx_ends > 1) fabric.rx_multi_eop[NODE]++;
+  end
+
+  // Frame marks removed for rogue frames
+  initial begin
+    sop_cut = '0;
+    eop_cut = '0;
+  end
+
+  always @(posedge clk) begin
+    for (int l = 0; l < N_LINKS; l++) begin
+      if (eop_cut[l] && rx_valid[l] && !rx_ctrl[l] && rx_eop[l]) begin
+        eop_cut[l] <= 1'b0;
+        fabric.cut_eop[NODE][l] = 1'b0;
+      end else if (fabric.cut_eop[NODE][l]) eop_cut[l] <= 1'b1;
+      if (sop_cut[l] && rx_valid[l] && !rx_ctrl[l] && rx_sop[l]) begin
+        sop_cut[l] <= 1'b0;
+        fabric.cut_sop[NODE][l] = 1'b0;
+      end else if (fabric.cut_sop[NODE][l]) sop_cut[l] <= 1'b1;
+    end
+  end
+
+  assign rx_sop_dut = rx_sop & ~(sop_cut & rx_valid & ~rx_ctrl);
+  assign rx_eop_dut = rx_eop & ~(eop_cut & rx_valid & ~rx_ctrl);
 
   initial begin
     axil.awvalid = 0;
@@ -130,8 +181,8 @@ module qh_tb_node
       .link_tx_ctrl  (tx_ctrl),
       .link_rx_valid (rx_valid),
       .link_rx_data  (rx_data),
-      .link_rx_sop   (rx_sop),
-      .link_rx_eop   (rx_eop),
+      .link_rx_sop   (rx_sop_dut),
+      .link_rx_eop   (rx_eop_dut),
       .link_rx_vc    (rx_vc),
       .link_rx_ctrl  (rx_ctrl)
   );
@@ -140,6 +191,7 @@ module qh_tb_node
       .NODE(NODE)
   ) u_mem (
       .clk    (clk),
+      .por_n  (por_n),
       .awid   (awid),
       .awaddr (awaddr),
       .awlen  (awlen),

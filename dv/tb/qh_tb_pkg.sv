@@ -76,6 +76,26 @@ package qh_tb_pkg;
     int injected;
     longint unsigned link_flits[MAX_NODES][N_LINKS];
 
+    // Acknowledgments by node, and NAKs by reason
+    int ack_to[MAX_NODES];
+    int nak_from[MAX_NODES];
+    int nak_to[MAX_NODES];
+    int nak_reason_from[MAX_NODES][16];
+    int retrans_from[MAX_NODES];
+
+    // Cycles in which several links of one node start or end a data frame together
+    int tx_multi_sop[MAX_NODES];
+    int rx_multi_eop[MAX_NODES];
+
+    // Frames open on each link, from the design and towards it
+    bit tx_open[MAX_NODES][N_LINKS];
+    bit rx_open[MAX_NODES][N_LINKS];
+
+    // Set by a test to take the end-of-frame or start-of-frame mark off the next frame
+    // delivered on a link
+    bit cut_eop[MAX_NODES][N_LINKS];
+    bit cut_sop[MAX_NODES][N_LINKS];
+
     function int port(int node, int link, int vc);
       return (node * N_LINKS + link) * N_VCS + vc;
     endfunction
@@ -84,6 +104,9 @@ package qh_tb_pkg;
                           bit data_frame);
       qh_frame f;
       int p;
+      qh_hdr_t sent_hdr;
+      sent_hdr = qh_hdr_t'({flits[1], flits[0]});
+      if (data_frame && sent_hdr.flags.retrans) retrans_from[src]++;
       if (data_frame && $urandom_range(999999, 0) < knobs.drop_ppm) begin
         dropped++;
         return;
@@ -106,6 +129,16 @@ package qh_tb_pkg;
         marked++;
       end
       if (data_frame) data_to[dst]++;
+      else begin
+        qh_ack_aux_t aux;
+        aux = qh_ack_aux_t'(sent_hdr.aux);
+        ack_to[dst]++;
+        if (sent_hdr.flags.nak) begin
+          nak_from[src]++;
+          nak_to[dst]++;
+          nak_reason_from[src][aux.reason]++;
+        end
+      end
       p = port(dst, link, vc);
       f.due = cycle + knobs.path_delay[link];
       if (f.due < last_due[p]) f.due = last_due[p];
@@ -155,8 +188,20 @@ package qh_tb_pkg;
     endfunction
   endclass
 
+  // What each host memory saw on its AXI ports
+  class qh_mem_counts;
+    int ctx_reads;
+    int ctx_writes;
+    int pgl_reads;
+    int rd_error_beats;
+    int wr_error_resps;
+    int aw_count;
+    int ar_count;
+  endclass
+
   qh_knobs knobs;
   qh_fabric fabric;
+  qh_mem_counts mem_counts[MAX_NODES];
   qh_ref_model model;
   qh_scoreboard sb;
 
@@ -301,6 +346,7 @@ package qh_tb_pkg;
     fabric = new();
     model = new();
     sb = new(model);
+    foreach (mem_counts[n]) mem_counts[n] = new();
   endfunction
 
   function automatic int node_id_of(int node);
@@ -341,6 +387,7 @@ package qh_tb_pkg;
     longint unsigned first_post;
     longint unsigned last_done;
     longint unsigned bytes_posted;
+    int doorbells[MAX_NODES];
 
     function new();
       for (int n = 0; n < MAX_NODES; n++) begin
@@ -634,6 +681,7 @@ package qh_tb_pkg;
       if (epoch == my_epoch) begin
         drv[n].write_raw(REG_DOORBELL, {16'(c.conn), 16'(c.posted)}, resp);
         if (resp != 2'b00) sb.error($sformatf("node %0d: doorbell answered %0d", n, resp));
+        doorbells[n]++;
       end
       drv[n].lock.put(1);
     endtask
@@ -661,6 +709,7 @@ package qh_tb_pkg;
           qh_cq_state c;
           int seen;
           c = model.nodes[n].cqs[q];
+          if (c.paused) continue;
           seen = c.consumed;
           forever begin
             qh_cqe_t e;

@@ -13,6 +13,8 @@ module qh_tb_reset_chk
     input logic               m_axi_arvalid,
     input logic               m_axi_arready,
     input logic               m_axi_wvalid,
+    input logic               m_axi_wready,
+    input logic [ AXI_DW-1:0] m_axi_wdata,
     input logic [ AXI_SW-1:0] m_axi_wstrb,
     input logic [N_LINKS-1:0] link_tx_valid
 );
@@ -33,7 +35,9 @@ module qh_tb_reset_chk
   assert property (@(posedge clk) settled && (!rst_n || $rose(rst_n)) |-> link_tx_valid == '0);
 
   a_master_quiet_at_power_up :
-  assert property (@(posedge clk) settled && !por_n |-> !m_axi_awvalid && !m_axi_arvalid && !m_axi_wvalid);
+  assert property (@(posedge clk) settled && !por_n |-> !m_axi_awvalid && !m_axi_arvalid && !m_axi_wvalid)
+  else $error("por_n low for %0s cycle: awvalid %0d arvalid %0d wvalid %0d",
+              $past(por_n) ? "the first" : "a later", m_axi_awvalid, m_axi_arvalid, m_axi_wvalid);
 
   // After power-up the shim may only finish what it had presented before the reset
   a_no_new_aw :
@@ -44,8 +48,11 @@ module qh_tb_reset_chk
   assert property (@(posedge clk) por_n && $past(por_n) && (!rst_n || $rose(rst_n)) && m_axi_arvalid
                    |-> $past(m_axi_arvalid && !m_axi_arready));
 
+  // A beat registered before the reset edge keeps its data until it is taken, as AXI requires
   a_w_no_strobes :
-  assert property (@(posedge clk) por_n && (!rst_n || $rose(rst_n)) && m_axi_wvalid
+  assert property (@(posedge clk) por_n && (!rst_n || $rose(rst_n)) && !$past(rst_n) && m_axi_wvalid &&
+                   !($past(m_axi_wvalid && !m_axi_wready) && $stable(m_axi_wstrb) &&
+                     $stable(m_axi_wdata))
                    |-> m_axi_wstrb == '0);
 
 endmodule
@@ -62,6 +69,8 @@ bind qh_rnic qh_tb_reset_chk u_tb_reset_chk (
     .m_axi_arvalid (m_axi_arvalid),
     .m_axi_arready (m_axi_arready),
     .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_wdata   (m_axi_wdata),
     .m_axi_wstrb   (m_axi_wstrb),
     .link_tx_valid (link_tx_valid)
 );

@@ -523,6 +523,8 @@ class qh_tb_tests;
     measure(target, resent_ratio);
   endtask
 
+`include "dv/tb/qh_tb_sys_tests.svh"
+
   task automatic run();
     int value;
     if (!$value$plusargs("test=%s", name)) name = "single_write";
@@ -543,6 +545,12 @@ class qh_tb_tests;
       "registers": test_registers();
       "rogue": test_rogue();
       "local_errors": test_local_errors();
+      "stats": test_stats();
+      "nq_coalesce": test_nq_coalesce();
+      "cq_nq_full": test_cq_nq_full();
+      "reset_one": test_reset_one();
+      "rogue_full": test_rogue_full();
+      "throughput_striped": test_throughput_striped();
       "throughput": test_throughput(24, 190, 0);
       "loss_throughput": begin
         qh_tb_pkg::knobs.drop_ppm = 1000;

@@ -24,6 +24,7 @@ module qh_tb_top
 
   initial begin
     ctl.por_n = 0;
+    ctl.por_node_n = '1;
     ctl.rst_n = '0;
     register_ctl(ctl);
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 6000000;
@@ -35,7 +36,7 @@ module qh_tb_top
     ) u_node (
         .clk  (clk),
         .rst_n(ctl.rst_n[n]),
-        .por_n(ctl.por_n)
+        .por_n(ctl.por_n & ctl.por_node_n[n])
     );
   end
 

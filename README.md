@@ -89,7 +89,10 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   `random_stream` seed 13 with 3,000 drops per million, which passes, but it resends 58 packets
   for 6 lost, far above the 2 to 1 target, because only the timer recovers a loss and every
   expiry resends the oldest packet, and frames dropped as busy by qh_rx are resent too.
-- Events of one kind that happen on several links in one cycle are counted once.
+- Events of one kind that happen on several links in one cycle are counted once. In `stats`
+  (seed 91, listed in `dv/tests/cases/known_fail.list`) 96 short wrong-node frames sent over the
+  four links at once are counted as 69 DROP_NODE and 21 DROP_BUSY, so 6 are lost, and four runs
+  of orphan flits that start in the same cycle add 1 to DROP_FRAMING instead of 4.
 - The qh_reseq unit testbench fails on seeds 2 and 4 (CI runs seed 1): after an eviction and
   refill in mid-traffic one acknowledgment is built for the entry's previous connection, and one
   re-acknowledgment is not sent. A congestion mark that arrives after an acknowledgment was read
@@ -99,6 +102,15 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 - NAKs for loss and retry later are counted but start no resend, and the receiver sends no chain
   NAKs. Loss is recovered by the timer alone.
 - Send-queue completions carry `wr_id` and `length` as zero.
+- Notification queues are not built, so `nq_coalesce` (seed 92) and the notification half of
+  `cq_nq_full` (seed 93) fail: no notification entry, NQ overflow flag, NQ_OVERFLOW count or
+  second error interrupt appears. The completion-queue half of `cq_nq_full` passes.
+- When `por_n` is pulsed together with `rst_n` of one instance in mid-traffic, `m_axi_wvalid` is
+  still high in the first cycle in which `por_n` is sampled low, while the specification says that
+  every valid of the AXI4 master is low while `por_n` is low (`reset_one` with `+reset_por` on node
+  1, seed 97). The same test on node 0 (seed 96) happens to find no beat in flight and passes.
+- `throughput_striped` (seed 99) places nothing, because byte striping is not built and no path
+  is up with a path width log2 of 2.
 - The inline data path is not built. Inline windows are never released, so a second inline doorbell
   on a window counts DB_OVERFLOW. The inline latency target is not measured.
 - A repeated init flit restarts a peer's credit counts while data is in flight when the link round
