@@ -160,6 +160,25 @@ package qh_tb_pkg;
     bit watched[int];
     longint unsigned frame_ends[int][$];
     int in_flight[int][$];
+    // Acknowledgments by node, and NAKs by reason
+    int ack_to[MAX_NODES];
+    int nak_from[MAX_NODES];
+    int nak_to[MAX_NODES];
+    int nak_reason_from[MAX_NODES][16];
+    int retrans_from[MAX_NODES];
+
+    // Cycles in which several links of one node start or end a data frame together
+    int tx_multi_sop[MAX_NODES];
+    int rx_multi_eop[MAX_NODES];
+
+    // Frames open on each link, from the design and towards it
+    bit tx_open[MAX_NODES][N_LINKS];
+    bit rx_open[MAX_NODES][N_LINKS];
+
+    // Set by a test to take the end-of-frame or start-of-frame mark off the next frame
+    // delivered on a link
+    bit cut_eop[MAX_NODES][N_LINKS];
+    bit cut_sop[MAX_NODES][N_LINKS];
 
     function int port(int node, int link, int vc);
       return (node * N_LINKS + link) * N_VCS + vc;
@@ -253,6 +272,11 @@ package qh_tb_pkg;
       frame_kind = data_frame ? FRAME_DATA : hdr.flags.nak ? FRAME_NAK : FRAME_ACK;
       key = data_frame ? conn_key(src, int'(hdr.src_conn)) : conn_key(dst, int'(hdr.dst_conn));
       account(src, dst, hdr, frame_kind);
+      if (data_frame && hdr.flags.retrans) retrans_from[src]++;
+      if (frame_kind == FRAME_NAK) begin
+        nak_from[src]++;
+        nak_reason_from[src][qh_ack_aux_t'(hdr.aux).reason]++;
+      end
       if (trace)
         $display("fabric @%0d: node %0d link %0d %s conn %0d psn %h%s%s aux %h", cycle, src, link,
                  frame_kind.name(), hdr.src_conn, hdr.psn, hdr.flags.retrans ? " retrans" : "",
@@ -335,6 +359,10 @@ package qh_tb_pkg;
         marked++;
       end
       if (data_frame && !damaged) data_to[dst]++;
+      else if (!data_frame && !damaged) begin
+        ack_to[dst]++;
+        if (hdr.flags.nak) nak_to[dst]++;
+      end
       f.due = cycle + knobs.path_delay[link];
       if (f.due < last_due[p]) f.due = last_due[p];
       last_due[p] = f.due;
@@ -410,8 +438,20 @@ package qh_tb_pkg;
     endfunction
   endclass
 
+  // What each host memory saw on its AXI ports
+  class qh_mem_counts;
+    int ctx_reads;
+    int ctx_writes;
+    int pgl_reads;
+    int rd_error_beats;
+    int wr_error_resps;
+    int aw_count;
+    int ar_count;
+  endclass
+
   qh_knobs knobs;
   qh_fabric fabric;
+  qh_mem_counts mem_counts[MAX_NODES];
   qh_ref_model model;
   qh_scoreboard sb;
 
@@ -558,6 +598,7 @@ package qh_tb_pkg;
     sb = new(model);
     fabric.board = sb;
     fabric.trace = $test$plusargs("fabric_trace");
+    foreach (mem_counts[n]) mem_counts[n] = new();
   endfunction
 
   function automatic int node_id_of(int node);
@@ -598,6 +639,7 @@ package qh_tb_pkg;
     longint unsigned first_post;
     longint unsigned last_done;
     longint unsigned bytes_posted;
+    int doorbells[MAX_NODES];
 
     function new();
       for (int n = 0; n < MAX_NODES; n++) begin
@@ -905,6 +947,7 @@ package qh_tb_pkg;
       if (epoch == my_epoch) begin
         drv[n].write_raw(REG_DOORBELL, {16'(c.conn), 16'(c.posted)}, resp);
         if (resp != 2'b00) sb.error($sformatf("node %0d: doorbell answered %0d", n, resp));
+        doorbells[n]++;
       end
       drv[n].lock.put(1);
     endtask
@@ -932,6 +975,7 @@ package qh_tb_pkg;
           qh_cq_state c;
           int seen;
           c = model.nodes[n].cqs[q];
+          if (c.paused) continue;
           seen = c.consumed;
           forever begin
             qh_cqe_t e;
