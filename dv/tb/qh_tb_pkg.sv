@@ -274,8 +274,10 @@ package qh_tb_pkg;
       account(src, dst, hdr, frame_kind);
       if (data_frame && hdr.flags.retrans) retrans_from[src]++;
       if (frame_kind == FRAME_NAK) begin
+        qh_ack_aux_t nak_aux;
+        nak_aux = qh_ack_aux_t'(hdr.aux);
         nak_from[src]++;
-        nak_reason_from[src][qh_ack_aux_t'(hdr.aux).reason]++;
+        nak_reason_from[src][nak_aux.reason]++;
       end
       if (trace)
         $display("fabric @%0d: node %0d link %0d %s conn %0d psn %h%s%s aux %h", cycle, src, link,
