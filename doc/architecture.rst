@@ -70,6 +70,12 @@ Interface               Between                  Carries
 ``qh_cqe_if``           qh_rel or qh_reseq, cq   completion entries
 ``qh_irq_if``           qh_cq, qh_host           interrupt writes
 ``qh_resp_if``          qh_rx, qh_resp           read and atomic requests (not built)
+``qh_rack_if``          qh_rx, qh_resp           response acknowledgments (not built)
+``qh_rstart_if``        qh_reseq, qh_resp        start records, atomic placed reports (not
+                                                 built)
+``qh_rsp_tx_if``        qh_resp, qh_tx           response packet jobs (not built)
+``qh_rdone_if``         qh_reseq, qh_rel         answered reads and atomics, response progress,
+                                                 closed entries (not built)
 ======================= ======================== ===============================================
 
 qh_host
@@ -94,6 +100,9 @@ granted only on ``aw_valid``, which promises the whole burst back to back, and W
 grant order through a small order queue. WLAST comes from AWLEN. AR, AW and W leave through
 register slices with a skid entry. The two arbiters run on ``por_n``, and a drain flag holds new
 grants after an ``rst_n`` pulse until every open ID is back.
+
+For the responder (not built) both arbiters gain a client, ``qh_resp``, capped at 8 reads and 8
+writes for its atomics.
 
 qh_ctx
 ------
@@ -127,6 +136,10 @@ five pin ports are registered once and applied together with the decision stage'
 An owner writes its group only while it holds a pin, so a gather never races an update. Latencies
 are given in the interface specification, section Context cache timing.
 
+The responder (not built) adds a sixth pin port. Its pins are short, so they never count against
+the three-way limit, and a long lookup by ``qh_sq`` for a connection on the fourth way answers busy
+as usual. The receiver group gains ``resp_epsn``, gathered and filled with the rest of that group.
+
 qh_sq
 -----
 
@@ -159,6 +172,9 @@ emission from the prefetch buffer                2 work items every 3 cycles
 destination table clear after reset              4,096
 ================================================ ============================================
 
+A WQE with ``fence`` set (not built) is fetched like any other. The fence is enforced by ``qh_rel``
+at message start.
+
 qh_tx
 -----
 
@@ -182,6 +198,14 @@ the frame on the granted path. Up to four packets wait for their chain answers, 
 in request order. There is one frame stream per path. Each sends the header, the payload zero
 padded to 16 bytes, pad flits and the CRC trailer, and fetches staging words into a three-word
 queue because the shared read port visits each stream every fourth cycle.
+
+Reads and atomics (not built) change ``qh_tx`` in three places. A read or atomic request is a
+one-packet message whose 16 or 32 operand bytes are written into a staging chunk from the WQE
+instead of being read from host memory. Response packet jobs from ``qh_resp`` enter the packet
+slot table beside the packets of the intake, translate with the remote-read right and the job's
+``pd``, and launch on VC 1 with a chain request that names the response sequence. A message start
+refused for a fence is retried like one refused for a full message table, and it holds back every
+later work item of its connection but no other connection.
 
 qh_link
 -------
@@ -246,6 +270,18 @@ sequence check answer                                     a
 first placement command after a check                     a + 3
 ========================================================= =====================================
 
+Reads and atomics (not built) add these cases to dispatch. The capture stage keeps the first two
+payload flits of a read or atomic request as its operands, and a waiting frame reads back four
+flits instead of two. A request that passes its sequence check gets a check-only translation
+(read) or a one-page translation with the alignment check (atomic), and is offered to ``qh_resp``.
+An accepted request goes to ``qh_place`` as a zero-length command with its start record, and a
+refused one is cleared and NAKed with retry later. A response packet is checked against the
+response window, translated through its ``rkey`` field with the local-write right and placed like
+a write. If that translation fails, the packet is still marked and reported placed without
+data, with a record of status 4, and no NAK is sent, because the responder did nothing wrong.
+An acknowledgment goes to ``qh_rel`` as before and, when it carries a response cumulative point,
+also to ``qh_resp``. Its dispatch waits until both FIFOs have room.
+
 qh_tpt
 ------
 
@@ -268,6 +304,11 @@ one walk                                                  5 + read latency + 1 +
 region and page walk                                      about 2 x (read latency + 6) + 5
 ========================================================= =====================================
 
+For reads and atomics (not built) a request carries a right (local write, remote read or remote
+atomic besides the two used today), a 24-bit length and a check-only flag. A check-only request
+ends after the region checks and reads no page list, so a read's bounds are checked over its
+whole length at once. An atomic request adds the alignment check after bounds.
+
 qh_place
 --------
 
@@ -280,6 +321,10 @@ The free of a frame is issued the cycle after the data of its last read arrives.
 engine, AW and W are valid 7 cycles after the command, and a one-read segment is freed after 6.
 With the AXI channels always ready, 4 KB packets at random alignment keep the W channel about
 98 % busy. The receive-ring registers sit in a 64-entry RAM.
+
+For reads and atomics (not built) a zero-length command may carry a start record and a ``hold``
+flag, which ``qh_place`` passes to ``qh_reseq`` with its placed report, and every report carries
+the sequence (request or response) of its PSN.
 
 qh_reseq
 --------
@@ -308,6 +353,24 @@ unreported advance is recounted from the cumulative point, and a leftover NAK ra
 again while leftover progress or marks restart the timer. Busy NAKs from ``qh_rx`` wait in their
 own 4-entry queue and take turns with the built acknowledgments.
 
+Reads and atomics (not built) add a second window per entry, for the response sequence:
+``resp_epsn`` and received and placed bitmaps of 32 PSNs, in a 256 x 88 RAM beside the request
+window. A check, a clear or a placed report names its sequence, and both windows go through the
+same stages, so the cycle-level behaviour and the hold on an entry in the apply stage carry over.
+The response advance is a find-first-zero over 32 bits. Records are tagged with their sequence.
+Records of the response sequence go to ``qh_rel`` and start records go to ``qh_resp``, both
+through the existing release, and a start record is released when its PSN equals ``epsn`` (or
+lies before it), not only when the point has passed it. A start record with ``hold`` whose PSN
+already equals ``epsn`` goes out as it is parked. The atomic placed reports from ``qh_resp`` merge
+with those of ``qh_place`` in front of the check stage.
+
+An acknowledgment carries both cumulative points, and its flag is raised by either window. The
+response window also raises it at once when its point passes the last packet of a response,
+because the responder holds an entry until then. Each response advance also sends a progress
+event to ``qh_rel``, dropped when its 4-entry queue is full. An entry whose connection is in error
+has a closed bit, set by ``qh_rel`` and by a fill of a record with ``error`` set, and every
+response packet for a closed entry is dropped.
+
 qh_rel
 ------
 
@@ -330,6 +393,17 @@ word) to ``qh_tx`` or, at the retry limit, fails the head message and moves the 
 A connection in error admits the rest of every message already started, so ``qh_tx`` never waits on
 a window that can no longer open.
 
+Reads and atomics (not built) add three things. Each message-table entry gains an answered bit
+and an error status from the response records, and a read or atomic completes only once it is
+both acknowledged and answered. A 3-bit count per connection of reads and atomics not yet
+completed refuses a message start with ``fence`` set while it is not zero. The retransmission
+timer also runs while a read or atomic waits for its answer, and is renewed by the response
+progress events of ``qh_reseq``. When it expires with every request PSN acknowledged it resends
+the oldest unanswered read or atomic request, which the responder takes as a duplicate, and at the
+retry limit that message completes with status 2. When a connection moves to error, ``qh_rel``
+sets the closed bit of its entry in ``qh_reseq``. Chain requests for response packets use the
+VC 1 chain state and leave the request sequence alone.
+
 qh_cq
 -----
 
@@ -342,8 +416,236 @@ flops.
 qh_resp
 -------
 
-Not built in this release. It will hold 32 inbound reads and atomics, each until its response is
-acknowledged, and serialize atomics per 64-byte line.
+Not built in this release. This section is the design that the RTL will follow.
+
+The responder serves reads and atomics that arrive from the peer. It holds 32 entries, one per
+request, from the cycle the request is accepted until its whole response has been acknowledged
+by the requester. An entry waits until every earlier PSN of its connection is placed, then
+reserves PSNs from the connection's response sequence and hands its response to ``qh_tx`` one
+packet at a time. A read's payload is read from host memory by ``qh_tx`` as it builds each
+packet, and again for a resend. An atomic is a read and a write of one 64-byte line over the
+AXI master, and its 8-byte result is kept in the entry, so every resend carries the original
+value and the atomic is never executed twice.
+
+Entries
+~~~~~~~
+
+The fields that are compared every cycle sit in flops. The rest of an entry sits in a 32-entry
+RAM that is read when a packet job is built or an atomic is issued.
+
+================= ======= ===================================================================
+Field             Where   Use
+================= ======= ===================================================================
+state             flops   free, held, active, atomic waiting, atomic running, draining
+kind              flops   read, fetch-add or compare-swap
+idx               flops   context entry, compared on every acknowledgment
+req_psn           RAM     request PSN, sent back in ``aux`` of every response packet
+first, last       flops   response PSNs of the response, set when the entry starts
+una               flops   the connection's oldest unacknowledged response PSN
+next              flops   next packet to hand to ``qh_tx``
+head              flops   the entry holds ``una`` of its connection
+line, line_tail,  flops   64-byte line of an atomic and its place in the line's chain
+wait_on
+resend            flops   one waiting resend: packet number, lost or retry later, due time
+stamp, retries    flops   retry timer of a head entry, in 256-cycle ticks
+error             flops   a packet failed to build, later packets go out as error packets
+conn, peer,       RAM     own connection, peer node and connection, path, sprayed, ``pd``
+path, pd
+lkey, loffset     RAM     the requester's sink, echoed in the response header
+rkey, roffset,    RAM     a read's source region and length
+length
+address,          RAM     an atomic's physical address and operands, then its result
+operands
+================= ======= ===================================================================
+
+The connection state of the response sequence is one number per cache entry, ``resp_psn``,
+the next response PSN, kept in a 256 x 24 RAM and carried in the context record. The oldest
+unacknowledged response PSN is kept in the entries, because a connection with a live entry
+holds a pin and cannot be evicted, and a connection with none has every response acknowledged,
+so its ``una`` equals ``resp_psn``.
+
+Every live entry holds a short pin on its context, acquired in the cycle it is accepted while the
+request's own pin still holds the entry. A short pin never counts against the
+three-way limit of long pins, so a response can always use the fourth way of a set. ``qh_sq``
+still needs a long pin for new work on that connection, and its lookup answers busy while three
+other ways of the set are long-pinned. A response pin always drains, because the requester
+keeps its own context pinned while it waits for the response, so the acknowledgment that frees
+the entry always finds its context.
+
+Intake
+~~~~~~
+
+``qh_rx`` offers a request on ``qh_resp_if`` after the sequence check has marked it and the
+remote checks in ``qh_tpt`` have passed. The request carries its header, the 32 operand bytes of
+its payload, the translated address of an atomic and a flag that its PSN equalled ``epsn`` at
+the check. The responder answers in the next cycle.
+
+* With two or more entries free the request takes the lowest free entry.
+* With one entry free it takes it only if the flag is set. The flag cannot go stale in the unsafe
+  direction, because ``epsn`` cannot pass a PSN that is not yet placed.
+* Otherwise it is refused, and ``qh_rx`` clears the mark through ``qh_reseq`` and sends a NAK
+  with reason retry later.
+
+An accepted request goes from ``qh_rx`` to ``qh_place`` as a zero-length command that carries a
+start record, the entry number. A read is reported placed in the usual way, so the cumulative
+point can pass it at once. An atomic is reported with ``hold`` set, which parks the record and
+leaves the PSN unplaced, and ``qh_resp`` reports the PSN placed itself after the atomic has
+written memory. That way a later read or atomic of the connection waits for the atomic, while a
+later write does not.
+
+``qh_reseq`` releases a start record to ``qh_resp`` when every earlier PSN of its connection is
+placed, in PSN order per connection, from the same record pool that parks write notifications.
+The start pipeline then reads ``resp_psn`` and the entry RAM, reserves ``npkts`` PSNs and writes
+``resp_psn`` back, with a bypass for two starts of one connection in back-to-back cycles.
+``npkts`` is ``max(1, (length + P - 1) >> log2 P)``, where ``P`` is ``2^MAX_PAYLOAD`` taken when
+the entry starts and stored with it, so a resend cuts the response the same way even if the
+register changes. An entry that starts while another entry of its connection is live copies that
+entry's ``una`` through a one-hot mux, otherwise ``una`` is its own ``first``.
+
+================================================ ==========================================
+Step                                             Cycle
+================================================ ==========================================
+request valid on ``qh_resp_if``                  r
+accepted or refused, entry number                r + 1
+start record from ``qh_reseq``                   s
+``resp_psn`` and entry RAM read                  s + 1
+PSNs reserved, ``resp_psn`` written              s + 2
+read entry eligible for packet jobs, atomic      s + 3
+enters its line chain
+================================================ ==========================================
+
+Packet jobs
+~~~~~~~~~~~
+
+An active entry may hand packet ``next`` to ``qh_tx`` while ``first + next - una`` is below 32,
+the response window. These 32 subtractions are registered, a round-robin picker chooses one
+eligible entry per cycle, the entry RAM is read in the next cycle, and the job is built in the
+third: ``roffset + (next << log2 P)``, ``loffset + (next << log2 P)``, the packet length and the
+``first`` and ``last`` flags. Jobs go through a 4-entry FIFO, and a picked entry is not eligible
+again until its job has been taken, so no job is ever dropped. A waiting resend of an entry goes
+ahead of its new packets.
+
+``qh_tx`` translates the read's ``rkey`` and offset with the remote-read right and the entry's
+``pd``, reads the payload into staging and sends the packet on VC 1 with the response opcode. An
+atomic response carries the 8-byte result from the job itself and reads nothing. When the
+translation or payload read of a job fails, ``qh_tx`` sends that packet as an error packet with
+``len`` zero and ``nak`` set, and reports the failure. The entry then sets ``error``, and every
+later packet and every resend of any of its packets goes out as an error packet too, so the
+requester sees the error before the last packet of the response.
+
+Atomics
+~~~~~~~
+
+Atomics to one 64-byte line run one at a time, in the order their start records are released,
+which is PSN order within a connection. Atomics to other lines run in parallel. Each atomic
+entry keeps its line (address bits 63:6) in flops. A new atomic compares its line with every live
+atomic in one cycle, and if one of them has ``line_tail`` set, it records that entry in
+``wait_on`` and takes ``line_tail`` from it. Only one entry per line ever has ``line_tail``, so
+the compare needs no priority. An atomic with nothing to wait on issues at once. When an
+atomic's write response comes back, every entry whose ``wait_on`` names it is released, and
+there is at most one.
+
+An atomic issues a one-beat read of its line on its own AXI read client, with its entry number as
+the tag. The ALU stage takes the 8 bytes at address bits 5:3 of the beat and computes the new
+value, the sum for fetch-add and the swap value for a compare-swap whose compare matched, in
+one registered stage. The write is one beat with ``wstrb`` on those 8 bytes. A compare-swap that
+does not match writes nothing. The original value replaces the operands in the entry RAM. Once
+the write response is back (or right after the read, if nothing is written) the entry reports
+the PSN placed to ``qh_reseq``, wakes its successor on the line and becomes eligible for its
+single packet job. An AXI error on the read or the write makes the response an error packet.
+
+Up to 8 atomic reads and 8 atomic writes are outstanding. One atomic on one line takes about two
+host round trips, 200 to 800 cycles with the testbench's host, and 8 lines run at once.
+
+================================================ ==========================================
+Step                                             Cycle
+================================================ ==========================================
+atomic enters its line chain                     a
+AR valid, line free                              a + 1
+last R beat                                      d
+new value registered                             d + 1
+AW and W valid                                   d + 2
+B response                                       b
+placed report, successor released                b + 1
+packet job eligible                              b + 1
+================================================ ==========================================
+
+Acknowledgments and resends
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every acknowledgment that carries a response cumulative point comes from ``qh_rx`` over
+``qh_rack_if`` into a 4-entry FIFO. One is applied per cycle. The first stage registers it, the
+second compares it with every entry in parallel (``idx`` equal, and ``last`` before the
+cumulative PSN), moves ``una`` of every entry of the connection when the cumulative PSN lies
+after ``una`` and not after ``resp_psn``, marks the entry that now contains ``una`` as the head,
+and frees every entry whose response is wholly acknowledged. Freed entries release their pins one
+per cycle from a pending vector before they return to the free list. Cumulative progress also
+clears the head's ``retries`` and restarts its ``stamp``.
+
+A NAK that names a response PSN goes through the same compare to find the entry whose range
+contains it. A lost NAK sets the entry's waiting resend at once, a retry-later NAK sets it with a
+due time ``BACKOFF`` cycles later, and a NAK while a resend already waits is dropped. A lost NAK
+for the packet whose retry-later resend is waiting is ignored, so backoff holds.
+
+A scan visits one entry per cycle. A head entry with packets handed out and not acknowledged
+whose ``stamp`` is ``RETRY_TIMEOUT`` old resends its ``una`` packet and counts a retry. At
+``RETRY_LIMIT`` retries every entry of the connection is freed, ``resp_psn`` is left as it is, and
+RETRY_EXCEEDED is counted. The requester then fails the read by its own timer.
+
+================================================ ==========================================
+Step                                             Cycle
+================================================ ==========================================
+acknowledgment handshake on ``qh_rack_if``       k
+compare with every entry                         k + 1
+``una`` written, entries freed                   k + 2
+first pin release                                k + 3
+================================================ ==========================================
+
+Fill and gather
+~~~~~~~~~~~~~~~
+
+A fill writes ``resp_psn`` into the RAM. A gather reads it back ``CTX_GATHER_LAT`` cycles later
+through a second read port, and the responder marks its group dirty on every reservation.
+
+Interfaces of qh_resp
+~~~~~~~~~~~~~~~~~~~~~
+
+================== ============ ==================================================================
+Interface          Peer         Carries
+================== ============ ==================================================================
+``qh_resp_if``     qh_rx        requests with operands and an atomic's address, answer with
+                                accepted and entry number
+``qh_rack_if``     qh_rx        response cumulative PSN and NAKs that name response PSNs
+``qh_rstart_if``   qh_reseq     start records in, placed reports of atomics out
+``qh_rsp_tx_if``   qh_tx        packet jobs (entry, packet number, header fields, offsets, length,
+                                result, retransmission, error), failure reports
+``qh_ctx_pin_if``  qh_ctx       short pins of live entries
+``qh_ctx_fill_if`` qh_ctx       ``resp_psn`` on fill and gather
+``qh_axi_rd_if``   qh_host      atomic reads, at most 8
+``qh_axi_wr_if``   qh_host      atomic writes, at most 8
+================== ============ ==================================================================
+
+Requester side of reads and atomics
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read or atomic WQE becomes one request packet with one PSN of the request sequence. ``qh_tx``
+writes its operands into staging from the WQE it already holds, with no payload read: 16 bytes for
+a read (``lkey`` and ``loffset``), 32 for an atomic (operands, ``lkey`` and ``loffset``). The
+responder sends ``lkey`` and ``loffset + k*P`` back in the ``rkey`` and ``roffset`` fields of
+response packet ``k``, so the requester places a response like a write, through ``qh_tpt`` with
+the local-write right, and stores nothing per read but its message-table entry.
+
+Response packets are checked by ``qh_rx`` against the response window in ``qh_reseq``, 32 PSNs
+from ``resp_epsn`` with a received and a placed bitmap of 32 bits each. The last packet of a
+response, and every error packet, parks a record in the record pool, and the record is released
+to ``qh_rel`` when ``resp_epsn`` passes it. ``qh_rel`` finds the read or atomic by its request PSN
+in the connection's message-table row, compares the 8 entries at once and marks it answered. A
+read or atomic completes once its request PSN is acknowledged, it is answered, and every earlier
+WQE has completed.
+
+The response bitmaps are not in the context record. A requester with a read or atomic in its
+message table holds a long pin, and one without has every response placed, so the window is
+empty whenever the context can be evicted, and only ``resp_epsn`` is written back.
 
 Storage
 -------
@@ -370,3 +672,23 @@ qh_host,    inline buffers, ID tables, counters, responder table       18,432
 qh_resp
 Total                                                                  1,508,352
 =========== ========================================================== ===========
+
+Reads and atomics, which are not built, add the arrays below. Flops are counted with the RAMs,
+as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits, which leaves 17,952
+bits (about 1 %) once they are built, so any later array must come out of an existing one.
+
+=========== ========================================================== ===========
+Unit        Added or changed arrays                                    Bits added
+=========== ========================================================== ===========
+qh_reseq    response windows 256 x 88 (``resp_epsn``, two 32-bit maps) 22,528
+qh_rel      answered bit and status per message 256 x 8 x 3, fence      6,912
+            counts 256 x 3
+qh_host,    qh_host alone is 6,528 (inline 4,096, IDs 2 x 64 x 11,     13,024
+qh_resp     counters 1,024). qh_resp: entry RAM 32 x 360, entry flops
+            32 x 227, ``resp_psn`` 256 x 24, together 24,928. The row
+            grows from 18,432 to 31,456.
+qh_rx       operands of 16 packet slots, 16 x 256 flops                4,096
+Total                                                                  46,560
+=========== ========================================================== ===========
+
+The new total is 1,554,912 bits.

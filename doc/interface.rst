@@ -1274,6 +1274,224 @@ Each record is read as one 2-beat burst. One writeback is in progress at a time.
 the lowest-numbered invalid way of the set, otherwise the least recently used unpinned way. A
 hit or an allocation makes a way the most recent.
 
+Reads and atomics
+-----------------
+
+This section is not built yet. It binds the responder and the requester's reads and atomics
+when they are built, and until then the rules of "Not built in this release" apply.
+
+A read or atomic WQE is sent as one request packet with one PSN of the request sequence. The
+peer's responder runs it once every earlier PSN of the connection is placed, and sends the result
+back as response packets that take PSNs from a second sequence of the connection, the response
+sequence, which runs in the other direction. Response packets are placed at the requester like
+writes, through the requester's own ``lkey``, which the request carries to the responder and the
+responder echoes. The WQE completes, in send-queue order, once its request PSN is acknowledged and
+its whole response is placed.
+
+For example, a read of 10,000 bytes with the responder's ``MAX_PAYLOAD`` at 12 is one read request
+at PSN 40 and three response packets of 4,096, 4,096 and 1,808 bytes. If the responder's next
+response PSN is 7, they take response PSNs 7, 8 and 9, and each carries 40 in ``aux``.
+
+Work requests
+~~~~~~~~~~~~~
+
+A read (opcode 2) reads ``length`` bytes at ``rkey`` and ``roffset`` of the peer into ``lkey`` and
+``loffset``. A fetch-add (4) adds ``compare_add`` to the 8 bytes at ``rkey`` and ``roffset``, and a
+compare-swap (5) writes ``swap`` there if they equal ``compare_add``. Both write the 8 bytes found
+there before the operation to ``lkey`` and ``loffset``, and ignore ``length``. WQE bit 9 is
+``fence``: the WQE is not started until every earlier read and atomic of its connection has
+completed. A read longer than 16,777,215 bytes is invalid (status 6).
+
+Packets
+~~~~~~~
+
+Every read or atomic request carries a payload of operands, and a response carries the requester's
+sink in the header. Fields not listed keep their meaning from Header.
+
+============ ===== ========= ================ ===================== ============================
+Packet       VC    ``len``   ``aux``          ``rkey``, ``roffset`` Payload
+============ ===== ========= ================ ===================== ============================
+read request 0     16        read length,     source at the         bytes 0 to 3 ``lkey``, 8 to
+                             below 2^24       responder             13 ``loffset``, rest zero
+fetch-add,   0     32        0                target at the         0 to 7 ``compare_add``, 8 to
+compare-swap                                  responder             15 ``swap`` (zero for a
+                                                                    fetch-add), 16 to 19
+                                                                    ``lkey``, 24 to 29
+                                                                    ``loffset``, rest zero
+read         1     0 to      bits 23:0        ``lkey`` and          bytes ``k*P`` to
+response           4,096     request PSN,     ``loffset + k*P``     ``min(L, (k+1)*P) - 1`` of
+                             27:24 status                           the read
+atomic       1     8         as above         ``lkey`` and          the 8 bytes found before the
+response                                      ``loffset``           operation
+============ ===== ========= ================ ===================== ============================
+
+A read request and an atomic request are single packets with ``first`` and ``last`` set. The
+response to a read of ``L`` bytes is ``max(1, ceil(L / P))`` packets, where ``P`` is the
+responder's maximum payload when the response starts, and packet ``k`` takes response PSN
+``first + k``. An atomic response is one packet. The requester accepts response packets of up to
+4,096 bytes whatever its own ``MAX_PAYLOAD``.
+
+A response packet with ``nak`` set is an error packet. It has ``len`` zero, places nothing, and
+its ``aux`` bits 27:24 hold status 1. The responder sends one when it cannot read the payload of
+that packet, or when an atomic's read or write on its own host gets an error response, and once a
+response has sent one error packet every later packet of it, and every resend, is an error packet.
+
+Response sequence
+~~~~~~~~~~~~~~~~~
+
+The response sequence of a connection works like the request sequence in "Reliability" and "Loss
+recovery", with these differences.
+
+* The responder keeps ``resp_psn``, the next response PSN, in its context record, and the oldest
+  unacknowledged response PSN ``resp_una`` on chip. It sends a response packet only while
+  ``psn - resp_una`` is below 32, and the congestion window does not apply.
+* The requester keeps ``resp_epsn`` and a window of 32 response PSNs. A response PSN below
+  ``resp_epsn`` or already received is a duplicate (dropped, acknowledged again), and one at or
+  beyond ``resp_epsn + 32`` is dropped without reply. Chain NAKs are raised within the response
+  window exactly as for requests, and they name a response PSN.
+* An acknowledgment carries both cumulative points. Header bit 14 (``rack``) says that header bits
+  231:208 hold the sender's ``resp_epsn``, and bit 15 (``nak_rsp``) says that the NAK names a
+  response PSN. Every acknowledgment built from a context has ``rack`` set. A busy NAK, built from
+  a header alone, has ``rack`` clear, and ``nak_rsp`` set when the refused packet was a response.
+  A response cumulative PSN is used when it is after ``resp_una`` and not after ``resp_psn``.
+* Besides the reasons in "Reliability", an acknowledgment is due when ``resp_epsn`` passes the last
+  packet of a response, because the responder holds an entry until then.
+* The responder resends a response packet that is NAKed as lost, once per NAK, and one that is
+  NAKed with retry later after ``BACKOFF`` cycles. A lost NAK for a packet whose retry-later resend
+  is waiting is ignored. With no response progress for ``RETRY_TIMEOUT`` while response packets are
+  unacknowledged, it resends ``resp_una``, and at ``RETRY_LIMIT`` resends it drops every response
+  of the connection and counts RETRY_EXCEEDED. A resent packet is rebuilt, and a resent read
+  packet reads host memory again.
+* A requester whose connection is in error drops every response packet of that connection
+  (DROP_CONN).
+
+The requester counts a retry-later or lost NAK for a request PSN in the usual way. A lost NAK for
+a request PSN whose retry-later resend is waiting is ignored there too.
+
+Responder
+~~~~~~~~~
+
+The responder holds 32 entries. A read or atomic request that passes every receive check takes
+an entry and is marked received. With one entry free, only a request whose PSN equalled ``epsn``
+when it was checked may take it. A request that finds no entry it may take is refused with retry
+later: it is counted in DROP_BUSY, its mark is cleared, and its NAK names its own PSN. An entry
+lives until the requester has acknowledged the whole response.
+
+A read is placed, for the cumulative point, as soon as it takes its entry. It runs once every
+earlier PSN of its connection is placed, and its payload is read from host memory when each
+packet is built. An atomic runs once every earlier PSN of its connection is placed, and is placed
+only once its write to host memory has its response, so a later read or atomic of the connection
+sees it. Atomics to one 64-byte line run one at a time, in PSN order within a connection and in the
+order they become ready across connections. Atomics to different lines run in parallel.
+
+An atomic is a one-beat read of its line and, unless a compare-swap does not match, a one-beat
+write with ``wstrb`` on its 8 bytes. It sees every placement write whose write response came back
+before its read was issued, which includes every write of an earlier PSN of its connection. It is
+not atomic with respect to other masters of the host memory.
+
+Remote checks
+~~~~~~~~~~~~~
+
+A read or atomic request that passes receive checks 1 to 10 is checked against the region named
+by ``rkey``, in this order, before it is offered to the responder.
+
+===== ================================================================ ===================
+Order Condition                                                        Outcome
+===== ================================================================ ===================
+1     AXI error on the region-entry read                               access NAK
+2     entry not valid, or ``key_tag`` differs                          access NAK
+3     ``pd`` differs from the connection's                             access NAK
+4     remote-read right (read) or remote-atomic right (atomic) not set access NAK
+5     ``roffset + length > length`` of the region (8 bytes for an      access NAK
+      atomic)
+6     an atomic whose position ``fbo + roffset`` is not a multiple     access NAK
+      of 8
+7     AXI error on the page-list read of an atomic                     access NAK
+===== ================================================================ ===================
+
+An access NAK clears the mark and counts PROT_FAULT. The requester completes the WQE with status
+1 and moves the connection to error. At the requester every response packet is checked against
+``lkey`` (the ``rkey`` field) with the local-write right and the connection's ``pd``. A failure
+places nothing of that packet, counts PROT_FAULT, sends no NAK, and completes the WQE with status 4.
+
+Duplicates and retained results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A duplicate read or atomic request is dropped and acknowledged again, like any duplicate, and is
+never run again. Its response is delivered by the response sequence, which resends lost response
+packets itself, so a request is resent only when its own acknowledgment was lost.
+
+The responder keeps an atomic's original value in its entry until the whole response is
+acknowledged, and every resend of the atomic response carries that value. A connection therefore
+has at most as many results kept as it has live entries, which is at most 6 because a requester
+has at most 6 requests open. A duplicate that arrives after its entry was freed finds nothing
+kept. It is acknowledged again and not executed, and nothing is lost, because the requester has
+already placed the result.
+
+Completions
+~~~~~~~~~~~
+
+A read or atomic completes when its request PSN is acknowledged, the response cumulative point has
+passed its last response packet, and every earlier WQE has completed. Its status is the first that
+applies: 1 if its request got an access NAK or any of its response packets was an error packet,
+4 if a response packet failed the requester's local check, 2 at the retry limit, otherwise 0.
+
+The requester's retransmission timer also runs while a read or atomic waits for its response, and
+response progress renews it. When it expires with every request PSN acknowledged, the oldest
+unanswered read or atomic request is resent and a retry is counted, and at ``RETRY_LIMIT`` that WQE
+completes with status 2.
+
+Collisions of reads and atomics
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - A write, then a read of the same bytes on one connection
+     - the read returns the written data.
+   * - A read, then a write or atomic to the same bytes on one connection
+     - the read may return the old or the new data, byte by byte. Set ``fence`` on the later WQE
+       to get the old data.
+   * - An atomic, then a write to the same bytes on one connection
+     - the order is free, and the write may be overwritten. Set ``fence`` on the write to order
+       it.
+   * - An atomic, then a read or atomic of the same line on one connection
+     - the later request sees the atomic.
+   * - Atomics to one line from different connections
+     - one at a time, in the order they become ready. Each sees the others that ran before it.
+   * - An atomic and a write of another connection to the same bytes
+     - the order is free.
+   * - Read or atomic with every responder entry taken
+     - refused with retry later, and the last free entry is kept for a request at its
+       connection's ``epsn``.
+   * - Read or atomic whose request is resent after it has run
+     - a duplicate, acknowledged again and never run twice.
+   * - Response packet resent, or arriving after its resend
+     - the later copy is a duplicate at the requester.
+   * - Response for a connection in error at the requester
+     - dropped, DROP_CONN.
+   * - Response whose request PSN names no open read or atomic
+     - placed through its ``lkey`` like a write, and its answer is ignored.
+
+Context and host memory
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The requester's ``resp_epsn`` is context bits 431:408, owned by ``qh_reseq``. The responder's
+``resp_psn`` (bits 471:448) is the next response PSN. Software writes both as zero, the same
+value on the two ends, when it creates a connection. The response bitmaps and ``resp_una`` are
+never written to the record, because they are empty whenever the context can be evicted.
+
+The responder's atomics take at most 8 reads and 8 writes on the master. Read response payloads
+are payload reads of transmit, and response placements are payload writes of placement, within
+their caps.
+
+Receive check 3 accepts a read request with ``len`` 16 and a length below 2^24, a fetch-add or
+compare-swap with ``len`` 32 on VC 0, and a read or atomic response on VC 1, whose ``len`` is at
+most 4,096 and, for an atomic response without ``nak``, exactly 8.
+
 Measured targets
 ----------------
 
@@ -1315,16 +1533,9 @@ The following are specified by this document or by the requirements and are not 
 
 The rules below were settled for them and bind their design.
 
-* Read and atomic responses take PSNs from a response sequence of their own, with its own window
-  and cumulative acknowledgment, separate from requests. Otherwise a refused request (retry later)
-  holds the cumulative point below the responses that follow it, the responder can never free
-  its entries, and reads in both directions stall until the retry limit.
-* A read or atomic request is executed only once every earlier PSN of its connection is placed.
-  The last free responder entry is kept for a request at its connection's cumulative point.
 * A receive ring keeps its last free slot for a send at its connection's cumulative point, and
   software returns slots individually and in any order.
 * Parked completion records are tagged with connection and PSN and kept through eviction of the
   context. When the pool is nearly full, out-of-order packets that need a record are refused with
   retry later, and one entry is kept for a packet at the cumulative point.
-* A response may take the fourth way of a set. The send scheduler then gets busy for new work on
-  that connection until the response is acknowledged and its pin released.
+* The rules of reads, atomics and the responder are in "Reads and atomics".
