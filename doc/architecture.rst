@@ -202,7 +202,8 @@ queue because the shared read port visits each stream every fourth cycle.
 Reads and atomics (not built) change ``qh_tx`` in three places. A read or atomic request is a
 one-packet message whose 16 or 32 operand bytes are written into a staging chunk from the WQE
 instead of being read from host memory. Response packet jobs from ``qh_resp`` enter the packet
-slot table beside the packets of the intake, translate with the remote-read right and the job's
+slot table beside the packets of the intake, taking a free slot in turn with the intake whenever
+both wait, translate with the remote-read right and the job's
 ``pd``, and launch on VC 1 with a chain request that names the response sequence. A message start
 refused for a fence is retried like one refused for a full message table, and it holds back every
 later work item of its connection but no other connection.
@@ -274,8 +275,10 @@ Reads and atomics (not built) add these cases to dispatch. The capture stage kee
 payload flits of a read or atomic request as its operands, and a waiting frame reads back four
 flits instead of two. A request that passes its sequence check gets a check-only translation
 (read) or a one-page translation with the alignment check (atomic), and is offered to ``qh_resp``.
-An accepted request goes to ``qh_place`` as a zero-length command with its start record, and a
-refused one is cleared and NAKed with retry later. A response packet is checked against the
+A read or atomic is a record packet at the sequence check. An accepted request goes to
+``qh_place`` as a zero-length command with its start record, and a refused one is cleared, with
+its record, and NAKed with retry later. While ``CTRL.enable`` is clear, read and atomic requests
+and their responses are dropped before their lookup. A response packet is checked against the
 response window, translated through its ``rkey`` field with the local-write right and placed like
 a write. If that translation fails, the packet is still marked and reported placed without
 data, with a record of status 4, and no NAK is sent, because the responder did nothing wrong.
@@ -357,7 +360,8 @@ Reads and atomics (not built) add a second window per entry, for the response se
 ``resp_epsn`` and received and placed bitmaps of 32 PSNs, in a 256 x 88 RAM beside the request
 window. A check, a clear or a placed report names its sequence, and both windows go through the
 same stages, so the cycle-level behaviour and the hold on an entry in the apply stage carry over.
-The response advance is a find-first-zero over 32 bits. Records are tagged with their sequence.
+The response advance is a find-first-zero over 32 bits. The check answer also says whether the PSN
+equalled ``epsn``, for the responder's last entry. Records are tagged with their sequence.
 Records of the response sequence go to ``qh_rel`` and start records go to ``qh_resp``, both
 through the existing release, and a start record is released when its PSN equals ``epsn`` (or
 lies before it), not only when the point has passed it. A start record with ``hold`` whose PSN
@@ -365,8 +369,12 @@ already equals ``epsn`` goes out as it is parked. The atomic placed reports from
 with those of ``qh_place`` in front of the check stage.
 
 An acknowledgment carries both cumulative points, and its flag is raised by either window. The
-response window also raises it at once when its point passes the last packet of a response,
-because the responder holds an entry until then. Each response advance also sends a progress
+response window counts its advance against ``min(ACK_COUNT, 16)`` so that its 32-PSN window never
+closes before an acknowledgment is due, and it raises the flag at once when its point passes the
+last packet of a response, because the responder holds an entry until then. While a response
+acknowledgment is due, ``qh_reseq`` holds a short pin on the entry, taken with the flag and
+released when ``qh_tx`` takes the acknowledgment, so the requester's context cannot be evicted
+with it and the responder never waits for its timer to learn that a response arrived. Each response advance also sends a progress
 event to ``qh_rel``, dropped when its 4-entry queue is full. An entry whose connection is in error
 has a closed bit, set by ``qh_rel`` and by a fill of a record with ``error`` set, and every
 response packet for a closed entry is dropped.
@@ -395,7 +403,9 @@ a window that can no longer open.
 
 Reads and atomics (not built) add three things. Each message-table entry gains an answered bit
 and an error status from the response records, and a read or atomic completes only once it is
-both acknowledged and answered. A 3-bit count per connection of reads and atomics not yet
+both acknowledged and answered. An answer that matches an open read or atomic is also applied as
+a cumulative acknowledgment of the PSN after it, through the same pipeline pass, because the
+responder runs a request only after every earlier PSN is placed. A 3-bit count per connection of reads and atomics not yet
 completed refuses a message start with ``fence`` set while it is not zero. The retransmission
 timer also runs while a read or atomic waits for its answer, and is renewed by the response
 progress events of ``qh_reseq``. When it expires with every request PSN acknowledged it resends
@@ -476,7 +486,9 @@ Intake
 ~~~~~~
 
 ``qh_rx`` offers a request on ``qh_resp_if`` after the sequence check has marked it and the
-remote checks in ``qh_tpt`` have passed. The request carries its header, the 32 operand bytes of
+remote checks in ``qh_tpt`` have passed. The check counts every read and atomic as a record
+packet, so the record pool's limit applies to it, and its start record always finds a free
+record when it is parked. The request carries its header, the 32 operand bytes of
 its payload, the translated address of an atomic and a flag that its PSN equalled ``epsn`` at
 the check. The responder answers in the next cycle.
 

@@ -124,3 +124,52 @@ Second review
      - critical
      - An AXI shim reset only at power-on completes open bursts with zero strobes and drops old responses.
      - qh_host unit test (rst_n in mid-burst), top-level test reset_mid
+
+Responder review
+----------------
+
+The responder design was reviewed before its RTL by working the cases below through it. Each row
+is a case that failed on the design as first written. The SRAM figures and the AXI caps of the
+design were recomputed and held, with 17,952 bits left under the limit. None of the tests named
+here exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 8 32 18
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The record pool holds 63 notification records above holes when a read arrives that is not at its connection's ``epsn``. The check does not count it as a record packet, the read takes an entry, its start record finds no free record and is dropped, and the entry never starts. The read fails at the requester's retry limit and the entry is never freed.
+     - critical
+     - Reads and atomics are record packets at the sequence check, so the pool limit refuses them with retry later before they take an entry.
+     - planned: resp_record_pool
+   * - A one-packet read completes at the responder, the requester acknowledges the response at once and the responder frees its entry and pin. A retried read of another connection of that set evicts the context before the coalesced acknowledgment of the request PSN is built, so the requester waits ``RETRY_TIMEOUT`` and resends the read to learn that it was received.
+     - major
+     - An answered read or atomic acknowledges its request PSN and every earlier one, because the responder runs it only after they are placed.
+     - planned: resp_evict_after_read
+   * - The requester completes a read and releases its pin. Its context is evicted before the due response acknowledgment is built, the flag is lost, and the responder keeps its entry and the fourth way of its set until its own timer resends, 4,096 cycles later.
+     - major
+     - ``qh_reseq`` holds a short pin on an entry while a response acknowledgment is due.
+     - planned: resp_evict_after_read
+   * - The responder is reset after running a fetch-add at PSN 10 of a connection created at PSN 0. The requester's timer resends the request, the responder fetches the record from host memory with ``epsn`` 0 and takes PSN 10 as new. It holds an entry and a pin for ever waiting for PSNs 0 to 9, and with the atomic at PSN 0 it would add a second time.
+     - critical
+     - Read and atomic requests are dropped while ``CTRL.enable`` is clear, which it is after ``rst_n`` until software has rewritten the records on both ends.
+     - planned: resp_reset_responder
+   * - The requester is reset with a read outstanding. The responder resends response packets, the requester refetches a stale record whose ``resp_epsn`` puts them in the window, and they are placed through the old ``lkey`` into a buffer that software may have reused.
+     - critical
+     - Read and atomic responses are dropped too while ``CTRL.enable`` is clear.
+     - planned: resp_reset_requester
+   * - ``ACK_COUNT`` is 64 and a read of 1 MB is outstanding. The requester acknowledges responses by count only after 64 PSNs, so the 32-PSN response window closes and the read moves 32 packets per timed acknowledgment, 256 to 512 cycles each.
+     - major
+     - The response window counts its advance against ``min(ACK_COUNT, 16)``.
+     - planned: resp_long_read
+   * - Six connections of one set, three with long pins on the responder's side. A 1 MB read on a fourth connection holds the remaining way for about 17,700 cycles, so writes and reads of the other two connections are refused with retry later for that time and, with a few such reads queued, reach their retry limit with no packet lost.
+     - major
+     - None in the design. A response needs its cache entry for its chain state and acknowledgments. The specification states the limit and how to set ``RETRY_TIMEOUT`` for it.
+     - planned: resp_fourth_way
+   * - Write traffic at full rate keeps the intake of ``qh_tx`` busy. With no rule for sharing packet slots, response jobs may wait behind it indefinitely, and a read fails at the requester's retry limit.
+     - major
+     - Response jobs and the intake take free packet slots in turn.
+     - planned: resp_reads_under_writes

@@ -1354,8 +1354,12 @@ recovery", with these differences.
   response PSN. Every acknowledgment built from a context has ``rack`` set. A busy NAK, built from
   a header alone, has ``rack`` clear, and ``nak_rsp`` set when the refused packet was a response.
   A response cumulative PSN is used when it is after ``resp_una`` and not after ``resp_psn``.
-* Besides the reasons in "Reliability", an acknowledgment is due when ``resp_epsn`` passes the last
-  packet of a response, because the responder holds an entry until then.
+* For the record pool limit, a response packet at ``resp_epsn`` counts as a packet at the
+  cumulative point.
+* The count that makes an acknowledgment due is ``min(ACK_COUNT, 16)`` response PSNs, so the
+  window never closes waiting for the timer. Besides the reasons in "Reliability", an
+  acknowledgment is also due when ``resp_epsn`` passes the last packet of a response, because the
+  responder holds an entry until then.
 * The responder resends a response packet that is NAKed as lost, once per NAK, and one that is
   NAKed with retry later after ``BACKOFF`` cycles. A lost NAK for a packet whose retry-later resend
   is waiting is ignored. With no response progress for ``RETRY_TIMEOUT`` while response packets are
@@ -1371,11 +1375,29 @@ a request PSN whose retry-later resend is waiting is ignored there too.
 Responder
 ~~~~~~~~~
 
-The responder holds 32 entries. A read or atomic request that passes every receive check takes
-an entry and is marked received. With one entry free, only a request whose PSN equalled ``epsn``
+The responder holds 32 entries. A read or atomic request is a record packet for the record pool
+limit of "Loss recovery", because its entry parks a start record until it runs. One that passes
+every receive check and the limit takes an entry and is marked received. With one entry free, only a request whose PSN equalled ``epsn``
 when it was checked may take it. A request that finds no entry it may take is refused with retry
 later: it is counted in DROP_BUSY, its mark is cleared, and its NAK names its own PSN. An entry
 lives until the requester has acknowledged the whole response.
+
+While ``CTRL.enable`` is clear, a read or atomic request and a read or atomic response are
+dropped before their lookup and count DROP_CONN. Enable is clear after ``rst_n``, and software
+sets it only once it has rewritten the records of the instance's connections and of its peers'
+connections to it. Without this, a request resent by a peer across the reset would meet a record
+fetched from host memory with an old ``epsn``, be taken as new and run a second time, and a
+response resent by a peer would be placed through an ``lkey`` of a read issued before the reset.
+A peer's CTX_CMD for such a connection fails until its own reads, atomics and responses there
+have failed at their retry limit, because they keep the context pinned.
+
+A responder entry keeps its context cached until its response is acknowledged. In a set whose
+other three ways hold long pins, the fourth way then serves one connection at a time, and packets
+of the other connections of that set are refused with retry later meanwhile. A sender refused
+for longer than ``RETRY_TIMEOUT`` times ``RETRY_LIMIT`` fails at its retry limit, so software that
+runs long reads on connections sharing a set (connection numbers equal modulo 64) must set
+``RETRY_TIMEOUT`` above the longest read it expects divided by ``RETRY_LIMIT``. For example, a
+1 MB read at 190 Gb/s holds the way for about 17,700 cycles.
 
 A read is placed, for the cumulative point, as soon as it takes its entry. It runs once every
 earlier PSN of its connection is placed, and its payload is read from host memory when each
@@ -1432,7 +1454,10 @@ Completions
 ~~~~~~~~~~~
 
 A read or atomic completes when its request PSN is acknowledged, the response cumulative point has
-passed its last response packet, and every earlier WQE has completed. Its status is the first that
+passed its last response packet, and every earlier WQE has completed. Its answer, the response
+cumulative point passing its last packet, also acknowledges its request PSN and every earlier one,
+because the responder runs it only after they are placed. An answer whose request PSN names no
+open read or atomic acknowledges nothing. Its status is the first that
 applies: 1 if its request got an access NAK or any of its response packets was an error packet,
 4 if a response packet failed the requester's local check, 2 at the retry limit, otherwise 0.
 
