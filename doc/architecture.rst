@@ -372,8 +372,9 @@ An acknowledgment carries both cumulative points, and its flag is raised by eith
 response window counts its advance against ``min(ACK_COUNT, 16)`` so that its 32-PSN window never
 closes before an acknowledgment is due, and it raises the flag at once when its point passes the
 last packet of a response, because the responder holds an entry until then. While a response
-acknowledgment is due, ``qh_reseq`` holds a short pin on the entry, taken with the flag and
-released when ``qh_tx`` takes the acknowledgment, so the requester's context cannot be evicted
+acknowledgment is due, ``qh_reseq`` holds a short pin on the entry. It keeps the pin of the
+placed packet whose report raised the flag instead of releasing it, and releases it when
+``qh_tx`` takes the acknowledgment, so the requester's context cannot be evicted
 with it and the responder never waits for its timer to learn that a response arrived. Each response advance also sends a progress
 event to ``qh_rel``, dropped when its 4-entry queue is full. An entry whose connection is in error
 has a closed bit, set by ``qh_rel`` and by a fill of a record with ``error`` set, and every
@@ -512,7 +513,8 @@ The start pipeline then reads ``resp_psn`` and the entry RAM, reserves ``npkts``
 ``npkts`` is ``max(1, (length + P - 1) >> log2 P)``, where ``P`` is ``2^MAX_PAYLOAD`` taken when
 the entry starts and stored with it, so a resend cuts the response the same way even if the
 register changes. An entry that starts while another entry of its connection is live copies that
-entry's ``una`` through a one-hot mux, otherwise ``una`` is its own ``first``.
+entry's ``una`` through a one-hot mux, otherwise ``una`` is its own ``first``. An acknowledgment
+of the same connection that writes ``una`` in that cycle is bypassed into the copy.
 
 ================================================ ==========================================
 Step                                             Cycle
@@ -554,8 +556,10 @@ entry keeps its line (address bits 63:6) in flops. A new atomic compares its lin
 atomic in one cycle, and if one of them has ``line_tail`` set, it records that entry in
 ``wait_on`` and takes ``line_tail`` from it. Only one entry per line ever has ``line_tail``, so
 the compare needs no priority. An atomic with nothing to wait on issues at once. When an
-atomic's write response comes back, every entry whose ``wait_on`` names it is released, and
-there is at most one.
+atomic's write response comes back (or its read's, if it writes nothing), every entry whose
+``wait_on`` names it is released, and there is at most one. In the same cycle the atomic gives up
+``line_tail``, because a later atomic that chose it as the one to wait on would never be
+released.
 
 An atomic issues a one-beat read of its line on its own AXI read client, with its entry number as
 the tag. The ALU stage takes the 8 bytes at address bits 5:3 of the beat and computes the new
@@ -589,7 +593,7 @@ Every acknowledgment that carries a response cumulative point comes from ``qh_rx
 ``qh_rack_if`` into a 4-entry FIFO. One is applied per cycle. The first stage registers it, the
 second compares it with every entry in parallel (``idx`` equal, and ``last`` before the
 cumulative PSN), moves ``una`` of every entry of the connection when the cumulative PSN lies
-after ``una`` and not after ``resp_psn``, marks the entry that now contains ``una`` as the head,
+after ``una`` and not after ``last + 1`` of one of them, marks the entry that now contains ``una`` as the head,
 and frees every entry whose response is wholly acknowledged. Freed entries release their pins one
 per cycle from a pending vector before they return to the free list. Cumulative progress also
 clears the head's ``retries`` and restarts its ``stamp``.
@@ -601,8 +605,12 @@ for the packet whose retry-later resend is waiting is ignored, so backoff holds.
 
 A scan visits one entry per cycle. A head entry with packets handed out and not acknowledged
 whose ``stamp`` is ``RETRY_TIMEOUT`` old resends its ``una`` packet and counts a retry. At
-``RETRY_LIMIT`` retries every entry of the connection is freed, ``resp_psn`` is left as it is, and
-RETRY_EXCEEDED is counted. The requester then fails the read by its own timer.
+``RETRY_LIMIT`` retries every entry of the connection goes to draining, ``resp_psn`` is left as it
+is, and RETRY_EXCEEDED is counted. A draining entry sends nothing more and is freed once nothing
+of it is outstanding: at once if it has started and has no AXI transaction open, after its last
+AXI response for a running atomic, and when its start record arrives for one not yet started,
+because that record is still parked in ``qh_reseq`` and would otherwise start a reused entry. The
+requester then fails the read by its own timer.
 
 ================================================ ==========================================
 Step                                             Cycle
@@ -616,8 +624,9 @@ first pin release                                k + 3
 Fill and gather
 ~~~~~~~~~~~~~~~
 
-A fill writes ``resp_psn`` into the RAM. A gather reads it back ``CTX_GATHER_LAT`` cycles later
-through a second read port, and the responder marks its group dirty on every reservation.
+A fill writes ``resp_psn`` into the RAM. A gather reads it back ``CTX_GATHER_LAT`` cycles later,
+and because its latency is fixed it takes the read port from the start pipeline, which waits a
+cycle. The responder marks its group dirty on every reservation. The RAM has no other reader.
 
 Interfaces of qh_resp
 ~~~~~~~~~~~~~~~~~~~~~
@@ -636,6 +645,19 @@ Interface          Peer         Carries
 ``qh_axi_rd_if``   qh_host      atomic reads, at most 8
 ``qh_axi_wr_if``   qh_host      atomic writes, at most 8
 ================== ============ ==================================================================
+
+``qh_resp`` has no interface of its own to ``qh_rel``. The response sequence is kept by the
+responder, and the only state of ``qh_rel`` that responses use, the VC 1 chains, is reached by
+``qh_tx`` through its chain request.
+
+================================================ ==========================================
+Step (packet jobs)                               Cycle
+================================================ ==========================================
+window compares registered                       p
+entry picked                                     p + 1
+entry RAM read                                   p + 2
+job built, pushed into the job FIFO              p + 3
+================================================ ==========================================
 
 Requester side of reads and atomics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -173,3 +173,15 @@ here exists yet.
      - major
      - Response jobs and the intake take free packet slots in turn.
      - planned: resp_reads_under_writes
+   * - Fetch-adds to one counter from two connections. The first finishes its write and waits for its response to be acknowledged, still holding ``line_tail``. The second becomes ready, chooses the first as the atomic to wait on, and is never released, because the first's write response has already come back.
+     - critical
+     - An atomic gives up ``line_tail`` in the cycle its write (or its read, if it writes nothing) completes.
+     - planned: resp_atomic_hot_line
+   * - A connection's head response reaches the responder's retry limit while a later atomic of the connection has its AXI read open and a later read is still waiting for a hole. Both entries are freed at once. The atomic's read data returns to an entry that was given to another request, and the parked start record of the read later starts whatever request then holds its entry number.
+     - critical
+     - At the retry limit entries go to draining and are freed only once nothing of them is outstanding: after the last AXI response of a running atomic, and on the arrival of the start record of one not yet started.
+     - planned: resp_dead_path
+   * - An acknowledgment that frees the last live entry of a connection is applied in the cycle a new entry of that connection starts. The new entry copies the old ``una``, 32 or more below its ``first``, so its window is shut, it hands out no packet, no acknowledgment or timer can open it, and the read never completes.
+     - critical
+     - The ``una`` written by an acknowledgment in that cycle is bypassed into the copy.
+     - planned: resp_many_small_reads

@@ -1377,8 +1377,8 @@ Responder
 
 The responder holds 32 entries. A read or atomic request is a record packet for the record pool
 limit of "Loss recovery", because its entry parks a start record until it runs. One that passes
-every receive check and the limit takes an entry and is marked received. With one entry free, only a request whose PSN equalled ``epsn``
-when it was checked may take it. A request that finds no entry it may take is refused with retry
+every receive check and the limit takes an entry and is marked received. With one entry free,
+only a request whose PSN equalled ``epsn`` when it was checked may take it. A request that finds no entry it may take is refused with retry
 later: it is counted in DROP_BUSY, its mark is cleared, and its NAK names its own PSN. An entry
 lives until the requester has acknowledged the whole response.
 
@@ -1441,7 +1441,8 @@ Duplicates and retained results
 
 A duplicate read or atomic request is dropped and acknowledged again, like any duplicate, and is
 never run again. Its response is delivered by the response sequence, which resends lost response
-packets itself, so a request is resent only when its own acknowledgment was lost.
+packets itself, so a request is resent only when its own acknowledgment was lost or when the
+requester's timer expires while it waits for the answer.
 
 The responder keeps an atomic's original value in its entry until the whole response is
 acknowledged, and every resend of the atomic response carries that value. A connection therefore
