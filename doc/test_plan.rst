@@ -102,3 +102,108 @@ are not built yet, and the rule each one checks is in the interface specificatio
      - Placed reports for the cumulative point and the next PSN back to back, then a check of the
        PSN 255 beyond them.
      - The check answers new, not out of window.
+
+Reads and atomics
+~~~~~~~~~~~~~~~~~
+
+These top-level tests are planned for the responder and the requester's reads and atomics. The
+reads and atomics cases above become ``resp_bidir_32`` (reads in both directions),
+``resp_atomic_after_lost_write``, ``resp_read_after_write``, ``resp_reserved_entry``,
+``resp_timer_through_refusals`` and ``resp_fourth_way`` (responses in a full set). Expected data
+comes from the reference model, which applies each atomic once, in the order the specification
+allows, and predicts every byte of every local buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - resp_read_basic
+     - Reads of 0, 1, 4,096, 10,000 bytes and 1 MB at random alignments in both directions, with
+       ``MAX_PAYLOAD`` 8 at one end and 12 at the other.
+     - Every local buffer matches the remote bytes, status 0, completions in WQE order.
+   * - resp_atomic_basic
+     - Fetch-adds, and compare-swaps that match and that do not, at random 8-byte aligned
+       addresses.
+     - The original values land at ``lkey``, memory ends as the model says, a mismatch writes
+       nothing.
+   * - resp_atomic_hot_line
+     - 32 connections each send 20 fetch-adds of 1 to one counter, host latency 100 to 400.
+     - The counter ends 640 higher and the 640 returned values are each start value plus 0 to
+       639, once each.
+   * - resp_33_reads
+     - 33 one-packet reads from 33 connections reach an idle responder together, each at its
+       connection's ``epsn``.
+     - 32 are taken and one is refused with retry later, and all 33 complete with status 0.
+   * - resp_dup_atomic
+     - A fetch-add whose response is dropped once, and another whose request acknowledgment is
+       dropped so that the request is resent.
+     - Each result is placed once and each add applied once.
+   * - resp_remote_faults
+     - One read or atomic per remote check (key, domain, read right, atomic right, bounds,
+       alignment, AXI error on the region entry), each followed by a write.
+     - Status 1 on the faulting WQE, status 3 after it, nothing written at the responder.
+   * - resp_local_fault
+     - A read into a region without the local-write right.
+     - Status 4, nothing placed, no NAK sent.
+   * - resp_error_packet
+     - An AXI error on the responder's payload read of the second packet of a 3-packet read.
+     - Status 1, the first packet placed, nothing placed for the second and third.
+   * - resp_fence
+     - A fetch-add and then a write of the same 8 bytes with ``fence``, and a read and then a
+       fenced write of its source.
+     - The write lands after the atomic, and the read returns the old data.
+   * - resp_record_pool
+     - The record pool held at 63 by notifications above holes, then reads that are not at
+       their ``epsn``, then the holes filled and 32 reads sent at once.
+     - The early reads are refused with retry later and complete later, and all 32 entries take
+       the last batch.
+   * - resp_evict_after_read
+     - One-packet reads on connections of one set while other connections of that set force
+       evictions.
+     - Every read completes with counters TIMEOUT and TX_RETRANS at zero on both ends.
+   * - resp_reset_responder
+     - ``rst_n`` of the responder after it has run fetch-adds whose responses are still in
+       flight, then the restart procedure of the specification.
+     - Each add is applied at most once, and each fetch-add WQE completes with status 0 or 2.
+   * - resp_reset_requester
+     - ``rst_n`` of the requester with 1 MB reads outstanding, then the restart procedure.
+     - No byte of the old local buffers is written after the reset.
+   * - resp_long_read
+     - ``ACK_COUNT`` 64 and one 1 MB read.
+     - It completes in less than twice the cycles of the same read with ``ACK_COUNT`` 8.
+   * - resp_reads_under_writes
+     - The throughput stream of 16 writing connections plus reads of 64 KB on 4 other
+       connections.
+     - Every read completes with status 0, and the write throughput is reported.
+   * - resp_dead_path
+     - A pinned connection whose path drops everything from the responder, with a read at its
+       head, a running atomic and a read waiting for a hole, then 32 reads on other
+       connections.
+     - The three WQEs complete with status 2 and the connection moves to error, and all 32 later
+       reads are taken at once.
+   * - resp_many_small_reads
+     - 8 connections each keep 6 one-byte reads outstanding for 20,000 cycles.
+     - Every read completes with status 0.
+
+Cover points for reads and atomics, collected by the testbench from ``qh_resp`` and its peers:
+
+* a request taken into the last free entry with the ``epsn`` flag set, and one refused with it
+  clear
+* a start record released as it is parked
+* an atomic waiting on its line, and two atomics of one connection to one line started by one
+  advance
+* a compare-swap that does not match
+* a response NAKed as lost, one NAKed with retry later, and a lost NAK ignored during backoff
+* a response resent by the timer, and the response retry limit reached with an entry in each of
+  the draining cases
+* an acknowledgment and a start of one connection in the same cycle
+* a gather in the cycle of a start read
+* a response window shut at 32 PSNs
+* a requester timer resend with every request PSN acknowledged
+* a message start refused for a fence
+* a responder pin on the fourth way of a set while ``qh_sq`` is answered busy
+* an error packet before the last packet of a response
+* an answer that acknowledges a request before the acknowledgment that covers it arrives
