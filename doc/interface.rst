@@ -1390,6 +1390,8 @@ fetched from host memory with an old ``epsn``, be taken as new and run a second 
 response resent by a peer would be placed through an ``lkey`` of a read issued before the reset.
 A peer's CTX_CMD for such a connection fails until its own reads, atomics and responses there
 have failed at their retry limit, because they keep the context pinned.
+Software must not clear enable while reads or atomics are in flight, because their responses
+would be dropped until the retry limit.
 
 A responder entry keeps its context cached until its response is acknowledged. In a set whose
 other three ways hold long pins, the fourth way then serves one connection at a time, and packets
@@ -1513,6 +1515,10 @@ never written to the record, because they are empty whenever the context can be 
 The responder's atomics take at most 8 reads and 8 writes on the master. Read response payloads
 are payload reads of transmit, and response placements are payload writes of placement, within
 their caps.
+
+A request taken by the responder and a response packet placed at the requester count RX_PKT. A
+response packet counts TX_PKT when it starts on a path and TX_RETRANS when it is a resend, and a
+request refused by a full responder counts DROP_BUSY.
 
 Receive check 3 accepts a read request with ``len`` 16 and a length below 2^24, a fetch-add or
 compare-swap with ``len`` 32 on VC 0, and a read or atomic response on VC 1, whose ``len`` is at
