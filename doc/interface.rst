@@ -1365,7 +1365,9 @@ recovery", with these differences.
   is waiting is ignored. With no response progress for ``RETRY_TIMEOUT`` while response packets are
   unacknowledged, it resends ``resp_una``, and at ``RETRY_LIMIT`` resends it drops every response
   of the connection and counts RETRY_EXCEEDED. A resent packet is rebuilt, and a resent read
-  packet reads host memory again.
+  packet reads host memory again. A timer resend starts between ``RETRY_TIMEOUT`` and
+  ``RETRY_TIMEOUT + 288`` cycles after the last response progress, and a retry-later resend between
+  ``BACKOFF`` and ``BACKOFF + 32`` cycles after its NAK arrived.
 * A requester whose connection is in error drops every response packet of that connection
   (DROP_CONN).
 
