@@ -282,6 +282,8 @@ and their responses are dropped before their lookup. A response packet is checke
 response window, translated through its ``rkey`` field with the local-write right and placed like
 a write. If that translation fails, the packet is still marked and reported placed without
 data, with a record of status 4, and no NAK is sent, because the responder did nothing wrong.
+That record is only known to be needed after the mark, so every response packet is a record
+packet at the sequence check.
 An acknowledgment goes to ``qh_rel`` as before and, when it carries a response cumulative point,
 also to ``qh_resp``. Its dispatch waits until both FIFOs have room.
 
@@ -345,7 +347,8 @@ request before the RAM read, so stage 1 only subtracts ``epsn`` and reads one bi
 map, the same depth as the check itself. A missing predecessor sets the entry's NAK and raises
 its acknowledgment flag. A record packet is refused with retry later when the record count is at
 its limit. That count is a 7-bit register of records parked plus record packets marked, raised in
-stage 2 of a check, lowered by a clear of a record packet and by each record sent to ``qh_cq``.
+stage 2 of a check, lowered by a clear of a record packet, by each record sent to ``qh_cq``,
+``qh_rel`` or ``qh_resp``, and by the placed report of a response packet that parks no record.
 Stage 1 adds a check in stage 2 to it, so two record checks back to back see each other.
 
 The acknowledgment builder reads one entry at a time and applies what it reported once the
@@ -372,10 +375,13 @@ An acknowledgment carries both cumulative points, and its flag is raised by eith
 response window counts its advance against ``min(ACK_COUNT, 16)`` so that its 32-PSN window never
 closes before an acknowledgment is due, and it raises the flag at once when its point passes the
 last packet of a response, because the responder holds an entry until then. While a response
-acknowledgment is due, ``qh_reseq`` holds a short pin on the entry. It keeps the pin of the
-placed packet whose report raised the flag instead of releasing it, and releases it when
-``qh_tx`` takes the acknowledgment, so the requester's context cannot be evicted
-with it and the responder never waits for its timer to learn that a response arrived. Each response advance also sends a progress
+acknowledgment is due, ``qh_reseq`` holds a short pin on the entry. A report that passes the last
+packet of a response sets the entry's response-due bit and keeps its pin, even when the flag is
+already up for another reason or an acknowledgment is being built. The bit and the pin are
+cleared when ``qh_tx`` takes an acknowledgment built after the bit was set, and a bit still set
+when an earlier acknowledgment is applied raises the flag again at once. The requester's context
+therefore cannot be evicted with the acknowledgment due, and the responder never waits for its
+timer to learn that a response arrived. Each response advance also sends a progress
 event to ``qh_rel``, dropped when its 4-entry queue is full. An entry whose connection is in error
 has a closed bit, set by ``qh_rel`` and by a fill of a record with ``error`` set, and every
 response packet for a closed entry is dropped.
@@ -454,6 +460,7 @@ req_psn           RAM     request PSN, sent back in ``aux`` of every response pa
 first, last       flops   response PSNs of the response, set when the entry starts
 una               flops   the connection's oldest unacknowledged response PSN
 next              flops   next packet to hand to ``qh_tx``
+jobs              flops   jobs handed to ``qh_tx`` and not yet ended, 0 to 20
 head              flops   the entry holds ``una`` of its connection
 line, line_tail,  flops   64-byte line of an atomic and its place in the line's chain
 wait_on
@@ -499,6 +506,17 @@ the check. The responder answers in the next cycle.
 * Otherwise it is refused, and ``qh_rx`` clears the mark through ``qh_reseq`` and sends a NAK
   with reason retry later.
 
+Refused requests come back after ``BACKOFF``, and the first one to arrive after an entry is freed
+takes it, so without more care one connection can lose every free entry until its retry limit. For
+example, with 32 connections sending fetch-adds to one counter, an entry is freed about once per
+atomic, every 200 to 800 cycles, and a connection that loses 41 such frees in a row passes the
+32,768 cycles of the default retry settings with nothing lost. A connection refused with the flag
+set therefore joins a 32-entry waiter queue of cache entry numbers, unless it is queued already. A
+queued connection's request with the flag set may take an entry while more entries are free than
+waiters are queued ahead of it, and it then leaves the queue. Every other request counts the queued
+waiters as taken entries in the rules above. A waiter leaves the queue too when ``4 * BACKOFF``
+cycles pass after its last refusal, so a connection that has failed holds nothing back for long.
+
 An accepted request goes from ``qh_rx`` to ``qh_place`` as a zero-length command that carries a
 start record, the entry number. A read is reported placed in the usual way, so the cumulative
 point can pass it at once. An atomic is reported with ``hold`` set, which parks the record and
@@ -539,6 +557,13 @@ third: ``roffset + (next << log2 P)``, ``loffset + (next << log2 P)``, the packe
 again until its job has been taken, so no job is ever dropped. A waiting resend of an entry goes
 ahead of its new packets.
 
+``qh_tx`` reports the end of every response job, when its packet starts on a path or its
+failure is reported, and each entry counts its jobs that have not ended. An entry is freed, after
+its acknowledgment or while draining, only once that count is zero. A timer resend can still be
+waiting for its payload read when an acknowledgment of a write in the other direction frees the
+entry, and without the count its failure report would set ``error`` in the entry's next owner and
+its chain request would name a context whose pin is gone.
+
 ``qh_tx`` translates the read's ``rkey`` and offset with the remote-read right and the entry's
 ``pd``, reads the payload into staging and sends the packet on VC 1 with the response opcode. An
 atomic response carries the 8-byte result from the job itself and reads nothing. When the
@@ -559,19 +584,34 @@ the compare needs no priority. An atomic with nothing to wait on issues at once.
 atomic's write response comes back (or its read's, if it writes nothing), every entry whose
 ``wait_on`` names it is released, and there is at most one. In the same cycle the atomic gives up
 ``line_tail``, because a later atomic that chose it as the one to wait on would never be
-released.
+released. The compare ignores ``line_tail`` of an entry that is released in that same cycle, and
+the new atomic then issues at once. Otherwise it would record ``wait_on`` one cycle after the
+release had looked at every ``wait_on``, and it would wait forever.
 
 An atomic issues a one-beat read of its line on its own AXI read client, with its entry number as
-the tag. The ALU stage takes the 8 bytes at address bits 5:3 of the beat and computes the new
-value, the sum for fetch-add and the swap value for a compare-swap whose compare matched, in
-one registered stage. The write is one beat with ``wstrb`` on those 8 bytes. A compare-swap that
-does not match writes nothing. The original value replaces the operands in the entry RAM. Once
-the write response is back (or right after the read, if nothing is written) the entry reports
-the PSN placed to ``qh_reseq``, wakes its successor on the line and becomes eligible for its
-single packet job. An AXI error on the read or the write makes the response an error packet.
+the tag, once it holds one of 8 atomic slots. The slot is taken at AR issue, is loaded with the
+operands by the same entry RAM read that gives the address, and is kept until the atomic's last
+AXI response. The ALU stage takes the 8 bytes at address bits 5:3 of the beat and the operands
+of its slot, and computes the new value, the sum for fetch-add and the swap value for a
+compare-swap whose compare matched, in one registered stage. The original and new values
+replace the operands in the slot. The write is one beat with ``wstrb`` on those 8 bytes, issued
+from the slot when the write arbiter grants it. A compare-swap that does not match writes
+nothing. The original value is copied into the entry RAM in a cycle the intake leaves free.
 
-Up to 8 atomic reads and 8 atomic writes are outstanding. One atomic on one line takes about two
-host round trips, 200 to 800 cycles with the testbench's host, and 8 lines run at once.
+We need the slots because R data cannot be held back, while the write may wait for a free ID or
+for the cap of 8 writes. With 8 writes outstanding, the next atomic's read data would otherwise
+have no register to wait in, and a second beat one cycle later would overwrite it.
+
+Once the write response is back (or right after the read, if nothing is written) the entry
+reports the PSN placed to ``qh_reseq``, wakes its successor on the line and becomes eligible for
+its single packet job. An AXI error on the write makes the response an error packet. An atomic
+whose read gets an error response writes nothing, because its beat does not hold the memory's
+value. It is placed and wakes its successor right after the read, and its response is an error
+packet.
+
+Since every atomic holds a slot from its read to its last response, at most 8 atomic reads and 8
+atomic writes are outstanding. One atomic on one line takes about two host round trips, 200 to
+800 cycles with the testbench's host, and 8 lines run at once.
 
 ================================================ ==========================================
 Step                                             Cycle
@@ -580,7 +620,7 @@ atomic enters its line chain                     a
 AR valid, line free                              a + 1
 last R beat                                      d
 new value registered                             d + 1
-AW and W valid                                   d + 2
+AW and W valid                                   d + 2, or later while no write ID is free
 B response                                       b
 placed report, successor released                b + 1
 packet job eligible                              b + 1
@@ -596,7 +636,9 @@ cumulative PSN), moves ``una`` of every entry of the connection when the cumulat
 after ``una`` and not after ``last + 1`` of one of them, marks the entry that now contains ``una`` as the head,
 and frees every entry whose response is wholly acknowledged. Freed entries release their pins one
 per cycle from a pending vector before they return to the free list. Cumulative progress also
-clears the head's ``retries`` and restarts its ``stamp``.
+clears the head's ``retries`` and restarts its ``stamp``. The ``stamp`` restarts too when the head
+hands out a packet while no packet of its connection is outstanding, because an atomic can be
+the head for longer than ``RETRY_TIMEOUT`` before it has anything to send.
 
 A NAK that names a response PSN goes through the same compare to find the entry whose range
 contains it. A lost NAK sets the entry's waiting resend at once, a retry-later NAK sets it with a
@@ -611,6 +653,10 @@ of it is outstanding: at once if it has started and has no AXI transaction open,
 AXI response for a running atomic, and when its start record arrives for one not yet started,
 because that record is still parked in ``qh_reseq`` and would otherwise start a reused entry. The
 requester then fails the read by its own timer.
+
+An atomic that is waiting on its line when it goes to draining is not freed at once, because a
+later atomic of another connection may name it in ``wait_on``. It stays in the chain, and when it
+is released it skips its read and write, wakes its successor, gives up ``line_tail`` and is freed.
 
 ================================================ ==========================================
 Step                                             Cycle
@@ -639,7 +685,7 @@ Interface          Peer         Carries
 ``qh_rack_if``     qh_rx        response cumulative PSN and NAKs that name response PSNs
 ``qh_rstart_if``   qh_reseq     start records in, placed reports of atomics out
 ``qh_rsp_tx_if``   qh_tx        packet jobs (entry, packet number, header fields, offsets, length,
-                                result, retransmission, error), failure reports
+                                result, retransmission, error), failure and end reports
 ``qh_ctx_pin_if``  qh_ctx       short pins of live entries
 ``qh_ctx_fill_if`` qh_ctx       ``resp_psn`` on fill and gather
 ``qh_axi_rd_if``   qh_host      atomic reads, at most 8
@@ -708,21 +754,23 @@ Total                                                                  1,508,352
 =========== ========================================================== ===========
 
 Reads and atomics, which are not built, add the arrays below. Flops are counted with the RAMs,
-as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits, which leaves 17,952
+as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits, which leaves 15,872
 bits (about 1 %) once they are built, so any later array must come out of an existing one.
 
 =========== ========================================================== ===========
 Unit        Added or changed arrays                                    Bits added
 =========== ========================================================== ===========
-qh_reseq    response windows 256 x 88 (``resp_epsn``, two 32-bit maps) 22,528
+qh_reseq    response windows 256 x 88 (``resp_epsn``, two 32-bit maps) 22,784
+            and response-due bits 256
 qh_rel      answered bit and status per message 256 x 8 x 3, fence      6,912
             counts 256 x 3
-qh_host,    qh_host alone is 6,528 (inline 4,096, IDs 2 x 64 x 11,     13,024
+qh_host,    qh_host alone is 6,528 (inline 4,096, IDs 2 x 64 x 11,     14,848
 qh_resp     counters 1,024). qh_resp: entry RAM 32 x 360, entry flops
-            32 x 227, ``resp_psn`` 256 x 24, together 24,928. The row
-            grows from 18,432 to 31,456.
+            32 x 232, atomic slots 8 x 136, waiter queue 32 x 18,
+            ``resp_psn`` 256 x 24, together 26,752. The row grows from
+            18,432 to 33,280.
 qh_rx       operands of 16 packet slots, 16 x 256 flops                4,096
-Total                                                                  46,560
+Total                                                                  48,640
 =========== ========================================================== ===========
 
-The new total is 1,554,912 bits.
+The new total is 1,556,992 bits.

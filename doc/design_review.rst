@@ -130,8 +130,8 @@ Responder review
 
 The responder design was reviewed before its RTL by working the cases below through it. Each row
 is a case that failed on the design as first written. The SRAM figures and the AXI caps of the
-design were recomputed and held, with 17,952 bits left under the limit. None of the tests named
-here exists yet.
+design were recomputed and held, with 15,872 bits left under the limit once the fixes below are
+in. None of the tests named here exists yet.
 
 .. list-table::
    :header-rows: 1
@@ -185,3 +185,39 @@ here exists yet.
      - critical
      - The ``una`` written by an acknowledgment in that cycle is bypassed into the copy.
      - planned: resp_many_small_reads
+   * - Fetch-adds to one line from two connections. Atomic A holds ``line_tail`` and its write response comes back in cycle ``b``. In ``b + 1`` A releases every entry whose ``wait_on`` names it, which is none, and gives up ``line_tail``, while atomic C enters its chain in the same cycle, still sees A's ``line_tail``, records A in ``wait_on`` and takes ``line_tail``. Nothing will release C, and every later atomic to that line waits behind it.
+     - critical
+     - The line compare ignores ``line_tail`` of an entry released in the same cycle, and the new atomic issues at once.
+     - planned: resp_atomic_hot_line
+   * - Sixteen fetch-adds to sixteen lines. The first eight reads return and their writes take all 8 atomic writes (or placement holds every free write ID). The ninth read's result is registered and waits for its write, and the tenth beat arrives one cycle later with no register to go to. The master must not lower ``rready``, so one result is lost.
+     - critical
+     - Each atomic holds one of 8 slots from its read to its last response. The slot holds the operands, then the original and new values, until the write is granted.
+     - planned: resp_atomic_write_stall
+   * - A fetch-add whose line read gets an error response. The ALU adds to the beat's data, which is not the memory's value, and the sum is written over the 8 bytes.
+     - critical
+     - An atomic whose read fails writes nothing. It is placed and wakes its successor right after the read, and its response is an error packet.
+     - planned: resp_atomic_axi_error
+   * - Atomic A of connection 1 runs on a line, atomic B of connection 2 waits on A, and atomic C of connection 3 waits on B. Connection 2's head response reaches the retry limit. B has started and has no AXI transaction open, so it is freed at once and its entry is taken by a read. A's completion releases nobody, C waits for an entry that never completes, and the line is blocked for good.
+     - critical
+     - A draining atomic that waits on its line stays in the chain. When released it skips its read and write, wakes its successor and is freed.
+     - planned: resp_dead_path_line
+   * - The requester's record pool holds 64 records, 63 above holes and one at ``epsn``. A sprayed 4-packet read lands in a region of 8 KB. Response packet 2 arrives before packet 1, is not the last and has no ``nak``, so the check does not count it as a record packet. After the mark its local check fails on bounds, and its record of status 4 has no room. The record is lost and the read completes with status 0 over bytes that were never placed, or the placed reports stall.
+     - critical
+     - Every response packet is a record packet at the check, and one placed without a record gives its count back.
+     - planned: resp_local_fault_pool
+   * - The acknowledgment of a one-packet read response is lost, and the responder's timer hands a resend job to ``qh_tx``, which waits on the payload read. An acknowledgment for a write in the other direction then carries the response point and frees the entry, its pin is released, and a new read takes the entry. The resend's payload read fails, and its failure report sets ``error`` in the new read, which completes with status 1. Had the context been evicted, the resend's chain request would have changed another connection's VC 1 chain.
+     - major
+     - ``qh_tx`` reports the end of every response job, each entry counts its jobs not yet ended, and an entry is freed only when the count is zero.
+     - planned: resp_resend_after_free
+   * - 32 connections keep 6 fetch-adds each outstanding to one counter. The entries are full and one is freed per atomic, every 200 to 800 cycles. Each free goes to whichever refused request comes back first, so one connection can lose 41 frees in a row, pass the 32,768 cycles of the default retry settings without progress and fail with status 2 with nothing lost.
+     - major
+     - A connection refused at its ``epsn`` joins a 32-entry waiter queue, and free entries are kept for queued connections in order. The specification bounds the wait at 64 atomics on a hot line and says how to set ``RETRY_TIMEOUT`` for it.
+     - planned: resp_atomic_hot_line
+   * - On the requester, ``ACK_COUNT`` writes received on a connection raise its flag and the acknowledgment builder reads the entry. One cycle later the last packet of a read response on that connection is placed. The flag is already up, so that report keeps no pin. The acknowledgment is taken with the old response point, the leftover progress only restarts the timer, the read completes and releases its long pin, and an eviction in the next 512 cycles loses the acknowledgment. The responder then holds its entry until its own timer resends.
+     - major
+     - A report that passes the last packet of a response sets a response-due bit and keeps its pin even when the flag is up, and the bit raises the flag again if an earlier acknowledgment is applied while it is set.
+     - planned: resp_evict_after_read
+   * - An atomic becomes its connection's head when the response before it is acknowledged, and then waits 6,000 cycles for its line. Its ``stamp`` is already ``RETRY_TIMEOUT`` old when its packet is handed out, so the scan resends the response within 32 cycles of the first copy and counts a retry with nothing lost.
+     - minor
+     - The ``stamp`` also restarts when the head hands out a packet while no packet of its connection is outstanding.
+     - planned: resp_atomic_hot_line

@@ -1354,8 +1354,10 @@ recovery", with these differences.
   response PSN. Every acknowledgment built from a context has ``rack`` set. A busy NAK, built from
   a header alone, has ``rack`` clear, and ``nak_rsp`` set when the refused packet was a response.
   A response cumulative PSN is used when it is after ``resp_una`` and not after ``resp_psn``.
-* For the record pool limit, a response packet at ``resp_epsn`` counts as a packet at the
-  cumulative point.
+* For the record pool limit every response packet is a record packet, because one that fails
+  the requester's local check after it is marked parks a record of status 4. A response packet at
+  ``resp_epsn`` counts as a packet at the cumulative point, and one placed without a record gives
+  its count back.
 * The count that makes an acknowledgment due is ``min(ACK_COUNT, 16)`` response PSNs, so the
   window never closes waiting for the timer. Besides the reasons in "Reliability", an
   acknowledgment is also due when ``resp_epsn`` passes the last packet of a response, because the
@@ -1364,10 +1366,12 @@ recovery", with these differences.
   NAKed with retry later after ``BACKOFF`` cycles. A lost NAK for a packet whose retry-later resend
   is waiting is ignored. With no response progress for ``RETRY_TIMEOUT`` while response packets are
   unacknowledged, it resends ``resp_una``, and at ``RETRY_LIMIT`` resends it drops every response
-  of the connection and counts RETRY_EXCEEDED. A resent packet is rebuilt, and a resent read
-  packet reads host memory again. A timer resend starts between ``RETRY_TIMEOUT`` and
-  ``RETRY_TIMEOUT + 288`` cycles after the last response progress, and a retry-later resend between
-  ``BACKOFF`` and ``BACKOFF + 32`` cycles after its NAK arrived.
+  of the connection and counts RETRY_EXCEEDED. An atomic of that connection that has not issued
+  its read by then is never run. A resent packet is rebuilt, and a resent read packet reads host
+  memory again. A timer resend starts between ``RETRY_TIMEOUT`` and ``RETRY_TIMEOUT + 288`` cycles
+  after the last response progress, or after the first response packet sent while none was
+  outstanding if that is later, and a retry-later resend between ``BACKOFF`` and ``BACKOFF + 32``
+  cycles after its NAK arrived.
 * A requester whose connection is in error drops every response packet of that connection
   (DROP_CONN).
 
@@ -1383,6 +1387,17 @@ every receive check and the limit takes an entry and is marked received. With on
 only a request whose PSN equalled ``epsn`` when it was checked may take it. A request that finds no entry it may take is refused with retry
 later: it is counted in DROP_BUSY, its mark is cleared, and its NAK names its own PSN. An entry
 lives until the requester has acknowledged the whole response.
+
+A connection whose request at ``epsn`` is refused joins a queue of up to 32 waiting connections,
+unless it is queued already, and free entries are kept for the queued connections in the order
+they joined. A queued connection's request at ``epsn`` may take an entry while more entries are
+free than connections are queued ahead of it, and every other request counts the queued
+connections as taken entries. A connection leaves the queue when it takes an entry, or
+``4 * BACKOFF`` cycles after its last refusal. A request at ``epsn`` therefore waits at most until
+the 32 entries and the connections queued ahead of it have turned over. When every entry holds an
+atomic to one line, an entry turns over once per atomic, about two host round trips, so software
+that aims many connections at one line must set ``RETRY_TIMEOUT`` times ``RETRY_LIMIT`` above
+the time of 64 such atomics.
 
 While ``CTRL.enable`` is clear, a read or atomic request and a read or atomic response are
 dropped before their lookup and count DROP_CONN. Enable is clear after ``rst_n``, and software
@@ -1410,10 +1425,10 @@ only once its write to host memory has its response, so a later read or atomic o
 sees it. Atomics to one 64-byte line run one at a time, in PSN order within a connection and in the
 order they become ready across connections. Atomics to different lines run in parallel.
 
-An atomic is a one-beat read of its line and, unless a compare-swap does not match, a one-beat
-write with ``wstrb`` on its 8 bytes. It sees every placement write whose write response came back
-before its read was issued, which includes every write of an earlier PSN of its connection. It is
-not atomic with respect to other masters of the host memory.
+An atomic is a one-beat read of its line and, unless a compare-swap does not match or the read gets
+an error response, a one-beat write with ``wstrb`` on its 8 bytes. It sees every placement write
+whose write response came back before its read was issued, which includes every write of an earlier
+PSN of its connection. It is not atomic with respect to other masters of the host memory.
 
 Remote checks
 ~~~~~~~~~~~~~
@@ -1496,7 +1511,8 @@ Collisions of reads and atomics
      - the order is free.
    * - Read or atomic with every responder entry taken
      - refused with retry later, and the last free entry is kept for a request at its
-       connection's ``epsn``.
+       connection's ``epsn``. Entries freed later are kept for the connections refused at their
+       ``epsn``, in the order they were first refused.
    * - Read or atomic whose request is resent after it has run
      - a duplicate, acknowledged again and never run twice.
    * - Response packet resent, or arriving after its resend

@@ -130,9 +130,11 @@ allows, and predicts every byte of every local buffer.
      - The original values land at ``lkey``, memory ends as the model says, a mismatch writes
        nothing.
    * - resp_atomic_hot_line
-     - 32 connections each send 20 fetch-adds of 1 to one counter, host latency 100 to 400.
+     - 32 connections each send 20 fetch-adds of 1 to one counter, host latency 100 to 400, and
+       ``RETRY_TIMEOUT`` 8,192 as the specification requires for 32 connections on one line.
      - The counter ends 640 higher and the 640 returned values are each start value plus 0 to
-       639, once each.
+       639, once each. Every WQE completes with status 0, and the responder counts no
+       TX_RETRANS.
    * - resp_33_reads
      - 33 one-packet reads from 33 connections reach an idle responder together, each at its
        connection's ``epsn``.
@@ -187,12 +189,46 @@ allows, and predicts every byte of every local buffer.
    * - resp_many_small_reads
      - 8 connections each keep 6 one-byte reads outstanding for 20,000 cycles.
      - Every read completes with status 0.
+   * - resp_atomic_write_stall
+     - 16 fetch-adds to 16 lines at once, with the host returning reads after 100 cycles and
+       holding AW ready low for 2,000 cycles.
+     - Every add is applied once and every original value is returned. ``m_axi_rready`` stays
+       high.
+   * - resp_atomic_axi_error
+     - A fetch-add whose line read gets SLVERR and a compare-swap whose write gets SLVERR, each
+       with a fetch-add of another connection to the same line behind it.
+     - Status 1 for the two failed WQEs, the first location unchanged by its failed atomic, and
+       both later fetch-adds return the memory's value and complete with status 0.
+   * - resp_dead_path_line
+     - Fetch-adds of connections 1, 2 and 3 to one line in that order. The host holds connection
+       1's read for 40,000 cycles, and connection 2 has a read at its head whose responses are
+       all dropped.
+     - Connection 2 reaches its response retry limit and its fetch-add is never applied.
+       Connection 3's fetch-add runs after connection 1's, and the counter moves by exactly those
+       two adds.
+   * - resp_local_fault_pool
+     - The requester's record pool held full by notifications above holes, then a sprayed
+       4-packet read into a region of 8 KB, so that packets 2 and 3 fail the local check, then
+       the holes filled.
+     - The read completes with status 4, nothing is written outside the region, and each
+       notification is reported once.
+   * - resp_resend_after_free
+     - A one-packet read whose response acknowledgment is dropped. When the responder's timer
+       resends, writes start from the responder's side, the host holds the resend's payload
+       read for 1,000 cycles and answers SLVERR, and a new read arrives for the freed entry.
+     - The new read completes with status 0 and its data matches.
 
 Cover points for reads and atomics, collected by the testbench from ``qh_resp`` and its peers:
 
 * a request taken into the last free entry with the ``epsn`` flag set, and one refused with it
   clear
 * a start record released as it is parked
+* an atomic entering its line chain in the cycle its tail is released
+* a draining atomic passing through its line chain without touching memory
+* an atomic holding its slot while no write ID is free
+* a freed entry kept for a queued connection while another request is refused
+* a response packet placed with a record of status 4
+* an entry whose acknowledgment arrives while one of its jobs is still in ``qh_tx``
 * an atomic waiting on its line, and two atomics of one connection to one line started by one
   advance
 * a compare-swap that does not match
