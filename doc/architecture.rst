@@ -530,9 +530,11 @@ The start pipeline then reads ``resp_psn`` and the entry RAM, reserves ``npkts``
 ``resp_psn`` back, with a bypass for two starts of one connection in back-to-back cycles.
 ``npkts`` is ``max(1, (length + P - 1) >> log2 P)``, where ``P`` is ``2^MAX_PAYLOAD`` taken when
 the entry starts and stored with it, so a resend cuts the response the same way even if the
-register changes. An entry that starts while another entry of its connection is live copies that
-entry's ``una`` through a one-hot mux, otherwise ``una`` is its own ``first``. An acknowledgment
-of the same connection that writes ``una`` in that cycle is bypassed into the copy.
+register changes. An entry that starts while other entries of its connection have started copies
+their ``una`` through an AND-OR mux, since they all hold the same value. Otherwise ``una`` is its
+own ``first`` and the entry is marked as the head. Held entries of the connection stay out of the
+mux, because their ``una`` is not set until they start. An acknowledgment of the same connection
+that writes ``una`` in that cycle is bypassed into the copy.
 
 ================================================ ==========================================
 Step                                             Cycle

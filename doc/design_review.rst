@@ -221,3 +221,7 @@ in. None of the tests named here exists yet.
      - minor
      - The ``stamp`` also restarts when the head hands out a packet while no packet of its connection is outstanding.
      - planned: resp_atomic_hot_line
+   * - Write 9 of a connection is lost, and reads at PSNs 10 and 11 are taken into entries E1 and E2 and held. The resend of 9 arrives and both start records are released. E1 starts while E2 is live, so it copies E2's ``una``, which E2 has not set because it has not started. With ``una`` 0 from reset and E1's ``first`` at 500, E1's window is shut. It hands out nothing, it is never the head, so its timer never runs, and no acknowledgment comes because the requester has received nothing. The read fails at the requester, and E1 and its pin are never freed.
+     - critical
+     - An entry copies ``una`` only from started entries of its connection. With none, ``una`` is its own ``first`` and it is marked as the head.
+     - planned: resp_reads_behind_hole

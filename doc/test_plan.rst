@@ -212,6 +212,10 @@ allows, and predicts every byte of every local buffer.
        the holes filled.
      - The read completes with status 4, nothing is written outside the region, and each
        notification is reported once.
+   * - resp_reads_behind_hole
+     - A connection whose response sequence has passed 1,000, then a write that is lost once and
+       four reads after it, all taken by the responder before the write is resent.
+     - All four reads complete with status 0, and the responder counts no TX_RETRANS.
    * - resp_resend_after_free
      - A one-packet read whose response acknowledgment is dropped. When the responder's timer
        resends, writes start from the responder's side, the host holds the resend's payload
