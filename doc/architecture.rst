@@ -756,14 +756,14 @@ Total                                                                  1,508,352
 =========== ========================================================== ===========
 
 Reads and atomics, which are not built, add the arrays below. Flops are counted with the RAMs,
-as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits, which leaves 15,872
+as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits, which leaves 15,616
 bits (about 1 %) once they are built, so any later array must come out of an existing one.
 
 =========== ========================================================== ===========
 Unit        Added or changed arrays                                    Bits added
 =========== ========================================================== ===========
-qh_reseq    response windows 256 x 88 (``resp_epsn``, two 32-bit maps) 22,784
-            and response-due bits 256
+qh_reseq    response windows 256 x 88 (``resp_epsn``, two 32-bit maps) 23,040
+            and response-due and closed bits 2 x 256
 qh_rel      answered bit and status per message 256 x 8 x 3, fence      6,912
             counts 256 x 3
 qh_host,    qh_host alone is 6,528 (inline 4,096, IDs 2 x 64 x 11,     14,848
@@ -772,7 +772,7 @@ qh_resp     counters 1,024). qh_resp: entry RAM 32 x 360, entry flops
             ``resp_psn`` 256 x 24, together 26,752. The row grows from
             18,432 to 33,280.
 qh_rx       operands of 16 packet slots, 16 x 256 flops                4,096
-Total                                                                  48,640
+Total                                                                  48,896
 =========== ========================================================== ===========
 
-The new total is 1,556,992 bits.
+The new total is 1,557,248 bits.

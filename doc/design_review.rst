@@ -130,7 +130,7 @@ Responder review
 
 The responder design was reviewed before its RTL by working the cases below through it. Each row
 is a case that failed on the design as first written. The SRAM figures and the AXI caps of the
-design were recomputed and held, with 15,872 bits left under the limit once the fixes below are
+design were recomputed and held, with 15,616 bits left under the limit once the fixes below are
 in. None of the tests named here exists yet.
 
 .. list-table::
@@ -225,3 +225,7 @@ in. None of the tests named here exists yet.
      - critical
      - An entry copies ``una`` only from started entries of its connection. With none, ``una`` is its own ``first`` and it is marked as the head.
      - planned: resp_reads_behind_hole
+   * - The SRAM table for reads and atomics leaves out the closed bit that ``qh_reseq`` keeps for each of its 256 entries.
+     - minor
+     - Added to the ``qh_reseq`` row. The new total is 1,557,248 bits, 15,616 under the limit.
+     - planned: ``make synth`` memory table
