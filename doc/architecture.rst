@@ -204,9 +204,17 @@ one-packet message whose 16 or 32 operand bytes are written into a staging chunk
 instead of being read from host memory. Response packet jobs from ``qh_resp`` enter the packet
 slot table beside the packets of the intake, taking a free slot in turn with the intake whenever
 both wait, translate with the remote-read right and the job's
-``pd``, and launch on VC 1 with a chain request that names the response sequence. A message start
-refused for a fence is retried like one refused for a full message table, and it holds back every
-later work item of its connection but no other connection.
+``pd``, and launch on VC 1 with a chain request that names the response sequence.
+
+A work item whose message start is refused for a fence cannot simply be retried in the intake,
+because the intake takes one work item at a time and every other connection would wait behind it
+for as long as the read runs. It moves with its pin into a 4-entry fence buffer, and ``qh_rel``
+blocks its connection at ``qh_sq`` until the connection has no read or atomic open. Every later
+work item of that connection that reaches the intake while one is buffered joins it, and the
+oldest buffered item is retried every 32 cycles while the intake goes on with other connections.
+Four entries are enough for one connection, because ``qh_sq`` holds at most four fetched work items
+of a connection beyond a block. When a second fenced connection finds the buffer full, the intake
+waits as it does for a full message table.
 
 qh_link
 -------
@@ -756,7 +764,7 @@ Total                                                                  1,508,352
 =========== ========================================================== ===========
 
 Reads and atomics, which are not built, add the arrays below. Flops are counted with the RAMs,
-as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits, which leaves 15,616
+as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits, which leaves 13,440
 bits (about 1 %) once they are built, so any later array must come out of an existing one.
 
 =========== ========================================================== ===========
@@ -772,7 +780,8 @@ qh_resp     counters 1,024). qh_resp: entry RAM 32 x 360, entry flops
             ``resp_psn`` 256 x 24, together 26,752. The row grows from
             18,432 to 33,280.
 qh_rx       operands of 16 packet slots, 16 x 256 flops                4,096
-Total                                                                  48,896
+qh_tx       fence buffer, 4 work items of 544 bits in flops            2,176
+Total                                                                  51,072
 =========== ========================================================== ===========
 
-The new total is 1,557,248 bits.
+The new total is 1,559,424 bits.

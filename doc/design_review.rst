@@ -130,7 +130,7 @@ Responder review
 
 The responder design was reviewed before its RTL by working the cases below through it. Each row
 is a case that failed on the design as first written. The SRAM figures and the AXI caps of the
-design were recomputed and held, with 15,616 bits left under the limit once the fixes below are
+design were recomputed and held, with 13,440 bits left under the limit once the fixes below are
 in. None of the tests named here exists yet.
 
 .. list-table::
@@ -227,5 +227,13 @@ in. None of the tests named here exists yet.
      - planned: resp_reads_behind_hole
    * - The SRAM table for reads and atomics leaves out the closed bit that ``qh_reseq`` keeps for each of its 256 entries.
      - minor
-     - Added to the ``qh_reseq`` row. The new total is 1,557,248 bits, 15,616 under the limit.
+     - Added to the ``qh_reseq`` row.
      - planned: ``make synth`` memory table
+   * - Connection A posts a 1 MB read and then a write with ``fence``, and 15 other connections stream writes. The write's message start is refused and retried every 32 cycles in the intake of ``qh_tx``, which takes one work item at a time, so every other connection's work waits about 17,700 cycles, the length of the read, and write throughput drops to zero meanwhile.
+     - major
+     - A refused fenced work item and the later work items of its connection wait in a 4-entry fence buffer while ``qh_rel`` blocks the connection at ``qh_sq``, and the intake goes on with other connections. The buffer adds 2,176 bits, and 13,440 are left under the limit.
+     - planned: resp_fence_stall
+   * - The collision tables say nothing about a read into local bytes followed on one connection by a write whose source is those bytes, nor about a read and a write or atomic of another connection on the same remote bytes.
+     - minor
+     - Rows added. The write may send old or new data byte by byte unless it has ``fence``, and across connections the order is free.
+     - planned: resp_fence

@@ -1509,6 +1509,12 @@ Collisions of reads and atomics
      - one at a time, in the order they become ready. Each sees the others that ran before it.
    * - An atomic and a write of another connection to the same bytes
      - the order is free.
+   * - A read and a write or atomic of another connection to the same bytes
+     - the order is free, and the read may return old or new data, byte by byte.
+   * - A read or atomic into local bytes, then a write, send or atomic on one connection whose
+       source is those bytes
+     - the later WQE may send the old or the new data, byte by byte. Set ``fence`` on it to send
+       the data the read placed.
    * - Read or atomic with every responder entry taken
      - refused with retry later, and the last free entry is kept for a request at its
        connection's ``epsn``. Entries freed later are kept for the connections refused at their

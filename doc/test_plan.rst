@@ -154,9 +154,11 @@ allows, and predicts every byte of every local buffer.
      - An AXI error on the responder's payload read of the second packet of a 3-packet read.
      - Status 1, the first packet placed, nothing placed for the second and third.
    * - resp_fence
-     - A fetch-add and then a write of the same 8 bytes with ``fence``, and a read and then a
-       fenced write of its source.
-     - The write lands after the atomic, and the read returns the old data.
+     - A fetch-add and then a write of the same 8 bytes with ``fence``, a read and then a
+       fenced write of its source, and a read into a local buffer and then a fenced write from
+       that buffer.
+     - The write lands after the atomic, the read returns the old data, and the last write
+       sends the data the read placed.
    * - resp_record_pool
      - The record pool held at 63 by notifications above holes, then reads that are not at
        their ``epsn``, then the holes filled and 32 reads sent at once.
@@ -212,6 +214,11 @@ allows, and predicts every byte of every local buffer.
        the holes filled.
      - The read completes with status 4, nothing is written outside the region, and each
        notification is reported once.
+   * - resp_fence_stall
+     - The throughput stream on 15 connections, and on a 16th a 1 MB read followed by a write with
+       ``fence``.
+     - The fenced write starts only after the read completes, and the other connections place
+       data throughout the read with no gap longer than 2,000 cycles.
    * - resp_reads_behind_hole
      - A connection whose response sequence has passed 1,000, then a write that is lost once and
        four reads after it, all taken by the responder before the write is resent.
