@@ -237,3 +237,7 @@ in. None of the tests named here exists yet.
      - minor
      - Rows added. The write may send old or new data byte by byte unless it has ``fence``, and across connections the order is free.
      - planned: resp_fence
+   * - The requester's record pool stands at 63. Response packet j is lost, and j + 1, the last of its response, is refused with retry later, so its retry-later resend takes the entry's one waiting place for ``BACKOFF`` and is refused again each time it is sent. The timer then expires for j while that place is taken, and the plan does not say which resend wins. If the timer's resend is dropped while its retry is counted, the entry reaches the retry limit without j being resent, though j alone would have been taken at ``resp_epsn``.
+     - minor
+     - A timer resend of ``una`` takes the waiting place unless ``una`` already waits there, and the later packet is left to its next NAK or the timer.
+     - planned: resp_pool_full_requester

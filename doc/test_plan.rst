@@ -219,6 +219,10 @@ allows, and predicts every byte of every local buffer.
        ``fence``.
      - The fenced write starts only after the read completes, and the other connections place
        data throughout the read with no gap longer than 2,000 cycles.
+   * - resp_pool_full_requester
+     - The requester's record pool held at 63 by notifications above holes for 40,000 cycles, and
+       a 2-packet read whose first response packet is dropped once.
+     - The read completes with status 0 before the holes are filled.
    * - resp_reads_behind_hole
      - A connection whose response sequence has passed 1,000, then a write that is lost once and
        four reads after it, all taken by the responder before the write is resent.
