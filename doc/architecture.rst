@@ -650,13 +650,13 @@ clears the head's ``retries`` and restarts its ``stamp``. The ``stamp`` restarts
 hands out a packet while no packet of its connection is outstanding, because an atomic can be
 the head for longer than ``RETRY_TIMEOUT`` before it has anything to send.
 
-A NAK that names a response PSN goes through the same compare to find the entry whose range
-contains it. A lost NAK sets the entry's waiting resend at once, a retry-later NAK sets it with a
-due time ``BACKOFF`` cycles later, and a NAK while a resend already waits is dropped. A lost NAK
-for the packet whose retry-later resend is waiting is ignored, so backoff holds. A timer resend
-of ``una`` takes the waiting place unless ``una`` already waits there, and a retry-later resend of
-a later packet that waited there is left to its next NAK or to the timer. A dropped timer resend would still count its
-retry, and the entry could reach the retry limit without ``una`` ever being sent again.
+A NAK that names a response PSN goes through the same compare to find the entry whose range contains
+it. A lost NAK sets the entry's waiting resend at once, a retry-later NAK sets it with a due time
+``BACKOFF`` cycles later, and a NAK while a resend already waits is dropped. A lost NAK for the
+packet whose retry-later resend is waiting is ignored, so backoff holds. A timer resend of ``una``
+takes the waiting place unless ``una`` already waits there, and a retry-later resend of a later
+packet that waited there is left to its next NAK or to the timer. A dropped timer resend would still
+count its retry, and the entry could reach the retry limit without ``una`` ever being sent again.
 
 A scan visits one entry per cycle. A head entry with packets handed out and not acknowledged
 whose ``stamp`` is ``RETRY_TIMEOUT`` old resends its ``una`` packet and counts a retry. At
