@@ -70,6 +70,12 @@ Interface               Between                  Carries
 ``qh_cqe_if``           qh_rel or qh_reseq, cq   completion entries
 ``qh_irq_if``           qh_cq, qh_host           interrupt writes
 ``qh_resp_if``          qh_rx, qh_resp           read and atomic requests (not built)
+``qh_rack_if``          qh_rx, qh_resp           response acknowledgments (not built)
+``qh_rstart_if``        qh_reseq, qh_resp        start records, atomic placed reports (not
+                                                 built)
+``qh_rsp_tx_if``        qh_resp, qh_tx           response packet jobs (not built)
+``qh_rdone_if``         qh_reseq, qh_rel         answered reads and atomics, response progress,
+                                                 closed entries (not built)
 ======================= ======================== ===============================================
 
 qh_host
@@ -108,6 +114,9 @@ grant order through a small order queue. WLAST comes from AWLEN. AR, AW and W le
 register slices with a skid entry. The two arbiters run on ``por_n``, and a drain flag holds new
 grants after an ``rst_n`` pulse until every open ID is back.
 
+For the responder (not built) both arbiters gain a client, ``qh_resp``, capped at 8 reads and 8
+writes for its atomics.
+
 qh_ctx
 ------
 
@@ -140,6 +149,10 @@ five pin ports are registered once and applied together with the decision stage'
 An owner writes its group only while it holds a pin, so a gather never races an update. Latencies
 are given in the interface specification, section Context cache timing.
 
+The responder (not built) adds a sixth pin port. Its pins are short, so they never count against
+the three-way limit, and a long lookup by ``qh_sq`` for a connection on the fourth way answers busy
+as usual. The receiver group gains ``resp_epsn``, gathered and filled with the rest of that group.
+
 qh_sq
 -----
 
@@ -171,6 +184,9 @@ last R beat of a WQE to work item valid          3
 emission from the prefetch buffer                2 work items every 3 cycles
 destination table clear after reset              4,096
 ================================================ ============================================
+
+A WQE with ``fence`` set (not built) is fetched like any other. The fence is enforced by ``qh_rel``
+at message start.
 
 qh_tx
 -----
@@ -222,6 +238,23 @@ the frame on the granted path. Up to four packets wait for their chain answers, 
 in request order. There is one frame stream per path. Each sends the header, the payload zero
 padded to 16 bytes, pad flits and the CRC trailer, and fetches staging words into a three-word
 queue because the shared read port visits each stream every fourth cycle.
+
+Reads and atomics (not built) change ``qh_tx`` in three places. A read or atomic request is a
+one-packet message whose 16 or 32 operand bytes are written into a staging chunk from the WQE
+instead of being read from host memory. Response packet jobs from ``qh_resp`` enter the packet
+slot table beside the packets of the intake, taking a free slot in turn with the intake whenever
+both wait, translate with the remote-read right and the job's
+``pd``, and launch on VC 1 with a chain request that names the response sequence.
+
+A work item whose message start is refused for a fence cannot simply be retried in the intake,
+because the intake takes one work item at a time and every other connection would wait behind it
+for as long as the read runs. It moves with its pin into a 4-entry fence buffer, and ``qh_rel``
+blocks its connection at ``qh_sq`` until the connection has no read or atomic open. Every later
+work item of that connection that reaches the intake while one is buffered joins it, and the
+oldest buffered item is retried every 32 cycles while the intake goes on with other connections.
+Four entries are enough for one connection, because ``qh_sq`` holds at most four fetched work items
+of a connection beyond a block. When a second fenced connection finds the buffer full, the intake
+waits as it does for a full message table.
 
 qh_link
 -------
@@ -309,6 +342,22 @@ sequence check answer                                     a
 first placement command after a check                     a + 3
 ========================================================= =====================================
 
+Reads and atomics (not built) add these cases to dispatch. The capture stage keeps the first two
+payload flits of a read or atomic request as its operands, and a waiting frame reads back four
+flits instead of two. A request that passes its sequence check gets a check-only translation
+(read) or a one-page translation with the alignment check (atomic), and is offered to ``qh_resp``.
+A read or atomic is a record packet at the sequence check. An accepted request goes to
+``qh_place`` as a zero-length command with its start record, and a refused one is cleared, with
+its record, and NAKed with retry later. While ``CTRL.enable`` is clear, read and atomic requests
+and their responses are dropped before their lookup. A response packet is checked against the
+response window, translated through its ``rkey`` field with the local-write right and placed like
+a write. If that translation fails, the packet is still marked and reported placed without
+data, with a record of status 4, and no NAK is sent, because the responder did nothing wrong.
+That record is only known to be needed after the mark, so every response packet is a record
+packet at the sequence check.
+An acknowledgment goes to ``qh_rel`` as before and, when it carries a response cumulative point,
+also to ``qh_resp``. Its dispatch waits until both FIFOs have room.
+
 qh_tpt
 ------
 
@@ -331,6 +380,11 @@ one walk                                                  5 + read latency + 1 +
 region and page walk                                      about 2 x (read latency + 6) + 5
 ========================================================= =====================================
 
+For reads and atomics (not built) a request carries a right (local write, remote read or remote
+atomic besides the two used today), a 24-bit length and a check-only flag. A check-only request
+ends after the region checks and reads no page list, so a read's bounds are checked over its
+whole length at once. An atomic request adds the alignment check after bounds.
+
 qh_place
 --------
 
@@ -343,6 +397,10 @@ The free of a frame is issued the cycle after the data of its last read arrives.
 engine, AW and W are valid 7 cycles after the command, and a one-read segment is freed after 6.
 With the AXI channels always ready, 4 KB packets at random alignment keep the W channel about
 98 % busy. The receive-ring registers sit in a 64-entry RAM.
+
+For reads and atomics (not built) a zero-length command may carry a start record and a ``hold``
+flag, which ``qh_place`` passes to ``qh_reseq`` with its placed report, and every report carries
+the sequence (request or response) of its PSN.
 
 qh_reseq
 --------
@@ -360,7 +418,8 @@ request before the RAM read, so stage 1 only subtracts ``epsn`` and reads one bi
 map, the same depth as the check itself. A missing predecessor sets the entry's NAK and raises
 its acknowledgment flag. A record packet is refused with retry later when the record count is at
 its limit. That count is a 7-bit register of records parked plus record packets marked, raised in
-stage 2 of a check, lowered by a clear of a record packet and by each record sent to ``qh_cq``.
+stage 2 of a check, lowered by a clear of a record packet, by each record sent to ``qh_cq``,
+``qh_rel`` or ``qh_resp``, and by the placed report of a response packet that parks no record.
 Stage 1 adds a check in stage 2 to it, so two record checks back to back see each other.
 
 The acknowledgment builder reads one entry at a time and applies what it reported once the
@@ -372,6 +431,33 @@ again while leftover progress or marks restart the timer. A mark on a path that 
 acknowledgment in flight already reports is kept in a separate register until the report is
 applied, because clearing the reported bit would otherwise clear it too. Busy NAKs from ``qh_rx`` wait in their
 own 4-entry queue and take turns with the built acknowledgments.
+
+Reads and atomics (not built) add a second window per entry, for the response sequence:
+``resp_epsn`` and received and placed bitmaps of 32 PSNs, in a 256 x 88 RAM beside the request
+window. A check, a clear or a placed report names its sequence, and both windows go through the
+same stages, so the cycle-level behaviour and the hold on an entry in the apply stage carry over.
+The response advance is a find-first-zero over 32 bits. The check answer also says whether the PSN
+equalled ``epsn``, for the responder's last entry. Records are tagged with their sequence.
+Records of the response sequence go to ``qh_rel`` and start records go to ``qh_resp``, both
+through the existing release, and a start record is released when its PSN equals ``epsn`` (or
+lies before it), not only when the point has passed it. A start record with ``hold`` whose PSN
+already equals ``epsn`` goes out as it is parked. The atomic placed reports from ``qh_resp`` merge
+with those of ``qh_place`` in front of the check stage.
+
+An acknowledgment carries both cumulative points, and its flag is raised by either window. The
+response window counts its advance against ``min(ACK_COUNT, 16)`` so that its 32-PSN window never
+closes before an acknowledgment is due, and it raises the flag at once when its point passes the
+last packet of a response, because the responder holds an entry until then. While a response
+acknowledgment is due, ``qh_reseq`` holds a short pin on the entry. A report that passes the last
+packet of a response sets the entry's response-due bit and keeps its pin, even when the flag is
+already up for another reason or an acknowledgment is being built. The bit and the pin are
+cleared when ``qh_tx`` takes an acknowledgment built after the bit was set, and a bit still set
+when an earlier acknowledgment is applied raises the flag again at once. The requester's context
+therefore cannot be evicted with the acknowledgment due, and the responder never waits for its
+timer to learn that a response arrived. Each response advance also sends a progress
+event to ``qh_rel``, dropped when its 4-entry queue is full. An entry whose connection is in error
+has a closed bit, set by ``qh_rel`` and by a fill of a record with ``error`` set, and every
+response packet for a closed entry is dropped.
 
 qh_rel
 ------
@@ -425,6 +511,19 @@ so they are to be read from the WQE (one 64-byte read at ``sq_base``) when the m
 That needs a read client of ``qh_host`` and the send queue base and size per entry (63 bits, or
 16,128 bits for 256 entries), and is not built.
 
+Reads and atomics (not built) add three things. Each message-table entry gains an answered bit
+and an error status from the response records, and a read or atomic completes only once it is
+both acknowledged and answered. An answer that matches an open read or atomic is also applied as
+a cumulative acknowledgment of the PSN after it, through the same pipeline pass, because the
+responder runs a request only after every earlier PSN is placed. A 3-bit count per connection of reads and atomics not yet
+completed refuses a message start with ``fence`` set while it is not zero. The retransmission
+timer also runs while a read or atomic waits for its answer, and is renewed by the response
+progress events of ``qh_reseq``. When it expires with every request PSN acknowledged it resends
+the oldest unanswered read or atomic request, which the responder takes as a duplicate, and at the
+retry limit that message completes with status 2. When a connection moves to error, ``qh_rel``
+sets the closed bit of its entry in ``qh_reseq``. Chain requests for response packets use the
+VC 1 chain state and leave the request sequence alone.
+
 qh_cq
 -----
 
@@ -455,8 +554,304 @@ NQ is disarmed.
 qh_resp
 -------
 
-Not built in this release. It will hold 32 inbound reads and atomics, each until its response is
-acknowledged, and serialize atomics per 64-byte line.
+Not built in this release. This section is the design that the RTL will follow.
+
+The responder serves reads and atomics that arrive from the peer. It holds 32 entries, one per
+request, from the cycle the request is accepted until its whole response has been acknowledged
+by the requester. An entry waits until every earlier PSN of its connection is placed, then
+reserves PSNs from the connection's response sequence and hands its response to ``qh_tx`` one
+packet at a time. A read's payload is read from host memory by ``qh_tx`` as it builds each
+packet, and again for a resend. An atomic is a read and a write of one 64-byte line over the
+AXI master, and its 8-byte result is kept in the entry, so every resend carries the original
+value and the atomic is never executed twice.
+
+Entries
+~~~~~~~
+
+The fields that are compared every cycle sit in flops. The rest of an entry sits in a 32-entry
+RAM that is read when a packet job is built or an atomic is issued.
+
+================= ======= ===================================================================
+Field             Where   Use
+================= ======= ===================================================================
+state             flops   free, held, active, atomic waiting, atomic running, draining
+kind              flops   read, fetch-add or compare-swap
+idx               flops   context entry, compared on every acknowledgment
+req_psn           RAM     request PSN, sent back in ``aux`` of every response packet
+first, last       flops   response PSNs of the response, set when the entry starts
+una               flops   the connection's oldest unacknowledged response PSN
+next              flops   next packet to hand to ``qh_tx``
+jobs              flops   jobs handed to ``qh_tx`` and not yet ended, 0 to 20
+head              flops   the entry holds ``una`` of its connection
+line, line_tail,  flops   64-byte line of an atomic and its place in the line's chain
+wait_on
+resend            flops   one waiting resend: packet number, lost or retry later, due time
+stamp, retries    flops   retry timer of a head entry, in 256-cycle ticks
+error             flops   a packet failed to build, later packets go out as error packets
+conn, peer,       RAM     own connection, peer node and connection, path, sprayed, ``pd``
+path, pd
+lkey, loffset     RAM     the requester's sink, echoed in the response header
+rkey, roffset,    RAM     a read's source region and length
+length
+address,          RAM     an atomic's physical address and operands, then its result
+operands
+================= ======= ===================================================================
+
+The connection state of the response sequence is one number per cache entry, ``resp_psn``,
+the next response PSN, kept in a 256 x 24 RAM and carried in the context record. The oldest
+unacknowledged response PSN is kept in the entries, because a connection with a live entry
+holds a pin and cannot be evicted, and a connection with none has every response acknowledged,
+so its ``una`` equals ``resp_psn``.
+
+Every live entry holds a short pin on its context, acquired in the cycle it is accepted while the
+request's own pin still holds the entry. A short pin never counts against the
+three-way limit of long pins, so a response can always use the fourth way of a set. ``qh_sq``
+still needs a long pin for new work on that connection, and its lookup answers busy while three
+other ways of the set are long-pinned. A response pin always drains, because the requester
+keeps its own context pinned while it waits for the response, so the acknowledgment that frees
+the entry always finds its context.
+
+Intake
+~~~~~~
+
+``qh_rx`` offers a request on ``qh_resp_if`` after the sequence check has marked it and the
+remote checks in ``qh_tpt`` have passed. The check counts every read and atomic as a record
+packet, so the record pool's limit applies to it, and its start record always finds a free
+record when it is parked. The request carries its header, the 32 operand bytes of
+its payload, the translated address of an atomic and a flag that its PSN equalled ``epsn`` at
+the check. The responder answers in the next cycle.
+
+* With two or more entries free the request takes the lowest free entry.
+* With one entry free it takes it only if the flag is set. The flag cannot go stale in the unsafe
+  direction, because ``epsn`` cannot pass a PSN that is not yet placed.
+* Otherwise it is refused, and ``qh_rx`` clears the mark through ``qh_reseq`` and sends a NAK
+  with reason retry later.
+
+Refused requests come back after ``BACKOFF``, and the first one to arrive after an entry is freed
+takes it, so without more care one connection can lose every free entry until its retry limit. For
+example, with 32 connections sending fetch-adds to one counter, an entry is freed about once per
+atomic, every 200 to 800 cycles, and a connection that loses 41 such frees in a row passes the
+32,768 cycles of the default retry settings with nothing lost. A connection refused with the flag
+set therefore joins a 32-entry waiter queue of cache entry numbers, unless it is queued already. A
+queued connection's request with the flag set may take an entry while more entries are free than
+waiters are queued ahead of it, and it then leaves the queue. Every other request counts the queued
+waiters as taken entries in the rules above. A waiter leaves the queue too when ``4 * BACKOFF``
+cycles pass after its last refusal, so a connection that has failed holds nothing back for long.
+
+An accepted request goes from ``qh_rx`` to ``qh_place`` as a zero-length command that carries a
+start record, the entry number. A read is reported placed in the usual way, so the cumulative
+point can pass it at once. An atomic is reported with ``hold`` set, which parks the record and
+leaves the PSN unplaced, and ``qh_resp`` reports the PSN placed itself after the atomic has
+written memory. That way a later read or atomic of the connection waits for the atomic, while a
+later write does not.
+
+``qh_reseq`` releases a start record to ``qh_resp`` when every earlier PSN of its connection is
+placed, in PSN order per connection, from the same record pool that parks write notifications.
+The start pipeline then reads ``resp_psn`` and the entry RAM, reserves ``npkts`` PSNs and writes
+``resp_psn`` back, with a bypass for two starts of one connection in back-to-back cycles.
+``npkts`` is ``max(1, (length + P - 1) >> log2 P)``, where ``P`` is ``2^MAX_PAYLOAD`` taken when
+the entry starts and stored with it, so a resend cuts the response the same way even if the
+register changes. An entry that starts while other entries of its connection have started copies
+their ``una`` through an AND-OR mux, since they all hold the same value. Otherwise ``una`` is its
+own ``first`` and the entry is marked as the head. Held entries of the connection stay out of the
+mux, because their ``una`` is not set until they start. An acknowledgment of the same connection
+that writes ``una`` in that cycle is bypassed into the copy.
+
+================================================ ==========================================
+Step                                             Cycle
+================================================ ==========================================
+request valid on ``qh_resp_if``                  r
+accepted or refused, entry number                r + 1
+start record from ``qh_reseq``                   s
+``resp_psn`` and entry RAM read                  s + 1
+PSNs reserved, ``resp_psn`` written              s + 2
+read entry eligible for packet jobs, atomic      s + 3
+enters its line chain
+================================================ ==========================================
+
+Packet jobs
+~~~~~~~~~~~
+
+An active entry may hand packet ``next`` to ``qh_tx`` while ``first + next - una`` is below 32,
+the response window. These 32 subtractions are registered, a round-robin picker chooses one
+eligible entry per cycle, the entry RAM is read in the next cycle, and the job is built in the
+third: ``roffset + (next << log2 P)``, ``loffset + (next << log2 P)``, the packet length and the
+``first`` and ``last`` flags. Jobs go through a 4-entry FIFO, and a picked entry is not eligible
+again until its job has been taken, so no job is ever dropped. A waiting resend of an entry goes
+ahead of its new packets.
+
+``qh_tx`` reports the end of every response job, when its packet starts on a path or its
+failure is reported, and each entry counts its jobs that have not ended. An entry is freed, after
+its acknowledgment or while draining, only once that count is zero. A timer resend can still be
+waiting for its payload read when an acknowledgment of a write in the other direction frees the
+entry, and without the count its failure report would set ``error`` in the entry's next owner and
+its chain request would name a context whose pin is gone.
+
+``qh_tx`` translates the read's ``rkey`` and offset with the remote-read right and the entry's
+``pd``, reads the payload into staging and sends the packet on VC 1 with the response opcode. An
+atomic response carries the 8-byte result from the job itself and reads nothing. When the
+translation or payload read of a job fails, ``qh_tx`` sends that packet as an error packet with
+``len`` zero and ``nak`` set, and reports the failure. The entry then sets ``error``, and every
+later packet and every resend of any of its packets goes out as an error packet too, so the
+requester sees the error before the last packet of the response.
+
+Atomics
+~~~~~~~
+
+Atomics to one 64-byte line run one at a time, in the order their start records are released,
+which is PSN order within a connection. Atomics to other lines run in parallel. Each atomic
+entry keeps its line (address bits 63:6) in flops. A new atomic compares its line with every live
+atomic in one cycle, and if one of them has ``line_tail`` set, it records that entry in
+``wait_on`` and takes ``line_tail`` from it. Only one entry per line ever has ``line_tail``, so
+the compare needs no priority. An atomic with nothing to wait on issues at once. When an
+atomic's write response comes back (or its read's, if it writes nothing), every entry whose
+``wait_on`` names it is released, and there is at most one. In the same cycle the atomic gives up
+``line_tail``, because a later atomic that chose it as the one to wait on would never be
+released. The compare ignores ``line_tail`` of an entry that is released in that same cycle, and
+the new atomic then issues at once. Otherwise it would record ``wait_on`` one cycle after the
+release had looked at every ``wait_on``, and it would wait forever.
+
+An atomic issues a one-beat read of its line on its own AXI read client, with its entry number as
+the tag, once it holds one of 8 atomic slots. The slot is taken at AR issue, is loaded with the
+operands by the same entry RAM read that gives the address, and is kept until the atomic's last
+AXI response. The ALU stage takes the 8 bytes at address bits 5:3 of the beat and the operands
+of its slot, and computes the new value, the sum for fetch-add and the swap value for a
+compare-swap whose compare matched, in one registered stage. The original and new values
+replace the operands in the slot. The write is one beat with ``wstrb`` on those 8 bytes, issued
+from the slot when the write arbiter grants it. A compare-swap that does not match writes
+nothing. The original value is copied into the entry RAM in a cycle the intake leaves free.
+
+We need the slots because R data cannot be held back, while the write may wait for a free ID or
+for the cap of 8 writes. With 8 writes outstanding, the next atomic's read data would otherwise
+have no register to wait in, and a second beat one cycle later would overwrite it.
+
+Once the write response is back (or right after the read, if nothing is written) the entry
+reports the PSN placed to ``qh_reseq``, wakes its successor on the line and becomes eligible for
+its single packet job. An AXI error on the write makes the response an error packet. An atomic
+whose read gets an error response writes nothing, because its beat does not hold the memory's
+value. It is placed and wakes its successor right after the read, and its response is an error
+packet.
+
+Since every atomic holds a slot from its read to its last response, at most 8 atomic reads and 8
+atomic writes are outstanding. One atomic on one line takes about two host round trips, 200 to
+800 cycles with the testbench's host, and 8 lines run at once.
+
+================================================ ==========================================
+Step                                             Cycle
+================================================ ==========================================
+atomic enters its line chain                     a
+AR valid, line free                              a + 1
+last R beat                                      d
+new value registered                             d + 1
+AW and W valid                                   d + 2, or later while no write ID is free
+B response                                       b
+placed report, successor released                b + 1
+packet job eligible                              b + 1
+================================================ ==========================================
+
+Acknowledgments and resends
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every acknowledgment that carries a response cumulative point comes from ``qh_rx`` over
+``qh_rack_if`` into a 4-entry FIFO. One is applied per cycle. The first stage registers it, the
+second compares it with every entry in parallel (``idx`` equal, and ``last`` before the
+cumulative PSN), moves ``una`` of every entry of the connection when the cumulative PSN lies
+after ``una`` and not after ``last + 1`` of one of them, marks the entry that now contains ``una`` as the head,
+and frees every entry whose response is wholly acknowledged. Freed entries release their pins one
+per cycle from a pending vector before they return to the free list. Cumulative progress also
+clears the head's ``retries`` and restarts its ``stamp``. The ``stamp`` restarts too when the head
+hands out a packet while no packet of its connection is outstanding, because an atomic can be
+the head for longer than ``RETRY_TIMEOUT`` before it has anything to send.
+
+A NAK that names a response PSN goes through the same compare to find the entry whose range contains
+it. A lost NAK sets the entry's waiting resend at once, a retry-later NAK sets it with a due time
+``BACKOFF`` cycles later, and a NAK while a resend already waits is dropped. A lost NAK for the
+packet whose retry-later resend is waiting is ignored, so backoff holds. A timer resend of ``una``
+takes the waiting place unless ``una`` already waits there, and a retry-later resend of a later
+packet that waited there is left to its next NAK or to the timer. A dropped timer resend would still
+count its retry, and the entry could reach the retry limit without ``una`` ever being sent again.
+
+A scan visits one entry per cycle. A head entry with packets handed out and not acknowledged
+whose ``stamp`` is ``RETRY_TIMEOUT`` old resends its ``una`` packet and counts a retry. At
+``RETRY_LIMIT`` retries every entry of the connection goes to draining, ``resp_psn`` is left as it
+is, and RETRY_EXCEEDED is counted. A draining entry sends nothing more and is freed once nothing
+of it is outstanding: at once if it has started and has no AXI transaction open, after its last
+AXI response for a running atomic, and when its start record arrives for one not yet started,
+because that record is still parked in ``qh_reseq`` and would otherwise start a reused entry. The
+requester then fails the read by its own timer.
+
+An atomic that is waiting on its line when it goes to draining is not freed at once, because a
+later atomic of another connection may name it in ``wait_on``. It stays in the chain, and when it
+is released it skips its read and write, wakes its successor, gives up ``line_tail`` and is freed.
+
+================================================ ==========================================
+Step                                             Cycle
+================================================ ==========================================
+acknowledgment handshake on ``qh_rack_if``       k
+compare with every entry                         k + 1
+``una`` written, entries freed                   k + 2
+first pin release                                k + 3
+================================================ ==========================================
+
+Fill and gather
+~~~~~~~~~~~~~~~
+
+A fill writes ``resp_psn`` into the RAM. A gather reads it back ``CTX_GATHER_LAT`` cycles later,
+and because its latency is fixed it takes the read port from the start pipeline, which waits a
+cycle. The responder marks its group dirty on every reservation. The RAM has no other reader.
+
+Interfaces of qh_resp
+~~~~~~~~~~~~~~~~~~~~~
+
+================== ============ ==================================================================
+Interface          Peer         Carries
+================== ============ ==================================================================
+``qh_resp_if``     qh_rx        requests with operands and an atomic's address, answer with
+                                accepted and entry number
+``qh_rack_if``     qh_rx        response cumulative PSN and NAKs that name response PSNs
+``qh_rstart_if``   qh_reseq     start records in, placed reports of atomics out
+``qh_rsp_tx_if``   qh_tx        packet jobs (entry, packet number, header fields, offsets, length,
+                                result, retransmission, error), failure and end reports
+``qh_ctx_pin_if``  qh_ctx       short pins of live entries
+``qh_ctx_fill_if`` qh_ctx       ``resp_psn`` on fill and gather
+``qh_axi_rd_if``   qh_host      atomic reads, at most 8
+``qh_axi_wr_if``   qh_host      atomic writes, at most 8
+================== ============ ==================================================================
+
+``qh_resp`` has no interface of its own to ``qh_rel``. The response sequence is kept by the
+responder, and the only state of ``qh_rel`` that responses use, the VC 1 chains, is reached by
+``qh_tx`` through its chain request.
+
+================================================ ==========================================
+Step (packet jobs)                               Cycle
+================================================ ==========================================
+window compares registered                       p
+entry picked                                     p + 1
+entry RAM read                                   p + 2
+job built, pushed into the job FIFO              p + 3
+================================================ ==========================================
+
+Requester side of reads and atomics
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read or atomic WQE becomes one request packet with one PSN of the request sequence. ``qh_tx``
+writes its operands into staging from the WQE it already holds, with no payload read: 16 bytes for
+a read (``lkey`` and ``loffset``), 32 for an atomic (operands, ``lkey`` and ``loffset``). The
+responder sends ``lkey`` and ``loffset + k*P`` back in the ``rkey`` and ``roffset`` fields of
+response packet ``k``, so the requester places a response like a write, through ``qh_tpt`` with
+the local-write right, and stores nothing per read but its message-table entry.
+
+Response packets are checked by ``qh_rx`` against the response window in ``qh_reseq``, 32 PSNs
+from ``resp_epsn`` with a received and a placed bitmap of 32 bits each. The last packet of a
+response, and every error packet, parks a record in the record pool, and the record is released
+to ``qh_rel`` when ``resp_epsn`` passes it. ``qh_rel`` finds the read or atomic by its request PSN
+in the connection's message-table row, compares the 8 entries at once and marks it answered. A
+read or atomic completes once its request PSN is acknowledged, it is answered, and every earlier
+WQE has completed.
+
+The response bitmaps are not in the context record. A requester with a read or atomic in its
+message table holds a long pin, and one without has every response placed, so the window is
+empty whenever the context can be evicted, and only ``resp_epsn`` is written back.
 
 Storage
 -------
@@ -483,3 +878,26 @@ qh_host,    inline buffers, ID tables, counters, responder table       18,432
 qh_resp
 Total                                                                  1,507,840
 =========== ========================================================== ===========
+
+Reads and atomics, which are not built, add the arrays below. Flops are counted with the RAMs,
+as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits, which leaves 13,440
+bits (about 1 %) once they are built, so any later array must come out of an existing one.
+
+=========== ========================================================== ===========
+Unit        Added or changed arrays                                    Bits added
+=========== ========================================================== ===========
+qh_reseq    response windows 256 x 88 (``resp_epsn``, two 32-bit maps) 23,040
+            and response-due and closed bits 2 x 256
+qh_rel      answered bit and status per message 256 x 8 x 3, fence      6,912
+            counts 256 x 3
+qh_host,    qh_host alone is 6,528 (inline 4,096, IDs 2 x 64 x 11,     14,848
+qh_resp     counters 1,024). qh_resp: entry RAM 32 x 360, entry flops
+            32 x 232, atomic slots 8 x 136, waiter queue 32 x 18,
+            ``resp_psn`` 256 x 24, together 26,752. The row grows from
+            18,432 to 33,280.
+qh_rx       operands of 16 packet slots, 16 x 256 flops                4,096
+qh_tx       fence buffer, 4 work items of 544 bits in flops            2,176
+Total                                                                  51,072
+=========== ========================================================== ===========
+
+The new total is 1,559,424 bits.
