@@ -153,6 +153,7 @@ package qh_tb_pkg;
     int lost_of[int];
     int resends_at[int][int];
     bit lost_at[int][int];
+    bit refused_at[int][int];
     bit [PSN_W-1:0] sent_end[int];
     bit [PSN_W-1:0] acked_to[int];
     longint unsigned ack_due[int][$];
@@ -249,10 +250,14 @@ package qh_tb_pkg;
       if (frame_kind == FRAME_NAK) begin
         aux = qh_ack_aux_t'(hdr.aux);
         key = conn_key(dst, int'(hdr.dst_conn));
-        if (aux.reason == NAK_LOST && !(lost_at.exists(key) && lost_at[key].exists(int'(aux.nak_psn)))) begin
+        // A packet the receiver refused is not received either, so its successor on the path may
+        // NAK it as lost
+        if (aux.reason inside {NAK_RETRY_LATER, NAK_ACCESS}) refused_at[key][int'(aux.nak_psn)] = 1;
+        if (aux.reason == NAK_LOST && !(lost_at.exists(key) && lost_at[key].exists(int'(aux.nak_psn))) &&
+            !(refused_at.exists(key) && refused_at[key].exists(int'(aux.nak_psn)))) begin
           naks_unexplained++;
           if (strict_naks)
-            board.error($sformatf("node %0d conn %0d: NAK lost for psn %h, which the fabric did not lose",
+            board.error($sformatf("node %0d conn %0d: NAK lost for psn %h, which was neither lost nor refused",
                                src, hdr.src_conn, aux.nak_psn));
         end
       end

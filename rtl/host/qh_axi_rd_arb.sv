@@ -117,13 +117,18 @@ module qh_axi_rd_arb
   assign m_axi_arsize  = 3'd6;
   assign m_axi_arburst = 2'b01;
 
+  // Ready is gated by por_n so that it is low in the first cycle of a power-on reset
+  logic rready_q;
+
+  assign m_axi_rready = rready_q && por_n;
+
   // Read data, registered once and routed by ID
   always_ff @(posedge clk) begin
     if (!por_n) begin
-      m_axi_rready <= 1'b0;
+      rready_q <= 1'b0;
       beat_valid   <= 1'b0;
     end else begin
-      m_axi_rready <= 1'b1;
+      rready_q <= 1'b1;
       beat_valid   <= m_axi_rvalid && m_axi_rready;
     end
   end

@@ -1,4 +1,5 @@
-// Register slice with a skid entry, so that in_ready comes from a flop
+// Register slice with a skid entry, so that in_ready comes from a flop. out_valid is gated by
+// rst_n itself so that it is already low in the first cycle of a reset.
 module qh_axi_slice #(
     parameter int unsigned WIDTH = 8
 ) (
@@ -12,17 +13,19 @@ module qh_axi_slice #(
     output logic [WIDTH-1:0] out_data
 );
 
+  logic held_valid;
   logic skid_valid;
   logic [WIDTH-1:0] skid_data;
 
-  assign in_ready = !skid_valid;
+  assign in_ready  = !skid_valid;
+  assign out_valid = held_valid && rst_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid  <= 1'b0;
+      held_valid <= 1'b0;
       skid_valid <= 1'b0;
-    end else if (!out_valid || out_ready) begin
-      out_valid  <= skid_valid || in_valid;
+    end else if (!held_valid || out_ready) begin
+      held_valid <= skid_valid || in_valid;
       skid_valid <= 1'b0;
     end else if (in_valid && in_ready) begin
       skid_valid <= 1'b1;
@@ -30,7 +33,7 @@ module qh_axi_slice #(
   end
 
   always_ff @(posedge clk) begin
-    if (!out_valid || out_ready) begin
+    if (!held_valid || out_ready) begin
       if (skid_valid) out_data <= skid_data;
       else if (in_valid) out_data <= in_data;
     end else if (in_valid && in_ready) begin

@@ -185,13 +185,18 @@ module qh_axi_wr_arb
       .out_data ({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
   );
 
+  // Ready is gated by por_n so that it is low in the first cycle of a power-on reset
+  logic bready_q;
+
+  assign m_axi_bready = bready_q && por_n;
+
   // Write responses, registered once and routed by ID
   always_ff @(posedge clk) begin
     if (!por_n) begin
-      m_axi_bready <= 1'b0;
+      bready_q <= 1'b0;
       resp_valid   <= 1'b0;
     end else begin
-      m_axi_bready <= 1'b1;
+      bready_q <= 1'b1;
       resp_valid   <= m_axi_bvalid && m_axi_bready;
     end
   end
