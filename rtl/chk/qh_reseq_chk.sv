@@ -28,7 +28,9 @@ module qh_reseq_chk
     input logic ack_nak,
     input qh_nak_e ack_nak_reason,
     input logic [PSN_W-1:0] ack_nak_psn,
-    input logic [N_PATHS-1:0] ack_marks
+    input logic [N_PATHS-1:0] ack_marks,
+    input logic [N_PATHS-1:0] late_marks,
+    input logic pending_apply
 );
 
   a_fill_room :
@@ -61,6 +63,10 @@ module qh_reseq_chk
 
   a_pool_held_covers :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(pool_valid) <= int'(pool_held));
+
+  // Marks kept aside belong to the acknowledgment in flight
+  a_late_marks_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) late_marks != '0 |-> pending_apply);
 
   a_direct_is_retry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -105,5 +111,7 @@ bind qh_reseq qh_reseq_chk u_reseq_chk (
     .ack_nak    (ackreq.nak),
     .ack_nak_reason(ackreq.nak_reason),
     .ack_nak_psn(ackreq.nak_psn),
-    .ack_marks  (ackreq.marks)
+    .ack_marks  (ackreq.marks),
+    .late_marks (late_marks),
+    .pending_apply(pending_apply)
 );
