@@ -109,7 +109,7 @@ module tb_qh_reseq;
   int lost_seen = 0;
   int mark_only_seen = 0;
 
-  // Record pool model: packets marked with a record and not yet placed or cleared
+  // Record pool model, packets marked with a record and not yet placed or cleared
   int reserved[N_SLOTS];
   int clear_times[$];
   int record_pct = 30;
@@ -552,8 +552,8 @@ module tb_qh_reseq;
       if (!psn_lt(psn, settled(s)) && settled_distance >= PSN_W'(WINDOW)) either = 1'b1;
     end
 
-    // Record pool: the design counts records parked and record packets marked, keeping the last
-    // place for the packet at the cumulative point
+    // The design counts records parked and record packets marked, and keeps the last place for
+    // the packet at the cumulative point
     pool = POOL_ACCEPT;
     if (chk.chk_record && expect_result == EXPECT_NEW) begin
       int high;
@@ -569,7 +569,7 @@ module tb_qh_reseq;
       else pool = POOL_EITHER;
     end
 
-    // Chain predecessor: lost unless received or below the cumulative point
+    // Chain predecessor, lost unless received or below the cumulative point
     pred = psn - PSN_W'(int'($signed(chk.chk_chain)));
     lost = 0;
     if (chk.chk_chain_valid && pred != psn && !psn_lt(pred, c_epsn[c])) begin
@@ -624,7 +624,7 @@ module tb_qh_reseq;
         break;
       end
 
-    // What the rules allow: a packet that would be new may be refused for the pool
+    // A packet that would be new may also be refused for the pool
     allowed = (seen == expect_result);
     if (either && seen == EXPECT_WINDOW) allowed = 1'b1;
     if (expect_result == EXPECT_NEW && pool == POOL_REFUSE && seen == EXPECT_NEW) allowed = 1'b0;
@@ -1334,8 +1334,8 @@ module tb_qh_reseq;
     if (rec_seen[c] != records + 2) fail("directed records: not released after the hole was placed");
     repeat (50) step();
 
-    // Chain NAKs: a missing predecessor is NAKed as lost. A received one, one below the
-    // cumulative point and the packet itself are not.
+    // A missing chain predecessor is NAKed as lost. A received one, one below the cumulative
+    // point and the packet itself are not.
     cfg.ack_count = 8'd200;
     cfg.ack_timer = 16'd5000;
     repeat (20) step();
@@ -1371,8 +1371,8 @@ module tb_qh_reseq;
     for (int k = 0; k < 12; k++) place_from_new(s, epsn + PSN_W'(k));
     repeat (50) step();
 
-    // Record pool: with the records held back, out-of-order record packets are taken until one
-    // place is left, and that place still goes to the packet at the cumulative point
+    // With the records held back, out-of-order record packets are taken until one place is left,
+    // and that place still goes to the packet at the cumulative point
     cqe.ready = 1'b0;
     epsn = c_epsn[c];
     records = rec_seen[c];
