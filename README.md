@@ -70,7 +70,7 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 |---|---|---|---|
 | Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 131.0 Gb/s | `make test`, test `throughput` seed 71 |
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 121.9 Gb/s (no packet happened to be dropped in this run) | `make test`, test `loss_throughput` seed 81 |
-| Packets resent over packets lost | at most 2 | 7 resent for 5 lost (5 dropped, 0 corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
+| Packets resent over packets lost | at most 2 | 12 resent for 2 lost, 6 for 4 and 1 for 1 with 3,000 per million dropped and 1,000 corrupted on a random stream (seed 13 happens to lose nothing) | test `random_stream`, seeds 14, 15 and 16, by hand with the plusargs of seed 13 in `dv/tests/cases/top.list` |
 | On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
@@ -85,10 +85,10 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   items in 86 % of cycles, so the limit is qh_tx's in-order intake (one work item at a time through
   message start, admission and translation, with a page-list walk now and then), not the links or
   the host.
-- The loss test happened to drop no packet with its seed. Loss recovery is exercised by
-  `random_stream` seed 13 with 3,000 drops per million, which passes and resends 7 packets for 5
-  lost. That is one run. Only the timer recovers a loss and every expiry resends the oldest
-  packet, so a run with losses close together can resend more.
+- The loss test happened to drop no packet with its seed, and neither does `random_stream` seed
+  13 any more. By hand, seeds 14 to 16 with the same rates pass and resend 12 packets for 2 lost,
+  6 for 4 and 1 for 1, so the 2 to 1 target is missed. Only the timer recovers a loss, and every
+  expiry resends the oldest unacknowledged packet.
 - Events of one kind that happen on several links in one cycle are counted once.
 - qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
   dropped as DROP_BUSY and recovered only by the retransmission timer, which a flood of frames of
