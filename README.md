@@ -87,6 +87,7 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 | Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 177.3 Gb/s | `make test`, test `throughput` seed 71 |
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 177.9 Gb/s (no packet happened to be dropped in this run) | `make test`, test `loss_throughput` seed 81 |
 | Packets resent over packets lost | at most 2 | 58 resent for 6 lost (5 dropped, 1 corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
+| Packets resent over packets lost | at most 2 | 12 resent for 2 lost, 6 for 4 and 1 for 1 with 3,000 per million dropped and 1,000 corrupted on a random stream (seed 13 happens to lose nothing) | test `random_stream`, seeds 14, 15 and 16, by hand with the plusargs of seed 13 in `dv/tests/cases/top.list` |
 | On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
@@ -113,6 +114,19 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   `random_stream` seed 13 with 3,000 drops per million, which passes, but it resends 40 packets
   for 7 lost, far above the 2 to 1 target. The receiver sends no chain NAKs yet, so only the timer
   recovers a loss, and frames dropped as busy by qh_rx are resent too.
+- Write throughput is 131.0 Gb/s against the 190 Gb/s target, and 121.9 Gb/s against 150 Gb/s in
+  the loss test (`make test`, tests `throughput` and `loss_throughput`, listed in
+  `dv/tests/cases/known_fail.list`). Two attempts did not close it: lowering ACK_COUNT, blocking a
+  connection at qh_sq while its message table is deep, and, on a copy, 40 KB of staging all left the
+  figure within a few Gb/s. A probe of the sending instance shows its links idle 30 to 45 % of the
+  time with no packet ready, its payload read channel 64 % busy, and qh_tx refusing qh_sq's work
+  items in 86 % of cycles, so the limit is qh_tx's in-order intake (one work item at a time through
+  message start, admission and translation, with a page-list walk now and then), not the links or
+  the host.
+- The loss test happened to drop no packet with its seed, and neither does `random_stream` seed
+  13 any more. By hand, seeds 14 to 16 with the same rates pass and resend 12 packets for 2 lost,
+  6 for 4 and 1 for 1, so the 2 to 1 target is missed. Only the timer recovers a loss, and every
+  expiry resends the oldest unacknowledged packet.
 - Events of one kind that happen on several links in one cycle are counted once.
   `random_stream` seed 13 with 3,000 drops per million, which passes, but it resends 58 packets
   for 6 lost, far above the 2 to 1 target, because only the timer recovers a loss and every
