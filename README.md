@@ -70,7 +70,7 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 |---|---|---|---|
 | Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 177.3 Gb/s | `make test`, test `throughput` seed 71 |
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 177.9 Gb/s (no packet happened to be dropped in this run) | `make test`, test `loss_throughput` seed 81 |
-| Packets resent over packets lost | at most 2 | 58 resent for 6 lost (5 dropped, 1 corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
+| Packets resent over packets lost | at most 2 | 37 resent for 6 lost (6 dropped, none corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
 | On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
@@ -91,7 +91,7 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   729, and 208 for 207). Every payload and completion check of these runs passes. The cause has
   not been found.
 - The loss test happened to drop no packet with its seed. Loss recovery is exercised by
-  `random_stream` seed 13 with 3,000 drops per million, which passes, but it resends 58 packets
+  `random_stream` seed 13 with 3,000 drops per million, which passes, but it resends 37 packets
   for 6 lost, far above the 2 to 1 target, because only the timer recovers a loss and every
   expiry resends the oldest packet, and frames dropped as busy by qh_rx are resent too.
 - Events of one kind that happen on several links in one cycle are counted once.
