@@ -430,7 +430,8 @@ e   Name                  Counted when
 13  DROP_SOURCE           receive check 7
 14  DROP_WINDOW           receive check 10
 15  DROP_DUP              receive check 9
-16  DROP_BUSY             receive check 6, or a frame that found no packet slot
+16  DROP_BUSY             receive check 6, a write refused for the record pool, or a
+                          frame that found its buffer's order queue full
 17  PROT_FAULT            receive check 11
 18  TIMEOUT               the retransmission timer fired
 19  RETRY_EXCEEDED        a connection reached its retry limit
@@ -747,7 +748,7 @@ Bits      Field        Meaning
 47:32     credit_rsp   cumulative credit count of VC 1
 ========= ============ ===================================================================
 
-Idle and marker flits are ignored on receipt in this release.
+Idle flits are ignored on receipt. Bundling markers are described under Paths.
 
 Links
 -----
@@ -763,9 +764,13 @@ is not zero, where ``limit_v`` is the last count it received and ``sent_v`` coun
 on that VC since its count restart. It may stop between any two flits of a frame. A credit flit
 received in cycle ``c`` can release data from cycle ``c + 2``.
 
+On a path of several links every data flit is charged to the credit of the path's first link,
+whichever link carries it, because the receiver writes the whole frame into that link's buffer.
+Credit flits still run on every link, each carrying the counts of its own link's buffers.
+
 A receiver sends a credit flit when a count has changed and 16 cycles have passed since the
 last one, when 256 cycles have passed since the last one, and right after the handshake.
-Control flits go ahead of data in the order init acknowledge, init, credit.
+Control flits go ahead of data in the order init acknowledge, init, marker, credit.
 
 Whole-frame credit would not do, because two 259-flit frames do not fit in 512 flits and every
 frame would then wait a credit round trip.
@@ -793,16 +798,25 @@ data flit while pending         dropped without credit
 =============================== ==================================================================
 
 ``STATUS`` bit ``l`` is set while link ``l`` is up and not pending. Credit is held back until the
-init acknowledge arrives, so every credit reaches the peer after the last init. The round trip of
-a link, from an init flit leaving to its acknowledgment arriving, must be below 64 cycles,
-because a repeated init that arrives after the peer has started sending restarts the peer's
-counts while data is in flight.
+init acknowledge arrives, so every credit reaches the peer after the last init. The handshake sets
+no bound on the round trip of a link. When the round trip is longer than 64 cycles a pending side
+sends several inits, and the peer restarts its receive count at each of them. All of them leave
+before the pending side's first credit, and the peer sends no data before that credit arrives, so
+every restart happens before the first data flit the restart must count. For example, with a
+300-cycle round trip the pending side sends five inits, the peer restarts five times within the
+first 450 cycles, and data starts after 450 cycles.
+
+An init received on any link also sends both directions of the block back to four one-link paths
+(see Paths), because it means the peer has restarted with that grouping.
 
 Receive framing
 ~~~~~~~~~~~~~~~
 
-Received data flits are written to the buffer of their link and VC in arrival order, and frames
-are contiguous. A link carries one frame at a time.
+Received data flits are written to the buffer of their path's first link and their VC, in the
+order the path's stream was sent, and frames are contiguous. A path carries one frame at a time.
+The rules below apply to that deskewed stream. A data flit that arrives while the link's deskew
+FIFO is full is dropped and counts DROP_FRAMING. A peer that keeps to the skew bound never causes
+it.
 
 * A data flit that is not a start of frame, with no frame open on its VC, is an orphan. It is
   dropped and its credit is returned at once. A run of orphans counts DROP_FRAMING once.
@@ -816,12 +830,87 @@ are contiguous. A link carries one frame at a time.
 Paths
 ~~~~~
 
-``LINK_MODE`` groups the four links into paths. With path width log2 0 there are four paths of one
-link, and path ``p`` is link ``p``, enabled by bit ``p`` of the path enables. A connection whose
-context has ``sprayed`` clear sends every packet on its ``path``. A sprayed connection sends each
-packet on an enabled path that is up and idle, the one with the most credit on the packet's VC
-(the lower index on a tie). Paths keep order, and packets of one connection on different paths
-may arrive in any order.
+``LINK_MODE`` groups the four links into paths of ``W`` links, where ``W`` is 2 to the path
+width log2. Path ``p`` is links ``p*W`` to ``p*W + W - 1``, and its first link is link ``p*W``.
+A width log2 of 3 acts as 2.
+
+================ ===== ====== ===================== ==========================
+Path width log2  W     Paths  Links of path ``p``   Buffer of path ``p``
+================ ===== ====== ===================== ==========================
+0                1     4      ``p``                 link ``p``
+1                2     2      ``2p``, ``2p + 1``    link ``2p``
+2                4     1      0 to 3                link 0
+================ ===== ====== ===================== ==========================
+
+Path ``p`` is enabled by bit ``p`` of the path enables, and enable bits of paths that do not
+exist are ignored. A path is up while every one of its links is up. A connection whose context
+has ``sprayed`` clear sends every packet on its ``path``. Paths keep order, and packets of one
+connection on different paths may arrive in any order.
+
+Striping
+^^^^^^^^
+
+A path of several links is byte striped. Its frame stream is dealt out one flit per cycle to its
+links in turn, flit ``i`` of a frame on link ``p*W + (i mod W)``, so every frame starts on the
+first link. With the frame padded to ``W`` flits, word ``k`` of ``W x 16`` bytes is flits
+``k*W`` to ``k*W + W - 1``, and link ``j`` carries bytes ``16j`` to ``16j + 15`` of every word.
+For example, on a path of two links a 5-flit frame of a 32-byte payload is padded to 6 flits,
+and each link carries three.
+
+The transmitter takes a path's stream at one flit per cycle, so a path of ``W`` links carries at
+most one link's worth of data. A path of four links therefore carries at most a quarter of what
+four one-link paths carry. Wider paths keep the packets of a pinned connection in order across
+more links, and do not add bandwidth.
+
+Deskew
+^^^^^^
+
+Each link has a 30-flit deskew FIFO in flops. The receiver takes a path's flits back from its
+links in the order they were dealt, starting again at the first link after every end of frame,
+so a late link simply holds the path until its flit arrives. The links of one path may differ in
+delay by at most 16 cycles, and then no deskew FIFO overflows. The deskewed frame is written into
+the buffer of the path's first link, so ``qh_rx`` and ``qh_place`` see it as a frame of that link.
+The buffers of the other links of a path stay unused while the grouping lasts.
+
+Path choice
+^^^^^^^^^^^
+
+Each path keeps an 8-bit congestion score. It rises by 64, saturating at 255, for every
+acknowledgment handed to the sender (the ``valid`` and ``ready`` handshake of ``qh_ack_if``) whose
+``marks`` bit for that path is set, and falls by 1 every 16 cycles down to 0. A frame may go to an
+idle, enabled, up path of its request, and among those the grant takes, in this order:
+
+1. a path whose credit on the frame's VC is at least the frame's length in flits,
+2. the lowest congestion score,
+3. the most credit on the frame's VC, counted up to 1,023 flits,
+4. the lower path number.
+
+A pinned connection names one path, so only that path can be granted. The scores and credits
+are registered, and the grant is decided in the cycle of the request.
+
+Grouping changes
+^^^^^^^^^^^^^^^^
+
+After reset both directions use four one-link paths, and a ``LINK_MODE`` width that differs from
+the grouping in use is reached through markers. The transmitter waits until all four links have
+been up for 32 cycles, then grants no new frames and lets every frame in progress finish. Next it
+sends one marker on every link, with the new width log2 in ``mode``, behind the last data flit of
+the link. After the fourth marker it switches to the new grouping and grants again. Data flits
+sent after the marker on a link belong to the new grouping, and those before it to the old one.
+
+A receiving link holds its marker at the head of its deskew FIFO. Flits behind the marker wait,
+while paths of the old grouping go on taking their flits from the other links up to their own
+markers. Once all four links show a marker, the four markers are dropped together and the
+receiver takes the new grouping from them. No frame is lost or duplicated, and credits stay
+per buffer, so no flit needs a new credit.
+
+The change holds the grants for about one path delay plus the longest frame in progress. Both
+blocks of a link pair should be set to the same width, because each transmitter pads frames for
+its own ``LINK_MODE`` and each receiver checks frame length against its own (see Receive checks).
+
+An init received on any link sends both directions back to four one-link paths at once. The
+frames in progress on a path of several links are swallowed, every deskew FIFO is emptied, and
+the configured width is reached again through markers.
 
 Transmit order
 ~~~~~~~~~~~~~~
@@ -840,9 +929,24 @@ dropped and the connection is acknowledged again. A packet at or beyond ``epsn +
 without reply. A packet in the window is marked received, placed, and the cumulative point advances
 over every placed PSN.
 
-An acknowledgment is sent after the cumulative point has passed ``ACK_COUNT`` PSNs since the
-last one, or ``ACK_TIMER`` cycles after the oldest of them was placed, whichever comes first.
-Placement never waits on transmit. A connection simply keeps a flag that an acknowledgment is due.
+Placement never waits on transmit. A connection simply keeps a flag that an acknowledgment is
+due, and the acknowledgment reports the cumulative point, the congestion marks and the waiting NAK
+as they stand when it is built. An acknowledgment of a connection is due when one of these
+happens:
+
+* the cumulative point has passed ``ACK_COUNT`` PSNs since the one the last acknowledgment
+  reported,
+* ``ACK_TIMER`` cycles have passed since the oldest advance or congestion mark not yet reported,
+* a duplicate arrived (a re-acknowledgment, sent even when nothing else changed),
+* a NAK was raised for the connection (see Loss recovery).
+
+The timer is checked by a scan that visits every cache entry once in 256 cycles, so a timed
+acknowledgment starts between ``ACK_TIMER`` and ``ACK_TIMER + 256`` cycles after its oldest
+event. Reasons that come together before the acknowledgment is built share it. Anything that
+arrives after it was built goes in the next one, and a congestion mark with no later progress
+still goes out on the timer. For example, with ``ACK_COUNT`` 4, an acknowledgment that reported
+PSN 20 while the cumulative point had already reached 23 is followed by the next one as soon as
+the point reaches 24.
 
 The sender keeps ``una``, the oldest unacknowledged PSN. A packet is admitted for sending only
 while ``psn - una < window``, where window is ``WINDOW``, or ``cwnd`` when that is not zero and
@@ -858,7 +962,34 @@ Each data packet carries its chain field: the signed distance to the previous pa
 connection sent on the same path and VC, or none. Paths keep order, so when a packet arrives whose
 chained predecessor is neither received nor below ``epsn``, the predecessor is lost and the
 receiver NAKs it at once with reason "lost". A hole below the highest PSN received is no evidence
-of loss on a multipath connection, and nothing else triggers a NAK. The sender resends a NAKed
+of loss on a multipath connection, and nothing else triggers a NAK.
+
+In detail, the receiver looks at the predecessor of a write that its sequence check finds new (in
+the window and not received) and that has ``chain_valid`` set. The predecessor is
+``p = psn - chain`` modulo 2^24, with ``chain`` taken as a signed 9-bit number. It is lost when
+``p`` differs from ``psn``, is not below ``epsn``, and is either at or beyond ``epsn + 256`` or
+not marked received. The packet itself is marked and placed as usual. Duplicates, packets out of
+the window, refused packets and packets without ``chain_valid`` never NAK a predecessor. With
+``epsn`` 100 and PSN 101 received, for example, PSN 103 with chain 1 NAKs 102, PSN 102 with chain 1
+NAKs nothing, and a resend of 100 with chain -5 NAKs 105 unless 105 has arrived.
+
+A receiver refuses a write with retry later in two cases. Its context lookup may answer busy
+(receive check 6), or the write may need a parked completion record (the last packet of a write
+with notification) while the record pool is nearly full. The pool holds 64 records and counts the
+records parked plus the record packets found new and not yet placed or dropped. A record packet
+at ``epsn`` is refused when that count is 64, and any other record packet when it is 63 or more,
+so the last record is always left for the packet that moves the cumulative point. A refused packet
+is dropped before it is marked and counts DROP_BUSY. Its NAK names its own PSN.
+
+A busy lookup leaves no context, so that NAK is built from the packet header alone. It goes from
+``dst_conn`` to ``src_node`` and ``src_conn`` on the packet's path, and its cumulative PSN is
+``nak_psn + 2^23`` (modulo 2^24). That value lies after the sender's ``next_psn``, so the sender
+ignores it. Busy NAKs wait in a 4-entry queue, and one that would leave fewer than two places
+free is not sent, which leaves its packet to the timer.
+
+A connection holds one NAK at a time. A NAK raised while another waits, from the moment that one
+is raised until its acknowledgment has been sent and taken back into the window state, is dropped
+and its packet is left to the timer. The sender resends a NAKed
 packet once per NAK, rebuilt from the WQE in host memory, with ``retrans`` set. A retransmission is
 chained like a new packet, which is why the distance is signed.
 
@@ -953,10 +1084,18 @@ responses of those writes.
 Receive checks
 --------------
 
-Each link has 4 packet slots. A frame takes a slot at its start of frame, and its context lookup
-and (for writes) its translation start as soon as the header is in, but nothing acts on the
-frame before its CRC has passed. A frame that finds no free slot of its link, or 7 or more frames
-already queued in its buffer, is freed without any check and counts DROP_BUSY.
+Each link has 4 packet slots for its two buffers, and a VC may take the last free slot only
+while the other VC holds one, so neither VC ever waits for the other's frames. A frame takes a
+slot at its start of frame when one is free and no older frame of its buffer is waiting. Its
+context lookup and (for writes) its translation start as soon as the header is in, but nothing
+acts on the frame before its CRC has passed.
+
+A frame that finds no slot stays in its buffer, and its credit is held. Once it has ended and a
+slot of its VC is free, its header is read back from the buffer and it is checked like any other
+frame. Each buffer keeps the order of 16 frames. A frame that arrives with 15 already queued in
+its buffer is freed without any check and counts DROP_BUSY, and so is every further frame that
+arrives while the queue is full. With the smallest frames of 3 flits a peer can have up to 170 of
+them in one buffer, so a flood of tiny frames can still be dropped this way.
 
 Every other frame is checked in this order, and the first failing check decides the outcome.
 Nothing of a dropped or refused packet reaches host memory.
@@ -976,8 +1115,8 @@ No. Drop when                                         Outcome
 4   ``dst_node`` differs from NODE_ID                 drop, DROP_NODE, no reply
 5   the context record is not valid, or its fetch     drop, DROP_CONN, no reply
     failed
-6   the context set has no room                       drop, DROP_BUSY, no reply (the sender's timer
-                                                      recovers it)
+6   the context set has no room                       drop, DROP_BUSY, NAK retry later (see Loss
+                                                      recovery)
 7   ``src_node`` or ``src_conn`` differs from the     drop, DROP_SOURCE, no reply
     context's peer
 8   (acknowledgment passing 1 to 7)                   handed to the sender, RX_ACK, and RX_NAK if
@@ -989,6 +1128,9 @@ No. Drop when                                         Outcome
     or a host error on the tables)                    error, PROT_FAULT
 12  (write passing every check)                       placed, RX_PKT
 === ================================================= ===============================================
+
+A write that passes check 10 and needs a parked record is refused with retry later, without being
+marked, when the record pool is nearly full (see Loss recovery). It counts DROP_BUSY.
 
 Within one receive buffer, frames are acted on in arrival order. Frames of different buffers
 are independent, and the order between them is free.
@@ -1090,7 +1232,8 @@ Where requests meet on one address or resource, the outcome is as follows.
    * - Lookup of a line being written back
      - waits for the write response, then fetches the record again.
    * - Every way of a set pinned, or no miss slot free
-     - the lookup answers busy. A received packet is dropped, a doorbell is tried again later.
+     - the lookup answers busy. A received packet is refused with retry later, a doorbell is
+       tried again later.
    * - Long pins on three ways of a set
      - a lookup from the send side that would pin a fourth way answers busy. The fourth way is
        left to received packets.
