@@ -68,32 +68,28 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 177.3 Gb/s | `make test`, test `throughput` seed 71 |
-| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 177.9 Gb/s (no packet happened to be dropped in this run) | `make test`, test `loss_throughput` seed 81 |
-| Packets resent over packets lost | at most 2 | 37 resent for 6 lost (6 dropped, none corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
+| Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 180.2 Gb/s | `make test`, test `throughput` seed 71 |
+| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 173.2 Gb/s, 2 resent for 2 dropped | `make test`, test `loss_throughput` seed 81 |
+| Packets resent over packets lost | at most 2 | 10 resent for 3 lost (3 dropped, none corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
 | On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
 ## Known issues
 
-- Write throughput is 177.3 Gb/s against the 190 Gb/s target (`make test`, test `throughput`,
+- Write throughput is 180.2 Gb/s against the 190 Gb/s target (`make test`, test `throughput`,
   listed in `dv/tests/cases/known_fail.list`). Counted in 1,024-cycle windows from the first packet
   sent, path 0 of the sending instance is busy 1,000, 295 and 0 cycles in the first three windows
-  and 914 to 995 cycles in every later window up to the last messages. During the stall qh_tx holds
-  no open message, because qh_sq offers no work item between cycles 1,500 and 4,250 after reset
-  although all 384 doorbells have reached it by cycle 2,250. Why qh_sq stalls there has not been
-  looked into. Between cycles 8,192 and 24,576 each link is busy 94 to 95 % of the
-  cycles, about 191 Gb/s of payload, and the idle cycles split into 1.9 % in the launch pipeline
-  between two frames, 1.8 % with no packet ready, 0.7 % waiting for credit and 0.5 % inside a
-  frame waiting for staging data.
-- `random_stream` seeds 11 and 12 fail one statistics check at the receiving instance: RX_PKT,
-  DROP_BUSY and DROP_DUP add up to one more than the data frames the fabric delivered (730 for
-  729, and 208 for 207). Every payload and completion check of these runs passes. The cause has
-  not been found.
-- The loss test happened to drop no packet with its seed. Loss recovery is exercised by
-  `random_stream` seed 13 with 3,000 drops per million, which passes, but it resends 37 packets
-  for 6 lost, far above the 2 to 1 target, because only the timer recovers a loss and every
-  expiry resends the oldest packet, and frames dropped as busy by qh_rx are resent too.
+  and 939 to 996 cycles in every later window up to the last messages. During the stall qh_tx holds
+  no open message, because qh_sq offers no work item between cycles 1,486 and 4,247 after reset
+  although all 384 doorbells have reached it by cycle 2,302. Why qh_sq stalls there has not been
+  looked into. Between cycles 8,192 and 24,576 after the first packet each link is busy 95.4 to
+  95.8 % of the cycles, about 193 Gb/s of payload, and the idle cycles of path 0 split into 1.9 %
+  in the launch pipeline between two frames, 1.4 % with no packet ready, 0.7 % waiting for credit
+  and 0.5 % inside a frame waiting for staging data.
+- Loss recovery is exercised by `loss_throughput` seed 81 (2 dropped, 2 resent) and by
+  `random_stream` seed 13 with 3,000 drops per million, which passes, but resends 10 packets for 3
+  lost, above the 2 to 1 target, because only the timer recovers a loss and every expiry resends
+  the oldest packet, and frames dropped as busy by qh_rx are resent too.
 - Events of one kind that happen on several links in one cycle are counted once.
 - qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
   dropped as DROP_BUSY and recovered only by the retransmission timer, which a flood of frames of
