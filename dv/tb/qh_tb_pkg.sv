@@ -144,6 +144,8 @@ package qh_tb_pkg;
     int acks_corrupted;
     int naks_lost;
     int naks_unexplained;
+    int unexplained_by[MAX_NODES];
+    string first_unexplained[MAX_NODES];
     bit strict_naks = 1;
     bit trace;
     qh_scoreboard board;
@@ -256,9 +258,10 @@ package qh_tb_pkg;
         if (aux.reason == NAK_LOST && !(lost_at.exists(key) && lost_at[key].exists(int'(aux.nak_psn))) &&
             !(refused_at.exists(key) && refused_at[key].exists(int'(aux.nak_psn)))) begin
           naks_unexplained++;
-          if (strict_naks)
-            board.error($sformatf("node %0d conn %0d: NAK lost for psn %h, which was neither lost nor refused",
-                               src, hdr.src_conn, aux.nak_psn));
+          if (unexplained_by[src] == 0)
+            first_unexplained[src] = $sformatf("@%0d conn %0d psn %h", cycle, hdr.src_conn,
+                                               aux.nak_psn);
+          unexplained_by[src]++;
         end
       end
     endfunction

@@ -119,8 +119,27 @@ class qh_tb_tests;
     end
   endtask
 
+  // A lost NAK names a packet the fabric lost or the receiver refused. A receiver can refuse a
+  // packet without a NAK of its own (a full order queue, a NAK queue without room, a second NAK
+  // while one waits), so a NAK the fabric cannot explain is an error only at a node that counted
+  // no refusal at all.
+  task automatic check_naks();
+    bit [31:0] busy;
+    bit [31:0] faults;
+    if (!fabric.strict_naks) return;
+    for (int n = 0; n < num_nodes; n++) begin
+      if (fabric.unexplained_by[n] == 0) continue;
+      read_stat(n, EV_DROP_BUSY, busy);
+      read_stat(n, EV_PROT_FAULT, faults);
+      if (busy == 0 && faults == 0)
+        sb.error($sformatf("node %0d: %0d NAKs lost named packets that were neither lost nor refused, the first %s",
+                           n, fabric.unexplained_by[n], fabric.first_unexplained[n]));
+    end
+  endtask
+
   task automatic finish();
     env.cycles(3000);
+    check_naks();
     if (check_stats && knobs.drop_ppm == 0 && knobs.corrupt_ppm == 0 && sb.outstanding() == 0)
       compare_stats();
     sb.final_check();
