@@ -3,8 +3,8 @@ Test plan
 
 Every test runs from ``make test`` with assertions on, from random initial state, and with the
 four invariant checkers of the testbench active: each payload byte placed exactly once at its
-translated address and nowhere else, completions in order and only after their bytes (a send
-completion carrying the ``wr_id`` and length that were posted), no flit without a credit, and every request resolved before the cycle watchdog. Expected values come from
+translated address and nowhere else, completions in order and only after their bytes, no flit
+without a credit, and every request resolved before the cycle watchdog. Expected values come from
 the reference model in ``dv/model`` and from zlib for CRCs.
 
 Top-level tests
@@ -56,17 +56,18 @@ Top-level tests
        least the number of context reads. The counters are read again after ``stat_clear``.
    * - nq_coalesce
      - Twelve connections, each with its own armed CQ, all reporting to NQ 3, and an interrupt
-       handler that arms the queue again through ``CI`` bit 31. With a count of 4 the twelve
-       entries bring three interrupts. With a timer of 2,000 cycles, three entries bring one
-       interrupt 2,000 to 2,300 cycles after the first entry's W beat. A CQ that was not armed
-       again reports nothing, and reports once after it is armed. An NQ left unarmed after an
-       interrupt raises no other one for 6,000 cycles, and raises one within 2,300 cycles of
-       being armed. Every entry must come after the B response of a completion entry of its CQ,
-       and every interrupt after the B response of a new entry. Host latency is fixed at 40
-       cycles.
+       handler that arms the queue again through ``CI`` bit 31. With a count of 4 every interrupt
+       covers at least four entries, fewer than four are left uncovered, and each AW comes within
+       8 cycles of the B response of the fourth entry, or within 40 cycles of a re-arm that found
+       it counted. With a timer of 2,000 cycles, three entries bring one interrupt whose AW comes
+       2,000 to 2,040 cycles after the B response of the first. A CQ that was not armed again
+       reports nothing, and reports once after it is armed. An NQ left unarmed after an
+       interrupt raises no other one for 6,000 cycles, and one within 40 cycles of being armed.
+       Every entry must come after the B response of a completion entry of its CQ, and every
+       interrupt after the B response of a new entry. Host latency is fixed at 40 cycles.
    * - cq_nq_full
      - A CQ of 4 entries that is never consumed gets 7 completions, and an NQ of 2 entries gets 5
-       notifications. The CQ's OVF count and PI, the NQ's OVF flag (bit 31), the CQ_OVERFLOW and
+       notifications. The CQ's OVF count and PI, the NQ's OVF count and flag, the CQ_OVERFLOW and
        NQ_OVERFLOW counters, ``INT_STATUS`` and one error interrupt per cause carrying
        ``INT_DATA`` are checked, and a second connection on CQ 0 completes meanwhile.
    * - reset_one

@@ -96,8 +96,11 @@ package qh_model_pkg;
     int irqs;
     int answered_at_irq;
     longint unsigned entry_cycle[$];
+    longint unsigned answer_cycle[$];
     longint unsigned irq_cycle[$];
+    longint unsigned irq_aw_cycle[$];
     int irq_covered[$];
+    int irq_first[$];
   endclass
 
   // Work request as posted, with what the model expects of it
@@ -635,11 +638,9 @@ package qh_model_pkg;
       if (strb != 64'hF << (lane * 4) || data[lane*32+:32] != nq.int_data)
         error($sformatf("node %0d nq %0d: interrupt writes %h with strobes %h, expected %h in lane %0d",
                         node, nq.num, data[lane*32+:32], strb, nq.int_data, lane));
-      if (nq.answered == nq.answered_at_irq)
-        error($sformatf("node %0d nq %0d: interrupt with no notification entry answered since the last one",
-                        node, nq.num));
       nq.irqs++;
       nq.irq_cycle.push_back(cycle);
+      nq.irq_first.push_back(nq.answered_at_irq);
       nq.irq_covered.push_back(nq.answered - nq.answered_at_irq);
       nq.answered_at_irq = nq.answered;
     endfunction
@@ -660,8 +661,19 @@ package qh_model_pkg;
         qh_nq_state nq;
         nq = n.nqs[q];
         if (addr + 64 <= nq.base || addr >= nq.base + (longint'(8) << nq.size_log2)) continue;
-        for (int h = 0; h < 8; h++) if (strb[h*8+:8] != 0) nq.answered++;
+        for (int h = 0; h < 8; h++)
+          if (strb[h*8+:8] != 0) begin
+            nq.answered++;
+            nq.answer_cycle.push_back(cycle);
+          end
       end
+    endfunction
+
+    // Address handshakes of interrupt writes
+    function void on_aw(int node, longint unsigned addr);
+      foreach (model.nodes[node].nqs[q])
+        if ((addr >> 6) == (model.nodes[node].nqs[q].int_addr >> 6))
+          model.nodes[node].nqs[q].irq_aw_cycle.push_back(cycle);
     endfunction
 
     // Completions of a connection that a full queue dropped: whatever is still pending

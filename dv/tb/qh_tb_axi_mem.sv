@@ -159,6 +159,7 @@ module qh_tb_axi_mem
         writes++;
         counts.aw_count++;
         if (awaddr >= CTX_BASE && awaddr < RGN_BASE) counts.ctx_writes++;
+        sb.on_aw(NODE, awaddr);
       end
       if (arvalid && arready) begin
         qh_axi_txn t;

@@ -48,9 +48,9 @@ module qh_tb_reset_chk
   assert property (@(posedge clk) por_n && $past(por_n) && (!rst_n || $rose(rst_n)) && m_axi_arvalid
                    |-> $past(m_axi_arvalid && !m_axi_arready));
 
-  // A beat registered before the reset edge keeps its data until it is taken, as AXI requires
+  // A beat left waiting for WREADY keeps its data until it is taken, as AXI requires
   a_w_no_strobes :
-  assert property (@(posedge clk) por_n && (!rst_n || $rose(rst_n)) && !$past(rst_n) && m_axi_wvalid &&
+  assert property (@(posedge clk) por_n && (!rst_n || $rose(rst_n)) && m_axi_wvalid &&
                    !($past(m_axi_wvalid && !m_axi_wready) && $stable(m_axi_wstrb) &&
                      $stable(m_axi_wdata))
                    |-> m_axi_wstrb == '0);

@@ -473,6 +473,7 @@
 
   // Interrupt handler: takes the entries and arms the queue again
   bit nq_handler_on;
+  longint unsigned nq_armed_cycle[$];
 
   task automatic nq_handler(int n, int q);
     qh_nq_state s;
@@ -486,6 +487,7 @@
       env.cycles(20);
       drv[n].write_ok(REG_NQ_BASE + AXIL_AW'(q * NQ_STRIDE) + NQ_CI_OFF,
                       (1 << NQ_ARM_BIT) | (s.written & 32'hFFFF));
+      nq_armed_cycle.push_back(cycle);
     end
   endtask
 
@@ -499,6 +501,28 @@
     drv[n].write_ok(reg_base + NQ_THRESH_OFF, thresh);
     drv[n].write_ok(reg_base + NQ_TIMER_OFF, timer);
   endtask
+
+  // Entries answered since 8 cycles before the previous interrupt's AW, the slack of PI
+  function automatic int entries_before_irq(qh_nq_state nq, int i);
+    longint unsigned from;
+    int count;
+    from = i == 0 ? 0 : nq.irq_aw_cycle[i-1] - 8;
+    count = 0;
+    foreach (nq.answer_cycle[k])
+      if (nq.answer_cycle[k] > from && nq.answer_cycle[k] <= nq.irq_aw_cycle[i]) count++;
+    return count;
+  endfunction
+
+  // Every interrupt needs new entries answered before its AW, count of them when not timed
+  function automatic void check_nq_irqs(qh_nq_state nq, int count, int first = 0);
+    if (nq.irq_aw_cycle.size() != nq.irqs)
+      sb.error($sformatf("nq %0d: %0d interrupt addresses for %0d interrupt writes", nq.num,
+                         nq.irq_aw_cycle.size(), nq.irqs));
+    for (int i = first; i < nq.irq_aw_cycle.size(); i++)
+      if (entries_before_irq(nq, i) < count)
+        sb.error($sformatf("nq %0d: interrupt %0d presented with %0d new entries answered, needs %0d",
+                           nq.num, i, entries_before_irq(nq, i), count));
+  endfunction
 
   task automatic wait_nq(int n, int q, int written, int limit);
     for (int i = 0; i < limit && model.nodes[n].nqs[q].written < written; i += 16) env.cycles(16);
@@ -530,20 +554,35 @@
       env.connect(0, a[i], 1, b[i], 2, -1, 1 + i, 0);
     end
 
-    // By count: one write per connection, an interrupt for every four entries
+    // By count: one write per connection, an interrupt for every four entries counted while armed
     foreach (a[i]) env.post_std(0, a[i], $urandom_range(5000, 1));
     env.wait_done(400000);
     wait_nq(0, 3, 12, 20000);
     env.cycles(3000);
     if (nq.written != 12)
       sb.error($sformatf("nq 3: %0d notification entries for 12 armed completions", nq.written));
-    if (nq.irqs != nq.written / 4)
-      sb.error($sformatf("nq 3: %0d interrupts for %0d entries with a count of 4", nq.irqs,
-                         nq.written));
-    foreach (nq.irq_covered[i])
-      if (nq.irq_covered[i] < 4)
-        sb.error($sformatf("nq 3: interrupt %0d after %0d new entries, count is 4", i,
-                           nq.irq_covered[i]));
+    if (nq.written - nq.answered_at_irq >= 4)
+      sb.error($sformatf("nq 3: %0d entries left uncovered with a count of 4 and the queue armed",
+                         nq.written - nq.answered_at_irq));
+    check_nq_irqs(nq, 4);
+    for (int i = 0; i < nq.irq_aw_cycle.size(); i++) begin
+      longint unsigned counted;
+      longint unsigned armed;
+      int start;
+
+      // At most 8 cycles after the fourth new entry's B, or 40 after a re-arm that found it
+      // counted. Entries answered up to the previous AW may belong to either interrupt, so the
+      // latest candidate for the fourth is taken.
+      start = 0;
+      foreach (nq.answer_cycle[k]) if (i > 0 && nq.answer_cycle[k] <= nq.irq_aw_cycle[i-1]) start = k + 1;
+      if (start + 3 >= nq.answer_cycle.size()) continue;
+      counted = nq.answer_cycle[start+3];
+      armed = 0;
+      foreach (nq_armed_cycle[k]) if (nq_armed_cycle[k] <= nq.irq_aw_cycle[i]) armed = nq_armed_cycle[k];
+      if (counted >= armed ? nq.irq_aw_cycle[i] > counted + 8 : nq.irq_aw_cycle[i] > armed + 40)
+        sb.error($sformatf("nq 3: interrupt %0d presented at %0d, fourth entry answered at %0d, armed at %0d",
+                           i, nq.irq_aw_cycle[i], counted, armed));
+    end
 
     // By timer: three entries spread out, one interrupt 2,000 cycles after the first
     for (int i = 0; i < 3; i++) arm_cq(0, 1 + i);
@@ -560,15 +599,16 @@
     if (nq.written != written + 3)
       sb.error($sformatf("nq 3: %0d notification entries for 3 armed completions",
                          nq.written - written));
+    check_nq_irqs(nq, 1, irqs);
     if (nq.irqs != irqs + 1)
       sb.error($sformatf("nq 3: %0d interrupts by the timer, expected 1", nq.irqs - irqs));
     else begin
       longint unsigned delay;
-      first_entry = nq.entry_cycle[written];
-      delay = nq.irq_cycle[irqs] - first_entry;
-      $display("nq 3: timer interrupt %0d cycles after the first entry", delay);
-      if (delay < 2000 || delay > 2000 + 300)
-        sb.error($sformatf("nq 3: timer interrupt %0d cycles after the first entry, timer 2000",
+      first_entry = nq.answer_cycle[written];
+      delay = nq.irq_aw_cycle[irqs] - first_entry;
+      $display("nq 3: timer interrupt presented %0d cycles after the first entry's B", delay);
+      if (delay < 2000 || delay > 2000 + 40)
+        sb.error($sformatf("nq 3: timer interrupt presented %0d cycles after the first entry's B, timer 2000",
                            delay));
     end
 
@@ -605,14 +645,17 @@
       sb.error($sformatf("nq 3: %0d interrupts while the queue was not armed", nq.irqs - irqs));
     else begin
       longint unsigned armed_at;
-      armed_at = cycle;
       drv[0].write_ok(REG_NQ_BASE + 16'(3 * NQ_STRIDE) + NQ_CI_OFF,
                       (1 << NQ_ARM_BIT) | (nq.written & 32'hFFFF));
-      for (int i = 0; i < 2300 && nq.irqs == irqs; i += 4) env.cycles(4);
+      armed_at = cycle;
+      env.cycles(200);
       if (nq.irqs != irqs + 1)
-        sb.error("nq 3: no interrupt within 2,300 cycles of arming with entries waiting");
-      else $display("nq 3: interrupt %0d cycles after the queue was armed", nq.irq_cycle[irqs] - armed_at);
+        sb.error("nq 3: no interrupt after arming with entries waiting");
+      else if (nq.irq_aw_cycle[irqs] > armed_at + 40)
+        sb.error($sformatf("nq 3: interrupt presented %0d cycles after the arm was written",
+                           nq.irq_aw_cycle[irqs] - armed_at));
     end
+    check_nq_irqs(nq, 1);
   endtask
 
   // A full CQ and a full NQ: entries dropped, counted, flagged and interrupted
@@ -662,9 +705,9 @@
     env.cycles(4000);
     written = s.nqs[2].written;
     drv[0].read_ok(REG_NQ_BASE + 16'(2 * NQ_STRIDE) + NQ_OVF_OFF, value);
-    if (written != 2 || !value[NQ_OVF_FLAG_BIT])
-      sb.error($sformatf("nq 2: %0d entries written and OVF %h, expected 2 and the flag", written,
-                         value));
+    if (written != 2 || value != (32'd3 | (1 << NQ_OVF_FLAG_BIT)))
+      sb.error($sformatf("nq 2: %0d entries written and OVF %h, expected 2 and 3 with the flag",
+                         written, value));
     read_stat(0, EV_NQ_OVERFLOW, value);
     if (value != 3) sb.error($sformatf("node 0: STAT NQ_OVERFLOW %0d, expected 3", value));
     drv[0].read_ok(REG_INT_STATUS, value);
@@ -917,7 +960,8 @@
     expected[EV_DROP_DUP]++;
     env.cycles(400);
 
-    // Translation faults, each at its own PSN so that none is taken for a duplicate
+    // Translation faults, each at its own PSN so that none is taken for a duplicate. They are
+    // spaced out because a connection holds one NAK at a time and drops the others.
     prot_faults = 0;
     h = base;
     h.psn = c.epsn0 + 1;
@@ -925,19 +969,23 @@
     h.roffset = 0;
     send_frame(1, 1, h, 64);
     prot_faults++;
+    env.cycles(500);
     h.psn = c.epsn0 + 2;
     h.rkey = wrong_pd.key();
     send_frame(1, 3, h, 64);
     prot_faults++;
+    env.cycles(500);
     h.psn = c.epsn0 + 3;
     h.rkey = invalid.key();
     send_frame(1, 1, h, 64);
     prot_faults++;
+    env.cycles(500);
     h.psn = c.epsn0 + 4;
     h.rkey = env.dst_region[1].key();
     h.roffset = ROFF_W'(env.dst_region[1].length - 32);
     send_frame(1, 3, h, 64);
     prot_faults++;
+    env.cycles(500);
     h.psn = c.epsn0 + 5;
     h.rkey = {18'h0, 14'(16383)};
     h.roffset = 0;

@@ -90,24 +90,26 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   for 6 lost, far above the 2 to 1 target, because only the timer recovers a loss and every
   expiry resends the oldest packet, and frames dropped as busy by qh_rx are resent too.
 - Events of one kind that happen on several links in one cycle are counted once. In `stats`
-  (seed 91, listed in `dv/tests/cases/known_fail.list`) 96 short wrong-node frames sent over the
-  four links at once are counted as 69 DROP_NODE and 21 DROP_BUSY, so 6 are lost, and four runs
-  of orphan flits that start in the same cycle add 1 to DROP_FRAMING instead of 4.
+  (seed 91, listed in `dv/tests/cases/known_fail.list`) four truncated frames and four runs of
+  orphan flits, each group delivered on the four links in the same cycle, add 6 to DROP_FRAMING
+  instead of 8.
 - qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
   dropped as DROP_BUSY and recovered only by the retransmission timer, which a flood of frames of
   a few flits can cause.
 - The receiver sends chain NAKs and retry-later NAKs, but the sender counts them and starts no
   resend. Loss is recovered by the timer alone.
 - Send-queue completions carry `wr_id` and `length` as zero.
-- Notification queues are not built, so `nq_coalesce` (seed 92) and the notification half of
-  `cq_nq_full` (seed 93) fail: no notification entry, NQ overflow flag, NQ_OVERFLOW count or
-  second error interrupt appears. The completion-queue half of `cq_nq_full` passes.
-- When `por_n` is pulsed together with `rst_n` of one instance in mid-traffic, `m_axi_wvalid` is
-  still high in the first cycle in which `por_n` is sampled low, while the specification says that
-  every valid of the AXI4 master is low while `por_n` is low (`reset_one` with `+reset_por` on node
-  1, seed 97). The same test on node 0 (seed 96) happens to find no beat in flight and passes.
-- `throughput_striped` (seed 99) places nothing, because byte striping is not built and no path
-  is up with a path width log2 of 2.
+- When `rst_n` of one instance is pulsed alone in mid-traffic, `m_axi_awvalid` can rise in the
+  first cycle in which `rst_n` is sampled low, for an address that was not presented before
+  (`reset_one` on node 1, seed 95). The specification allows only addresses already presented to
+  be valid while `rst_n` is low.
+- When `por_n` is pulsed together with `rst_n` of one instance, `m_axi_awvalid` and
+  `m_axi_wvalid` are still high in the first cycle in which `por_n` is sampled low, while the
+  specification says that every valid of the AXI4 master is low while `por_n` is low (`reset_one`
+  with `+reset_por` on node 0, seed 96). Seed 97, on node 1, finds nothing in flight and passes.
+- `throughput_striped` (seed 99) places nothing and gives no figure. The link partners of the
+  top-level testbench do not model paths of several links: they take the bundling marker for an
+  unknown control flit and expect every frame whole on one link.
 - The inline data path is not built. Inline windows are never released, so a second inline doorbell
   on a window counts DB_OVERFLOW. The inline latency target is not measured.
 - A repeated init flit restarts a peer's credit counts while data is in flight when the link round
