@@ -3,8 +3,8 @@ Test plan
 
 Every test runs from ``make test`` with assertions on, from random initial state, and with the
 four invariant checkers of the testbench active: each payload byte placed exactly once at its
-translated address and nowhere else, completions in order and only after their bytes, no flit
-without a credit, and every request resolved before the cycle watchdog. Expected values come from
+translated address and nowhere else, completions in order and only after their bytes (a send
+completion carrying the ``wr_id`` and length that were posted), no flit without a credit, and every request resolved before the cycle watchdog. Expected values come from
 the reference model in ``dv/model`` and from zlib for CRCs.
 
 Top-level tests

@@ -98,11 +98,14 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   a few flits can cause.
 - The receiver sends chain NAKs and retry-later NAKs, but the sender counts them and starts no
   resend. Loss is recovered by the timer alone.
-- Send-queue completions carry `wr_id` and `length` as zero.
-- When `rst_n` of one instance is pulsed alone in mid-traffic, `m_axi_awvalid` can rise in the
-  first cycle in which `rst_n` is sampled low, for an address that was not presented before
-  (`reset_one` on node 1, seed 95). The specification allows only addresses already presented to
-  be valid while `rst_n` is low.
+- Send-queue completions carry `wr_id` and `length` as zero. The scoreboard expects the values
+  that were posted, so every top-level test that completes a write fails on them until the
+  completion queues carry them.
+- When `rst_n` of one instance is pulsed alone in mid-traffic, the AXI4 master can still present
+  in the first cycle in which `rst_n` is sampled low what it had decided before the reset: a new
+  address on AW (`reset_one` on node 1, seed 95), or a new W beat with strobes set (seeds 101, 103
+  and 104, not in the list). The specification allows only addresses already presented to be valid
+  while `rst_n` is low, and zero strobes on the beats that a unit had not yet sent.
 - When `por_n` is pulsed together with `rst_n` of one instance, `m_axi_awvalid` and
   `m_axi_wvalid` are still high in the first cycle in which `por_n` is sampled low, while the
   specification says that every valid of the AXI4 master is low while `por_n` is low (`reset_one`
