@@ -96,8 +96,11 @@ package qh_model_pkg;
     int irqs;
     int answered_at_irq;
     longint unsigned entry_cycle[$];
+    longint unsigned answer_cycle[$];
     longint unsigned irq_cycle[$];
+    longint unsigned irq_aw_cycle[$];
     int irq_covered[$];
+    int irq_first[$];
   endclass
 
   // Work request as posted, with what the model expects of it
@@ -511,11 +514,9 @@ package qh_model_pkg;
       if (e.wqe_index != WQE_IDX_W'(m.wqe_index))
         error($sformatf("node %0d conn %0d: completion for wqe %0d, expected wqe %0d", node, e.conn,
                         e.wqe_index, m.wqe_index));
-      // Send-queue completions carry no wr_id and no length (interface specification,
-      // Completion entries)
-      if (e.wr_id != 64'h0)
-        error_kind("wr_id", $sformatf("node %0d conn %0d wqe %0d: wr_id %h, expected 0", node,
-                                      e.conn, m.wqe_index, e.wr_id));
+      if (e.wr_id != m.wr_id)
+        error_kind("wr_id", $sformatf("node %0d conn %0d wqe %0d: wr_id %h, expected %h", node,
+                                      e.conn, m.wqe_index, e.wr_id, m.wr_id));
       m.seen_status = int'(e.status);
       if (m.peer_reset) begin
         // Its peer was reset: OK, then at most one retry-limit failure, then flushed
@@ -530,9 +531,9 @@ package qh_model_pkg;
       if (e.opcode != m.opcode)
         error($sformatf("node %0d conn %0d wqe %0d: opcode %h, expected %h", node, e.conn,
                         m.wqe_index, e.opcode, m.opcode));
-      if (e.length != 32'h0)
-        error_kind("length", $sformatf("node %0d conn %0d wqe %0d: length %0d, expected 0", node,
-                                       e.conn, m.wqe_index, e.length));
+      if (e.length != 32'(m.length))
+        error_kind("length", $sformatf("node %0d conn %0d wqe %0d: length %0d, expected %0d", node,
+                                       e.conn, m.wqe_index, e.length, m.length));
       if (m.exp_status == CQE_OK && e.status == CQE_OK && m.bytes_landed != m.bytes_required)
         error($sformatf("node %0d conn %0d wqe %0d: completed with %0d of %0d bytes placed", node,
                         e.conn, m.wqe_index, m.bytes_landed, m.bytes_required));
@@ -646,11 +647,9 @@ package qh_model_pkg;
       if (strb != 64'hF << (lane * 4) || data[lane*32+:32] != nq.int_data)
         error($sformatf("node %0d nq %0d: interrupt writes %h with strobes %h, expected %h in lane %0d",
                         node, nq.num, data[lane*32+:32], strb, nq.int_data, lane));
-      if (nq.answered == nq.answered_at_irq)
-        error($sformatf("node %0d nq %0d: interrupt with no notification entry answered since the last one",
-                        node, nq.num));
       nq.irqs++;
       nq.irq_cycle.push_back(cycle);
+      nq.irq_first.push_back(nq.answered_at_irq);
       nq.irq_covered.push_back(nq.answered - nq.answered_at_irq);
       nq.answered_at_irq = nq.answered;
     endfunction
@@ -671,8 +670,19 @@ package qh_model_pkg;
         qh_nq_state nq;
         nq = n.nqs[q];
         if (addr + 64 <= nq.base || addr >= nq.base + (longint'(8) << nq.size_log2)) continue;
-        for (int h = 0; h < 8; h++) if (strb[h*8+:8] != 0) nq.answered++;
+        for (int h = 0; h < 8; h++)
+          if (strb[h*8+:8] != 0) begin
+            nq.answered++;
+            nq.answer_cycle.push_back(cycle);
+          end
       end
+    endfunction
+
+    // Address handshakes of interrupt writes
+    function void on_aw(int node, longint unsigned addr);
+      foreach (model.nodes[node].nqs[q])
+        if ((addr >> 6) == (model.nodes[node].nqs[q].int_addr >> 6))
+          model.nodes[node].nqs[q].irq_aw_cycle.push_back(cycle);
     endfunction
 
     // Completions of a connection that a full queue dropped: whatever is still pending
