@@ -25,7 +25,8 @@ module qh_rx
     qh_ack_if.rx               ack,
     qh_rxbuf_if.rx             rxbuf,
 
-    output qh_events_t ev
+    output qh_events_t      ev,
+    output qh_link_events_t ev_links
 );
 
   localparam int unsigned QUEUE_DEPTH = 16;
@@ -571,8 +572,16 @@ module qh_rx
       .plc          (plc),
       .ack          (ack),
       .pin          (pin),
-      .capture_busy (|cap_busy),
       .ev           (ev)
   );
+
+  // Busy drops of every link count on their own
+  always_ff @(posedge clk) begin
+    if (!rst_n) ev_links <= '0;
+    else begin
+      ev_links <= '0;
+      ev_links[EV_DROP_BUSY] <= cap_busy;
+    end
+  end
 
 endmodule

@@ -34,7 +34,6 @@ module qh_rx_dispatch
     qh_ack_if.rx         ack,
     qh_ctx_pin_if.holder pin,
 
-    input  logic       capture_busy,
     output qh_events_t ev
 );
 
@@ -405,7 +404,6 @@ module qh_rx_dispatch
       chk.mark_valid <= chk_push && pkt.cmark;
       chk.busy_nak_valid <= act && do_busy_nak;
       ev <= (act ? act_ev : '0);
-      ev[EV_DROP_BUSY] <= (act && act_ev[EV_DROP_BUSY]) || capture_busy;
     end
   end
 

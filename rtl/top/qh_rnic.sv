@@ -105,8 +105,8 @@ module qh_rnic
   assign ev_units[EVS_REL] = ev_rel;
   assign ev_units[EVS_CQ] = ev_cq;
 
-  // qh_link and qh_rx still raise their per-link kinds once on ev_link and ev_rx
-  assign ev_links = '0;
+  // qh_link still raises its per-link framing drops once on ev_link
+  assign ev_links[EVL_LINK] = '0;
 
   // Host memory clients
   qh_axi_rd_if rd_ctx ();
@@ -311,8 +311,9 @@ module qh_rnic
       .chk  (chk),
       .plc  (plc),
       .ack  (ack),
-      .rxbuf(rxbuf),
-      .ev   (ev_rx)
+      .rxbuf   (rxbuf),
+      .ev      (ev_rx),
+      .ev_links(ev_links[EVL_RX])
   );
 
   qh_tpt u_tpt (
