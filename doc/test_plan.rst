@@ -75,11 +75,11 @@ Top-level tests
        queue sent. Connections on the other paths complete normally. RETRY_EXCEEDED and CONN_ERROR
        go up by one.
    * - eviction_holes
-     - 1,200 connection pairs, each posting one write of 1 byte to 4 KB in 1 KB packets (half with
-       notification) at 1 % drops. The sender's host memory answers in 3,000 to 4,000 cycles while
-       the doorbells go in, so that more than 1,024 of its connections are active at once, and
-       receive windows with holes and parked records are evicted. The test fails if fewer than
-       1,025 connections were active or no context was written back.
+     - 1,500 connection pairs, each posting one write of 1 byte to 3 KB in 1 KB packets (half with
+       notification) at 1 % drops. The links take a flit in one cycle of ten while the doorbells go
+       in, so that more than 1,024 connections of the sender have work waiting at once, and
+       receive windows with holes and parked records are evicted. The test fails if 1,024 or fewer
+       connections had work waiting or no context was written back.
    * - cwnd_marks
      - One pinned connection with WINDOW 32, 256-byte payloads and a 300-cycle path. Packets in
        flight are measured at the fabric (PSNs sent less the cumulative PSN that has reached the

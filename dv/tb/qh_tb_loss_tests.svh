@@ -390,17 +390,16 @@
     notify_pct = 50;
     qh_tb_pkg::knobs.drop_ppm = 10000;
     qh_tb_pkg::fabric.strict_naks = 0;
-    pairs(1200, a, b, 2);
+    pairs(1500, a, b, 2);
 
-    // Node 0 reads its host memory slowly while the doorbells go in, so that the work piles up
-    qh_tb_pkg::knobs.lat_min[0] = 3000;
-    qh_tb_pkg::knobs.lat_max[0] = 4000;
+    // The links take a flit in one cycle of ten while the doorbells go in, so that the work piles
+    // up behind them. A slow host would not do, because it slows the doorbells down as well.
+    qh_tb_pkg::knobs.tx_stall_pct = 90;
     foreach (a[i])
-      env.post_std(0, a[i], $urandom_range(4096, 1), -1, -1,
+      env.post_std(0, a[i], $urandom_range(3072, 1), -1, -1,
                    ($urandom_range(99, 0) < notify_pct) ? WQE_WRITE_NOTIFY : WQE_WRITE);
     foreach (a[i]) if (model.nodes[0].conns[a[i]].pending.size() != 0) peak++;
-    qh_tb_pkg::knobs.lat_min[0] = 100;
-    qh_tb_pkg::knobs.lat_max[0] = 400;
+    qh_tb_pkg::knobs.tx_stall_pct = 0;
     env.wait_done(3000000);
     $display("eviction_holes: at most %0d connections of node 0 had work outstanding", peak);
     if (peak <= 1024)
