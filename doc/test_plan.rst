@@ -101,9 +101,9 @@ Top-level tests
 Every loss test also checks that each fault rule of the fabric acted as often as asked, that
 every held frame was released by its retransmission, and that every lost packet of a message
 that completed was resent. The fabric counts drops, corruptions and resends itself, so the
-resent-to-lost ratio never comes from the design. A NAK for loss that names a packet the fabric
-did not lose is an error, except in eviction_holes, where a packet refused for want of room may
-be named.
+resent-to-lost ratio never comes from the design. A NAK for loss that names a packet which the
+fabric did not lose and no retry-later NAK named can only come from a frame the receiver dropped
+as busy, so the count of such NAKs must not exceed DROP_BUSY of both nodes.
 
 Unit testbenches
 ----------------

@@ -48,8 +48,10 @@
 
   // Every rule acted as often as asked, every held frame came out after its retransmission, and
   // resends stay within the ratio to the packets the fabric lost
-  function automatic void check_faults(int max_resent_per_lost);
+  task automatic check_faults(int max_resent_per_lost);
     int lost;
+    bit [31:0] busy;
+    bit [31:0] busy_total;
     foreach (qh_tb_pkg::fabric.rules[i]) begin
       qh_fault_rule r;
       r = qh_tb_pkg::fabric.rules[i];
@@ -68,10 +70,18 @@
         qh_tb_pkg::fabric.retrans_frames > max_resent_per_lost * lost)
       sb.error($sformatf("%0d packets resent for %0d lost, more than %0d to 1",
                          qh_tb_pkg::fabric.retrans_frames, lost, max_resent_per_lost));
-    if (qh_tb_pkg::fabric.naks_unexplained != 0)
-      $display("loss: %0d NAKs named a packet that the fabric did not lose",
-               qh_tb_pkg::fabric.naks_unexplained);
-  endfunction
+
+    // A packet that the receiver drops as busy without a retry-later NAK may be named lost by the
+    // next one, so only NAKs beyond those drops are wrong
+    busy_total = 0;
+    for (int n = 0; n < num_nodes; n++) begin
+      read_stat(n, EV_DROP_BUSY, busy);
+      busy_total += busy;
+    end
+    if (qh_tb_pkg::fabric.naks_unexplained > int'(busy_total))
+      sb.error($sformatf("%0d NAKs named a packet that the fabric did not lose, with %0d DROP_BUSY",
+                         qh_tb_pkg::fabric.naks_unexplained, busy_total));
+  endtask
 
   // A lost packet of a message that completed must have been sent again
   function automatic void check_lost_resent();
@@ -389,7 +399,6 @@
     check_stats = 0;
     notify_pct = 50;
     qh_tb_pkg::knobs.drop_ppm = 10000;
-    qh_tb_pkg::fabric.strict_naks = 0;
     pairs(1500, a, b, 2);
 
     // The links take a flit in one cycle of ten while the doorbells go in, so that the work piles

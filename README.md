@@ -71,7 +71,7 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 |---|---|---|---|
 | Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 131.0 Gb/s | `make test`, test `throughput` seed 71 |
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 142.3 Gb/s over 30,400 packets, 36 lost | `make perf`, test `loss_perf` seed 87 |
-| Packets resent over packets lost | at most 2 | 49 resent for 36 lost (33 dropped, 3 corrupted) in the same run. 51 resent for 44 lost at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
+| Packets resent over packets lost | at most 2 | 49 resent for 36 lost (33 dropped, 3 corrupted) in the same run. 48 resent for 41 lost at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
 | On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
@@ -93,25 +93,14 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 - `make perf` fails on throughput alone: 142.3 Gb/s against 150 Gb/s with 36 packets lost, while
   its resent-to-lost ratio (49 to 36) meets the target. The short `loss_throughput` run of
   `make test` (121.9 Gb/s) happened to lose no packet.
-- The loss tests below fail and are listed in `dv/tests/cases/known_fail.list`. Each resend
-  count comes from the testbench's fabric, and most of the excess is frames dropped as DROP_BUSY
-  at the receiver and then recovered by the timer.
-  - `psn_wrap` seed 103 resends 24 packets for 9 lost (16 DROP_BUSY on the two nodes).
-  - `lost_nak` seed 104 sees no NAK to drop, because chain NAKs are not sent, and resends 5
-    packets for 1 lost.
-  - `lost_ack` seed 105 resends 5 packets on the connection whose mid-stream acknowledgment was
-    dropped, where none is needed (4 DROP_BUSY).
-  - `two_losses_one_path` seed 106 resends 11 packets for 4 lost (7 DROP_BUSY).
-  - `corrupt_header` seed 107 resends 6 packets for 2 lost and one corrupted acknowledgment (3
-    DROP_BUSY).
-  - `cwnd_marks` seed 111 shows no window cut under marks (31 packets in flight against 32
-    before), because congestion window changes are not built.
+- Three loss tests fail and are listed in `dv/tests/cases/known_fail.list`.
+  - `cwnd_marks` seed 111 shows no window cut under marks (32 packets in flight, as before them),
+    because congestion window changes are not built.
   - `pacing` seed 112 sends packets of the paced connection 73 cycles apart against a
     `pace_gap` of 600, because pacing is not built.
-  - `eviction_holes` seed 110 resends 245 packets for 39 lost (143 DROP_BUSY at the receiver).
-    20 of the resends are of PSNs that an acknowledgment had already covered, for example
-    connection 37178 of node 0, whose PSN 0xe8440f was acknowledged (cumulative 0xe84411) at
-    cycle 32,395 and resent at cycle 46,554.
+  - `eviction_holes` seed 110 completes WQE 0 of connection 12125 on node 0, a 203-byte write,
+    with status 6 (invalid request) instead of 0, with 1,400 connections of the sender holding
+    work and 2,601 context writebacks on it.
 - Events of one kind that happen on several links in one cycle are counted once.
 - qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
   dropped as DROP_BUSY and recovered only by the retransmission timer, which a flood of frames of
