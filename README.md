@@ -70,8 +70,8 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 | Target | Required | Measured | Where |
 |---|---|---|---|
 | Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 131.0 Gb/s | `make test`, test `throughput` seed 71 |
-| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 142.3 Gb/s over 30,400 packets, 36 lost | `make perf`, test `loss_perf` seed 87 |
-| Packets resent over packets lost | at most 2 | 49 resent for 36 lost (33 dropped, 3 corrupted) in the same run. 48 resent for 41 lost at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
+| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 145.4 Gb/s over 30,400 packets, 48 lost | `make perf`, test `loss_perf` seed 87 |
+| Packets resent over packets lost | at most 2 | 58 resent for 48 lost (45 dropped, 3 corrupted) in the same run. 48 resent for 41 lost at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
 | On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
@@ -90,8 +90,8 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   `random_stream` seed 13 with 3,000 drops per million, which passes, but it resends 58 packets
   for 6 lost, far above the 2 to 1 target, because only the timer recovers a loss and every
   expiry resends the oldest packet, and frames dropped as busy by qh_rx are resent too.
-- `make perf` fails on throughput alone: 142.3 Gb/s against 150 Gb/s with 36 packets lost, while
-  its resent-to-lost ratio (49 to 36) meets the target. The short `loss_throughput` run of
+- `make perf` fails on throughput alone: 145.4 Gb/s against 150 Gb/s with 48 packets lost, while
+  its resent-to-lost ratio (58 to 48) meets the target. The run takes about 23 minutes. The short `loss_throughput` run of
   `make test` (121.9 Gb/s) happened to lose no packet.
 - Three loss tests fail and are listed in `dv/tests/cases/known_fail.list`.
   - `cwnd_marks` seed 111 shows no window cut under marks (32 packets in flight, as before them),
