@@ -249,6 +249,7 @@ package qh_tb_pkg;
           in_flight[key].push_back(int'(PSN_W'(sent_end[key] - acked_to[key])));
         end
       end
+      // A packet refused with retry later was never marked, so a later packet may name it lost
       if (frame_kind == FRAME_NAK) begin
         aux = qh_ack_aux_t'(hdr.aux);
         key = conn_key(dst, int'(hdr.dst_conn));
@@ -262,6 +263,9 @@ package qh_tb_pkg;
             first_unexplained[src] = $sformatf("@%0d conn %0d psn %h", cycle, hdr.src_conn,
                                                aux.nak_psn);
           unexplained_by[src]++;
+          if (naks_unexplained <= 3)
+            $display("fabric @%0d: node %0d conn %0d NAKs psn %h lost, which the fabric did not lose",
+                     cycle, src, hdr.src_conn, aux.nak_psn);
         end
       end
     endfunction
@@ -378,11 +382,13 @@ package qh_tb_pkg;
       last_due[p] = f.due;
       port_q[p].push_back(f);
 
-      // The sender sees a cumulative PSN when the acknowledgment reaches it
-      if (!data_frame && !damaged && watched.exists(key)) begin
+      // The sender sees a cumulative PSN when the acknowledgment reaches it, and ignores one after
+      // its next PSN (a busy NAK carries nak_psn + 2^23)
+      if (!data_frame && !damaged && watched.exists(key) && sent_end.exists(key)) begin
         bit [PSN_W-1:0] newest;
         newest = ack_psn[key].size() != 0 ? ack_psn[key][$] : acked_to[key];
-        if (PSN_W'(hdr.psn - newest) < PSN_W'(1 << 23)) begin
+        if (PSN_W'(hdr.psn - newest) < PSN_W'(1 << 23) &&
+            PSN_W'(sent_end[key] - hdr.psn) < PSN_W'(1 << 23)) begin
           ack_due[key].push_back(f.due + HDR_FLITS);
           ack_psn[key].push_back(hdr.psn);
         end

@@ -91,6 +91,8 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 | Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 180.2 Gb/s | `make test`, test `throughput` seed 71 |
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 173.2 Gb/s, 2 resent for 2 dropped | `make test`, test `loss_throughput` seed 81 |
 | Packets resent over packets lost | at most 2 | 10 resent for 3 lost (3 dropped, none corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
+| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 145.4 Gb/s over 30,400 packets, 48 lost | `make perf`, test `loss_perf` seed 87 |
+| Packets resent over packets lost | at most 2 | 58 resent for 48 lost (45 dropped, 3 corrupted) in the same run. 48 resent for 41 lost at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
 | On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
@@ -149,6 +151,17 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   `random_stream` seed 13 with 3,000 drops per million, which passes, but resends 10 packets for 3
   lost, above the 2 to 1 target, because only the timer recovers a loss and every expiry resends
   the oldest packet, and frames dropped as busy by qh_rx are resent too.
+- `make perf` fails on throughput alone: 145.4 Gb/s against 150 Gb/s with 48 packets lost, while
+  its resent-to-lost ratio (58 to 48) meets the target. The run takes about 23 minutes. The short `loss_throughput` run of
+  `make test` (121.9 Gb/s) happened to lose no packet.
+- Three loss tests fail and are listed in `dv/tests/cases/known_fail.list`.
+  - `cwnd_marks` seed 111 shows no window cut under marks (32 packets in flight, as before them),
+    because congestion window changes are not built.
+  - `pacing` seed 112 sends packets of the paced connection 73 cycles apart against a
+    `pace_gap` of 600, because pacing is not built.
+  - `eviction_holes` seed 110 completes WQE 0 of connection 12125 on node 0, a 203-byte write,
+    with status 6 (invalid request) instead of 0, with 1,400 connections of the sender holding
+    work and 2,601 context writebacks on it.
 - Events of one kind that happen on several links in one cycle are counted once.
   (seed 91, listed in `dv/tests/cases/known_fail.list`) four truncated frames and four runs of
   orphan flits, each group delivered on the four links in the same cycle, add 6 to DROP_FRAMING
