@@ -868,7 +868,8 @@ Deskew
 Each link has a 30-flit deskew FIFO in flops. The receiver takes a path's flits back from its
 links in the order they were dealt, starting again at the first link after every end of frame,
 so a late link simply holds the path until its flit arrives. The links of one path may differ in
-delay by at most 16 cycles, and then no deskew FIFO overflows. The deskewed frame is written into
+delay by at most 16 cycles, and so may all four links while a grouping change passes, and then no
+deskew FIFO overflows. The deskewed frame is written into
 the buffer of the path's first link, so ``qh_rx`` and ``qh_place`` see it as a frame of that link.
 The buffers of the other links of a path stay unused while the grouping lasts.
 
@@ -904,7 +905,8 @@ markers. Once all four links show a marker, the four markers are dropped togethe
 receiver takes the new grouping from them. No frame is lost or duplicated, and credits stay
 per buffer, so no flit needs a new credit.
 
-The change holds the grants for about one path delay plus the longest frame in progress. The
+The change holds the grants for as long as the longest frame in progress takes to leave, plus
+a few cycles for the markers. The
 link layer itself does not need the padding, because every lane count and credit is per flit.
 Both blocks of a link pair should still be set to the same width, because each transmitter pads
 frames for its own ``LINK_MODE`` and each receiver checks frame length against its own (see

@@ -108,7 +108,7 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   what four one-link paths carry. Striping keeps a pinned connection in order across more links and
   adds no bandwidth.
 - `random_stream` seed 12 (with marks), `axi_backpressure` seed 21 and `prot_fault` seed 31 have
-  failed since the link changes moved the timing of frames, and are listed in
+  failed since the link and fabric port changes moved the timing of frames, and are listed in
   `dv/tests/cases/known_fail.list`. The first two fail only the statistics check that RX_PKT plus
   DROP_BUSY plus DROP_DUP equals the data frames the fabric delivered, most likely because an
   acknowledgment dropped as busy is counted in DROP_BUSY but is not a data frame. `prot_fault`
