@@ -115,7 +115,8 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
   stops with one connection whose four WQEs never complete. The code before the link changes fails
   the same way on other seeds (`random_stream` seed 14 with marks, `prot_fault` seeds 32, 33 and
   34, all with `+verilator+rand+reset+2`), so the causes sit in those checks and units, and they
-  are not found yet.
+  are not found yet. With the new fabric ports on the code before the link changes,
+  `random_stream` seed 12 fails the same way and the other two pass.
 - A frame padded for one `LINK_MODE` width that reaches a receiver already set to another fails
   qh_rx's length check (DROP_FRAMING) and is resent by the timer. In `mode_change` seeds 91 and 92
   this lost 1 to 8 frames per node, so that test does not compare receive statistics. The fix
