@@ -30,15 +30,12 @@ def induct(row, top, work):
     sides = {"gold": Path.cwd(), "gate": (work / "gate").resolve()}
     script = []
     for side, root in sides.items():
-        # Both sides keep the RAM wrappers as the same black boxes, which equiv_struct pairs
-        script += [f"{read} {sources(row['unit'], root)}", "blackbox qh_ram*",
-                   f"hierarchy -top {top}", "proc", "flatten", "memory_map", "opt_clean",
-                   f"rename {top} {side}", "design -stash " + side]
-    script += ["design -copy-from gold qh_ram*", "design -copy-from gold -as gold gold",
-               "design -copy-from gate -as gate gate",
+        # read_slang inlines the RAM wrappers, so their arrays become flops on both sides
+        script += [f"{read} {sources(row['unit'], root)}", f"hierarchy -top {top}", "proc", "flatten",
+                   "memory_map", "opt_clean", f"rename {top} {side}", "design -stash " + side]
+    script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
                "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync", "equiv_struct -icells",
-               "equiv_simple -seq 2",
-               "equiv_induct -seq 2", "equiv_status -assert"]
+               "equiv_simple -seq 2", "equiv_induct -seq 2", "equiv_status -assert"]
     (work / "induct.ys").write_text("\n".join(script) + "\n")
     result = subprocess.run(["yosys", "-q", "-l", str(work / "induct.log"), "-s", str(work / "induct.ys")])
     print(f"{row['id']}: {'equivalent' if result.returncode == 0 else 'not proved'} ({work / 'induct.log'})")
