@@ -72,8 +72,30 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 | Write payload between two instances, 16 connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 131.0 Gb/s | `make test`, test `throughput` seed 71 |
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 121.9 Gb/s (no packet happened to be dropped in this run) | `make test`, test `loss_throughput` seed 81 |
 | Packets resent over packets lost | at most 2 | 58 resent for 6 lost (5 dropped, 1 corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
-| On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
+| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 2,007,040 bits of RAM macros, over the limit (table below) | `make synth`, elaborated design |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
+
+### Synthesis
+
+`make synth` elaborates the design with the RAM wrappers mapped to ASAP7 macros (`QH_FAKERAM`) and
+synthesizes it with the OpenROAD flow, keeping one module per unit. Every one-read one-write RAM
+maps to `fakeregfile_128x64` tiles of 8,192 bits. The macro count per unit below comes from the
+elaborated design of that run.
+
+| Unit | Tiles | Macro bits |
+|---|---:|---:|
+| qh_link | 64 | 524,288 |
+| qh_sq | 64 | 524,288 |
+| qh_tx | 54 | 442,368 |
+| qh_rel | 30 | 245,760 |
+| qh_reseq | 24 | 196,608 |
+| qh_ctx | 6 | 49,152 |
+| qh_tpt | 3 | 24,576 |
+| Total | 245 | 2,007,040 |
+
+Cells per unit and the worst path per unit are not measured yet. The whole-design run reached
+technology mapping, but did not finish in the time we had on a shared machine, so `make synth`
+has not yet written its tables.
 
 ## Known issues
 
@@ -109,12 +131,26 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 - Receive-ring registers have no reset value.
 - Not built yet: reads, sends, atomics and the responder, notification queues and their
   interrupts, receive rings, congestion window cuts and pacing, sprayed path choice by congestion,
-  byte striping with deskew and bundling mode changes, and the `coverage`, `formal`, `synth` and
-  `pnr` targets.
+  byte striping with deskew and bundling mode changes, and the `coverage`, `formal` and `pnr`
+  targets.
 - qh_place has no unit testbench and is covered by the top-level tests only.
-- Mutants: the rows of ctx, link, host, cq, rel, tpt and reseq run in CI and every one is killed,
-  except M22 (qh_ctx), waived as equivalent in `dv/mutants/waivers.tsv`. The 17 rows of sq, tx, rx
-  and place are drawn but not run in CI, because each needs a top-level build and the whole list
-  would take over an hour.
+- Mutants: the rows of ctx, link, host, cq, rel, tpt and reseq run in CI with their unit tests,
+  and M02, M04, M05, M11 and M17 (sq, tx, rx and place) with the shortest top-level run that kills
+  each. M22 (qh_ctx) is waived but not proved equivalent (`dv/mutants/waivers.tsv`). M12 (qh_tx)
+  survived 9 of the 13 top-level runs, its `eviction` run ran out of wall-clock time on a loaded
+  machine and the last three were not run. M01, M15, M18 to M20 and M24 to M29 have not been tried
+  against single runs yet, so these 12 rows stay out of CI. M03 (qh_rel) now fails as line gone, because its
+  old text is on two lines of the file, and should be deleted from the table.
+- RAM macros total 2,007,040 bits against the 1,572,864-bit limit. Every one-read one-write array
+  takes whole 128 x 64 register-file tiles, so narrow or shallow arrays waste most of a tile (the
+  4,096 x 11 tail table of qh_sq takes 32 tiles, 262,144 bits, for 45,056 bits of data). Folding
+  narrow arrays into the tile width with the write mask, and using the 64 x 64 and 32 x 46 tiles for
+  shallow arrays, would save about 330,000 bits by our count, which is still not enough on its own.
+- Three flop arrays over 4,096 bits sit outside the RAM wrappers: qh_sq (256 x 64), qh_reseq
+  (64 x 134) and qh_place (8 x 577). `make synth` raises the flow's limit to 16,384 bits to let them
+  through, and lists them.
+- The whole design is mapped with the area script of ABC, because the speed script ran for over
+  90 minutes on qh_ctx alone without finishing. Timing of qh_ctx and qh_tpt at 2.5 ns is not measured yet, so no path of theirs has been
+  pipelined for it.
 - The AXI host memory model of the top-level testbench and the one of the qh_host unit testbench
   are two copies of one idea and could be one model.
