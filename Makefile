@@ -80,7 +80,7 @@ SYN_REPORTS := $(SYN_BUILD)/reports/asap7/qh_rnic/base
 synth:
 	mkdir -p $(SYN_BUILD)
 	TMPDIR=/tmp $(SYN_FLOW) synth
-	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl > $(SYN_BUILD)/timing.log 2>&1 || \
-	  { tail -30 $(SYN_BUILD)/timing.log; exit 1; }
+	rm -f $(SYN_BUILD)/paths.tsv $(SYN_BUILD)/timing.txt
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl NUM_CORES=2 > $(SYN_BUILD)/timing.log 2>&1
 	python3 syn/tables.py --stat $(SYN_REPORTS)/synth_stat.txt --paths $(SYN_BUILD)/paths.tsv \
 	  --log $(SYN_BUILD)/logs/asap7/qh_rnic/base/1_2_yosys.log --out $(SYN_BUILD)/tables.md
