@@ -39,8 +39,8 @@ export ADDITIONAL_LIBS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # every such array so that they stay visible.
 export SYNTH_MEMORY_MAX_BITS = 16384
 
-# The speed script of ABC takes hours on the whole design, so the area script maps it. Paths come
-# out somewhat slower than a speed mapping would give.
+# The speed script of ABC ran for over 90 minutes on qh_ctx alone, so the area script maps the
+# design. Paths come out somewhat slower than a speed mapping would give.
 export ABC_AREA = 1
 
 export CORNER = WC

@@ -134,9 +134,10 @@ def run_row(row, build, jobs, order_file, opt):
     sim, runs, limit = plan(row, {})
     if not runs:
         return "no-run", f"no runs for {row['test']}"
-    built = subprocess.run(["/usr/bin/time", "-f", "build cpu %U s user %S s system", "make", "-C", str(copy),
-                            "BUILD=build", f"JOBS={jobs}", f"DV_OPT={opt}", sim],
-                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, env=env)
+    make = ["make", "-C", str(copy), "BUILD=build", f"JOBS={jobs}", f"DV_OPT={opt}", sim]
+    if Path("/usr/bin/time").exists():
+        make = ["/usr/bin/time", "-f", "build cpu %U s user %S s system"] + make
+    built = subprocess.run(make, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, env=env)
     (copy / "build.log").write_bytes(built.stdout)
     if built.returncode != 0 or not (copy / sim).exists():
         return "no-build", note
