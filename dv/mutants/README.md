@@ -43,7 +43,7 @@ A later draw takes a new seed, skips lines already in the table and appends its 
 
 `make mutants` runs the rows selected by `in_ci.txt`. A line holding a unit name selects every row of that unit with the test in its row, and is added in the landing where the unit's own tests first pass. A line holding a row id and a test selects that row with that test instead, which is how rows of units without a unit testbench run against one top-level test and seed rather than `top-all`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
 
-For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile to `build/mutants/<id>/`, puts the new text on the row's line, builds the row's simulator there with the Makefile's own rule and runs the test. `--jobs` rows are built at once, each with `--build-jobs` compiler jobs (4 and 2 by default, which fills 8 cores). When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone and should be deleted from the table.
+For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile to `build/mutants/<id>/`, puts the new text on the row's line, builds the row's simulator there with the Makefile's own rule and runs the test. `--jobs` rows are built at once, each with `--build-jobs` compiler jobs (4 and 2 by default, which fills 8 cores). The rows are compiled at `-O0` (`--opt`), because a top-level build then takes about 150 s of CPU time (rows M01, M15 and M17) against about 690 s at the `-O2` of `make test`, while the chosen runs take at most a few minutes even when slower. When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone and should be deleted from the table.
 
 Runs listed in `dv/tests/cases/known_fail.list` are never used, because they would kill every row. With `--order <file>` (run name, tab, seconds on the unmodified tree) the runs of a `top-all` row go shortest first and stop at the first that kills it, so the run named in the result is the shortest killing test. The top-level rows in `in_ci.txt` were chosen that way.
 
