@@ -135,12 +135,13 @@ has not yet written its tables.
   targets.
 - qh_place has no unit testbench and is covered by the top-level tests only.
 - Mutants: the rows of ctx, link, host, cq, rel, tpt and reseq run in CI with their unit tests,
-  and M02, M04, M05, M11 and M17 (sq, tx, rx and place) with the shortest top-level run that kills
-  each. M22 (qh_ctx) is waived but not proved equivalent (`dv/mutants/waivers.tsv`). M12 (qh_tx)
-  survived 9 of the 13 top-level runs, its `eviction` run ran out of wall-clock time on a loaded
-  machine and the last three were not run. M01, M15, M18 to M20 and M24 to M29 have not been tried
-  against single runs yet, so these 12 rows stay out of CI. M03 (qh_rel) now fails as line gone, because its
-  old text is on two lines of the file, and should be deleted from the table.
+  and M01, M02, M04, M05, M11, M15 and M17 (sq, tx, rx and place) with the shortest top-level run
+  that kills each. M22 (qh_ctx) is waived but not proved equivalent (`dv/mutants/waivers.tsv`).
+  M12 (qh_tx) survived 12 of the 13 top-level runs, and its `eviction` run ran out of wall-clock
+  time on a loaded machine. M18 survived the four shortest runs before we stopped, and M19, M20 and
+  M24 to M29 have not been tried against single runs yet, so these 10 rows stay out of CI. M03
+  (qh_rel) now fails as line gone, because its old text is on two lines of the file, and should be
+  deleted from the table.
 - RAM macros total 2,007,040 bits against the 1,572,864-bit limit. Every one-read one-write array
   takes whole 128 x 64 register-file tiles, so narrow or shallow arrays waste most of a tile (the
   4,096 x 11 tail table of qh_sq takes 32 tiles, 262,144 bits, for 45,056 bits of data). Folding
