@@ -320,14 +320,14 @@ separate RAM holds the first PSN of all 8 in one word. Completions leave in tabl
 pass, driven by a pending bit per entry, through a 4-entry FIFO to ``qh_cq``. The long pin of a
 connection is taken when its table goes from empty to one message and released when it empties.
 
-Resends take two passes. A lost NAK, or a refused PSN whose backoff has run out, is matched
-against the eight first PSNs in stage 1: the message is the slot whose first PSN is at or below the
-PSN and whose successor's is above it (or the newest message). The PSN, that first PSN and the slot
-wait in a 4-entry resend queue. Their second pass reads the WQE index from the message table,
-checks that the PSN is still open and queues the resend to ``qh_tx``. Timer resends of ``una``
-take one pass, because the head slot is read in stage 0 anyway. A pass that may queue a resend,
-link a timer or push a completion enters stage 0 only while its queue has room for it and for the
-operation already in stage 1.
+Resends take two passes. A lost NAK, a timer expiry (for ``una``) or a refused PSN whose backoff
+has run out is matched against the eight first PSNs in stage 1. The message is the slot whose first
+PSN is at or below the PSN and whose successor's is above it, or else the newest message. The head
+message is not used for ``una``, because it may be acknowledged and still waiting for room to
+complete. The PSN, that first PSN and the slot wait in a 4-entry resend queue. Their second pass
+reads the WQE index from the message table, checks that the PSN is still open and queues the
+resend to ``qh_tx``. A pass that may queue a resend, link a timer or push a completion enters
+stage 0 only while its queue has room for it and for the operation already in stage 1.
 
 The timers are a wheel of 32 slots of 256 bits, one bit per cache entry, in a 1R1W RAM
 (``qh_rel_wheel``). Every 64 cycles one slot is read and cleared, and its entries are handed to

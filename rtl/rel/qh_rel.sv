@@ -331,7 +331,7 @@ module qh_rel
   // These two read the head or a stored slot of the message table, so they wait out a change of
   // the same entry in stage 1
   assign resend_ok = resend_valid && room_rtx && !(s1_op != STEP_NONE && s1_idx == resend_out.idx);
-  assign wheel_ok = wheel_valid && room_rtx && room_resend && insert_room &&
+  assign wheel_ok = wheel_valid && room_resend && insert_room &&
       !(s1_op != STEP_NONE && s1_idx == wheel_idx);
 
   assign chain_ok = tx.chain_valid && insert_room;
@@ -561,12 +561,13 @@ module qh_rel
   // The message of a NAKed or refused PSN is the slot whose first PSN is at or below it and whose
   // successor's is above it, or else the newest message
   logic [PSN_W-1:0] lookup_psn;
+  logic retry_due;
   logic lookup_found;
   logic [SLOT_W-1:0] lookup_slot;
   logic [SLOT_W-1:0] lookup_at;
   logic [SLOT_W-1:0] lookup_after;
 
-  assign lookup_psn = (s1_op == STEP_WHEEL) ? st.refused_psn : s1_psn2;
+  assign lookup_psn = (s1_op != STEP_WHEEL) ? s1_psn2 : retry_due ? st.snd.una : st.refused_psn;
 
   always_comb begin
     lookup_found = 1'b0;
@@ -606,7 +607,6 @@ module qh_rel
   logic [TIME_W-1:0] refused_elapsed;
   logic [TIME_W-1:0] pace_elapsed;
   logic retry_armed;
-  logic retry_due;
   logic retry_left;
   logic refused_left;
   logic pace_left;
@@ -832,20 +832,23 @@ module qh_rel
           end else begin
             state_wr.snd.retries = st.snd.retries + 1'b1;
             state_wr.progress_at = now;
-            rtx_push = 1'b1;
+            resend_push = lookup_found;
           end
         end
 
+        // The head message may be acknowledged and still waiting to complete, so una is looked up
+        // like a NAKed PSN. A backoff that falls due with it waits for the next visit.
         if (st.refused) begin
           state_we = 1'b1;
           if (state_wr.snd.error) begin
             state_wr.refused = 1'b0;
-          end else if (refused_elapsed >= TIME_W'(cfg.backoff)) begin
+          end else if (refused_elapsed >= TIME_W'(cfg.backoff) && !retry_due) begin
             state_wr.refused = 1'b0;
             resend_push = lookup_found && !psn_lt(st.refused_psn, st.snd.una) &&
                 psn_lt(st.refused_psn, st.sent_next);
           end else begin
             refused_left = 1'b1;
+            if (refused_elapsed >= TIME_W'(cfg.backoff)) refused_remain = '0;
           end
         end
 
