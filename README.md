@@ -96,6 +96,7 @@ A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+
 | Packets resent over packets lost | at most 2 | 10 resent for 3 lost (3 dropped, none corrupted), with 3,000 per million dropped on a random stream | `make test`, test `random_stream` seed 13 |
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 145.4 Gb/s over 30,400 packets, 48 lost | `make perf`, test `loss_perf` seed 87 |
 | Packets resent over packets lost | at most 2 | 58 resent for 48 lost (45 dropped, 3 corrupted) in the same run. 48 resent for 41 lost at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
+| Packets resent over packets lost | at most 2 | 2 resent for 1 lost, with 3,000 per million dropped and 1,000 per million corrupted on a random stream. By hand on seeds 14, 15, 16, 18 and 19 with the same rates, 20 resent for 12 lost, with 9 for 4 on seed 18 | `make test`, test `random_stream` seed 13 |
 | On-chip SRAM | 1.5 Mbit | not measured, `make synth` is not set up | |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 2,007,040 bits of RAM macros, over the limit (table below) | `make synth`, elaborated design |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
@@ -158,6 +159,12 @@ has not yet written its tables.
   13 any more. By hand, seeds 14 to 16 with the same rates pass and resend 12 packets for 2 lost,
   6 for 4 and 1 for 1, so the 2 to 1 target is missed. Only the timer recovers a loss, and every
   expiry resends the oldest unacknowledged packet.
+- The loss test happened to drop no packet with its seed. Loss recovery is exercised by
+  `random_stream` seed 13 with 3,000 drops and 1,000 corruptions per million, which passes with 2
+  resent for 1 lost. Seed 18 of the same run resends 9 packets for 4 lost. Frames refused as busy
+  by the receiver are resent but not counted as lost. A probe of an earlier build showed a NAK
+  resend followed by up to four timer resends of the same PSN without cumulative progress, and
+  why that resend was not placed has not been found.
 - Events of one kind that happen on several links in one cycle are counted once.
   `random_stream` seed 13 with 3,000 drops per million, which passes, but it resends 58 packets
   for 6 lost, far above the 2 to 1 target, because only the timer recovers a loss and every
