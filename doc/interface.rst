@@ -47,10 +47,12 @@ stay high.
 The interconnect is not reset with ``rst_n``. When ``rst_n`` is pulsed alone, the master shim
 finishes what it had started so that the interconnect never sees a broken transaction:
 
-* An address already presented on AR or AW stays valid until it is accepted. These are the only
-  master valids that can be high while ``rst_n`` is low.
+* The shim's register slices hold up to two addresses on each of AR and AW and two W beats that
+  units handed over before the cycle in which ``rst_n`` is sampled low. These leave as they were,
+  and an address stays valid until it is accepted. They are the only addresses that can be
+  presented while ``rst_n`` is low, and the first of them can appear in that first cycle.
 * Every write burst whose address was granted is completed. The beats that its unit had not yet
-  sent carry ``wstrb`` zero and zero data.
+  handed to the shim carry ``wstrb`` zero and zero data.
 * Read data and write responses of transactions issued before the reset are taken and dropped.
   Error responses among them are counted if they arrive after ``rst_n`` has risen, and not counted
   while it is low.

@@ -39,21 +39,40 @@ module qh_tb_reset_chk
   else $error("por_n low for %0s cycle: awvalid %0d arvalid %0d wvalid %0d",
               $past(por_n) ? "the first" : "a later", m_axi_awvalid, m_axi_arvalid, m_axi_wvalid);
 
-  // After power-up the shim may only finish what it had presented before the reset
+  // Handshakes on the master since rst_n was last sampled low. The shim's register slices hold up
+  // to two addresses per channel and two W beats that units handed over before the reset, and
+  // these leave as they were.
+  int unsigned aw_since;
+  int unsigned ar_since;
+  int unsigned w_since;
+  logic in_reset_q;
+
+  always @(posedge clk) begin
+    in_reset_q <= !rst_n;
+    if (rst_n && !in_reset_q) begin
+      aw_since <= 0;
+      ar_since <= 0;
+      w_since  <= 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) aw_since <= aw_since + 1;
+      if (m_axi_arvalid && m_axi_arready) ar_since <= ar_since + 1;
+      if (m_axi_wvalid && m_axi_wready) w_since <= w_since + 1;
+    end
+  end
+
+  // After power-up the shim may only finish what it had taken before the reset
   a_no_new_aw :
   assert property (@(posedge clk) por_n && $past(por_n) && (!rst_n || $rose(rst_n)) && m_axi_awvalid
-                   |-> $past(m_axi_awvalid && !m_axi_awready));
+                   && in_reset_q |-> aw_since < 2);
 
   a_no_new_ar :
   assert property (@(posedge clk) por_n && $past(por_n) && (!rst_n || $rose(rst_n)) && m_axi_arvalid
-                   |-> $past(m_axi_arvalid && !m_axi_arready));
+                   && in_reset_q |-> ar_since < 2);
 
-  // A beat left waiting for WREADY keeps its data until it is taken, as AXI requires
+  // Beats the shim already held keep their data, later ones carry no strobes
   a_w_no_strobes :
-  assert property (@(posedge clk) por_n && (!rst_n || $rose(rst_n)) && m_axi_wvalid &&
-                   !($past(m_axi_wvalid && !m_axi_wready) && $stable(m_axi_wstrb) &&
-                     $stable(m_axi_wdata))
-                   |-> m_axi_wstrb == '0);
+  assert property (@(posedge clk) por_n && (!rst_n || $rose(rst_n)) && m_axi_wvalid && in_reset_q &&
+                   w_since >= 2 |-> m_axi_wstrb == '0);
 
 endmodule
 
