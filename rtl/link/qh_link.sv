@@ -39,7 +39,8 @@ module qh_link
     input logic [N_PATHS-1:0] ack_marks,
 
     output logic       [N_LINKS-1:0] link_up,
-    output qh_events_t               ev
+    output qh_events_t               ev,
+    output qh_link_events_t          ev_links
 );
 
   localparam int unsigned SCORE_W = 10;
@@ -379,9 +380,11 @@ module qh_link
       .busy        (busy)
   );
 
+  // Framing drops of every link count on their own
   always_comb begin
     ev = '0;
-    ev[EV_DROP_FRAMING] = (|ev_framing) || (|overflow);
+    ev_links = '0;
+    ev_links[EV_DROP_FRAMING] = ev_framing | overflow;
   end
 
 endmodule

@@ -105,8 +105,6 @@ module qh_rnic
   assign ev_units[EVS_REL] = ev_rel;
   assign ev_units[EVS_CQ] = ev_cq;
 
-  // qh_link still raises its per-link framing drops once on ev_link
-  assign ev_links[EVL_LINK] = '0;
 
   // Host memory clients
   qh_axi_rd_if rd_ctx ();
@@ -297,7 +295,8 @@ module qh_rnic
       .ack_marks_valid(ack.valid && ack.ready),
       .ack_marks      (ack.marks),
       .link_up        (link_up),
-      .ev             (ev_link)
+      .ev             (ev_link),
+      .ev_links       (ev_links[EVL_LINK])
   );
 
   qh_rx u_rx (
