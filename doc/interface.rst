@@ -1001,6 +1001,12 @@ markers. Once all four links show a marker, the four markers are dropped togethe
 receiver takes the new grouping from them. No frame is lost or duplicated, and credits stay
 per buffer, so no flit needs a new credit.
 
+A sender is meant to start new path chains after a change, because a path of the new grouping
+writes into another receive buffer than the path of the same number did before, and frames of
+different buffers are checked in any order. This is not built yet. Until it is, the first packet
+on a path after a change can name a predecessor that waits in another buffer, and the receiver
+then NAKs that predecessor as lost and it is sent twice.
+
 The change holds the grants for as long as the longest frame in progress takes to leave, plus
 a few cycles for the markers. The
 link layer itself does not need the padding, because every lane count and credit is per flit.
@@ -1743,13 +1749,11 @@ The following are specified by this document or by the requirements and are not 
 * Reads, sends, atomics and the responder. A WQE with one of these opcodes is invalid, and a
   received frame with one of them is a field drop.
 * Receive rings with slot allocation. Their registers are stored only.
-* Per-link counts from ``qh_link`` and ``qh_rx``. Until those units report per link, framing
-  drops (DROP_FRAMING) and busy drops of a full packet slot (DROP_BUSY) on several links in one
-  cycle count once.
 * ``wr_id`` and ``length`` in send-queue completion entries, which are zero.
-* Pacing between the packets of one message.
-* Byte striping, deskew and bundling mode changes. With path width log2 other than 0 no path is
-  up. Congestion scores are not used in the path choice.
+* Pacing between the packets of one message. Pacing holds a connection at the scheduler, so it
+  spaces messages.
+* New path chains after a grouping change (see Paths), and padding of frames for the grouping
+  that a frame is granted in.
 * Reading the inline windows. The inline data is read from the send queue in host memory, so the
   inline latency target is not met.
 
@@ -1757,7 +1761,4 @@ The rules below were settled for them and bind their design.
 
 * A receive ring keeps its last free slot for a send at its connection's cumulative point, and
   software returns slots individually and in any order.
-* Parked completion records are tagged with connection and PSN and kept through eviction of the
-  context. When the pool is nearly full, out-of-order packets that need a record are refused with
-  retry later, and one entry is kept for a packet at the cumulative point.
 * The rules of reads, atomics and the responder are in "Reads and atomics".
