@@ -40,7 +40,7 @@ First review
      - A window cut leaves staging full of packets beyond the new window, and the resend of the oldest packet finds no room.
      - critical
      - Admission to staging checks the window, an admitted packet may leave after a cut, and one maximum packet of staging is kept for retransmissions.
-     - qh_rel unit test (admission). Window cuts are not built.
+     - qh_rel unit test (admission, window cuts), top-level test cwnd_marks
    * - 5
      - With paths of unequal delay, NAKing the lowest hole on every retransmission NAKs packets still in flight, and resends grow without bound.
      - major
@@ -50,7 +50,7 @@ First review
      - One side resets while the other holds part of a frame from it, and the cumulative credit counts no longer share a start.
      - critical
      - Initialisation handshake after reset. The peer drops its partial frame and restarts its counts, and no data moves before fresh credit.
-     - qh_link unit test, top-level test reset_mid
+     - qh_link unit test, top-level tests reset_mid and reset_one
    * - 7
      - Both ends post eight reads on one connection and both message tables fill with reads waiting for responses that need entries on the other side.
      - critical
@@ -80,7 +80,7 @@ First review
      - The SRAM table lacked the DRR ring, message kinds and prefetch slots.
      - minor
      - Table completed, 1,508,352 bits.
-     - not covered yet, synthesis is not set up
+     - make synth RAM macro table, which counts 2,007,040 bits of macros, over the limit (see the README)
 
 Second review
 -------------
