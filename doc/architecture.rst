@@ -283,6 +283,10 @@ The 32-cycle wait is there because a peer that was pending can still have a repe
 flight on one lane, and the skew could let it overtake a marker on another lane. An init from
 the peer would empty the deskew FIFOs, so a marker must never be in one at that point.
 
+In the first cycle of a new transmit grouping ``qh_link`` raises ``regroup`` for one cycle. This
+happens when MARK switches, and when an init drops a grouping wider than one link or a change that
+was already sending markers. ``qh_rel`` uses the pulse to start new path chains.
+
 The grant logic keeps an 8-bit congestion score per path and orders the eligible paths by
 {enough credit, inverted score, credit}, so a two-level compare tree over four 19-bit keys picks
 the winner within the cycle.
@@ -504,6 +508,15 @@ A connection in error admits the rest of every message already started, so ``qh_
 waits on a window that can no longer open. Acknowledgments still move ``una`` in error, so that
 messages before the failed one complete normally, and the failed message and the ones after it
 are decided by the error before any acknowledgment is looked at.
+
+The chain PSNs sit in the chain RAM, but whether a path has a chain at all is a bit per entry and
+path held in flops (256 x 4). A ``regroup`` pulse from ``qh_link`` clears all of these bits in one
+cycle, and the clear wins over the bit that stage 1 sets in the same cycle. A chain request
+accepted in the pulse cycle or later therefore answers without a chain, and one accepted in the
+cycle before keeps its answer but leaves no chain behind. We clear the flops instead of keeping a
+generation number in each RAM word, because the old PSNs are never read behind a clear bit, the
+chain answer stays at two cycles and no sweep is needed. The pulse is registered in ``qh_link``,
+so the clear only has to fan out from one flop.
 
 Send completions carry ``wr_id`` and ``length`` as zero. Keeping them in the message table would
 take 96 bits for each of the 2,048 messages (196,608 bits), more than twice the unit's budget,

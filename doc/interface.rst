@@ -1001,11 +1001,15 @@ markers. Once all four links show a marker, the four markers are dropped togethe
 receiver takes the new grouping from them. No frame is lost or duplicated, and credits stay
 per buffer, so no flit needs a new credit.
 
-A sender is meant to start new path chains after a change, because a path of the new grouping
+The sender starts new path chains at every switch of its transmit grouping, both after the
+markers of a change and when an init sends it back to one-link paths. A path of the new grouping
 writes into another receive buffer than the path of the same number did before, and frames of
-different buffers are checked in any order. This is not built yet. Until it is, the first packet
-on a path after a change can name a predecessor that waits in another buffer, and the receiver
-then NAKs that predecessor as lost and it is sent twice.
+different buffers are checked in any order. A chain across the switch could therefore name a
+predecessor that still waits in another buffer, and the receiver would NAK that predecessor as
+lost. The first packet on each path and VC of every connection granted after the switch goes out
+with ``chain_valid`` clear, and the packets behind it chain to it as usual. For example, if
+connection 5 sent PSN 40 on path 1 before a change from width 1 to width 2, its next packet on
+path 1 (now links 2 and 3) carries no chain, and the one after that names it.
 
 The change holds the grants for as long as the longest frame in progress takes to leave, plus
 a few cycles for the markers. The
@@ -1752,8 +1756,7 @@ The following are specified by this document or by the requirements and are not 
 * ``wr_id`` and ``length`` in send-queue completion entries, which are zero.
 * Pacing between the packets of one message. Pacing holds a connection at the scheduler, so it
   spaces messages.
-* New path chains after a grouping change (see Paths), and padding of frames for the grouping
-  that a frame is granted in.
+* Padding of frames for the grouping that a frame is granted in (see Paths).
 * Reading the inline windows. The inline data is read from the send queue in host memory, so the
   inline latency target is not met.
 

@@ -39,6 +39,7 @@ module qh_link_chk
     input logic [        1:0]                            mode_state,
     input logic [N_LINKS-1:0]                            marker_sent,
     input logic [N_LINKS-1:0]                            restart,
+    input logic                                          regroup,
     input logic [N_LINKS-1:0]                            overflow,
 
     // Buffer writes and frees
@@ -50,6 +51,19 @@ module qh_link_chk
     input logic [   RXBUF_ID_W-1:0]                   free_buf,
     input logic [FRAME_FLITS_W-1:0]                   free_flits
 );
+
+  // Grouping switch pulse
+  localparam logic [1:0] MARK_STATE = 2'd2;
+
+  a_regroup_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) regroup |=> !regroup);
+
+  a_regroup_on_switch :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_mode != $past(tx_mode) |-> regroup);
+
+  a_regroup_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regroup |-> $past(mode_state) == MARK_STATE || $past(|restart));
 
   // Grant rules
   a_grant_legal :
@@ -204,6 +218,7 @@ bind qh_link qh_link_chk u_link_chk (
     .mode_state(mode_state),
     .marker_sent(marker_sent),
     .restart(restart),
+    .regroup(regroup),
     .overflow(overflow),
     .credit_left({
       g_port[3].u_port.credit_left,

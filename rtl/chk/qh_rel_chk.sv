@@ -24,6 +24,9 @@ module qh_rel_chk
     input logic chain_valid,
     input logic chain_ready,
     input logic chain_resp_valid,
+    input logic chain_resp_has,
+    input logic regroup,
+    input logic [CTX_ENTRIES-1:0][N_PATHS-1:0] chain_has,
     input logic gather_valid,
     input logic [CTX_ENTRIES-1:0][3:0] count,
     input logic rtx_push,
@@ -55,6 +58,14 @@ module qh_rel_chk
   a_adm_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
                    adm_valid && adm_ready |-> ##2 adm_resp_valid);
+
+  // Grouping change
+  a_regroup_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) regroup |=> chain_has == '0);
+
+  a_regroup_no_chain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chain_valid && chain_ready && regroup |-> ##2 !chain_resp_has);
 
   a_chain_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -110,6 +121,9 @@ bind qh_rel qh_rel_chk u_rel_chk (
     .chain_valid     (tx.chain_valid),
     .chain_ready     (tx.chain_ready),
     .chain_resp_valid(tx.chain_resp_valid),
+    .chain_resp_has  (tx.chain_resp_has),
+    .regroup         (regroup),
+    .chain_has       (chain_has),
     .gather_valid    (fill.gather_valid),
     .count           (count),
     .rtx_push        (rtx_push),

@@ -39,6 +39,7 @@ module qh_link
     input logic [N_PATHS-1:0] ack_marks,
 
     output logic       [N_LINKS-1:0] link_up,
+    output logic                     regroup,
     output qh_events_t               ev,
     output qh_link_events_t          ev_links
 );
@@ -214,6 +215,17 @@ module qh_link
           markers_out <= markers_out | marker_sent;
         end
       endcase
+    end
+  end
+
+  // Grouping switch pulse
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regroup <= 1'b0;
+    end else if (any_restart) begin
+      regroup <= (tx_mode != '0) || (mode_state == MODE_MARK);
+    end else begin
+      regroup <= (mode_state == MODE_MARK) && ((markers_out | marker_sent) == '1);
     end
   end
 

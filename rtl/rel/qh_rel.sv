@@ -10,6 +10,7 @@ module qh_rel
     input logic clk,
     input logic rst_n,
     input qh_cfg_t cfg,
+    input logic regroup,
 
            qh_rel_tx_if.rel     tx,
            qh_ack_if.rel        ack,
@@ -945,6 +946,10 @@ module qh_rel
         STEP_CHAIN: if (s1_vc == 1'b0) chain_has[s1_idx][s1_path] <= 1'b1;
         default: ;
       endcase
+
+      // A grouping change drops every chain at once, including the one stage 1 writes now. The
+      // valid bits are flops, so the chain RAM itself is left alone.
+      if (regroup) chain_has <= '0;
     end
   end
 

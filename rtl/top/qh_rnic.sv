@@ -79,6 +79,7 @@ module qh_rnic
   qh_cfg_t cfg;
   logic tpt_flush;
   logic [N_LINKS-1:0] link_up;
+  logic regroup;
 
   // Statistics events
   qh_events_t ev_ctx;
@@ -295,6 +296,7 @@ module qh_rnic
       .ack_marks_valid(ack.valid && ack.ready),
       .ack_marks      (ack.marks),
       .link_up        (link_up),
+      .regroup        (regroup),
       .ev             (ev_link),
       .ev_links       (ev_links[EVL_LINK])
   );
@@ -352,16 +354,17 @@ module qh_rnic
   );
 
   qh_rel u_rel (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .tx   (rel_tx),
-      .ack  (ack),
-      .fill (fill),
-      .pin  (pin_rel),
-      .sq   (sq_rel),
-      .cqe  (cqe_rel),
-      .ev   (ev_rel)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg),
+      .regroup(regroup),
+      .tx     (rel_tx),
+      .ack    (ack),
+      .fill   (fill),
+      .pin    (pin_rel),
+      .sq     (sq_rel),
+      .cqe    (cqe_rel),
+      .ev     (ev_rel)
   );
 
   qh_cq u_cq (

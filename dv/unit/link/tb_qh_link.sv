@@ -63,6 +63,7 @@ module tb_qh_link;
   logic [SIDES-1:0][N_LINKS-1:0] rx_vc;
   logic [SIDES-1:0][N_LINKS-1:0] rx_ctrl;
   logic [SIDES-1:0][N_LINKS-1:0] link_up;
+  logic [SIDES-1:0] regroup;
   qh_events_t ev[SIDES];
 
   qh_txpath_if path[SIDES] ();
@@ -93,6 +94,7 @@ module tb_qh_link;
         .ack_marks_valid(marks_valid[s]),
         .ack_marks      (marks[s]),
         .link_up        (link_up[s]),
+        .regroup        (regroup[s]),
         .ev             (ev[s])
     );
   end

@@ -8,6 +8,7 @@ module tb_qh_rel;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic regroup = 1'b0;
   qh_cfg_t cfg;
   qh_events_t ev;
 
@@ -19,16 +20,17 @@ module tb_qh_rel;
   qh_cqe_if cqe ();
 
   qh_rel dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .tx   (tx),
-      .ack  (ack),
-      .fill (fill),
-      .pin  (pin),
-      .sq   (sq),
-      .cqe  (cqe),
-      .ev   (ev)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg),
+      .regroup(regroup),
+      .tx     (tx),
+      .ack    (ack),
+      .fill   (fill),
+      .pin    (pin),
+      .sq     (sq),
+      .cqe    (cqe),
+      .ev     (ev)
   );
 
   always #1 clk = ~clk;
@@ -224,6 +226,11 @@ module tb_qh_rel;
     settle(e);
   endfunction
 
+  // Grouping change pulses
+  always @(posedge clk) begin
+    regroup <= rst_n && ($urandom_range(0, 399) == 0) && !regroup;
+  end
+
   // Handshake monitor: applies each accepted operation to the model in acceptance order
   always @(posedge clk) begin
     cycle++;
@@ -343,6 +350,11 @@ module tb_qh_rel;
         r.idx = e;
         r.ok = ent[e].error || ((tx.adm_psn - ent[e].una) < PSN_W'(window(e)));
         resp_q.push_back(r);
+      end
+
+      // A grouping change forgets every chain, also one accepted in this cycle
+      if (regroup) begin
+        for (int i = 0; i < N_IDX; i++) ent[i].chain_has = '0;
       end
 
       if (tx.chain_valid && tx.chain_ready) begin

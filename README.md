@@ -275,8 +275,6 @@ has not yet written its tables.
   this lost 1 to 8 frames per node, so that test does not compare receive statistics. The fix
   belongs to qh_tx, which would pad for the grouping qh_link grants in, and qh_rx, which would check
   against the grouping the frame arrived in.
-- After a grouping change the senders keep their path chains, because `qh_rel` is not told of the
-  change. Chained NAKs are not sent yet, so nothing acts on a stale chain today.
 - The parked-record pool of qh_reseq holds 64 records and drops a record when full (asserted in
   its checker). Refusing out-of-order packets near full is not built.
 - Receive-ring registers have no reset value.
