@@ -274,7 +274,10 @@ has not yet written its tables.
   qh_rx's length check (DROP_FRAMING) and is resent by the timer. In `mode_change` seeds 91 and 92
   this lost 1 to 8 frames per node, so that test does not compare receive statistics. The fix
   belongs to qh_tx, which would pad for the grouping qh_link grants in, and qh_rx, which would check
-  against the grouping the frame arrived in.
+  against the grouping the frame arrived in. In `mode_change` seed 91 one of these frames (conn
+  36784, PSN 7b2013) is named by the chain of the next packet on its old path, sent before the
+  switch, so node 0 NAKs it as lost. The fabric did not lose it and the node refused nothing, and
+  the lost-NAK check fails the run, which stays in `dv/tests/cases/known_fail.list`.
 - The parked-record pool of qh_reseq holds 64 records and drops a record when full (asserted in
   its checker). Refusing out-of-order packets near full is not built.
 - Receive-ring registers have no reset value.
