@@ -147,10 +147,10 @@ Targets and timing:
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
-- `mode_change` seed 91: qh_rel does not start new path chains after a grouping change, so the
-  receiver NAKs as lost packets whose chained predecessor waits in another buffer, and they are
-  sent twice. Frames padded for the old width can also fail the new width's length check and are
-  recovered by the timer.
+- `mode_change` seed 91: frames padded for the old width of a grouping change can fail the new
+  width's length check at the receiver (DROP_FRAMING) and are recovered by the timer, and the
+  receiver then NAKs such a frame as lost from its chained successor, which the testbench does not
+  accept. qh_tx pads for its own `LINK_MODE`, not for the grouping the frame is granted in.
 - `pacing` seed 112: pacing holds a connection at the scheduler, so it spaces messages and not the
   packets of one message (73 cycles apart against a `pace_gap` of 600).
 - `random_stream` seed 14 with `+posted_cqe_fields`: send completions carry `wr_id` and `length`
