@@ -40,7 +40,7 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   polynomial, congestion mark taken as zero).
 - Four links grouped by `LINK_MODE` into four paths of one link, two of two or one of four, with
   byte striping and lane deskew on paths of several links. A grouping change takes effect through
-  markers while traffic drains. Sprayed connections pick a path per packet by credit and by a
+  markers while traffic drains, and senders start new path chains after it. Sprayed connections pick a path per packet by credit and by a
   congestion score kept from echoed marks.
 - Per-link, per-VC flit credits, control flits and the initialisation handshake after reset.
 - Receive checks in a fixed order, each drop counted by cause. A frame that finds no packet slot
