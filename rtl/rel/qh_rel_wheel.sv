@@ -139,7 +139,16 @@ module qh_rel_wheel
       .wr_data(wr_data)
   );
 
-  assign read_word = (wr_en_q && wr_addr_q == rd_addr_q) ? wr_data_q : rd_data;
+  // A slot reads as empty until its first write. The wheel RAM is not reset, and a stale word
+  // would hand out dropped bits and hold up the visits behind it.
+  logic [SLOTS-1:0] slot_written;
+  logic rd_written_q;
+
+  always_comb begin
+    if (wr_en_q && wr_addr_q == rd_addr_q) read_word = wr_data_q;
+    else if (rd_written_q) read_word = rd_data;
+    else read_word = '0;
+  end
 
   // A visited slot is cleared in the cycle after its read, when no insert can write
   always_comb begin
@@ -164,6 +173,16 @@ module qh_rel_wheel
       insert_q <= insert_go;
       visit_q  <= visit_go;
       wr_en_q  <= wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_written <= '0;
+      rd_written_q <= 1'b0;
+    end else begin
+      if (wr_en) slot_written[wr_addr] <= 1'b1;
+      rd_written_q <= slot_written[rd_addr];
     end
   end
 
