@@ -487,7 +487,9 @@ times against its state word, acts on those that are due and links the entry aga
 earliest one still ahead. Linking sets one bit with a read-modify-write, so inserts wait in a
 4-entry queue while a visit has the read port. An entry is live in one slot only, recorded in
 flops, and a stale bit is dropped when its slot comes up. Cumulative progress only rewrites the
-timer start in the state word, because the old link comes up earlier and relinks.
+timer start in the state word, because the old link comes up earlier and relinks. The wheel RAM
+is not reset, so a written bit per slot is kept in flops and a slot read before its first write
+is taken as empty.
 
 The slot is chosen two ticks past the deadline's tick, so a visit that happens between the
 request and the insert never leaves the slot behind the pointer. A deadline beyond the 2,048
