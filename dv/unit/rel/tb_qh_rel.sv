@@ -176,6 +176,13 @@ module tb_qh_rel;
     return -1;
   endfunction
 
+  function automatic logic deferred_ahead(int e);
+    foreach (resp_q[i]) begin
+      if (resp_q[i].kind == R_MSG && resp_q[i].idx == e && resp_q[i].deferred) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void fail(string what);
     errors++;
     if (errors < 20) begin
@@ -315,6 +322,8 @@ module tb_qh_rel;
       // A message is applied at once when the outcome is certain. The design may hold completed
       // messages in its table for a few cycles, so when the table plus the completions not yet
       // seen reach the limit, the design's answer decides and the message is applied with it.
+      // A message behind a deferred one of the same entry is deferred too, because its first PSN
+      // and its room both depend on the earlier answer.
       if (tx.msg_valid && tx.msg_ready) begin
         resp_t r;
         int e;
@@ -326,7 +335,8 @@ module tb_qh_rel;
         r.wqe = tx.msg_wqe_index;
         r.npkts = tx.msg_npkts;
         r.ok = (table_q[e].size() < MSG_TABLE_REQ);
-        r.deferred = r.ok && (table_q[e].size() + expect_q[e].size() >= MSG_TABLE_REQ);
+        r.deferred = r.ok && (table_q[e].size() + expect_q[e].size() >= MSG_TABLE_REQ ||
+                              deferred_ahead(e));
         r.flush = ent[e].error;
         r.psn = ent[e].next_psn;
         if (r.deferred) deferred_msgs++;
