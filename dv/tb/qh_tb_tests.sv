@@ -563,7 +563,7 @@ class qh_tb_tests;
     end
   endtask
 
-  // 16 sprayed connections, 4,096-byte writes, 1.5 MB in all
+  // 16 sprayed connections, 4,096-byte writes, messages per connection x 64 KB in all
   task automatic test_throughput(int messages, int target, int resent_ratio);
     start(12);
     for (int i = 0; i < 16; i++) env.connect(0, 100 + i, 1, 200 + 3 * i, 1);
@@ -613,7 +613,8 @@ class qh_tb_tests;
       "reset_one": test_reset_one();
       "rogue_full": test_rogue_full();
       "throughput_striped": test_throughput_striped();
-      "throughput": test_throughput(24, 190, 0);
+      // 8 MB, as the throughput target is measured over at least that much
+      "throughput": test_throughput(128, 190, 0);
       "loss_throughput": begin
         qh_tb_pkg::knobs.drop_ppm = 1000;
         qh_tb_pkg::knobs.corrupt_ppm = 100;

@@ -91,8 +91,8 @@ still run and reported, and do not fail `make test`.
 |---|---|---|---|
 | Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles | 190 Gb/s | 178.2 Gb/s | `make test`, test `throughput` seed 71 |
 | The same on one striped path of four links | (reported only) | 49.4 Gb/s | `make test`, test `throughput_striped` seed 99 |
-| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | PERF | `make perf`, test `loss_perf` seed 87 |
-| Packets resent over packets lost | at most 2 | PERFRATIO in the same run, and 46 resent for 37 lost (33 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
+| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.0 Gb/s over 124,518,400 bytes, 57 packets lost (51 dropped, 6 corrupted) | `make perf`, test `loss_perf` seed 87 |
+| Packets resent over packets lost | at most 2 | 93 resent for 57 lost in the same run, and 46 resent for 37 lost (33 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 2,007,040 bits of RAM macros, over the limit (table below) | `make synth`, elaborated design |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
@@ -129,8 +129,9 @@ Targets and timing:
   although every doorbell has reached it. Connections are blocked at qh_sq once they hold four
   messages, and the first completions come back at about cycle 3,400, which may be the cause; it
   has not been looked into. In the middle of the run each link is busy 95 % of the cycles.
-- `make perf` measures PERF against 150 Gb/s with loss. Its resent-to-lost ratio meets the
-  target. This figure comes from one run made before the last changes to qh_rel.
+- The `make perf` figures come from a build made before the last two changes to qh_rel (chains
+  cleared on a grouping change, wheel slots read before their first write taken as empty). It was
+  not run again on the final design.
 - A striped path is fed one flit a cycle by qh_tx, so one path of four links carries at most a
   quarter of what four paths of one link carry (49.4 Gb/s in `throughput_striped`).
 - On-chip RAM macros total 2,007,040 bits against the 1,572,864-bit limit. Every one-read
@@ -186,4 +187,12 @@ Not built yet: reads, atomics and the responder, sends and receive rings, inline
 
 Mutants:
 
-- MUTANTS
+- The table holds 30 rows. M03, M25 and M26 left it because their lines are gone (M03's text is
+  now on two lines), and M31 to M35 were drawn with a second seed. CI runs the 19 rows of units
+  with their own testbench (ctx, host, cq, rel, tpt, reseq) and 7 rows of sq, tx, rx and place
+  against the shortest top-level run found to kill each. On the merged design, before the last
+  two qh_rel changes, every one of them was killed except M22.
+- M22 (qh_ctx) is waived as equivalent, but its eqy proof did not finish, so it is unproved.
+- M12, M18 to M20, M24, M27 to M29, M31, M33 and M34 (sq, tx, place) are not run in CI, because
+  no single top-level run that kills each has been found yet. M12 survived 12 of the 13 runs it
+  was tried against.
