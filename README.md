@@ -188,9 +188,9 @@ Not built yet: reads, atomics and the responder, sends and receive rings, inline
 Mutants:
 
 - The table holds 30 rows. M03, M25 and M26 left it because their lines are gone (M03's text is
-  now on two lines), and M31 to M35 were drawn with a second seed. CI runs the 19 rows of units
-  with their own testbench (ctx, host, cq, rel, tpt, reseq) and 7 rows of sq, tx, rx and place
-  against the shortest top-level run found to kill each. On the merged design, before the last
+  now on two lines), and M31 to M35 were drawn with a second seed. CI runs 19 of them: the 12
+  rows of units with their own testbench (ctx, host, cq, rel, tpt, reseq) and 7 rows of sq, tx, rx
+  and place, each against the shortest top-level run found to kill it. On the merged design, before the last
   two qh_rel changes, every one of them was killed except M22.
 - M22 (qh_ctx) is waived as equivalent, but its eqy proof did not finish, so it is unproved.
 - M12, M18 to M20, M24, M27 to M29, M31, M33 and M34 (sq, tx, place) are not run in CI, because
