@@ -1732,14 +1732,16 @@ Target                            Required     How it is measured
 Write payload throughput between  190 Gb/s     ``make test`` (test ``throughput``): two
 two instances                                  instances, 16 connections sprayed over four
                                                paths, 4,096-byte writes, host latency random
-                                               from 100 to 400 cycles. Payload bits placed
-                                               at the receiver between the first and last
-                                               placement, over the elapsed cycles at 2.5 ns.
+                                               from 100 to 400 cycles, 8 MB. Payload bits
+                                               placed at the receiver between the first and
+                                               last placement, over the elapsed cycles at
+                                               2.5 ns.
 Throughput with loss              150 Gb/s     as above with 1 in 1,000 packets dropped and
-                                               1 in 10,000 corrupted (test
-                                               ``loss_throughput``)
-Resent packets                    at most 2x   packets resent over packets lost, same run
-                                  lost
+                                               1 in 10,000 corrupted, about 124 MB (``make
+                                               perf``, test ``loss_perf``). ``make test``
+                                               keeps a 1.5 MB run of it (``loss_throughput``).
+Resent packets                    at most 2x   packets resent over packets lost, counted by
+                                  lost         the fabric, same run
 On-chip SRAM                      1.5 Mbit     ``make synth`` memory table
 Inline send latency               30 cycles    from the W handshake of the inline doorbell
                                                to the first flit valid on a link, context hit
