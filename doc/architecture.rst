@@ -202,7 +202,11 @@ never waits for room. Admission is only a query in ``qh_rel``, so we do not wait
 before asking the next. When a packet is refused, its entry rewinds to that PSN, drops the answers
 of its message that are still in flight and asks again 32 cycles later. Entries of one connection
 start, and load their packets, in work order. A resend rebuilt from its WQE takes a free slot that
-no admission request has been promised, in a cycle with no admitted packet to write.
+no admission request has been promised, in a cycle with no admitted packet to write. A resend
+names its cache entry, and ``qh_rel`` can queue one just before the last message of its connection
+completes and the entry passes to another connection. We drop a resend whose connection is not the
+one that last handed a work item to that entry, because the error of a failed rebuild is reported
+by entry and would otherwise fail the new connection.
 
 Each packet is translated by ``qh_tpt`` as soon as it is filled, and the slot number is the
 translation tag. A translated piece waits in its slot until the slot claims its chunks, so a

@@ -123,7 +123,7 @@ module qh_tx_rtx
   assign payload = (MSG_LEN_W + 1)'(1) << payload_log2;
   assign remaining = (MSG_LEN_W + 1)'(wqe_length) - offset;
   assign rebuild_ok = ((wqe_opcode == WQE_WRITE) || (wqe_opcode == WQE_WRITE_NOTIFY)) &&
-      ((offset < (MSG_LEN_W + 1)'(wqe_length)) || (index == '0)) && (note.conn == conn);
+      ((offset < (MSG_LEN_W + 1)'(wqe_length)) || (index == '0));
 
   always_comb begin
     rebuilt = '0;
@@ -164,7 +164,9 @@ module qh_tx_rtx
     end else begin
       unique case (state)
         RTX_IDLE: if (rtx_valid && rtx_ready) state <= RTX_LOOKUP;
-        RTX_LOOKUP: state <= RTX_READ;
+        // A resend queued before its connection gave up the entry finds the next connection's
+        // note there, and is dropped so that the error does not land on that connection
+        RTX_LOOKUP: state <= (note.conn == conn) ? RTX_READ : RTX_IDLE;
         RTX_READ: if (wqe_ar_ready) state <= RTX_WAIT;
         RTX_WAIT: if (wqe_r_valid) state <= wqe_r_err ? RTX_ERROR : RTX_BUILD;
         RTX_BUILD: state <= rebuild_ok ? RTX_EMIT : RTX_ERROR;
