@@ -21,10 +21,10 @@ class qh_tb_tests;
     return $urandom_range(65536, 16385);
   endfunction
 
-  task automatic start(int max_payload_log2);
+  task automatic start(int max_payload_log2, longint unsigned src_len = 2 * 1024 * 1024);
     env.power_on();
     for (int n = 0; n < qh_tb_pkg::num_nodes; n++) env.configure(n, max_payload_log2);
-    for (int n = 0; n < qh_tb_pkg::num_nodes; n++) env.add_std_regions(n);
+    for (int n = 0; n < qh_tb_pkg::num_nodes; n++) env.add_std_regions(n, src_len);
     for (int n = 0; n < qh_tb_pkg::num_nodes; n++) env.wait_links(n);
     env.start_consumers();
   endtask
@@ -565,7 +565,7 @@ class qh_tb_tests;
 
   // 16 sprayed connections, 4,096-byte writes, messages per connection x 64 KB in all
   task automatic test_throughput(int messages, int target, int resent_ratio);
-    start(12);
+    start(12, 16 * 1024 * 1024);
     for (int i = 0; i < 16; i++) env.connect(0, 100 + i, 1, 200 + 3 * i, 1);
     // Each connection writes its own page-aligned buffers, one after another
     for (int k = 0; k < messages; k++)
