@@ -91,8 +91,8 @@ still run and reported, and do not fail `make test`.
 |---|---|---|---|
 | Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 181.4 Gb/s | `make test`, test `throughput` seed 71 |
 | The same on one striped path of four links | (reported only) | 49.4 Gb/s | `make test`, test `throughput_striped` seed 99 |
-| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.0 Gb/s over 124,518,400 bytes, 57 packets lost (51 dropped, 6 corrupted) | `make perf`, test `loss_perf` seed 87 |
-| Packets resent over packets lost | at most 2 | 93 resent for 57 lost in the same run, and 46 resent for 37 lost (33 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
+| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.9 Gb/s over 124,518,400 bytes, 30 packets lost (27 dropped, 3 corrupted) | `make perf`, test `loss_perf` seed 87 |
+| Packets resent over packets lost | at most 2 | 46 resent for 30 lost in the same run, and 46 resent for 37 lost (33 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 2,007,040 bits of RAM macros, over the limit (table below) | `make synth`, elaborated design |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
@@ -124,16 +124,13 @@ Targets and timing:
 
 - Write throughput is 181.4 Gb/s over 8 MB against 190 Gb/s (`throughput` seed 71, listed in
   `known_fail.list`). Two attempts on the transmit intake took it from 131 Gb/s (178.2 Gb/s over
-  1.5 MB). The longer `make perf` run reaches 190.0 Gb/s even with loss, so the start-up loss below
+  1.5 MB). The longer `make perf` run reaches 190.9 Gb/s even with loss, so the start-up loss below
   weighs less over more data. Counted from the
   first packet, path 0 of the sender is busy 1,000, 295 and 0 cycles in the first three windows of
   1,024 cycles, because qh_sq offers no work item between cycles about 1,500 and 4,250 after reset
   although every doorbell has reached it. Connections are blocked at qh_sq once they hold four
   messages, and the first completions come back at about cycle 3,400, which may be the cause; it
   has not been looked into. In the middle of the run each link is busy 95 % of the cycles.
-- The `make perf` figures come from a build made before the last two changes to qh_rel (chains
-  cleared on a grouping change, wheel slots read before their first write taken as empty). It was
-  not run again on the final design.
 - A striped path is fed one flit a cycle by qh_tx, so one path of four links carries at most a
   quarter of what four paths of one link carry (49.4 Gb/s in `throughput_striped`).
 - On-chip RAM macros total 2,007,040 bits against the 1,572,864-bit limit. Every one-read
