@@ -48,7 +48,8 @@ Top-level tests
        other. The fabric ports skew each lane by up to 16 cycles and withhold credit for random
        spans, and the test fails unless markers and striped frames reached the fabric.
    * - throughput, loss_throughput
-     - The throughput measurement of the specification, without and with loss.
+     - The throughput measurement of the specification, over 8 MB without loss and over 1.5 MB
+       with it. ``make perf`` (test ``loss_perf``) measures the loss target over about 124 MB.
    * - tail_loss
      - The last packet of a message is dropped on a pinned and on a sprayed connection, with no
        later traffic. Each connection must resend exactly that packet, once.
