@@ -128,6 +128,7 @@ context record writebacks            context cache            16 writes
 completion and notification entry     completion queues        16 writes
 writes
 payload writes                       placement                40 writes
+free list reads                      placement                4 reads
 interrupt writes                     interrupt writer         4 writes
 ==================================== ======================== ===========
 
@@ -349,7 +350,7 @@ Register map
    * - 0x4000 + 0x20r
      - RRING[r]
      - RW
-     - 0
+     - see below
      - 64 receive rings, see below
 
 Completion queue registers
@@ -416,9 +417,46 @@ SIZE may be written only while no entry of the queue is in flight, as for a CQ.
 Receive ring registers
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Ring ``r`` has BASE_LO (+0x00), BASE_HI (+0x04), SIZE (+0x08), PI (+0x0C) and CI (+0x10) at
-``0x4000 + r*0x20``. They are 32 bits each, reset to 0 and read back as written. Offsets 0x14 to
-0x1C read 0. Nothing else uses them in this release. Every ``rst_n`` pulse returns them to 0.
+A receive ring is an array of ``2^SIZE`` slots of ``2^SLOT`` bytes each in host memory, which
+sends of any connection whose ``rring`` names the ring are placed into (see Sends and receive
+rings). Beside it sits the free list, a ring of ``2^SIZE`` 16-bit slot numbers that software
+appends to when it hands slots to the block. Slot ``s`` starts at ``BASE + s * 2^SLOT``, and free
+list entry ``i`` (mod 2^16) is the 16-bit word at ``BASE + 2^(SIZE + SLOT) + (i mod 2^SIZE) * 2``.
+Bits of an entry above ``SIZE`` are ignored.
+
+Ring ``r`` has its registers at ``0x4000 + r*0x20``. Every ``rst_n`` returns them to their
+reset values.
+
+====== ======== ====== ========== ==========================================================
+Offset Name     Access Reset      Fields
+====== ======== ====== ========== ==========================================================
+0x00   BASE_LO  RW     0          ring base bits 31:12, bits 11:0 read 0 (4 KB aligned)
+0x04   BASE_HI  RW     0          ring base bits 63:32
+0x08   CFG      RW     0x600      bits 3:0 ``SIZE``, log2 of the number of slots, bits 11:8
+                                  ``SLOT``, log2 of the slot size in bytes, bits 21:16 CQ
+                                  of the ring, bit 31 enable. ``SLOT`` is clamped to 6 to
+                                  12, so 0 reads back as 6 and 15 as 12. A write sets PI
+                                  and CI to 0 and drops every slot number the block has
+                                  read ahead.
+0x0C   PI       RW     0          bits 15:0 free list producer index, written by software,
+                                  mod 2^16
+0x10   CI       RO     0          bits 15:0 free list consumer index, slots taken by sends
+                                  so far, mod 2^16
+0x14            RO     0          offsets 0x14 to 0x1C read 0
+====== ======== ====== ========== ==========================================================
+
+``PI - CI`` (mod 2^16) is the number of free slots, and software must keep it at most
+``2^SIZE``. To hand a slot back, software writes its number into free list entry ``PI`` and then
+writes ``PI + 1`` to PI, or writes several entries and advances PI over all of them at once.
+Slots may be handed back in any order. To set a ring up, software writes BASE, then CFG with
+enable set, then the numbers of the free slots into entries 0 to ``n - 1`` and ``n`` to PI. For
+example, a ring with ``SIZE`` 4 and ``SLOT`` 8 at base 0x10_0000 has 16 slots of 256 bytes at
+0x10_0000 to 0x10_0FFF, and its free list is the 32 bytes at 0x10_1000.
+
+The block reads each entry as one 64-byte beat, only between CI and PI, and ahead of use (see
+Sends and receive rings). An entry that software has handed over must not change until CI has
+passed it. CFG may be written only while no send to the ring is in flight, as for a CQ. A ring
+whose enable is clear takes no slot and reads no entry.
 
 Interrupts
 ~~~~~~~~~~
@@ -493,7 +531,8 @@ e   Name                  Counted when
 2   TX_PKT                a data packet starts on a path
 3   TX_ACK                an acknowledgment starts on a path
 4   TX_RETRANS            a retransmitted packet starts on a path
-5   RX_PKT                a data packet passes every check and goes to placement
+5   RX_PKT                a data packet passes every check and goes to placement (a
+                          send once it has taken a slot)
 6   RX_ACK                an acknowledgment passes its checks
 7   RX_NAK                such an acknowledgment carries a NAK
 8   DROP_CRC              receive check 1
@@ -507,7 +546,7 @@ e   Name                  Counted when
 15  DROP_DUP              receive check 9
 16  DROP_BUSY             receive check 6, a write refused for the record pool, or a
                           frame that found its buffer's order queue full
-17  PROT_FAULT            receive check 11
+17  PROT_FAULT            receive check 11, or a send refused by its ring
 18  TIMEOUT               the retransmission timer fired
 19  RETRY_EXCEEDED        a connection reached its retry limit
 20  CQ_OVERFLOW           a completion was dropped on a disabled or full CQ
@@ -520,9 +559,11 @@ e   Name                  Counted when
 27  TLB_MISS              a page-list walk started
 28  CONN_ERROR            a send queue moved to error (access NAK, local fault, host
                           error or retry limit)
+29  RING_FULL             a send was refused with retry later for want of a slot
+30  RX_SEND               a send took a slot
 === ===================== ===========================================================
 
-Counters 29 to 31 exist and stay at zero.
+Counter 31 exists and stays at zero.
 
 Doorbells and inline sends
 --------------------------
@@ -708,7 +749,9 @@ Bits      Field        Meaning
 ========= ============ ===================================================================
 
 A WQE is invalid, and completes with status 6, when its opcode is not built, an offset is 2^48
-or more, it needs more than 65,535 packets, or it is inline with a length above 64.
+or more, it needs more than 65,535 packets, it is inline with a length above 64, or it is a send
+longer than ``2^MAX_PAYLOAD`` bytes. A send uses ``length``, ``lkey``, ``loffset`` and ``imm``,
+and ignores ``rkey`` and ``roffset``.
 
 Completion entries
 ~~~~~~~~~~~~~~~~~~
@@ -720,7 +763,8 @@ Bits      Field        Meaning
 ========= ============ ===================================================================
 63:0      wr_id        zero in this release
 79:64     conn         connection number
-87:80     opcode       WQE opcode, or 0x81 for a received write with notification
+87:80     opcode       WQE opcode, 0x81 for a received write with notification, or 0x83
+                       for a received send
 95:88     status       0 OK, 1 remote access error, 2 retry limit, 3 flushed,
                        4 local access error, 5 host error, 6 invalid request
 127:96    length       zero for send-queue entries in this release. For a
@@ -732,6 +776,22 @@ Bits      Field        Meaning
 
 Software finds the WQE of a send-queue entry from ``conn`` and ``wqe_index``, and keeps its own
 ``wr_id`` for it.
+
+The entry of a received send (opcode 0x83) says where its payload lies. Fields not listed are
+zero, apart from ``phase``.
+
+========= ============ ===================================================================
+Bits      Field        Meaning
+========= ============ ===================================================================
+79:64     conn         the receiving connection
+95:88     status       0
+127:96    length       payload bytes, ``len`` of the packet
+159:128   imm          ``aux`` of the packet
+175:160   slot         the slot the payload was placed in
+181:176   ring         the receive ring (``rring`` of the connection)
+203:192   src_node     ``src_node`` of the packet
+223:208   src_conn     ``src_conn`` of the packet
+========= ============ ===================================================================
 
 The block writes each entry as one beat at the 64-byte line address with ``wstrb`` on the 32
 bytes of its half, at ``BASE + (n mod 2^SIZE) * 32`` where ``n`` counts the entries issued to the
@@ -799,7 +859,8 @@ Bits      Field        Meaning
 95:80     dst_conn     receiver's connection number
 119:96    psn          packet sequence number (cumulative PSN in an acknowledgment)
 140:128   len          payload bytes, 0 to 4,096
-175:144   aux          notification value, request PSN of a response, or the NAK fields
+175:144   aux          notification value (``imm`` of a write with notification or a
+                       send), request PSN of a response, or the NAK fields
 207:176   rkey         remote key
 255:208   roffset      offset in the remote region of the first payload byte
 ========= ============ ===================================================================
@@ -817,6 +878,10 @@ Packet ``k`` carries bytes ``k*P`` to ``min(L, (k+1)*P) - 1``, has ``roffset`` e
 WQE's ``roffset + k*P`` and takes PSN ``first + k``. A write with notification carries its value
 in ``aux`` of every packet, and the receiver reports it once, for the packet with ``last`` set.
 A zero-length write is one packet with ``len`` zero.
+
+A send is always one packet with ``first`` and ``last`` set, ``len`` equal to the WQE's
+``length``, its ``imm`` in ``aux``, and ``rkey`` and ``roffset`` zero. An inline send has the
+same header.
 
 Acknowledgment
 ~~~~~~~~~~~~~~
@@ -1099,13 +1164,16 @@ the window, refused packets and packets without ``chain_valid`` never NAK a pred
 ``epsn`` 100 and PSN 101 received, for example, PSN 103 with chain 1 NAKs 102, PSN 102 with chain 1
 NAKs nothing, and a resend of 100 with chain -5 NAKs 105 unless 105 has arrived.
 
-A receiver refuses a write with retry later in two cases. Its context lookup may answer busy
-(receive check 6), or the write may need a parked completion record (the last packet of a write
-with notification) while the record pool is nearly full. The pool holds 64 records and counts the
+A receiver refuses a write or send with retry later in three cases. Its context lookup may
+answer busy (receive check 6), the packet may need a parked completion record (the last packet of
+a write with notification, or a send) while the record pool is nearly full, or a send may find no
+slot in its ring (receive check 12). The pool holds 64 records and counts the
 records parked plus the record packets found new and not yet placed or dropped. A record packet
 at ``epsn`` is refused when that count is 64, and any other record packet when it is 63 or more,
-so the last record is always left for the packet that moves the cumulative point. A refused packet
-is dropped before it is marked and counts DROP_BUSY. Its NAK names its own PSN.
+so the last record is always left for the packet that moves the cumulative point. A packet refused
+for a busy lookup or for the pool is dropped before it is marked and counts DROP_BUSY. A send
+refused by its ring has been marked, so its mark is cleared again, and it counts RING_FULL. Each
+NAK names the refused packet's own PSN.
 
 A busy lookup leaves no context, so that NAK is built from the packet header alone. It goes from
 ``dst_conn`` to ``src_node`` and ``src_conn`` on the packet's path, and its cumulative PSN is
@@ -1248,7 +1316,12 @@ an open message and is ignored.
 A received write with notification is reported on the receiving connection's ``rcq`` when the
 cumulative point passes its last packet. The entry is therefore written only after every byte of
 that message and of every earlier message on the connection has been placed, and after the B
-responses of those writes.
+responses of those writes. A received send is reported in the same way when the cumulative point
+passes it, on the CQ of its ring rather than on ``rcq``, so the receive completions of one
+connection are in PSN order on each CQ.
+
+A send completes at its sender like a write, with opcode 3, once its PSN is acknowledged. An
+access NAK from the receiving ring completes it with status 1 and moves the connection to error.
 
 Receive checks
 --------------
@@ -1277,10 +1350,11 @@ No. Drop when                                         Outcome
 2   the frame was cut or broken, has fewer than 2     drop, DROP_FRAMING, no reply
     flits, or its length differs from the frame
     length for ``len`` and the path width
-3   the opcode is not write or write with             drop, DROP_FIELD, no reply
-    notification on VC 0 and not acknowledgment on
-    VC 1, an acknowledgment has ``len`` not zero, or
-    ``len`` exceeds ``2^MAX_PAYLOAD``
+3   the opcode is not write, write with               drop, DROP_FIELD, no reply
+    notification or send on VC 0 and not
+    acknowledgment on VC 1, an acknowledgment has
+    ``len`` not zero, a send lacks ``first`` or
+    ``last``, or ``len`` exceeds ``2^MAX_PAYLOAD``
 4   ``dst_node`` differs from NODE_ID                 drop, DROP_NODE, no reply
 5   the context record is not valid, or its fetch     drop, DROP_CONN, no reply
     failed
@@ -1294,12 +1368,16 @@ No. Drop when                                         Outcome
 9   the PSN is a duplicate                            drop, DROP_DUP, acknowledge again
 10  the PSN is at or beyond ``epsn + 256``            drop, DROP_WINDOW, no reply
 11  translation fails (key, domain, right, bounds,    nothing placed, mark cleared, NAK access
-    or a host error on the tables)                    error, PROT_FAULT
-12  (write passing every check)                       placed, RX_PKT
+    or a host error on the tables), or a send's ring  error, PROT_FAULT
+    has enable clear or a slot size below ``len``
+12  a send finds no slot it may take (see Sends and   nothing placed, mark cleared, NAK retry
+    receive rings)                                    later, RING_FULL
+13  (write or send passing every check)               placed, RX_PKT, and RX_SEND for a send
 === ================================================= ===============================================
 
-A write that passes check 10 and needs a parked record is refused with retry later, without being
-marked, when the record pool is nearly full (see Loss recovery). It counts DROP_BUSY.
+A write or send that passes check 10 and needs a parked record is refused with retry later,
+without being marked, when the record pool is nearly full (see Loss recovery). It counts
+DROP_BUSY. Every send needs a record.
 
 Within one receive buffer, frames are acted on in arrival order. Frames of different buffers
 are independent, and the order between them is free.
@@ -1347,6 +1425,49 @@ A packet is reported placed once every B response of its writes is back, even if
 an error response. The error is counted and flagged in ``INT_STATUS`` bit 2, and the packet is
 still acknowledged, because withholding it would only stall the connection until its retry limit.
 
+Sends and receive rings
+-----------------------
+
+A send lands in a receive ring of the receiver rather than at an address the sender names, so many
+senders can enqueue into one ring. The receiver takes the ring from its own context record of the
+connection (``rring``). After a send has passed receive checks 1 to 10 and been marked received,
+it takes the ring's next free slot: the slot number in free list entry ``CI``, after which ``CI``
+advances by one. The payload is placed at the start of the slot as one segment by the rules of
+Placement, and the rest of the slot is left as it was. A zero-length send takes a slot and writes
+nothing. Once the cumulative point of the connection passes the send, its completion entry
+(opcode 0x83) is written to the CQ in the ring's CFG.
+
+With ``free = PI - CI`` (mod 2^16), a send may take a slot when
+
+* the ring's enable is set and ``len`` is at most ``2^SLOT`` (otherwise receive check 11 refuses
+  it with an access NAK),
+* ``free`` is at least 2, or ``free`` is 1 and the send's PSN equalled ``epsn`` when its sequence
+  was checked, and
+* the entry at ``CI`` has been read ahead.
+
+Otherwise it is refused with retry later (receive check 12). The last free slot is kept this way
+for the send at a connection's cumulative point, because later sends of that connection that
+have taken slots cannot complete before it, and software cannot hand their slots back. For
+example, take a ring of 4 free slots and connection 7 at ``epsn`` 10 sending PSNs 10 to 14, of
+which 10 is lost. PSNs 11, 12 and 13 take three slots, PSN 14 finds one free slot and is refused,
+and the resend of 10 takes the last slot. The cumulative point then passes 10 to 13, their four
+entries are written in PSN order, and PSN 14 takes a slot once software hands one back.
+
+Sends take slots in the order they reach placement. Sends of one receive buffer reach it in
+arrival order, and the order between buffers is free. Because completions follow PSN order per
+connection, the slots named by successive entries of a CQ need not ascend.
+
+The block keeps up to 4 entries of each enabled ring read ahead. It scans the rings, one per
+cycle, and reads entry ``CI + k`` once ``PI - CI`` exceeds ``k`` and fewer than 4 entries are
+held or in flight. With the master idle, the read of an entry is presented on AR within 70
+cycles of the PI write or of the slot take that makes room for it. A send that arrives before its
+entry is back is refused with retry later even though ``PI - CI`` shows a free slot, so software
+should hand slots back well ahead of need. An AXI error on a free list read clears the ring's
+enable, and later sends to the ring get access NAKs until software writes CFG again.
+
+A send that took a slot keeps it even if its completion entry is dropped on a full CQ, and software then finds the slot
+from CI and its own free list.
+
 Host memory errors
 ------------------
 
@@ -1362,6 +1483,7 @@ context record writeback            ignored, the host copy of the record may be 
 descriptor read                     the WQE completes with status 5
 region entry or page-list read      at the sender the message completes with status 5, at the
                                     receiver the packet is refused with an access NAK
+free list read                      the ring's enable is cleared
 payload read                        the message completes with status 5
 payload write                       see Placement
 completion entry write              ``PI`` still moves over the entry
@@ -1414,6 +1536,22 @@ Where requests meet on one address or resource, the outcome is as follows.
      - not done, failed set (see Context commands).
    * - TPT_FLUSH while translations are in flight
      - see Translation and protection.
+   * - Sends of several connections to one ring
+     - slots are taken in the order the sends reach placement, which is arrival order within a
+       receive buffer and free between buffers. Each slot goes to exactly one send until
+       software hands it back.
+   * - Send arriving while software hands a slot back (PI write)
+     - the slot can be taken once its free list entry has been read ahead. Until then the send
+       is refused with retry later.
+   * - Send whose original arrives after its resend took a slot
+     - the later copy is a duplicate and takes no slot.
+   * - Send refused by its ring, then resent
+     - a new packet again, checked against the ring when it arrives.
+   * - Last free slot of a ring wanted by several sends
+     - taken by the first send to reach placement whose PSN equalled its connection's ``epsn``
+       at its check. Every other send is refused with retry later.
+   * - Receive ring CFG write with sends in flight
+     - not allowed.
    * - Write to a busy inline window
      - dropped and counted. A doorbell is pushed as a plain doorbell.
    * - AXI4-Lite read and write in the same cycle
@@ -1752,9 +1890,8 @@ Not built in this release
 
 The following are specified by this document or by the requirements and are not built yet:
 
-* Reads, sends, atomics and the responder. A WQE with one of these opcodes is invalid, and a
-  received frame with one of them is a field drop.
-* Receive rings with slot allocation. Their registers are stored only.
+* Reads, atomics and the responder. A WQE with one of these opcodes is invalid, and a received
+  frame with one of them is a field drop.
 * ``wr_id`` and ``length`` in send-queue completion entries, which are zero.
 * Pacing between the packets of one message. Pacing holds a connection at the scheduler, so it
   spaces messages.
@@ -1764,6 +1901,4 @@ The following are specified by this document or by the requirements and are not 
 
 The rules below were settled for them and bind their design.
 
-* A receive ring keeps its last free slot for a send at its connection's cumulative point, and
-  software returns slots individually and in any order.
 * The rules of reads, atomics and the responder are in "Reads and atomics".

@@ -106,7 +106,9 @@ enum qh_stat_event {
   QH_STAT_CTX_MISS,
   QH_STAT_CTX_WRITEBACK,
   QH_STAT_TLB_MISS,
-  QH_STAT_CONN_ERROR
+  QH_STAT_CONN_ERROR,
+  QH_STAT_RING_FULL,
+  QH_STAT_RX_SEND
 };
 
 /* Completion queues */
@@ -147,10 +149,23 @@ enum qh_stat_event {
 #define QH_RRING(r)             (0x4000u + (r) * 0x20u)
 #define QH_RRING_BASE_LO(r)     (QH_RRING(r) + 0x00u)
 #define QH_RRING_BASE_HI(r)     (QH_RRING(r) + 0x04u)
-#define QH_RRING_SIZE(r)        (QH_RRING(r) + 0x08u)
+#define QH_RRING_CFG(r)         (QH_RRING(r) + 0x08u)
 #define QH_RRING_PI(r)          (QH_RRING(r) + 0x0Cu)
 #define QH_RRING_CI(r)          (QH_RRING(r) + 0x10u)
 #define QH_RRINGS               64u
+#define QH_RRING_BASE_ALIGN     4096u
+#define QH_RRING_CFG_SIZE(log2) ((log2) & 0xFu)
+#define QH_RRING_CFG_SLOT(log2) (((log2) & 0xFu) << 8)
+#define QH_RRING_CFG_CQ(q)      (((q) & 0x3Fu) << 16)
+#define QH_RRING_CFG_ENABLE     (1u << 31)
+#define QH_RRING_CFG_RESET      0x600u
+#define QH_RRING_SLOT_LOG2_MIN  6u
+#define QH_RRING_SLOT_LOG2_MAX  12u
+#define QH_RRING_PREFETCH       4u
+/* Free list entry i of a ring: a 16-bit slot number */
+#define QH_RRING_FREE_ADDR(base, size_log2, slot_log2, i) \
+  ((base) + (1ull << ((size_log2) + (slot_log2))) + \
+   (((i) & ((1u << (size_log2)) - 1u)) * 2u))
 
 /* Work request opcodes and flags */
 #define QH_WQE_WRITE            0x00u
@@ -163,6 +178,7 @@ enum qh_stat_event {
 
 /* Completion entries */
 #define QH_CQE_OP_RECV_NOTIFY   0x81u
+#define QH_CQE_OP_RECV_SEND     0x83u
 #define QH_CQE_OK               0u
 #define QH_CQE_REMOTE_ACCESS    1u
 #define QH_CQE_RETRY_EXCEEDED   2u
