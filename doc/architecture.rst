@@ -99,9 +99,8 @@ registered events. ``qh_link`` and ``qh_rx`` still OR their per-link events into
 ``EVL_RX``) to zero until they drive them. A unit that moves a kind to the per-link input must stop
 raising it on its ``qh_events_t``, or it will be counted twice.
 
-The receive-ring registers sit in a RAM in ``qh_place``, which cannot be reset. ``qh_host`` keeps a
-written bit for each of their 320 fields, cleared by ``rst_n``, and answers 0 for a field that has
-not been written since.
+The receive-ring registers sit in flops in ``qh_place``, which are reset, so ``qh_host`` forwards
+their reads and writes like those of ``qh_cq``.
 
 The interrupt writer issues one 4-byte write per interrupt, for the error status or for
 ``qh_cq``, with a waiting error interrupt first.
@@ -404,7 +403,24 @@ against one of 16 trackers, which reports the packet placed 2 cycles after its l
 The free of a frame is issued the cycle after the data of its last read arrives. With an idle
 engine, AW and W are valid 7 cycles after the command, and a one-read segment is freed after 6.
 With the AXI channels always ready, 4 KB packets at random alignment keep the W channel about
-98 % busy. The receive-ring registers sit in a 64-entry RAM.
+98 % busy.
+
+Sends take their slot in a stage ahead of the decode, so every command now spends one more cycle
+there, and AW and W are valid 8 cycles after the command. The ring unit ``qh_place_ring`` keeps each
+ring's base, sizes, CQ, enable, PI and CI in flops, with up to four slot numbers read ahead from the
+free list and a count of the entries fetched or in flight past CI. A send at the head of the command
+queue is decided from these flops in one cycle. It either takes the slot held at CI, advancing CI, or
+is turned into a free of its frame and a refusal. Refusals wait in a 4-entry queue and go to
+``qh_reseq`` on ``qh_placed_if`` ahead of placed reports, where they clear the mark and raise the
+NAK as a clear and a NAK from ``qh_rx`` would. The slot is given out whatever the ring's CQ holds,
+because the completion entry is only written once the cumulative point passes the send.
+
+The read-ahead scan visits one ring per cycle and issues a one-beat read of the next free list
+entry while the ring has fewer than four entries ahead and ``PI - CI`` covers one more. Four reads
+are in flight at most, each in a table entry that keeps its ring, position and word. A CFG write
+cancels the reads of its ring still in flight, so a stale slot number never lands. The reads share
+the read port of ``qh_tpt`` through ``qh_place_rd_share``, which tells the data apart by tag bit 7,
+so ``qh_host`` keeps its four read clients.
 
 For reads and atomics (not built) a zero-length command may carry a start record and a ``hold``
 flag, which ``qh_place`` passes to ``qh_reseq`` with its placed report, and every report carries
@@ -887,20 +903,21 @@ qh_tx       staging, 36 KB                                             294,912
 qh_sq       tails 4,096 x 11, slots 1,024 x 80, DRR ring 1,024 x 26,   236,544
             pending bitmap and summary, 32 prefetched WQEs
 qh_ctx      256 contexts (groups held by their owners), tags, state    139,264
-qh_reseq    256 x 2 x 256-bit bitmaps, 64 parked records               139,264
+qh_reseq    256 x 2 x 256-bit bitmaps, 64 parked records of 184 bits   142,848
 qh_rel      message tables 256 x 8 x 30, path chains 256 x 8 x 9,      88,064
             timer wheel
 qh_tpt      region cache 64 x 256, TLB 256 x 96                        40,960
 qh_cq       64 CQs of 133 bits and 32 NQs of 294 bits, in flops         17,920
-qh_place    64 receive rings of 128 bits                               8,192
+qh_place    64 receive rings of 170 bits in flops, with four slot      10,880
+            numbers read ahead
 qh_host,    inline buffers, ID tables, counters, responder table       18,432
 qh_resp
-Total                                                                  1,507,840
+Total                                                                  1,514,112
 =========== ========================================================== ===========
 
 Reads and atomics, which are not built, add the arrays below. Flops are counted with the RAMs,
-as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits, which leaves 13,440
-bits (about 1 %) once they are built, so any later array must come out of an existing one.
+as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits, which leaves 7,168
+bits (about 0.5 %) once they are built, so any later array must come out of an existing one.
 
 =========== ========================================================== ===========
 Unit        Added or changed arrays                                    Bits added
@@ -919,4 +936,4 @@ qh_tx       fence buffer, 4 work items of 544 bits in flops            2,176
 Total                                                                  51,072
 =========== ========================================================== ===========
 
-The new total is 1,559,424 bits.
+The new total is 1,565,696 bits.

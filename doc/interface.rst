@@ -128,7 +128,8 @@ context record writebacks            context cache            16 writes
 completion and notification entry     completion queues        16 writes
 writes
 payload writes                       placement                40 writes
-free list reads                      placement                4 reads
+free list reads                      placement                4 reads, counted in
+                                                              the 16 of translation
 interrupt writes                     interrupt writer         4 writes
 ==================================== ======================== ===========
 

@@ -267,9 +267,11 @@
     injected[EV_DROP_FRAMING] += 4;
     rogue_group(1, base, 64, "orphan", -1, 0, 0, 1);
     injected[EV_DROP_FRAMING] += 4;
+    // A send must be one whole packet, so one without last is a field drop
     h = base;
     h.opcode = OP_SEND;
-    rogue_group(1, h, 64, "send");
+    h.flags.last = 0;
+    rogue_group(1, h, 64, "send without last");
     injected[EV_DROP_FIELD] += 4;
     h = base;
     h.dst_node = 12'h777;
@@ -918,11 +920,13 @@
     expected[EV_DROP_FIELD]++;
     env.cycles(400);
 
-    // Opcodes not built, and responses or acknowledgments that break the field rules
+    // Opcodes not built, a send that is not one whole packet, and responses or acknowledgments
+    // that break the field rules
     foreach (unbuilt[i]) begin
       h = base;
       h.opcode = unbuilt[i];
       h.len = unbuilt[i] == OP_SEND ? 13'd64 : 13'd0;
+      if (unbuilt[i] == OP_SEND) h.flags.first = 0;
       send_frame(1, i % 2 ? 3 : 1, h, int'(h.len));
       expected[EV_DROP_FIELD]++;
     end

@@ -33,7 +33,22 @@ module qh_place_chk
     input logic          [   RXBUF_ADDR_W-1:0] fetch_addr,
     input logic                                rd_valid,
     input logic          [     RXBUF_ID_W-1:0] rd_buf,
-    input logic          [   RXBUF_ADDR_W-1:0] rd_addr
+    input logic          [   RXBUF_ADDR_W-1:0] rd_addr,
+    input logic                                ar_valid,
+    input logic                                ar_ready,
+    input logic          [         AXI_AW-1:0] ar_addr,
+    input logic          [       AXI_LENW-1:0] ar_len,
+    input logic          [   CLIENT_TAG_W-1:0] ar_tag,
+    input logic                                r_valid,
+    input logic          [   CLIENT_TAG_W-1:0] r_tag,
+    input logic          [                3:0] reads_busy,
+    input logic                                refuse_push,
+    input logic                                refuse_room,
+    input logic                                alloc_valid,
+    input logic                                alloc_ok,
+    input logic                                alloc_fault,
+    input logic          [               15:0] alloc_free,
+    input logic          [                2:0] scan_ahead
 );
 
   // A header read-back of qh_rx goes out whole in a cycle without a read of our own
@@ -109,6 +124,38 @@ module qh_place_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    b_valid |-> b_tag[7:4] == '0 && trk_busy[b_tag[3:0]]);
 
+  // Free list reads: single beats, each answered once to a read in the table
+  qh_hs_chk #(
+      .WIDTH(AXI_AW + AXI_LENW + CLIENT_TAG_W)
+  ) u_ar (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (ar_valid),
+      .ready  (ar_ready),
+      .payload({ar_addr, ar_len, ar_tag})
+  );
+
+  a_free_read_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ar_valid |-> ar_len == '0 && ar_addr[5:0] == '0 && ar_tag[7:2] == '0);
+
+  a_free_read_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r_valid |-> r_tag[7:2] == '0 && reads_busy[r_tag[1:0]]);
+
+  // Slot rule
+  a_refusal_room :
+  assert property (@(posedge clk) disable iff (!rst_n) refuse_push |-> refuse_room);
+
+  a_slot_is_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid && alloc_ok |-> alloc_free != '0);
+
+  a_ok_or_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !(alloc_ok && alloc_fault));
+
+  a_read_ahead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_ahead <= 3'd4);
+
   a_no_accept_in_reset :
   assert property (@(posedge clk) !rst_n |-> !plc_ready && !aw_valid && !w_valid);
 
@@ -145,5 +192,20 @@ bind qh_place qh_place_chk u_place_chk (
     .fetch_addr    (rxbuf.fetch_addr),
     .rd_valid      (rxbuf.rd_valid),
     .rd_buf        (rxbuf.rd_buf),
-    .rd_addr       (rxbuf.rd_addr)
+    .rd_addr       (rxbuf.rd_addr),
+    .ar_valid      (rd.ar_valid),
+    .ar_ready      (rd.ar_ready),
+    .ar_addr       (rd.ar_addr),
+    .ar_len        (rd.ar_len),
+    .ar_tag        (rd.ar_tag),
+    .r_valid       (rd.r_valid),
+    .r_tag         (rd.r_tag),
+    .reads_busy    (u_ring.read_busy),
+    .refuse_push   (refuse_push),
+    .refuse_room   (refuse_room),
+    .alloc_valid   (cmd_valid && cmd.send),
+    .alloc_ok      (alloc_ok),
+    .alloc_fault   (alloc_fault),
+    .alloc_free    (u_ring.alloc_free),
+    .scan_ahead    (u_ring.ahead[u_ring.scan])
 );

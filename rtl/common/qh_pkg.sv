@@ -33,6 +33,7 @@ package qh_pkg;
   localparam int unsigned N_NQS = 32;
   localparam int unsigned RRING_W = 6;
   localparam int unsigned N_RRINGS = 64;
+  localparam int unsigned RSLOT_W = 16;
   localparam int unsigned N_INLINE = 8;
   localparam int unsigned INLINE_W = 3;
   localparam int unsigned INLINE_BYTES = 64;
@@ -339,7 +340,13 @@ package qh_pkg;
 
   typedef struct packed {
     logic                 phase;
-    logic [78:0]          reserved;
+    logic [30:0]          reserved3;
+    logic [CONN_W-1:0]    src_conn;
+    logic [3:0]           reserved2;
+    logic [NODE_W-1:0]    src_node;
+    logic [9:0]           reserved1;
+    logic [RRING_W-1:0]   ring;
+    // Slot of a received send, in the place of the WQE index
     logic [WQE_IDX_W-1:0] wqe_index;
     logic [31:0]          imm;
     logic [31:0]          length;
@@ -435,6 +442,7 @@ package qh_pkg;
   localparam int unsigned RRING_BASE_LO_OFF = 'h00;
   localparam int unsigned RRING_BASE_HI_OFF = 'h04;
   localparam int unsigned RRING_SIZE_OFF = 'h08;
+  localparam int unsigned RRING_CFG_OFF = 'h08;
   localparam int unsigned RRING_PI_OFF = 'h0C;
   localparam int unsigned RRING_CI_OFF = 'h10;
 
@@ -503,6 +511,8 @@ package qh_pkg;
     EV_CTX_WRITEBACK,
     EV_TLB_MISS,
     EV_CONN_ERROR,
+    EV_RING_FULL,
+    EV_RX_SEND,
     EV_COUNT
   } qh_event_e;
 
@@ -600,11 +610,15 @@ package qh_pkg;
 
   // Completion record parked by qh_reseq until the cumulative point passes it
   typedef struct packed {
-    logic [CQ_W-1:0]   cq;
-    logic [7:0]        opcode;
-    logic [31:0]       imm;
-    logic [31:0]       length;
-    logic [CONN_W-1:0] conn;
+    logic [CQ_W-1:0]    cq;
+    logic [7:0]         opcode;
+    logic [31:0]        imm;
+    logic [31:0]        length;
+    logic [CONN_W-1:0]  conn;
+    logic [RRING_W-1:0] ring;
+    logic [RSLOT_W-1:0] slot;
+    logic [NODE_W-1:0]  src_node;
+    logic [CONN_W-1:0]  src_conn;
   } qh_rcv_record_t;
 
   // Placement command from qh_rx to qh_place
@@ -627,6 +641,9 @@ package qh_pkg;
     logic [PSN_W-1:0]        psn;
     logic                    has_record;
     qh_rcv_record_t          record;
+    // A send takes a slot of its ring before it is placed
+    logic                    send;
+    logic                    at_epsn;
   } qh_place_cmd_t;
 
   // ---------------------------------------------------------------------------

@@ -8,7 +8,10 @@ interface qh_placed_if;
   logic [PSN_W-1:0]     psn;
   logic                 has_record;
   qh_rcv_record_t       record;
+  // A send its ring refused: nothing placed, its mark is cleared and the NAK raised
+  logic                 refuse;
+  qh_nak_e              refuse_reason;
 
-  modport place(output valid, idx, psn, has_record, record, input ready);
-  modport reseq(input valid, idx, psn, has_record, record, output ready);
+  modport place(output valid, idx, psn, has_record, record, refuse, refuse_reason, input ready);
+  modport reseq(input valid, idx, psn, has_record, record, refuse, refuse_reason, output ready);
 endinterface

@@ -12,6 +12,7 @@ interface qh_reseq_if;
   logic                 chk_record;
   logic                 chk_resp_valid;
   qh_chk_result_e       chk_resp_result;
+  logic                 chk_resp_at_epsn;
 
   // Clear the mark of a packet refused after the check (retry later, protection fault)
   logic                 clr_valid;
@@ -47,10 +48,11 @@ interface qh_reseq_if;
              nak_valid, nak_idx, nak_reason, nak_psn, mark_valid, mark_idx, mark_path,
              chk_chain_valid, chk_chain, chk_record, clr_record, busy_nak_valid, busy_nak_conn,
              busy_nak_peer_node, busy_nak_peer_conn, busy_nak_path, busy_nak_psn,
-             input chk_ready, chk_resp_valid, chk_resp_result, busy_nak_room);
+             input chk_ready, chk_resp_valid, chk_resp_result, chk_resp_at_epsn, busy_nak_room);
   modport reseq(input chk_valid, chk_idx, chk_psn, clr_valid, clr_idx, clr_psn, reack_valid, reack_idx,
                 nak_valid, nak_idx, nak_reason, nak_psn, mark_valid, mark_idx, mark_path,
                 chk_chain_valid, chk_chain, chk_record, clr_record, busy_nak_valid, busy_nak_conn,
                 busy_nak_peer_node, busy_nak_peer_conn, busy_nak_path, busy_nak_psn,
-                output chk_ready, chk_resp_valid, chk_resp_result, busy_nak_room);
+                output chk_ready, chk_resp_valid, chk_resp_result, chk_resp_at_epsn,
+                       busy_nak_room);
 endinterface

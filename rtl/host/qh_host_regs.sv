@@ -82,7 +82,6 @@ module qh_host_regs
   localparam int unsigned R_CW = $clog2(R_DEPTH + 1);
   localparam int unsigned INT_BITS = 5;
   localparam int unsigned N_UNITS = 3;
-  localparam int unsigned RRING_FIELDS = 5;
 
   function automatic target_e decode(input logic [AXIL_AW-1:0] addr);
     if (addr inside {REG_VERSION, REG_CTRL, REG_NODE_ID, REG_LINK_MODE, REG_MAX_PAYLOAD,
@@ -152,15 +151,6 @@ module qh_host_regs
   logic [31:0] stage_local;
   logic [31:0] local_data;
   logic [31:0] stage_data;
-
-  // Receive-ring fields written since reset
-  logic [RRING_FIELDS-1:0] ring_written[N_RRINGS];
-  logic [RRING_W-1:0] w_ring;
-  logic [2:0] w_field;
-  logic [RRING_W-1:0] r_ring;
-  logic [2:0] r_field;
-  logic r_ring_written;
-  logic stage_ring_written;
 
   // Registers
   logic [INT_BITS-1:0] int_status;
@@ -245,22 +235,6 @@ module qh_host_regs
   assign regs_cq.rd_valid = rd_issue && r_unit[2];
   assign regs_cq.addr = regs_cq.wr_valid ? aw_addr : ar_addr;
   assign regs_cq.wdata = wdata;
-
-  // The ring registers sit in qh_place's RAM, which has no reset. We keep a written bit per field
-  // and answer 0 for a field not written since reset.
-  assign w_ring = aw_addr[5+:RRING_W];
-  assign w_field = aw_addr[4:2];
-  assign r_ring = ar_addr[5+:RRING_W];
-  assign r_field = ar_addr[4:2];
-  assign r_ring_written = (r_field >= 3'(RRING_FIELDS)) || ring_written[r_ring][r_field];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int unsigned r = 0; r < N_RRINGS; r++) ring_written[r] <= '0;
-    end else if (regs_place.wr_valid && w_field < 3'(RRING_FIELDS)) begin
-      ring_written[w_ring][w_field] <= 1'b1;
-    end
-  end
 
   // Write response
   /* verilator lint_off PINCONNECTEMPTY */
@@ -439,8 +413,7 @@ module qh_host_regs
   always_ff @(posedge clk) begin
     if (rd_issue) begin
       stage_target <= r_target;
-      stage_local <= local_data;
-      stage_ring_written <= r_ring_written;
+      stage_local  <= local_data;
     end
   end
 
@@ -449,7 +422,7 @@ module qh_host_regs
       TARGET_LOCAL: stage_data = stage_local;
       TARGET_STAT: stage_data = stat_data;
       TARGET_CTX: stage_data = regs_ctx.rdata;
-      TARGET_PLACE: stage_data = stage_ring_written ? regs_place.rdata : '0;
+      TARGET_PLACE: stage_data = regs_place.rdata;
       TARGET_CQ: stage_data = regs_cq.rdata;
       default: stage_data = '0;
     endcase

@@ -3,19 +3,21 @@
 // the bytes up with the target address, and the beats collect in a short FIFO. A burst's address
 // is offered only once its first beat is in that FIFO, and the beats behind it follow one a cycle.
 // Bursts of a packet count against a tracker, which reports the packet placed once every B
-// response is back.
+// response is back. A send first takes a slot of its receive ring in a stage ahead of the decode,
+// and one that its ring refuses is freed and reported back to qh_reseq for its NAK.
 module qh_place
   import qh_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    // The receive rings are stored only, so no configuration is read yet
+    // Placement reads no run-time configuration
     /* verilator lint_off UNUSEDSIGNAL */
     input qh_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     qh_place_if.place plc,
     qh_rxbuf_if.place rxbuf,
     qh_axi_wr_if.client wr,
+    qh_axi_rd_if.client rd,
     qh_placed_if.place placed,
     qh_regbus_if.unit regs,
     output qh_events_t ev
@@ -34,7 +36,7 @@ module qh_place
   localparam int unsigned PAGE_BEATS = 64;
   localparam int unsigned W_FIFO_W = AXI_DW + AXI_SW + 1;
   localparam int unsigned AW_FIFO_W = AXI_AW + AXI_LENW + CLIENT_TAG_W;
-  localparam int unsigned RING_FIELDS = 5;
+  localparam int unsigned REFUSE_DEPTH = 4;
 
   typedef enum logic [1:0] {
     T_FREE,
@@ -48,6 +50,12 @@ module qh_place
     logic                 has_record;
     qh_rcv_record_t       record;
   } report_t;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [PSN_W-1:0]     psn;
+    qh_nak_e              reason;
+  } refusal_t;
 
   // One segment ready to stream
   typedef struct packed {
@@ -100,6 +108,31 @@ module qh_place
   logic cmd_take;
   logic cmd_needs_trk;
   logic trk_ok;
+
+  // Slot stage
+  logic acmd_valid;
+  // The send fields are spent in the slot stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  qh_place_cmd_t acmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  qh_place_cmd_t acmd_next;
+  logic alloc_take;
+  logic alloc_fault;
+  logic alloc_ok;
+  logic [AXI_AW-1:0] alloc_addr;
+  logic [RSLOT_W-1:0] alloc_slot;
+  logic [CQ_W-1:0] alloc_cq;
+  logic refuse_push;
+  logic refuse_room;
+  refusal_t refuse_in;
+  logic refuse_valid;
+  logic refuse_load;
+  refusal_t refuse_out;
+  // Watched by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(REFUSE_DEPTH+1)-1:0] refuse_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  qh_events_t ev_next;
 
   // Decoded segment
   logic dec_valid;
@@ -163,13 +196,6 @@ module qh_place
   logic beat_room;
   logic burst_room;
 
-  // Ring registers
-  logic reg_hit;
-  logic [RRING_W-1:0] reg_ring;
-  logic [2:0] reg_field;
-  logic [2:0] reg_field_q;
-  logic reg_hit_q;
-  logic [31:0] ring_rdata[RING_FIELDS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) running <= 1'b0;
@@ -187,12 +213,93 @@ module qh_place
       .in_ready (cmd_ready),
       .in_data  (plc.cmd),
       .out_valid(cmd_valid),
-      .out_ready(cmd_take),
+      .out_ready(alloc_take),
       .out_data (cmd),
       .count    (cmd_count)
   );
 
   assign plc.ready = cmd_ready && rst_n && running;
+
+  // Slot stage: a send takes its slot or is turned into a free
+  qh_place_ring u_ring (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .regs         (regs),
+      .rd           (rd),
+      .alloc_valid  (cmd_valid && cmd.send),
+      .alloc_ring   (cmd.record.ring),
+      .alloc_len    (cmd.len),
+      .alloc_at_epsn(cmd.at_epsn),
+      .alloc_take   (alloc_take),
+      .alloc_fault  (alloc_fault),
+      .alloc_ok     (alloc_ok),
+      .alloc_addr   (alloc_addr),
+      .alloc_slot   (alloc_slot),
+      .alloc_cq     (alloc_cq)
+  );
+
+  assign alloc_take = cmd_valid && (!acmd_valid || cmd_take) && (!cmd.send || refuse_room);
+
+  always_comb begin
+    acmd_next = cmd;
+    if (cmd.send) begin
+      acmd_next.paddr = alloc_addr;
+      acmd_next.record.slot = alloc_slot;
+      acmd_next.record.cq = alloc_cq;
+      acmd_next.last_seg = 1'b1;
+      acmd_next.report = alloc_ok;
+      acmd_next.has_record = alloc_ok;
+      if (!alloc_ok) acmd_next.kind = PLC_FREE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) acmd_valid <= 1'b0;
+    else if (alloc_take) acmd_valid <= 1'b1;
+    else if (cmd_take) acmd_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_take) acmd <= acmd_next;
+  end
+
+  // Refused sends go back to qh_reseq ahead of placed reports
+  assign refuse_push = alloc_take && cmd.send && !alloc_ok;
+  assign refuse_in = '{
+          idx: cmd.idx,
+          psn: cmd.psn,
+          reason: alloc_fault ? NAK_ACCESS : NAK_RETRY_LATER
+      };
+
+  qh_fifo #(
+      .WIDTH($bits(refusal_t)),
+      .DEPTH(REFUSE_DEPTH)
+  ) u_refuse (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (refuse_push),
+      .in_ready (refuse_room),
+      .in_data  (refuse_in),
+      .out_valid(refuse_valid),
+      .out_ready(refuse_load),
+      .out_data (refuse_out),
+      .count    (refuse_count)
+  );
+
+  always_comb begin
+    ev_next = '0;
+    if (alloc_take && cmd.send) begin
+      ev_next[EV_RX_PKT] = alloc_ok;
+      ev_next[EV_RX_SEND] = alloc_ok;
+      ev_next[EV_PROT_FAULT] = alloc_fault;
+      ev_next[EV_RING_FULL] = !alloc_ok && !alloc_fault;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ev <= '0;
+    else ev <= ev_next;
+  end
 
   // Tracker for the command: the open one of its buffer, else a free one
   always_comb begin
@@ -206,11 +313,11 @@ module qh_place
     end
   end
 
-  assign cmd_needs_trk = cmd.kind == PLC_PLACE && !open_valid[cmd.buf_id];
-  assign cmd_trk = open_valid[cmd.buf_id] ? open_trk[cmd.buf_id] : trk_free;
+  assign cmd_needs_trk = acmd.kind == PLC_PLACE && !open_valid[acmd.buf_id];
+  assign cmd_trk = open_valid[acmd.buf_id] ? open_trk[acmd.buf_id] : trk_free;
   assign trk_ok = !cmd_needs_trk || trk_free_found;
   assign dec_take = !st_valid || (st_fire && st_final);
-  assign cmd_take = cmd_valid && trk_ok && (!dec_valid || dec_take);
+  assign cmd_take = acmd_valid && trk_ok && (!dec_valid || dec_take);
 
   // Decode
   always_comb begin
@@ -219,25 +326,25 @@ module qh_place
     logic [PLEN_W+LANE_W:0] span;
     logic [LANE_W-1:0] end_lane;
 
-    a0 = cmd.paddr[LANE_W-1:0];
-    b0 = cmd.src_offset[3:0];
-    span = (PLEN_W + LANE_W + 1)'(a0) + (PLEN_W + LANE_W + 1)'(cmd.len) + (PLEN_W + LANE_W + 1)'(63);
-    end_lane = a0 + LANE_W'(cmd.len) - 1'b1;
+    a0 = acmd.paddr[LANE_W-1:0];
+    b0 = acmd.src_offset[3:0];
+    span = (PLEN_W + LANE_W + 1)'(a0) + (PLEN_W + LANE_W + 1)'(acmd.len) + (PLEN_W + LANE_W + 1)'(63);
+    end_lane = a0 + LANE_W'(acmd.len) - 1'b1;
 
     dec_next = '0;
-    dec_next.empty = cmd.kind != PLC_PLACE || cmd.len == '0;
-    dec_next.free = cmd.kind != PLC_PLACE || cmd.last_seg;
-    dec_next.close = cmd.kind == PLC_PLACE && cmd.last_seg;
-    dec_next.buf_id = cmd.buf_id;
-    dec_next.frame_flits = cmd.frame_flits;
-    dec_next.flit = cmd.frame_start + RXBUF_ADDR_W'(HDR_FLITS) + RXBUF_ADDR_W'(cmd.src_offset >> 4);
+    dec_next.empty = acmd.kind != PLC_PLACE || acmd.len == '0;
+    dec_next.free = acmd.kind != PLC_PLACE || acmd.last_seg;
+    dec_next.close = acmd.kind == PLC_PLACE && acmd.last_seg;
+    dec_next.buf_id = acmd.buf_id;
+    dec_next.frame_flits = acmd.frame_flits;
+    dec_next.flit = acmd.frame_start + RXBUF_ADDR_W'(HDR_FLITS) + RXBUF_ADDR_W'(acmd.src_offset >> 4);
     dec_next.shift = LANE_W'(b0) - a0;
     dec_next.lead = {2'b0, b0} >= a0;
     dec_next.beats = BEATS_W'(span >> LANE_W);
     dec_next.steps = dec_next.empty ? BEATS_W'(1) : dec_next.beats + BEATS_W'(dec_next.lead);
     dec_next.first_lane = a0;
     dec_next.last_lane = end_lane;
-    dec_next.beat_addr = cmd.paddr[AXI_AW-1:LANE_W];
+    dec_next.beat_addr = acmd.paddr[AXI_AW-1:LANE_W];
     dec_next.trk = cmd_trk;
   end
 
@@ -255,9 +362,9 @@ module qh_place
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < N_RXBUF; i++) open_valid[i] <= 1'b0;
-    end else if (cmd_take && cmd.kind == PLC_PLACE) begin
-      open_valid[cmd.buf_id] <= !cmd.last_seg;
-      open_trk[cmd.buf_id]   <= cmd_trk;
+    end else if (cmd_take && acmd.kind == PLC_PLACE) begin
+      open_valid[acmd.buf_id] <= !acmd.last_seg;
+      open_trk[acmd.buf_id]   <= cmd_trk;
     end
   end
 
@@ -419,7 +526,8 @@ module qh_place
     for (int t = 0; t < TRACKERS; t++) trk_busy[t] = trk_count[t] != '0;
   end
 
-  assign report_load = report_found && (!placed.valid || placed.ready);
+  assign refuse_load = refuse_valid && (!placed.valid || placed.ready);
+  assign report_load = report_found && !refuse_valid && (!placed.valid || placed.ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -444,67 +552,39 @@ module qh_place
   end
 
   always_ff @(posedge clk) begin
-    if (cmd_take && cmd.kind == PLC_PLACE && cmd.last_seg) begin
-      trk_report[cmd_trk] <= cmd.report;
-      trk_info[cmd_trk].idx <= cmd.idx;
-      trk_info[cmd_trk].psn <= cmd.psn;
-      trk_info[cmd_trk].has_record <= cmd.has_record;
-      trk_info[cmd_trk].record <= cmd.record;
+    if (cmd_take && acmd.kind == PLC_PLACE && acmd.last_seg) begin
+      trk_report[cmd_trk] <= acmd.report;
+      trk_info[cmd_trk].idx <= acmd.idx;
+      trk_info[cmd_trk].psn <= acmd.psn;
+      trk_info[cmd_trk].has_record <= acmd.has_record;
+      trk_info[cmd_trk].record <= acmd.record;
     end
   end
 
   // Placed reports
   always_ff @(posedge clk) begin
     if (!rst_n) placed.valid <= 1'b0;
-    else if (report_load) placed.valid <= 1'b1;
+    else if (report_load || refuse_load) placed.valid <= 1'b1;
     else if (placed.ready) placed.valid <= 1'b0;
   end
 
   always_ff @(posedge clk) begin
-    if (report_load) begin
+    if (refuse_load) begin
+      placed.idx <= refuse_out.idx;
+      placed.psn <= refuse_out.psn;
+      placed.has_record <= 1'b1;
+      placed.record <= '0;
+      placed.refuse <= 1'b1;
+      placed.refuse_reason <= refuse_out.reason;
+    end else if (report_load) begin
       placed.idx <= trk_info[report_trk].idx;
       placed.psn <= trk_info[report_trk].psn;
       placed.has_record <= trk_info[report_trk].has_record;
       placed.record <= trk_info[report_trk].record;
+      placed.refuse <= 1'b0;
+      placed.refuse_reason <= NAK_NONE;
     end
   end
 
-  // Receive-ring registers, one RAM per field
-  assign reg_hit   = regs.addr[AXIL_AW-1:11] == REG_RRING_BASE[AXIL_AW-1:11];
-  assign reg_ring  = regs.addr[10:5];
-  assign reg_field = regs.addr[4:2];
-
-  for (genvar f = 0; f < RING_FIELDS; f++) begin : g_ring
-    qh_ram_1p #(
-        .WIDTH(32),
-        .DEPTH(N_RRINGS)
-    ) u_field (
-        .clk  (clk),
-        .en   (reg_hit && (regs.rd_valid || (regs.wr_valid && reg_field == 3'(f)))),
-        .we   (regs.wr_valid),
-        .addr (reg_ring),
-        .wdata(regs.wdata),
-        .rdata(ring_rdata[f])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reg_hit_q <= 1'b0;
-    end else begin
-      reg_hit_q <= reg_hit && regs.rd_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (regs.rd_valid) reg_field_q <= reg_field;
-  end
-
-  always_comb begin
-    regs.rdata = '0;
-    if (reg_hit_q && reg_field_q < 3'(RING_FIELDS)) regs.rdata = ring_rdata[reg_field_q];
-  end
-
-  assign ev = '0;
 
 endmodule

@@ -348,6 +348,8 @@ module qh_reseq
   logic [N_PATHS-1:0]   s1_sent_marks;
   logic                 s1_has_record;
   qh_rcv_record_t       s1_record;
+  logic                 s1_refuse;
+  qh_nak_e              s1_refuse_reason;
   /* verilator lint_off UNUSEDSIGNAL */
   fill_entry_t          s1_fill;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -383,6 +385,8 @@ module qh_reseq
     s1_reason <= NAK_NONE;
     s1_path <= '0;
     s1_has_record <= placed.has_record;
+    s1_refuse <= placed.refuse;
+    s1_refuse_reason <= placed.refuse_reason;
     s1_sent_nak <= acksent_q.nak;
     s1_sent_marks <= acksent_q.marks;
     s1_sent_conn <= acksent_q.conn;
@@ -471,9 +475,17 @@ module qh_reseq
           s1_win_new.received[s1_psn[WINDOW_W-1:0]] = 1'b0;
       end
 
+      // A send refused by its ring is unmarked and NAKed, as a clear and a NAK would do
       STEP_PLACED: begin
-        if (!s1_offset[PSN_W-1] && s1_offset < PSN_W'(WINDOW))
-          s1_win_new.placed[s1_psn[WINDOW_W-1:0]] = 1'b1;
+        if (!s1_offset[PSN_W-1] && s1_offset < PSN_W'(WINDOW)) begin
+          if (s1_refuse) s1_win_new.received[s1_psn[WINDOW_W-1:0]] = 1'b0;
+          else s1_win_new.placed[s1_psn[WINDOW_W-1:0]] = 1'b1;
+        end
+        if (s1_refuse && !s1_state.nak) begin
+          s1_state_new.nak = 1'b1;
+          s1_state_new.nak_reason = s1_refuse_reason;
+          s1_state_new.nak_psn = s1_psn;
+        end
       end
 
       STEP_NAK: begin
@@ -519,6 +531,8 @@ module qh_reseq
   logic              s2_sent_match;
   logic [PATH_W-1:0] s2_path;
   logic              s2_has_record;
+  logic              s2_refuse;
+  logic              s2_at_epsn;
   qh_rcv_record_t    s2_record;
   logic [8:0]        s2_span;
   logic [WINDOW-1:0] s2_pass_mask;
@@ -544,6 +558,8 @@ module qh_reseq
     s2_sent_match <= s1_sent_match;
     s2_path <= s1_path;
     s2_has_record <= s1_has_record;
+    s2_refuse <= s1_refuse;
+    s2_at_epsn <= (s1_offset == '0);
     s2_record <= s1_record;
   end
 
@@ -605,6 +621,7 @@ module qh_reseq
   // Check answers, in request order
   logic           chk_resp_valid_q;
   qh_chk_result_e chk_resp_result_q;
+  logic           chk_resp_at_epsn_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -616,10 +633,12 @@ module qh_reseq
 
   always_ff @(posedge clk) begin
     chk_resp_result_q <= s2_result;
+    chk_resp_at_epsn_q <= s2_at_epsn;
   end
 
   assign chk.chk_resp_valid = chk_resp_valid_q;
   assign chk.chk_resp_result = chk_resp_result_q;
+  assign chk.chk_resp_at_epsn = chk_resp_at_epsn_q;
 
   // Pin of each placed packet goes back once it is counted
   logic pin_valid_q;
@@ -683,6 +702,7 @@ module qh_reseq
           if (s2_unacked >= cfg.ack_count) raise = 1'b1;
           else arm = 1'b1;
         end
+        if (s2_nak_set) raise = 1'b1;
       end
       STEP_REACK, STEP_NAK: raise = 1'b1;
       STEP_CHECK: raise = s2_nak_set;
@@ -935,6 +955,7 @@ module qh_reseq
   logic                 cand_found;
   logic [POOL_W-1:0]    cand_pick;
   logic                 cqe_push;
+  logic                 s2_parks;
   qh_cqe_t              cqe_in;
   logic                 cqe_room;
   qh_cqe_t              cqe_out_entry;
@@ -955,11 +976,13 @@ module qh_reseq
     for (int i = 0; i < POOL; i++) conn_match[i] = pool_valid[i] && pool[i].conn == s2_state.conn;
   end
 
+  assign s2_parks = s2_has_record && !s2_refuse;
+
   // An advance releases records of its connection; it is queued only when some may exist
   assign adv_push = (s2_op == STEP_PLACED) && (s2_span != '0) &&
-      ((conn_match != '0) || s2_has_record);
+      ((conn_match != '0) || s2_parks);
   assign adv_in = '{conn: s2_state.conn, from: s2_state.epsn, span: s2_span};
-  assign park_drop = (s2_op == STEP_PLACED) && s2_has_record && !pool_free_found;
+  assign park_drop = (s2_op == STEP_PLACED) && s2_parks && !pool_free_found;
 
   qh_fifo #(
       .WIDTH($bits(advance_t)),
@@ -1004,6 +1027,10 @@ module qh_reseq
     cqe_in.status = CQE_OK;
     cqe_in.length = pool[cand_pick].record.length;
     cqe_in.imm = pool[cand_pick].record.imm;
+    cqe_in.wqe_index = pool[cand_pick].record.slot;
+    cqe_in.ring = pool[cand_pick].record.ring;
+    cqe_in.src_node = pool[cand_pick].record.src_node;
+    cqe_in.src_conn = pool[cand_pick].record.src_conn;
   end
 
   // Records parked plus record packets marked but not yet placed or cleared
@@ -1014,7 +1041,8 @@ module qh_reseq
       pool_held <= '0;
     end else begin
       pool_held <= pool_held + HELD_W'(s2_reserve) -
-          HELD_W'((s2_op == STEP_CLEAR) && s2_needs_record) - HELD_W'(cqe_push);
+          HELD_W'((s2_op == STEP_CLEAR) && s2_needs_record) -
+          HELD_W'((s2_op == STEP_PLACED) && s2_has_record && s2_refuse) - HELD_W'(cqe_push);
     end
   end
 
@@ -1023,12 +1051,12 @@ module qh_reseq
       pool_valid <= '0;
     end else begin
       if (cqe_push) pool_valid[cand_pick] <= 1'b0;
-      if ((s2_op == STEP_PLACED) && s2_has_record && pool_free_found) pool_valid[pool_free] <= 1'b1;
+      if ((s2_op == STEP_PLACED) && s2_parks && pool_free_found) pool_valid[pool_free] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((s2_op == STEP_PLACED) && s2_has_record && pool_free_found) begin
+    if ((s2_op == STEP_PLACED) && s2_parks && pool_free_found) begin
       pool[pool_free].conn <= s2_state.conn;
       pool[pool_free].psn <= s2_psn;
       pool[pool_free].record <= s2_record;

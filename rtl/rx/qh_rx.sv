@@ -208,11 +208,13 @@ module qh_rx
       qh_hdr_t h;
       /* verilator lint_on UNUSEDSIGNAL */
       logic is_write;
+      logic is_send;
       logic on_vc;
       h = hdr_in[l];
       is_write = (h.opcode == OP_WRITE) || (h.opcode == OP_WRITE_NOTIFY);
+      is_send = (h.opcode == OP_SEND) && h.flags.first && h.flags.last;
       hdr_is_ack[l] = (h.opcode == OP_ACK);
-      on_vc = (is_write && (hdr_in_vc[l] == 1'(VC_REQ))) ||
+      on_vc = ((is_write || is_send) && (hdr_in_vc[l] == 1'(VC_REQ))) ||
           (hdr_is_ack[l] && (hdr_in_vc[l] == 1'(VC_RSP)));
       hdr_field_ok[l] = on_vc && ((PLEN_W + 1)'(h.len) <= max_len) &&
           (!hdr_is_ack[l] || (h.len == '0));
@@ -264,6 +266,8 @@ module qh_rx
   logic [N_SLOTS-1:0][CTX_IDX_W-1:0] slot_idx;
   logic [N_SLOTS-1:0][PD_W-1:0] slot_pd;
   logic [N_SLOTS-1:0][CQ_W-1:0] slot_rcq;
+  logic [N_SLOTS-1:0][RRING_W-1:0] slot_rring;
+  logic [N_SLOTS-1:0] slot_at_epsn;
   logic [N_SLOTS-1:0] slot_source_ok;
 
   logic [N_SLOTS-1:0] tpt_req;
@@ -389,7 +393,7 @@ module qh_rx
         logic [SLOT_W-1:0] s;
         s = SLOT_W'(lk.resp_tag);
         lk_wait[s] <= 1'b0;
-        if ((lk.resp_status == CTX_HIT) && !slot_is_ack[s] &&
+        if ((lk.resp_status == CTX_HIT) && !slot_is_ack[s] && (slot_pkt[s].opcode != OP_SEND) &&
             (lk.resp_ro.peer_node == slot_pkt[s].src_node) &&
             (lk.resp_ro.peer_conn == slot_pkt[s].src_conn)) begin
           tpt_req[s]  <= 1'b1;
@@ -482,6 +486,7 @@ module qh_rx
       slot_idx[s] <= lk.resp_idx;
       slot_pd[s] <= lk.resp_ro.pd;
       slot_rcq[s] <= lk.resp_ro.rcq;
+      slot_rring[s] <= lk.resp_ro.rring;
       slot_source_ok[s] <= (lk.resp_ro.peer_node == slot_pkt[s].src_node) &&
           (lk.resp_ro.peer_conn == slot_pkt[s].src_conn);
     end
@@ -507,7 +512,10 @@ module qh_rx
       end
     end
 
-    if (chk.chk_resp_valid) slot_result[chk_done_slot] <= chk.chk_resp_result;
+    if (chk.chk_resp_valid) begin
+      slot_result[chk_done_slot]  <= chk.chk_resp_result;
+      slot_at_epsn[chk_done_slot] <= chk.chk_resp_at_epsn;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -542,6 +550,8 @@ module qh_rx
       view[s].waiting = lk_req[s] || lk_wait[s] || tpt_req[s] || tpt_wait[s];
       view[s].idx = slot_idx[s];
       view[s].rcq = slot_rcq[s];
+      view[s].rring = slot_rring[s];
+      view[s].at_epsn = slot_at_epsn[s];
       view[s].fault = slot_fault[s];
       view[s].second = slot_second[s];
       view[s].seg_paddr = seg_paddr[s];

@@ -150,12 +150,14 @@ module qh_rx_dispatch
   cause_e cause;
   logic pinned;
   logic needs_record;
+  logic is_send;
   qh_ack_aux_t aux;
 
   assign sv = view[act_slot];
   assign pkt = sv.pkt;
   assign aux = qh_ack_aux_t'(pkt.aux);
-  assign needs_record = pkt.last && (pkt.opcode == OP_WRITE_NOTIFY);
+  assign is_send = (pkt.opcode == OP_SEND);
+  assign needs_record = is_send || (pkt.last && (pkt.opcode == OP_WRITE_NOTIFY));
   assign cause = sv.cause;
   assign pinned = sv.pinned;
 
@@ -242,10 +244,11 @@ module qh_rx_dispatch
             act_pop = 1'b1;
             act_ev[EV_PROT_FAULT] = 1'b1;
           end else begin
+            // A send is counted by qh_place once it has a slot
             do_place = 1'b1;
             act_to_second = sv.second;
             act_pop = !sv.second;
-            act_ev[EV_RX_PKT] = !sv.second;
+            act_ev[EV_RX_PKT] = !sv.second && !is_send;
           end
         end
         PH_SECOND: begin
@@ -279,12 +282,20 @@ module qh_rx_dispatch
       plc_cmd.report = plc_cmd.last_seg;
       plc_cmd.idx = sv.idx;
       plc_cmd.psn = pkt.psn;
-      plc_cmd.has_record = plc_cmd.last_seg && pkt.last && (pkt.opcode == OP_WRITE_NOTIFY);
+      plc_cmd.has_record = plc_cmd.last_seg && needs_record;
       plc_cmd.record.cq = sv.rcq;
-      plc_cmd.record.opcode = CQE_OP_RECV_NOTIFY;
+      plc_cmd.record.opcode = is_send ? CQE_OP_RECV_SEND : CQE_OP_RECV_NOTIFY;
       plc_cmd.record.imm = pkt.aux;
       plc_cmd.record.length = 32'(pkt.len);
       plc_cmd.record.conn = pkt.dst_conn;
+      if (is_send) begin
+        plc_cmd.len = pkt.len;
+        plc_cmd.record.ring = sv.rring;
+        plc_cmd.record.src_node = pkt.src_node;
+        plc_cmd.record.src_conn = pkt.src_conn;
+      end
+      plc_cmd.send = is_send;
+      plc_cmd.at_epsn = sv.at_epsn;
     end else begin
       plc_cmd.kind = PLC_FREE;
     end

@@ -54,6 +54,8 @@ package qh_rx_pkg;
     logic                        waiting;
     logic [CTX_IDX_W-1:0]        idx;
     logic [CQ_W-1:0]             rcq;
+    logic [RRING_W-1:0]          rring;
+    logic                        at_epsn;
     logic                        fault;
     logic                        second;
     logic [SEGS-1:0][AXI_AW-1:0] seg_paddr;

@@ -112,6 +112,8 @@ module qh_rnic
   qh_axi_rd_if rd_sq ();
   qh_axi_rd_if rd_tx ();
   qh_axi_rd_if rd_tpt ();
+  qh_axi_rd_if rd_tpt_walk ();
+  qh_axi_rd_if rd_place ();
   qh_axi_wr_if wr_ctx ();
   qh_axi_wr_if wr_place ();
   qh_axi_wr_if wr_cq ();
@@ -324,8 +326,17 @@ module qh_rnic
       .flush (tpt_flush),
       .tx_req(tpt_tx),
       .rx_req(tpt_rx),
-      .rd    (rd_tpt),
+      .rd    (rd_tpt_walk),
       .ev    (ev_tpt)
+  );
+
+  // Free list reads of the receive rings share the translation read port
+  qh_place_rd_share u_rd_share (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .tpt  (rd_tpt_walk),
+      .place(rd_place),
+      .host (rd_tpt)
   );
 
   qh_place u_place (
@@ -335,6 +346,7 @@ module qh_rnic
       .plc   (plc),
       .rxbuf (rxbuf),
       .wr    (wr_place),
+      .rd    (rd_place),
       .placed(placed),
       .regs  (regs_place),
       .ev    (ev_place)

@@ -41,6 +41,7 @@ package qh_tx_pkg;
   typedef struct packed {
     logic                 retrans;
     logic                 notify;
+    logic                 send;
     logic                 first;
     logic                 last;
     logic [PSN_W-1:0]     psn;

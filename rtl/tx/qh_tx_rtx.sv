@@ -122,13 +122,15 @@ module qh_tx_rtx
   assign offset = (MSG_LEN_W + 1)'(index) << payload_log2;
   assign payload = (MSG_LEN_W + 1)'(1) << payload_log2;
   assign remaining = (MSG_LEN_W + 1)'(wqe_length) - offset;
-  assign rebuild_ok = ((wqe_opcode == WQE_WRITE) || (wqe_opcode == WQE_WRITE_NOTIFY)) &&
+  assign rebuild_ok = ((wqe_opcode == WQE_WRITE) || (wqe_opcode == WQE_WRITE_NOTIFY) ||
+                       (wqe_opcode == WQE_SEND)) &&
       ((offset < (MSG_LEN_W + 1)'(wqe_length)) || (index == '0));
 
   always_comb begin
     rebuilt = '0;
     rebuilt.retrans = 1'b1;
     rebuilt.notify = (wqe_opcode == WQE_WRITE_NOTIFY);
+    rebuilt.send = (wqe_opcode == WQE_SEND);
     rebuilt.first = (index == '0);
     rebuilt.last = (remaining <= payload);
     rebuilt.psn = psn;

@@ -162,6 +162,7 @@ module qh_tx_seg
   logic [3:0] item_log2;
   logic [MSG_LEN_W:0] item_npkts;
   logic item_op_ok;
+  logic item_send;
   logic item_invalid;
   logic [WQE_IDX_W-1:0] data_slot;
   logic [31:0] sq_mask;
@@ -186,9 +187,12 @@ module qh_tx_seg
   assign item_npkts = (work_item.wqe.length == '0) ? (MSG_LEN_W + 1)'(1) :
       (MSG_LEN_W + 1)'((work_item.wqe.length - 1'b1) >> item_log2) + 1'b1;
   assign item_op_ok = (work_item.wqe.opcode == WQE_WRITE) ||
-      (work_item.wqe.opcode == WQE_WRITE_NOTIFY);
+      (work_item.wqe.opcode == WQE_WRITE_NOTIFY) || (work_item.wqe.opcode == WQE_SEND);
+  assign item_send = (work_item.wqe.opcode == WQE_SEND);
   assign item_invalid = !item_op_ok || (item_npkts > (MSG_LEN_W + 1)'(16'hFFFF)) ||
-      (work_item.wqe.loffset[63:ROFF_W] != '0) || (work_item.wqe.roffset[63:ROFF_W] != '0) ||
+      (item_send && (item_npkts > (MSG_LEN_W + 1)'(1))) ||
+      (work_item.wqe.loffset[63:ROFF_W] != '0) ||
+      (!item_send && (work_item.wqe.roffset[63:ROFF_W] != '0)) ||
       (work_item.wqe.inline_data && (work_item.wqe.length > MSG_LEN_W'(INLINE_BYTES)));
   assign sq_mask = (32'd1 << work_item.ro.sq_log2) - 1'b1;
   assign data_slot = WQE_IDX_W'((32'(work_item.wqe_index) + 1) & sq_mask);
@@ -283,6 +287,7 @@ module qh_tx_seg
     adm_next.left = next_left[walk_entry];
     adm_next.offset = next_off[walk_entry];
     adm_next.pkt.notify = (msg[walk_entry].opcode == WQE_WRITE_NOTIFY);
+    adm_next.pkt.send = (msg[walk_entry].opcode == WQE_SEND);
     adm_next.pkt.first = (next_psn[walk_entry] == first_psn[walk_entry]);
     adm_next.pkt.last = (next_left[walk_entry] == 16'd1);
     adm_next.pkt.psn = next_psn[walk_entry];

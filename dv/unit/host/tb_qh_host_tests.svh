@@ -130,10 +130,10 @@
     $display("forwarded registers");
     write_reg(REG_CTX_CMD, 32'h8000_0042);
     expect_reg(REG_CTX_CMD_STATUS, {16'hC7C7, REG_CTX_CMD_STATUS});
-    expect_reg(REG_RRING_BASE + 16'h7F0, 32'h0);
+    expect_reg(REG_RRING_BASE + 16'h7F0, {16'hA9A9, REG_RRING_BASE + 16'h7F0});
     write_reg(REG_RRING_BASE + 16'h10, 32'h0000_1234);
     expect_reg(REG_RRING_BASE + 16'h10, {16'hA9A9, REG_RRING_BASE + 16'h10});
-    expect_reg(REG_RRING_BASE + 16'h30, 32'h0);
+    expect_reg(REG_RRING_BASE + 16'h30, {16'hA9A9, REG_RRING_BASE + 16'h30});
     expect_reg(REG_RRING_BASE + 16'h14, {16'hA9A9, REG_RRING_BASE + 16'h14});
     expect_reg(REG_NQ_BASE + 16'h4, 32'h0);
     check(ctx_wr_addr.size() == 1 && ctx_wr_addr[0] == REG_CTX_CMD &&
@@ -452,7 +452,8 @@
     lite_read(REG_WINDOW, value, resp);
     check(value == 32'd256 && resp == 2'b00, "first read after reset");
     check(u_host.drain_q, "still draining");
-    expect_reg(REG_RRING_BASE + 16'hA8, 32'h0);
+    // The ring registers are reset in qh_place, which this testbench models without state
+    expect_reg(REG_RRING_BASE + 16'hA8, {16'hA9A9, REG_RRING_BASE + 16'hA8});
     expect_reg(nq_reg(30, NQ_THRESH_OFF), 32'd1);
     expect_reg(cq_reg(40, CQ_CTRL_OFF), 32'h0);
     set_traffic(1);

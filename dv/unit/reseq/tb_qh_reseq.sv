@@ -1478,6 +1478,8 @@ module tb_qh_reseq;
     cfg.ack_timer = 16'd1500;
     chk.chk_valid = 1'b0;
     placed.valid = 1'b0;
+    placed.refuse = 1'b0;
+    placed.refuse_reason = NAK_NONE;
     ackreq.ready = 1'b1;
     cqe.ready = 1'b1;
     clear_pulses();

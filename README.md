@@ -56,6 +56,11 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - Congestion window cuts on marked acknowledgments and growth per window acknowledged, and
   connections held at the scheduler while their window is full, their message table is deep or
   they are paced.
+- Sends into 64 receive rings from any number of senders. A send takes the next slot of its
+  ring from a free list that software refills in any order, and the block reads four slot numbers
+  of each ring ahead. The last free slot is kept for the send at its connection's cumulative
+  point, a full ring answers retry later, and the receive completion names the ring, slot and
+  source in PSN order per connection.
 - 32 notification queues shared by armed CQs, with interrupts coalesced per queue by count and by
   timer. Each notification entry and interrupt write waits for the B responses of what it reports.
 - Statistics counters that add up events of one kind from several units and several links in the
@@ -138,7 +143,7 @@ Targets and timing:
   of a tile (the 4,096 x 11 tail table of qh_sq takes 262,144 bits for 45,056 bits of data).
   qh_rel alone holds 279,040 bits of RAM against its 88,064-bit budget (state, message table,
   first PSNs, path chains and the timer wheel). Three flop arrays over 4,096 bits sit outside the
-  RAM wrappers (qh_sq 256 x 64, qh_reseq 64 x 134, qh_place 8 x 577).
+  RAM wrappers (qh_sq 256 x 64, qh_reseq 64 x 184, qh_place 8 x 577).
 - `make synth` has not finished a whole-design run, so cells and timing at 2.5 ns are not
   measured and no path has been pipelined from a timing report. The flow uses ABC's area script,
   because the speed script ran for over 90 minutes on qh_ctx alone.
@@ -177,8 +182,8 @@ Other weaknesses:
 - The AXI host memory model of the top-level testbench and the one of the qh_host unit testbench
   are two copies of one idea and could be one model.
 
-Not built yet: reads, atomics and the responder, sends and receive rings, inline sends, and the
-`coverage`, `formal` and `pnr` targets.
+Not built yet: reads, atomics and the responder, inline sends, and the `coverage`, `formal` and
+`pnr` targets.
 
 Mutants:
 
