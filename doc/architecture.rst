@@ -349,6 +349,11 @@ sequence check answer                                     a
 first placement command after a check                     a + 3
 ========================================================= =====================================
 
+A send gets no translation. Its sequence check answers, besides the result, whether its PSN
+equalled ``epsn``, and the send then goes to ``qh_place`` as one command carrying that flag, the
+ring named by the context's ``rring`` and its completion record. Every send is a record packet at
+the sequence check. Its RX_PKT is counted by ``qh_place`` once it has a slot.
+
 Reads and atomics (not built) add these cases to dispatch. The capture stage keeps the first two
 payload flits of a read or atomic request as its operands, and a waiting frame reads back four
 flits instead of two. A request that passes its sequence check gets a check-only translation
@@ -456,12 +461,17 @@ acknowledgment in flight already reports is kept in a separate register until th
 applied, because clearing the reported bit would otherwise clear it too. Busy NAKs from ``qh_rx`` wait in their
 own 4-entry queue and take turns with the built acknowledgments.
 
+A send refused by its ring comes back from ``qh_place`` as a placed report with its refuse bit set.
+That report clears the received bit instead of setting the placed bit, gives back the record it
+reserved, raises the NAK it carries unless one already waits, and releases the short pin like any
+placed report.
+
 Reads and atomics (not built) add a second window per entry, for the response sequence:
 ``resp_epsn`` and received and placed bitmaps of 32 PSNs, in a 256 x 88 RAM beside the request
 window. A check, a clear or a placed report names its sequence, and both windows go through the
 same stages, so the cycle-level behaviour and the hold on an entry in the apply stage carry over.
-The response advance is a find-first-zero over 32 bits. The check answer also says whether the PSN
-equalled ``epsn``, for the responder's last entry. Records are tagged with their sequence.
+The response advance is a find-first-zero over 32 bits. The check answer's flag of whether the PSN
+equalled ``epsn``, built for sends, also serves the responder's last entry. Records are tagged with their sequence.
 Records of the response sequence go to ``qh_rel`` and start records go to ``qh_resp``, both
 through the existing release, and a start record is released when its PSN equals ``epsn`` (or
 lies before it), not only when the point has passed it. A start record with ``hold`` whose PSN
