@@ -152,6 +152,12 @@ be named.
    * - throughput_striped
      - The throughput measurement with ``LINK_MODE`` set to one path of four links (0x12) and 16
        connections pinned to it. The figure is printed, and only the placed bytes are checked.
+   * - four_node
+     - Four instances (``+nodes=4``) joined by the fabric, which routes every frame by its
+       ``dst_node`` with each link's own credit. Sixteen connections cover every pair of
+       instances, and each side of each writes five random messages, a fifth with notification.
+       Every ordered pair must have placed payload, and the statistics of all four instances are
+       compared with the fabric.
 resent-to-lost ratio never comes from the design. A NAK for loss that names a packet which the
 fabric did not lose and no retry-later NAK named can only come from a frame the receiver dropped
 as busy, so the count of such NAKs must not exceed DROP_BUSY of both nodes.

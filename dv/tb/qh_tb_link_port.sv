@@ -33,7 +33,7 @@ module qh_tb_link_port
 
   initial begin
     make_globals();
-    group = group_of(NODE);
+    if (NODE < active_nodes()) group = group_of(NODE);
     tx_ready = 0;
     rx_valid = 0;
     rx_data = '0;
@@ -44,25 +44,27 @@ module qh_tb_link_port
   end
 
   always @(posedge clk) begin
-    group.cap_valid[LINK] = tx_valid && tx_ready;
-    group.cap[LINK].data = tx_data;
-    group.cap[LINK].sop = tx_sop;
-    group.cap[LINK].eop = tx_eop;
-    group.cap[LINK].vc = tx_vc;
-    group.cap[LINK].ctrl = tx_ctrl;
-    if (LINK == 0) group.rst_n = dut_rst_n;
+    if (group != null) begin
+      group.cap_valid[LINK] = tx_valid && tx_ready;
+      group.cap[LINK].data = tx_data;
+      group.cap[LINK].sop = tx_sop;
+      group.cap[LINK].eop = tx_eop;
+      group.cap[LINK].vc = tx_vc;
+      group.cap[LINK].ctrl = tx_ctrl;
+      if (LINK == 0) group.rst_n = dut_rst_n;
 
-    rx_valid <= group.out_valid[LINK];
-    rx_data <= group.out[LINK].data;
-    rx_sop <= group.out[LINK].sop;
-    rx_eop <= group.out[LINK].eop;
-    rx_vc <= group.out[LINK].vc;
-    rx_ctrl <= group.out[LINK].ctrl;
-    tx_ready <= !($urandom_range(99, 0) < knobs.tx_stall_pct);
+      rx_valid <= group.out_valid[LINK];
+      rx_data <= group.out[LINK].data;
+      rx_sop <= group.out[LINK].sop;
+      rx_eop <= group.out[LINK].eop;
+      rx_vc <= group.out[LINK].vc;
+      rx_ctrl <= group.out[LINK].ctrl;
+      tx_ready <= !($urandom_range(99, 0) < knobs.tx_stall_pct);
+    end
   end
 
   if (LINK == 0) begin : g_step
-    always @(negedge clk) group.step();
+    always @(negedge clk) if (group != null) group.step();
   end
 
 endmodule

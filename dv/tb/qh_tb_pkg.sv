@@ -621,6 +621,13 @@ package qh_tb_pkg;
     return 'h101 * (node + 1);
   endfunction
 
+  // Instances that take part in the test, from +nodes
+  function automatic int active_nodes();
+    int count;
+    if (!$value$plusargs("nodes=%d", count)) count = 2;
+    return count;
+  endfunction
+
   function automatic void register_node(int node, virtual qh_tb_axil_if vif);
     qh_node_state n;
     make_globals();
@@ -632,7 +639,7 @@ package qh_tb_pkg;
     n.int_addr = INT_ADDR;
     n.max_payload_log2 = 12;
     model.nodes[node] = n;
-    if (node + 1 > num_nodes) num_nodes = node + 1;
+    if (node + 1 > num_nodes && node < active_nodes()) num_nodes = node + 1;
   endfunction
 
   function automatic void register_ctl(virtual qh_tb_ctl_if vif);

@@ -4,10 +4,12 @@ module qh_tb_top
   import qh_model_pkg::*;
   import qh_tb_pkg::*;
 #(
-    parameter int NODES = 2
+    parameter int NODES = MAX_NODES
 );
 
   logic clk;
+  logic [NODES-1:0] node_clk;
+  int active;
   qh_tb_ctl_if ctl (.clk(clk));
 
   initial begin
@@ -30,11 +32,16 @@ module qh_tb_top
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 6000000;
   end
 
+  // Instances beyond +nodes (2 unless given) get no clock, so that they cost no simulation time
+  initial active = active_nodes();
+
   for (genvar n = 0; n < NODES; n++) begin : g_node
+    assign node_clk[n] = clk & (n < active);
+
     qh_tb_node #(
         .NODE(n)
     ) u_node (
-        .clk  (clk),
+        .clk  (node_clk[n]),
         .rst_n(ctl.rst_n[n]),
         .por_n(ctl.por_n & ctl.por_node_n[n])
     );
