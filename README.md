@@ -82,7 +82,8 @@ are expected on the path.
 | `make perf` | the loss target run, test `loss_perf` seed 87: about 30,000 packets of 4 KB at 1 in 1,000 dropped and 1 in 10,000 corrupted (outside CI) |
 
 A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+<n>` after
-`make test`. Runs listed in `dv/tests/cases/known_fail.list` fail for a reason given below, are
+`make test`. The testbench holds four instances, and `+nodes=4` runs all of them (two
+otherwise, the others getting no clock). Runs listed in `dv/tests/cases/known_fail.list` fail for a reason given below, are
 still run and reported, and do not fail `make test`.
 
 ## Measured results
