@@ -144,8 +144,8 @@ be named.
        twice. Both sides then build the connections again and new traffic must complete.
    * - rogue_full
      - The rogue test, then truncated frames, frames of 1 and 2 flits, a frame without end of
-       frame, the read, send and atomic opcodes, responses and acknowledgments that break the
-       field rules, a wrong source node, the window edge, an old duplicate and five translation
+       frame, the read and atomic opcodes, a send without ``last``, responses and acknowledgments
+       that break the field rules, a wrong source node, the window edge, an old duplicate and five translation
        faults (no right, wrong domain, invalid region, out of bounds, missing entry) on links 1
        and 3 while honest writes run on paths 0 and 2. Each counter must move by exactly its
        frames, every access fault must bring one access NAK and no other NAK may be sent.
@@ -155,12 +155,60 @@ be named.
    * - four_node
      - Four instances (``+nodes=4``) joined by the fabric, which routes every frame by its
        ``dst_node`` with each link's own credit. Sixteen connections cover every pair of
-       instances, and each side of each writes five random messages, a fifth with notification.
+       instances, and each side of each writes eight random messages, a fifth with notification.
        Every ordered pair must have placed payload, and the statistics of all four instances are
        compared with the fabric.
+   * - rogue_peer
+     - The rogue_full test, then, while honest writes run on two connections, a write with
+       notification without the remote-write right (one PROT_FAULT, one access NAK and no
+       notification entry) and forged acknowledgments towards an idle connection of node 0. A
+       cumulative PSN beyond ``next_psn``, an access NAK beyond it, lost NAKs before ``una`` and at
+       the first unsent PSN and a retry-later NAK pass the receive checks and must be ignored, so
+       nothing is resent and three writes posted on that connection afterwards complete with
+       status 0. Acknowledgments from a wrong connection or node, to an unknown connection, for
+       another node, with a bad CRC or with a write opcode on VC 1 must each count their drop.
+       Every receive counter of both instances must move by exactly what was sent.
+   * - send_three_to_one
+     - Four instances. Nodes 1, 2 and 3 send into one 64-slot ring of node 0 on two sprayed
+       connections each, 20 messages per connection of which a fifth are writes, so about 96 sends
+       of 0 to 4,096 bytes share the ring. Software hands each reported slot back after up to 400
+       cycles, a random share at a time in a random order, and writes junk above ``SIZE`` in
+       every free list entry.
+   * - ring_full
+     - A ring of 8 slots with 4 handed over, three connections sending 12 sends each of up to 1 KB,
+       and slots handed back up to 2,000 cycles after their entries, out of order. RING_FULL must
+       count at least one refusal, and every send must land.
+   * - ring_last_slot
+     - The worked example of the specification with three free slots: four sends of 64 bytes on
+       one pinned connection, and the first dropped once by the fabric. The fourth send must be
+       refused, the resend of the first must take the last slot, and the slots must go to the
+       second, third, first and fourth sends in the order of the free list.
+   * - send_loss
+     - Sends and writes (a fifth) both ways on four sprayed connection pairs, 150 messages per
+       side, into a 64-slot ring on each instance, with 1 in 1,000 data packets dropped and 1 in
+       10,000 corrupted. At least one packet must be lost.
+   * - rogue_send
+     - Sends from a rogue peer to node 1: one to a connection whose ring was never enabled and one
+       larger than the 64-byte slots of its ring (each one PROT_FAULT and one access NAK), a send
+       without ``first`` and one above ``2^MAX_PAYLOAD`` (DROP_FIELD), a duplicate and one beyond
+       the window. Ten honest sends then fill and refill the ring's four slots, and no rogue
+       frame may take a slot or write a byte.
+
 resent-to-lost ratio never comes from the design. A NAK for loss that names a packet which the
 fabric did not lose and no retry-later NAK named can only come from a frame the receiver dropped
 as busy, so the count of such NAKs must not exceed DROP_BUSY of both nodes.
+
+The send tests check, from the reference model: every send completes at its sender with opcode
+3 and the predicted status, and its receive entry (opcode 0x83) comes on the ring's CQ in PSN
+order per connection, with the length, ``imm``, ring, source node and source connection of the
+send and zero in every other field. The slot it names must be one the block holds, hold exactly
+the payload bytes, each written once and answered before the entry, and no slot the block does
+not hold may be written. At the end CI must equal the number of sends reported and PI must read
+back, RX_SEND must equal the sends received, and the frames delivered must equal RX_PKT,
+DROP_BUSY, DROP_DUP, PROT_FAULT and RING_FULL together where no loss is injected.
+
+Reads and atomics are not built, so the rogue tests send their opcodes only as field drops, and
+no test covers their rights, windows or responses yet.
 
 Unit testbenches
 ----------------

@@ -81,6 +81,33 @@ package qh_model_pkg;
     int answered_at_arm;
   endclass
 
+  // Receive ring: its free list as software wrote it, and what each slot holds
+  class qh_ring_state;
+    int num;
+    longint unsigned base;
+    int size_log2;
+    int slot_log2;
+    int cq;
+    bit enabled;
+    int free_list[$];
+    int handed;
+    int reported;
+    // 0 held by software, 1 handed to the block, 2 reported and not yet handed back
+    byte slot_state[int];
+    bit [7:0] slot_data[int][int];
+    bit slot_landed[int][int];
+    int to_return[$];
+
+    function bit holds(longint unsigned addr);
+      return addr >= base && addr < base + (longint'(1) << (size_log2 + slot_log2));
+    endfunction
+
+    function longint unsigned free_entry_addr(int index);
+      return base + (longint'(1) << (size_log2 + slot_log2)) +
+          longint'(index % (1 << size_log2)) * 2;
+    endfunction
+  endclass
+
   // Notification queue with its interrupt
   class qh_nq_state;
     int num;
@@ -130,6 +157,10 @@ package qh_model_pkg;
     bit peer_reset;
     bit cqe_dropped;
     int seen_status = -1;
+    // Sends: the payload, and the slot its receive entry named
+    bit [7:0] send_data[$];
+    int slot = -1;
+    bit received;
     longint unsigned post_cycle;
     longint unsigned done_cycle;
   endclass
@@ -154,6 +185,8 @@ package qh_model_pkg;
     bit reset_failed;
     qh_msg pending[$];
     qh_msg notify_pending[$];
+    int rring;
+    qh_msg recv_pending[$];
   endclass
 
   class qh_node_state;
@@ -168,6 +201,7 @@ package qh_model_pkg;
     qh_conn_state conns[int];
     qh_cq_state cqs[int];
     qh_nq_state nqs[int];
+    qh_ring_state rings[int];
     int err_irqs;
     longint unsigned err_irq_cycle;
 
@@ -223,6 +257,29 @@ package qh_model_pkg;
       r = n.regions[int'(key[REGION_IDX_W-1:0])];
       va = r.fbo + offset;
       return r.pages[va>>12] + (va & 64'hFFF);
+    endfunction
+
+    // A send lands in a slot of the receiver's ring, so no address is known in advance
+    function void predict_send(qh_msg m);
+      qh_node_state s;
+      qh_node_state d;
+      qh_conn_state c;
+      qh_conn_state pc;
+      qh_ring_state r;
+      s = nodes[m.src];
+      d = nodes[m.dst];
+      c = s.conns[m.conn];
+      pc = d.conns[m.peer_conn];
+      r = d.rings.exists(pc.rring) ? d.rings[pc.rring] : null;
+      for (int i = 0; i < m.length; i++)
+        m.send_data.push_back(s.mem.read_byte(translate(s, m.lkey, m.loffset + i)));
+      if (c.errored) m.exp_status = CQE_FLUSHED;
+      else if (m.length > (1 << s.max_payload_log2)) m.exp_status = CQE_INVALID;
+      else if (m.local_status >= 0) m.exp_status = m.local_status;
+      else if (r == null || !r.enabled || m.length > (1 << r.slot_log2))
+        m.exp_status = CQE_REMOTE_ACCESS;
+      else m.exp_status = CQE_OK;
+      if (!(m.exp_status inside {CQE_OK, CQE_FLUSHED})) c.errored = 1;
     endfunction
 
     // Outcome of a write: status, and for every byte whether it must, may or must not land
@@ -368,11 +425,14 @@ package qh_model_pkg;
       longint unsigned addr[$];
       byte kind[$];
       qh_node_state s;
-      model.predict_write(m, data, addr, kind);
+      if (m.opcode == WQE_SEND) model.predict_send(m);
+      else model.predict_write(m, data, addr, kind);
       s = model.nodes[m.src];
       m.id = model.msgs.size();
       model.msgs.push_back(m);
       s.conns[m.conn].pending.push_back(m);
+      if (m.opcode == WQE_SEND && m.exp_status == CQE_OK)
+        model.nodes[m.dst].conns[m.peer_conn].recv_pending.push_back(m);
       if (m.opcode == WQE_WRITE_NOTIFY && m.exp_status == CQE_OK)
         model.nodes[m.dst].conns[m.peer_conn].notify_pending.push_back(m);
       foreach (kind[i]) begin
@@ -403,6 +463,7 @@ package qh_model_pkg;
                                 bit [63:0] strb);
       qh_line_exp l;
       bit have;
+      if (on_ring_beat(node, line_no, data, strb)) return;
       have = expect_lines.exists(node) && expect_lines[node].exists(line_no);
       if (have) l = expect_lines[node][line_no];
       for (int b = 0; b < 64; b++) begin
@@ -431,6 +492,7 @@ package qh_model_pkg;
     function void on_write_landed(int node, longint unsigned line_no, bit [63:0] strb);
       qh_line_exp l;
       count_answered(node, line_no, strb);
+      on_ring_landed(node, line_no, strb);
       if (!expect_lines.exists(node) || !expect_lines[node].exists(line_no)) return;
       l = expect_lines[node][line_no];
       for (int b = 0; b < 64; b++) begin
@@ -491,6 +553,10 @@ package qh_model_pkg;
         on_notify(node, c, e);
         return;
       end
+      if (e.opcode == CQE_OP_RECV_SEND) begin
+        on_recv_send(node, c, e);
+        return;
+      end
       if (e.opcode >= 8'h80) begin
         error($sformatf("node %0d cq %0d: unexpected receive completion opcode %h conn %0d", node,
                         c.num, e.opcode, e.conn));
@@ -542,6 +608,126 @@ package qh_model_pkg;
       if (m.exp_status == CQE_OK && e.status == CQE_OK && m.bytes_landed != m.bytes_required)
         error($sformatf("node %0d conn %0d wqe %0d: completed with %0d of %0d bytes placed", node,
                         e.conn, m.wqe_index, m.bytes_landed, m.bytes_required));
+    endfunction
+
+    // Payload written into a ring slot: only a slot the block holds, every byte once
+    function bit on_ring_beat(int node, longint unsigned line_no, bit [511:0] data,
+                              bit [63:0] strb);
+      qh_node_state n;
+      n = model.nodes[node];
+      foreach (n.rings[i]) begin
+        qh_ring_state r;
+        r = n.rings[i];
+        if (!r.holds(line_no * 64)) continue;
+        for (int b = 0; b < 64; b++) begin
+          longint unsigned offset;
+          int slot;
+          int index;
+          if (!strb[b]) continue;
+          offset = line_no * 64 + b - r.base;
+          slot = int'(offset >> r.slot_log2);
+          index = int'(offset & ((longint'(1) << r.slot_log2) - 1));
+          if (!r.slot_state.exists(slot) || r.slot_state[slot] != 1) begin
+            error_kind("slot", $sformatf("node %0d ring %0d: write into slot %0d, which the block does not hold",
+                                         node, r.num, slot));
+            return 1;
+          end
+          if (r.slot_data.exists(slot) && r.slot_data[slot].exists(index))
+            error_kind("slot", $sformatf("node %0d ring %0d: byte %0d of slot %0d written twice",
+                                         node, r.num, index, slot));
+          r.slot_data[slot][index] = data[b*8+:8];
+        end
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    function void on_ring_landed(int node, longint unsigned line_no, bit [63:0] strb);
+      qh_node_state n;
+      n = model.nodes[node];
+      foreach (n.rings[i]) begin
+        qh_ring_state r;
+        r = n.rings[i];
+        if (!r.holds(line_no * 64)) continue;
+        for (int b = 0; b < 64; b++) begin
+          longint unsigned offset;
+          int slot;
+          if (!strb[b]) continue;
+          offset = line_no * 64 + b - r.base;
+          slot = int'(offset >> r.slot_log2);
+          r.slot_landed[slot][int'(offset & ((longint'(1) << r.slot_log2) - 1))] = 1;
+          bytes_landed++;
+        end
+      end
+    endfunction
+
+    // Receive entry of a send: in PSN order per connection, naming a slot that holds exactly
+    // the payload, every byte of it answered
+    function void on_recv_send(int node, qh_cq_state c, qh_cqe_t e);
+      qh_conn_state cs;
+      qh_ring_state r;
+      qh_msg m;
+      bit [255:0] raw;
+      int slot;
+      int ring;
+      int bad;
+      raw = e;
+      slot = int'(raw[175:160]);
+      ring = int'(raw[181:176]);
+      if (!model.nodes[node].conns.exists(int'(e.conn))) begin
+        error($sformatf("node %0d: receive entry of a send for unknown connection %0d", node,
+                        e.conn));
+        return;
+      end
+      cs = model.nodes[node].conns[int'(e.conn)];
+      if (cs.recv_pending.size() == 0) begin
+        error($sformatf("node %0d conn %0d: unexpected receive entry of a send (slot %0d)", node,
+                        e.conn, slot));
+        return;
+      end
+      m = cs.recv_pending.pop_front();
+      r = model.nodes[node].rings[cs.rring];
+      if (c.num != r.cq)
+        error($sformatf("node %0d conn %0d: send received in cq %0d, ring %0d reports to cq %0d",
+                        node, e.conn, c.num, r.num, r.cq));
+      if (e.status != CQE_OK || e.length != 32'(m.length) || e.imm != m.imm || ring != cs.rring ||
+          int'(raw[203:192]) != model.nodes[m.src].node_id || int'(raw[223:208]) != m.conn)
+        error($sformatf("node %0d conn %0d: send entry status %0d length %0d imm %h ring %0d from %h/%0d, expected wqe %0d of node %0d conn %0d: length %0d imm %h ring %0d",
+                        node, e.conn, e.status, e.length, e.imm, ring, raw[203:192], raw[223:208],
+                        m.wqe_index, m.src, m.conn, m.length, m.imm, cs.rring));
+      if (raw[63:0] != 0 || raw[191:182] != 0 || raw[207:204] != 0 || raw[254:224] != 0)
+        error($sformatf("node %0d conn %0d: send entry has non-zero reserved bits (%h)", node,
+                        e.conn, raw));
+      if (!r.slot_state.exists(slot) || r.slot_state[slot] != 1) begin
+        error($sformatf("node %0d conn %0d: send entry names slot %0d of ring %0d, which the block does not hold",
+                        node, e.conn, slot, r.num));
+        return;
+      end
+      bad = 0;
+      for (int i = 0; i < m.length; i++) begin
+        if (!r.slot_data.exists(slot) || !r.slot_data[slot].exists(i) ||
+            r.slot_data[slot][i] != m.send_data[i] || !r.slot_landed[slot].exists(i)) begin
+          bad++;
+          if (bad <= 3)
+            error($sformatf("node %0d ring %0d slot %0d: byte %0d of wqe %0d (node %0d conn %0d) %s",
+                            node, r.num, slot, i, m.wqe_index, m.src, m.conn,
+                            !r.slot_data.exists(slot) || !r.slot_data[slot].exists(i) ?
+                            "not written" : !r.slot_landed[slot].exists(i) ?
+                            "not answered before the entry" :
+                            $sformatf("is %h, expected %h", r.slot_data[slot][i],
+                                      m.send_data[i])));
+        end
+      end
+      if (r.slot_data.exists(slot) && r.slot_data[slot].size() > m.length)
+        error($sformatf("node %0d ring %0d slot %0d: %0d bytes written for a send of %0d",
+                        node, r.num, slot, r.slot_data[slot].size(), m.length));
+      r.slot_state[slot] = 2;
+      r.slot_data.delete(slot);
+      r.slot_landed.delete(slot);
+      r.reported++;
+      r.to_return.push_back(slot);
+      m.slot = slot;
+      m.received = 1;
     endfunction
 
     // Receive side of a write with notification
@@ -716,6 +902,7 @@ package qh_model_pkg;
       foreach (model.nodes[node].conns[c]) begin
         model.nodes[node].conns[c].pending.delete();
         model.nodes[node].conns[c].notify_pending.delete();
+        model.nodes[node].conns[c].recv_pending.delete();
       end
     endfunction
 
@@ -736,7 +923,8 @@ package qh_model_pkg;
       qh_node_state d;
       longint unsigned line_no;
       longint unsigned seen[longint unsigned];
-      if (!m.done || m.retired || m.exp_status != CQE_OK || m.length == 0) return;
+      if (!m.done || m.retired || m.exp_status != CQE_OK || m.length == 0 || m.opcode == WQE_SEND)
+        return;
       d = model.nodes[m.dst];
       for (int i = 0; i < m.length; i += 64) begin
         line_no = model.translate(d, m.rkey, m.roffset + i) >> 6;
@@ -766,6 +954,7 @@ package qh_model_pkg;
       foreach (model.nodes[n]) foreach (model.nodes[n].conns[c]) begin
         model.nodes[n].conns[c].pending.delete();
         model.nodes[n].conns[c].notify_pending.delete();
+        model.nodes[n].conns[c].recv_pending.delete();
         model.nodes[n].conns[c].errored = 0;
       end
     endfunction
@@ -782,6 +971,10 @@ package qh_model_pkg;
         if (m.opcode == WQE_WRITE_NOTIFY && m.exp_status == CQE_OK && !m.notified && !m.aborted)
           error($sformatf("node %0d conn %0d: notification of wqe %0d never written", m.dst,
                           m.peer_conn, m.wqe_index));
+        if (m.opcode == WQE_SEND && m.exp_status == CQE_OK && !m.received && !m.aborted &&
+            !m.peer_reset)
+          error($sformatf("node %0d conn %0d: send of wqe %0d (node %0d conn %0d) never reported",
+                          m.dst, m.peer_conn, m.wqe_index, m.src, m.conn));
       end
       foreach (expect_lines[n]) foreach (expect_lines[n][line_no]) begin
         qh_line_exp l;
@@ -797,6 +990,13 @@ package qh_model_pkg;
         end
       end
       if (missing > 5) error($sformatf("%0d bytes never placed in all", missing));
+      foreach (model.nodes[n]) foreach (model.nodes[n].rings[i]) begin
+        qh_ring_state r;
+        r = model.nodes[n].rings[i];
+        foreach (r.slot_data[slot])
+          error($sformatf("node %0d ring %0d: slot %0d holds %0d bytes no receive entry named",
+                          n, r.num, slot, r.slot_data[slot].size()));
+      end
     endfunction
   endclass
 

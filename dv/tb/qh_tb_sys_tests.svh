@@ -269,7 +269,8 @@
     injected[EV_DROP_FRAMING] += 4;
     h = base;
     h.opcode = OP_SEND;
-    rogue_group(1, h, 64, "send");
+    h.flags.first = 0;
+    rogue_group(1, h, 64, "send without first");
     injected[EV_DROP_FIELD] += 4;
     h = base;
     h.dst_node = 12'h777;
@@ -923,6 +924,8 @@
       h = base;
       h.opcode = unbuilt[i];
       h.len = unbuilt[i] == OP_SEND ? 13'd64 : 13'd0;
+      // A send is a field drop only without first or last
+      if (unbuilt[i] == OP_SEND) h.flags.last = 0;
       send_frame(1, i % 2 ? 3 : 1, h, int'(h.len));
       expected[EV_DROP_FIELD]++;
     end

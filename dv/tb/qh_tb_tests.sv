@@ -636,6 +636,12 @@ class qh_tb_tests;
       "loss_ratio": test_loss_ratio();
       "loss_perf": test_loss_perf();
       "four_node": test_four_node();
+      "rogue_peer": test_rogue_peer();
+      "send_three_to_one": test_send_three_to_one();
+      "ring_full": test_ring_full();
+      "ring_last_slot": test_ring_last_slot();
+      "send_loss": test_send_loss();
+      "rogue_send": test_rogue_send();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();
