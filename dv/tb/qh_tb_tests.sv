@@ -586,6 +586,7 @@ class qh_tb_tests;
 `include "qh_tb_loss_tests.svh"
 `include "dv/tb/qh_tb_sys_tests.svh"
 `include "dv/tb/qh_tb_send_tests.svh"
+`include "dv/tb/qh_tb_send_dbg.svh"
 
   task automatic run();
     int value;
@@ -642,6 +643,7 @@ class qh_tb_tests;
       "ring_last_slot": test_ring_last_slot();
       "send_loss": test_send_loss();
       "rogue_send": test_rogue_send();
+      "send_dbg": test_send_dbg();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();
