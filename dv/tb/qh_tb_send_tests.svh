@@ -237,15 +237,8 @@
                          fabric.nak_reason_from[1][NAK_ACCESS] - access_naks_before));
   endtask
 
-  // Sends and receive rings. Names the package does not have yet are kept here.
-  localparam int RING_CFG_OFF = 'h08;
-  localparam int RING_FULL_EVENT = 29;
-  localparam int RX_SEND_EVENT = 30;
+  // Sends and receive rings
   localparam longint unsigned RING_AREA = 64'h0000_0007_0000_0000;
-
-  task automatic read_event(int n, int e, output bit [31:0] value);
-    drv[n].read_ok(REG_STAT_BASE + 16'(4 * e), value);
-  endtask
 
   function automatic bit [AXIL_AW-1:0] ring_reg(int r, int offset);
     return REG_RRING_BASE + AXIL_AW'(r * RRING_STRIDE + offset);
@@ -279,7 +272,7 @@
     model.nodes[n].mem.clear(g.base, (longint'(1) << (size_log2 + slot_log2)) + (2 << size_log2));
     drv[n].write_ok(ring_reg(r, RRING_BASE_LO_OFF), g.base[31:0]);
     drv[n].write_ok(ring_reg(r, RRING_BASE_HI_OFF), g.base[63:32]);
-    drv[n].write_ok(ring_reg(r, RING_CFG_OFF), 32'(size_log2) | 32'(slot_log2) << 8 |
+    drv[n].write_ok(ring_reg(r, RRING_CFG_OFF), 32'(size_log2) | 32'(slot_log2) << 8 |
                     32'(cq) << 16 | 32'(enable) << 31);
     for (int s = 0; s < (1 << size_log2); s++) order.push_back(s);
     order.shuffle();
@@ -394,8 +387,8 @@
     read_stat(n, EV_DROP_BUSY, busy);
     read_stat(n, EV_DROP_DUP, dup);
     read_stat(n, EV_PROT_FAULT, faults);
-    read_event(n, RING_FULL_EVENT, ring_full);
-    read_event(n, RX_SEND_EVENT, rx_send);
+    read_stat(n, EV_RING_FULL, ring_full);
+    read_stat(n, EV_RX_SEND, rx_send);
     $display("node %0d: RX_PKT %0d, RX_SEND %0d, RING_FULL %0d, DROP_BUSY %0d, DROP_DUP %0d",
              n, rx_pkt, rx_send, ring_full, busy, dup);
     if (rx_send != 32'(sends_received(n)))
