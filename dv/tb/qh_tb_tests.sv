@@ -585,6 +585,7 @@ class qh_tb_tests;
 
 `include "qh_tb_loss_tests.svh"
 `include "dv/tb/qh_tb_sys_tests.svh"
+`include "dv/tb/qh_tb_send_tests.svh"
 `include "dv/tb/qh_tb_send_dbg.svh"
 
   task automatic run();
@@ -635,6 +636,13 @@ class qh_tb_tests;
       "pacing": test_pacing();
       "loss_ratio": test_loss_ratio();
       "loss_perf": test_loss_perf();
+      "four_node": test_four_node();
+      "rogue_peer": test_rogue_peer();
+      "send_three_to_one": test_send_three_to_one();
+      "ring_full": test_ring_full();
+      "ring_last_slot": test_ring_last_slot();
+      "send_loss": test_send_loss();
+      "rogue_send": test_rogue_send();
       "send_dbg": test_send_dbg();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase

@@ -87,7 +87,8 @@ are expected on the path.
 | `make perf` | the loss target run, test `loss_perf` seed 87: about 30,000 packets of 4 KB at 1 in 1,000 dropped and 1 in 10,000 corrupted (outside CI) |
 
 A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+<n>` after
-`make test`. Runs listed in `dv/tests/cases/known_fail.list` fail for a reason given below, are
+`make test`. The testbench holds four instances, and `+nodes=4` runs all of them (two
+otherwise, the others getting no clock). Runs listed in `dv/tests/cases/known_fail.list` fail for a reason given below, are
 still run and reported, and do not fail `make test`.
 
 ## Measured results
@@ -162,6 +163,10 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   as zero. Keeping them in qh_rel would take 196,608 bits, and reading them from the WQE at
   completion needs a read client that is not built. The other runs check them as zero.
 - `throughput` seed 71: the target above.
+- `send_three_to_one` seed 203, `ring_full` seed 204, `ring_last_slot` seed 205, `send_loss` seed
+  206 and `rogue_send` seed 207: sends into receive rings are specified but not built, so every
+  send WQE completes with status 6 and a received send is a field drop. These tests have not yet
+  run against a design that builds sends.
 
 Other weaknesses:
 
