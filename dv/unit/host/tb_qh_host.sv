@@ -368,7 +368,12 @@ module tb_qh_host;
     c.length = $urandom;
     c.imm = $urandom;
     c.wqe_index = WQE_IDX_W'($urandom);
-    c.reserved = '0;
+    c.ring = '0;
+    c.src_node = '0;
+    c.src_conn = '0;
+    c.reserved1 = '0;
+    c.reserved2 = '0;
+    c.reserved3 = '0;
     c.phase = 1'($urandom);
     return c;
   endfunction

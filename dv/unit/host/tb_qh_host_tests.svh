@@ -1015,9 +1015,11 @@
         expect_reg(nq_reg(n, offset), expected);
       end
     end
+    // Ring registers are reset in qh_place, and this testbench only sees them forwarded
     for (int unsigned r = 0; r < N_RRINGS; r++) begin
       for (int unsigned offset = 0; offset < 20; offset += 4) begin
-        expect_reg(REG_RRING_BASE + AXIL_AW'(r * RRING_STRIDE + offset), 32'h0);
+        logic [AXIL_AW-1:0] addr = REG_RRING_BASE + AXIL_AW'(r * RRING_STRIDE + offset);
+        expect_reg(addr, {16'hA9A9, addr});
       end
     end
   endtask
