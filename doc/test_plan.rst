@@ -152,9 +152,37 @@ be named.
    * - throughput_striped
      - The throughput measurement with ``LINK_MODE`` set to one path of four links (0x12) and 16
        connections pinned to it. The figure is printed, and only the placed bytes are checked.
+   * - inline_latency
+     - Four pinned connections, each warmed by one inline send so that its context is cached, then
+       one inline send at a time on every window and connection, 1 to 64 bytes, with the links
+       idle. The cycles from the W handshake of the ``INLINE_DB`` write to the first cycle in which
+       the frame's first flit is valid on a link are printed for each send, and a send above 30
+       cycles fails the test.
+   * - inline_b2b
+     - Twelve rounds in which both instances write all eight windows back to back, one register
+       write per cycle, on six connections in both directions, with lengths 1, 15, 16, 17, 63 and
+       64 and then random lengths. Data words are written whole, or only as far as the length with
+       partial strobes on the last one. Plain writes run on two other connections meanwhile.
+       DB_OVERFLOW and ``INT_STATUS`` bit 4 must stay clear, and DOORBELL must count every
+       doorbell written.
+   * - inline_busy
+     - A doorbell on window 3 for a connection whose context is cold, with host latency 1,500
+       cycles, followed in the next three cycles by a data write, a length write and a doorbell
+       for a second connection on the same window. ``DB_STATUS`` must still show the window busy
+       after them, DB_OVERFLOW must count three, and ``INT_STATUS`` bit 4 must be set and raise one
+       error interrupt. The second doorbell must send the second connection's WQE from the send
+       queue, and a later doorbell alone on the window must send the first data and length again.
 resent-to-lost ratio never comes from the design. A NAK for loss that names a packet which the
 fabric did not lose and no retry-later NAK named can only come from a frame the receiver dropped
 as busy, so the count of such NAKs must not exceed DROP_BUSY of both nodes.
+
+In the inline tests every frame of an inline send is compared with the send as posted (opcode,
+``first`` and ``last``, ``len``, ``imm`` in ``aux``, zero ``rkey`` and ``roffset``, nodes,
+connections, PSN and payload), and each send must leave exactly once without ``retrans``. Every
+instance has receive ring 0 with 256 slots of 64 bytes, handed over in a shuffled order and filled
+with a pattern, reporting on CQ 1. Each received-send entry must come in PSN order for its
+connection, carry the length and ``imm`` of the send, and name a slot that was free. The slot must
+hold the payload with each byte written once and answered, and the rest of the slot untouched.
 
 Unit testbenches
 ----------------

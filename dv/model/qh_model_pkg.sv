@@ -287,7 +287,6 @@ package qh_model_pkg;
   // Scoreboard: every AXI write of every instance, and every completion entry
   class qh_scoreboard;
     qh_ref_model model;
-    bit posted_cqe_fields = $test$plusargs("posted_cqe_fields");
     qh_line_exp expect_lines[int][longint unsigned];
     qh_range_t allowed[int][$];
     int errors;
@@ -297,6 +296,14 @@ package qh_model_pkg;
     longint unsigned first_landed[int];
     longint unsigned last_landed[int];
     string test_name;
+
+    // Receive rings, checked by the tests that use them: byte writes counted in their ranges, and
+    // received-send entries handed over with the CQ they were found in
+    qh_range_t counted[int][$];
+    int byte_written[int][longint unsigned];
+    int byte_landed[int][longint unsigned];
+    qh_cqe_t recv_entries[int][$];
+    int recv_cqs[int][$];
 
     function new(qh_ref_model model);
       this.model = model;
@@ -354,6 +361,27 @@ package qh_model_pkg;
       r.lo = lo;
       r.hi = hi;
       allowed[node].push_back(r);
+    endfunction
+
+    function void count_range(int node, longint unsigned lo, longint unsigned hi);
+      qh_range_t r;
+      r.lo = lo;
+      r.hi = hi;
+      counted[node].push_back(r);
+    endfunction
+
+    function bit next_recv_entry(int node, output qh_cqe_t e, output int cq);
+      if (!recv_entries.exists(node) || recv_entries[node].size() == 0) return 0;
+      e = recv_entries[node].pop_front();
+      cq = recv_cqs[node].pop_front();
+      return 1;
+    endfunction
+
+    function bit is_counted(int node, longint unsigned addr);
+      if (!counted.exists(node)) return 0;
+      foreach (counted[node][i]) if (addr >= counted[node][i].lo && addr < counted[node][i].hi)
+        return 1;
+      return 0;
     endfunction
 
     function bit is_allowed(int node, longint unsigned addr);
@@ -418,6 +446,9 @@ package qh_model_pkg;
             if (kind_count["data"] <= 3) explain(node, addr, data, b, model.msgs[l.msg[b]]);
           end
           l.written[b] = 1;
+        end else if (is_counted(node, addr)) begin
+          if (!byte_written[node].exists(addr)) byte_written[node][addr] = 0;
+          byte_written[node][addr]++;
         end else if (!is_allowed(node, addr)) begin
           error($sformatf("node %0d: write to %h outside every expected destination", node, addr));
           break;
@@ -431,6 +462,14 @@ package qh_model_pkg;
     function void on_write_landed(int node, longint unsigned line_no, bit [63:0] strb);
       qh_line_exp l;
       count_answered(node, line_no, strb);
+      if (counted.exists(node))
+        for (int b = 0; b < 64; b++) begin
+          longint unsigned addr;
+          addr = line_no * 64 + b;
+          if (!strb[b] || !is_counted(node, addr)) continue;
+          if (!byte_landed[node].exists(addr)) byte_landed[node][addr] = 0;
+          byte_landed[node][addr]++;
+        end
       if (!expect_lines.exists(node) || !expect_lines[node].exists(line_no)) return;
       l = expect_lines[node][line_no];
       for (int b = 0; b < 64; b++) begin
@@ -491,6 +530,11 @@ package qh_model_pkg;
         on_notify(node, c, e);
         return;
       end
+      if (e.opcode == CQE_OP_RECV_SEND && counted.exists(node)) begin
+        recv_entries[node].push_back(e);
+        recv_cqs[node].push_back(c.num);
+        return;
+      end
       if (e.opcode >= 8'h80) begin
         error($sformatf("node %0d cq %0d: unexpected receive completion opcode %h conn %0d", node,
                         c.num, e.opcode, e.conn));
@@ -515,12 +559,9 @@ package qh_model_pkg;
       if (e.wqe_index != WQE_IDX_W'(m.wqe_index))
         error($sformatf("node %0d conn %0d: completion for wqe %0d, expected wqe %0d", node, e.conn,
                         e.wqe_index, m.wqe_index));
-      // The interface specification lists wr_id and length of send completions as not built yet
-      // (zero). +posted_cqe_fields checks them against what was posted.
-      if (e.wr_id != (posted_cqe_fields ? m.wr_id : 64'h0))
+      if (e.wr_id != m.wr_id)
         error_kind("wr_id", $sformatf("node %0d conn %0d wqe %0d: wr_id %h, expected %h", node,
-                                      e.conn, m.wqe_index, e.wr_id,
-                                      posted_cqe_fields ? m.wr_id : 64'h0));
+                                      e.conn, m.wqe_index, e.wr_id, m.wr_id));
       m.seen_status = int'(e.status);
       if (m.peer_reset) begin
         // Its peer was reset: OK, then at most one retry-limit failure, then flushed
@@ -535,10 +576,9 @@ package qh_model_pkg;
       if (e.opcode != m.opcode)
         error($sformatf("node %0d conn %0d wqe %0d: opcode %h, expected %h", node, e.conn,
                         m.wqe_index, e.opcode, m.opcode));
-      if (e.length != (posted_cqe_fields ? 32'(m.length) : 32'h0))
+      if (e.length != 32'(m.length))
         error_kind("length", $sformatf("node %0d conn %0d wqe %0d: length %0d, expected %0d", node,
-                                       e.conn, m.wqe_index, e.length,
-                                       posted_cqe_fields ? 32'(m.length) : 32'h0));
+                                       e.conn, m.wqe_index, e.length, m.length));
       if (m.exp_status == CQE_OK && e.status == CQE_OK && m.bytes_landed != m.bytes_required)
         error($sformatf("node %0d conn %0d wqe %0d: completed with %0d of %0d bytes placed", node,
                         e.conn, m.wqe_index, m.bytes_landed, m.bytes_required));

@@ -87,6 +87,21 @@ module qh_tb_node
     if (rx_ends > 1) fabric.rx_multi_eop[NODE]++;
   end
 
+  // First cycle of every start-of-frame flit, before the link partner takes it
+  logic [N_LINKS-1:0] sop_waiting;
+
+  initial sop_waiting = '0;
+
+  always @(posedge clk) begin
+    for (int l = 0; l < N_LINKS; l++) begin
+      if (fabric.keep_frames && tx_valid[l] && !tx_ctrl[l] && tx_sop[l] && !sop_waiting[l]) begin
+        fabric.sop_at[NODE].push_back(qh_model_pkg::cycle);
+        fabric.sop_flit[NODE].push_back(tx_data[l]);
+      end
+      sop_waiting[l] <= tx_valid[l] && !tx_ctrl[l] && tx_sop[l] && !tx_ready[l];
+    end
+  end
+
   // Frame marks removed for rogue frames
   initial begin
     sop_cut = '0;

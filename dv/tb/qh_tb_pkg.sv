@@ -150,6 +150,13 @@ package qh_tb_pkg;
     bit trace;
     qh_scoreboard board;
 
+    // Data frames from the design and start-of-frame flits as first presented, kept for tests
+    // that look at them
+    bit keep_frames;
+    qh_frame kept[$];
+    longint unsigned sop_at[MAX_NODES][$];
+    bit [127:0] sop_flit[MAX_NODES][$];
+
     // Per sending connection, keyed by node * 65536 + connection
     int resent_of[int];
     int lost_of[int];
@@ -295,6 +302,16 @@ package qh_tb_pkg;
         $display("fabric @%0d: node %0d link %0d %s conn %0d psn %h%s%s aux %h", cycle, src, link,
                  frame_kind.name(), hdr.src_conn, hdr.psn, hdr.flags.retrans ? " retrans" : "",
                  hdr.flags.last ? " last" : "", hdr.aux);
+      if (keep_frames && data_frame) begin
+        qh_frame k;
+        k = new();
+        k.flit = flits;
+        k.vc = vc;
+        k.src = src;
+        k.link = link;
+        k.due = cycle;
+        kept.push_back(k);
+      end
       f = new();
       f.flit = flits;
       f.vc = vc;

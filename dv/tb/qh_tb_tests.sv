@@ -585,6 +585,7 @@ class qh_tb_tests;
 
 `include "qh_tb_loss_tests.svh"
 `include "dv/tb/qh_tb_sys_tests.svh"
+`include "qh_tb_inline_tests.svh"
 
   task automatic run();
     int value;
@@ -634,6 +635,9 @@ class qh_tb_tests;
       "pacing": test_pacing();
       "loss_ratio": test_loss_ratio();
       "loss_perf": test_loss_perf();
+      "inline_latency": test_inline_latency();
+      "inline_b2b": test_inline_b2b();
+      "inline_busy": test_inline_busy();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();
