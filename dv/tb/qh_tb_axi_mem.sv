@@ -170,7 +170,10 @@ module qh_tb_axi_mem
         t.error = in_error(araddr, t.beats);
         check_burst("read", araddr, int'(arlen), int'(arsize), int'(arburst));
         counts.ar_count++;
-        if (araddr >= CTX_BASE && araddr < RGN_BASE) counts.ctx_reads++;
+        if (araddr >= CTX_BASE && araddr < RGN_BASE) begin
+          counts.ctx_reads++;
+          sb.on_ctx_read(NODE, int'((araddr - CTX_BASE) / CTX_REC_BYTES));
+        end
         if (araddr >= PGL_BASE && araddr < SQ_BASE) counts.pgl_reads++;
         t.due = cycle + latency();
         if (t.due <= r_last_due[t.id]) t.due = r_last_due[t.id] + 1;

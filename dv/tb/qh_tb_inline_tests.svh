@@ -15,7 +15,6 @@
     bit [PSN_W-1:0] psn;
     bit [31:0] imm;
     int msg;
-    bit delivered;
     longint unsigned db_at;
     longint unsigned sop_at;
     bit sop_seen;
@@ -136,12 +135,12 @@
     m.wr_id = {$urandom, $urandom};
     m.opcode = WQE_SEND;
     m.length = length > INLINE_BYTES ? INLINE_BYTES : length;
-    m.imm = $urandom;
+    m.imm = 0;
     m.post_cycle = cycle;
-    m.exp_status = c.errored ? CQE_FLUSHED : CQE_OK;
-    m.id = model.msgs.size();
-    model.msgs.push_back(m);
-    c.pending.push_back(m);
+    m.local_status = -1;
+    m.inline_send = 1;
+    for (int b = 0; b < m.length; b++) m.send_data.push_back(data[b]);
+    sb.add_write(m);
 
     w = '0;
     w.opcode = WQE_SEND;
@@ -257,132 +256,14 @@
     inline_exp[key][psn].sop_at = at;
   endfunction
 
-  // Receive ring 0 of every node takes the inline sends. Slots are handed over once, in a
-  // shuffled order, and filled with a pattern so that a write past the payload shows.
-  localparam longint unsigned RING_BASE = 64'h0000_0008_0000_0000;
-  localparam int RING_SIZE_LOG2 = 8;
-  localparam int RING_SLOT_LOG2 = 6;
-  localparam int RING_CQ = 1;
-  localparam int RING_CFG_OFF = 'h08;
-  localparam int RING_PI_OFF = 'h0C;
-  localparam int RING_CI_OFF = 'h10;
-  localparam bit [7:0] RING_FILL = 8'hEE;
-
-  bit slot_handed[MAX_NODES][int];
-  bit slot_used[MAX_NODES][int];
-  bit [PSN_W-1:0] delivered_psn[int];
-  int inline_delivered;
-
-  task automatic inline_ring(int n);
-    qh_node_state s;
-    int slots;
-    int order[$];
-    bit [AXIL_AW-1:0] regs;
-    longint unsigned free_list;
-    s = model.nodes[n];
-    slots = 1 << RING_SIZE_LOG2;
-    free_list = RING_BASE + (longint'(1) << (RING_SIZE_LOG2 + RING_SLOT_LOG2));
-    for (longint unsigned a = RING_BASE; a < free_list; a++) s.mem.write_byte(a, RING_FILL);
-    for (int i = 0; i < slots; i++) order.push_back(i);
-    order.shuffle();
-    foreach (order[i]) begin
-      s.mem.write_vec(free_list + 2 * i, 1024'(order[i]), 2);
-      slot_handed[n][order[i]] = 1;
-    end
-    sb.count_range(n, RING_BASE, free_list);
-    env.add_cq(n, RING_CQ);
-    regs = REG_RRING_BASE;
-    drv[n].write_ok(regs + RRING_BASE_LO_OFF, RING_BASE[31:0]);
-    drv[n].write_ok(regs + RRING_BASE_HI_OFF, RING_BASE[63:32]);
-    drv[n].write_ok(regs + RING_CFG_OFF, 32'h8000_0000 | (RING_CQ << 16) | (RING_SLOT_LOG2 << 8) |
-                    RING_SIZE_LOG2);
-    drv[n].write_ok(regs + RING_PI_OFF, slots);
-  endtask
-
-  // A received-send entry: fields, order per connection, and the bytes of its slot
-  function automatic void check_recv_entry(int n, qh_cqe_t e, int cq);
-    bit [255:0] raw;
-    int slot;
-    int ring_no;
-    int src_node;
-    int src_conn;
-    int src;
-    int key;
-    longint unsigned base;
-    qh_conn_state rc;
-    inline_exp_t x;
-    raw = e;
-    slot = int'(raw[175:160]);
-    ring_no = int'(raw[181:176]);
-    src_node = int'(raw[203:192]);
-    src_conn = int'(raw[223:208]);
-    src = model.node_of_id(src_node);
-    key = inline_key(src, src_conn);
-    if (cq != RING_CQ || e.status != CQE_OK || e.wr_id != 0 || ring_no != 0 ||
-        raw[191:182] != '0 || raw[207:204] != '0 || raw[254:224] != '0)
-      sb.error($sformatf("node %0d: receive entry in cq %0d status %0d wr_id %h ring %0d, raw %h",
-                         n, cq, e.status, e.wr_id, ring_no, raw));
-    if (src < 0 || !inline_exp.exists(key) || !model.nodes[n].conns.exists(int'(e.conn))) begin
-      sb.error($sformatf("node %0d: receive entry for conn %0d from node %h conn %0d, which sent nothing",
-                         n, e.conn, src_node, src_conn));
-      return;
-    end
-    rc = model.nodes[n].conns[int'(e.conn)];
-    if (rc.peer_node != src || rc.peer_conn != src_conn)
-      sb.error($sformatf("node %0d conn %0d: receive entry names node %h conn %0d, its peer is conn %0d",
-                         n, e.conn, src_node, src_conn, rc.peer_conn));
-    if (!delivered_psn.exists(key)) delivered_psn[key] = model.nodes[src].conns[src_conn].psn0;
-    if (!inline_exp[key].exists(int'(delivered_psn[key]))) begin
-      sb.error($sformatf("node %0d conn %0d: receive entry beyond the sends of node %0d conn %0d",
-                         n, e.conn, src, src_conn));
-      return;
-    end
-    x = inline_exp[key][int'(delivered_psn[key])];
-    inline_exp[key][int'(delivered_psn[key])].delivered = 1;
-    delivered_psn[key]++;
-    inline_delivered++;
-    if (int'(e.length) != x.length || e.imm != x.imm)
-      sb.error($sformatf("node %0d conn %0d: receive entry length %0d imm %h, expected %0d and %h (psn %h)",
-                         n, e.conn, e.length, e.imm, x.length, x.imm, x.psn));
-    if (slot >= (1 << RING_SIZE_LOG2) || !slot_handed[n].exists(slot) || slot_used[n].exists(slot)) begin
-      sb.error($sformatf("node %0d conn %0d: receive entry names slot %0d, which was not free", n,
-                         e.conn, slot));
-      return;
-    end
-    slot_used[n][slot] = 1;
-    base = RING_BASE + (longint'(slot) << RING_SLOT_LOG2);
-    for (int b = 0; b < (1 << RING_SLOT_LOG2); b++) begin
-      longint unsigned a;
-      int written;
-      int landed;
-      bit [7:0] value;
-      a = base + b;
-      written = sb.byte_written[n].exists(a) ? sb.byte_written[n][a] : 0;
-      landed = sb.byte_landed[n].exists(a) ? sb.byte_landed[n][a] : 0;
-      value = model.nodes[n].mem.read_byte(a);
-      if (b < x.length && (written != 1 || landed != 1 || value != x.data[b])) begin
-        sb.error_kind("slot data", $sformatf(
-                      "node %0d slot %0d byte %0d: %h written %0d times, %0d answered, expected %h once (conn %0d psn %h)",
-                      n, slot, b, value, written, landed, x.data[b], e.conn, x.psn));
-        break;
-      end
-      if (b >= x.length && (written != 0 || value != RING_FILL)) begin
-        sb.error($sformatf("node %0d slot %0d byte %0d written past a payload of %0d bytes", n,
-                           slot, b, x.length));
-        break;
-      end
-    end
-  endfunction
+  // Ring 0 of every instance takes the inline sends: 256 slots of 64 bytes, reported on CQ 1,
+  // every slot handed over at the start
+  localparam int INLINE_RING_CQ = 1;
 
   task automatic inline_checker();
     forever begin
       @(negedge ctl.clk);
       while (fabric.kept.size() != 0) check_inline_frame(fabric.kept.pop_front());
-      for (int n = 0; n < num_nodes; n++) begin
-        qh_cqe_t e;
-        int cq;
-        while (sb.next_recv_entry(n, e, cq)) check_recv_entry(n, e, cq);
-      end
       for (int n = 0; n < num_nodes; n++)
         while (fabric.sop_at[n].size() != 0)
           note_inline_sop(n, fabric.sop_at[n].pop_front(), fabric.sop_flit[n].pop_front());
@@ -390,7 +271,7 @@
   endtask
 
   task automatic inline_start();
-    for (int n = 0; n < num_nodes; n++) inline_ring(n);
+    for (int n = 0; n < num_nodes; n++) add_ring(n, 0, 8, 6, INLINE_RING_CQ, 256);
     fabric.keep_frames = 1;
     fork
       inline_checker();
@@ -399,6 +280,8 @@
 
   // Every inline send went out once, and its completion was checked by the scoreboard
   task automatic inline_final();
+    int delivered;
+    delivered = 0;
     env.cycles(8);
     foreach (inline_exp[key])
       foreach (inline_exp[key][psn]) begin
@@ -407,11 +290,12 @@
         if (e.originals != 1)
           sb.error($sformatf("node %0d conn %0d psn %h: inline send seen %0d times on the links",
                              e.node, e.conn, e.psn, e.originals));
-        if (!e.delivered && model.msgs[e.msg].exp_status == CQE_OK)
+        if (model.msgs[e.msg].received) delivered++;
+        else if (model.msgs[e.msg].exp_status == CQE_OK)
           sb.error($sformatf("node %0d conn %0d psn %h: inline send never reported at the receiver",
                              e.node, e.conn, e.psn));
       end
-    $display("%0d inline sends, %0d reported at the receiver", inline_sends, inline_delivered);
+    $display("%0d inline sends, %0d reported at the receiver", inline_sends, delivered);
   endtask
 
   task automatic read_db_status(int n, output bit [31:0] value);
@@ -453,7 +337,7 @@
     axil_burst(n, writes, w_at, resp);
     inline_doorbells[n]++;
     inline_exp[key][psn].db_at = w_at[w_at.size()-1];
-    env.wait_done(200000);
+    wait_sends(200000);
     latency = -1;
     if (!inline_exp[key][psn].sop_seen)
       sb.error($sformatf("node %0d conn %0d psn %h: no frame seen", n, conn, psn));
@@ -581,7 +465,7 @@
       for (int n = 0; n < 2; n++) wait_windows(n);
       env.cycles($urandom_range(400, 0));
     end
-    env.wait_done(1000000);
+    wait_sends(1000000);
     inline_final();
     for (int n = 0; n < 2; n++) inline_stats(0, n);
     for (int n = 0; n < 2; n++) begin
@@ -644,7 +528,7 @@
     if (!value[INT_DB_OVERFLOW]) sb.error($sformatf("node 0: INT_STATUS %h after busy writes", value));
     knobs.lat_min[0] = 100;
     knobs.lat_max[0] = 400;
-    env.wait_done(200000);
+    wait_sends(200000);
     wait_windows(0);
 
     // The window still holds the first send's data and length, so a doorbell alone repeats it
@@ -653,7 +537,7 @@
     push_write(writes, window_reg(window, INLINE_DB_OFF), {16'd30, 16'(a.posted)});
     axil_burst(0, writes, w_at, resp);
     inline_doorbells[0]++;
-    env.wait_done(200000);
+    wait_sends(200000);
     wait_windows(0);
 
     if (model.nodes[0].err_irqs != 1)

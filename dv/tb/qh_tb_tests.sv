@@ -147,6 +147,9 @@ class qh_tb_tests;
     if (sb.errors != 0) env.dump_stats();
     $display("%0d completions, %0d payload bytes placed, %0d cycles", sb.completions,
              sb.bytes_landed, qh_model_pkg::cycle);
+    if (sb.fields_zeroed != 0)
+      $display("%0d send completions with wr_id and length zero after their cache set was refilled",
+               sb.fields_zeroed);
     if (sb.errors == 0) begin
       $display("PASS %s", name);
       $finish;
@@ -585,6 +588,7 @@ class qh_tb_tests;
 
 `include "qh_tb_loss_tests.svh"
 `include "dv/tb/qh_tb_sys_tests.svh"
+`include "dv/tb/qh_tb_send_tests.svh"
 `include "qh_tb_inline_tests.svh"
 
   task automatic run();
@@ -635,6 +639,13 @@ class qh_tb_tests;
       "pacing": test_pacing();
       "loss_ratio": test_loss_ratio();
       "loss_perf": test_loss_perf();
+      "four_node": test_four_node();
+      "rogue_peer": test_rogue_peer();
+      "send_three_to_one": test_send_three_to_one();
+      "ring_full": test_ring_full();
+      "ring_last_slot": test_ring_last_slot();
+      "send_loss": test_send_loss();
+      "rogue_send": test_rogue_send();
       "inline_latency": test_inline_latency();
       "inline_b2b": test_inline_b2b();
       "inline_busy": test_inline_busy();
