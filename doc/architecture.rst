@@ -169,6 +169,15 @@ cycles, and up to four visits are in flight. Connections that find every slot ta
 64K-bit pending bitmap. A two-level summary finds the next non-empty 64-bit word from a rotating
 start, and every set or take is a read-modify-write of one word.
 
+An inline doorbell is decided in the same stage. When its context hits, its connection is not
+held and no earlier WQE is left to fetch, the stage moves ``sq_fetch`` over both slots of the
+inline WQE and hands the prefetcher a ready work item that names the window. That item goes into
+the work queue ahead of the emission stage, straight away when there is room. It cannot overtake
+an earlier WQE of its connection, because the stage takes this path only while no descriptor read
+of that cache entry is in flight. Any other inline doorbell is applied as a plain one, and its
+window is given back to ``qh_host`` one cycle later. A lookup answer that finds the answer queue
+empty and the group stage free goes straight into the stage.
+
 A connection that becomes active first tries a fast path, fetching up to four WQEs at once, and
 enters a list only if posted work remains. Descriptor reads of 1 to 4 beats go into reserved,
 consecutive places of a 32-entry prefetch buffer with up to 8 reads in flight. The buffer is
@@ -259,6 +268,52 @@ oldest buffered item is retried every 32 cycles while the intake goes on with ot
 Four entries are enough for one connection, because ``qh_sq`` holds at most four fetched work items
 of a connection beyond a block. When a second fenced connection finds the buffer full, the intake
 waits as it does for a full message table.
+
+Inline send path
+----------------
+
+An inline send on the fast path never waits for host memory. ``qh_sq`` builds its work item from
+the doorbell, ``qh_tx`` starts it like any one-packet message, and once the packet has its
+staging chunk the window is read from ``qh_host`` and written into that chunk through the beat
+path of the realigner. The window is released in the cycle of the read, because ``qh_host`` holds
+the read data until its next read. The copy lands in staging three cycles after it is issued, and
+the launch pipeline takes at least five cycles from a ready packet to its first staging read, so
+the packet is marked ready as soon as its copy is issued. A bound assertion checks that no
+staging read reaches a slot whose copy is still in flight. The window beat takes a cycle with no
+host beat, and new payload bursts wait while a copy is pending, so the copy cannot be starved.
+
+The table accounts for the cycles from the W handshake of ``INLINE_DB`` to the first flit valid
+on a link, on a cached context with the block otherwise idle. The budget splits the 30-cycle
+target. The fast path figures were measured by the probe of the top-level testbench in test
+``inline_fast_path`` (all eight windows, 1 to 64 bytes, each 27 cycles). The plain path is a
+64-byte write posted with ``DOORBELL`` on a cached context in the same run, which is what an
+inline doorbell off the fast path costs. Host memory in that testbench answers in 100 to 400
+cycles.
+
+=================================== ====== ========= ===========================================
+Stage                               Budget Fast path Plain path (one measured run)
+=================================== ====== ========= ===========================================
+``qh_host``, W handshake to          3      2         2
+``db.valid``
+``qh_sq`` lookup and pick, to work   7      6         327, of which 317 wait for the descriptor
+item valid                                            read
+``qh_tx`` and ``qh_rel`` issue, to   6      12        605, of which 591 wait for translation
+path request                                          and the payload read
+path grant and chain answer          3      3         3
+header, to frame start on the path   2      3         3
+stream
+link, to first flit valid            2      1         1
+total                                23     27        941
+=================================== ====== ========= ===========================================
+
+In the fast path the lookup request leaves one cycle after ``db.valid`` and is answered three
+cycles later, and the work item is valid two cycles after the answer. In ``qh_tx`` the message
+start goes to ``qh_rel`` one cycle after the work item and is answered two cycles later, the
+admission request follows two cycles after that and is answered in two more, and the window is
+read three cycles after the admission answer (slot write, claim request, chunk claim). The
+packet asks for a path two cycles after the read. ``qh_tx`` is over its budget by six cycles,
+which the other stages make up. The message start and the admission could be merged for a
+one-packet message, which would save about four cycles, but that changes ``qh_rel``.
 
 qh_link
 -------

@@ -556,15 +556,37 @@ and a retransmission reads the WQE again.
 
 An inline send writes up to 64 data bytes into one of the 8 inline windows, its length into
 ``INLINE_LEN`` and then its doorbell into ``INLINE_DB``. The doorbell write completes the
-sequence, and inline latency is counted from its W handshake. The WQE and its data are also in
-the send queue in host memory, because a retransmission is rebuilt from there. An inline WQE
-takes two slots: the descriptor, with ``inline`` set, at index ``i`` and the data at ``i + 1``
-(mod ring size), and its producer index counts both. The data slot is never taken for a WQE.
+sequence, and inline latency is counted from its W handshake. An inline doorbell posts a send
+(WQE opcode 3) of ``INLINE_LEN`` bytes whose data is the window. An inline WQE takes two slots:
+the descriptor, with ``inline`` set, at index ``i`` and the data at ``i + 1`` (mod ring size), and
+its producer index counts both, so the doorbell carries ``i + 2``. Software writes both slots
+before the doorbell, with opcode 3 and the same length as ``INLINE_LEN``, because a
+retransmission is rebuilt from there. The data slot is never taken for a WQE.
 
-A window is busy from its doorbell until the block has copied it. A data or length write to a
-busy window is dropped. A doorbell written to a busy window is still pushed, as a plain doorbell,
-because the WQE is in the send queue too. All three cases count DB_OVERFLOW and set
-``INT_STATUS`` bit 4.
+The doorbell takes the fast path when its connection hits in the context cache, no earlier WQE is
+left to fetch (``sq_fetch`` equals ``i``), and the connection is not held at the scheduler by its
+window, its message table, pacing or an error. The block then moves ``sq_fetch`` over both slots
+without reading them and copies the window straight into the packet, with no read of host memory
+and no translation. The first transmission never looks at the send queue, so the block takes
+whatever the two slots before the doorbell's producer index hold as this send. Neither slot is
+fetched later, so a descriptor that does not match is never sent as a WQE of its own. It is read
+only if a packet of the send is retransmitted, and the retransmission then follows what the slots
+hold. The fast path has no ``imm`` to send, so its packet carries zero in ``aux``, and software
+posts inline sends with ``imm`` zero so that a retransmission carries the same header.
+
+Otherwise the doorbell acts as a plain doorbell: the window is released as soon as the doorbell is
+applied, and the descriptor and its data are read from the send queue like any other WQE. A
+doorbell whose context is busy keeps its window while it waits to be tried again, and one whose
+context record is not valid releases it.
+
+A window is busy from its doorbell until the block has copied it into the packet or released it
+as above. ``DB_STATUS`` bits 15:8 show the busy windows. A data or length write to a busy window
+is dropped. A doorbell written to a busy window is still pushed, as a plain doorbell, because the
+WQE is in the send queue too. All three cases count DB_OVERFLOW and set ``INT_STATUS`` bit 4.
+
+For example, a send of 20 bytes on a connection whose ``sq_fetch`` is 6 writes the descriptor at
+slot 6 and the data at slot 7, then the five words 0x00 to 0x10 of window 2, 20 into
+``INLINE_LEN[2]`` and ``conn << 16 | 8`` into ``INLINE_DB[2]``.
 
 Send scheduling
 ~~~~~~~~~~~~~~~
@@ -1752,15 +1774,13 @@ Not built in this release
 
 The following are specified by this document or by the requirements and are not built yet:
 
-* Reads, sends, atomics and the responder. A WQE with one of these opcodes is invalid, and a
-  received frame with one of them is a field drop.
+* Reads, atomics, the responder, and sends without ``inline`` set. A WQE with one of these opcodes
+  is invalid, and a received frame with one of them, inline sends included, is a field drop.
 * Receive rings with slot allocation. Their registers are stored only.
 * ``wr_id`` and ``length`` in send-queue completion entries, which are zero.
 * Pacing between the packets of one message. Pacing holds a connection at the scheduler, so it
   spaces messages.
 * Padding of frames for the grouping that a frame is granted in (see Paths).
-* Reading the inline windows. The inline data is read from the send queue in host memory, so the
-  inline latency target is not met.
 
 The rules below were settled for them and bind their design.
 

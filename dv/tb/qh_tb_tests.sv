@@ -585,6 +585,7 @@ class qh_tb_tests;
 
 `include "qh_tb_loss_tests.svh"
 `include "dv/tb/qh_tb_sys_tests.svh"
+`include "dv/tb/qh_tb_inline_dbg.svh"
 
   task automatic run();
     int value;
@@ -634,6 +635,7 @@ class qh_tb_tests;
       "pacing": test_pacing();
       "loss_ratio": test_loss_ratio();
       "loss_perf": test_loss_perf();
+      "inline_fast_path": test_inline_fast_path();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();

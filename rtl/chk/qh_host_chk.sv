@@ -70,6 +70,12 @@ module qh_host_chk
     input logic                                 inline_claim,
     input logic [                 N_INLINE-1:0] inline_busy,
     input logic [                 INLINE_W-1:0] inline_window,
+    input logic                                 inl_release,
+    input logic [                 INLINE_W-1:0] inl_rel_window,
+    input logic                                 inl_drop,
+    input logic [                 INLINE_W-1:0] inl_drop_window,
+    input logic                                 db_inline,
+    input logic [                 INLINE_W-1:0] db_window,
     input logic                                 db_valid,
     input logic                                 db_ready,
     input logic [CONN_W+WQE_IDX_W+INLINE_W+7:0] db_payload,
@@ -226,6 +232,20 @@ module qh_host_chk
   a_claim_free_window :
   assert property (@(posedge clk) disable iff (!rst_n) inline_claim |-> !inline_busy[inline_window]);
 
+  // A window goes back exactly once, by qh_tx after its copy or by qh_sq off the fast path
+  a_release_busy_window :
+  assert property (@(posedge clk) disable iff (!rst_n) inl_release |-> inline_busy[inl_rel_window]);
+
+  a_drop_busy_window :
+  assert property (@(posedge clk) disable iff (!rst_n) inl_drop |-> inline_busy[inl_drop_window]);
+
+  a_one_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(inl_release && inl_drop && (inl_rel_window == inl_drop_window)));
+
+  a_queued_window_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) db_valid && db_inline |-> inline_busy[db_window]);
+
   a_regbus_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) (regbus_wr & regbus_rd) == '0);
 
@@ -292,6 +312,12 @@ bind qh_host qh_host_chk u_host_chk (
     .inline_claim   (inline_claim),
     .inline_busy    (inline_busy),
     .inline_window  (inline_window),
+    .inl_release    (inl.release_valid),
+    .inl_rel_window (inl.release_window),
+    .inl_drop       (inl.drop_valid),
+    .inl_drop_window(inl.drop_window),
+    .db_inline      (db.is_inline),
+    .db_window      (db.window),
     .db_valid       (db.valid),
     .db_ready       (db.ready),
     .db_payload     ({db.conn, db.pi, db.is_inline, db.window, db.inline_len}),

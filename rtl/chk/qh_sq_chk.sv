@@ -42,7 +42,13 @@ module qh_sq_chk
     input logic                 do_alloc,
     input logic                 take_start,
     input logic                 set_valid,
-    input logic                 set_ready
+    input logic                 set_ready,
+
+    input logic                 fast_take,
+    input logic                 fast_db,
+    input logic [WQE_IDX_W-1:0] fast_pi,
+    input logic [WQE_IDX_W-1:0] fast_fetch,
+    input logic                 do_release
 );
 
   // Handshakes
@@ -138,6 +144,27 @@ module qh_sq_chk
   a_set_room :
   assert property (@(posedge clk) disable iff (!rst_n) set_valid |-> set_ready);
 
+  // The fast path takes an inline doorbell's two slots and nothing else, and keeps the pin for
+  // the work item
+  a_fast_inline_db :
+  assert property (@(posedge clk) disable iff (!rst_n) g2_go && fast_take |-> fast_db);
+
+  a_fast_to_pi :
+  assert property (@(posedge clk) disable iff (!rst_n) g2_go && fast_take |-> fast_fetch == fast_pi);
+
+  a_fast_keeps_pin :
+  assert property (@(posedge clk) disable iff (!rst_n) g2_go && fast_take |-> !do_release);
+
+  a_fast_no_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) !(g2_go && fast_take && fetch_valid));
+
+  // A work item that names a window is an inline send no longer than the window
+  a_window_item :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   work_valid && work_item.from_window |-> work_item.wqe.opcode == WQE_SEND &&
+                   work_item.wqe.inline_data &&
+                   work_item.wqe.length <= MSG_LEN_W'(INLINE_BYTES));
+
 endmodule
 
 bind qh_sq qh_sq_chk u_sq_chk (
@@ -178,6 +205,11 @@ bind qh_sq qh_sq_chk u_sq_chk (
     .do_alloc        (do_alloc),
     .take_start      (take_start),
     .set_valid       (g2_go && do_set_pending),
-    .set_ready       (set_ready)
+    .set_ready       (set_ready),
+    .fast_take       (fast_take),
+    .fast_db         (is_db && g1_req.is_inline && is_hit),
+    .fast_pi         (g1_req.pi),
+    .fast_fetch      (g_new.sq_fetch),
+    .do_release      (do_release)
 );
 

@@ -8,6 +8,11 @@ module qh_sq_fetch_chk
     input logic                  req_valid,
     input logic                  issue_in_ready,
     input logic                  work_push,
+    input logic                  fast_push,
+    input logic                  e1_go,
+    input logic                  fast_valid,
+    input logic                  fast_ready,
+    input logic                  probe_clear,
     input logic                  work_in_ready,
     input logic                  rel_push,
     input logic                  release_in_ready,
@@ -22,7 +27,18 @@ module qh_sq_fetch_chk
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> issue_in_ready);
 
   a_work_room :
-  assert property (@(posedge clk) disable iff (!rst_n) work_push |-> work_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (work_push || fast_push) |-> work_in_ready);
+
+  // Inline fast path: the item waits in its own register, goes ahead of E1, and is taken only for
+  // an entry with no fetch in flight, so it cannot overtake an earlier WQE of its connection
+  a_fast_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_valid |-> fast_ready);
+
+  a_fast_after_fetches :
+  assert property (@(posedge clk) disable iff (!rst_n) fast_valid |-> probe_clear);
+
+  a_fast_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fast_push && e1_go));
 
   a_release_room :
   assert property (@(posedge clk) disable iff (!rst_n) rel_push |-> release_in_ready);
@@ -42,6 +58,11 @@ bind qh_sq_fetch qh_sq_fetch_chk u_fetch_chk (
     .req_valid       (req_valid),
     .issue_in_ready  (issue_in_ready),
     .work_push       (work_push),
+    .fast_push       (fast_push),
+    .e1_go           (e1_go),
+    .fast_valid      (fast_valid),
+    .fast_ready      (fast_ready),
+    .probe_clear     (probe_clear),
     .work_in_ready   (work_in_ready),
     .rel_push        (rel_push),
     .release_in_ready(release_in_ready),

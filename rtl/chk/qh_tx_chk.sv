@@ -77,7 +77,16 @@ module qh_tx_chk
     input logic                 rtx_emit_valid,
     input logic [     SLOT_W:0] slot_free_count,
     input logic [ADM_CNT_W-1:0] slots_promised,
-    input logic [      MSG_W:0] open_count
+    input logic [      MSG_W:0] open_count,
+
+    // Inline window copies
+    input logic              win_go,
+    input logic              host_beat,
+    input logic [ SLOTS-1:0] win_pending,
+    input logic [ SLOTS-1:0] killed,
+    input logic [ SLOTS-1:0] copy_busy,
+    input logic              stage_rd_valid,
+    input logic [SLOT_W-1:0] stage_rd_slot
 );
 
   // Handshakes
@@ -309,6 +318,20 @@ module qh_tx_chk
                      req_valid && req_ready && (gnt_path == PATH_W'(p)) |-> req_paths[p]);
   end
 
+  // Inline window copies: the window beat takes a cycle with no host beat, and a slot that still
+  // holds a window is never killed, because its window would stay busy
+  a_window_beat_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) win_go |=> !host_beat);
+
+  a_window_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) (win_pending & killed) == '0);
+
+  // A window packet is ready once its copy is issued, so no staging read may reach it before the
+  // copy has landed
+  a_window_copy_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_rd_valid |-> !copy_busy[stage_rd_slot]);
+
 endmodule
 
 bind qh_tx qh_tx_chk u_tx_chk (
@@ -376,5 +399,12 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .rtx_emit_valid  (rtx_emit_valid),
     .slot_free_count (slot_free_count),
     .slots_promised  (slots_promised),
-    .open_count      (open_count)
+    .open_count      (open_count),
+    .win_go          (win_go),
+    .host_beat       (u_fetch.r0_valid),
+    .win_pending     (u_slots.win_pending),
+    .killed          (u_slots.killed),
+    .copy_busy       (copy_busy),
+    .stage_rd_valid  (stage_rd_valid),
+    .stage_rd_slot   (rd_slot[stage_rd_tag])
 );

@@ -11,6 +11,12 @@ interface qh_inline_if;
   logic                      release_valid;
   logic [INLINE_W-1:0]       release_window;
 
-  modport host(input rd_valid, rd_window, release_valid, release_window, output rd_data);
+  // Release by qh_sq of a window whose doorbell did not take the fast path
+  logic                      drop_valid;
+  logic [INLINE_W-1:0]       drop_window;
+
+  modport host(input rd_valid, rd_window, release_valid, release_window, drop_valid, drop_window,
+               output rd_data);
   modport tx(output rd_valid, rd_window, release_valid, release_window, input rd_data);
+  modport sq(output drop_valid, drop_window);
 endinterface

@@ -589,8 +589,11 @@ package qh_pkg;
     CHK_RETRY  = 2'd3
   } qh_chk_result_e;
 
-  // Work item from qh_sq to qh_tx
+  // Work item from qh_sq to qh_tx. An inline doorbell on the fast path names its window, and the
+  // WQE is built from the doorbell rather than read.
   typedef struct packed {
+    logic                 from_window;
+    logic [INLINE_W-1:0]  window;
     logic [CTX_IDX_W-1:0] idx;
     logic [CONN_W-1:0]    conn;
     logic [WQE_IDX_W-1:0] wqe_index;

@@ -49,6 +49,7 @@ module qh_host_inline
       for (int unsigned w = 0; w < N_INLINE; w++) begin
         if (claim_valid && (claim_window == INLINE_W'(w))) busy[w] <= 1'b1;
         else if (inl.release_valid && (inl.release_window == INLINE_W'(w))) busy[w] <= 1'b0;
+        else if (inl.drop_valid && (inl.drop_window == INLINE_W'(w))) busy[w] <= 1'b0;
       end
     end
   end

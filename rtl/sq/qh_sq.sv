@@ -14,6 +14,7 @@ module qh_sq
     input  qh_cfg_t                   cfg,
     /* verilator lint_on UNUSEDSIGNAL */
            qh_db_if.sq                db,
+           qh_inline_if.sq            inl,
            qh_ctx_lookup_if.requester lk,
            qh_ctx_pin_if.holder       pin,
            qh_ctx_fill_if.sq          fill,
@@ -47,6 +48,9 @@ module qh_sq
     logic [SLOT_W-1:0]    slot;
     logic [DEST_W-1:0]    dest;
     deficit_t             deficit;
+    logic                 is_inline;
+    logic [INLINE_W-1:0]  window;
+    logic [6:0]           inline_len;
   } lookup_req_t;
 
   function automatic logic [SLOT_IN_GROUP_W-1:0] lowest32(input logic [SLOT_GROUP_W-1:0] vec);
@@ -171,6 +175,9 @@ module qh_sq
       new_req.kind = REQ_DOORBELL;
       new_req.conn = db.conn;
       new_req.pi = db.pi;
+      new_req.is_inline = db.is_inline;
+      new_req.window = db.window;
+      new_req.inline_len = db.inline_len;
     end
   end
 
@@ -192,6 +199,7 @@ module qh_sq
   logic ready_valid;
   logic ready_pop;
   logic [TAG_W-1:0] ready_tag;
+  logic ready_bypass;
   // Queue levels and in_ready of queues that cannot overflow are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic ready_in_ready;
@@ -204,7 +212,7 @@ module qh_sq
   ) u_ready_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (lk.resp_valid),
+      .in_valid (lk.resp_valid && !ready_bypass),
       .in_ready (ready_in_ready),
       .in_data  (lk.resp_tag),
       .out_valid(ready_valid),
@@ -228,7 +236,9 @@ module qh_sq
   logic [8:0] g1_quantum;
   logic g2_go;
 
+  // An answer that finds the queue empty and the group stage free goes straight in
   assign ready_pop = ready_valid && (!g1_valid || g2_go);
+  assign ready_bypass = lk.resp_valid && !ready_valid && (!g1_valid || g2_go);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -242,15 +252,27 @@ module qh_sq
       g1_page <= '0;
       g1_quantum <= '0;
     end else if (!g1_valid || g2_go) begin
-      g1_valid <= ready_valid;
-      g1_tag <= ready_tag;
-      g1_req <= req_table[ready_tag];
-      g1_status <= resp_status[ready_tag];
-      g1_idx <= resp_idx[ready_tag];
-      g1_peer <= resp_ro[ready_tag].peer_node;
-      g1_log2 <= (resp_ro[ready_tag].sq_log2 > 5'd16) ? 5'd16 : resp_ro[ready_tag].sq_log2;
-      g1_page <= resp_ro[ready_tag].sq_base[11:6];
-      g1_quantum <= (resp_ro[ready_tag].quantum == '0) ? 9'd64 : {1'b0, resp_ro[ready_tag].quantum};
+      g1_valid <= ready_valid || ready_bypass;
+      if (ready_bypass) begin
+        g1_tag <= lk.resp_tag;
+        g1_req <= req_table[lk.resp_tag];
+        g1_status <= lk.resp_status;
+        g1_idx <= lk.resp_idx;
+        g1_peer <= lk.resp_ro.peer_node;
+        g1_log2 <= (lk.resp_ro.sq_log2 > 5'd16) ? 5'd16 : lk.resp_ro.sq_log2;
+        g1_page <= lk.resp_ro.sq_base[11:6];
+        g1_quantum <= (lk.resp_ro.quantum == '0) ? 9'd64 : {1'b0, lk.resp_ro.quantum};
+      end else begin
+        g1_tag <= ready_tag;
+        g1_req <= req_table[ready_tag];
+        g1_status <= resp_status[ready_tag];
+        g1_idx <= resp_idx[ready_tag];
+        g1_peer <= resp_ro[ready_tag].peer_node;
+        g1_log2 <= (resp_ro[ready_tag].sq_log2 > 5'd16) ? 5'd16 : resp_ro[ready_tag].sq_log2;
+        g1_page <= resp_ro[ready_tag].sq_base[11:6];
+        g1_quantum <= (resp_ro[ready_tag].quantum == '0) ? 9'd64 :
+            {1'b0, resp_ro[ready_tag].quantum};
+      end
     end
   end
 
@@ -360,6 +382,19 @@ module qh_sq
   assign credit_carried = (credit < DRR_W'(DEFICIT_MIN)) ? deficit_t'(DEFICIT_MIN) :
       deficit_t'(credit);
 
+  // Inline fast path: the doorbell's WQE is the only one left to fetch, so the two slots before pi
+  // are taken without a read and the work item names the window
+  logic fast_room;
+  logic fetch_clear;
+  logic fast_take;
+  logic [WQE_IDX_W-1:0] fast_index;
+  logic [DEBT_W-1:0] fast_units;
+
+  assign fast_index = g1_req.pi - WQE_IDX_W'(2);
+  assign fast_take = is_hit && is_db && g1_req.is_inline && cfg.enable && pi_ok && !g_error &&
+      !g_blocked && (fetch_base == fast_index) && fetch_clear && fast_room;
+  assign fast_units = (g1_req.inline_len == '0) ? '0 : DEBT_W'(1);
+
   logic g_write;
   logic [BURST_W-1:0] fetch_count;
   logic do_insert;
@@ -398,7 +433,9 @@ module qh_sq
       g_new.skip_valid = g_old.skip_valid && !g_error && !consume_skip;
       g_write = 1'b1;
 
-      if (is_db || is_promote) begin
+      if (fast_take) begin
+        g_new.skip_valid = 1'b0;
+      end else if (is_db || is_promote) begin
         if (has_work && (is_db ? old_idle : (g_old.state != SQ_LISTED))) begin
           // Activation fetches at once when there is room and then finds a place for the rest
           fetch_count = fast_count;
@@ -447,8 +484,8 @@ module qh_sq
         end
       end
 
-      g_new.sq_fetch = fetch_base + WQE_IDX_W'(fetch_count);
-      do_release = (fetch_count == '0);
+      g_new.sq_fetch = fetch_base + WQE_IDX_W'(fetch_count) + (fast_take ? WQE_IDX_W'(2) : '0);
+      do_release = (fetch_count == '0) && !fast_take;
     end else if (is_visit) begin
       do_finish = 1'b1;
       finish_remove = (g1_status == CTX_INVALID);
@@ -622,6 +659,36 @@ module qh_sq
           count: fetch_count
       };
 
+  // Fast-path work item, an inline send of the window's length
+  qh_work_t fast_item;
+
+  always_comb begin
+    fast_item = '0;
+    fast_item.from_window = 1'b1;
+    fast_item.window = g1_req.window;
+    fast_item.idx = g1_idx;
+    fast_item.conn = g1_req.conn;
+    fast_item.wqe_index = fast_index;
+    fast_item.ro = resp_ro[g1_tag];
+    fast_item.wqe.opcode = WQE_SEND;
+    fast_item.wqe.inline_data = 1'b1;
+    fast_item.wqe.length = MSG_LEN_W'(g1_req.inline_len);
+  end
+
+  // A window whose doorbell leaves the fast path is given back here, and its data is read from the
+  // send queue instead. A doorbell that will be tried again keeps its window.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inl.drop_valid <= 1'b0;
+    end else begin
+      inl.drop_valid <= g2_go && is_db && g1_req.is_inline && !do_retry && !fast_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    inl.drop_window <= g1_req.window;
+  end
+
   // The group write and the emission's skip update each need the single dirty port
   assign emit_hold = g2_go && g_write && emit_writes_group;
 
@@ -652,6 +719,11 @@ module qh_sq
       .release_valid    (e1_release_valid),
       .release_idx      (e1_release_idx),
       .release_ready    (e1_release_pop),
+      .fast_valid       (g2_go && fast_take),
+      .fast_item        (fast_item),
+      .fast_ready       (fast_room),
+      .probe_idx        (g1_idx),
+      .probe_clear      (fetch_clear),
       .work             (work)
   );
 
@@ -724,6 +796,10 @@ module qh_sq
       end
 
       if (g2_go && debt_clear) entry_debt[g1_idx] <= '0;
+      if (g2_go && fast_take) begin
+        if (entry_debt[g1_idx] == {DEBT_W{1'b1}}) entry_debt[g1_idx] <= {DEBT_W{1'b1}};
+        else entry_debt[g1_idx] <= entry_debt[g1_idx] + fast_units;
+      end
       if (debt_add) begin
         if (g2_go && debt_clear && g1_idx == emit_idx) entry_debt[emit_idx] <= debt_units;
         else if (debt_sum[DEBT_W]) entry_debt[emit_idx] <= {DEBT_W{1'b1}};
@@ -818,7 +894,10 @@ module qh_sq
             pi: '0,
             slot: visit_head,
             dest: visit_dest,
-            deficit: visit_deficit
+            deficit: visit_deficit,
+            is_inline: 1'b0,
+            window: '0,
+            inline_len: '0
         };
       end else if (load_visit) begin
         visit_q_valid <= 1'b0;
@@ -832,7 +911,10 @@ module qh_sq
             pi: '0,
             slot: take_slot,
             dest: '0,
-            deficit: '0
+            deficit: '0,
+            is_inline: 1'b0,
+            window: '0,
+            inline_len: '0
         };
       end else if (load_promote) begin
         promote_q_valid <= 1'b0;

@@ -45,6 +45,15 @@ module qh_sq_fetch
     output logic [CTX_IDX_W-1:0] release_idx,
     input  logic                 release_ready,
 
+    // Inline fast path: one work item from the group stage, pushed ahead of emission
+    input  logic     fast_valid,
+    input  qh_work_t fast_item,
+    output logic     fast_ready,
+
+    // No fetch of this cache entry is in flight, so a fast-path item cannot overtake one
+    input  logic [CTX_IDX_W-1:0] probe_idx,
+    output logic                 probe_clear,
+
     qh_work_if.sq work
 );
 
@@ -129,6 +138,9 @@ module qh_sq_fetch
   logic [$clog2(RELEASE_DEPTH+1)-1:0] release_count;
   logic rel_push;
   logic work_push;
+  logic fast_q_valid;
+  qh_work_t fast_q;
+  logic fast_push;
 
   qh_ram_1r1w #(
       .WIDTH(AXI_DW),
@@ -143,10 +155,22 @@ module qh_sq_fetch
       .wr_data(rd.r_data)
   );
 
-  assign e1_go = e1_valid && !emit_hold;
+  // The fast-path item goes first and leaves room for the one in E1. It goes straight into the
+  // work queue when there is room, and waits in its register otherwise.
+  logic fast_room;
+  qh_work_t fast_data;
+
+  assign fast_room = (work_count + $bits(work_count)'(e1_valid)) < $bits(work_count)'(WORK_DEPTH);
+  assign fast_push = (fast_q_valid || fast_valid) && fast_room;
+  assign fast_data = fast_q_valid ? fast_q : fast_item;
+  assign fast_ready = !fast_q_valid || fast_room;
+
+  assign e1_go = e1_valid && !emit_hold && !fast_push;
   assign e0_go = p_arrived[head] && (!e1_valid || e1_go) && ((work_count + $bits(
       work_count
-  )'(e1_valid)) < $bits(
+  )'(e1_valid) + $bits(
+      work_count
+  )'(fast_push)) < $bits(
       work_count
   )'(WORK_DEPTH)) && ((release_count + $bits(
       release_count
@@ -193,6 +217,8 @@ module qh_sq_fetch
   assign work_push = e1_go && !drop;
 
   always_comb begin
+    item.from_window = 1'b0;
+    item.window = '0;
     item.idx = emit_idx;
     item.conn = f_conn[e1_fid];
     item.wqe_index = emit_index;
@@ -206,9 +232,9 @@ module qh_sq_fetch
   ) u_work_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (work_push),
+      .in_valid (work_push || fast_push),
       .in_ready (work_in_ready),
-      .in_data  (item),
+      .in_data  (fast_push ? fast_data : item),
       .out_valid(work.valid),
       .out_ready(work.ready),
       .out_data (work.item),
@@ -229,6 +255,23 @@ module qh_sq_fetch
       .out_data (release_idx),
       .count    (release_count)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fast_q_valid <= 1'b0;
+    else if (fast_valid && (fast_q_valid || !fast_push)) fast_q_valid <= 1'b1;
+    else if (fast_push) fast_q_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fast_valid && (fast_q_valid || !fast_push)) fast_q <= fast_item;
+  end
+
+  always_comb begin
+    probe_clear = 1'b1;
+    for (int i = 0; i < PF_FETCHES; i++) begin
+      if (fid_busy[i] && (f_idx[i] == probe_idx)) probe_clear = 1'b0;
+    end
+  end
 
   // Fetch issue: take the extra pins, then send the read
   fetch_state_e fstate;

@@ -249,6 +249,7 @@ module qh_rnic
       .rst_n(rst_n),
       .cfg  (cfg),
       .db   (db),
+      .inl  (inl),
       .lk   (lk_sq),
       .pin  (pin_sq),
       .fill (fill),

@@ -2,7 +2,8 @@
 // given staging chunks and read from host memory at any alignment into staging. A packet is ready
 // once all of its bytes are in, and ready packets leave oldest first on whichever path qh_link
 // grants, with the header built after qh_rel's chain answer and a CRC-32 trailer. Acknowledgments
-// from qh_reseq go ahead of everything else, then resends rebuilt from the WQE in host memory.
+// from qh_reseq go ahead of everything else, then resends rebuilt from the WQE in host memory. An
+// inline send on the fast path is copied from its window in qh_host straight into staging.
 module qh_tx
   import qh_pkg::*;
   import qh_tx_pkg::*;
@@ -26,16 +27,25 @@ module qh_tx
     output qh_events_t ev
 );
 
-  // Inline data is read from the send queue in host memory, so the windows are not used
-  assign inl.rd_valid = 1'b0;
-  assign inl.rd_window = '0;
-  assign inl.release_valid = 1'b0;
-  assign inl.release_window = '0;
+  // Inline windows: read once, and given back in the same cycle, because the read data is held
+  // in qh_host until the next read
+  logic win_ok;
+  logic win_go;
+  logic [SLOT_W-1:0] win_slot;
+  logic [INLINE_W-1:0] win_window;
+  logic [6:0] win_len;
+  logic win_wait;
+
+  assign inl.rd_valid = win_go;
+  assign inl.rd_window = win_window;
+  assign inl.release_valid = win_go;
+  assign inl.release_window = win_window;
 
   // Observed only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SLOTS-1:0] xlate_busy;
   logic [SLOTS-1:0] slot_ready;
+  logic [SLOTS-1:0] copy_busy;
   logic [BURSTS-1:0] burst_busy;
   logic [CHUNK_W-1:0] free_count;
   logic [N_PATHS-1:0] rd_last;
@@ -285,6 +295,12 @@ module qh_tx
       .seg_valid       (seg_valid),
       .seg_data        (seg_data),
       .seg_in_ready    (seg_in_ready),
+      .win_ok          (win_ok),
+      .win_go          (win_go),
+      .win_slot        (win_slot),
+      .win_window      (win_window),
+      .win_len         (win_len),
+      .win_wait        (win_wait),
       .extra_valid     (extra_valid),
       .extra_slot      (extra_slot),
       .done_valid      (done_valid),
@@ -308,7 +324,8 @@ module qh_tx
       .kill_pin        (kill_pin),
       .seg_open        (seg_open),
       .xlate_busy      (xlate_busy),
-      .slot_ready      (slot_ready)
+      .slot_ready      (slot_ready),
+      .copy_busy       (copy_busy)
   );
 
   qh_tx_stage u_stage (
@@ -360,6 +377,12 @@ module qh_tx
       .wqe_r_valid (wqe_r_valid),
       .wqe_r_data  (wqe_r_data),
       .wqe_r_err   (wqe_r_err),
+      .win_ok      (win_ok),
+      .win_go      (win_go),
+      .win_slot    (win_slot),
+      .win_len     (win_len),
+      .win_data    (inl.rd_data),
+      .win_wait    (win_wait),
       .ar_valid    (rd.ar_valid),
       .ar_ready    (rd.ar_ready),
       .ar_addr     (rd.ar_addr),

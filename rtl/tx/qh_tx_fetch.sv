@@ -43,6 +43,15 @@ module qh_tx_fetch
     output logic [AXI_DW-1:0] wqe_r_data,
     output logic              wqe_r_err,
 
+    // Inline window copy: the window arrives one cycle after win_go and takes the beat path in a
+    // cycle without a host beat. New bursts wait while a copy is pending, so it is not starved.
+    output logic                      win_ok,
+    input  logic                      win_go,
+    input  logic [        SLOT_W-1:0] win_slot,
+    input  logic [               6:0] win_len,
+    input  logic [INLINE_BYTES*8-1:0] win_data,
+    input  logic                      win_wait,
+
     // One more burst than segments for a slot
     output logic              extra_valid,
     output logic [SLOT_W-1:0] extra_slot,
@@ -127,7 +136,7 @@ module qh_tx_fetch
   assign tag_avail = !(&burst_busy);
   assign wqe_ar_ready = !ar_valid || ar_ready;
   assign burst_load = !wqe_ar_valid && seg_out_valid && tag_avail && chunks_ready &&
-      (!ar_valid || ar_ready);
+      (!ar_valid || ar_ready) && !win_wait;
   assign seg_pop = burst_load && burst_final;
   assign extra_valid = burst_load && !burst_final;
   assign extra_slot = head.slot;
@@ -165,6 +174,25 @@ module qh_tx_fetch
   logic r_is_wqe;
   assign r_is_wqe = r_tag[CLIENT_TAG_W-1];
 
+  // Window copy in the cycle after its read
+  logic win_q;
+  logic [SLOT_W-1:0] win_q_slot;
+  logic [6:0] win_q_len;
+
+  assign win_ok = !(r_valid && !r_is_wqe);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) win_q <= 1'b0;
+    else win_q <= win_go;
+  end
+
+  always_ff @(posedge clk) begin
+    if (win_go) begin
+      win_q_slot <= win_slot;
+      win_q_len  <= win_len;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       r0_valid <= 1'b0;
@@ -200,11 +228,19 @@ module qh_tx_fetch
 
   always_ff @(posedge clk) begin
     if (!rst_n) beat_valid <= 1'b0;
-    else beat_valid <= r0_valid;
+    else beat_valid <= r0_valid || win_q;
   end
 
   always_ff @(posedge clk) begin
-    if (r0_valid) begin
+    if (win_q) begin
+      beat_slot <= win_q_slot;
+      beat_base <= '0;
+      beat_lo   <= '0;
+      beat_hi   <= win_q_len;
+      beat_data <= win_data;
+      beat_err  <= 1'b0;
+      beat_last <= 1'b1;
+    end else if (r0_valid) begin
       beat_slot <= tab_slot[r0_tag];
       beat_base <= 14'(tab_off[r0_tag]) - 14'(r0_addr_lo) + 14'({r0_beat, 6'b0});
       beat_lo   <= (r0_beat == '0) ? 7'(r0_addr_lo) : 7'd0;

@@ -229,7 +229,8 @@ module qh_tx_launch
       start_hdr.psn = head.ack.cum_psn;
       start_hdr.aux = head.ack.aux;
     end else begin
-      start_hdr.opcode = pkt_table[head.slot].notify ? OP_WRITE_NOTIFY : OP_WRITE;
+      start_hdr.opcode = pkt_table[head.slot].send ? OP_SEND :
+          pkt_table[head.slot].notify ? OP_WRITE_NOTIFY : OP_WRITE;
       start_hdr.flags.first = pkt_table[head.slot].first;
       start_hdr.flags.last = pkt_table[head.slot].last;
       start_hdr.flags.retrans = pkt_table[head.slot].retrans;
@@ -240,9 +241,11 @@ module qh_tx_launch
       start_hdr.dst_conn = pkt_table[head.slot].peer_conn;
       start_hdr.psn = pkt_table[head.slot].psn;
       start_hdr.len = pkt_table[head.slot].len;
-      start_hdr.aux = pkt_table[head.slot].notify ? pkt_table[head.slot].imm : '0;
-      start_hdr.rkey = pkt_table[head.slot].rkey;
-      start_hdr.roffset = pkt_table[head.slot].roffset;
+      start_hdr.aux = (pkt_table[head.slot].notify || pkt_table[head.slot].send) ?
+          pkt_table[head.slot].imm : '0;
+      // A send names no remote buffer, the receiver takes a slot of its own ring
+      start_hdr.rkey = pkt_table[head.slot].send ? '0 : pkt_table[head.slot].rkey;
+      start_hdr.roffset = pkt_table[head.slot].send ? '0 : pkt_table[head.slot].roffset;
     end
   end
 

@@ -60,6 +60,9 @@ package qh_tx_pkg;
     logic [ROFF_W-1:0]    loffset;
     logic                 is_inline;
     logic [AXI_AW-1:0]    inline_addr;
+    logic                 send;
+    logic                 from_window;
+    logic [INLINE_W-1:0]  window;
   } qh_tx_pkt_t;
 
   // One work item as the intake keeps it
@@ -86,6 +89,9 @@ package qh_tx_pkg;
     logic                 invalid;
     logic [3:0]           payload_log2;
     logic [15:0]          npkts;
+    logic                 send;
+    logic                 from_window;
+    logic [INLINE_W-1:0]  window;
   } qh_tx_msg_t;
 
   // Context fields a resend needs, kept per cache entry

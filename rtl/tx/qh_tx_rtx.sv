@@ -122,7 +122,8 @@ module qh_tx_rtx
   assign offset = (MSG_LEN_W + 1)'(index) << payload_log2;
   assign payload = (MSG_LEN_W + 1)'(1) << payload_log2;
   assign remaining = (MSG_LEN_W + 1)'(wqe_length) - offset;
-  assign rebuild_ok = ((wqe_opcode == WQE_WRITE) || (wqe_opcode == WQE_WRITE_NOTIFY)) &&
+  assign rebuild_ok = ((wqe_opcode == WQE_WRITE) || (wqe_opcode == WQE_WRITE_NOTIFY) ||
+                       ((wqe_opcode == WQE_SEND) && wqe_inline)) &&
       ((offset < (MSG_LEN_W + 1)'(wqe_length)) || (index == '0));
 
   always_comb begin
@@ -148,6 +149,7 @@ module qh_tx_rtx
     rebuilt.loffset = wqe_loffset + ROFF_W'(offset);
     rebuilt.is_inline = wqe_inline;
     rebuilt.inline_addr = data_addr;
+    rebuilt.send = (wqe_opcode == WQE_SEND);
   end
 
   assign rtx_ready = (state == RTX_IDLE) && running && rst_n;

@@ -186,7 +186,8 @@ module qh_tx_seg
   assign item_npkts = (work_item.wqe.length == '0) ? (MSG_LEN_W + 1)'(1) :
       (MSG_LEN_W + 1)'((work_item.wqe.length - 1'b1) >> item_log2) + 1'b1;
   assign item_op_ok = (work_item.wqe.opcode == WQE_WRITE) ||
-      (work_item.wqe.opcode == WQE_WRITE_NOTIFY);
+      (work_item.wqe.opcode == WQE_WRITE_NOTIFY) ||
+      ((work_item.wqe.opcode == WQE_SEND) && work_item.wqe.inline_data);
   assign item_invalid = !item_op_ok || (item_npkts > (MSG_LEN_W + 1)'(16'hFFFF)) ||
       (work_item.wqe.loffset[63:ROFF_W] != '0) || (work_item.wqe.roffset[63:ROFF_W] != '0) ||
       (work_item.wqe.inline_data && (work_item.wqe.length > MSG_LEN_W'(INLINE_BYTES)));
@@ -216,6 +217,9 @@ module qh_tx_seg
     item.invalid = item_invalid;
     item.payload_log2 = item_log2;
     item.npkts = item_invalid ? 16'd1 : 16'(item_npkts);
+    item.send = (work_item.wqe.opcode == WQE_SEND);
+    item.from_window = work_item.from_window;
+    item.window = work_item.window;
   end
 
   // Message start, one in flight
@@ -226,6 +230,20 @@ module qh_tx_seg
 
   assign start_pick = oldest_msg(start_vec, older);
   assign start_load = (|start_vec) && !msg_valid && (!msg_wait || msg_resp_valid);
+
+  // A work item that finds nothing waiting to start, and no unstarted entry of its connection,
+  // starts in the cycle after it is taken
+  logic fill_start;
+  logic [MSGS-1:0] fill_behind;
+
+  always_comb begin
+    for (int e = 0; e < MSGS; e++) begin
+      fill_behind[e] = unstarted_vec[e] && (msg[e].idx == work_item.idx);
+    end
+  end
+
+  assign fill_start = fill && !(|start_vec) && !(|fill_behind) && !msg_valid &&
+      (!msg_wait || msg_resp_valid);
 
   assign msg_idx = msg[msg_entry].idx;
   assign msg_conn = msg[msg_entry].conn;
@@ -251,6 +269,9 @@ module qh_tx_seg
       if (start_load) begin
         msg_valid <= 1'b1;
         msg_entry <= msg_index(start_pick);
+      end else if (fill_start) begin
+        msg_valid <= 1'b1;
+        msg_entry <= fill_entry;
       end
     end
   end
@@ -302,6 +323,9 @@ module qh_tx_seg
     adm_next.pkt.loffset = msg[walk_entry].loffset + ROFF_W'(next_off[walk_entry]);
     adm_next.pkt.is_inline = msg[walk_entry].is_inline;
     adm_next.pkt.inline_addr = msg[walk_entry].inline_addr;
+    adm_next.pkt.send = msg[walk_entry].send;
+    adm_next.pkt.from_window = msg[walk_entry].from_window;
+    adm_next.pkt.window = msg[walk_entry].window;
   end
 
   assign adm_idx = adm_req.pkt.idx;
@@ -435,7 +459,7 @@ module qh_tx_seg
         unique case (state[e])
           M_FREE: begin
             if (fill && (32'(fill_entry) == e)) begin
-              state[e] <= M_START;
+              state[e] <= fill_start ? M_STARTING : M_START;
               abort[e] <= 1'b0;
               gap[e]   <= '0;
             end

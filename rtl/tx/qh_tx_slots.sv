@@ -46,6 +46,14 @@ module qh_tx_slots
     output qh_tx_seg_t seg_data,
     input  logic       seg_in_ready,
 
+    // Inline window copies, one at a time, when the beat path is free in the next cycle
+    input  logic                win_ok,
+    output logic                win_go,
+    output logic [  SLOT_W-1:0] win_slot,
+    output logic [INLINE_W-1:0] win_window,
+    output logic [         6:0] win_len,
+    output logic                win_wait,
+
     // Outstanding pieces: extra bursts and finished bursts
     input logic              extra_valid,
     input logic [SLOT_W-1:0] extra_slot,
@@ -78,7 +86,8 @@ module qh_tx_slots
 
     // For the checker
     output logic [SLOTS-1:0] xlate_busy,
-    output logic [SLOTS-1:0] slot_ready
+    output logic [SLOTS-1:0] slot_ready,
+    output logic [SLOTS-1:0] copy_busy
 );
 
   typedef enum logic [2:0] {
@@ -100,6 +109,7 @@ module qh_tx_slots
   logic [SLOTS-1:0] queued;
   logic [SLOTS-1:0] err;
   logic [SLOTS-1:0] err_host;
+  logic [SLOTS-1:0] win_pending;
   logic [PLEN_W-1:0] xoff[SLOTS];
   logic [PIECE_W-1:0] pieces[SLOTS];
 
@@ -138,13 +148,13 @@ module qh_tx_slots
       paths = pkt[i].sprayed ? path_enable : N_PATHS'(1) << pkt[i].path;
       free_vec[i] = (state[i] == SL_FREE);
       alloc_vec[i] = (state[i] == SL_ALLOC) && !killed[i] && !queued[i] && !err[i] &&
-          (held[i] || (xoff[i] == pkt[i].len)) && !claim_behind[i];
+          (held[i] || (xoff[i] == pkt[i].len) || pkt[i].from_window) && !claim_behind[i];
       unclaimed_vec[i] = (state[i] == SL_ALLOC) && !queued[i];
       claimed_vec[i] = (state[i] == SL_CLAIM) || (state[i] == SL_FETCH);
       ready_vec[i] = (state[i] == SL_READY) && !killed[i];
       last_vec[i] = pkt[i].last;
       need_vec[i] = ((state[i] == SL_ALLOC) || claimed_vec[i]) && !killed[i] && !err[i] &&
-          !xlate_busy_q[i] && !held[i] && (xoff[i] != pkt[i].len);
+          !xlate_busy_q[i] && !held[i] && (xoff[i] != pkt[i].len) && !pkt[i].from_window;
       usable_vec[i] = |(paths & usable_paths);
       drain_vec[i] = killed[i] && ((state[i] == SL_FETCH) || (state[i] == SL_READY)) &&
           !xlate_busy_q[i] && (pieces[i] == '0);
@@ -221,6 +231,28 @@ module qh_tx_slots
   assign seg_data.pkt_off = held_off[push_slot];
   assign seg_data.paddr = held_paddr[push_slot];
   assign seg_data.seg_len = held_len[push_slot];
+
+  // Window copies, as soon as the slot's chunk is claimed
+  logic [SLOTS-1:0] win_cand;
+  logic [SLOTS-1:0] win_pick;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      win_cand[i] = win_pending[i] && !killed[i] && ((state[i] == SL_FETCH) ||
+          ((state[i] == SL_CLAIM) && claim_done && (32'(claim_done_slot) == i)));
+    end
+  end
+
+  assign win_pick = oldest(win_cand, older);
+  assign win_slot = slot_index(win_pick);
+  assign win_go = (|win_cand) && win_ok;
+  assign win_window = pkt[win_slot].window;
+  assign win_len = 7'(pkt[win_slot].len);
+  assign win_wait = |win_cand;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) copy_busy[i] = pkt[i].from_window && (pieces[i] != '0);
+  end
 
   // Launch candidate
   logic [SLOTS-1:0] launch_pick;
@@ -334,18 +366,26 @@ module qh_tx_slots
       err_host <= '0;
       xlate_busy_q <= '0;
       held <= '0;
+      win_pending <= '0;
     end else begin
       for (int i = 0; i < SLOTS; i++) begin
         logic is_resp;
         logic is_inline;
         logic is_push;
+        logic is_copy;
         is_resp   = tpt_resp_valid && (32'(tpt_resp_tag) == i);
         is_inline = xlate_load && pkt[i].is_inline && (32'(xlate_slot) == i);
         is_push   = seg_valid && (32'(push_slot) == i);
+        is_copy   = win_go && (32'(win_slot) == i);
 
         // Pieces in flight
-        pieces[i] <= pieces[i] + PIECE_W'(is_push) + PIECE_W'(extra_valid && (32'(extra_slot) == i)) -
+        pieces[i] <= pieces[i] + PIECE_W'(is_push) + PIECE_W'(is_copy) +
+            PIECE_W'(extra_valid && (32'(extra_slot) == i)) -
             PIECE_W'(done_valid && (32'(done_slot) == i));
+        if (is_copy) begin
+          win_pending[i] <= 1'b0;
+          xoff[i] <= pkt[i].len;
+        end
 
         // Translation progress
         if (xlate_load && !pkt[i].is_inline && (32'(xlate_slot) == i)) xlate_busy_q[i] <= 1'b1;
@@ -382,20 +422,26 @@ module qh_tx_slots
               pieces[i] <= '0;
               xlate_busy_q[i] <= 1'b0;
               held[i] <= 1'b0;
+              win_pending[i] <= emit_pkt.from_window;
             end
           end
           SL_ALLOC: begin
             if (alloc_valid && alloc_ready && (32'(alloc_slot) == i)) state[i] <= SL_CLAIM;
             else if (killed[i] && !queued[i] && !xlate_busy_q[i]) state[i] <= SL_FREE;
           end
+          // A window copy lands in staging three cycles after it is issued, and the launch
+          // pipeline takes longer than that to reach its first staging read, so the packet is
+          // ready as soon as its copy is issued
           SL_CLAIM: begin
-            if (claim_done && (32'(claim_done_slot) == i)) state[i] <= SL_FETCH;
+            if (claim_done && (32'(claim_done_slot) == i))
+              state[i] <= is_copy ? SL_READY : SL_FETCH;
           end
           SL_FETCH: begin
             if (drain_vec[i] && (32'(release_slot) == i)) begin
               state[i] <= SL_FREE;
             end else if (!killed[i] && !err[i] && !xlate_busy_q[i] && !held[i] &&
-                         (pieces[i] == '0) && (xoff[i] == pkt[i].len)) begin
+                         ((pieces[i] == '0) || pkt[i].from_window) && (xoff[i] == pkt[i].len) &&
+                         !win_pending[i] && !is_copy) begin
               state[i] <= SL_READY;
             end
           end

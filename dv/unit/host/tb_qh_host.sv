@@ -298,6 +298,8 @@ module tb_qh_host;
     inl.rd_window = '0;
     inl.release_valid = 1'b0;
     inl.release_window = '0;
+    inl.drop_valid = 1'b0;
+    inl.drop_window = '0;
   end
 
   always @(negedge clk) db.ready <= db_enable && ($urandom % 4 != 0);
@@ -330,6 +332,14 @@ module tb_qh_host;
     inl.release_window = INLINE_W'(window);
     @(negedge clk);
     inl.release_valid = 1'b0;
+  endtask
+
+  task automatic inline_drop(input int unsigned window);
+    @(negedge clk);
+    inl.drop_valid  = 1'b1;
+    inl.drop_window = INLINE_W'(window);
+    @(negedge clk);
+    inl.drop_valid = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------

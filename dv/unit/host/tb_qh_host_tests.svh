@@ -259,6 +259,13 @@
     expected[63:32] = 32'h1234_5678;
     inline_read(2, data);
     check(data == expected, "window writable after release");
+
+    // Release by qh_sq when the doorbell does not take the fast path
+    write_reg(REG_INLINE_BASE + 16'(5 * INLINE_STRIDE + INLINE_DB_OFF), 32'h0007_000C);
+    wait_cycles(10);
+    expect_reg(REG_DB_STATUS, 32'h0000_2000);
+    inline_drop(5);
+    expect_reg(REG_DB_STATUS, 32'h0);
   endtask
 
   // Completion rings and the error interrupt

@@ -1,0 +1,105 @@
+  // Inline sends on a cached context, measured from the W handshake of INLINE_DB to the first flit
+  // on a link. The peer cannot take sends yet, so only the first frame is checked: its header
+  // against the posted send and its payload against the window bytes. The run ends before the
+  // sender's retry timer expires.
+  localparam int INLINE_LATENCY_TARGET = 30;
+
+  task automatic inline_send(int n, int conn, int window, int length, bit [7:0] data[],
+                             int max_wait = 2000);
+    qh_conn_state c;
+    qh_wqe_t w;
+    bit [511:0] slot;
+    bit [AXIL_AW-1:0] base;
+    int seen_samples;
+    c = model.nodes[n].conns[conn];
+    w = '0;
+    w.opcode = WQE_SEND;
+    w.inline_data = 1'b1;
+    w.length = MSG_LEN_W'(length);
+    w.wr_id = {$urandom, $urandom};
+    slot = '0;
+    for (int b = 0; b < length; b++) slot[b*8+:8] = data[b];
+    model.nodes[n].mem.write_vec(c.sq_base + longint'(c.posted % (1 << c.sq_log2)) * 64,
+                                 1024'(w), 64);
+    model.nodes[n].mem.write_vec(c.sq_base + longint'((c.posted + 1) % (1 << c.sq_log2)) * 64,
+                                 1024'(slot), 64);
+    c.posted += 2;
+    base = REG_INLINE_BASE + AXIL_AW'(window * INLINE_STRIDE);
+    for (int word = 0; word < (length + 3) / 4; word++) begin
+      bit [31:0] value;
+      for (int b = 0; b < 4; b++) value[b*8+:8] = (4 * word + b < length) ? data[4*word+b] : 8'h00;
+      drv[n].write_ok(base + AXIL_AW'(4 * word), value);
+    end
+    drv[n].write_ok(base + AXIL_AW'(INLINE_LEN_OFF), 32'(length));
+    seen_samples = qh_tb_inline_pkg::samples.size();
+    drv[n].write_ok(base + AXIL_AW'(INLINE_DB_OFF), {16'(conn), 16'(c.posted)});
+    for (int i = 0; i < max_wait && qh_tb_inline_pkg::samples.size() == seen_samples; i++) env.cycles(1);
+    if (qh_tb_inline_pkg::samples.size() == seen_samples)
+      sb.error($sformatf("inline send on window %0d: no frame within %0d cycles", window, max_wait));
+  endtask
+
+  function automatic void check_inline_frame(qh_tb_inline_pkg::qh_inline_sample_t s, int conn,
+                                             int peer_conn, bit [PSN_W-1:0] psn, int length,
+                                             bit [7:0] data[]);
+    qh_hdr_t hdr;
+    int latency;
+    latency = int'(s.first_flit - s.doorbell);
+    hdr = qh_hdr_t'({s.flits[1], s.flits[0]});
+    $display("inline send: %0d bytes, %0d cycles from the INLINE_DB W handshake to the first flit",
+             length, latency);
+    if (latency > INLINE_LATENCY_TARGET)
+      sb.error($sformatf("inline send of %0d bytes took %0d cycles, target %0d", length, latency,
+                         INLINE_LATENCY_TARGET));
+    if (hdr.opcode != OP_SEND || !hdr.flags.first || !hdr.flags.last || hdr.flags.retrans ||
+        hdr.src_conn != CONN_W'(conn) || hdr.dst_conn != CONN_W'(peer_conn) || hdr.psn != psn ||
+        hdr.len != PLEN_W'(length))
+      sb.error($sformatf("inline send header: opcode %h flags %b conn %0d->%0d psn %h len %0d",
+                         hdr.opcode, hdr.flags, hdr.src_conn, hdr.dst_conn, hdr.psn, hdr.len));
+    for (int b = 0; b < length; b++) begin
+      if (s.flits[HDR_FLITS+b/16][(b%16)*8+:8] != data[b]) begin
+        sb.error($sformatf("inline send payload byte %0d is %h, window held %h", b,
+                           s.flits[HDR_FLITS+b/16][(b%16)*8+:8], data[b]));
+        break;
+      end
+    end
+  endfunction
+
+  task automatic test_inline_fast_path();
+    int lengths[$];
+    start(12);
+
+    // One connection per window, because the peer cannot acknowledge a send yet and a connection
+    // is held at the scheduler once it has four messages open. One write on each caches its
+    // context, and a second write on the first is measured as a plain doorbell of 64 bytes read
+    // from host memory.
+    for (int k = 0; k < N_INLINE; k++) env.connect(0, 20 + k, 1, 300 + k, 0, k % N_PATHS);
+    for (int k = 0; k < N_INLINE; k++) env.post_std(0, 20 + k, 64);
+    env.wait_done(200000);
+    env.post_std(0, 20, 64);
+    env.wait_done(100000);
+
+    lengths = '{1, 64, 17, 32, 48, 5, 63, 16};
+    foreach (lengths[k]) begin
+      bit [7:0] data[];
+      qh_conn_state c;
+      c = model.nodes[0].conns[20 + k];
+      data = new[lengths[k]];
+      foreach (data[b]) data[b] = 8'($urandom);
+      inline_send(0, 20 + k, k, lengths[k], data);
+      if (qh_tb_inline_pkg::samples.size() != 0)
+        check_inline_frame(qh_tb_inline_pkg::samples[$], 20 + k, 300 + k,
+                           c.psn0 + ((k == 0) ? 2 : 1), lengths[k], data);
+      env.cycles(20);
+    end
+
+    // The run stops here, because the peer drops every send and the statistics comparison of
+    // finish() would count those drops as errors
+    sb.final_check();
+    if (sb.errors == 0) begin
+      $display("PASS %s", name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors", name, sb.errors);
+      $fatal(1, "test failed");
+    end
+  endtask

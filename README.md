@@ -43,6 +43,10 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   markers while traffic drains, and senders start new path chains after it. Sprayed connections pick a path per packet by credit and by a
   congestion score kept from echoed marks.
 - Per-link, per-VC flit credits, control flits and the initialisation handshake after reset.
+- Inline sends from the eight inline windows. On a cached context with nothing else to fetch, the
+  doorbell skips the descriptor read and the window is copied straight into staging, 27 cycles
+  from the `INLINE_DB` write to the first flit. Other inline doorbells read the send queue, and
+  every window is released once it is copied or its doorbell is applied.
 - Receive checks in a fixed order, each drop counted by cause. A frame that finds no packet slot
   waits in its buffer, and a busy context set answers retry later.
 - Translation by key and offset through a 64-entry region cache, a 256-entry TLB and four parallel
@@ -94,7 +98,7 @@ still run and reported, and do not fail `make test`.
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.9 Gb/s over 124,518,400 bytes, 30 packets lost (27 dropped, 3 corrupted) | `make perf`, test `loss_perf` seed 87 |
 | Packets resent over packets lost | at most 2 | 46 resent for 30 lost in the same run, and 46 resent for 37 lost (33 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 2,007,040 bits of RAM macros, over the limit (table below) | `make synth`, elaborated design |
-| Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
+| Inline send, doorbell to first flit, context hit | 30 cycles | 27 cycles on each of the 8 windows, 1 to 64 bytes | `make test`, test `inline_fast_path` seed 1 |
 
 ### Synthesis
 
@@ -142,8 +146,12 @@ Targets and timing:
 - `make synth` has not finished a whole-design run, so cells and timing at 2.5 ns are not
   measured and no path has been pipelined from a timing report. The flow uses ABC's area script,
   because the speed script ran for over 90 minutes on qh_ctx alone.
-- The inline data path is not built. Inline windows are never released, and the inline latency
-  target is not measured. qh_sq does not pass the window of an inline WQE to qh_tx.
+- Inline sends leave the sender, but no receiver takes a send yet, so the peer drops them
+  (DROP_FIELD) and the sender resends them from the send queue until the retry limit. The inline
+  latency is measured on the first frame only, and `inline_fast_path` stops before the first
+  resend.
+- On its way to the first flit an inline send spends 12 cycles in qh_tx and qh_rel against a
+  budget of 6 (message start, admission, chunk claim). The other stages are under budget.
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
@@ -177,7 +185,7 @@ Other weaknesses:
 - The AXI host memory model of the top-level testbench and the one of the qh_host unit testbench
   are two copies of one idea and could be one model.
 
-Not built yet: reads, atomics and the responder, sends and receive rings, inline sends, and the
+Not built yet: reads, atomics and the responder, sends other than inline sends, receive rings, and the
 `coverage`, `formal` and `pnr` targets.
 
 Mutants:
