@@ -590,6 +590,7 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_sys_tests.svh"
 `include "dv/tb/qh_tb_send_tests.svh"
 `include "qh_tb_inline_tests.svh"
+`include "dv/tb/qh_tb_inline_dbg.svh"
 
   task automatic run();
     int value;
@@ -649,6 +650,7 @@ class qh_tb_tests;
       "inline_latency": test_inline_latency();
       "inline_b2b": test_inline_b2b();
       "inline_busy": test_inline_busy();
+      "inline_fast_path": test_inline_fast_path();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();
