@@ -195,11 +195,11 @@ be named.
        frame may take a slot or write a byte.
 
    * - inline_latency
-     - Four pinned connections, each warmed by one inline send so that its context is cached, then
-       one inline send at a time on every window and connection, 1 to 64 bytes, with the links
+     - 32 pinned connections over the four paths, each cached by a 64-byte write that has
+       completed, then one inline send on each, four per window, 1 to 64 bytes, with the links
        idle. The cycles from the W handshake of the ``INLINE_DB`` write to the first cycle in which
        the frame's first flit is valid on a link are printed for each send, and a send above 30
-       cycles fails the test.
+       cycles, or one with no frame within 2,000 cycles, fails the test.
    * - inline_b2b
      - Twelve rounds in which both instances write all eight windows back to back, one register
        write per cycle, on six connections in both directions, with lengths 1, 15, 16, 17, 63 and

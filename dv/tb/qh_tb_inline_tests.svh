@@ -23,7 +23,6 @@
   } inline_exp_t;
 
   inline_exp_t inline_exp[int][int];
-  bit [PSN_W-1:0] inline_next_psn[int];
   int inline_sends;
   int inline_doorbells[MAX_NODES];
 
@@ -107,6 +106,21 @@
     writes.push_back(w);
   endfunction
 
+  // First PSN after every message posted so far on a connection
+  function automatic bit [PSN_W-1:0] next_psn_of(int n, int conn);
+    bit [PSN_W-1:0] psn;
+    int payload;
+    psn = model.nodes[n].conns[conn].psn0;
+    payload = 1 << model.nodes[n].max_payload_log2;
+    foreach (model.msgs[i]) begin
+      qh_msg m;
+      m = model.msgs[i];
+      if (m.src != n || m.conn != conn) continue;
+      psn += PSN_W'(m.length == 0 ? 1 : (m.length + payload - 1) / payload);
+    end
+    return psn;
+  endfunction
+
   // Software's half of an inline send: the WQE and its data slot in the send queue, and the
   // expectation of its frame. Returns the index into inline_exp[key].
   function automatic int inline_wqe(int n, int conn, int length, bit [7:0] data[INLINE_BYTES]);
@@ -122,10 +136,10 @@
     c = s.conns[conn];
     key = inline_key(n, conn);
     size = 1 << c.sq_log2;
-    if (!inline_next_psn.exists(key)) inline_next_psn[key] = c.psn0;
     if (2 * c.pending.size() + 2 > size - 2)
       sb.error($sformatf("test setup: send queue of node %0d conn %0d is full", n, conn));
 
+    e.psn = next_psn_of(n, conn);
     m = new();
     m.src = n;
     m.dst = c.peer_node;
@@ -158,10 +172,8 @@
     e.conn = conn;
     e.length = m.length;
     e.data = data;
-    e.psn = inline_next_psn[key];
     e.imm = m.imm;
     e.msg = m.id;
-    inline_next_psn[key]++;
     inline_exp[key][int'(e.psn)] = e;
     inline_sends++;
     return int'(e.psn);
@@ -196,7 +208,7 @@
   endfunction
 
   // Frames of inline sends against their expectation
-  function automatic void check_inline_frame(qh_frame f);
+  function automatic void check_send_frame(qh_frame f);
     qh_hdr_t hdr;
     qh_conn_state c;
     int key;
@@ -263,7 +275,7 @@
   task automatic inline_checker();
     forever begin
       @(negedge ctl.clk);
-      while (fabric.kept.size() != 0) check_inline_frame(fabric.kept.pop_front());
+      while (fabric.kept.size() != 0) check_send_frame(fabric.kept.pop_front());
       for (int n = 0; n < num_nodes; n++)
         while (fabric.sop_at[n].size() != 0)
           note_inline_sop(n, fabric.sop_at[n].pop_front(), fabric.sop_flit[n].pop_front());
@@ -319,9 +331,10 @@
     end
   endtask
 
-  // One inline send on its own, returning the cycles from its doorbell's W handshake to its
-  // first flit
-  task automatic inline_one(int n, int conn, int window, int length, output int latency);
+  // One inline send on an idle link, returning the cycles from its doorbell's W handshake to its
+  // first flit, or -1 if no frame starts within limit cycles
+  task automatic inline_one(int n, int conn, int window, int length, output int latency,
+                            input int limit = 2000);
     axil_write_t writes[$];
     longint unsigned w_at[$];
     bit [1:0] resp[$];
@@ -337,55 +350,57 @@
     axil_burst(n, writes, w_at, resp);
     inline_doorbells[n]++;
     inline_exp[key][psn].db_at = w_at[w_at.size()-1];
-    wait_sends(200000);
+    for (int i = 0; i < limit && !inline_exp[key][psn].sop_seen; i++) env.cycles(1);
     latency = -1;
     if (!inline_exp[key][psn].sop_seen)
-      sb.error($sformatf("node %0d conn %0d psn %h: no frame seen", n, conn, psn));
+      sb.error($sformatf("node %0d conn %0d psn %h: no frame %0d cycles after the doorbell", n,
+                         conn, psn, limit));
     else latency = int'(inline_exp[key][psn].sop_at - inline_exp[key][psn].db_at);
   endtask
 
-  // Doorbell to first flit on a context hit with nothing else queued
+  // Doorbell to first flit on a context hit with nothing else queued. Every sample has its own
+  // connection, cached by a write that completed before, so that no sample waits behind another.
   task automatic test_inline_latency();
     int conns[$];
-    int peers[$];
     int latency;
     int worst;
     int samples;
     longint unsigned sum;
     start(12);
     inline_start();
-    for (int i = 0; i < 4; i++) begin
-      conns.push_back(20 + 9 * i);
-      peers.push_back(700 + 5 * i);
-      env.connect(0, conns[i], 1, peers[i], 0, i);
+    for (int i = 0; i < 4 * N_INLINE; i++) begin
+      conns.push_back(100 + i);
+      env.connect(0, conns[i], 1, 300 + i, 0, i % N_PATHS);
     end
-
-    // The first send of each connection fetches its context
-    foreach (conns[i]) inline_one(0, conns[i], i, 8, latency);
+    foreach (conns[i]) env.post_std(0, conns[i], 64);
+    env.wait_done(400000);
     env.cycles(500);
 
     worst = 0;
     sum = 0;
     samples = 0;
-    for (int w = 0; w < N_INLINE; w++)
-      foreach (conns[i]) begin
-        int length;
-        length = (w == 0) ? 1 : (w == 7) ? INLINE_BYTES : $urandom_range(INLINE_BYTES, 1);
-        inline_one(0, conns[i], w, length, latency);
-        $display("inline latency: conn %0d window %0d, %0d bytes, %0d cycles", conns[i], w,
-                 length, latency);
-        if (latency < 0) continue;
+    foreach (conns[i]) begin
+      int window;
+      int length;
+      window = i / 4;
+      length = (i == 0) ? 1 : (i == 1) ? INLINE_BYTES : $urandom_range(INLINE_BYTES, 1);
+      inline_one(0, conns[i], window, length, latency);
+      $display("inline latency: conn %0d window %0d, %0d bytes, %0d cycles", conns[i], window,
+               length, latency);
+      if (latency >= 0) begin
         samples++;
         sum += latency;
         if (latency > worst) worst = latency;
         if (latency > INLINE_LATENCY_LIMIT)
           sb.error($sformatf("inline latency %0d cycles on conn %0d window %0d, above %0d",
-                             latency, conns[i], w, INLINE_LATENCY_LIMIT));
-        env.cycles($urandom_range(300, 100));
+                             latency, conns[i], window, INLINE_LATENCY_LIMIT));
       end
+      env.cycles($urandom_range(300, 100));
+    end
     $display("inline latency: %0d samples, worst %0d cycles, mean %.1f (target %0d)", samples,
              worst, samples != 0 ? real'(sum) / samples : 0.0, INLINE_LATENCY_LIMIT);
-    if (samples == 0) sb.error("inline latency: nothing measured");
+    if (samples != 4 * N_INLINE) sb.error("inline latency: not every send was measured");
+    wait_sends(400000);
     inline_final();
     inline_stats(0);
   endtask

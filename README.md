@@ -162,13 +162,25 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   accept. qh_tx pads for its own `LINK_MODE`, not for the grouping the frame is granted in.
 - `pacing` seed 112: pacing holds a connection at the scheduler, so it spaces messages and not the
   packets of one message (73 cycles apart against a `pace_gap` of 600).
-- `random_stream` seed 14 with `+posted_cqe_fields`: send completions carry `wr_id` and `length`
-  as zero. Keeping them in qh_rel would take 196,608 bits, and reading them from the WQE at
-  completion needs a read client that is not built. The other runs check them as zero.
+- `random_stream` seed 14: send completions carry `wr_id` and `length` as zero, while the
+  testbench now checks them against the WQE in every test. `single_write` seed 1 and
+  `random_stream` seed 11 fail on these two fields alone, and so does every other test that
+  completes a write, until the read of the WQE at completion is merged. Only seed 14 is listed.
+  An entry with both fields zero is accepted only after another connection of its context set
+  was read, because a completion whose cache entry has changed hands cannot read its WQE.
+- `inline_latency` seed 121, `inline_b2b` seeds 122 and 123 and `inline_busy` seed 124: this tree
+  has the inline data path but no receiver for sends, so every inline send is dropped at the peer
+  (DROP_FIELD), ends at the retry limit (status 2) and never reaches a receive ring. The two
+  designs conflict in qh_tx_seg and are not merged here.
 - `throughput` seed 71: the target above.
 
 Other weaknesses:
 
+- After a connection reaches the retry limit, a packet of a later inline send can leave with the
+  PSN of an earlier one and without `retrans` (`inline_b2b` seed 122, node 1 connection 105,
+  PSN 0xcdcfcc sent with 6 bytes and then with 10 bytes of another send, about 500 cycles after
+  the failure). It has only been seen in this tree, where every send is resent until the limit,
+  and has not been looked into.
 - qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
   dropped as DROP_BUSY without a NAK and recovered by the timer. Small frames can fill the queue:
   `cwnd_marks` (256-byte payloads on one link, host write latency up to 400 cycles) shows 6 to 9
