@@ -159,6 +159,7 @@ package qh_model_pkg;
     int seen_status = -1;
     // Sends: the payload, and the slot its receive entry named
     bit [7:0] send_data[$];
+    bit inline_send;
     int slot = -1;
     bit received;
     longint unsigned post_cycle;
@@ -271,8 +272,10 @@ package qh_model_pkg;
       c = s.conns[m.conn];
       pc = d.conns[m.peer_conn];
       r = d.rings.exists(pc.rring) ? d.rings[pc.rring] : null;
-      for (int i = 0; i < m.length; i++)
-        m.send_data.push_back(s.mem.read_byte(translate(s, m.lkey, m.loffset + i)));
+      // An inline send carries the data its test wrote into the window and the send queue
+      if (!m.inline_send)
+        for (int i = 0; i < m.length; i++)
+          m.send_data.push_back(s.mem.read_byte(translate(s, m.lkey, m.loffset + i)));
       if (c.errored) m.exp_status = CQE_FLUSHED;
       else if (m.length > (1 << s.max_payload_log2)) m.exp_status = CQE_INVALID;
       else if (m.local_status >= 0) m.exp_status = m.local_status;
@@ -344,7 +347,6 @@ package qh_model_pkg;
   // Scoreboard: every AXI write of every instance, and every completion entry
   class qh_scoreboard;
     qh_ref_model model;
-    bit posted_cqe_fields = $test$plusargs("posted_cqe_fields");
     qh_line_exp expect_lines[int][longint unsigned];
     qh_range_t allowed[int][$];
     int errors;
@@ -357,6 +359,25 @@ package qh_model_pkg;
 
     function new(qh_ref_model model);
       this.model = model;
+    endfunction
+
+    // Context reads per node, cache set and connection, by cycle. A send-queue entry carries
+    // wr_id and length zero when its connection's cache entry went to another connection before
+    // the entry was written, which only a read of another connection of its set can cause.
+    longint unsigned ctx_read_at[int][int][int];
+    int fields_zeroed;
+
+    function void on_ctx_read(int node, int conn);
+      ctx_read_at[node][conn % CTX_SETS][conn] = cycle;
+    endfunction
+
+    function bit set_refilled(int node, int conn, longint unsigned since);
+      int set;
+      set = conn % CTX_SETS;
+      if (!ctx_read_at.exists(node) || !ctx_read_at[node].exists(set)) return 0;
+      foreach (ctx_read_at[node][set][other])
+        if (other != conn && ctx_read_at[node][set][other] >= since) return 1;
+      return 0;
     endfunction
 
     int printed;
@@ -581,12 +602,13 @@ package qh_model_pkg;
       if (e.wqe_index != WQE_IDX_W'(m.wqe_index))
         error($sformatf("node %0d conn %0d: completion for wqe %0d, expected wqe %0d", node, e.conn,
                         e.wqe_index, m.wqe_index));
-      // The interface specification lists wr_id and length of send completions as not built yet
-      // (zero). +posted_cqe_fields checks them against what was posted.
-      if (e.wr_id != (posted_cqe_fields ? m.wr_id : 64'h0))
-        error_kind("wr_id", $sformatf("node %0d conn %0d wqe %0d: wr_id %h, expected %h", node,
-                                      e.conn, m.wqe_index, e.wr_id,
-                                      posted_cqe_fields ? m.wr_id : 64'h0));
+      if (e.wr_id == 0 && e.length == 0 && (m.wr_id != 0 || m.length != 0) &&
+          set_refilled(node, int'(e.conn), m.post_cycle))
+        fields_zeroed++;
+      else if (e.wr_id != m.wr_id || e.length != 32'(m.length))
+        error_kind("wr_id", $sformatf("node %0d conn %0d wqe %0d: wr_id %h length %0d, expected %h and %0d",
+                                      node, e.conn, m.wqe_index, e.wr_id, e.length, m.wr_id,
+                                      m.length));
       m.seen_status = int'(e.status);
       if (m.peer_reset) begin
         // Its peer was reset: OK, then at most one retry-limit failure, then flushed
@@ -601,10 +623,6 @@ package qh_model_pkg;
       if (e.opcode != m.opcode)
         error($sformatf("node %0d conn %0d wqe %0d: opcode %h, expected %h", node, e.conn,
                         m.wqe_index, e.opcode, m.opcode));
-      if (e.length != (posted_cqe_fields ? 32'(m.length) : 32'h0))
-        error_kind("length", $sformatf("node %0d conn %0d wqe %0d: length %0d, expected %0d", node,
-                                       e.conn, m.wqe_index, e.length,
-                                       posted_cqe_fields ? 32'(m.length) : 32'h0));
       if (m.exp_status == CQE_OK && e.status == CQE_OK && m.bytes_landed != m.bytes_required)
         error($sformatf("node %0d conn %0d wqe %0d: completed with %0d of %0d bytes placed", node,
                         e.conn, m.wqe_index, m.bytes_landed, m.bytes_required));

@@ -147,6 +147,9 @@ class qh_tb_tests;
     if (sb.errors != 0) env.dump_stats();
     $display("%0d completions, %0d payload bytes placed, %0d cycles", sb.completions,
              sb.bytes_landed, qh_model_pkg::cycle);
+    if (sb.fields_zeroed != 0)
+      $display("%0d send completions with wr_id and length zero after their cache set was refilled",
+               sb.fields_zeroed);
     if (sb.errors == 0) begin
       $display("PASS %s", name);
       $finish;
@@ -587,6 +590,8 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_sys_tests.svh"
 `include "dv/tb/qh_tb_send_tests.svh"
 `include "dv/tb/qh_tb_send_dbg.svh"
+`include "qh_tb_inline_tests.svh"
+`include "dv/tb/qh_tb_inline_dbg.svh"
 
   task automatic run();
     int value;
@@ -644,6 +649,10 @@ class qh_tb_tests;
       "send_loss": test_send_loss();
       "rogue_send": test_rogue_send();
       "send_dbg": test_send_dbg();
+      "inline_latency": test_inline_latency();
+      "inline_b2b": test_inline_b2b();
+      "inline_busy": test_inline_busy();
+      "inline_fast_path": test_inline_fast_path();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();

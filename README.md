@@ -43,6 +43,10 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   markers while traffic drains, and senders start new path chains after it. Sprayed connections pick a path per packet by credit and by a
   congestion score kept from echoed marks.
 - Per-link, per-VC flit credits, control flits and the initialisation handshake after reset.
+- Inline sends from the eight inline windows. On a cached context with nothing else to fetch, the
+  doorbell skips the descriptor read and the window is copied straight into staging, 27 cycles
+  from the `INLINE_DB` write to the first flit. Other inline doorbells read the send queue, and
+  every window is released once it is copied or its doorbell is applied.
 - Receive checks in a fixed order, each drop counted by cause. A frame that finds no packet slot
   waits in its buffer, and a busy context set answers retry later.
 - Translation by key and offset through a 64-entry region cache, a 256-entry TLB and four parallel
@@ -100,7 +104,7 @@ still run and reported, and do not fail `make test`.
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.9 Gb/s over 124,518,400 bytes, 30 packets lost (27 dropped, 3 corrupted) | `make perf`, test `loss_perf` seed 87 |
 | Packets resent over packets lost | at most 2 | 46 resent for 30 lost in the same run, and 46 resent for 37 lost (33 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 2,007,040 bits of RAM macros, over the limit (table below) | `make synth`, elaborated design |
-| Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
+| Inline send, doorbell to first flit, context hit | 30 cycles | 27 cycles on each of the 8 windows, 1 to 64 bytes | `make test`, test `inline_fast_path` seed 1 |
 
 ### Synthesis
 
@@ -148,8 +152,12 @@ Targets and timing:
 - `make synth` has not finished a whole-design run, so cells and timing at 2.5 ns are not
   measured and no path has been pipelined from a timing report. The flow uses ABC's area script,
   because the speed script ran for over 90 minutes on qh_ctx alone.
-- The inline data path is not built. Inline windows are never released, and the inline latency
-  target is not measured. qh_sq does not pass the window of an inline WQE to qh_tx.
+- Inline sends leave the sender, but no receiver takes a send yet, so the peer drops them
+  (DROP_FIELD) and the sender resends them from the send queue until the retry limit. The inline
+  latency is measured on the first frame only, and `inline_fast_path` stops before the first
+  resend.
+- On its way to the first flit an inline send spends 12 cycles in qh_tx and qh_rel against a
+  budget of 6 (message start, admission, chunk claim). The other stages are under budget.
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
@@ -159,9 +167,16 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   accept. qh_tx pads for its own `LINK_MODE`, not for the grouping the frame is granted in.
 - `pacing` seed 112: pacing holds a connection at the scheduler, so it spaces messages and not the
   packets of one message (73 cycles apart against a `pace_gap` of 600).
-- `random_stream` seed 14 with `+posted_cqe_fields`: send completions carry `wr_id` and `length`
-  as zero. Keeping them in qh_rel would take 196,608 bits, and reading them from the WQE at
-  completion needs a read client that is not built. The other runs check them as zero.
+- `random_stream` seed 14: send completions carry `wr_id` and `length` as zero, while the
+  testbench now checks them against the WQE in every test. `single_write` seed 1 and
+  `random_stream` seed 11 fail on these two fields alone, and so does every other test that
+  completes a write, until the read of the WQE at completion is merged. Only seed 14 is listed.
+  An entry with both fields zero is accepted only after another connection of its context set
+  was read, because a completion whose cache entry has changed hands cannot read its WQE.
+- `inline_latency` seed 121, `inline_b2b` seeds 122 and 123 and `inline_busy` seed 124: this tree
+  has the inline data path but no receiver for sends, so every inline send is dropped at the peer
+  (DROP_FIELD), ends at the retry limit (status 2) and never reaches a receive ring. The two
+  designs conflict in qh_tx_seg and are not merged here.
 - `throughput` seed 71: the target above.
 - `send_three_to_one` seed 203, `ring_full` seed 204 and `send_loss` seed 206: every send is
   placed, completed and checked, but the closing NAK check reports NAKs it cannot explain (1, 1
@@ -171,6 +186,11 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 Other weaknesses:
 
+- After a connection reaches the retry limit, a packet of a later inline send can leave with the
+  PSN of an earlier one and without `retrans` (`inline_b2b` seed 122, node 1 connection 105,
+  PSN 0xcdcfcc sent with 6 bytes and then with 10 bytes of another send, about 500 cycles after
+  the failure). It has only been seen in this tree, where every send is resent until the limit,
+  and has not been looked into.
 - qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
   dropped as DROP_BUSY without a NAK and recovered by the timer. Small frames can fill the queue:
   `cwnd_marks` (256-byte payloads on one link, host write latency up to 400 cycles) shows 6 to 9
@@ -190,6 +210,8 @@ Other weaknesses:
 
 Not built yet: reads, atomics and the responder, inline sends, and the `coverage`, `formal` and
 `pnr` targets.
+Not built yet: reads, atomics and the responder, sends other than inline sends, receive rings, and the
+`coverage`, `formal` and `pnr` targets.
 
 Mutants:
 
