@@ -563,16 +563,17 @@ its producer index counts both, so the doorbell carries ``i + 2``. Software writ
 before the doorbell, with opcode 3 and the same length as ``INLINE_LEN``, because a
 retransmission is rebuilt from there. The data slot is never taken for a WQE.
 
-The doorbell takes the fast path when its connection hits in the context cache, no earlier WQE is
-left to fetch (``sq_fetch`` equals ``i``), and the connection is not held at the scheduler by its
-window, its message table, pacing or an error. The block then moves ``sq_fetch`` over both slots
-without reading them and copies the window straight into the packet, with no read of host memory
-and no translation. The first transmission never looks at the send queue, so the block takes
-whatever the two slots before the doorbell's producer index hold as this send. Neither slot is
-fetched later, so a descriptor that does not match is never sent as a WQE of its own. It is read
+The doorbell takes the fast path when the context lookup of its connection returns the record (a
+hit, or a miss once the record has been fetched), no earlier WQE is left to fetch (``sq_fetch``
+equals ``i``), and the connection is not held at the scheduler by its window, its message table,
+pacing or an error. The latency target applies to a hit. The block then moves ``sq_fetch`` over
+both slots without reading them and copies the window straight into the packet, with no read of
+host memory and no translation. The first transmission never looks at the send queue, so the block
+takes whatever the two slots before the doorbell's producer index hold as this send. Neither slot
+is fetched later, so a descriptor that does not match is never sent as a WQE of its own. It is read
 only if a packet of the send is retransmitted, and the retransmission then follows what the slots
-hold. The fast path has no ``imm`` to send, so its packet carries zero in ``aux``, and software
-posts inline sends with ``imm`` zero so that a retransmission carries the same header.
+hold. An inline send carries no notification value, because the fast path has none to send, so
+``aux`` is zero in all of its packets and the descriptor's ``imm`` is ignored.
 
 Otherwise the doorbell acts as a plain doorbell: the window is released as soon as the doorbell is
 applied, and the descriptor and its data are read from the send queue like any other WQE. A

@@ -172,6 +172,14 @@ be named.
        after them, DB_OVERFLOW must count three, and ``INT_STATUS`` bit 4 must be set and raise one
        error interrupt. The second doorbell must send the second connection's WQE from the send
        queue, and a later doorbell alone on the window must send the first data and length again.
+   * - inline_fast_path
+     - One inline send on each window, 1 to 64 bytes, each on its own pinned connection whose
+       context a plain write has cached. A probe bound into each instance notes the cycle of the
+       ``INLINE_DB`` W handshake and the first cycle in which a data flit is valid on a link, and
+       a send above 30 cycles fails. The frame's opcode, ``first`` and ``last``, connections, PSN,
+       ``len`` and payload must match the window. The peer cannot take sends yet, so the run
+       stops before the first resend, and with ``+inline_trace`` the probe prints the cycle of
+       every stage on the way.
 resent-to-lost ratio never comes from the design. A NAK for loss that names a packet which the
 fabric did not lose and no retry-later NAK named can only come from a frame the receiver dropped
 as busy, so the count of such NAKs must not exceed DROP_BUSY of both nodes.

@@ -4,7 +4,7 @@
   // sender's retry timer expires.
   localparam int INLINE_LATENCY_TARGET = 30;
 
-  task automatic inline_send(int n, int conn, int window, int length, bit [7:0] data[],
+  task automatic fast_inline_send(int n, int conn, int window, int length, bit [7:0] data[],
                              int max_wait = 2000);
     qh_conn_state c;
     qh_wqe_t w;
@@ -38,7 +38,7 @@
       sb.error($sformatf("inline send on window %0d: no frame within %0d cycles", window, max_wait));
   endtask
 
-  function automatic void check_inline_frame(qh_tb_inline_pkg::qh_inline_sample_t s, int conn,
+  function automatic void check_fast_frame(qh_tb_inline_pkg::qh_inline_sample_t s, int conn,
                                              int peer_conn, bit [PSN_W-1:0] psn, int length,
                                              bit [7:0] data[]);
     qh_hdr_t hdr;
@@ -85,9 +85,9 @@
       c = model.nodes[0].conns[20 + k];
       data = new[lengths[k]];
       foreach (data[b]) data[b] = 8'($urandom);
-      inline_send(0, 20 + k, k, lengths[k], data);
+      fast_inline_send(0, 20 + k, k, lengths[k], data);
       if (qh_tb_inline_pkg::samples.size() != 0)
-        check_inline_frame(qh_tb_inline_pkg::samples[$], 20 + k, 300 + k,
+        check_fast_frame(qh_tb_inline_pkg::samples[$], 20 + k, 300 + k,
                            c.psn0 + ((k == 0) ? 2 : 1), lengths[k], data);
       env.cycles(20);
     end

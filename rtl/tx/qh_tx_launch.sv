@@ -241,7 +241,9 @@ module qh_tx_launch
       start_hdr.dst_conn = pkt_table[head.slot].peer_conn;
       start_hdr.psn = pkt_table[head.slot].psn;
       start_hdr.len = pkt_table[head.slot].len;
-      start_hdr.aux = (pkt_table[head.slot].notify || pkt_table[head.slot].send) ?
+      // An inline send has no notification value, because the fast path never reads its WQE
+      start_hdr.aux = (pkt_table[head.slot].notify ||
+                       (pkt_table[head.slot].send && !pkt_table[head.slot].is_inline)) ?
           pkt_table[head.slot].imm : '0;
       // A send names no remote buffer, the receiver takes a slot of its own ring
       start_hdr.rkey = pkt_table[head.slot].send ? '0 : pkt_table[head.slot].rkey;
