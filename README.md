@@ -93,7 +93,7 @@ still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 181.4 Gb/s | `make test`, test `throughput` seed 71 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 186.5 Gb/s | `make test`, test `throughput` seed 71 |
 | The same on one striped path of four links | (reported only) | 49.4 Gb/s | `make test`, test `throughput_striped` seed 99 |
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.9 Gb/s over 124,518,400 bytes, 30 packets lost (27 dropped, 3 corrupted) | `make perf`, test `loss_perf` seed 87 |
 | Packets resent over packets lost | at most 2 | 46 resent for 30 lost in the same run, and 46 resent for 37 lost (33 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
@@ -126,7 +126,7 @@ tables.
 
 Targets and timing:
 
-- Write throughput is 181.4 Gb/s over 8 MB against 190 Gb/s (`throughput` seed 71, listed in
+- Write throughput is 186.5 Gb/s over 8 MB against 190 Gb/s (`throughput` seed 71, listed in
   `known_fail.list`). Two attempts on the transmit intake took it from 131 Gb/s (178.2 Gb/s over
   1.5 MB). The longer `make perf` run reaches 190.9 Gb/s even with loss, so the start-up loss below
   weighs less over more data. Counted from the
@@ -165,6 +165,11 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   as zero. Keeping them in qh_rel would take 196,608 bits, and reading them from the WQE at
   completion needs a read client that is not built. The other runs check them as zero.
 - `throughput` seed 71: the target above.
+- `inline_latency` seed 121, `inline_b2b` seeds 122 and 123, `inline_busy` seed 124: no receiver
+  takes a send yet, so every inline send is dropped at the peer (DROP_FIELD) and ends at the retry
+  limit. These tests also expect the WQE's `imm` in `aux`, and an inline send carries zero there
+  (specification, section Doorbells and inline sends). The sends that `inline_latency` measured
+  before its connections reached the retry limit took 27 cycles each.
 
 Other weaknesses:
 
