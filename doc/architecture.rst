@@ -287,6 +287,14 @@ The 32-cycle wait is there because a peer that was pending can still have a repe
 flight on one lane, and the skew could let it overtake a marker on another lane. An init from
 the peer would empty the deskew FIFOs, so a marker must never be in one at that point.
 
+Frames are padded for the grouping they are granted in. ``qh_tx`` keeps the unpadded length
+of the frame it is asking for and pads it with the width that ``qh_link`` shows on
+``qh_txpath_if``, which only changes while no grant is made and no granted frame is still
+unsent. On receive, the deskew stage tags every flit it pops with the grouping in force at that
+moment, which is the grouping the flit was sent in because the markers separate the two.
+``qh_rx`` keeps the tag of each frame in its order-queue entry and checks the frame's length
+against it, so a pair whose two ends change width at different times loses no frame.
+
 In the first cycle of a new transmit grouping ``qh_link`` raises ``regroup`` for one cycle. This
 happens when MARK switches, and when an init drops a grouping wider than one link or a change that
 was already sending markers. ``qh_rel`` uses the pulse to start new path chains.
@@ -524,11 +532,10 @@ generation number in each RAM word, because the old PSNs are never read behind a
 chain answer stays at two cycles and no sweep is needed. The pulse is registered in ``qh_link``,
 so the clear only has to fan out from one flop.
 
-Send completions carry ``wr_id`` and ``length`` as zero. Keeping them in the message table would
-take 96 bits for each of the 2,048 messages (196,608 bits), more than twice the unit's budget,
-so they are to be read from the WQE (one 64-byte read at ``sq_base``) when the message completes.
-That needs a read client of ``qh_host`` and the send queue base and size per entry (63 bits, or
-16,128 bits for 256 entries), and is not built.
+Send completions do not carry ``wr_id`` and ``length`` out of ``qh_rel``. Keeping them in the
+message table would take 96 bits for each of the 2,048 messages (196,608 bits), more than twice
+the unit's budget, so ``qh_cq`` reads them back from the WQE instead (see qh_cq). ``qh_rel``
+only adds the cache entry number of the connection to each completion record.
 
 Reads and atomics (not built) add three things. Each message-table entry gains an answered bit
 and an error status from the response records, and a read or atomic completes only once it is
@@ -551,6 +558,21 @@ against their ring's free space and written as one 32-byte write each. A 16-entr
 keeps issue order, so ``PI`` moves over an entry only when its own B response and those of every
 earlier entry are back. The 64 queues keep base, size, indices, arm bit and overflow count in
 flops.
+
+Send-queue entries first pass ``qh_cq_wqe``, which fills in ``wr_id`` and ``length`` from the
+WQE. Each work item that ``qh_sq`` hands to ``qh_tx`` also writes the connection number, send
+queue line address and size into a 256 x 79 table at its cache entry. A completion from
+``qh_rel`` takes one of 16 slots of an in-order buffer, reads the table at its cache entry, adds
+its slot offset in the next stage and issues a one-beat read on the fifth read client of
+``qh_host``, tagged with the slot. R data fills the slot, and slots leave in order once filled,
+so up to 16 WQE reads overlap host latency while the entries of every CQ keep their order.
+
+The table is only right while the cache entry still holds the connection, and nothing stops the
+entry from being evicted and refilled between the completion and its table read. We compare the
+stored connection number with the completion's and skip the read on a mismatch, writing
+``wr_id`` and ``length`` as zero. A refill needs a context read and a descriptor read before its
+first work item, so this takes a completion that waits for at least two host latencies in front
+of ``qh_cq``. None of the tests has been seen to hit it, but nothing counts it either.
 
 When an entry retires and its CQ is armed, the CQ disarms and its number goes into a 4-entry
 queue to ``qh_cq_nq``, the notification side. Retiring waits while that queue is full, whatever
@@ -891,16 +913,19 @@ qh_reseq    256 x 2 x 256-bit bitmaps, 64 parked records               139,264
 qh_rel      message tables 256 x 8 x 30, path chains 256 x 8 x 9,      88,064
             timer wheel
 qh_tpt      region cache 64 x 256, TLB 256 x 96                        40,960
-qh_cq       64 CQs of 133 bits and 32 NQs of 294 bits, in flops         17,920
+qh_cq       64 CQs of 133 bits and 32 NQs of 294 bits, in flops, the    40,576
+            send queue table 256 x 79 and 16 WQE read slots of 152 bits
 qh_place    64 receive rings of 128 bits                               8,192
 qh_host,    inline buffers, ID tables, counters, responder table       18,432
 qh_resp
-Total                                                                  1,507,840
+Total                                                                  1,530,496
 =========== ========================================================== ===========
 
 Reads and atomics, which are not built, add the arrays below. Flops are counted with the RAMs,
-as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits, which leaves 13,440
-bits (about 1 %) once they are built, so any later array must come out of an existing one.
+as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits. Before the send queue
+table and WQE read slots of ``qh_cq`` (22,656 bits) were added, this left 13,440 bits once reads
+and atomics are built. With them the plan is 9,216 bits over the limit, and that has to come out
+of an existing array.
 
 =========== ========================================================== ===========
 Unit        Added or changed arrays                                    Bits added
@@ -919,4 +944,4 @@ qh_tx       fence buffer, 4 work items of 544 bits in flops            2,176
 Total                                                                  51,072
 =========== ========================================================== ===========
 
-The new total is 1,559,424 bits.
+The new total is 1,582,080 bits.

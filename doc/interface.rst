@@ -122,6 +122,7 @@ Transactions                         Issued by                Cap
 ==================================== ======================== ===========
 context record reads                 context cache            16 reads
 descriptor reads                     send scheduler           16 reads
+WQE reads for completion entries     completion queues        16 reads
 region entry and page-list reads     translation              16 reads
 payload reads                        transmit                 40 reads
 context record writebacks            context cache            16 writes
@@ -704,7 +705,7 @@ Bits      Field        Meaning
 287:256   imm          notification value for a write with notification
 383:320   compare_add  compare value, or the addend of a fetch-add
 447:384   swap         swap value of a compare-swap
-511:448   wr_id        software's own tag, not read by the block in this release
+511:448   wr_id        software's own tag, copied into the completion entry
 ========= ============ ===================================================================
 
 A WQE is invalid, and completes with status 6, when its opcode is not built, an offset is 2^48
@@ -718,20 +719,26 @@ A completion queue is a ring of ``2^SIZE`` entries of 32 bytes.
 ========= ============ ===================================================================
 Bits      Field        Meaning
 ========= ============ ===================================================================
-63:0      wr_id        zero in this release
+63:0      wr_id        ``wr_id`` of the WQE, zero for notifications
 79:64     conn         connection number
 87:80     opcode       WQE opcode, or 0x81 for a received write with notification
 95:88     status       0 OK, 1 remote access error, 2 retry limit, 3 flushed,
                        4 local access error, 5 host error, 6 invalid request
-127:96    length       zero for send-queue entries in this release. For a
-                       notification, the last packet's length.
+127:96    length       ``length`` of the WQE. For a notification, the last
+                       packet's length.
 159:128   imm          notification value, zero for send-queue entries
 175:160   wqe_index    index of the completed WQE, zero for notifications
 255       phase        1 on the first pass through the ring, toggled on every wrap
 ========= ============ ===================================================================
 
-Software finds the WQE of a send-queue entry from ``conn`` and ``wqe_index``, and keeps its own
-``wr_id`` for it.
+The block reads ``wr_id`` and ``length`` back from the WQE in the send queue, with one 64-byte
+read at the WQE's slot, before it writes the send-queue entry. Software must therefore leave a
+WQE in its slot until the completion entry for it has been written. If that read gets an error
+response, the entry is written with ``wr_id`` and ``length`` zero, and status 0 becomes 5. If the
+connection's context cache entry has been given to another connection by the time the completion
+reaches the completion queues, the WQE is not read and the entry carries ``wr_id`` and ``length``
+zero with its status unchanged. Entries of one send queue keep their order, and at most 16
+completions wait for their WQE reads at once.
 
 The block writes each entry as one beat at the 64-byte line address with ``wstrb`` on the 32
 bytes of its half, at ``BASE + (n mod 2^SIZE) * 32`` where ``n`` counts the entries issued to the
@@ -1012,16 +1019,21 @@ connection 5 sent PSN 40 on path 1 before a change from width 1 to width 2, its 
 path 1 (now links 2 and 3) carries no chain, and the one after that names it.
 
 The change holds the grants for as long as the longest frame in progress takes to leave, plus
-a few cycles for the markers. The
-link layer itself does not need the padding, because every lane count and credit is per flit.
-Both blocks of a link pair should still be set to the same width, because each transmitter pads
-frames for its own ``LINK_MODE`` and each receiver checks frame length against its own (see
-Receive checks). A frame padded for the old width that reaches a receiver already set to the new
-one fails that check and is recovered by the retransmission timer.
+a few cycles for the markers. A frame is padded for the width of the grouping in which it is
+granted a path, and grants are made only while no change is under way, so every frame is padded
+for the path it leaves on. The receiver checks the length of a frame against the width of the
+grouping it arrived in, which is the grouping before the markers for flits ahead of them and
+the new one for flits behind them (see Receive checks). The two blocks of a link pair may
+therefore be set to different widths, and frames sent across a change are neither dropped nor
+resent. For example, a 32-byte write granted on a two-link path just before a change to four
+links leaves as 6 flits, and the receiver, which has not yet seen the markers, expects 6.
 
 An init received on any link sends both directions back to four one-link paths at once. The
 frames in progress on a path of several links are swallowed, every deskew FIFO is emptied, and
-the configured width is reached again through markers.
+the configured width is reached again through markers. A frame that was granted on a path of
+several links but had not sent its first flit when the init arrived leaves on the one-link path
+padded for the old width, fails the receiver's length check and is recovered by the
+retransmission timer.
 
 Transmit order
 ~~~~~~~~~~~~~~
@@ -1276,7 +1288,8 @@ No. Drop when                                         Outcome
     has at least 3 flits and the CRC differs
 2   the frame was cut or broken, has fewer than 2     drop, DROP_FRAMING, no reply
     flits, or its length differs from the frame
-    length for ``len`` and the path width
+    length for ``len`` and the width of the path
+    it arrived on
 3   the opcode is not write or write with             drop, DROP_FIELD, no reply
     notification on VC 0 and not acknowledgment on
     VC 1, an acknowledgment has ``len`` not zero, or
@@ -1360,6 +1373,7 @@ context record read                 the lookup fails: a received packet is dropp
                                     and a doorbell is tried again 64 cycles later
 context record writeback            ignored, the host copy of the record may be stale
 descriptor read                     the WQE completes with status 5
+WQE read for a completion entry     ``wr_id`` and ``length`` zero, status 0 becomes 5
 region entry or page-list read      at the sender the message completes with status 5, at the
                                     receiver the packet is refused with an access NAK
 payload read                        the message completes with status 5
@@ -1755,10 +1769,8 @@ The following are specified by this document or by the requirements and are not 
 * Reads, sends, atomics and the responder. A WQE with one of these opcodes is invalid, and a
   received frame with one of them is a field drop.
 * Receive rings with slot allocation. Their registers are stored only.
-* ``wr_id`` and ``length`` in send-queue completion entries, which are zero.
 * Pacing between the packets of one message. Pacing holds a connection at the scheduler, so it
   spaces messages.
-* Padding of frames for the grouping that a frame is granted in (see Paths).
 * Reading the inline windows. The inline data is read from the send queue in host memory, so the
   inline latency target is not met.
 

@@ -287,7 +287,6 @@ package qh_model_pkg;
   // Scoreboard: every AXI write of every instance, and every completion entry
   class qh_scoreboard;
     qh_ref_model model;
-    bit posted_cqe_fields = $test$plusargs("posted_cqe_fields");
     qh_line_exp expect_lines[int][longint unsigned];
     qh_range_t allowed[int][$];
     int errors;
@@ -515,12 +514,9 @@ package qh_model_pkg;
       if (e.wqe_index != WQE_IDX_W'(m.wqe_index))
         error($sformatf("node %0d conn %0d: completion for wqe %0d, expected wqe %0d", node, e.conn,
                         e.wqe_index, m.wqe_index));
-      // The interface specification lists wr_id and length of send completions as not built yet
-      // (zero). +posted_cqe_fields checks them against what was posted.
-      if (e.wr_id != (posted_cqe_fields ? m.wr_id : 64'h0))
+      if (e.wr_id != m.wr_id)
         error_kind("wr_id", $sformatf("node %0d conn %0d wqe %0d: wr_id %h, expected %h", node,
-                                      e.conn, m.wqe_index, e.wr_id,
-                                      posted_cqe_fields ? m.wr_id : 64'h0));
+                                      e.conn, m.wqe_index, e.wr_id, m.wr_id));
       m.seen_status = int'(e.status);
       if (m.peer_reset) begin
         // Its peer was reset: OK, then at most one retry-limit failure, then flushed
@@ -535,10 +531,9 @@ package qh_model_pkg;
       if (e.opcode != m.opcode)
         error($sformatf("node %0d conn %0d wqe %0d: opcode %h, expected %h", node, e.conn,
                         m.wqe_index, e.opcode, m.opcode));
-      if (e.length != (posted_cqe_fields ? 32'(m.length) : 32'h0))
+      if (e.length != 32'(m.length))
         error_kind("length", $sformatf("node %0d conn %0d wqe %0d: length %0d, expected %0d", node,
-                                       e.conn, m.wqe_index, e.length,
-                                       posted_cqe_fields ? 32'(m.length) : 32'h0));
+                                       e.conn, m.wqe_index, e.length, m.length));
       if (m.exp_status == CQE_OK && e.status == CQE_OK && m.bytes_landed != m.bytes_required)
         error($sformatf("node %0d conn %0d wqe %0d: completed with %0d of %0d bytes placed", node,
                         e.conn, m.wqe_index, m.bytes_landed, m.bytes_required));

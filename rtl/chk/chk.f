@@ -4,6 +4,7 @@ rtl/chk/qh_tx_chk.sv
 rtl/chk/qh_host_chk.sv
 rtl/chk/qh_cq_chk.sv
 rtl/chk/qh_cq_nq_chk.sv
+rtl/chk/qh_cq_wqe_chk.sv
 rtl/chk/qh_tpt_chk.sv
 rtl/chk/qh_link_chk.sv
 rtl/chk/qh_ctx_chk.sv

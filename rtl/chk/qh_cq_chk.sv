@@ -109,9 +109,9 @@ endmodule
 bind qh_cq qh_cq_chk u_cq_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .rel_valid    (cqe_rel.valid),
-    .rel_ready    (cqe_rel.ready),
-    .rel_payload  ({cqe_rel.cq, cqe_rel.cqe}),
+    .rel_valid    (cqe_send.valid),
+    .rel_ready    (cqe_send.ready),
+    .rel_payload  ({cqe_send.cq, cqe_send.cqe}),
     .reseq_valid  (cqe_reseq.valid),
     .reseq_ready  (cqe_reseq.ready),
     .reseq_payload({cqe_reseq.cq, cqe_reseq.cqe}),

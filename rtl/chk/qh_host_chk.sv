@@ -39,11 +39,11 @@ module qh_host_chk
     input logic                               m_axi_bready,
 
     // Arbiters
-    input logic [       3:0]               rd_ar_valid,
-    input logic [       3:0][  AXI_AW-1:0] rd_ar_addr,
-    input logic [       3:0][AXI_LENW-1:0] rd_ar_len,
-    input logic [       3:0]               rd_ar_ready,
-    input logic [       3:0]               rd_r_valid,
+    input logic [       4:0]               rd_ar_valid,
+    input logic [       4:0][  AXI_AW-1:0] rd_ar_addr,
+    input logic [       4:0][AXI_LENW-1:0] rd_ar_len,
+    input logic [       4:0]               rd_ar_ready,
+    input logic [       4:0]               rd_r_valid,
     input logic [       3:0]               wr_aw_valid,
     input logic [       3:0][  AXI_AW-1:0] wr_aw_addr,
     input logic [       3:0][AXI_LENW-1:0] wr_aw_len,
@@ -59,8 +59,8 @@ module qh_host_chk
     input logic                            rd_id_available,
     input logic                            wr_grant,
     input logic                            wr_id_available,
-    input logic [       3:0][   AXI_IDW:0] rd_held,
-    input logic [       3:0][   AXI_IDW:0] rd_caps,
+    input logic [       4:0][   AXI_IDW:0] rd_held,
+    input logic [       4:0][   AXI_IDW:0] rd_caps,
     input logic [       3:0][   AXI_IDW:0] wr_held,
     input logic [       3:0][   AXI_IDW:0] wr_caps,
     input logic [ AXI_IDW:0]               rd_free,
@@ -155,19 +155,22 @@ module qh_host_chk
   ) |-> m_axi_rready && m_axi_bready);
 
   // Client rules: at most 16 beats, never across 4 KB
-  for (genvar c = 0; c < 4; c++) begin : g_client
+  for (genvar c = 0; c < 5; c++) begin : g_rd_client
     a_rd_burst_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
                      rd_ar_valid[c] |-> rd_ar_len[c] < AXI_LENW'(AXI_MAX_BEATS) &&
                      (7'(rd_ar_addr[c][11:6]) + 7'(rd_ar_len[c])) < 7'd64);
 
+    a_rd_cap :
+    assert property (@(posedge clk) disable iff (!por_n) rd_held[c] <= rd_caps[c]);
+  end
+
+  for (genvar c = 0; c < 4; c++) begin : g_client
+
     a_wr_burst_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
                      wr_aw_valid[c] |-> wr_aw_len[c] < AXI_LENW'(AXI_MAX_BEATS) &&
                      (7'(wr_aw_addr[c][11:6]) + 7'(wr_aw_len[c])) < 7'd64);
-
-    a_rd_cap :
-    assert property (@(posedge clk) disable iff (!por_n) rd_held[c] <= rd_caps[c]);
 
     a_wr_cap :
     assert property (@(posedge clk) disable iff (!por_n) wr_held[c] <= wr_caps[c]);

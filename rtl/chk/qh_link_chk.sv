@@ -65,6 +65,11 @@ module qh_link_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    regroup |-> $past(mode_state) == MARK_STATE || $past(|restart));
 
+  // A frame leaves in the grouping of its grant, which sets its padding
+  a_mode_held_for_grants :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(busy != '0) && !$past(|restart) |-> tx_mode == $past(tx_mode));
+
   // Grant rules
   a_grant_legal :
   assert property (@(posedge clk) disable iff (!rst_n)

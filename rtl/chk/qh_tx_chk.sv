@@ -54,6 +54,7 @@ module qh_tx_chk
     input logic                                 req_ready,
     input logic [      N_PATHS-1:0]             req_paths,
     input logic [FRAME_FLITS_W-1:0]             req_flits,
+    input logic [              1:0]             width_log2,
     input logic [       PATH_W-1:0]             gnt_path,
     input logic [      N_PATHS-1:0]             s_valid,
     input logic [      N_PATHS-1:0]             s_ready,
@@ -293,7 +294,10 @@ module qh_tx_chk
   end
 
   always_ff @(posedge clk) begin
-    if (req_valid && req_ready) granted[gnt_path] <= req_flits;
+    if (req_valid && req_ready) begin
+      granted[gnt_path] <= (req_flits + FRAME_FLITS_W'((1 << width_log2) - 1)) &
+          ~FRAME_FLITS_W'((1 << width_log2) - 1);
+    end
   end
 
   for (genvar p = 0; p < N_PATHS; p++) begin : g_shape
@@ -357,6 +361,7 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .req_ready       (path.req_ready),
     .req_paths       (path.req_paths),
     .req_flits       (path.req_flits),
+    .width_log2      (path.width_log2),
     .gnt_path        (path.gnt_path),
     .s_valid         (path.s_valid),
     .s_ready         (path.s_ready),

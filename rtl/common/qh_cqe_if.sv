@@ -7,6 +7,9 @@ interface qh_cqe_if;
   logic [CQ_W-1:0] cq;
   qh_cqe_t         cqe;
 
-  modport producer(output valid, cq, cqe, input ready);
-  modport cq_unit(input valid, cq, cqe, output ready);
+  // Cache entry of a send-queue completion's connection, zero from qh_reseq
+  logic [CTX_IDX_W-1:0] ctx_idx;
+
+  modport producer(output valid, cq, cqe, ctx_idx, input ready);
+  modport cq_unit(input valid, cq, cqe, ctx_idx, output ready);
 endinterface

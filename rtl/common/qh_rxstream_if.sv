@@ -8,7 +8,8 @@ interface qh_rxstream_if;
   logic [N_LINKS-1:0]                   eop;
   logic [N_LINKS-1:0]                   vc;
   logic [N_LINKS-1:0][RXBUF_ADDR_W-1:0] addr;
+  logic [N_LINKS-1:0][1:0]              width_log2;
 
-  modport link(output valid, data, sop, eop, vc, addr);
-  modport rx(input valid, data, sop, eop, vc, addr);
+  modport link(output valid, data, sop, eop, vc, addr, width_log2);
+  modport rx(input valid, data, sop, eop, vc, addr, width_log2);
 endinterface

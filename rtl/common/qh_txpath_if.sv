@@ -2,7 +2,8 @@
 interface qh_txpath_if;
   import qh_pkg::*;
 
-  // Grant: qh_link picks one path of req_paths whose stream is idle; gnt_path is valid with req_ready
+  // Grant: qh_link picks one path of req_paths whose stream is idle; gnt_path is valid with req_ready.
+  // req_flits is the frame length before padding for the path width.
   logic                     req_valid;
   logic                     req_ready;
   logic                     req_vc;
@@ -21,8 +22,11 @@ interface qh_txpath_if;
   // Paths that are enabled and initialised
   logic [N_PATHS-1:0]              path_up;
 
+  // Path width log2 of the grouping that grants are made in
+  logic [1:0]                      width_log2;
+
   modport tx(output req_valid, req_vc, req_paths, req_flits, s_valid, s_data, s_sop, s_eop, s_vc,
-             input req_ready, gnt_path, s_ready, path_up);
+             input req_ready, gnt_path, s_ready, path_up, width_log2);
   modport link(input req_valid, req_vc, req_paths, req_flits, s_valid, s_data, s_sop, s_eop, s_vc,
-               output req_ready, gnt_path, s_ready, path_up);
+               output req_ready, gnt_path, s_ready, path_up, width_log2);
 endinterface

@@ -8,4 +8,5 @@ interface qh_work_if;
 
   modport sq(output valid, item, input ready);
   modport tx(input valid, item, output ready);
+  modport monitor(input valid, item, ready);
 endinterface

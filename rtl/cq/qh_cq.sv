@@ -13,6 +13,8 @@ module qh_cq
 
     qh_cqe_if.cq_unit   cqe_rel,
     qh_cqe_if.cq_unit   cqe_reseq,
+    qh_work_if.monitor  work,
+    qh_axi_rd_if.client rd,
     qh_axi_wr_if.client wr,
     qh_irq_if.source    irq,
     qh_regbus_if.unit   regs,
@@ -123,26 +125,38 @@ module qh_cq
   logic [CQ_W-1:0] reg_cq;
   logic [4:0] reg_offset;
 
+  // WQE reads of send-queue completions
+  qh_cqe_if cqe_send ();
+
+  qh_cq_wqe u_wqe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .work (work),
+      .in   (cqe_rel),
+      .out  (cqe_send),
+      .rd   (rd)
+  );
+
   // Round robin between the two producers
   always_comb begin
     take_rel   = 1'b0;
     take_reseq = 1'b0;
     if (in_ready) begin
-      if (cqe_rel.valid && cqe_reseq.valid) begin
+      if (cqe_send.valid && cqe_reseq.valid) begin
         take_rel   = !last_was_rel;
         take_reseq = last_was_rel;
       end else begin
-        take_rel   = cqe_rel.valid;
+        take_rel   = cqe_send.valid;
         take_reseq = cqe_reseq.valid;
       end
     end
   end
 
-  assign cqe_rel.ready = in_ready && (take_rel || !cqe_reseq.valid);
-  assign cqe_reseq.ready = in_ready && (take_reseq || !cqe_rel.valid);
+  assign cqe_send.ready = in_ready && (take_rel || !cqe_reseq.valid);
+  assign cqe_reseq.ready = in_ready && (take_reseq || !cqe_send.valid);
   assign in_valid = take_rel || take_reseq;
-  assign in_cq = take_rel ? cqe_rel.cq : cqe_reseq.cq;
-  assign in_cqe = take_rel ? cqe_rel.cqe : cqe_reseq.cqe;
+  assign in_cq = take_rel ? cqe_send.cq : cqe_reseq.cq;
+  assign in_cqe = take_rel ? cqe_send.cqe : cqe_reseq.cqe;
 
   always_ff @(posedge clk) begin
     if (!rst_n) last_was_rel <= 1'b0;
@@ -397,6 +411,7 @@ module qh_cq
 
   // B responses of both kinds count as written, errors included
   logic unused_inputs;
-  assign unused_inputs = ^{cfg, wr.b_resp, wr.b_tag[TAG_NQ-1:FLIGHT_W]};
+  assign unused_inputs = ^{cfg, wr.b_resp, wr.b_tag[TAG_NQ-1:FLIGHT_W], cqe_reseq.ctx_idx,
+                           cqe_send.ctx_idx};
 
 endmodule

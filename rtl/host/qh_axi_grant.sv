@@ -48,8 +48,11 @@ module qh_axi_grant
     pick  = rr_next;
     found = 1'b0;
     for (int unsigned k = 0; k < N_CLIENTS; k++) begin
-      if (!found && eligible[CLIENT_W'(rr_next+CLIENT_W'(k))]) begin
-        pick  = CLIENT_W'(rr_next + CLIENT_W'(k));
+      int unsigned c;
+      c = int'(rr_next) + k;
+      if (c >= N_CLIENTS) c = c - N_CLIENTS;
+      if (!found && eligible[c]) begin
+        pick  = CLIENT_W'(c);
         found = 1'b1;
       end
     end
@@ -59,7 +62,7 @@ module qh_axi_grant
 
   always_ff @(posedge clk) begin
     if (!por_n) rr_next <= '0;
-    else if (grant) rr_next <= pick + 1'b1;
+    else if (grant) rr_next <= (32'(pick) == N_CLIENTS - 1) ? '0 : pick + 1'b1;
   end
 
   qh_id_pool #(

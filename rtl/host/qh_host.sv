@@ -73,6 +73,7 @@ module qh_host
     qh_axi_rd_if.arbiter rd_sq,
     qh_axi_rd_if.arbiter rd_tx,
     qh_axi_rd_if.arbiter rd_tpt,
+    qh_axi_rd_if.arbiter rd_cq,
     qh_axi_wr_if.arbiter wr_ctx,
     qh_axi_wr_if.arbiter wr_place,
     qh_axi_wr_if.arbiter wr_cq,
@@ -82,12 +83,13 @@ module qh_host
     qh_regbus_if.host    regs_cq
 );
 
-  localparam int unsigned N_RD = 4;
+  localparam int unsigned N_RD = 5;
   localparam int unsigned N_WR = 4;
+  localparam int unsigned RD_CLIENT_W = 3;
   localparam int unsigned CLIENT_W = 2;
 
-  // ID caps per client, in client order (rd: ctx, sq, tx, tpt; wr: ctx, place, cq, irq)
-  localparam logic [N_RD-1:0][AXI_IDW:0] RD_CAPS = {7'd16, 7'd40, 7'd16, 7'd16};
+  // ID caps per client, in client order (rd: ctx, sq, tx, tpt, cq; wr: ctx, place, cq, irq)
+  localparam logic [N_RD-1:0][AXI_IDW:0] RD_CAPS = {7'd16, 7'd16, 7'd40, 7'd16, 7'd16};
   localparam logic [N_WR-1:0][AXI_IDW:0] WR_CAPS = {7'd4, 7'd16, 7'd40, 7'd16};
 
   qh_axi_wr_if wr_irq ();
@@ -292,12 +294,15 @@ module qh_host
   );
 
   // Read clients
-  assign ar_valid = {rd_tpt.ar_valid, rd_tx.ar_valid, rd_sq.ar_valid, rd_ctx.ar_valid};
-  assign ar_addr = {rd_tpt.ar_addr, rd_tx.ar_addr, rd_sq.ar_addr, rd_ctx.ar_addr};
-  assign ar_len = {rd_tpt.ar_len, rd_tx.ar_len, rd_sq.ar_len, rd_ctx.ar_len};
-  assign ar_tag = {rd_tpt.ar_tag, rd_tx.ar_tag, rd_sq.ar_tag, rd_ctx.ar_tag};
-  assign {rd_tpt.ar_ready, rd_tx.ar_ready, rd_sq.ar_ready, rd_ctx.ar_ready} = ar_ready;
-  assign {rd_tpt.r_valid, rd_tx.r_valid, rd_sq.r_valid, rd_ctx.r_valid} = r_valid;
+  assign ar_valid = {
+    rd_cq.ar_valid, rd_tpt.ar_valid, rd_tx.ar_valid, rd_sq.ar_valid, rd_ctx.ar_valid
+  };
+  assign ar_addr = {rd_cq.ar_addr, rd_tpt.ar_addr, rd_tx.ar_addr, rd_sq.ar_addr, rd_ctx.ar_addr};
+  assign ar_len = {rd_cq.ar_len, rd_tpt.ar_len, rd_tx.ar_len, rd_sq.ar_len, rd_ctx.ar_len};
+  assign ar_tag = {rd_cq.ar_tag, rd_tpt.ar_tag, rd_tx.ar_tag, rd_sq.ar_tag, rd_ctx.ar_tag};
+  assign {rd_cq.ar_ready, rd_tpt.ar_ready, rd_tx.ar_ready, rd_sq.ar_ready, rd_ctx.ar_ready} =
+      ar_ready;
+  assign {rd_cq.r_valid, rd_tpt.r_valid, rd_tx.r_valid, rd_sq.r_valid, rd_ctx.r_valid} = r_valid;
 
   assign rd_ctx.r_data = r_data;
   assign rd_ctx.r_resp = r_resp;
@@ -315,6 +320,10 @@ module qh_host
   assign rd_tpt.r_resp = r_resp;
   assign rd_tpt.r_last = r_last;
   assign rd_tpt.r_tag = r_tag;
+  assign rd_cq.r_data = r_data;
+  assign rd_cq.r_resp = r_resp;
+  assign rd_cq.r_last = r_last;
+  assign rd_cq.r_tag = r_tag;
 
   // Write clients
   assign aw_valid = {wr_irq.aw_valid, wr_cq.aw_valid, wr_place.aw_valid, wr_ctx.aw_valid};
@@ -339,7 +348,7 @@ module qh_host
 
   qh_axi_rd_arb #(
       .N_CLIENTS(N_RD),
-      .CLIENT_W (CLIENT_W),
+      .CLIENT_W (RD_CLIENT_W),
       .CAPS     (RD_CAPS)
   ) u_rd_arb (
       .clk          (clk),

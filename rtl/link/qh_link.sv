@@ -289,6 +289,7 @@ module qh_link
   logic [N_LINKS-1:0] ds_sop;
   logic [N_LINKS-1:0] ds_eop;
   logic [N_LINKS-1:0] ds_vc;
+  logic [N_LINKS-1:0][1:0] ds_width;
 
   // Flits held for a striped path would come out as garbage once the grouping falls back to one link
   assign flush = (rx_mode != '0 && any_restart) ? '1 : restart;
@@ -310,6 +311,7 @@ module qh_link
       .out_sop   (ds_sop),
       .out_eop   (ds_eop),
       .out_vc    (ds_vc),
+      .out_width (ds_width),
       .rx_mode   (rx_mode),
       .overflow  (overflow)
   );
@@ -327,6 +329,7 @@ module qh_link
         .in_sop    (ds_sop[l]),
         .in_eop    (ds_eop[l]),
         .in_vc     (ds_vc[l]),
+        .in_width  (ds_width[l]),
         .restart   (restart[l]),
         .wr_valid  (rxs.valid[l]),
         .wr_data   (rxs.data[l]),
@@ -334,6 +337,7 @@ module qh_link
         .wr_eop    (rxs.eop[l]),
         .wr_vc     (rxs.vc[l]),
         .wr_addr   (rxs.addr[l]),
+        .wr_width  (rxs.width_log2[l]),
         .free_valid(free_here),
         .free_vc   (rxbuf.free_buf[0]),
         .free_flits(rxbuf.free_flits),
@@ -357,6 +361,8 @@ module qh_link
 
   // Paths and grants
   logic [N_PATHS-1:0] grant_up;
+  logic [FRAME_FLITS_W-1:0] grant_flits;
+  logic [FRAME_FLITS_W-1:0] grant_pad;
   logic [N_PATHS-1:0][N_VCS-1:0][SCORE_W-1:0] path_credit;
 
   always_comb begin
@@ -371,6 +377,11 @@ module qh_link
   end
 
   assign grant_up = (mode_state == MODE_RUN) ? path.path_up : '0;
+  assign grant_flits = (path.req_flits + grant_pad) & ~grant_pad;
+  assign grant_pad = FRAME_FLITS_W'((1 << tx_mode) - 1);
+
+  // Grants wait in MODE_RUN, so a granted frame leaves in the grouping it was granted in
+  assign path.width_log2 = tx_mode;
 
   qh_link_grant #(
       .SCORE_W(SCORE_W),
@@ -382,7 +393,7 @@ module qh_link
       .req_ready   (path.req_ready),
       .req_vc      (path.req_vc),
       .req_paths   (path.req_paths),
-      .req_flits   (path.req_flits),
+      .req_flits   (grant_flits),
       .gnt_path    (path.gnt_path),
       .path_up     (grant_up),
       .frame_done  (frame_done),

@@ -27,6 +27,7 @@ module qh_link_deskew
     output logic [N_LINKS-1:0]             out_sop,
     output logic [N_LINKS-1:0]             out_eop,
     output logic [N_LINKS-1:0]             out_vc,
+    output logic [N_LINKS-1:0][       1:0] out_width,
 
     output logic [        1:0] rx_mode,
     output logic [N_LINKS-1:0] overflow
@@ -142,9 +143,10 @@ module qh_link_deskew
   always_ff @(posedge clk) begin
     for (int l = 0; l < N_LINKS; l++) begin
       out_data[l] <= head[take_lane[l]].data;
-      out_sop[l]  <= head[take_lane[l]].sop;
-      out_eop[l]  <= head[take_lane[l]].eop;
-      out_vc[l]   <= head[take_lane[l]].vc;
+      out_sop[l] <= head[take_lane[l]].sop;
+      out_eop[l] <= head[take_lane[l]].eop;
+      out_vc[l] <= head[take_lane[l]].vc;
+      out_width[l] <= rx_mode;
     end
   end
 

@@ -12,6 +12,7 @@ module qh_link_frame
     input logic              in_sop,
     input logic              in_eop,
     input logic              in_vc,
+    input logic [       1:0] in_width,
     input logic              restart,
 
     output logic                    wr_valid,
@@ -20,6 +21,7 @@ module qh_link_frame
     output logic                    wr_eop,
     output logic                    wr_vc,
     output logic [RXBUF_ADDR_W-1:0] wr_addr,
+    output logic [             1:0] wr_width,
 
     input logic                     free_valid,
     input logic                     free_vc,
@@ -106,10 +108,11 @@ module qh_link_frame
 
   always_ff @(posedge clk) begin
     wr_data <= in_data;
-    wr_sop  <= in_sop;
-    wr_eop  <= in_eop;
-    wr_vc   <= in_vc;
+    wr_sop <= in_sop;
+    wr_eop <= in_eop;
+    wr_vc <= in_vc;
     wr_addr <= wr_ptr[in_vc];
+    wr_width <= in_width;
   end
 
   always_ff @(posedge clk) begin

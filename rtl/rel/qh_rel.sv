@@ -88,6 +88,7 @@ module qh_rel
   typedef struct packed {
     logic [CQ_W-1:0] cq;
     qh_cqe_t         cqe;
+    logic [CTX_IDX_W-1:0] idx;
   } cqe_entry_t;
 
   typedef struct packed {
@@ -763,6 +764,7 @@ module qh_rel
           if (!msg_rd.flushed && !st.err_done && head_failed) state_wr.err_done = 1'b1;
           cqe_push = 1'b1;
           cqe_in.cq = st.cq;
+          cqe_in.idx = s1_idx;
           cqe_in.cqe.conn = st.conn;
           cqe_in.cqe.opcode = msg_rd.opcode;
           cqe_in.cqe.status = complete_status;
@@ -1039,6 +1041,7 @@ module qh_rel
 
   assign cqe.cq  = cqe_out.cq;
   assign cqe.cqe = cqe_out.cqe;
+  assign cqe.ctx_idx = cqe_out.idx;
 
   // ---------------------------------------------------------------------------
   // Timers and resends

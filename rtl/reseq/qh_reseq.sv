@@ -1052,6 +1052,7 @@ module qh_reseq
 
   assign cqe.cq = cqe_out_cq;
   assign cqe.cqe = cqe_out_entry;
+  assign cqe.ctx_idx = '0;
 
   assign ev = '0;
 

@@ -11,7 +11,7 @@ module qh_rx
     input logic clk,
     input logic rst_n,
 
-    // Node, payload limit and path width only
+    // Node and payload limit only
     /* verilator lint_off UNUSEDSIGNAL */
     input qh_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -41,6 +41,7 @@ module qh_rx
   logic [N_LINKS-1:0][LOCAL_W-1:0] cap_hdr_slot;
   logic [N_LINKS-1:0] cap_hdr_vc;
   qh_hdr_t cap_hdr_data[N_LINKS];
+  logic [N_LINKS-1:0][1:0] cap_hdr_width;
   logic [N_LINKS-1:0] cap_end;
   logic [N_LINKS-1:0][LOCAL_W-1:0] cap_end_slot;
   logic [N_LINKS-1:0] cap_end_crc_ok;
@@ -56,6 +57,7 @@ module qh_rx
   logic [N_LINKS-1:0][LOCAL_W-1:0] late_slot;
   logic [N_LINKS-1:0] late_vc;
   qh_hdr_t late_hdr[N_LINKS];
+  logic [N_LINKS-1:0][1:0] late_width;
   logic [N_LINKS-1:0] late_hdr_in;
   logic [N_LINKS-1:0] late_ended;
   logic [N_LINKS-1:0] late_crc_ok;
@@ -83,12 +85,14 @@ module qh_rx
         .in_eop          (rxs.eop[l]),
         .in_vc           (rxs.vc[l]),
         .in_addr         (rxs.addr[l]),
+        .in_width        (rxs.width_log2[l]),
         .new_valid       (cap_new[l]),
         .new_slot        (cap_new_slot[l]),
         .hdr_valid       (cap_hdr[l]),
         .hdr_slot        (cap_hdr_slot[l]),
         .hdr_vc          (cap_hdr_vc[l]),
         .hdr             (cap_hdr_data[l]),
+        .hdr_width       (cap_hdr_width[l]),
         .end_valid       (cap_end[l]),
         .end_slot        (cap_end_slot[l]),
         .end_crc_ok      (cap_end_crc_ok[l]),
@@ -104,6 +108,7 @@ module qh_rx
         .late_slot       (late_slot[l]),
         .late_vc         (late_vc[l]),
         .late_hdr        (late_hdr[l]),
+        .late_width      (late_width[l]),
         .late_hdr_in     (late_hdr_in[l]),
         .late_ended      (late_ended[l]),
         .late_crc_ok     (late_crc_ok[l]),
@@ -183,6 +188,7 @@ module qh_rx
 
   qh_hdr_t hdr_in[N_HDRS];
   logic [N_HDRS-1:0] hdr_in_vc;
+  logic [N_HDRS-1:0][1:0] hdr_in_width;
   logic [N_HDRS-1:0] hdr_field_ok;
   logic [N_HDRS-1:0] hdr_node_ok;
   logic [N_HDRS-1:0] hdr_is_ack;
@@ -193,8 +199,10 @@ module qh_rx
     for (int l = 0; l < N_LINKS; l++) begin
       hdr_in[l] = cap_hdr_data[l];
       hdr_in_vc[l] = cap_hdr_vc[l];
+      hdr_in_width[l] = cap_hdr_width[l];
       hdr_in[N_LINKS+l] = late_hdr[l];
       hdr_in_vc[N_LINKS+l] = late_vc[l];
+      hdr_in_width[N_LINKS+l] = late_width[l];
     end
   end
 
@@ -217,7 +225,7 @@ module qh_rx
       hdr_field_ok[l] = on_vc && ((PLEN_W + 1)'(h.len) <= max_len) &&
           (!hdr_is_ack[l] || (h.len == '0));
       hdr_node_ok[l] = (h.dst_node == cfg.node_id);
-      hdr_expected[l] = frame_flits(h.len, cfg.path_width_log2);
+      hdr_expected[l] = frame_flits(h.len, hdr_in_width[l]);
     end
   end
 

@@ -20,6 +20,7 @@ module qh_rx_capture
     input logic                    in_eop,
     input logic                    in_vc,
     input logic [RXBUF_ADDR_W-1:0] in_addr,
+    input logic [             1:0] in_width,
 
     // Slot taken at sop
     output logic              new_valid,
@@ -30,6 +31,7 @@ module qh_rx_capture
     output logic    [SLOT_W-1:0] hdr_slot,
     output logic                 hdr_vc,
     output qh_hdr_t              hdr,
+    output logic    [       1:0] hdr_width,
 
     // Frame ended by its eop. A frame cut short by the next sop gets no end and stays unended.
     output logic                     end_valid,
@@ -51,6 +53,7 @@ module qh_rx_capture
     output logic    [       SLOT_W-1:0] late_slot,
     output logic                        late_vc,
     output qh_hdr_t                     late_hdr,
+    output logic    [              1:0] late_width,
     output logic                        late_hdr_in,
     output logic                        late_ended,
     output logic                        late_crc_ok,
@@ -87,6 +90,7 @@ module qh_rx_capture
   logic                    eop_q;
   logic                    vc_q;
   logic [RXBUF_ADDR_W-1:0] addr_q;
+  logic [             1:0] width_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid_q <= 1'b0;
@@ -95,10 +99,11 @@ module qh_rx_capture
 
   always_ff @(posedge clk) begin
     data_q <= in_data;
-    sop_q  <= in_sop;
-    eop_q  <= in_eop;
-    vc_q   <= in_vc;
+    sop_q <= in_sop;
+    eop_q <= in_eop;
+    vc_q <= in_vc;
     addr_q <= in_addr;
+    width_q <= in_width;
   end
 
   // Order queues
@@ -106,6 +111,7 @@ module qh_rx_capture
   logic [N_VCS-1:0][DEPTH-1:0][SLOT_W-1:0] entry_slot;
   logic [N_VCS-1:0][DEPTH-1:0][RXBUF_ADDR_W-1:0] entry_start;
   logic [N_VCS-1:0][DEPTH-1:0][FRAME_FLITS_W-1:0] entry_flits;
+  logic [N_VCS-1:0][DEPTH-1:0][1:0] entry_width;
   logic [N_VCS-1:0][DEPTH-1:0] entry_closed;
   logic [N_VCS-1:0][DEPTH-1:0] entry_ended;
   logic [N_VCS-1:0][DEPTH-1:0] entry_crc_ok;
@@ -312,6 +318,7 @@ module qh_rx_capture
       entry_slot[vc_q][tail_ptr[vc_q]] <= slot_free;
       entry_start[vc_q][tail_ptr[vc_q]] <= addr_q;
       entry_flits[vc_q][tail_ptr[vc_q]] <= FRAME_FLITS_W'(1);
+      entry_width[vc_q][tail_ptr[vc_q]] <= width_q;
       entry_closed[vc_q][tail_ptr[vc_q]] <= eop_q;
       entry_ended[vc_q][tail_ptr[vc_q]] <= eop_q;
       entry_crc_ok[vc_q][tail_ptr[vc_q]] <= crc_ok;
@@ -367,6 +374,7 @@ module qh_rx_capture
     hdr_slot <= entry_slot[vc_q][last];
     hdr_vc <= vc_q;
     hdr <= qh_hdr_t'({data_q, first_flit[vc_q]});
+    hdr_width <= entry_width[vc_q][last];
 
     end_slot <= sop_q ? slot_free : entry_slot[vc_q][last];
     end_crc_ok <= crc_ok;
@@ -376,6 +384,7 @@ module qh_rx_capture
     late_slot <= fetch_slot;
     late_vc <= fetch_vc;
     late_hdr <= qh_hdr_t'(fetch_data);
+    late_width <= entry_width[fetch_vc][fetch_ptr];
     late_hdr_in <= (entry_flits[fetch_vc][fetch_ptr] >= FRAME_FLITS_W'(HDR_FLITS));
     late_ended <= entry_ended[fetch_vc][fetch_ptr];
     late_crc_ok <= entry_crc_ok[fetch_vc][fetch_ptr];

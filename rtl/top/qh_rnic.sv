@@ -112,6 +112,7 @@ module qh_rnic
   qh_axi_rd_if rd_sq ();
   qh_axi_rd_if rd_tx ();
   qh_axi_rd_if rd_tpt ();
+  qh_axi_rd_if rd_cq ();
   qh_axi_wr_if wr_ctx ();
   qh_axi_wr_if wr_place ();
   qh_axi_wr_if wr_cq ();
@@ -217,6 +218,7 @@ module qh_rnic
       .rd_sq         (rd_sq),
       .rd_tx         (rd_tx),
       .rd_tpt        (rd_tpt),
+      .rd_cq         (rd_cq),
       .wr_ctx        (wr_ctx),
       .wr_place      (wr_place),
       .wr_cq         (wr_cq),
@@ -373,6 +375,8 @@ module qh_rnic
       .cfg      (cfg),
       .cqe_rel  (cqe_rel),
       .cqe_reseq(cqe_reseq),
+      .work     (work),
+      .rd       (rd_cq),
       .wr       (wr_cq),
       .irq      (irq),
       .regs     (regs_cq),

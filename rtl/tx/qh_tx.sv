@@ -482,7 +482,7 @@ module qh_tx
       .rst_n           (rst_n),
       .node_id         (cfg.node_id),
       .path_enable     (cfg.path_enable),
-      .path_width_log2 (cfg.path_width_log2),
+      .path_width_log2 (path.width_log2),
       .running         (running),
       .ack_valid       (ackreq.valid),
       .ack_ready       (ackreq.ready),

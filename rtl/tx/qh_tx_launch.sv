@@ -93,6 +93,7 @@ module qh_tx_launch
   launch_t l1;
   logic req_done;
   logic l0_open;
+  logic [FRAME_FLITS_W-1:0] pad_mask;
 
   assign req_valid = l0_valid && !l1_valid;
   assign req_done = req_valid && req_ready;
@@ -103,6 +104,7 @@ module qh_tx_launch
 
   assign req_vc = l0.vc;
   assign req_flits = l0.flits;
+  assign pad_mask = FRAME_FLITS_W'((1 << path_width_log2) - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -118,7 +120,7 @@ module qh_tx_launch
       l0.slot <= '0;
       l0.ack <= ack_fields;
       l0.path <= '0;
-      l0.flits <= frame_flits('0, path_width_log2);
+      l0.flits <= frame_flits('0, 2'd0);
       l0.vc <= 1'b1;
       req_paths <= ack_sprayed ? path_enable : N_PATHS'(1) << ack_path;
     end else if (take_valid) begin
@@ -126,7 +128,7 @@ module qh_tx_launch
       l0.slot <= cand_slot;
       l0.ack <= '0;
       l0.path <= '0;
-      l0.flits <= frame_flits(pkt_table[cand_slot].len, path_width_log2);
+      l0.flits <= frame_flits(pkt_table[cand_slot].len, 2'd0);
       l0.vc <= 1'b0;
       req_paths <= pkt_table[cand_slot].sprayed ? path_enable : N_PATHS'(1) << pkt_table[cand_slot].path;
     end
@@ -162,6 +164,8 @@ module qh_tx_launch
     if (req_done) begin
       l1 <= l0;
       l1.path <= gnt_path;
+      // Padded for the grouping of the grant, which the frame leaves in
+      l1.flits <= (l0.flits + pad_mask) & ~pad_mask;
     end
   end
 

@@ -7,6 +7,7 @@ rtl/chk/qh_fifo_chk.sv
 rtl/chk/qh_host_chk.sv
 rtl/chk/qh_cq_chk.sv
 rtl/chk/qh_cq_nq_chk.sv
+rtl/chk/qh_cq_wqe_chk.sv
 dv/unit/host/tb_axi_mem.sv
 dv/unit/host/tb_rd_client.sv
 dv/unit/host/tb_wr_client.sv

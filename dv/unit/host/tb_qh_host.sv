@@ -81,6 +81,8 @@ module tb_qh_host;
   qh_axi_rd_if rd_sq ();
   qh_axi_rd_if rd_tx ();
   qh_axi_rd_if rd_tpt ();
+  qh_axi_rd_if rd_cq ();
+  qh_work_if work ();
   qh_axi_wr_if wr_ctx ();
   qh_axi_wr_if wr_place ();
   qh_axi_wr_if wr_cq ();
@@ -156,6 +158,7 @@ module tb_qh_host;
       .rd_sq         (rd_sq),
       .rd_tx         (rd_tx),
       .rd_tpt        (rd_tpt),
+      .rd_cq         (rd_cq),
       .wr_ctx        (wr_ctx),
       .wr_place      (wr_place),
       .wr_cq         (wr_cq),
@@ -171,6 +174,8 @@ module tb_qh_host;
       .cfg      (cfg),
       .cqe_rel  (cqe_rel),
       .cqe_reseq(cqe_reseq),
+      .work     (work),
+      .rd       (rd_cq),
       .wr       (wr_cq),
       .irq      (irq),
       .regs     (regs_cq),
@@ -342,6 +347,21 @@ module tb_qh_host;
   } taken_t;
 
   taken_t cqe_taken[$];
+  taken_t rel_waiting[$];
+
+  // Cache entry 0 holds connection 0xFFFF, which no entry of these tests names, so qh_cq reads no
+  // WQE and writes send-queue entries with wr_id and length zero
+  initial begin
+    work.valid = 1'b0;
+    work.ready = 1'b1;
+    work.item = '0;
+    work.item.conn = '1;
+    @(posedge rst_n);
+    @(negedge clk);
+    work.valid = 1'b1;
+    @(negedge clk);
+    work.valid = 1'b0;
+  end
 
   initial begin
     cqe_rel.valid = 1'b0;
@@ -350,10 +370,27 @@ module tb_qh_host;
     cqe_reseq.cq = '0;
     cqe_rel.cqe = '0;
     cqe_reseq.cqe = '0;
+    cqe_rel.ctx_idx = '0;
+    cqe_reseq.ctx_idx = '0;
   end
 
   always @(posedge clk) begin
-    if (rst_n && cqe_rel.valid && cqe_rel.ready) cqe_taken.push_back('{cqe_rel.cq, cqe_rel.cqe});
+    if (rst_n && cqe_rel.valid && cqe_rel.ready) begin
+      taken_t t;
+      t = '{cqe_rel.cq, cqe_rel.cqe};
+      t.cqe.wr_id = '0;
+      t.cqe.length = '0;
+      rel_waiting.push_back(t);
+    end
+    // Send-queue entries reach the round robin in the order qh_rel gave them
+    if (rst_n && u_cq.cqe_send.valid && u_cq.cqe_send.ready) begin
+      if (rel_waiting.size() == 0) begin
+        $display("ERROR: send-queue entry with none given");
+        errors++;
+      end else begin
+        cqe_taken.push_back(rel_waiting.pop_front());
+      end
+    end
     if (rst_n && cqe_reseq.valid && cqe_reseq.ready) begin
       cqe_taken.push_back('{cqe_reseq.cq, cqe_reseq.cqe});
     end
@@ -362,7 +399,7 @@ module tb_qh_host;
   function automatic qh_cqe_t random_cqe();
     qh_cqe_t c;
     c.wr_id = {$urandom, $urandom};
-    c.conn = CONN_W'($urandom);
+    c.conn = CONN_W'($urandom % 65535);
     c.opcode = 8'($urandom);
     c.status = 8'($urandom % 7);
     c.length = $urandom;

@@ -1,0 +1,99 @@
+// Checker bound into qh_cq_wqe
+module qh_cq_wqe_chk
+  import qh_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = 16,
+    localparam int unsigned SLOT_W  = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                            in_valid,
+    input logic                            in_ready,
+    input logic [CQ_W+$bits(qh_cqe_t)-1:0] in_payload,
+    input logic                            out_valid,
+    input logic                            out_ready,
+    input logic [CQ_W+$bits(qh_cqe_t)-1:0] out_payload,
+    input logic                            ar_valid,
+    input logic                            ar_ready,
+    input logic [     AXI_AW+AXI_LENW+7:0] ar_payload,
+    input logic                            r_valid,
+    input logic                            r_last,
+    input logic [              SLOT_W-1:0] r_slot,
+    input logic [              SLOT_W-1:0] head,
+    input logic [             COUNT_W-1:0] count,
+    input logic [               DEPTH-1:0] done
+);
+
+  qh_hs_chk #(
+      .WIDTH(CQ_W + $bits(qh_cqe_t))
+  ) u_in_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (in_valid),
+      .ready  (in_ready),
+      .payload(in_payload)
+  );
+
+  qh_hs_chk #(
+      .WIDTH(CQ_W + $bits(qh_cqe_t))
+  ) u_out_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (out_valid),
+      .ready  (out_ready),
+      .payload(out_payload)
+  );
+
+  qh_hs_chk #(
+      .WIDTH(AXI_AW + AXI_LENW + 8)
+  ) u_ar_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (ar_valid),
+      .ready  (ar_ready),
+      .payload(ar_payload)
+  );
+
+  // Slots
+  logic [SLOT_W-1:0] r_age;
+
+  assign r_age = r_slot - head;
+
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+
+  a_read_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> r_last);
+
+  a_read_for_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   r_valid |-> COUNT_W'(r_age) < count && !done[r_slot]);
+
+  a_out_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0 && done[head]);
+
+endmodule
+
+bind qh_cq_wqe qh_cq_wqe_chk #(
+    .DEPTH(DEPTH)
+) u_wqe_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (in.valid),
+    .in_ready   (in.ready),
+    .in_payload ({in.cq, in.cqe}),
+    .out_valid  (out.valid),
+    .out_ready  (out.ready),
+    .out_payload({out.cq, out.cqe}),
+    .ar_valid   (rd.ar_valid),
+    .ar_ready   (rd.ar_ready),
+    .ar_payload ({rd.ar_addr, rd.ar_len, rd.ar_tag}),
+    .r_valid    (rd.r_valid),
+    .r_last     (rd.r_last),
+    .r_slot     (r_slot),
+    .head       (head),
+    .count      (count),
+    .done       (done)
+);

@@ -41,7 +41,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - Four links grouped by `LINK_MODE` into four paths of one link, two of two or one of four, with
   byte striping and lane deskew on paths of several links. A grouping change takes effect through
   markers while traffic drains, and senders start new path chains after it. Sprayed connections pick a path per packet by credit and by a
-  congestion score kept from echoed marks.
+  congestion score kept from echoed marks. Frames are padded for the grouping they are granted
+  in and checked against the grouping they arrive in, so the two ends may change at different
+  times.
 - Per-link, per-VC flit credits, control flits and the initialisation handshake after reset.
 - Receive checks in a fixed order, each drop counted by cause. A frame that finds no packet slot
   waits in its buffer, and a busy context set answers retry later.
@@ -56,6 +58,8 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - Congestion window cuts on marked acknowledgments and growth per window acknowledged, and
   connections held at the scheduler while their window is full, their message table is deep or
   they are paced.
+- Send completions carrying the `wr_id` and `length` of their WQE, read back from the send queue
+  with up to 16 reads in flight.
 - 32 notification queues shared by armed CQs, with interrupts coalesced per queue by count and by
   timer. Each notification entry and interrupt write waits for the B responses of what it reports.
 - Statistics counters that add up events of one kind from several units and several links in the
@@ -89,8 +93,8 @@ still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 181.4 Gb/s | `make test`, test `throughput` seed 71 |
-| The same on one striped path of four links | (reported only) | 49.4 Gb/s | `make test`, test `throughput_striped` seed 99 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 179.4 Gb/s | `make test`, test `throughput` seed 71 |
+| The same on one striped path of four links | (reported only) | 49.3 Gb/s | `make test`, test `throughput_striped` seed 99 |
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.9 Gb/s over 124,518,400 bytes, 30 packets lost (27 dropped, 3 corrupted) | `make perf`, test `loss_perf` seed 87 |
 | Packets resent over packets lost | at most 2 | 46 resent for 30 lost in the same run, and 46 resent for 37 lost (33 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 2,007,040 bits of RAM macros, over the limit (table below) | `make synth`, elaborated design |
@@ -122,8 +126,8 @@ tables.
 
 Targets and timing:
 
-- Write throughput is 181.4 Gb/s over 8 MB against 190 Gb/s (`throughput` seed 71, listed in
-  `known_fail.list`). Two attempts on the transmit intake took it from 131 Gb/s (178.2 Gb/s over
+- Write throughput is 179.4 Gb/s over 8 MB against 190 Gb/s (`throughput` seed 71, listed in
+  `known_fail.list`). It was 181.4 Gb/s before send completions read their WQEs back. Two attempts on the transmit intake took it from 131 Gb/s (178.2 Gb/s over
   1.5 MB). The longer `make perf` run reaches 190.9 Gb/s even with loss, so the start-up loss below
   weighs less over more data. Counted from the
   first packet, path 0 of the sender is busy 1,000, 295 and 0 cycles in the first three windows of
@@ -132,7 +136,7 @@ Targets and timing:
   messages, and the first completions come back at about cycle 3,400, which may be the cause; it
   has not been looked into. In the middle of the run each link is busy 95 % of the cycles.
 - A striped path is fed one flit a cycle by qh_tx, so one path of four links carries at most a
-  quarter of what four paths of one link carry (49.4 Gb/s in `throughput_striped`).
+  quarter of what four paths of one link carry (49.3 Gb/s in `throughput_striped`).
 - On-chip RAM macros total 2,007,040 bits against the 1,572,864-bit limit. Every one-read
   one-write array takes whole 128 x 64 register-file tiles, so narrow or shallow arrays waste most
   of a tile (the 4,096 x 11 tail table of qh_sq takes 262,144 bits for 45,056 bits of data).
@@ -147,15 +151,8 @@ Targets and timing:
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
-- `mode_change` seed 91: frames padded for the old width of a grouping change can fail the new
-  width's length check at the receiver (DROP_FRAMING) and are recovered by the timer, and the
-  receiver then NAKs such a frame as lost from its chained successor, which the testbench does not
-  accept. qh_tx pads for its own `LINK_MODE`, not for the grouping the frame is granted in.
 - `pacing` seed 112: pacing holds a connection at the scheduler, so it spaces messages and not the
   packets of one message (73 cycles apart against a `pace_gap` of 600).
-- `random_stream` seed 14 with `+posted_cqe_fields`: send completions carry `wr_id` and `length`
-  as zero. Keeping them in qh_rel would take 196,608 bits, and reading them from the WQE at
-  completion needs a read client that is not built. The other runs check them as zero.
 - `throughput` seed 71: the target above.
 
 Other weaknesses:
