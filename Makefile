@@ -16,6 +16,8 @@ DV_BUILD := $(BUILD)/dv
 DV_OPT ?= -O2
 DV_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/10ps \
 	--x-assign unique --x-initial unique -j $(JOBS) -CFLAGS $(DV_OPT) -LDFLAGS -lz
+DV_EXTRA ?=
+DV_FLAGS += $(DV_EXTRA)
 DV_SRC := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c')
 UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 

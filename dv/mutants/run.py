@@ -11,6 +11,10 @@ import time
 from pathlib import Path
 
 TREE = ["rtl", "dv", "syn", "include", "Makefile"]
+# Verilator numbers the temporaries of its DFG pass across the whole design, which would change
+# every C++ file when one line changes. Its grouping of small C++ files follows the job count unless
+# fixed, so every copy gets the same eight groups whatever its job count.
+STABLE = "-fno-dfg --output-groups 8"
 UNIT_TIMEOUT = 300
 TOP_TIMEOUT = 1200
 
@@ -115,8 +119,7 @@ def read_selection(path):
     return units, tests
 
 
-def run_row(row, build, jobs, order_file, opt):
-    copy = build / row["id"]
+def copy_tree(copy):
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     for name in TREE:
@@ -125,43 +128,80 @@ def run_row(row, build, jobs, order_file, opt):
         elif Path(name).exists():
             shutil.copy2(name, copy / name)
 
+
+def make_env(build, cache):
+    """The copy gets its own make, free of any flags or build folder of the caller."""
+    env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    if cache and shutil.which("ccache"):
+        # Every copy sits at the same depth under the build folder and gets the same flags, so a
+        # C++ file that the row's fault leaves alone hits the cache that the unmodified copy filled
+        root = build.resolve()
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(root / "ccache"), CCACHE_BASEDIR=str(root),
+                   CCACHE_NOHASHDIR="1", CCACHE_MAXSIZE="8G", CCACHE_TEMPDIR=str(root / "ccache" / "tmp"))
+    return env
+
+
+def make_sim(copy, sim, jobs, opt, env):
+    make = ["make", "-C", str(copy), "BUILD=build", f"JOBS={jobs}", f"DV_OPT={opt}", f"DV_EXTRA={STABLE}",
+            sim]
+    if Path("/usr/bin/time").exists():
+        make = ["/usr/bin/time", "-f", "build cpu %U s user %S s system"] + make
+    built = subprocess.run(make, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, env=env)
+    (copy / f"build-{Path(sim).parent.name}.log").write_bytes(built.stdout)
+    return built.returncode == 0 and (copy / sim).exists()
+
+
+def build_base(sim, build, jobs, opt, env):
+    """Unmodified copy of the tree, built first so that the rows find its objects in the cache."""
+    start = time.time()
+    ok = make_sim(build / "base", sim, jobs, opt, env)
+    return ok, time.time() - start
+
+
+def run_row(row, build, jobs, order_file, opt, env):
+    copy = build / row["id"]
+    copy_tree(copy)
     note = apply(row, copy) or ""
     if note.startswith("line gone"):
         return "line-gone", note
 
-    # The copy gets its own make, free of any flags or build folder of the caller
-    env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     sim, runs, limit = plan(row, {})
     if not runs:
         return "no-run", f"no runs for {row['test']}"
-    make = ["make", "-C", str(copy), "BUILD=build", f"JOBS={jobs}", f"DV_OPT={opt}", sim]
-    if Path("/usr/bin/time").exists():
-        make = ["/usr/bin/time", "-f", "build cpu %U s user %S s system"] + make
-    built = subprocess.run(make, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, env=env)
-    (copy / "build.log").write_bytes(built.stdout)
-    if built.returncode != 0 or not (copy / sim).exists():
+    start = time.time()
+    if not make_sim(copy, sim, jobs, opt, env):
         return "no-build", note
+    note = f"{note} build {time.time() - start:.0f} s".strip()
 
     # Run times are read only now, so that they can be measured while the rows build
     sim, runs, limit = plan(row, read_order(order_file))
     timed_out = []
     for name, args in runs:
-        log = copy / f"{name}.log"
-        try:
-            with open(log, "wb") as out:
-                result = subprocess.run([f"./{sim}", "+verilator+rand+reset+2"] + args, cwd=copy,
-                                        stdin=subprocess.DEVNULL, stdout=out, stderr=subprocess.STDOUT,
-                                        timeout=limit)
-        except subprocess.TimeoutExpired:
+        outcome = run_test(copy, sim, name, args, limit)
+        if outcome == "timeout":
             # Not a kill, but a later run of the row may still kill it
             timed_out.append(name)
-            continue
-        text = log.read_text(errors="replace")
-        if result.returncode != 0 or not re.search(r"^PASS", text, re.M) or re.search(r"^FAIL", text, re.M):
+        elif outcome == "fail":
             return "killed", f"{name} {note}".strip()
     if timed_out:
         return "timeout", f"{' '.join(timed_out)} {note}".strip()
     return "survived", note
+
+
+def run_test(copy, sim, name, args, limit):
+    """One run of a built copy: pass, fail (FAIL printed, no PASS or a non-zero exit) or timeout."""
+    log = copy / f"{name}.log"
+    try:
+        with open(log, "wb") as out:
+            result = subprocess.run([f"./{sim}", "+verilator+rand+reset+2"] + args, cwd=copy,
+                                    stdin=subprocess.DEVNULL, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=limit)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    text = log.read_text(errors="replace")
+    if result.returncode != 0 or not re.search(r"^PASS", text, re.M) or re.search(r"^FAIL", text, re.M):
+        return "fail"
+    return "pass"
 
 
 def timed(function, *args):
@@ -181,6 +221,8 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each row's build")
     parser.add_argument("--opt", default="-O0",
                         help="C++ optimization of the row builds; compile time dominates a short test")
+    parser.add_argument("--no-cache", action="store_true",
+                        help="build every row from scratch, without ccache or the unmodified copy")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--check", action="store_true", help="only check that each row still applies")
     parser.add_argument("--order", help="run times of the top-level runs, so that a row's runs go shortest "
@@ -214,12 +256,35 @@ def main():
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
     start = time.time()
+    env = make_env(build, not args.no_cache)
+    if not args.check and "OBJCACHE" in env:
+        # Top-level build first with every core, the unit builds alongside it
+        copy_tree(build / "base")
+        sims = sorted({plan(row, {})[0] for row in rows}, key=lambda sim: "unit" in sim)
+        total = args.jobs * args.build_jobs
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = {pool.submit(build_base, sim, build, total if "top" in sim else args.build_jobs,
+                                   args.opt, env): sim for sim in sims}
+            for future in concurrent.futures.as_completed(futures):
+                ok, seconds = future.result()
+                print(f"base   {'built' if ok else 'no-build':9} {futures[future]} {seconds:.0f} s", flush=True)
+                if not ok:
+                    print("the unmodified tree does not build")
+                    return 1
+
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # A row's one named run must pass on the unmodified copy, or its kill would mean nothing
+        base_runs = {}
+        if not args.check and "OBJCACHE" in env:
+            for row in rows:
+                sim, runs, limit = plan(row, {})
+                if len(runs) == 1 and runs[0][0] not in base_runs:
+                    base_runs[runs[0][0]] = pool.submit(run_test, build / "base", sim, *runs[0], limit)
         if args.check:
             futures = {pool.submit(check_row, row, build): row for row in rows}
         else:
-            futures = {pool.submit(timed, run_row, row, build, args.build_jobs, args.order, args.opt): row
+            futures = {pool.submit(timed, run_row, row, build, args.build_jobs, args.order, args.opt, env): row
                        for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
@@ -229,6 +294,9 @@ def main():
                 status, note = "no-run", str(error)
             if status == "survived" and row["id"] in waivers:
                 status = "waived"
+            first_run = note.split()[0] if note else ""
+            if status == "killed" and first_run in base_runs and base_runs[first_run].result() != "pass":
+                status, note = "no-run", f"{first_run} does not pass on the unmodified tree"
             results[row["id"]] = (status, note)
             print(f"{row['id']} {row['unit']:6} {status:9} {row['test']:12} "
                   f"{row['file']}:{row['line']} {note}".rstrip(), flush=True)

@@ -43,7 +43,26 @@ A later draw takes a new seed, skips lines already in the table and appends its 
 
 `make mutants` runs the rows selected by `in_ci.txt`. A line holding a unit name selects every row of that unit with the test in its row, and is added in the landing where the unit's own tests first pass. A line holding a row id and a test selects that row with that test instead, which is how rows of units without a unit testbench run against one top-level test and seed rather than `top-all`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
 
-For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile to `build/mutants/<id>/`, puts the new text on the row's line, builds the row's simulator there with the Makefile's own rule and runs the test. `--jobs` rows are built at once, each with `--build-jobs` compiler jobs (4 and 2 by default, which fills 8 cores). The rows are compiled at `-O0` (`--opt`), because a top-level build then takes about 150 s of CPU time (rows M01, M15 and M17) against about 690 s at the `-O2` of `make test`, while the chosen runs take at most a few minutes even when slower. When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone and should be deleted from the table.
+For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile to `build/mutants/<id>/`, puts the new text on the row's line, builds the row's simulator there with the Makefile's own rule and runs the test. `--jobs` rows are built at once, each with `--build-jobs` compiler jobs (4 and 2 by default, which fills 8 cores). Every row is compiled at the same `-O0` (`--opt`), because the chosen runs are short and compile time dominates. When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone and should be deleted from the table.
+
+Before the rows, the runner builds the unmodified tree in `build/mutants/base/` in the same way, the top-level simulator with every core. Each row's named run is also run there, and a row whose run fails on the unmodified tree is reported as `no-run` rather than killed.
+
+### Build cache
+
+The compiler runs through ccache (`OBJCACHE=ccache`), and its store is `build/mutants/ccache`, so nothing depends on the home directory. Every copy sits at the same depth under `build/mutants` and is built with the same flags, so a C++ file that a row's fault leaves alone is found in the cache that the unmodified build filled. Two Verilator settings are needed for that, passed through `DV_EXTRA`:
+
+- `-fno-dfg`, because the DFG pass numbers its temporaries across the whole design, so one changed line renumbers them in every C++ file.
+- `--output-groups 8`, because Verilator otherwise concatenates its small C++ files into as many groups as there are compile jobs, and the groups would differ between the unmodified build and the rows.
+
+With both, a fault that keeps every signal alive (an operator swapped, a condition inverted) changes one or two C++ files of the top-level model. A fault that makes a register constant (most `'0` rows) lets Verilator delete it, which reorders the class header that every file includes, so such a row still compiles everything.
+
+| Top-level row build, 2 compile jobs | Wall time | CPU time |
+|-------------------------------------|-----------|----------|
+| Before, no cache (M20) | 222 s | 183 s |
+| Cache hit (M12, M18, M24, M28) | 58 to 132 s | 27 to 40 s |
+| Everything recompiled (M19, M27) | 614 to 704 s | 341 to 357 s |
+
+These were measured with one C++ file per compile (`--output-groups 0`) on a machine shared with other builds (load average about 20 on 8 cores), so the wall times are long. Compiling every file on its own costs about twice the CPU time of the grouped build, which is why the runner uses eight groups instead. `--no-cache` builds every row from scratch without the unmodified copy.
 
 Runs listed in `dv/tests/cases/known_fail.list` are never used, because they would kill every row. With `--order <file>` (run name, tab, seconds on the unmodified tree) the runs of a `top-all` row go shortest first and stop at the first that kills it, so the run named in the result is the shortest killing test. The top-level rows in `in_ci.txt` were chosen that way.
 
