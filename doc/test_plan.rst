@@ -152,6 +152,10 @@ be named.
    * - throughput_striped
      - The throughput measurement with ``LINK_MODE`` set to one path of four links (0x12) and 16
        connections pinned to it. The figure is printed, and only the placed bytes are checked.
+   * - pending
+     - 24 connection pairs, each given six writes of up to 3,000 bytes behind a single doorbell,
+       twice. Every activation then needs a send-queue slot, so the doorbells that arrive while a
+       slot is being taken wait in the pending bitmap and must be promoted from there.
 resent-to-lost ratio never comes from the design. A NAK for loss that names a packet which the
 fabric did not lose and no retry-later NAK named can only come from a frame the receiver dropped
 as busy, so the count of such NAKs must not exceed DROP_BUSY of both nodes.

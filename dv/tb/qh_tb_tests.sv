@@ -585,6 +585,7 @@ class qh_tb_tests;
 
 `include "qh_tb_loss_tests.svh"
 `include "dv/tb/qh_tb_sys_tests.svh"
+`include "dv/tb/qh_tb_sq_tests.svh"
 
   task automatic run();
     int value;
@@ -613,6 +614,7 @@ class qh_tb_tests;
       "reset_one": test_reset_one();
       "rogue_full": test_rogue_full();
       "throughput_striped": test_throughput_striped();
+      "pending": test_pending();
       // 8 MB, as the throughput target is measured over at least that much
       "throughput": test_throughput(128, 190, 0);
       "loss_throughput": begin
