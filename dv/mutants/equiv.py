@@ -24,23 +24,22 @@ def induct(row, top, work, nomatch):
     """Flatten both sides, pair their registers by name and prove every output and next state equal.
 
     Both copies start from the same state, so a proof that one step keeps every paired signal equal
-    holds for every cycle after it. The induction takes every pair at once, which is much faster than
-    proving the pairs one by one first.
+    holds for every cycle after it.
     """
-    read = "read_slang --keep-hierarchy --allow-toplevel-iface-ports --top " + top
+    read = "read_slang --allow-toplevel-iface-ports --top " + top
     sides = {"gold": Path.cwd(), "gate": (work / "gate").resolve()}
     script = []
     for side, root in sides.items():
-        # The RAM wrappers never carry a mutant and stay black boxes on both sides, which are paired by
-        # name like registers, so their arrays never enter the proof
-        script += [f"{read} {sources(row['unit'], root)}", "blackbox qh_ram*", f"hierarchy -top {top}",
-                   "proc", "flatten", "memory_map", "opt_clean", f"rename {top} {side}",
-                   "design -stash " + side]
+        # read_slang inlines the RAM wrappers, so their arrays become flops on both sides. Kept as black
+        # boxes they would stop equiv_induct, which has no SAT model for them.
+        script += [f"{read} {sources(row['unit'], root)}", f"hierarchy -top {top}", "proc", "flatten",
+                   "memory_map", "opt_clean", f"rename {top} {side}", "design -stash " + side]
     # The nets the fault changes are left unpaired, so that only what reads them is compared
     (work / "nomatch.txt").write_text("".join(f"{name}\n" for name in nomatch))
     script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
                f"equiv_make -blacklist {work / 'nomatch.txt'} gold gate equiv", "hierarchy -top equiv",
-               "async2sync", "equiv_struct -icells", "equiv_induct", "equiv_status -assert"]
+               "async2sync", "equiv_struct -icells", "equiv_simple -seq 2", "equiv_induct -seq 2",
+               "equiv_status -assert"]
     (work / "induct.ys").write_text("\n".join(script) + "\n")
     result = subprocess.run(["yosys", "-q", "-l", str(work / "induct.log"), "-s", str(work / "induct.ys")])
     print(f"{row['id']}: {'equivalent' if result.returncode == 0 else 'not proved'} ({work / 'induct.log'})")
