@@ -183,11 +183,20 @@ Not built yet: reads, atomics and the responder, sends and receive rings, inline
 Mutants:
 
 - The table holds 30 rows. M03, M25 and M26 left it because their lines are gone (M03's text is
-  now on two lines), and M31 to M35 were drawn with a second seed. CI runs 19 of them: the 12
-  rows of units with their own testbench (ctx, host, cq, rel, tpt, reseq) and 7 rows of sq, tx, rx
-  and place, each against the shortest top-level run found to kill it. On the merged design, before the last
-  two qh_rel changes, every one of them was killed except M22.
-- M22 (qh_ctx) is waived as equivalent, but its eqy proof did not finish, so it is unproved.
-- M12, M18 to M20, M24, M27 to M29, M31, M33 and M34 (sq, tx, place) are not run in CI, because
-  no single top-level run that kills each has been found yet. M12 survived 12 of the 13 runs it
-  was tried against.
+  now on two lines), and M31 to M35 were drawn with a second seed. CI runs 26 of them: the 12
+  rows of units with their own testbench (ctx, host, cq, rel, tpt, reseq) and 14 rows of sq, tx,
+  rx and place, each against the shortest top-level run found to kill it. M12, M20 and M28 (the
+  resend path and the chain field) are killed by `lost_nak`, the others by `registers`,
+  `single_write`, `random_stream` or `eviction_holes`.
+- M22 (qh_ctx) is waived as equivalent, but no proof of it has finished, so it is unproved.
+- M18 (qh_sq_fetch) survives and is not run in CI. It changes a reset value that every fetch
+  overwrites before reading it, and no proof was run.
+- M19, M31 and M33 (the pending bitmap and promotions of qh_sq) are not run in CI. The `pending`
+  test was written to reach that logic and passes on the unmodified design, but whether it kills
+  the three rows has not been confirmed.
+- Mutant builds share a ccache store that a build of the unmodified tree fills first. A
+  top-level row whose fault keeps every signal alive now costs about 40 to 55 s of CPU time
+  instead of 183 s. One whose fault lets Verilator delete a register still compiles everything.
+- On a machine shared with other builds (load average above 20 on 8 cores), rows M01, M10 and
+  M11 did not finish their runs within the wall-clock limit, so they count as failed there. They
+  were killed in earlier runs on a quieter machine.

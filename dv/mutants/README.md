@@ -54,15 +54,16 @@ The compiler runs through ccache (`OBJCACHE=ccache`), and its store is `build/mu
 - `-fno-dfg`, because the DFG pass numbers its temporaries across the whole design, so one changed line renumbers them in every C++ file.
 - `--output-groups 8`, because Verilator otherwise concatenates its small C++ files into as many groups as there are compile jobs, and the groups would differ between the unmodified build and the rows.
 
-With both, a fault that keeps every signal alive (an operator swapped, a condition inverted) changes one or two C++ files of the top-level model. A fault that makes a register constant (most `'0` rows) lets Verilator delete it, which reorders the class header that every file includes, so such a row still compiles everything.
+With both, a fault that keeps every signal alive (an operator swapped, a condition inverted) changes one or two C++ files of the top-level model. A fault that makes a register constant (M19 and M27, both `'0` rows) lets Verilator delete it, which reorders the class header that every file includes, so such a row still compiles everything.
 
-| Top-level row build, 2 compile jobs | Wall time | CPU time |
-|-------------------------------------|-----------|----------|
-| Before, no cache (M20) | 222 s | 183 s |
-| Cache hit (M12, M18, M24, M28) | 58 to 132 s | 27 to 40 s |
-| Everything recompiled (M19, M27) | 614 to 704 s | 341 to 357 s |
+| Top-level build, 2 compile jobs | CPU time | Wall time |
+|---------------------------------|----------|-----------|
+| Row before, no cache (M20) | 183 s | 222 s |
+| Row with cache hits (M01, M02, M04, M05, M11, M12, M15, M20) | 38 to 56 s | 133 to 209 s |
+| Row that recompiles everything (M19) | 227 s | 677 s |
+| Unmodified copy, 8 compile jobs | 241 s | 652 s |
 
-These were measured with one C++ file per compile (`--output-groups 0`) on a machine shared with other builds (load average about 20 on 8 cores), so the wall times are long. Compiling every file on its own costs about twice the CPU time of the grouped build, which is why the runner uses eight groups instead. `--no-cache` builds every row from scratch without the unmodified copy.
+CPU times include about 20 s of Verilator itself. The wall times were taken on a machine shared with other builds (load average 20 to 28 on 8 cores), while the row before ran at a load of about 8, so compare the CPU times. Compiling one C++ file per compile (`--output-groups 0`) cut a hit row to about 30 s but made a full build cost about 400 s, which is why the runner uses eight groups. `--no-cache` builds every row from scratch without the unmodified copy.
 
 Runs listed in `dv/tests/cases/known_fail.list` are never used, because they would kill every row. With `--order <file>` (run name, tab, seconds on the unmodified tree) the runs of a `top-all` row go shortest first and stop at the first that kills it, so the run named in the result is the shortest killing test. The first seven top-level rows in `in_ci.txt` were chosen that way. The later ones were found by trying, shortest first, the runs that reach the faulted logic, such as a lost packet for the resend path.
 
