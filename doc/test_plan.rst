@@ -222,6 +222,10 @@ be named.
        ``len`` and payload must match the window. The peer cannot take sends yet, so the run
        stops before the first resend, and with ``+inline_trace`` the probe prints the cycle of
        every stage on the way.
+   * - pending
+     - 24 connection pairs, each given six writes of up to 3,000 bytes behind a single doorbell,
+       twice. Every activation then needs a send-queue slot, so the doorbells that arrive while a
+       slot is being taken wait in the pending bitmap and must be promoted from there.
 resent-to-lost ratio never comes from the design. A NAK for loss that names a packet which the
 fabric did not lose and no retry-later NAK named can only come from a frame the receiver dropped
 as busy, so the count of such NAKs must not exceed DROP_BUSY of both nodes.

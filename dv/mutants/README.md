@@ -43,9 +43,29 @@ A later draw takes a new seed, skips lines already in the table and appends its 
 
 `make mutants` runs the rows selected by `in_ci.txt`. A line holding a unit name selects every row of that unit with the test in its row, and is added in the landing where the unit's own tests first pass. A line holding a row id and a test selects that row with that test instead, which is how rows of units without a unit testbench run against one top-level test and seed rather than `top-all`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
 
-For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile to `build/mutants/<id>/`, puts the new text on the row's line, builds the row's simulator there with the Makefile's own rule and runs the test. `--jobs` rows are built at once, each with `--build-jobs` compiler jobs (4 and 2 by default, which fills 8 cores). The rows are compiled at `-O0` (`--opt`), because a top-level build then takes about 150 s of CPU time (rows M01, M15 and M17) against about 690 s at the `-O2` of `make test`, while the chosen runs take at most a few minutes even when slower. When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone and should be deleted from the table.
+For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile to `build/mutants/<id>/`, puts the new text on the row's line, builds the row's simulator there with the Makefile's own rule and runs the test. `--jobs` rows are built at once, each with `--build-jobs` compiler jobs (4 and 2 by default, which fills 8 cores). Every row is compiled at the same `-O0` (`--opt`), because the chosen runs are short and compile time dominates. When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone and should be deleted from the table.
 
-Runs listed in `dv/tests/cases/known_fail.list` are never used, because they would kill every row. With `--order <file>` (run name, tab, seconds on the unmodified tree) the runs of a `top-all` row go shortest first and stop at the first that kills it, so the run named in the result is the shortest killing test. The top-level rows in `in_ci.txt` were chosen that way.
+Before the rows, the runner builds the unmodified tree in `build/mutants/base/` in the same way, the top-level simulator with every core. Each row's named run is also run there, and a row whose run fails on the unmodified tree is reported as `no-run` rather than killed.
+
+### Build cache
+
+The compiler runs through ccache (`OBJCACHE=ccache`), and its store is `build/mutants/ccache`, so nothing depends on the home directory. Every copy sits at the same depth under `build/mutants` and is built with the same flags, so a C++ file that a row's fault leaves alone is found in the cache that the unmodified build filled. Two Verilator settings are needed for that, passed through `DV_EXTRA`:
+
+- `-fno-dfg`, because the DFG pass numbers its temporaries across the whole design, so one changed line renumbers them in every C++ file.
+- `--output-groups 8`, because Verilator otherwise concatenates its small C++ files into as many groups as there are compile jobs, and the groups would differ between the unmodified build and the rows.
+
+With both, a fault that keeps every signal alive (an operator swapped, a condition inverted) changes one or two C++ files of the top-level model. A fault that makes a register constant (M19 and M27, both `'0` rows) lets Verilator delete it, which reorders the class header that every file includes, so such a row still compiles everything.
+
+| Top-level build, 2 compile jobs | CPU time | Wall time |
+|---------------------------------|----------|-----------|
+| Row before, no cache (M20) | 183 s | 222 s |
+| Row with cache hits (M01, M02, M04, M05, M11, M12, M15, M20) | 38 to 56 s | 133 to 209 s |
+| Row that recompiles everything (M19) | 227 s | 677 s |
+| Unmodified copy, 8 compile jobs | 241 s | 652 s |
+
+CPU times include about 20 s of Verilator itself. The wall times were taken on a machine shared with other builds (load average 20 to 28 on 8 cores), while the row before ran at a load of about 8, so compare the CPU times. Compiling one C++ file per compile (`--output-groups 0`) cut a hit row to about 30 s but made a full build cost about 400 s, which is why the runner uses eight groups. `--no-cache` builds every row from scratch without the unmodified copy.
+
+Runs listed in `dv/tests/cases/known_fail.list` are never used, because they would kill every row. With `--order <file>` (run name, tab, seconds on the unmodified tree) the runs of a `top-all` row go shortest first and stop at the first that kills it, so the run named in the result is the shortest killing test. The first seven top-level rows in `in_ci.txt` were chosen that way. The later ones were found by trying, shortest first, the runs that reach the faulted logic, such as a lost packet for the resend path.
 
 | Result | Meaning | Counts as |
 |--------|---------|-----------|
@@ -54,10 +74,13 @@ Runs listed in `dv/tests/cases/known_fail.list` are never used, because they wou
 | no-build | the copy did not build | failed, the row leaves the table |
 | line-gone | the old text is on no line, or on several, of the file | failed, the row leaves the table |
 | timeout | wall-clock limit (300 s for a unit test, 1200 s for a top test) | failed |
+| no-run | the row's run fails on the unmodified tree, or the row has no run | failed |
 | waived | survived, but listed in `waivers.tsv` | passed |
 
 A build error or a wall-clock timeout is never counted as a kill. The runner prints one line per row and then `N passed, N failed`, and exits non-zero unless every selected row was killed. Results also go to `build/mutants/results.tsv`.
 
 ## Survivors
 
-A survivor either gets a new check in its unit's testbench or checker, or is proved equivalent to the original. `equiv.py <id> --nomatch <net>` runs eqy on the row's unit against the unmodified RTL. The `--nomatch` nets are the one the mutant changes and the conditions that guard its readers, so that each guard is compared together with what it guards rather than as a free input. `equiv.py <id> --method induct` instead flattens both copies of the unit, pairs their registers by name and has Yosys prove that one step keeps every paired signal equal, which needs no partitions but is a single long run. A waiver names the method that proved the row, or says plainly that no proof has finished. At most two survivors may be waived, each with a written reason in `waivers.tsv` (id, tab, reason). The runner refuses a longer list.
+A survivor either gets a new check in its unit's testbench or checker, or is proved equivalent to the original. `equiv.py <id> --nomatch <net>` runs eqy on the row's unit against the unmodified RTL. The `--nomatch` nets are the one the mutant changes and the conditions that guard its readers, so that each guard is compared together with what it guards rather than as a free input. `equiv.py <id> --method induct` instead flattens both copies of the unit, pairs their registers and nets by name except the `--nomatch` nets, and has Yosys prove by induction that one step keeps every pair equal. It needs no partitions but is a single long run, and it cannot prove a row that changes a reset value, because the two copies then start from different states. A waiver names the method that proved the row, or says plainly that no proof has finished. At most two survivors may be waived, each with a written reason in `waivers.tsv` (id, tab, reason). The runner refuses a longer list.
+
+Two rows survive today. M22 is waived without a finished proof, for the reason given in `waivers.tsv`. M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read response for a fetch that was never issued could tell the two apart, and a correct AXI slave never sends one. M18 survived single_write seed 1 and reset_mid seed 61. The induction above cannot prove it because the reset states differ, and no other proof was run, so M18 is neither waived nor run in CI.
