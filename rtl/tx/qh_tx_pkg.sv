@@ -61,7 +61,6 @@ package qh_tx_pkg;
     logic [ROFF_W-1:0]    loffset;
     logic                 is_inline;
     logic [AXI_AW-1:0]    inline_addr;
-    logic                 send;
     logic                 from_window;
     logic [INLINE_W-1:0]  window;
   } qh_tx_pkt_t;

@@ -150,7 +150,6 @@ module qh_tx_rtx
     rebuilt.loffset = wqe_loffset + ROFF_W'(offset);
     rebuilt.is_inline = wqe_inline;
     rebuilt.inline_addr = data_addr;
-    rebuilt.send = (wqe_opcode == WQE_SEND);
   end
 
   assign rtx_ready = (state == RTX_IDLE) && running && rst_n;

@@ -327,7 +327,6 @@ module qh_tx_seg
     adm_next.pkt.loffset = msg[walk_entry].loffset + ROFF_W'(next_off[walk_entry]);
     adm_next.pkt.is_inline = msg[walk_entry].is_inline;
     adm_next.pkt.inline_addr = msg[walk_entry].inline_addr;
-    adm_next.pkt.send = msg[walk_entry].send;
     adm_next.pkt.from_window = msg[walk_entry].from_window;
     adm_next.pkt.window = msg[walk_entry].window;
   end
