@@ -180,9 +180,10 @@ be named.
        count at least one refusal, and every send must land.
    * - ring_last_slot
      - The worked example of the specification with three free slots: four sends of 64 bytes on
-       one pinned connection, and the first dropped once by the fabric. The fourth send must be
-       refused, the resend of the first must take the last slot, and the slots must go to the
-       second, third, first and fourth sends in the order of the free list.
+       one pinned connection, and the first dropped once by the fabric. One of the other three
+       must be refused, the resend of the first must take the third slot of the free list, and the
+       other three sends the first, second and fourth. Ready packets leave oldest first, so the
+       three may leave in any order and the test does not fix which of them is refused.
    * - send_loss
      - Sends and writes (a fifth) both ways on four sprayed connection pairs, 150 messages per
        side, into a 64-slot ring on each instance, with 1 in 1,000 data packets dropped and 1 in
@@ -205,7 +206,10 @@ send and zero in every other field. The slot it names must be one the block hold
 the payload bytes, each written once and answered before the entry, and no slot the block does
 not hold may be written. At the end CI must equal the number of sends reported and PI must read
 back, RX_SEND must equal the sends received, and the frames delivered must equal RX_PKT,
-DROP_BUSY, DROP_DUP, PROT_FAULT and RING_FULL together where no loss is injected.
+DROP_BUSY, DROP_DUP, PROT_FAULT and RING_FULL together where no loss is injected. The model
+does not predict which send takes which slot, because the order between receive buffers is
+free and packets may leave their sender out of PSN order. Only ring_last_slot checks the slots
+themselves.
 
 Reads and atomics are not built, so the rogue tests send their opcodes only as field drops, and
 no test covers their rights, windows or responses yet.

@@ -477,8 +477,9 @@
   endtask
 
   // The example of the specification: three free slots, four sends on one pinned connection and
-  // the first of them lost. The second and third take two slots, the fourth finds the last one
-  // kept for the cumulative point and is refused, and the resend of the first takes it.
+  // the first of them lost. Two of the others take two slots, the third finds the last one kept
+  // for the cumulative point and is refused, and the resend of the first takes it. Packets that
+  // are ready leave oldest first, so the three may go out in any order.
   task automatic test_ring_last_slot();
     qh_fault_rule rule;
     qh_conn_state c;
@@ -506,12 +507,17 @@
     g = model.nodes[1].rings[3];
     sent = model.msgs.find(m) with (m.src == 0 && m.conn == 70);
     if (sent.size() == 4 && g.free_list.size() >= 4) begin
-      int expected_slot[4];
-      expected_slot = '{g.free_list[2], g.free_list[0], g.free_list[1], g.free_list[3]};
-      foreach (sent[i])
-        if (sent[i].slot != expected_slot[i])
-          sb.error($sformatf("send %0d took slot %0d, expected slot %0d", i, sent[i].slot,
-                             expected_slot[i]));
+      int others[$];
+      int expected_others[$];
+      if (sent[0].slot != g.free_list[2])
+        sb.error($sformatf("the resent first send took slot %0d, expected the last free slot %0d",
+                           sent[0].slot, g.free_list[2]));
+      for (int i = 1; i < 4; i++) others.push_back(sent[i].slot);
+      expected_others = '{g.free_list[0], g.free_list[1], g.free_list[3]};
+      others.sort();
+      expected_others.sort();
+      if (others != expected_others)
+        sb.error($sformatf("the other sends took slots %p, expected %p", others, expected_others));
     end else sb.error("test setup: four sends and four handed slots expected");
     check_ring(1, 3);
     check_send_stats(1, 1);

@@ -126,12 +126,14 @@ class qh_tb_tests;
   task automatic check_naks();
     bit [31:0] busy;
     bit [31:0] faults;
+    bit [31:0] ring_full;
     if (!fabric.strict_naks) return;
     for (int n = 0; n < num_nodes; n++) begin
       if (fabric.unexplained_by[n] == 0) continue;
       read_stat(n, EV_DROP_BUSY, busy);
       read_stat(n, EV_PROT_FAULT, faults);
-      if (busy == 0 && faults == 0)
+      read_stat(n, EV_RING_FULL, ring_full);
+      if (busy == 0 && faults == 0 && ring_full == 0)
         sb.error($sformatf("node %0d: %0d NAKs lost named packets that were neither lost nor refused, the first %s",
                            n, fabric.unexplained_by[n], fabric.first_unexplained[n]));
     end

@@ -163,10 +163,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   as zero. Keeping them in qh_rel would take 196,608 bits, and reading them from the WQE at
   completion needs a read client that is not built. The other runs check them as zero.
 - `throughput` seed 71: the target above.
-- `send_three_to_one` seed 203, `ring_full` seed 204, `ring_last_slot` seed 205, `send_loss` seed
-  206 and `rogue_send` seed 207: sends into receive rings are specified but not built, so every
-  send WQE completes with status 6 and a received send is a field drop. These tests have not yet
-  run against a design that builds sends.
 
 Other weaknesses:
 
