@@ -87,7 +87,8 @@ one cycle after issue from the local mux, the 32 statistics counters or the unit
 address over ``qh_regbus_if``, and a four-entry queue holds read responses. When a read and a
 write reach the same forwarding unit in one cycle they take turns. Doorbells go into a 16-entry
 FIFO and leave on ``qh_db_if`` one cycle after the W handshake. The eight inline windows are 64
-bytes each.
+bytes each. A window is busy from its doorbell until ``qh_tx`` releases it after the copy, or
+``qh_sq`` releases it when the doorbell does not take the fast path.
 
 Each unit brings its own ``qh_events_t`` to ``qh_host``, and a unit that can raise one kind on
 several links in a cycle brings a ``qh_link_events_t`` as well, one bit per kind and link. All of

@@ -169,7 +169,10 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   takes a send yet, so every inline send is dropped at the peer (DROP_FIELD) and ends at the retry
   limit. These tests also expect the WQE's `imm` in `aux`, and an inline send carries zero there
   (specification, section Doorbells and inline sends). The sends that `inline_latency` measured
-  before its connections reached the retry limit took 27 cycles each.
+  before its connections reached the retry limit took 27 cycles each. After the retry limit,
+  qh_tx still sends the later messages of the connection, on PSNs already used, because it does
+  not act on the flush answer of the message start (`msg_resp_flush`), and the tests see those as
+  sends with the wrong data. Acting on it must also release the window of a flushed inline send.
 
 Other weaknesses:
 
