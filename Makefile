@@ -71,19 +71,42 @@ model:
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD)/mutants
 
-# ASAP7 synthesis through the OpenROAD flow, then SRAM, cell and timing tables (outside CI)
+# ASAP7 synthesis through the OpenROAD flow, one flat run per unit with a wall-clock limit, then
+# SRAM, cell and timing tables (outside CI)
 FLOW_HOME ?= /opt/orfs/flow
 SYN_BUILD := $(abspath $(BUILD))/synth
-SYN_FLOW := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD)
-SYN_REPORTS := $(SYN_BUILD)/reports/asap7/qh_rnic/base
+SYN_UNITS ?= host ctx sq tx link rx tpt place reseq rel cq
+SYN_LIMIT ?= 3600
+SYN_JOBS ?= 3
+SYN_SRC := rtl/common/* syn/config.mk syn/timing.tcl syn/constraint.sdc
+SYN_FLOW = env MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(SYN_BUILD)/$* SYN_UNIT=$*
 
 synth:
 	mkdir -p $(SYN_BUILD)
-	TMPDIR=/tmp $(SYN_FLOW) synth
-	rm -f $(SYN_BUILD)/paths.tsv $(SYN_BUILD)/timing.txt
-	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl NUM_CORES=2 > $(SYN_BUILD)/timing.log 2>&1
-	python3 syn/tables.py --stat $(SYN_REPORTS)/synth_stat.txt --paths $(SYN_BUILD)/paths.tsv \
-	  --log $(SYN_BUILD)/logs/asap7/qh_rnic/base/1_2_yosys.log --out $(SYN_BUILD)/tables.md
+	sh syn/ram_check/run.sh $(SYN_BUILD)/ram_check > $(SYN_BUILD)/ram_check.log 2>&1
+	yosys -q -l $(SYN_BUILD)/rams.log -p "read_slang -f rtl/qh_rnic.f --top qh_rnic \
+	  --keep-hierarchy; hierarchy -top qh_rnic; memory_collect; write_json $(SYN_BUILD)/rams.json"
+	$(MAKE) -j$(SYN_JOBS) $(foreach unit,$(SYN_UNITS),$(SYN_BUILD)/$(unit)/status)
+	python3 syn/tables.py --build $(SYN_BUILD) --rams $(SYN_BUILD)/rams.json \
+	  --out $(SYN_BUILD)/tables.md $(SYN_UNITS)
+
+# The status file says whether the unit finished, so that a run stopped at the limit is reported
+# as such rather than failing the other units. A unit runs again once one of its own sources, a
+# common one or the flow setup is newer than its status file. The flow is kept off the job server,
+# because its own sub-makes would otherwise hold job slots and run fewer units at once.
+.SECONDEXPANSION:
+$(SYN_BUILD)/%/status: $$(wildcard $(SYN_SRC) rtl/$$*/*)
+	mkdir -p $(SYN_BUILD)/$*
+	start=$$(date +%s); \
+	TMPDIR=/tmp timeout $(SYN_LIMIT) $(SYN_FLOW) synth > $(SYN_BUILD)/$*/synth.log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ]; then \
+	  timeout $(SYN_LIMIT) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl NUM_CORES=1 \
+	    > $(SYN_BUILD)/$*/timing.log 2>&1; rc=$$?; \
+	fi; \
+	if [ $$rc -eq 0 ]; then echo "finished in $$(( $$(date +%s) - start )) s" > $@; \
+	elif [ $$rc -eq 124 ]; then echo "stopped at the limit of $(SYN_LIMIT) s" > $@; \
+	else echo "failed with exit status $$rc" > $@; fi
 
 # Loss target run of about 30,000 packets, too long for CI
 .PHONY: perf

@@ -6,15 +6,16 @@ syn_expand = $(foreach word,$(shell cat $(1)),$(if $(filter -f,$(word)),,$(if $(
 
 export PLATFORM = asap7
 
-export VERILOG_FILES = $(call syn_expand,$(SYN_ROOT)/rtl/qh_rnic.f)
+export VERILOG_FILES = $(call syn_expand,$(SYN_ROOT)/rtl/qh_rnic.f) \
+	$(SYN_ROOT)/rtl/common/qh_ram_tiled.sv $(SYN_ROOT)/rtl/common/qh_ram_slice.sv
 export VERILOG_DEFINES = -D QH_FAKERAM
 export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# SYN_UNIT=<unit> synthesizes that unit alone and flat, for quick timing work on it. The whole
-# design keeps one module per unit so that cells and paths can be counted per unit.
+# SYN_UNIT=<unit> synthesizes that unit alone and flat, as make synth does for every unit. Without
+# it the whole design is synthesized with one module kept per unit.
 ifneq ($(SYN_UNIT),)
 export DESIGN_NAME = qh_$(SYN_UNIT)
 export DESIGN_NICKNAME = qh_$(SYN_UNIT)
@@ -29,8 +30,7 @@ export SYNTH_KEEP_MODULES = $(foreach unit,$(SYN_UNITS),qh_$(unit)$$qh_rnic.u_$(
 endif
 
 # RAM macros used by the wrappers in rtl/common
-SYN_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeram7_2048x39 \
-	fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+SYN_MACROS = fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 

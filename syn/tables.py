@@ -1,114 +1,141 @@
 #!/usr/bin/env python3
-"""SRAM macro bits, cells and worst path of each unit from the synthesis reports."""
+"""SRAM, cell and worst-path tables of the unit synthesis runs of make synth."""
 import argparse
+import json
 import re
 import sys
 from pathlib import Path
 
-UNITS = ["host", "ctx", "sq", "tx", "link", "rx", "tpt", "place", "reseq", "rel", "cq"]
 SRAM_LIMIT = 1_572_864
+FLOP_ARRAY_BITS = 4096
 MACRO = re.compile(r"fake(?:ram7|ram|regfile)_(\d+)x(\d+)$")
+WRAPPER = re.compile(r"qh_ram_1(?:p|r1w|r1w_be)\$qh_rnic\.u_(\w+?)\.")
 
 
-def read_stat(path):
-    """Cell count and cell types of each module, from the local counts of Yosys stat."""
-    modules = {}
+def read_stat(path, top):
+    """Cell count and cell types of the top module, from the local counts of Yosys stat."""
     name = None
+    cells = None
+    types = {}
     for line in Path(path).read_text().splitlines():
         header = re.match(r"=== (.+) ===$", line.strip())
         if header:
             name = header.group(1).lstrip("\\")
-            if name == "design hierarchy":
-                break
-            modules[name] = {"cells": None, "types": {}}
             continue
-        if name is None:
+        if name != top:
             continue
         # The area column is there only when stat was given the libraries
-        total = re.match(r"\s+(\d+)(?:\s+[\d.]+|\s+-)? cells$", line)
-        kind = re.match(r"\s+(\d+)(?:\s+[\d.]+|\s+-)?\s{3}(\S+)$", line)
+        total = re.match(r"\s+(\d+)(?:\s+\S+)? cells$", line)
+        kind = re.match(r"\s+(\d+)(?:\s+\S+)?\s{3}(\S+)$", line)
         if total:
-            modules[name]["cells"] = int(total.group(1))
-        elif kind and modules[name]["cells"] is not None:
-            modules[name]["types"][kind.group(2).lstrip("\\")] = int(kind.group(1))
-    return modules
+            cells = int(total.group(1))
+        elif kind and cells is not None:
+            types[kind.group(2).lstrip("\\")] = int(kind.group(1))
+    return cells, types
 
 
-def read_arrays(path):
-    """Flop arrays Yosys inferred outside the RAM wrappers, from the memory table of its log."""
-    text = Path(path).read_text()
-    if "Memories found in the design:" not in text:
-        return None
-    table = text.split("Memories found in the design:", 1)[1].split("Summary:", 1)[0]
-    arrays = []
-    for line in table.splitlines():
-        fields = [field.strip() for field in line.split("|")]
-        if len(fields) == 5 and fields[0].isdigit():
-            arrays.append((fields[4], int(fields[0]), int(fields[1]), int(fields[2])))
-    return arrays
+def memories(path):
+    """Every $mem cell of a Yosys JSON netlist as (module, cell, rows, width)."""
+    data = json.loads(Path(path).read_text())
+    found = []
+    for module, info in data["modules"].items():
+        for cell, body in info["cells"].items():
+            if body["type"].startswith("$mem"):
+                params = body["parameters"]
+                found.append((module, cell, int(params["SIZE"], 2), int(params["WIDTH"], 2)))
+    return found
 
 
-def fail(message):
-    print(f"tables.py: {message}", file=sys.stderr)
+def fail(problems):
+    for problem in problems:
+        print(f"tables.py: {problem}", file=sys.stderr)
     sys.exit(1)
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--stat", required=True)
-    parser.add_argument("--paths", required=True)
-    parser.add_argument("--log", required=True, help="Yosys synthesis log")
+    parser.add_argument("--build", required=True, help="synthesis build folder")
+    parser.add_argument("--rams", required=True, help="elaborated design with RAM models, JSON")
     parser.add_argument("--out", required=True)
+    parser.add_argument("units", nargs="+")
     args = parser.parse_args()
+    build = Path(args.build)
+    problems = []
 
-    for path in (args.stat, args.paths, args.log):
-        if not Path(path).exists():
-            fail(f"{path} is missing")
-    modules = read_stat(args.stat)
-    arrays = read_arrays(args.log)
-    if arrays is None:
-        fail(f"no memory table in {args.log}")
+    # Data bits of the wrapper arrays that map to macros, from the elaborated design
+    data_bits = {unit: 0 for unit in args.units}
+    for module, _cell, rows, width in memories(args.rams):
+        owner = WRAPPER.match(module)
+        if owner and rows * width > FLOP_ARRAY_BITS and owner.group(1) in data_bits:
+            data_bits[owner.group(1)] += rows * width
 
-    # Unit sections
-    rows = []
-    for unit in UNITS + ["top"]:
-        name = "qh_rnic" if unit == "top" else f"qh_{unit}$qh_rnic.u_{unit}"
-        if name not in modules or modules[name]["cells"] is None:
-            fail(f"no cell count for {name} in {args.stat}")
-        types = modules[name]["types"]
+    sram = []
+    paths = []
+    arrays = []
+    for unit in args.units:
+        top = f"qh_{unit}"
+        status_file = build / unit / "status"
+        status = status_file.read_text().strip() if status_file.exists() else "not run"
+        if not status.startswith("finished"):
+            problems.append(f"{top}: {status}")
+            sram.append(f"| {top} | {data_bits[unit]:,} | not finished ({status}) | | |")
+            paths.append(f"| {top} | not finished ({status}) | | | | |")
+            continue
+        base = build / unit
+        stat = base / "reports" / "asap7" / top / "base" / "synth_stat.txt"
+        mem = base / "results" / "asap7" / top / "base" / "mem.json"
+        tsv = base / "paths.tsv"
+        for path in (stat, mem, tsv):
+            if not path.exists():
+                problems.append(f"{top}: {path} is missing")
+        if not all(path.exists() for path in (stat, mem, tsv)):
+            continue
+
+        cells, types = read_stat(stat, top)
+        if cells is None:
+            problems.append(f"{top}: no cell count in {stat}")
+            continue
         macros = {kind: count for kind, count in types.items() if MACRO.match(kind)}
         bits = sum(count * int(MACRO.match(kind).group(1)) * int(MACRO.match(kind).group(2))
                    for kind, count in macros.items())
-        cells = modules[name]["cells"]
         listing = ", ".join(f"{count} x {kind}" for kind, count in sorted(macros.items()))
-        rows.append((f"qh_{unit}" if unit != "top" else "top level", bits, cells, listing))
+        sram.append((top, data_bits[unit], bits, listing, cells))
 
-    # Worst paths
-    paths = {}
-    lines = Path(args.paths).read_text().splitlines()
-    if not lines or not lines[0].startswith("unit\t"):
-        fail(f"{args.paths} has no header")
-    for line in lines[1:]:
-        unit, start, end, arrival, slack, failing = line.split("\t")
-        paths[unit] = (start, end, int(arrival), int(slack), int(failing))
-    for unit in UNITS:
-        if f"u_{unit}" not in paths:
-            fail(f"no path for u_{unit} in {args.paths}")
+        lines = tsv.read_text().splitlines()
+        if len(lines) < 2 or not lines[0].startswith("unit\t"):
+            problems.append(f"{top}: no path in {tsv}")
+            continue
+        _, start, end, arrival, slack, failing = lines[1].split("\t")
+        paths.append(f"| {top} | `{start}` | `{end}` | {arrival} | {slack} | {failing} |")
 
-    total_bits = sum(row[1] for row in rows)
-    total_cells = sum(row[2] for row in rows)
-    out = ["| Unit | SRAM macro bits | Macros | Cells |", "|---|---:|---|---:|"]
-    out += [f"| {unit} | {bits:,} | {listing} | {cells:,} |" for unit, bits, cells, listing in rows]
-    out.append(f"| Total | {total_bits:,} of {SRAM_LIMIT:,} | | {total_cells:,} |")
+        for module, cell, rows, width in memories(mem):
+            if rows * width > FLOP_ARRAY_BITS:
+                arrays.append(f"| {top} | `{cell.lstrip(chr(92))}` | {rows} | {width} | "
+                              f"{rows * width:,} |")
+
+    finished = [row for row in sram if isinstance(row, tuple)]
+    out = ["| Unit | Data bits | Macro bits | Macros | Cells |", "|---|---:|---:|---|---:|"]
+    for row in sram:
+        if isinstance(row, tuple):
+            top, data, bits, listing, cells = row
+            out.append(f"| {top} | {data:,} | {bits:,} | {listing} | {cells:,} |")
+        else:
+            out.append(row)
+    total_data = sum(data_bits.values())
+    total_bits = sum(row[2] for row in finished)
+    total_cells = sum(row[4] for row in finished)
+    scope = "" if len(finished) == len(args.units) else \
+        f" ({len(finished)} of {len(args.units)} units finished)"
+    out.append(f"| Total{scope} | {total_data:,} | {total_bits:,} of {SRAM_LIMIT:,} | | "
+               f"{total_cells:,} |")
     out += ["", "| Unit | Start | End | Arrival (ps) | Slack (ps) | Failing endpoints |",
-            "|---|---|---|---:|---:|---:|"]
-    for unit in UNITS:
-        start, end, arrival, slack, failing = paths[f"u_{unit}"]
-        out.append(f"| qh_{unit} | `{start}` | `{end}` | {arrival} | {slack} | {failing} |")
-    out += ["", "| Flop array over 4,096 bits | Rows | Width | Bits |", "|---|---:|---:|---:|"]
-    out += [f"| {place} | {rows} | {width} | {bits:,} |" for place, rows, width, bits in arrays if bits > 4096]
+            "|---|---|---|---:|---:|---:|"] + paths
+    out += ["", f"| Unit | Flop array over {FLOP_ARRAY_BITS:,} bits | Rows | Width | Bits |",
+            "|---|---|---:|---:|---:|"] + arrays
     Path(args.out).write_text("\n".join(out) + "\n")
     print("\n".join(out))
+    if problems:
+        fail(problems)
     return 0
 
 

@@ -1,18 +1,8 @@
-# Worst setup path per unit of the synthesized netlist, slow corner, ideal clocks
+# Worst setup path of a unit's synthesized netlist, slow corner, ideal clocks
 if { ![info exists ::timing_loaded] } {
   source $::env(SCRIPTS_DIR)/load.tcl
   load_design 1_synth.odb 1_synth.sdc
   set out_dir [file dirname [file dirname [file dirname [file dirname $::env(RESULTS_DIR)]]]]
-}
-
-set units {u_host u_ctx u_sq u_tx u_link u_rx u_tpt u_place u_reseq u_rel u_cq}
-
-proc unit_of { name } {
-  set first [lindex [split $name /] 0]
-  if { [lsearch -exact $::units $first] >= 0 } {
-    return $first
-  }
-  return top
 }
 
 proc pin_or_port { name } {
@@ -22,44 +12,41 @@ proc pin_or_port { name } {
   return [get_ports $name]
 }
 
-# Paths come sorted by slack, so the first path seen for a unit is its worst. The path objects
-# give seconds.
-set worst [dict create]
-set failing [dict create]
-foreach path [find_timing_paths -path_delay max -group_path_count 10000000 -endpoint_path_count 1] {
-  set end [get_full_name [$path pin]]
-  set start [get_full_name [[[$path path] start_path] pin]]
-  set unit [unit_of $end]
-  if { $unit == "top" } {
-    set unit [unit_of $start]
+# Paths come sorted by slack. The path objects give seconds.
+set unit $::env(DESIGN_NAME)
+set paths [find_timing_paths -path_delay max -group_path_count 10000000 -endpoint_path_count 1]
+set failing 0
+foreach path $paths {
+  if { [$path slack] < 0 } {
+    incr failing
   }
-  set slack [expr { [$path slack] * 1e12 }]
-  if { $slack < 0 } {
-    dict incr failing $unit
-  }
-  if { ![dict exists $worst $unit] } {
-    dict set worst $unit [list $start $end [expr { [$path data_arrival_time] * 1e12 }] $slack]
+}
+
+# Report_checks runs a new search, which frees the path objects, so the ten worst endpoints are
+# taken out first
+set worst {}
+foreach path $paths {
+  lappend worst [list [get_full_name [[[$path path] start_path] pin]] [get_full_name [$path pin]] \
+    [expr { [$path data_arrival_time] * 1e12 }] [expr { [$path slack] * 1e12 }]]
+  if { [llength $worst] == 10 } {
+    break
   }
 }
 
 set tsv [open $out_dir/paths.tsv w]
 puts $tsv "unit\tstart\tend\tarrival_ps\tslack_ps\tfailing_endpoints"
+if { [llength $worst] > 0 } {
+  lassign [lindex $worst 0] start end arrival slack
+  puts $tsv [format "%s\t%s\t%s\t%.0f\t%.0f\t%d" $unit $start $end $arrival $slack $failing]
+}
+close $tsv
+
 set text [open $out_dir/timing.txt w]
-foreach unit [concat $units top] {
-  if { ![dict exists $worst $unit] } {
-    continue
-  }
-  lassign [dict get $worst $unit] start end arrival slack
-  set count 0
-  if { [dict exists $failing $unit] } {
-    set count [dict get $failing $unit]
-  }
-  puts $tsv [format "%s\t%s\t%s\t%.0f\t%.0f\t%d" $unit $start $end $arrival $slack $count]
-  puts $text "== $unit"
+foreach entry $worst {
+  lassign $entry start end
   sta::redirect_string_begin
   report_checks -path_delay max -through [pin_or_port $start] -to [pin_or_port $end] \
     -format full_clock_expanded -fields {fanout cap slew} -digits 1
   puts $text [sta::redirect_string_end]
 }
-close $tsv
 close $text

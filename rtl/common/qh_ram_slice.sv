@@ -1,0 +1,126 @@
+// Columns of one one-read one-write register-file macro kind for a slice of a RAM wrapper. A word
+// narrower than half the macro width is packed several to a macro row (a power of two, so the
+// slot is a field of the address), written under the bit mask of its slot and picked out of the
+// row on the read side. Deeper words stack macros by row.
+module qh_ram_slice #(
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 128,
+    parameter int unsigned KIND = 0,
+    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic             clk,
+    input  logic             rd_en,
+    input  logic [   AW-1:0] rd_addr,
+    output logic [WIDTH-1:0] rd_data,
+    input  logic             wr_en,
+    input  logic [   AW-1:0] wr_addr,
+    input  logic [WIDTH-1:0] wr_data,
+    input  logic [WIDTH-1:0] wr_mask
+);
+
+  // Macro kinds: 0 is fakeregfile_128x64, 1 is fakeregfile_64x64, 2 is fakeregfile_32x46
+  localparam int unsigned TILE_W = (KIND == 2) ? 46 : 64;
+  localparam int unsigned TILE_D = (KIND == 0) ? 128 : (KIND == 1) ? 64 : 32;
+  localparam int unsigned TILE_AW = $clog2(TILE_D);
+
+  localparam int unsigned PACK_LOG = (WIDTH <= TILE_W) ? $clog2(TILE_W / WIDTH + 1) - 1 : 0;
+  localparam int unsigned PACK = 1 << PACK_LOG;
+  localparam int unsigned COLS = (WIDTH + TILE_W - 1) / TILE_W;
+  localparam int unsigned LINE_W = COLS * TILE_W;
+  localparam int unsigned LINES = (DEPTH + PACK - 1) / PACK;
+  localparam int unsigned STACK = (LINES + TILE_D - 1) / TILE_D;
+  localparam int unsigned SW = (STACK > 1) ? $clog2(STACK) : 1;
+  localparam int unsigned SLOT_W = (PACK > 1) ? PACK_LOG : 1;
+  localparam int unsigned XW = AW + TILE_AW + SW + 1;
+
+  logic [XW-1:0] rd_addr_ext;
+  logic [XW-1:0] wr_addr_ext;
+  logic [XW-1:0] rd_line;
+  logic [XW-1:0] wr_line;
+  logic [SLOT_W-1:0] rd_slot;
+  logic [SLOT_W-1:0] wr_slot;
+  logic [SLOT_W-1:0] rd_slot_q;
+  logic [SW-1:0] rd_stack_q;
+  logic [LINE_W-1:0] line_data;
+  logic [LINE_W-1:0] line_mask;
+  logic [STACK-1:0][LINE_W-1:0] rd_lines;
+  logic [LINE_W-1:0] rd_line_data;
+
+  // Address split
+  assign rd_addr_ext = XW'(rd_addr);
+  assign wr_addr_ext = XW'(wr_addr);
+  assign rd_line = rd_addr_ext >> PACK_LOG;
+  assign wr_line = wr_addr_ext >> PACK_LOG;
+  assign rd_slot = (PACK > 1) ? SLOT_W'(rd_addr_ext) : '0;
+  assign wr_slot = (PACK > 1) ? SLOT_W'(wr_addr_ext) : '0;
+
+  // Write lanes
+  always_comb begin
+    line_data = '0;
+    line_mask = '0;
+    for (int p = 0; p < PACK; p++) begin
+      line_data[p*WIDTH+:WIDTH] = wr_data;
+      if (SLOT_W'(p) == wr_slot) line_mask[p*WIDTH+:WIDTH] = wr_mask;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      rd_slot_q  <= rd_slot;
+      rd_stack_q <= SW'(rd_line >> TILE_AW);
+    end
+  end
+
+  for (genvar s = 0; s < STACK; s++) begin : g_stack
+    logic rd_hit;
+    logic wr_hit;
+
+    assign rd_hit = rd_en && ((rd_line >> TILE_AW) == XW'(s));
+    assign wr_hit = wr_en && ((wr_line >> TILE_AW) == XW'(s));
+
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      if (KIND == 0) begin : g_128x64
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (rd_hit),
+            .raddr_in (rd_line[TILE_AW-1:0]),
+            .rdata_out(rd_lines[s][c*TILE_W+:TILE_W]),
+            .wen_in   (wr_hit),
+            .waddr_in (wr_line[TILE_AW-1:0]),
+            .wdata_in (line_data[c*TILE_W+:TILE_W]),
+            .wmask_in (line_mask[c*TILE_W+:TILE_W])
+        );
+      end else if (KIND == 1) begin : g_64x64
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (rd_hit),
+            .raddr_in (rd_line[TILE_AW-1:0]),
+            .rdata_out(rd_lines[s][c*TILE_W+:TILE_W]),
+            .wen_in   (wr_hit),
+            .waddr_in (wr_line[TILE_AW-1:0]),
+            .wdata_in (line_data[c*TILE_W+:TILE_W]),
+            .wmask_in (line_mask[c*TILE_W+:TILE_W])
+        );
+      end else begin : g_32x46
+        fakeregfile_32x46 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (rd_hit),
+            .raddr_in (rd_line[TILE_AW-1:0]),
+            .rdata_out(rd_lines[s][c*TILE_W+:TILE_W]),
+            .wen_in   (wr_hit),
+            .waddr_in (wr_line[TILE_AW-1:0]),
+            .wdata_in (line_data[c*TILE_W+:TILE_W]),
+            .wmask_in (line_mask[c*TILE_W+:TILE_W])
+        );
+      end
+    end
+  end
+
+  // Read lane
+  assign rd_line_data = rd_lines[rd_stack_q];
+  assign rd_data = rd_line_data[rd_slot_q*WIDTH+:WIDTH];
+
+endmodule
