@@ -78,8 +78,9 @@ def main():
         status = status_file.read_text().strip() if status_file.exists() else "not run"
         if not status.startswith("finished"):
             problems.append(f"{top}: {status}")
-            sram.append(f"| {top} | {data_bits[unit]:,} | not finished ({status}) | | |")
-            paths.append(f"| {top} | not finished ({status}) | | | | |")
+            shown = status if status == "not run" else f"not finished ({status})"
+            sram.append(f"| {top} | {data_bits[unit]:,} | {shown} | | |")
+            paths.append(f"| {top} | {shown} | | | | |")
             continue
         base = build / unit
         stat = base / "reports" / "asap7" / top / "base" / "synth_stat.txt"
