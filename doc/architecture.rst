@@ -472,8 +472,10 @@ qh_rel
 
 Every request from ``qh_tx``, every received acknowledgment, every fill or gather of the sender
 group and every entry due on the timer wheel goes through one two-stage pipeline. Stage 0 reads the
-state, chain, first-PSN and message-table RAMs, and stage 1 decides, writes them back and answers.
-A bypass register per RAM covers an update of the entry read in the cycle before. A connection's
+state, chain, first-PSN and message-table RAMs, and stage 1 (``qh_rel_decide``, which holds no
+state) decides, writes them back and answers. A bypass register per RAM covers an update of the
+entry read in the cycle before. The state word keeps the sender group of the context record
+without its reserved bits. A connection's
 message table is a ring of 8 entries holding each message's last PSN, opcode and WQE index, and a
 separate RAM holds the first PSN of all 8 in one word. Completions leave in table order, one per
 pass, driven by a pending bit per entry, through a 4-entry FIFO to ``qh_cq``. The long pin of a
@@ -876,7 +878,12 @@ Storage
 -------
 
 Arrays over 4,096 bits sit behind ``qh_ram_1p`` and ``qh_ram_1r1w``, which map to the ASAP7
-fakeram and fakeregfile macros in synthesis. The plan's budget against the 1.5 Mbit limit is below.
+fakeram and fakeregfile macros in synthesis. For a one-read one-write array, ``qh_ram_tiled`` cuts
+the word into up to three slices, each on one of the 128 x 64, 64 x 64 and 32 x 46 register files,
+packs a slice narrower than half a macro row several words to a row under the write mask, and
+picks the cut with the fewest macro bits. The 4,096 x 11 tail table of ``qh_sq``, for example,
+packs four words to a 46-bit row and takes 32 macros of 32 x 46 (47,104 bits). The single-port
+fakeram macros are not used for these arrays, because both ports can be busy in the same cycle. The plan's budget against the 1.5 Mbit limit is below.
 The measured figures come from ``make synth`` and are tabled in the README.
 
 =========== ========================================================== ===========

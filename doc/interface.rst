@@ -636,7 +636,8 @@ When it creates a connection, software writes:
   bitmaps as zero, and ``cwnd`` as zero or a window smaller than ``WINDOW``
 * every other bit as zero
 
-A connection in error stays so until software rewrites its record.
+The reserved bits of the ``qh_rel`` group (319:318 and 383:336) are not kept in the cache and are
+written back as zero. A connection in error stays so until software rewrites its record.
 
 Context commands
 ~~~~~~~~~~~~~~~~

@@ -1,11 +1,12 @@
 // Sender reliability state per cached context. Every request from qh_tx, every received
 // acknowledgment, every fill or gather and every entry due on the timer wheel goes through one
 // two-stage pipeline, in which stage 0 reads the state, chain, first-PSN and message-table RAMs and
-// stage 1 decides, writes them back and answers. A bypass register covers an update of the entry
-// read in the cycle before. A lost NAK or an expired backoff finds its message among the eight
-// first PSNs and comes round once more to read the WQE index for the resend.
+// stage 1 (qh_rel_decide) decides, writes them back and answers. A bypass register covers an update
+// of the entry read in the cycle before. A lost NAK or an expired backoff finds its message among
+// the eight first PSNs and comes round once more to read the WQE index for the resend.
 module qh_rel
   import qh_pkg::*;
+  import qh_rel_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -21,68 +22,14 @@ module qh_rel
     output qh_events_t          ev
 );
 
-  localparam int unsigned SLOT_W = 3;
-  localparam int unsigned COUNT_W = 4;
-  localparam int unsigned MSGTAB_AW = CTX_IDX_W + SLOT_W;
   localparam int unsigned CQE_FIFO_DEPTH = 4;
   localparam int unsigned CQE_LEVEL_W = $clog2(CQE_FIFO_DEPTH + 1);
-  localparam int unsigned TIME_W = 24;
-
-  // qh_sq stops scheduling a connection this deep in messages, leaving room for the work items it
-  // has already fetched, so that qh_tx rarely meets a refused message start
-  localparam int unsigned BLOCK_AT = 4;
-
-  typedef enum logic [3:0] {
-    STEP_NONE,
-    STEP_GATHER,
-    STEP_FILL,
-    STEP_ACK,
-    STEP_LERR,
-    STEP_COMPLETE,
-    STEP_RESEND,
-    STEP_WHEEL,
-    STEP_CHAIN,
-    STEP_ADM,
-    STEP_MSG
-  } rel_step_e;
-
-  // Per-entry state word
-  typedef struct packed {
-    logic [PSN_W-1:0]  head_first;
-    logic [PSN_W-1:0]  sent_next;
-    logic [CONN_W-1:0] conn;
-    logic [CQ_W-1:0]   cq;
-    logic              err_done;
-    qh_cqe_status_e    err_status;
-    logic [PSN_W-1:0]  err_psn;
-    logic [TIME_W-1:0] progress_at;
-    logic              refused;
-    logic [PSN_W-1:0]  refused_psn;
-    logic [TIME_W-1:0] refused_at;
-    logic [15:0]       pace_gap;
-    logic              paced;
-    logic [TIME_W-1:0] sent_at;
-    logic [PSN_W-1:0]  recover_psn;
-    logic [CWND_W-1:0] acked;
-    qh_ctx_snd_t       snd;
-  } rel_state_t;
-
-  // Message table entry
-  typedef struct packed {
-    logic [PSN_W-1:0]     last_psn;
-    logic [7:0]           opcode;
-    logic [WQE_IDX_W-1:0] wqe_index;
-    logic                 flushed;
-  } rel_msg_t;
-
-  typedef logic [N_PATHS-1:0][PSN_W-1:0] chain_word_t;
-  typedef logic [MSG_TABLE-1:0][PSN_W-1:0] first_word_t;
 
   typedef struct packed {
     logic [CTX_IDX_W-1:0] idx;
     logic [CONN_W-1:0]    conn;
     logic [15:0]          pace_gap;
-    qh_ctx_snd_t          snd;
+    rel_snd_t             snd;
   } fill_entry_t;
 
   typedef struct packed {
@@ -113,23 +60,6 @@ module qh_rel
     logic [SLOT_W-1:0]    slot;
   } resend_entry_t;
 
-  function automatic logic [CWND_W-1:0] window_of(input logic [CWND_W-1:0] cwnd,
-                                                  input logic [CWND_W-1:0] limit);
-    if (cwnd != '0 && cwnd < limit) return cwnd;
-    return limit;
-  endfunction
-
-  function automatic logic [23:0] earliest(input logic a_valid, input logic [23:0] a,
-                                           input logic b_valid, input logic [23:0] b,
-                                           input logic c_valid, input logic [23:0] c);
-    logic [23:0] low;
-    low = '1;
-    if (a_valid && a < low) low = a;
-    if (b_valid && b < low) low = b;
-    if (c_valid && c < low) low = c;
-    return low;
-  endfunction
-
   // Stage 0 request
   rel_step_e s0_op;
   logic [CTX_IDX_W-1:0] s0_idx;
@@ -151,7 +81,7 @@ module qh_rel
   logic [PATH_W-1:0] s1_path;
   logic s1_vc;
   qh_cqe_status_e s1_status;
-  qh_ctx_snd_t s1_fill_snd;
+  rel_snd_t s1_fill_snd;
   logic [15:0] s1_pace_gap;
 
   // RAM ports
@@ -196,10 +126,6 @@ module qh_rel
   logic [CTX_ENTRIES-1:0] blocked;
   logic block_d;
   logic unblock_d;
-  logic table_deep;
-  logic window_full;
-  logic pace_hold;
-  logic hold_update;
 
   // Timers
   logic [TIME_W-1:0] now;
@@ -266,7 +192,14 @@ module qh_rel
           idx: fill.fill_idx,
           conn: fill.fill_conn,
           pace_gap: fill.fill_rec.ro.pace_gap,
-          snd: fill.fill_rec.snd
+          snd: '{
+              sq_comp: fill.fill_rec.snd.sq_comp,
+              error: fill.fill_rec.snd.error,
+              retries: fill.fill_rec.snd.retries,
+              cwnd: fill.fill_rec.snd.cwnd,
+              una: fill.fill_rec.snd.una,
+              next_psn: fill.fill_rec.snd.next_psn
+          }
       };
 
   qh_fifo #(
@@ -497,16 +430,11 @@ module qh_rel
   logic [COUNT_W-1:0] cnt;
   logic [COUNT_W-1:0] count_next;
   logic [SLOT_W-1:0] hd;
-  logic [CWND_W-1:0] window;
-  logic [PSN_W-1:0] adm_offset;
   logic [PSN_W-1:0] chain_diff;
   logic chain_fits;
-  logic ack_advances;
   logic msg_fits;
-  logic head_acked;
-  logic head_failed;
+  logic adm_fits;
   logic complete_go;
-  qh_cqe_status_e complete_status;
 
   // Responses, registered
   logic msg_resp_valid_q;
@@ -518,7 +446,7 @@ module qh_rel
   logic chain_resp_valid_q;
   logic chain_resp_has_q;
   logic [CHAIN_W-1:0] chain_resp_dist_q;
-  qh_ctx_snd_t gather_q;
+  rel_snd_t gather_q;
   logic set_pending;
   logic pin_valid_d;
   logic pin_acquire_d;
@@ -527,387 +455,69 @@ module qh_rel
   logic error_q;
 
   assign cnt = count[s1_idx];
-  assign hd = head[s1_idx];
-  assign window = window_of(st.snd.cwnd, cfg.window);
+  assign hd  = head[s1_idx];
 
-  assign adm_offset = s1_psn - st.snd.una;
-  assign chain_diff = s1_psn - chains[s1_path];
-  assign chain_fits = (chain_diff[PSN_W-1:CHAIN_W-1] == '0) ||
-      (chain_diff[PSN_W-1:CHAIN_W-1] == '1);
-  assign ack_advances = psn_lt(st.snd.una, s1_psn) && !psn_lt(st.snd.next_psn, s1_psn);
-  assign msg_fits = (cnt < COUNT_W'(MSG_TABLE_REQ));
-
-  // Head message. Acknowledgments still move una in error, so the failed message and those after
-  // it are decided by the error before any acknowledgment is looked at.
-  assign head_acked = psn_lt(msg_rd.last_psn, st.snd.una);
-  assign head_failed = st.snd.error && !st.err_done && !psn_lt(msg_rd.last_psn, st.err_psn);
-
-  always_comb begin
-    complete_go = 1'b0;
-    complete_status = CQE_OK;
-    if (cnt != '0) begin
-      if (msg_rd.flushed || (st.snd.error && st.err_done)) begin
-        complete_go = 1'b1;
-        complete_status = CQE_FLUSHED;
-      end else if (head_failed) begin
-        complete_go = 1'b1;
-        complete_status = st.err_status;
-      end else if (head_acked) begin
-        complete_go = 1'b1;
-        complete_status = CQE_OK;
-      end
-    end
-  end
-
-  // The message of a NAKed or refused PSN is the slot whose first PSN is at or below it and whose
-  // successor's is above it, or else the newest message
-  logic [PSN_W-1:0] lookup_psn;
-  logic retry_due;
-  logic lookup_found;
-  logic [SLOT_W-1:0] lookup_slot;
-  logic [SLOT_W-1:0] lookup_at;
-  logic [SLOT_W-1:0] lookup_after;
-
-  assign lookup_psn = (s1_op != STEP_WHEEL) ? s1_psn2 : retry_due ? st.snd.una : st.refused_psn;
-
-  always_comb begin
-    lookup_found = 1'b0;
-    lookup_slot = '0;
-    lookup_at = '0;
-    lookup_after = '0;
-    for (int k = 0; k < MSG_TABLE; k++) begin
-      lookup_at = hd + SLOT_W'(k);
-      lookup_after = lookup_at + 1'b1;
-      if (COUNT_W'(k) < cnt && !psn_lt(
-              lookup_psn, firsts[lookup_at]
-          ) && (COUNT_W'(k + 1) == cnt || psn_lt(
-              lookup_psn, firsts[lookup_after]
-          ))) begin
-        lookup_found = 1'b1;
-        lookup_slot  = lookup_at;
-      end
-    end
-  end
-
-  // Acknowledgment terms
-  logic [PSN_W-1:0] una_after;
-  logic nak_open;
-  logic [PSN_W-1:0] advance;
-  logic [CWND_W:0] acked_sum;
-  logic [CWND_W-1:0] cwnd_half;
-
-  assign una_after = ack_advances ? s1_psn : st.snd.una;
-  assign nak_open = !psn_lt(s1_psn2, una_after) && psn_lt(s1_psn2, st.sent_next);
-  assign advance = s1_psn - st.snd.una;
-  assign acked_sum = {1'b0, st.acked} +
-      ((advance > PSN_W'({CWND_W{1'b1}})) ? {1'b0, {CWND_W{1'b1}}} : {1'b0, advance[CWND_W-1:0]});
-  assign cwnd_half = (window > CWND_W'(1)) ? window >> 1 : CWND_W'(1);
-
-  // Timer terms
-  logic [TIME_W-1:0] retry_elapsed;
-  logic [TIME_W-1:0] refused_elapsed;
-  logic [TIME_W-1:0] pace_elapsed;
-  logic retry_armed;
-  logic retry_left;
-  logic refused_left;
-  logic pace_left;
-  logic [TIME_W-1:0] retry_remain;
-  logic [TIME_W-1:0] refused_remain;
-  logic [TIME_W-1:0] pace_remain;
-  logic chain_new;
-  logic chain_arm;
-  logic chain_pace;
-
-  assign retry_elapsed = now - st.progress_at;
-  assign refused_elapsed = now - st.refused_at;
-  assign pace_elapsed = now - st.sent_at;
-  assign retry_armed = (cnt != '0) && !st.snd.error && psn_lt(st.snd.una, st.sent_next);
-  assign retry_due = retry_armed && (retry_elapsed >= cfg.retry_timeout);
-  assign chain_new = !psn_lt(s1_psn, st.sent_next);
-  assign chain_arm = chain_new && (st.snd.una == st.sent_next) && !st.snd.error;
-  assign chain_pace = (s1_vc == 1'b0) && (st.pace_gap != '0) && !st.snd.error;
-
-  always_comb begin
-    state_we = 1'b0;
-    state_wr = st;
-    chain_we = 1'b0;
-    chain_wr = chains;
-    first_we = 1'b0;
-    first_be = '0;
-    first_wr = '0;
-    msg_we = 1'b0;
-    msg_wr = '0;
-    msg_waddr = {s1_idx, SLOT_W'(hd + SLOT_W'(cnt))};
-    count_next = cnt;
-    set_pending = 1'b0;
-    pin_valid_d = 1'b0;
-    pin_acquire_d = 1'b0;
-    dirty_d = 1'b0;
-    error_d = 1'b0;
-    timeout_d = 1'b0;
-    exceeded_d = 1'b0;
-    hold_update = 1'b0;
-    rtx_push = 1'b0;
-    rtx_in = '{
-        idx: s1_idx,
-        conn: st.conn,
-        psn: st.snd.una,
-        first_psn: st.head_first,
-        wqe_index: msg_rd.wqe_index
-    };
-    resend_push = 1'b0;
-    resend_in = '{
-        idx: s1_idx,
-        conn: st.conn,
-        psn: lookup_psn,
-        first_psn: firsts[lookup_slot],
-        slot: lookup_slot
-    };
-    insert_push = 1'b0;
-    insert_deadline = now;
-    retry_left = 1'b0;
-    refused_left = 1'b0;
-    pace_left = 1'b0;
-    retry_remain = cfg.retry_timeout;
-    refused_remain = TIME_W'(cfg.backoff) - refused_elapsed;
-    pace_remain = TIME_W'(st.pace_gap) - pace_elapsed;
-    cqe_push = 1'b0;
-    cqe_in = '0;
-
-    unique case (s1_op)
-      STEP_FILL: begin
-        state_we = 1'b1;
-        state_wr = '0;
-        state_wr.conn = s1_conn;
-        state_wr.snd = s1_fill_snd;
-        state_wr.err_done = s1_fill_snd.error;
-        state_wr.err_status = CQE_FLUSHED;
-        state_wr.sent_next = s1_fill_snd.next_psn;
-        state_wr.head_first = s1_fill_snd.next_psn;
-        state_wr.recover_psn = s1_fill_snd.next_psn;
-        state_wr.pace_gap = s1_pace_gap;
-      end
-
-      STEP_ACK: begin
-        if (s1_conn == st.conn) begin
-          state_we = 1'b1;
-          dirty_d = 1'b1;
-          hold_update = 1'b1;
-          if (ack_advances) begin
-            state_wr.snd.una = s1_psn;
-            state_wr.snd.retries = '0;
-            state_wr.progress_at = now;
-          end
-          if (s1_nak && s1_nak_reason == NAK_ACCESS && !st.snd.error && !psn_lt(
-                  s1_psn2, state_wr.snd.una
-              ) && psn_lt(
-                  s1_psn2, st.snd.next_psn
-              )) begin
-            error_d = 1'b1;
-            state_wr.snd.error = 1'b1;
-            state_wr.err_status = CQE_REMOTE_ACCESS;
-            state_wr.err_psn = s1_psn2;
-          end
-
-          // One window cut per window of packets in flight, one packet more per window acknowledged
-          if (!st.snd.error) begin
-            if (s1_marks != '0 && !psn_lt(una_after, st.recover_psn)) begin
-              state_wr.snd.cwnd = cwnd_half;
-              state_wr.recover_psn = st.sent_next;
-              state_wr.acked = '0;
-            end else if (ack_advances && st.snd.cwnd != '0 && st.snd.cwnd < cfg.window) begin
-              if (acked_sum >= {1'b0, st.snd.cwnd}) begin
-                state_wr.snd.cwnd = st.snd.cwnd + 1'b1;
-                state_wr.acked = '0;
-              end else begin
-                state_wr.acked = acked_sum[CWND_W-1:0];
-              end
-            end
-          end
-
-          if (s1_nak && nak_open && !st.snd.error) begin
-            if (s1_nak_reason == NAK_LOST && lookup_found) resend_push = 1'b1;
-            if (s1_nak_reason == NAK_RETRY_LATER && !st.refused) begin
-              state_wr.refused = 1'b1;
-              state_wr.refused_psn = s1_psn2;
-              state_wr.refused_at = now;
-              insert_push = 1'b1;
-              insert_deadline = now + TIME_W'(cfg.backoff);
-            end
-          end
-          if (cnt != '0) set_pending = 1'b1;
-        end
-      end
-
-      STEP_LERR: begin
-        hold_update = 1'b1;
-        if (!st.snd.error) begin
-          error_d = 1'b1;
-          state_we = 1'b1;
-          dirty_d = 1'b1;
-          state_wr.snd.error = 1'b1;
-          state_wr.err_status = s1_status;
-          state_wr.err_psn = s1_psn;
-        end
-        if (cnt != '0) set_pending = 1'b1;
-      end
-
-      STEP_COMPLETE: begin
-        if (complete_go) begin
-          state_we = 1'b1;
-          dirty_d = 1'b1;
-          hold_update = 1'b1;
-          count_next = cnt - 1'b1;
-          state_wr.snd.sq_comp = msg_rd.wqe_index + 1'b1;
-          state_wr.head_first = msg_rd.last_psn + 1'b1;
-          if (!msg_rd.flushed && !st.err_done && head_failed) state_wr.err_done = 1'b1;
-          cqe_push = 1'b1;
-          cqe_in.cq = st.cq;
-          cqe_in.cqe.conn = st.conn;
-          cqe_in.cqe.opcode = msg_rd.opcode;
-          cqe_in.cqe.status = complete_status;
-          cqe_in.cqe.wqe_index = msg_rd.wqe_index;
-          if (cnt != COUNT_W'(1)) set_pending = 1'b1;
-          else pin_valid_d = 1'b1;
-        end
-      end
-
-      // The packet may have been acknowledged while its WQE index was read
-      STEP_RESEND: begin
-        if (s1_conn == st.conn && !st.snd.error && !psn_lt(
-                s1_psn, st.snd.una
-            ) && psn_lt(
-                s1_psn, st.sent_next
-            )) begin
-          rtx_push = 1'b1;
-          rtx_in.psn = s1_psn;
-          rtx_in.first_psn = s1_psn2;
-        end
-      end
-
-      STEP_CHAIN: begin
-        hold_update = 1'b1;
-        if (s1_vc == 1'b0) begin
-          chain_we = 1'b1;
-          chain_wr[s1_path] = s1_psn;
-        end
-        if (chain_new) begin
-          state_we = 1'b1;
-          state_wr.sent_next = s1_psn + 1'b1;
-        end
-        if (chain_arm) begin
-          state_wr.progress_at = now;
-          retry_left = 1'b1;
-        end
-        if (chain_pace) begin
-          state_we = 1'b1;
-          state_wr.paced = 1'b1;
-          state_wr.sent_at = now;
-          pace_left = 1'b1;
-          pace_remain = TIME_W'(st.pace_gap);
-        end
-        insert_push = retry_left || pace_left;
-        insert_deadline = now + earliest(retry_left, retry_remain, refused_left, refused_remain,
-                                         pace_left, pace_remain);
-      end
-
-      // An entry due on the wheel may resend una, resend a refused PSN or end its pacing, and is
-      // linked again for whatever is still ahead
-      STEP_WHEEL: begin
-        hold_update  = 1'b1;
-        retry_left   = retry_armed;
-        retry_remain = cfg.retry_timeout - retry_elapsed;
-        if (retry_due) begin
-          state_we = 1'b1;
-          dirty_d = 1'b1;
-          timeout_d = 1'b1;
-          retry_remain = cfg.retry_timeout;
-          if (st.snd.retries >= cfg.retry_limit) begin
-            exceeded_d = 1'b1;
-            error_d = 1'b1;
-            retry_left = 1'b0;
-            state_wr.snd.error = 1'b1;
-            state_wr.err_status = CQE_RETRY_EXCEEDED;
-            state_wr.err_psn = st.snd.una;
-            set_pending = 1'b1;
-          end else begin
-            state_wr.snd.retries = st.snd.retries + 1'b1;
-            state_wr.progress_at = now;
-            resend_push = lookup_found;
-          end
-        end
-
-        // The head message may be acknowledged and still waiting to complete, so una is looked up
-        // like a NAKed PSN. A backoff that falls due with it waits for the next visit.
-        if (st.refused) begin
-          state_we = 1'b1;
-          if (state_wr.snd.error) begin
-            state_wr.refused = 1'b0;
-          end else if (refused_elapsed >= TIME_W'(cfg.backoff) && !retry_due) begin
-            state_wr.refused = 1'b0;
-            resend_push = lookup_found && !psn_lt(st.refused_psn, st.snd.una) &&
-                psn_lt(st.refused_psn, st.sent_next);
-          end else begin
-            refused_left = 1'b1;
-            if (refused_elapsed >= TIME_W'(cfg.backoff)) refused_remain = '0;
-          end
-        end
-
-        if (st.paced) begin
-          state_we = 1'b1;
-          if (state_wr.snd.error || pace_elapsed >= TIME_W'(st.pace_gap)) state_wr.paced = 1'b0;
-          else pace_left = 1'b1;
-        end
-
-        insert_push = retry_left || refused_left || pace_left;
-        insert_deadline = now + earliest(retry_left, retry_remain, refused_left, refused_remain,
-                                         pace_left, pace_remain);
-      end
-
-      STEP_MSG: begin
-        if (msg_fits) begin
-          state_we = 1'b1;
-          dirty_d = 1'b1;
-          hold_update = 1'b1;
-          count_next = cnt + 1'b1;
-          state_wr.cq = s1_cq;
-          msg_we = 1'b1;
-          msg_wr.opcode = s1_opcode;
-          msg_wr.wqe_index = s1_wqe_index;
-          first_we = 1'b1;
-          first_be[3*msg_waddr[SLOT_W-1:0]+:3] = 3'b111;
-          first_wr[msg_waddr[SLOT_W-1:0]] = st.snd.next_psn;
-          if (st.snd.error) begin
-            msg_wr.flushed = 1'b1;
-            msg_wr.last_psn = st.snd.next_psn;
-            set_pending = 1'b1;
-          end else begin
-            msg_wr.last_psn = st.snd.next_psn + PSN_W'(s1_npkts) - 1'b1;
-            state_wr.snd.next_psn = st.snd.next_psn + PSN_W'(s1_npkts);
-          end
-          if (cnt == '0) begin
-            pin_valid_d = 1'b1;
-            pin_acquire_d = 1'b1;
-            state_wr.head_first = st.snd.next_psn;
-          end
-        end
-      end
-
-      default: ;
-    endcase
-  end
-
-  // Holds at qh_sq. A full window does not hold a connection in error, so that its flushed work
-  // still passes.
-  assign table_deep = (count_next >= COUNT_W'(BLOCK_AT));
-  assign window_full = !state_wr.snd.error &&
-      ((state_wr.snd.next_psn - state_wr.snd.una) >=
-       PSN_W'(window_of(
-      state_wr.snd.cwnd, cfg.window
-  )));
-  assign pace_hold = state_wr.paced;
-  assign block_d = hold_update && (table_deep || window_full || pace_hold) && !blocked[s1_idx];
-  assign unblock_d = hold_update && !(table_deep || window_full || pace_hold) && blocked[s1_idx];
+  qh_rel_decide u_decide (
+      .cfg            (cfg),
+      .now            (now),
+      .s1_op          (s1_op),
+      .s1_idx         (s1_idx),
+      .s1_conn        (s1_conn),
+      .s1_psn         (s1_psn),
+      .s1_psn2        (s1_psn2),
+      .s1_npkts       (s1_npkts),
+      .s1_opcode      (s1_opcode),
+      .s1_wqe_index   (s1_wqe_index),
+      .s1_cq          (s1_cq),
+      .s1_nak         (s1_nak),
+      .s1_nak_reason  (s1_nak_reason),
+      .s1_marks       (s1_marks),
+      .s1_path        (s1_path),
+      .s1_vc          (s1_vc),
+      .s1_status      (s1_status),
+      .s1_fill_snd    (s1_fill_snd),
+      .s1_pace_gap    (s1_pace_gap),
+      .st             (st),
+      .chains         (chains),
+      .firsts         (firsts),
+      .msg_rd         (msg_rd),
+      .cnt            (cnt),
+      .hd             (hd),
+      .blocked        (blocked[s1_idx]),
+      .state_we       (state_we),
+      .state_wr       (state_wr),
+      .chain_we       (chain_we),
+      .chain_wr       (chain_wr),
+      .first_we       (first_we),
+      .first_be       (first_be),
+      .first_wr       (first_wr),
+      .msg_we         (msg_we),
+      .msg_wr         (msg_wr),
+      .msg_waddr      (msg_waddr),
+      .count_next     (count_next),
+      .complete_go    (complete_go),
+      .set_pending    (set_pending),
+      .msg_fits       (msg_fits),
+      .adm_fits       (adm_fits),
+      .chain_fits     (chain_fits),
+      .chain_diff     (chain_diff),
+      .pin_valid_d    (pin_valid_d),
+      .pin_acquire_d  (pin_acquire_d),
+      .dirty_d        (dirty_d),
+      .error_d        (error_d),
+      .timeout_d      (timeout_d),
+      .exceeded_d     (exceeded_d),
+      .block_d        (block_d),
+      .unblock_d      (unblock_d),
+      .cqe_push       (cqe_push),
+      .cqe_in         (cqe_in),
+      .rtx_push       (rtx_push),
+      .rtx_in         (rtx_in),
+      .resend_push    (resend_push),
+      .resend_in      (resend_in),
+      .insert_push    (insert_push),
+      .insert_deadline(insert_deadline)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage 1: commit
@@ -981,7 +591,7 @@ module qh_rel
     msg_resp_psn_q <= st.snd.next_psn;
     // A connection in error admits the rest of a message already started, so qh_tx never waits on
     // a window that can no longer open. Later messages are flushed at their start instead.
-    adm_resp_ok_q <= st.snd.error || (adm_offset < PSN_W'(window));
+    adm_resp_ok_q <= adm_fits;
     chain_resp_has_q <= (s1_vc == 1'b0) && chain_has[s1_idx][s1_path] && chain_fits && (chain_diff != '0);
     chain_resp_dist_q <= chain_diff[CHAIN_W-1:0];
     gather_q <= st.snd;
@@ -998,7 +608,15 @@ module qh_rel
   assign tx.chain_resp_dist = chain_resp_dist_q;
 
   // Gather answers two cycles after its request
-  assign fill.gather_snd = gather_q;
+  always_comb begin
+    fill.gather_snd = '0;
+    fill.gather_snd.sq_comp = gather_q.sq_comp;
+    fill.gather_snd.error = gather_q.error;
+    fill.gather_snd.retries = gather_q.retries;
+    fill.gather_snd.cwnd = gather_q.cwnd;
+    fill.gather_snd.una = gather_q.una;
+    fill.gather_snd.next_psn = gather_q.next_psn;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

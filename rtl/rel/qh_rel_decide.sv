@@ -1,0 +1,493 @@
+// Stage 1 of qh_rel: from the state, chain, first-PSN and message-table words of one entry and
+// the request in stage 1, this decides the writes back, the answers, the resends and the timer
+// links. It holds no state of its own.
+module qh_rel_decide
+  import qh_pkg::*;
+  import qh_rel_pkg::*;
+(
+    input qh_cfg_t cfg,
+    input logic [TIME_W-1:0] now,
+
+    // Request
+    input rel_step_e s1_op,
+    input logic [CTX_IDX_W-1:0] s1_idx,
+    input logic [CONN_W-1:0] s1_conn,
+    input logic [PSN_W-1:0] s1_psn,
+    input logic [PSN_W-1:0] s1_psn2,
+    input logic [15:0] s1_npkts,
+    input logic [7:0] s1_opcode,
+    input logic [WQE_IDX_W-1:0] s1_wqe_index,
+    input logic [CQ_W-1:0] s1_cq,
+    input logic s1_nak,
+    input qh_nak_e s1_nak_reason,
+    input logic [N_PATHS-1:0] s1_marks,
+    input logic [PATH_W-1:0] s1_path,
+    input logic s1_vc,
+    input qh_cqe_status_e s1_status,
+    input rel_snd_t s1_fill_snd,
+    input logic [15:0] s1_pace_gap,
+
+    // Entry
+    input rel_state_t st,
+    input chain_word_t chains,
+    input first_word_t firsts,
+    input rel_msg_t msg_rd,
+    input logic [COUNT_W-1:0] cnt,
+    input logic [SLOT_W-1:0] hd,
+    input logic blocked,
+
+    // Writes back
+    output logic state_we,
+    output rel_state_t state_wr,
+    output logic chain_we,
+    output chain_word_t chain_wr,
+    output logic first_we,
+    output logic [MSG_TABLE*3-1:0] first_be,
+    output first_word_t first_wr,
+    output logic msg_we,
+    output rel_msg_t msg_wr,
+    output logic [MSGTAB_AW-1:0] msg_waddr,
+    output logic [COUNT_W-1:0] count_next,
+    output logic complete_go,
+    output logic set_pending,
+
+    // Answers
+    output logic msg_fits,
+    output logic adm_fits,
+    output logic chain_fits,
+    output logic [PSN_W-1:0] chain_diff,
+    output logic pin_valid_d,
+    output logic pin_acquire_d,
+    output logic dirty_d,
+    output logic error_d,
+    output logic timeout_d,
+    output logic exceeded_d,
+    output logic block_d,
+    output logic unblock_d,
+    output logic cqe_push,
+    output cqe_entry_t cqe_in,
+
+    // Resends and timer links
+    output logic rtx_push,
+    output rtx_entry_t rtx_in,
+    output logic resend_push,
+    output resend_entry_t resend_in,
+    output logic insert_push,
+    output logic [TIME_W-1:0] insert_deadline
+);
+
+  // qh_sq stops scheduling a connection this deep in messages, leaving room for the work items it
+  // has already fetched, so that qh_tx rarely meets a refused message start
+  localparam int unsigned BLOCK_AT = 4;
+
+  function automatic logic [CWND_W-1:0] window_of(input logic [CWND_W-1:0] cwnd,
+                                                  input logic [CWND_W-1:0] limit);
+    if (cwnd != '0 && cwnd < limit) return cwnd;
+    return limit;
+  endfunction
+
+  function automatic logic [23:0] earliest(input logic a_valid, input logic [23:0] a,
+                                           input logic b_valid, input logic [23:0] b,
+                                           input logic c_valid, input logic [23:0] c);
+    logic [23:0] low;
+    low = '1;
+    if (a_valid && a < low) low = a;
+    if (b_valid && b < low) low = b;
+    if (c_valid && c < low) low = c;
+    return low;
+  endfunction
+
+  logic [CWND_W-1:0] window;
+  logic [PSN_W-1:0] adm_offset;
+  logic ack_advances;
+  logic head_acked;
+  logic head_failed;
+  qh_cqe_status_e complete_status;
+  logic hold_update;
+  logic table_deep;
+  logic window_full;
+  logic pace_hold;
+
+  assign window = window_of(st.snd.cwnd, cfg.window);
+
+  assign adm_offset = s1_psn - st.snd.una;
+  assign adm_fits = st.snd.error || (adm_offset < PSN_W'(window));
+  assign chain_diff = s1_psn - chains[s1_path];
+  assign chain_fits = (chain_diff[PSN_W-1:CHAIN_W-1] == '0) ||
+      (chain_diff[PSN_W-1:CHAIN_W-1] == '1);
+  assign ack_advances = psn_lt(st.snd.una, s1_psn) && !psn_lt(st.snd.next_psn, s1_psn);
+  assign msg_fits = (cnt < COUNT_W'(MSG_TABLE_REQ));
+
+  // Head message. Acknowledgments still move una in error, so the failed message and those after
+  // it are decided by the error before any acknowledgment is looked at.
+  assign head_acked = psn_lt(msg_rd.last_psn, st.snd.una);
+  assign head_failed = st.snd.error && !st.err_done && !psn_lt(msg_rd.last_psn, st.err_psn);
+
+  always_comb begin
+    complete_go = 1'b0;
+    complete_status = CQE_OK;
+    if (cnt != '0) begin
+      if (msg_rd.flushed || (st.snd.error && st.err_done)) begin
+        complete_go = 1'b1;
+        complete_status = CQE_FLUSHED;
+      end else if (head_failed) begin
+        complete_go = 1'b1;
+        complete_status = st.err_status;
+      end else if (head_acked) begin
+        complete_go = 1'b1;
+        complete_status = CQE_OK;
+      end
+    end
+  end
+
+  // The message of a NAKed or refused PSN is the slot whose first PSN is at or below it and whose
+  // successor's is above it, or else the newest message
+  logic [PSN_W-1:0] lookup_psn;
+  logic retry_due;
+  logic lookup_found;
+  logic [SLOT_W-1:0] lookup_slot;
+  logic [SLOT_W-1:0] lookup_at;
+  logic [SLOT_W-1:0] lookup_after;
+
+  assign lookup_psn = (s1_op != STEP_WHEEL) ? s1_psn2 : retry_due ? st.snd.una : st.refused_psn;
+
+  always_comb begin
+    lookup_found = 1'b0;
+    lookup_slot = '0;
+    lookup_at = '0;
+    lookup_after = '0;
+    for (int k = 0; k < MSG_TABLE; k++) begin
+      lookup_at = hd + SLOT_W'(k);
+      lookup_after = lookup_at + 1'b1;
+      if (COUNT_W'(k) < cnt && !psn_lt(
+              lookup_psn, firsts[lookup_at]
+          ) && (COUNT_W'(k + 1) == cnt || psn_lt(
+              lookup_psn, firsts[lookup_after]
+          ))) begin
+        lookup_found = 1'b1;
+        lookup_slot  = lookup_at;
+      end
+    end
+  end
+
+  // Acknowledgment terms
+  logic [PSN_W-1:0] una_after;
+  logic nak_open;
+  logic [PSN_W-1:0] advance;
+  logic [CWND_W:0] acked_sum;
+  logic [CWND_W-1:0] cwnd_half;
+
+  assign una_after = ack_advances ? s1_psn : st.snd.una;
+  assign nak_open = !psn_lt(s1_psn2, una_after) && psn_lt(s1_psn2, st.sent_next);
+  assign advance = s1_psn - st.snd.una;
+  assign acked_sum = {1'b0, st.acked} +
+      ((advance > PSN_W'({CWND_W{1'b1}})) ? {1'b0, {CWND_W{1'b1}}} : {1'b0, advance[CWND_W-1:0]});
+  assign cwnd_half = (window > CWND_W'(1)) ? window >> 1 : CWND_W'(1);
+
+  // Timer terms
+  logic [TIME_W-1:0] retry_elapsed;
+  logic [TIME_W-1:0] refused_elapsed;
+  logic [TIME_W-1:0] pace_elapsed;
+  logic retry_armed;
+  logic retry_left;
+  logic refused_left;
+  logic pace_left;
+  logic [TIME_W-1:0] retry_remain;
+  logic [TIME_W-1:0] refused_remain;
+  logic [TIME_W-1:0] pace_remain;
+  logic chain_new;
+  logic chain_arm;
+  logic chain_pace;
+
+  assign retry_elapsed = now - st.progress_at;
+  assign refused_elapsed = now - st.refused_at;
+  assign pace_elapsed = now - st.sent_at;
+  assign retry_armed = (cnt != '0) && !st.snd.error && psn_lt(st.snd.una, st.sent_next);
+  assign retry_due = retry_armed && (retry_elapsed >= cfg.retry_timeout);
+  assign chain_new = !psn_lt(s1_psn, st.sent_next);
+  assign chain_arm = chain_new && (st.snd.una == st.sent_next) && !st.snd.error;
+  assign chain_pace = (s1_vc == 1'b0) && (st.pace_gap != '0) && !st.snd.error;
+
+  always_comb begin
+    state_we = 1'b0;
+    state_wr = st;
+    chain_we = 1'b0;
+    chain_wr = chains;
+    first_we = 1'b0;
+    first_be = '0;
+    first_wr = '0;
+    msg_we = 1'b0;
+    msg_wr = '0;
+    msg_waddr = {s1_idx, SLOT_W'(hd + SLOT_W'(cnt))};
+    count_next = cnt;
+    set_pending = 1'b0;
+    pin_valid_d = 1'b0;
+    pin_acquire_d = 1'b0;
+    dirty_d = 1'b0;
+    error_d = 1'b0;
+    timeout_d = 1'b0;
+    exceeded_d = 1'b0;
+    hold_update = 1'b0;
+    rtx_push = 1'b0;
+    rtx_in = '{
+        idx: s1_idx,
+        conn: st.conn,
+        psn: st.snd.una,
+        first_psn: st.head_first,
+        wqe_index: msg_rd.wqe_index
+    };
+    resend_push = 1'b0;
+    resend_in = '{
+        idx: s1_idx,
+        conn: st.conn,
+        psn: lookup_psn,
+        first_psn: firsts[lookup_slot],
+        slot: lookup_slot
+    };
+    insert_push = 1'b0;
+    insert_deadline = now;
+    retry_left = 1'b0;
+    refused_left = 1'b0;
+    pace_left = 1'b0;
+    retry_remain = cfg.retry_timeout;
+    refused_remain = TIME_W'(cfg.backoff) - refused_elapsed;
+    pace_remain = TIME_W'(st.pace_gap) - pace_elapsed;
+    cqe_push = 1'b0;
+    cqe_in = '0;
+
+    unique case (s1_op)
+      STEP_FILL: begin
+        state_we = 1'b1;
+        state_wr = '0;
+        state_wr.conn = s1_conn;
+        state_wr.snd = s1_fill_snd;
+        state_wr.err_done = s1_fill_snd.error;
+        state_wr.err_status = CQE_FLUSHED;
+        state_wr.sent_next = s1_fill_snd.next_psn;
+        state_wr.head_first = s1_fill_snd.next_psn;
+        state_wr.recover_psn = s1_fill_snd.next_psn;
+        state_wr.pace_gap = s1_pace_gap;
+      end
+
+      STEP_ACK: begin
+        if (s1_conn == st.conn) begin
+          state_we = 1'b1;
+          dirty_d = 1'b1;
+          hold_update = 1'b1;
+          if (ack_advances) begin
+            state_wr.snd.una = s1_psn;
+            state_wr.snd.retries = '0;
+            state_wr.progress_at = now;
+          end
+          if (s1_nak && s1_nak_reason == NAK_ACCESS && !st.snd.error && !psn_lt(
+                  s1_psn2, state_wr.snd.una
+              ) && psn_lt(
+                  s1_psn2, st.snd.next_psn
+              )) begin
+            error_d = 1'b1;
+            state_wr.snd.error = 1'b1;
+            state_wr.err_status = CQE_REMOTE_ACCESS;
+            state_wr.err_psn = s1_psn2;
+          end
+
+          // One window cut per window of packets in flight, one packet more per window acknowledged
+          if (!st.snd.error) begin
+            if (s1_marks != '0 && !psn_lt(una_after, st.recover_psn)) begin
+              state_wr.snd.cwnd = cwnd_half;
+              state_wr.recover_psn = st.sent_next;
+              state_wr.acked = '0;
+            end else if (ack_advances && st.snd.cwnd != '0 && st.snd.cwnd < cfg.window) begin
+              if (acked_sum >= {1'b0, st.snd.cwnd}) begin
+                state_wr.snd.cwnd = st.snd.cwnd + 1'b1;
+                state_wr.acked = '0;
+              end else begin
+                state_wr.acked = acked_sum[CWND_W-1:0];
+              end
+            end
+          end
+
+          if (s1_nak && nak_open && !st.snd.error) begin
+            if (s1_nak_reason == NAK_LOST && lookup_found) resend_push = 1'b1;
+            if (s1_nak_reason == NAK_RETRY_LATER && !st.refused) begin
+              state_wr.refused = 1'b1;
+              state_wr.refused_psn = s1_psn2;
+              state_wr.refused_at = now;
+              insert_push = 1'b1;
+              insert_deadline = now + TIME_W'(cfg.backoff);
+            end
+          end
+          if (cnt != '0) set_pending = 1'b1;
+        end
+      end
+
+      STEP_LERR: begin
+        hold_update = 1'b1;
+        if (!st.snd.error) begin
+          error_d = 1'b1;
+          state_we = 1'b1;
+          dirty_d = 1'b1;
+          state_wr.snd.error = 1'b1;
+          state_wr.err_status = s1_status;
+          state_wr.err_psn = s1_psn;
+        end
+        if (cnt != '0) set_pending = 1'b1;
+      end
+
+      STEP_COMPLETE: begin
+        if (complete_go) begin
+          state_we = 1'b1;
+          dirty_d = 1'b1;
+          hold_update = 1'b1;
+          count_next = cnt - 1'b1;
+          state_wr.snd.sq_comp = msg_rd.wqe_index + 1'b1;
+          state_wr.head_first = msg_rd.last_psn + 1'b1;
+          if (!msg_rd.flushed && !st.err_done && head_failed) state_wr.err_done = 1'b1;
+          cqe_push = 1'b1;
+          cqe_in.cq = st.cq;
+          cqe_in.cqe.conn = st.conn;
+          cqe_in.cqe.opcode = msg_rd.opcode;
+          cqe_in.cqe.status = complete_status;
+          cqe_in.cqe.wqe_index = msg_rd.wqe_index;
+          if (cnt != COUNT_W'(1)) set_pending = 1'b1;
+          else pin_valid_d = 1'b1;
+        end
+      end
+
+      // The packet may have been acknowledged while its WQE index was read
+      STEP_RESEND: begin
+        if (s1_conn == st.conn && !st.snd.error && !psn_lt(
+                s1_psn, st.snd.una
+            ) && psn_lt(
+                s1_psn, st.sent_next
+            )) begin
+          rtx_push = 1'b1;
+          rtx_in.psn = s1_psn;
+          rtx_in.first_psn = s1_psn2;
+        end
+      end
+
+      STEP_CHAIN: begin
+        hold_update = 1'b1;
+        if (s1_vc == 1'b0) begin
+          chain_we = 1'b1;
+          chain_wr[s1_path] = s1_psn;
+        end
+        if (chain_new) begin
+          state_we = 1'b1;
+          state_wr.sent_next = s1_psn + 1'b1;
+        end
+        if (chain_arm) begin
+          state_wr.progress_at = now;
+          retry_left = 1'b1;
+        end
+        if (chain_pace) begin
+          state_we = 1'b1;
+          state_wr.paced = 1'b1;
+          state_wr.sent_at = now;
+          pace_left = 1'b1;
+          pace_remain = TIME_W'(st.pace_gap);
+        end
+        insert_push = retry_left || pace_left;
+        insert_deadline = now + earliest(retry_left, retry_remain, refused_left, refused_remain,
+                                         pace_left, pace_remain);
+      end
+
+      // An entry due on the wheel may resend una, resend a refused PSN or end its pacing, and is
+      // linked again for whatever is still ahead
+      STEP_WHEEL: begin
+        hold_update  = 1'b1;
+        retry_left   = retry_armed;
+        retry_remain = cfg.retry_timeout - retry_elapsed;
+        if (retry_due) begin
+          state_we = 1'b1;
+          dirty_d = 1'b1;
+          timeout_d = 1'b1;
+          retry_remain = cfg.retry_timeout;
+          if (st.snd.retries >= cfg.retry_limit) begin
+            exceeded_d = 1'b1;
+            error_d = 1'b1;
+            retry_left = 1'b0;
+            state_wr.snd.error = 1'b1;
+            state_wr.err_status = CQE_RETRY_EXCEEDED;
+            state_wr.err_psn = st.snd.una;
+            set_pending = 1'b1;
+          end else begin
+            state_wr.snd.retries = st.snd.retries + 1'b1;
+            state_wr.progress_at = now;
+            resend_push = lookup_found;
+          end
+        end
+
+        // The head message may be acknowledged and still waiting to complete, so una is looked up
+        // like a NAKed PSN. A backoff that falls due with it waits for the next visit.
+        if (st.refused) begin
+          state_we = 1'b1;
+          if (state_wr.snd.error) begin
+            state_wr.refused = 1'b0;
+          end else if (refused_elapsed >= TIME_W'(cfg.backoff) && !retry_due) begin
+            state_wr.refused = 1'b0;
+            resend_push = lookup_found && !psn_lt(st.refused_psn, st.snd.una) &&
+                psn_lt(st.refused_psn, st.sent_next);
+          end else begin
+            refused_left = 1'b1;
+            if (refused_elapsed >= TIME_W'(cfg.backoff)) refused_remain = '0;
+          end
+        end
+
+        if (st.paced) begin
+          state_we = 1'b1;
+          if (state_wr.snd.error || pace_elapsed >= TIME_W'(st.pace_gap)) state_wr.paced = 1'b0;
+          else pace_left = 1'b1;
+        end
+
+        insert_push = retry_left || refused_left || pace_left;
+        insert_deadline = now + earliest(retry_left, retry_remain, refused_left, refused_remain,
+                                         pace_left, pace_remain);
+      end
+
+      STEP_MSG: begin
+        if (msg_fits) begin
+          state_we = 1'b1;
+          dirty_d = 1'b1;
+          hold_update = 1'b1;
+          count_next = cnt + 1'b1;
+          state_wr.cq = s1_cq;
+          msg_we = 1'b1;
+          msg_wr.opcode = s1_opcode;
+          msg_wr.wqe_index = s1_wqe_index;
+          first_we = 1'b1;
+          first_be[3*msg_waddr[SLOT_W-1:0]+:3] = 3'b111;
+          first_wr[msg_waddr[SLOT_W-1:0]] = st.snd.next_psn;
+          if (st.snd.error) begin
+            msg_wr.flushed = 1'b1;
+            msg_wr.last_psn = st.snd.next_psn;
+            set_pending = 1'b1;
+          end else begin
+            msg_wr.last_psn = st.snd.next_psn + PSN_W'(s1_npkts) - 1'b1;
+            state_wr.snd.next_psn = st.snd.next_psn + PSN_W'(s1_npkts);
+          end
+          if (cnt == '0) begin
+            pin_valid_d = 1'b1;
+            pin_acquire_d = 1'b1;
+            state_wr.head_first = st.snd.next_psn;
+          end
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  // Holds at qh_sq. A full window does not hold a connection in error, so that its flushed work
+  // still passes.
+  assign table_deep = (count_next >= COUNT_W'(BLOCK_AT));
+  assign window_full = !state_wr.snd.error &&
+      ((state_wr.snd.next_psn - state_wr.snd.una) >=
+       PSN_W'(window_of(
+      state_wr.snd.cwnd, cfg.window
+  )));
+  assign pace_hold = state_wr.paced;
+  assign block_d = hold_update && (table_deep || window_full || pace_hold) && !blocked;
+  assign unblock_d = hold_update && !(table_deep || window_full || pace_hold) && blocked;
+
+endmodule

@@ -1,0 +1,89 @@
+// Sizes and records shared by the qh_rel blocks
+package qh_rel_pkg;
+  import qh_pkg::*;
+
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned TIME_W = 24;
+  localparam int unsigned MSGTAB_AW = CTX_IDX_W + SLOT_W;
+
+  typedef enum logic [3:0] {
+    STEP_NONE,
+    STEP_GATHER,
+    STEP_FILL,
+    STEP_ACK,
+    STEP_LERR,
+    STEP_COMPLETE,
+    STEP_RESEND,
+    STEP_WHEEL,
+    STEP_CHAIN,
+    STEP_ADM,
+    STEP_MSG
+  } rel_step_e;
+
+  // The fields of the context's qh_rel group. Its reserved bits are zero in every record, so they
+  // are not kept and are written back as zero.
+  typedef struct packed {
+    logic [WQE_IDX_W-1:0] sq_comp;
+    logic                 error;
+    logic [3:0]           retries;
+    logic [CWND_W-1:0]    cwnd;
+    logic [PSN_W-1:0]     una;
+    logic [PSN_W-1:0]     next_psn;
+  } rel_snd_t;
+
+  // Per-entry state word
+  typedef struct packed {
+    logic [PSN_W-1:0]  head_first;
+    logic [PSN_W-1:0]  sent_next;
+    logic [CONN_W-1:0] conn;
+    logic [CQ_W-1:0]   cq;
+    logic              err_done;
+    qh_cqe_status_e    err_status;
+    logic [PSN_W-1:0]  err_psn;
+    logic [TIME_W-1:0] progress_at;
+    logic              refused;
+    logic [PSN_W-1:0]  refused_psn;
+    logic [TIME_W-1:0] refused_at;
+    logic [15:0]       pace_gap;
+    logic              paced;
+    logic [TIME_W-1:0] sent_at;
+    logic [PSN_W-1:0]  recover_psn;
+    logic [CWND_W-1:0] acked;
+    rel_snd_t          snd;
+  } rel_state_t;
+
+  // Message table entry
+  typedef struct packed {
+    logic [PSN_W-1:0]     last_psn;
+    logic [7:0]           opcode;
+    logic [WQE_IDX_W-1:0] wqe_index;
+    logic                 flushed;
+  } rel_msg_t;
+
+  typedef logic [N_PATHS-1:0][PSN_W-1:0] chain_word_t;
+  typedef logic [MSG_TABLE-1:0][PSN_W-1:0] first_word_t;
+
+  typedef struct packed {
+    logic [CQ_W-1:0] cq;
+    qh_cqe_t         cqe;
+  } cqe_entry_t;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [CONN_W-1:0]    conn;
+    logic [PSN_W-1:0]     psn;
+    logic [PSN_W-1:0]     first_psn;
+    logic [WQE_IDX_W-1:0] wqe_index;
+  } rtx_entry_t;
+
+  // A packet to resend once its WQE index has been read
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [CONN_W-1:0]    conn;
+    logic [PSN_W-1:0]     psn;
+    logic [PSN_W-1:0]     first_psn;
+    logic [SLOT_W-1:0]    slot;
+  } resend_entry_t;
+
+endpackage
