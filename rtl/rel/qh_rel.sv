@@ -238,15 +238,43 @@ module qh_rel
   // Stage 0: pick one operation
   // ---------------------------------------------------------------------------
 
+  // The lowest pending entry, found by a tree of pairs and registered. The pick is one cycle
+  // behind the pending bits, which is safe: an entry that has just entered stage 1 is kept out by
+  // complete_ok, and a completion of an entry with an empty table does nothing.
+  localparam int unsigned PICK_LEVELS = CTX_IDX_W;
+
+  logic [PICK_LEVELS:0][CTX_ENTRIES-1:0] pick_tree_valid;
+  logic [PICK_LEVELS:0][CTX_ENTRIES-1:0][CTX_IDX_W-1:0] pick_tree_idx;
+
   always_comb begin
-    pick_valid = 1'b0;
-    pick_idx   = '0;
-    for (int i = CTX_ENTRIES - 1; i >= 0; i--) begin
-      if (pending[i]) begin
-        pick_valid = 1'b1;
-        pick_idx   = CTX_IDX_W'(i);
+    for (int level = 0; level <= PICK_LEVELS; level++) begin
+      for (int i = 0; i < CTX_ENTRIES; i++) begin
+        if (level == 0) begin
+          pick_tree_valid[level][i] = pending[i];
+          pick_tree_idx[level][i]   = CTX_IDX_W'(i);
+        end else if (i < (CTX_ENTRIES >> level)) begin
+          pick_tree_valid[level][i] = pick_tree_valid[level-1][2*i] ||
+              pick_tree_valid[level-1][2*i+1];
+          pick_tree_idx[level][i] = pick_tree_valid[level-1][2*i] ?
+              pick_tree_idx[level-1][2*i] : pick_tree_idx[level-1][2*i+1];
+        end else begin
+          pick_tree_valid[level][i] = 1'b0;
+          pick_tree_idx[level][i]   = '0;
+        end
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+    end else begin
+      pick_valid <= pick_tree_valid[PICK_LEVELS][0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_idx <= pick_tree_idx[PICK_LEVELS][0];
   end
 
   // Each queue keeps room for the push of the operation already in stage 1
