@@ -78,7 +78,7 @@ are expected on the path.
 | `make elab` | Yosys elaboration, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` selected by `dv/mutants/in_ci.txt` |
 | `make model` | rumur on the protocol models in `model/` (outside CI) |
-| `make synth` | ASAP7 synthesis through the OpenROAD flow (`$FLOW_HOME`), then the SRAM, cell and timing tables in `build/synth/` (outside CI) |
+| `make synth` | RAM macro mapping check, then ASAP7 synthesis of each unit through the OpenROAD flow (`$FLOW_HOME`) and the SRAM, cell and timing tables in `build/synth/` (outside CI) |
 | `make perf` | the loss target run, test `loss_perf` seed 87: about 30,000 packets of 4 KB at 1 in 1,000 dropped and 1 in 10,000 corrupted (outside CI) |
 
 A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+<n>` after
@@ -93,30 +93,64 @@ still run and reported, and do not fail `make test`.
 | The same on one striped path of four links | (reported only) | 49.4 Gb/s | `make test`, test `throughput_striped` seed 99 |
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.9 Gb/s over 124,518,400 bytes, 30 packets lost (27 dropped, 3 corrupted) | `make perf`, test `loss_perf` seed 87 |
 | Packets resent over packets lost | at most 2 | 46 resent for 30 lost in the same run, and 46 resent for 37 lost (33 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
-| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 2,007,040 bits of RAM macros, over the limit (table below) | `make synth`, elaborated design |
+| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 279,232 macro bits measured for the four units that finished; 1,560,384 computed for the whole design, not measured (table below) | `make synth` unit runs |
 | Inline send, doorbell to first flit, context hit | 30 cycles | not measured, the inline data path is not built | |
 
 ### Synthesis
 
-`make synth` elaborates the design with the RAM wrappers mapped to ASAP7 macros (`QH_FAKERAM`) and
-synthesizes it with the OpenROAD flow, keeping one module per unit. Every one-read one-write RAM
-maps to `fakeregfile_128x64` tiles of 8,192 bits. The macro count per unit below comes from the
-elaborated design of one run, made before the last changes to qh_rel, qh_rx and qh_link.
+`make synth` first checks the RAM macro mapping (`syn/ram_check`: every RAM shape of the design and
+a few odd ones, mapped to macro models and compared with plain arrays over 20,000 random cycles),
+then elaborates the design to count the data bits of each RAM wrapper, and then synthesizes each
+unit on its own and flat with the OpenROAD flow for ASAP7 (`SYN_UNIT=<unit>`, three units at a
+time, each stopped after `SYN_LIMIT` seconds, 3,600 by default). Each finished netlist is timed at
+2.5 ns at the slow corner with ideal clocks (`syn/timing.tcl`), and `syn/tables.py` writes the
+tables to `build/synth/tables.md`. The target fails when a unit does not finish or a report is
+missing.
 
-| Unit | Tiles | Macro bits |
-|---|---:|---:|
-| qh_link | 64 | 524,288 |
-| qh_sq | 64 | 524,288 |
-| qh_tx | 54 | 442,368 |
-| qh_rel | 30 | 245,760 |
-| qh_reseq | 24 | 196,608 |
-| qh_ctx | 6 | 49,152 |
-| qh_tpt | 3 | 24,576 |
-| Total | 245 | 2,007,040 |
+A one-read one-write RAM over 4,096 bits maps through `qh_ram_tiled` to up to three slices on the
+128 x 64, 64 x 64 and 32 x 46 register files, with narrow words packed several to a macro row.
+The single-port fakeram macros are not used for these arrays, because both ports can be busy in
+the same cycle.
 
-Cells per unit and the worst path per unit are not measured. The whole-design run reached
-technology mapping and was stopped before it finished, so `make synth` has not yet written its
-tables.
+The figures below come from unit runs made with a limit of 2,700 s (3,000 s for qh_tpt and
+qh_reseq) on a shared, heavily loaded machine. `make synth` as a whole was not run to its end.
+
+| Unit | Run | Data bits | Macro bits | Macros | Cells |
+|---|---|---:|---:|---|---:|
+| qh_host | finished in 1,656 s | 0 | 0 | | 70,565 |
+| qh_tpt | finished in 1,521 s | 10,112 | 10,304 | 7 x fakeregfile_32x46 | 119,392 |
+| qh_rel | finished in 1,401 s | 266,240 | 268,928 | 14 x fakeregfile_128x64, 102 x fakeregfile_32x46, 1 x fakeregfile_64x64 | 66,108 |
+| qh_cq | finished in 1,711 s | 0 | 0 | | 119,639 |
+| qh_ctx | stopped at 2,700 s | 49,152 | not measured | | |
+| qh_sq | stopped at 2,700 s | 180,224 | not measured | | |
+| qh_reseq | stopped at 3,000 s | 188,416 | not measured | | |
+| qh_tx, qh_link, qh_rx, qh_place | not run | 852,992 | not measured | | |
+| Total | | 1,547,136 | 279,232 for four units | | 375,704 for four units |
+
+The data bits count every wrapper array over 4,096 bits, from the elaborated design. For the units
+that did not finish, the cost function of `qh_ram_tiled` gives 1,560,384 macro bits for the whole
+design (qh_ctx 49,152, qh_link 524,288, qh_reseq 188,416, qh_sq 185,600, qh_tx 333,696 and the
+measured qh_rel and qh_tpt), which is under the 1,572,864-bit limit. This is a computed figure and
+not a synthesis result.
+
+Worst setup path of each finished unit, from `syn/timing.tcl` on the synthesized netlist (no
+buffering, so high-fanout nets weigh heavily):
+
+| Unit | Start | End | Arrival (ps) | Slack (ps) | Failing endpoints |
+|---|---|---|---:|---:|---:|
+| qh_host | `u_regs.ar_addr[6]` | `u_inline.buffer[0][472]` | 830 | 1,646 | 0 |
+| qh_tpt | an unnamed flop | `g_tlb[0].u_bank.g_model.mem[2][84]` | 1,479 | 1,002 | 0 |
+| qh_rel | `s1_idx[0]` | read address of the message-table macro | 9,370 | -6,920 | 11,109 |
+| qh_cq | an unnamed flop | `u_nq.pending[10][10]` | 1,365 | 1,115 | 0 |
+
+In the first qh_rel run the worst path (8,155 ps) went from stage 1 through the pick of the lowest
+pending completion, a 256-entry priority loop that synthesis had turned into a chain of 128 gates,
+into the stage 0 read address, and OpenROAD's `repair_design` run before timing still left
+6,273 ps with that chain as the worst path. The pick is now a registered tree of pairs, one cycle
+behind the pending bits. The qh_rel row above is from the run after that change. Its worst path
+has about 1.5 ns of gates, from the stage 1 index through the stage 0 hazard checks and the
+256-way head mux into the read address, and the rest is unbuffered nets of 64 to 142 loads. It has
+not been pipelined further.
 
 ## Known issues
 
@@ -133,15 +167,28 @@ Targets and timing:
   has not been looked into. In the middle of the run each link is busy 95 % of the cycles.
 - A striped path is fed one flit a cycle by qh_tx, so one path of four links carries at most a
   quarter of what four paths of one link carry (49.4 Gb/s in `throughput_striped`).
-- On-chip RAM macros total 2,007,040 bits against the 1,572,864-bit limit. Every one-read
-  one-write array takes whole 128 x 64 register-file tiles, so narrow or shallow arrays waste most
-  of a tile (the 4,096 x 11 tail table of qh_sq takes 262,144 bits for 45,056 bits of data).
-  qh_rel alone holds 279,040 bits of RAM against its 88,064-bit budget (state, message table,
-  first PSNs, path chains and the timer wheel). Three flop arrays over 4,096 bits sit outside the
-  RAM wrappers (qh_sq 256 x 64, qh_reseq 64 x 134, qh_place 8 x 577).
-- `make synth` has not finished a whole-design run, so cells and timing at 2.5 ns are not
-  measured and no path has been pipelined from a timing report. The flow uses ABC's area script,
-  because the speed script ran for over 90 minutes on qh_ctx alone.
+- On-chip SRAM is measured for four units only (279,232 macro bits for qh_host, qh_tpt, qh_rel
+  and qh_cq). For the whole design the macro mapping gives 1,560,384 bits by computation, under the
+  1,572,864-bit limit with 12,480 bits to spare, but no synthesis run has confirmed it. qh_rel
+  still holds 266,240 bits of data against its 88,064-bit budget (state 256 x 328, message table
+  2,048 x 49, first PSNs 256 x 192, path chains 256 x 96, timer wheel 32 x 256). Its state word
+  lost the 50 reserved bits of the sender group, and nothing else was narrowed. Three flop arrays
+  over 4,096 bits sit outside the RAM wrappers (qh_sq 256 x 64, qh_reseq 64 x 134, qh_place
+  8 x 577) and were not moved.
+- The unit runs of qh_ctx and qh_sq were stopped at 2,700 s and qh_reseq at 3,000 s, and qh_tx,
+  qh_link, qh_rx and qh_place were not run in this session, so their cells and worst paths are not
+  measured. No whole-design run was made. The flow uses ABC's area script, because the speed
+  script ran for over 90 minutes on qh_ctx alone.
+- The qh_rel changes of this session (state word without reserved bits, the split into
+  `qh_rel_decide` and `qh_rel_pkg`, the registered completion pick) pass `make lint` and the rel
+  unit testbench on seeds 1 to 6. The top-level tests that they can affect (`single_write` 1,
+  `random_stream` 12 and 13, `lost_nak` 104, `eviction_holes` 110, `retry_limit` 109,
+  `throughput` 71) were not run on them, because the top-level build did not finish in time on
+  the loaded machine.
+- qh_rel misses 2.5 ns by 6,920 ps in its synthesized netlist (11,109 failing endpoints). The
+  worst path goes from the stage 1 index through the stage 0 hazard checks and the head mux into
+  the RAM read address, and most of its delay is unbuffered fanout. It was not pipelined in this
+  session, and no figure after buffering exists for it.
 - The inline data path is not built. Inline windows are never released, and the inline latency
   target is not measured. qh_sq does not pass the window of an inline WQE to qh_tx.
 
@@ -172,7 +219,6 @@ Other weaknesses:
 - A resend driven by a lost NAK was seen followed by up to four timer resends of the same PSN with
   no cumulative progress (`random_stream` seed 18 by hand, 9 resent for 4 lost). The cause is not
   found.
-- `qh_rel.sv` holds about 960 lines of logic, above the team's split point of about 600.
 - qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
 - The AXI host memory model of the top-level testbench and the one of the qh_host unit testbench
   are two copies of one idea and could be one model.
