@@ -179,12 +179,13 @@ Targets and timing:
   qh_link, qh_rx and qh_place were not run in this session, so their cells and worst paths are not
   measured. No whole-design run was made. The flow uses ABC's area script, because the speed
   script ran for over 90 minutes on qh_ctx alone.
-- The qh_rel changes of this session (state word without reserved bits, the split into
-  `qh_rel_decide` and `qh_rel_pkg`, the registered completion pick) pass `make lint` and the rel
-  unit testbench on seeds 1 to 6. The top-level tests that they can affect (`single_write` 1,
-  `random_stream` 12 and 13, `lost_nak` 104, `eviction_holes` 110, `retry_limit` 109,
-  `throughput` 71) were not run on them, because the top-level build did not finish in time on
-  the loaded machine.
+- The state word without reserved bits and the split of qh_rel into `qh_rel_decide` and
+  `qh_rel_pkg` pass `make lint`, the rel unit testbench on seeds 1 to 6 and the top-level tests
+  `single_write` 1, `random_stream` 12 and 13, `lost_nak` 104, `eviction_holes` 110 and
+  `retry_limit` 109. `throughput` 71 gives 181.4 Gb/s as before. The registered completion pick
+  that came after passes `make lint` and the rel unit testbench on seeds 1 to 6, and the
+  top-level tests were not run on it, because a second top-level build would not have finished
+  in time on the loaded machine.
 - qh_rel misses 2.5 ns by 6,920 ps in its synthesized netlist (11,109 failing endpoints). The
   worst path goes from the stage 1 index through the stage 0 hazard checks and the head mux into
   the RAM read address, and most of its delay is unbuffered fanout. It was not pipelined in this
