@@ -91,7 +91,7 @@ are expected on the path.
 | `make elab` | Yosys elaboration, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` selected by `dv/mutants/in_ci.txt` |
 | `make model` | rumur on the protocol models in `model/` (outside CI) |
-| `make synth` | ASAP7 synthesis through the OpenROAD flow (`$FLOW_HOME`), then the SRAM, cell and timing tables in `build/synth/` (outside CI) |
+| `make synth` | RAM macro mapping check, then ASAP7 synthesis of each unit through the OpenROAD flow (`$FLOW_HOME`) and the SRAM, cell and timing tables in `build/synth/` (outside CI) |
 | `make perf` | the loss target run, test `loss_perf` seed 87: about 30,000 packets of 4 KB at 1 in 1,000 dropped and 1 in 10,000 corrupted (outside CI) |
 
 A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+<n>` after
@@ -114,25 +114,59 @@ still run and reported, and do not fail `make test`.
 
 ### Synthesis
 
-`make synth` elaborates the design with the RAM wrappers mapped to ASAP7 macros (`QH_FAKERAM`) and
-synthesizes it with the OpenROAD flow, keeping one module per unit. Every one-read one-write RAM
-maps to `fakeregfile_128x64` tiles of 8,192 bits. The macro count per unit below comes from the
-elaborated design of one run, made before the last changes to qh_rel, qh_rx and qh_link.
+`make synth` first checks the RAM macro mapping (`syn/ram_check`: every RAM shape of the design and
+a few odd ones, mapped to macro models and compared with plain arrays over 20,000 random cycles),
+then elaborates the design to count the data bits of each RAM wrapper, and then synthesizes each
+unit on its own and flat with the OpenROAD flow for ASAP7 (`SYN_UNIT=<unit>`, three units at a
+time, each stopped after `SYN_LIMIT` seconds, 3,600 by default). Each finished netlist is timed at
+2.5 ns at the slow corner with ideal clocks (`syn/timing.tcl`), and `syn/tables.py` writes the
+tables to `build/synth/tables.md`. The target fails when a unit does not finish or a report is
+missing.
 
-| Unit | Tiles | Macro bits |
-|---|---:|---:|
-| qh_link | 64 | 524,288 |
-| qh_sq | 64 | 524,288 |
-| qh_tx | 54 | 442,368 |
-| qh_rel | 30 | 245,760 |
-| qh_reseq | 24 | 196,608 |
-| qh_ctx | 6 | 49,152 |
-| qh_tpt | 3 | 24,576 |
-| Total | 245 | 2,007,040 |
+A one-read one-write RAM over 4,096 bits maps through `qh_ram_tiled` to up to three slices on the
+128 x 64, 64 x 64 and 32 x 46 register files, with narrow words packed several to a macro row.
+The single-port fakeram macros are not used for these arrays, because both ports can be busy in
+the same cycle.
 
-Cells per unit and the worst path per unit are not measured. The whole-design run reached
-technology mapping and was stopped before it finished, so `make synth` has not yet written its
-tables.
+The figures below come from unit runs made with a limit of 2,700 s (3,000 s for qh_tpt and
+qh_reseq) on a shared, heavily loaded machine. `make synth` as a whole was not run to its end.
+
+| Unit | Run | Data bits | Macro bits | Macros | Cells |
+|---|---|---:|---:|---|---:|
+| qh_host | finished in 1,656 s | 0 | 0 | | 70,565 |
+| qh_tpt | finished in 1,521 s | 10,112 | 10,304 | 7 x fakeregfile_32x46 | 119,392 |
+| qh_rel | finished in 1,401 s | 266,240 | 268,928 | 14 x fakeregfile_128x64, 102 x fakeregfile_32x46, 1 x fakeregfile_64x64 | 66,108 |
+| qh_cq | finished in 1,711 s | 0 | 0 | | 119,639 |
+| qh_ctx | stopped at 2,700 s | 49,152 | not measured | | |
+| qh_sq | stopped at 2,700 s | 180,224 | not measured | | |
+| qh_reseq | stopped at 3,000 s | 188,416 | not measured | | |
+| qh_tx, qh_link, qh_rx, qh_place | not run | 852,992 | not measured | | |
+| Total | | 1,547,136 | 279,232 for four units | | 375,704 for four units |
+
+The data bits count every wrapper array over 4,096 bits, from the elaborated design. For the units
+that did not finish, the cost function of `qh_ram_tiled` gives 1,560,384 macro bits for the whole
+design (qh_ctx 49,152, qh_link 524,288, qh_reseq 188,416, qh_sq 185,600, qh_tx 333,696 and the
+measured qh_rel and qh_tpt), which is under the 1,572,864-bit limit. This is a computed figure and
+not a synthesis result.
+
+Worst setup path of each finished unit, from `syn/timing.tcl` on the synthesized netlist (no
+buffering, so high-fanout nets weigh heavily):
+
+| Unit | Start | End | Arrival (ps) | Slack (ps) | Failing endpoints |
+|---|---|---|---:|---:|---:|
+| qh_host | `u_regs.ar_addr[6]` | `u_inline.buffer[0][472]` | 830 | 1,646 | 0 |
+| qh_tpt | an unnamed flop | `g_tlb[0].u_bank.g_model.mem[2][84]` | 1,479 | 1,002 | 0 |
+| qh_rel | `s1_idx[0]` | read address of the message-table macro | 9,370 | -6,920 | 11,109 |
+| qh_cq | an unnamed flop | `u_nq.pending[10][10]` | 1,365 | 1,115 | 0 |
+
+In the first qh_rel run the worst path (8,155 ps) went from stage 1 through the pick of the lowest
+pending completion, a 256-entry priority loop that synthesis had turned into a chain of 128 gates,
+into the stage 0 read address, and OpenROAD's `repair_design` run before timing still left
+6,273 ps with that chain as the worst path. The pick is now a registered tree of pairs, one cycle
+behind the pending bits. The qh_rel row above is from the run after that change. Its worst path
+has about 1.5 ns of gates, from the stage 1 index through the stage 0 hazard checks and the
+256-way head mux into the read address, and the rest is unbuffered nets of 64 to 142 loads. It has
+not been pipelined further.
 
 ## Known issues
 
@@ -215,7 +249,6 @@ Other weaknesses:
 - A resend driven by a lost NAK was seen followed by up to four timer resends of the same PSN with
   no cumulative progress (`random_stream` seed 18 by hand, 9 resent for 4 lost). The cause is not
   found.
-- `qh_rel.sv` holds about 960 lines of logic, above the team's split point of about 600.
 - qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
 - The AXI host memory model of the top-level testbench and the one of the qh_host unit testbench
   are two copies of one idea and could be one model.
