@@ -350,7 +350,8 @@ module tb_qh_host;
   taken_t rel_waiting[$];
 
   // Cache entry 0 holds connection 0xFFFF, which no entry of these tests names, so qh_cq reads no
-  // WQE and writes send-queue entries with wr_id and length zero
+  // WQE and writes send-queue entries with wr_id and length zero. Their imm is zero as well,
+  // because only the fields of a send-queue completion are carried.
   initial begin
     work.valid = 1'b0;
     work.ready = 1'b1;
@@ -380,6 +381,7 @@ module tb_qh_host;
       t = '{cqe_rel.cq, cqe_rel.cqe};
       t.cqe.wr_id = '0;
       t.cqe.length = '0;
+      t.cqe.imm = '0;
       rel_waiting.push_back(t);
     end
     // Send-queue entries reach the round robin in the order qh_rel gave them

@@ -157,6 +157,14 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 Other weaknesses:
 
+- `mode_change` runs still drop a few frames as DROP_FRAMING at a grouping change (seeds 91 to 95:
+  0 to 3 per node), which the timer recovers, and the test does not compare receive counts. On
+  seed 91, frames that the peer sent on link 1 before its switch left the deskew stage after
+  the markers and were checked against the new width. A marker that overtakes data flits still
+  queued in the transmit port would explain it. This has not been confirmed or fixed.
+- A send completion whose cache entry was given to another connection before the completion
+  reached `qh_cq` is written with `wr_id` and `length` zero, and nothing counts it. No test has
+  been seen to hit it, and no test covers an error response on the WQE read.
 - qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
   dropped as DROP_BUSY without a NAK and recovered by the timer. Small frames can fill the queue:
   `cwnd_marks` (256-byte payloads on one link, host write latency up to 400 cycles) shows 6 to 9
