@@ -99,7 +99,7 @@ still run and reported, and do not fail `make test`.
 | The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.9 Gb/s over 124,518,400 bytes, 30 packets lost (27 dropped, 3 corrupted) | `make perf`, test `loss_perf` seed 87 |
 | Packets resent over packets lost | at most 2 | 46 resent for 30 lost in the same run, and 46 resent for 37 lost (33 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 2,007,040 bits of RAM macros, over the limit (table below) | `make synth`, elaborated design |
-| Inline send, doorbell to first flit, context hit | 30 cycles | 27 cycles on each of the 8 windows, 1 to 64 bytes | `make test`, test `inline_fast_path` seed 1 |
+| Inline send, doorbell to first flit, context hit | 30 cycles | 27 cycles on each of the 8 windows, 1 to 64 bytes. 27 or 28 cycles on 31 of 32 sends over 32 cached connections and 35 cycles on one (window 5, known issues) | `make test`, tests `inline_fast_path` seed 1 and `inline_latency` seed 121 |
 
 ### Synthesis
 
@@ -171,7 +171,10 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 - `inline_latency` seed 121, `inline_b2b` seeds 122 and 123 and `inline_busy` seed 124: this tree
   has the inline data path but no receiver for sends, so every inline send is dropped at the peer
   (DROP_FIELD), ends at the retry limit (status 2) and never reaches a receive ring. The two
-  designs conflict in qh_tx_seg and are not merged here.
+  designs conflict in qh_tx_seg and are not merged here. `inline_latency` also measured one send
+  at 35 cycles (connection 123, window 5) against the 30-cycle target, while the other 31 took 27
+  or 28. Timer resends of the earlier sends were running on the same paths at that time, so the
+  links were not idle, but this has not been confirmed.
 - `throughput` seed 71: the target above.
 
 Other weaknesses:
