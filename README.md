@@ -183,21 +183,22 @@ Not built yet: reads, atomics and the responder, sends and receive rings, inline
 Mutants:
 
 - The table holds 30 rows. M03, M25 and M26 left it because their lines are gone (M03's text is
-  now on two lines), and M31 to M35 were drawn with a second seed. CI runs 27 of them: the 12
-  rows of units with their own testbench (ctx, host, cq, rel, tpt, reseq) and 15 rows of sq, tx,
+  now on two lines), and M31 to M35 were drawn with a second seed. CI runs 28 of them: the 12
+  rows of units with their own testbench (ctx, host, cq, rel, tpt, reseq) and 16 rows of sq, tx,
   rx and place, each against the shortest top-level run found to kill it. M12, M20 and M28 (the
-  resend path and the chain field) are killed by `lost_nak`, M19 (promotion of a pending
+  resend path and the chain field) are killed by `lost_nak`, M19 and M33 (promotion of a pending
   connection) by `pending`, and the others by `registers`, `single_write`, `random_stream` or
   `eviction_holes`.
 - M22 (qh_ctx) is waived as equivalent, but no proof of it has finished, so it is unproved.
 - M18 (qh_sq_fetch) survives and is not run in CI. It changes a reset value that every fetch
   overwrites before reading it, and no proof was run.
-- M31 and M33 (the pending bitmap and promotions of qh_sq) are not run in CI. The `pending` test
-  was written to reach that logic. It passes on the unmodified design and kills M19, but whether
-  it kills these two rows has not been confirmed.
+- M31 (the write forwarding of the pending bitmap) survives `single_write` and `pending`, whose
+  connections share one bitmap word, and is not run in CI. Why `pending` does not reach it has
+  not been looked into.
 - Mutant builds share a ccache store that a build of the unmodified tree fills first. A
   top-level row whose fault keeps every signal alive now costs about 40 to 55 s of CPU time
   instead of 183 s. One whose fault lets Verilator delete a register still compiles everything.
-- On a machine shared with other builds (load average above 20 on 8 cores), rows M01, M10 and
-  M11 did not finish their runs within the wall-clock limit, so they count as failed there. They
-  were killed in earlier runs on a quieter machine.
+- `make mutants` took 65 minutes on a machine shared with other builds (load average 11 to 28
+  on 8 cores), with 29 rows, far over the 20 minutes wanted for CI. There, rows M01, M10, M11 and
+  M15 did not finish their runs within the wall-clock limit, so they count as failed. They were
+  killed in earlier runs on a quieter machine.

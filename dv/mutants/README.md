@@ -63,7 +63,7 @@ With both, a fault that keeps every signal alive (an operator swapped, a conditi
 | Row that recompiles everything (M19) | 227 s | 677 s |
 | Unmodified copy, 8 compile jobs | 241 s | 652 s |
 
-CPU times include about 20 s of Verilator itself. The wall times were taken on a machine shared with other builds (load average 20 to 28 on 8 cores), while the row before ran at a load of about 8, so compare the CPU times. Compiling one C++ file per compile (`--output-groups 0`) cut a hit row to about 30 s but made a full build cost about 400 s, which is why the runner uses eight groups. `--no-cache` builds every row from scratch without the unmodified copy.
+CPU times include about 20 s of Verilator itself. The wall times were taken on a machine shared with other builds (load average 20 to 28 on 8 cores), while the row before ran at a load of about 8, so compare the CPU times. Compiling one C++ file per compile (`--output-groups 0`) cut a hit row to about 30 s but made a full build cost about 400 s, which is why the runner uses eight groups. `--no-cache` builds every row from scratch without the unmodified copy. A clean `make mutants` with 29 rows (the 28 of `in_ci.txt` and M31) took 3,880 s at the load above, 652 s of it for the unmodified copy.
 
 Runs listed in `dv/tests/cases/known_fail.list` are never used, because they would kill every row. With `--order <file>` (run name, tab, seconds on the unmodified tree) the runs of a `top-all` row go shortest first and stop at the first that kills it, so the run named in the result is the shortest killing test. The first seven top-level rows in `in_ci.txt` were chosen that way. The later ones were found by trying, shortest first, the runs that reach the faulted logic, such as a lost packet for the resend path.
 
@@ -83,4 +83,4 @@ A build error or a wall-clock timeout is never counted as a kill. The runner pri
 
 A survivor either gets a new check in its unit's testbench or checker, or is proved equivalent to the original. `equiv.py <id> --nomatch <net>` runs eqy on the row's unit against the unmodified RTL. The `--nomatch` nets are the one the mutant changes and the conditions that guard its readers, so that each guard is compared together with what it guards rather than as a free input. `equiv.py <id> --method induct` instead flattens both copies of the unit, pairs their registers and nets by name except the `--nomatch` nets, and has Yosys prove by induction that one step keeps every pair equal. It needs no partitions but is a single long run, and it cannot prove a row that changes a reset value, because the two copies then start from different states. A waiver names the method that proved the row, or says plainly that no proof has finished. At most two survivors may be waived, each with a written reason in `waivers.tsv` (id, tab, reason). The runner refuses a longer list.
 
-Two rows survive today. M22 is waived without a finished proof, for the reason given in `waivers.tsv`. M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read response for a fetch that was never issued could tell the two apart, and a correct AXI slave never sends one. M18 survived single_write seed 1 and reset_mid seed 61. The induction above cannot prove it because the reset states differ, and no other proof was run, so M18 is neither waived nor run in CI.
+Three rows survive today. M22 is waived without a finished proof, for the reason given in `waivers.tsv`. M31 survives the `pending` test and is not yet understood. M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read response for a fetch that was never issued could tell the two apart, and a correct AXI slave never sends one. M18 survived single_write seed 1 and reset_mid seed 61. The induction above cannot prove it because the reset states differ, and no other proof was run, so M18 is neither waived nor run in CI.
