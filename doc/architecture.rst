@@ -69,11 +69,13 @@ Interface               Between                  Carries
 ``qh_sq_rel_if``        qh_rel, qh_sq            block, unblock and error of a connection
 ``qh_cqe_if``           qh_rel or qh_reseq, cq   completion entries
 ``qh_irq_if``           qh_cq, qh_host           interrupt writes
-``qh_resp_if``          qh_rx, qh_resp           read and atomic requests (not built)
-``qh_rack_if``          qh_rx, qh_resp           response acknowledgments (not built)
-``qh_rstart_if``        qh_reseq, qh_resp        start records, atomic placed reports (not
+``qh_resp_if``          qh_rx, qh_resp           read and atomic requests (qh_rx side not
                                                  built)
-``qh_rsp_tx_if``        qh_resp, qh_tx           response packet jobs (not built)
+``qh_rack_if``          qh_rx, qh_resp           response acknowledgments (qh_rx side not
+                                                 built)
+``qh_rstart_if``        qh_reseq, qh_resp        start records, atomic placed reports
+                                                 (qh_reseq side not built)
+``qh_rsp_tx_if``        qh_resp, qh_tx           response packet jobs (qh_tx side not built)
 ``qh_rdone_if``         qh_reseq, qh_rel         answered reads and atomics, response progress,
                                                  closed entries (not built)
 ======================= ======================== ===============================================
@@ -573,7 +575,9 @@ NQ is disarmed.
 qh_resp
 -------
 
-Not built in this release. This section is the design that the RTL will follow.
+The unit is built in ``rtl/resp`` and has its own testbench, but it is not yet connected at the
+top level, because its peers ``qh_rx``, ``qh_reseq`` and ``qh_tx`` do not drive their ends of its
+interfaces yet. The RTL follows the design below, except where "Changes in the RTL" says otherwise.
 
 The responder serves reads and atomics that arrive from the peer. It holds 32 entries, one per
 request, from the cycle the request is accepted until its whole response has been acknowledged
@@ -849,6 +853,59 @@ entry picked                                     p + 1
 entry RAM read                                   p + 2
 job built, pushed into the job FIFO              p + 3
 ================================================ ==========================================
+
+Signals of the responder's interfaces
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ========================================================================
+Interface           Signals
+=================== ========================================================================
+``qh_resp_if``      ``valid``, ``ready``, ``idx``, ``hdr``, payload bytes 0 to 15 in ``operands``
+                    and 16 to 31 in ``operands_hi``, ``paddr``, ``path``, ``sprayed``, ``pd``,
+                    ``at_epsn``. The answer is ``answer_valid``, ``accepted`` and ``entry`` one
+                    cycle after the handshake. ``ready`` is high out of reset.
+``qh_rack_if``      ``valid``, ``ready``, ``idx``, ``cum_valid``, ``cum_psn``, ``nak_valid``,
+                    ``nak_reason``, ``nak_psn``
+``qh_rstart_if``    ``start_valid``, ``start_ready``, ``start_entry`` from ``qh_reseq``, and
+                    ``placed_valid``, ``placed_ready``, ``placed_idx``, ``placed_psn`` back
+``qh_rsp_tx_if``    ``job_valid``, ``job_ready``, ``job`` (``qh_rsp_job_t``), and from ``qh_tx``
+                    ``end_valid``, ``end_entry``, ``end_failed``, one report per job
+=================== ========================================================================
+
+A job's ``src_key`` and ``src_offset`` name the bytes ``qh_tx`` reads for a read response, and
+``lkey`` and ``loffset`` go into the ``rkey`` and ``roffset`` fields of the header.
+
+Changes in the RTL
+~~~~~~~~~~~~~~~~~~
+
+* The entry RAM is three RAMs, one per reader, so no reader waits for another. The field RAM
+  (32 x 247) is written at intake and read by the job builder, the atomic RAM (32 x 216) is
+  written at intake and read when a line read is issued, and the result RAM (32 x 64) is written
+  when an atomic completes and read by the job builder. A read's length sits in the entry flops,
+  because the start pipeline needs it and the RAMs have no port left for it.
+* The retry ``stamp`` and the due time of a retry-later resend are 24-bit cycle counts instead of
+  256-cycle ticks. With ticks, the rounding alone can move a resend by 255 cycles, which leaves
+  nothing of the 288 cycles that the specification allows for the scan.
+* Completed atomics leave their slots one per cycle. In that cycle the placed report is queued,
+  the successor on the line is woken, ``line_tail`` is dropped and the result is written, so the
+  packet job is eligible at ``b + 2`` rather than ``b + 1``. A draining atomic that skips its
+  read and write takes the same cycle when no slot completes.
+* A job is built in the cycle after the RAM read and pushed into the job FIFO in that cycle, one
+  cycle earlier than the table above.
+* A timeout that finds ``retries`` equal to ``RETRY_LIMIT`` drains the connection, so the drain
+  comes at the timeout after ``RETRY_LIMIT`` resends.
+
+These choices cost bits. The responder's arrays come to 37,476 bits against the 26,752 planned:
+RAMs 16,864, entry flops 32 x 289, atomic slots 8 x 291 with their 96-bit entry map, waiter queue
+32 x 29, ``resp_psn`` 6,144, and FIFOs of jobs (4 x 373), acknowledgments (4 x 62) and placed
+reports (4 x 32), which the plan did not count. That leaves 2,716 bits under the limit. The stamps
+and due times can go back to ticks, with the scan bound widened in the specification, if the bits
+are needed.
+
+One case is open. An atomic that is drained before its read is never placed, so ``qh_reseq``
+keeps every later start record of that connection parked, and entries held for later requests of
+the connection are never freed. A draining atomic that never ran should report its PSN placed when
+it leaves, which needs its request PSN outside the atomic RAM. The unit testbench avoids this case.
 
 Requester side of reads and atomics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -159,8 +159,8 @@ as busy, so the count of such NAKs must not exceed DROP_BUSY of both nodes.
 Unit testbenches
 ----------------
 
-``qh_ctx``, ``qh_link``, ``qh_tpt``, ``qh_rel``, ``qh_reseq`` and ``qh_host`` (with ``qh_cq``) have
-testbenches of their own in ``dv/unit``, each against a model of its unit's rules.
+``qh_ctx``, ``qh_link``, ``qh_tpt``, ``qh_rel``, ``qh_reseq``, ``qh_resp`` and ``qh_host`` (with
+``qh_cq``) have testbenches of their own in ``dv/unit``, each against a model of its unit's rules.
 
 The ``qh_reseq`` testbench runs on every seed listed for it in ``dv/tests/cases/unit_seeds.list``.
 Besides its random traffic with evictions, chains and a phase that keeps the record pool full, it
@@ -241,6 +241,56 @@ cases compare it with numbers worked by hand.
      - The refused PSN is resent between ``BACKOFF`` and ``BACKOFF + 160`` cycles after the NAK, a
        second refusal while one waits is ignored, and a peer that refuses ``una`` every 250 cycles
        still reaches the retry limit after four timeouts.
+
+The ``qh_resp`` testbench plays ``qh_rx``, ``qh_reseq``, ``qh_tx``, the requester and host
+memory, and runs on every seed listed for it in ``dv/tests/cases/unit_seeds.list``. Its model
+follows "Reads and atomics" of the specification. It gives every response its PSNs when the start
+record is taken, keeps each line's atomics in start order with the value they must find, and
+computes every packet's length, offsets and result itself. ``MAX_PAYLOAD`` and ``BACKOFF`` are
+drawn per seed. The phases run in the order below, and each ends only when every request is
+answered, acknowledged and its entry and pin are free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Checked
+   * - Reads of many sizes
+     - Eight connections, lengths 0, 1 to 16, ``P - 1`` to ``P + 1``, multiples of ``P``, up to
+       20,000 and a few of 100 to 300 KB, arriving a little out of PSN order and behind holes.
+       Every packet's PSN, flags, length, source and sink offsets, request PSN and connection
+       fields, and the 32-PSN window against the acknowledgments sent.
+   * - Admission
+     - 31 reads behind holes are taken, the 32nd is refused unless at ``epsn``, two requests at
+       ``epsn`` are refused and queued, and as entries are freed the queued connections take them
+       in order while other requests, at ``epsn`` or not, are refused.
+   * - Waiter expiry
+     - With one entry free and two waiters, a request at ``epsn`` of another connection is refused,
+       and taken once ``4 * BACKOFF`` cycles have passed since the waiters' last refusal.
+   * - Atomics
+     - Sixteen connections of fetch-adds and compare-swaps on three hot lines and 21 others, half
+       the compare-swaps set to match. No second read of a line while one is open, every line's
+       atomics in start order, the written word and strobe, every result, and every host word at
+       the end against the model.
+   * - Mixed with faults
+     - 24 connections of reads and atomics with 6 % of packets lost and 4 % refused with retry
+       later at the requester, random back-pressure on jobs, AR, AW, W and placed reports, host
+       latency of 20 to 300 cycles, AXI error responses and failed jobs. Every resend follows a
+       NAK of its PSN (one per NAK) and repeats the packet exactly, with the original result of
+       an atomic. A retry-later resend comes at least ``BACKOFF`` cycles after its NAK, and the
+       packets of a response after a failure or an atomic's AXI error are error packets.
+   * - Timer
+     - NAKs off and 15 % loss, so only ``RETRY_TIMEOUT`` recovers. No timer resend comes earlier
+       than ``RETRY_TIMEOUT`` after the packet was handed out and after the last progress.
+   * - Retry limit
+     - A connection whose requester receives nothing, with ``RETRY_LIMIT`` 2. Exactly two timer
+       resends, one RETRY_EXCEEDED, no more jobs, and every entry and pin freed: a started read,
+       an atomic waiting on a line behind another connection's slow atomic (it never runs and the
+       atomic queued behind it does), and a read held behind a hole until after the drain.
+   * - End of run
+     - ``resp_psn`` of every connection and of idle entries filled during traffic, read back by
+       gathers. One dirty mark per start. Every pin released.
 
 Planned tests
 -------------

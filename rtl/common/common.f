@@ -22,6 +22,9 @@ rtl/common/qh_ackreq_if.sv
 rtl/common/qh_cqe_if.sv
 rtl/common/qh_irq_if.sv
 rtl/common/qh_resp_if.sv
+rtl/common/qh_rack_if.sv
+rtl/common/qh_rstart_if.sv
+rtl/common/qh_rsp_tx_if.sv
 rtl/common/qh_fifo.sv
 rtl/common/qh_ram_1p.sv
 rtl/common/qh_ram_1r1w.sv

@@ -630,6 +630,118 @@ package qh_pkg;
   } qh_place_cmd_t;
 
   // ---------------------------------------------------------------------------
+  // Responder
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned RSP_ENTRIES = 32;
+  localparam int unsigned RSP_ENTRY_W = 5;
+  localparam int unsigned RSP_SLOTS = 8;
+  localparam int unsigned RSP_SLOT_W = 3;
+  localparam int unsigned RSP_WINDOW = 32;
+  localparam int unsigned RSP_WAITERS = 32;
+  localparam int unsigned RSP_OPERAND_W = 256;
+  localparam int unsigned RSP_LEN_W = 24;
+  localparam int unsigned RSP_JOBS_W = 5;
+  localparam int unsigned RSP_TIME_W = 24;
+  localparam int unsigned RSP_WAIT_TIME_W = 20;
+
+  typedef enum logic [1:0] {
+    RSP_READ       = 2'd0,
+    RSP_FETCH_ADD  = 2'd1,
+    RSP_CMP_SWAP   = 2'd2
+  } qh_rsp_kind_e;
+
+  typedef enum logic [2:0] {
+    RSP_FREE   = 3'd0,
+    RSP_HELD   = 3'd1,
+    RSP_CHAIN  = 3'd2,
+    RSP_WAIT   = 3'd3,
+    RSP_ISSUE  = 3'd4,
+    RSP_RUN    = 3'd5,
+    RSP_ACTIVE = 3'd6,
+    RSP_UNPIN  = 3'd7
+  } qh_rsp_state_e;
+
+  // Fields of a responder entry kept in flops
+  typedef struct packed {
+    qh_rsp_state_e          state;
+    qh_rsp_kind_e           kind;
+    logic [CTX_IDX_W-1:0]   idx;
+    logic [RSP_LEN_W-1:0]   length;
+    logic [3:0]             plog2;
+    logic [PSN_W-1:0]       first;
+    logic [PSN_W-1:0]       last;
+    logic [PSN_W-1:0]       una;
+    logic [PSN_W-1:0]       next;
+    logic [RSP_JOBS_W-1:0]  jobs;
+    logic                   picked;
+    logic                   head;
+    logic                   acked;
+    logic [AXI_AW-7:0]      line;
+    logic                   line_tail;
+    logic [RSP_ENTRY_W-1:0] wait_on;
+    logic                   resend;
+    logic                   resend_later;
+    logic [PSN_W-1:0]       resend_psn;
+    logic [RSP_TIME_W-1:0]  resend_due;
+    logic [RSP_TIME_W-1:0]  stamp;
+    logic [3:0]             retries;
+    logic                   error;
+    logic                   drain;
+  } qh_rsp_flops_t;
+
+  // Fields of a responder entry read when a packet job is built
+  typedef struct packed {
+    logic [CONN_W-1:0]    conn;
+    logic [NODE_W-1:0]    peer_node;
+    logic [CONN_W-1:0]    peer_conn;
+    logic [PATH_W-1:0]    path;
+    logic                 sprayed;
+    logic [PD_W-1:0]      pd;
+    logic [PSN_W-1:0]     req_psn;
+    logic [KEY_W-1:0]     lkey;
+    logic [ROFF_W-1:0]    loffset;
+    logic [KEY_W-1:0]     rkey;
+    logic [ROFF_W-1:0]    roffset;
+  } qh_rsp_entry_t;
+
+  // Fields of an atomic entry read when its line read is issued
+  typedef struct packed {
+    logic [PSN_W-1:0] req_psn;
+    logic [63:0]      swap;
+    logic [63:0]      compare_add;
+    logic [AXI_AW-1:0] addr;
+  } qh_rsp_atomic_t;
+
+  // Retained result of an atomic, resent unchanged with every copy of its response
+  typedef logic [63:0] qh_rsp_result_t;
+
+  // Response packet job from qh_resp to qh_tx
+  typedef struct packed {
+    logic [RSP_ENTRY_W-1:0] entry;
+    logic [CTX_IDX_W-1:0]   idx;
+    logic [CONN_W-1:0]      conn;
+    logic [NODE_W-1:0]      peer_node;
+    logic [CONN_W-1:0]      peer_conn;
+    logic [PATH_W-1:0]      path;
+    logic                   sprayed;
+    logic [PD_W-1:0]        pd;
+    logic [7:0]             opcode;
+    logic [PSN_W-1:0]       psn;
+    logic [PSN_W-1:0]       req_psn;
+    logic [KEY_W-1:0]       src_key;
+    logic [ROFF_W-1:0]      src_offset;
+    logic [KEY_W-1:0]       lkey;
+    logic [ROFF_W-1:0]      loffset;
+    logic [PLEN_W-1:0]      len;
+    logic                   first;
+    logic                   last;
+    logic                   retrans;
+    logic                   error;
+    qh_rsp_result_t         result;
+  } qh_rsp_job_t;
+
+  // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
 

@@ -63,7 +63,8 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - A 4-way write-back context cache with 8 miss slots, pins and a three-way limit on long pins.
 - An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse.
 
-Reads, atomics and the responder are designed and reviewed in the documents but not built.
+Reads, atomics and the responder are designed and reviewed in the documents but not built,
+except the responder unit `qh_resp`, which has its own testbench and is not yet connected.
 
 ## Building and testing
 
@@ -174,10 +175,14 @@ Other weaknesses:
   found.
 - `qh_rel.sv` holds about 960 lines of logic, above the team's split point of about 600.
 - qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
+- In qh_resp, an atomic drained at the retry limit before its read is never reported placed, so
+  later requests of its connection keep their entries. Its arrays also take 10,724 bits more than
+  the plan, which leaves 2,716 under the SRAM limit (microarchitecture, "Changes in the RTL").
 - The AXI host memory model of the top-level testbench and the one of the qh_host unit testbench
   are two copies of one idea and could be one model.
 
-Not built yet: reads, atomics and the responder, sends and receive rings, inline sends, and the
+Not built yet: reads, atomics and the responder's connections to qh_rx, qh_reseq and qh_tx, sends
+and receive rings, inline sends, and the
 `coverage`, `formal` and `pnr` targets.
 
 Mutants:
