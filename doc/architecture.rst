@@ -1059,8 +1059,9 @@ qh_reseq    256 x 2 x 256-bit bitmaps, 64 parked records of 184 bits   142,848
 qh_rel      message tables 256 x 8 x 30, path chains 256 x 8 x 9,      88,064
             timer wheel
 qh_tpt      region cache 64 x 256, TLB 256 x 96                        40,960
-qh_cq       64 CQs of 133 bits and 32 NQs of 294 bits, in flops, the    40,576
-            send queue table 256 x 79 and 16 WQE read slots of 152 bits
+qh_cq       64 CQs of 133 bits and 32 NQs of 294 bits in flops, the    40,576
+            send queue table 256 x 79 and 16 WQE read slots of 152
+            bits
 qh_place    64 receive rings of 170 bits in flops, with four slot      10,880
             numbers read ahead
 qh_host,    inline buffers, ID tables, counters, responder table       18,432
@@ -1077,8 +1078,8 @@ built, so that much has to come out of an existing array.
 =========== ========================================================== ===========
 Unit        Added or changed arrays                                    Bits added
 =========== ========================================================== ===========
-qh_reseq    response windows 256 x 88 (``resp_epsn``, two 32-bit maps) 23,040
-            and response-due and closed bits 2 x 256
+qh_reseq    response windows 256 x 88 (``resp_epsn``, two 32-bit       23,040
+            maps) and response-due and closed bits 2 x 256
 qh_rel      answered bit and status per message 256 x 8 x 3, fence      6,912
             counts 256 x 3
 qh_host,    qh_host alone is 6,528 (inline 4,096, IDs 2 x 64 x 11,     14,848

@@ -35,7 +35,7 @@ First review
      - A send finds its ring full after its PSN was marked. The resend is dropped as a duplicate and the connection stalls until its retry limit.
      - critical
      - A unit that refuses a packet with retry later after the mark clears it through qh_reseq.
-     - not covered, sends are not built
+     - top-level tests ring_full (refusals on a ring of 8 slots, every send lands) and ring_last_slot
    * - 4
      - A window cut leaves staging full of packets beyond the new window, and the resend of the oldest packet finds no room.
      - critical
@@ -60,7 +60,7 @@ First review
      - Two 4,144-byte frames need 518 flits of a 512-flit buffer, so under whole-packet credit every frame waits a credit round trip and four links reach about 189 Gb/s.
      - critical
      - A flit needs a credit and a frame may pause between flits.
-     - qh_link unit test (credit count), top-level test throughput
+     - qh_link unit test (credit count), top-level tests throughput and four_node (no flit without credit on any link of four instances)
    * - 9
      - Translation after the CRC puts a page walk of 100 to 400 cycles inside the credit loop.
      - major
@@ -70,7 +70,7 @@ First review
      - Counting inline latency from the first data write gives 38 cycles or more.
      - minor
      - Latency is counted from the W handshake of the doorbell write that ends the inline sequence.
-     - not covered, the inline data path is not built
+     - top-level tests inline_latency (counted from the W handshake of ``INLINE_DB``, failing above 30 cycles) and inline_fast_path
    * - 11
      - 32 KB of staging is about 90 % full at 190 Gb/s, leaving ready packets little time to wait for a path.
      - minor
@@ -103,7 +103,7 @@ Second review
      - A receive ring fills with sends that cannot complete because an earlier send of each connection was lost. The lost sends are then refused for ever.
      - critical
      - The ring's last free slot is kept for a send at its connection's cumulative point, and software returns slots in any order.
-     - rule in the specification, sends are not built
+     - top-level tests ring_last_slot (a lost send at the head of a ring takes the kept slot) and send_three_to_one
    * - R3
      - A fetch-add overtakes an earlier write to the same location that was lost, so the location ends with the wrong value.
      - critical

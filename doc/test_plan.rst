@@ -107,9 +107,16 @@ Top-level tests
 Every loss test also checks that each fault rule of the fabric acted as often as asked, that
 every held frame was released by its retransmission, and that every lost packet of a message
 that completed was resent. The fabric counts drops, corruptions and resends itself, so the
-resent-to-lost ratio never comes from the design. A NAK for loss that names a packet the fabric
-did not lose is an error, except in eviction_holes, where a packet refused for want of room may
-be named.
+resent-to-lost ratio never comes from the design. A NAK for loss that names a packet which the
+fabric did not lose and no retry-later NAK named can only come from a frame the receiver refused,
+so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or RING_FULL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it does
    * - stats
      - Sprayed writes both ways on eight connections, a host read error, a local key fault and a
        remote access fault, then nine kinds of rogue frame (orphan flits among them) sent on all
@@ -220,16 +227,14 @@ be named.
        context a plain write has cached. A probe bound into each instance notes the cycle of the
        ``INLINE_DB`` W handshake and the first cycle in which a data flit is valid on a link, and
        a send above 30 cycles fails. The frame's opcode, ``first`` and ``last``, connections, PSN,
-       ``len`` and payload must match the window. The peer cannot take sends yet, so the run
-       stops before the first resend, and with ``+inline_trace`` the probe prints the cycle of
-       every stage on the way.
+       ``len`` and payload must match the window, and with ``+inline_trace`` the probe prints the
+       cycle of every stage on the way. It was written before sends were received and does not
+       register its sends with the reference model, so it fails on their completions (README).
    * - pending
      - 24 connection pairs, each given six writes of up to 3,000 bytes behind a single doorbell,
        twice. Every activation then needs a send-queue slot, so the doorbells that arrive while a
        slot is being taken wait in the pending bitmap and must be promoted from there.
-resent-to-lost ratio never comes from the design. A NAK for loss that names a packet which the
-fabric did not lose and no retry-later NAK named can only come from a frame the receiver dropped
-as busy, so the count of such NAKs must not exceed DROP_BUSY of both nodes.
+
 
 The send tests check, from the reference model: every send completes at its sender with opcode
 3 and the predicted status, and its receive entry (opcode 0x83) comes on the ring's CQ in PSN
@@ -296,6 +301,7 @@ AW, first W beat and B response. Its notification and statistics cases are below
    * - simultaneous events
      - Nine units and two per-link sources raising one kind in the same cycle, then 400 cycles of
        random events on every source, against a count kept by the testbench.
+
 The ``qh_link`` testbench joins two instances through a channel with a common delay and a skew of
 up to 16 cycles per lane. One run covers resets of either side and of both at once with round
 trips of about 40, 100 and 300 cycles, the share of sprayed grants taken by a path with and

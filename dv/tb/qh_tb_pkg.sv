@@ -894,12 +894,18 @@ package qh_tb_pkg;
     endfunction
 
     // Drop a cached copy after software rewrote the record
+    // A command on a pinned, filling or writing-back line fails and is written again, as the
+    // specification tells software to do
     task automatic invalidate(int n, int conn);
       bit [31:0] value;
-      drv[n].write_ok(REG_CTX_CMD, 32'h8000_0000 | conn);
-      for (int i = 0; i < 100; i++) begin
-        drv[n].read_ok(REG_CTX_CMD_STATUS, value);
-        if (!value[0]) break;
+      for (int attempt = 0; attempt < 50; attempt++) begin
+        drv[n].write_ok(REG_CTX_CMD, 32'h8000_0000 | conn);
+        for (int i = 0; i < 100; i++) begin
+          drv[n].read_ok(REG_CTX_CMD_STATUS, value);
+          if (!value[0]) break;
+        end
+        if (value[1:0] != 2'b10) break;
+        cycles(200);
       end
       if (value[1:0] != 0)
         sb.error($sformatf("node %0d: CTX_CMD for conn %0d ends with status %h", n, conn, value));

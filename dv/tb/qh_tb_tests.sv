@@ -104,12 +104,15 @@ class qh_tb_tests;
       begin
         bit [31:0] busy;
         bit [31:0] dup;
+        bit [31:0] ring_full;
         read_stat(n, EV_RX_PKT, value);
         read_stat(n, EV_DROP_BUSY, busy);
         read_stat(n, EV_DROP_DUP, dup);
-        if (value + busy + dup != 32'(fabric.data_to[n]))
-          sb.error($sformatf("node %0d: STAT RX_PKT %0d, DROP_BUSY %0d, DROP_DUP %0d, fabric delivered %0d",
-                             n, value, busy, dup, fabric.data_to[n]));
+        read_stat(n, EV_RING_FULL, ring_full);
+        if (value + busy + dup + ring_full != 32'(fabric.data_to[n]))
+          sb.error($sformatf({"node %0d: STAT RX_PKT %0d, DROP_BUSY %0d, DROP_DUP %0d, RING_FULL %0d, ",
+                              "fabric delivered %0d"}, n, value, busy, dup, ring_full,
+                             fabric.data_to[n]));
       end
       foreach (zero_events[i]) begin
         read_stat(n, zero_events[i], value);

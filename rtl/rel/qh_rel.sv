@@ -38,23 +38,6 @@ module qh_rel
     qh_cqe_status_e       status;
   } lerr_entry_t;
 
-  typedef struct packed {
-    logic [CTX_IDX_W-1:0] idx;
-    logic [CONN_W-1:0]    conn;
-    logic [PSN_W-1:0]     psn;
-    logic [PSN_W-1:0]     first_psn;
-    logic [WQE_IDX_W-1:0] wqe_index;
-  } rtx_entry_t;
-
-  // A packet to resend once its WQE index has been read
-  typedef struct packed {
-    logic [CTX_IDX_W-1:0] idx;
-    logic [CONN_W-1:0]    conn;
-    logic [PSN_W-1:0]     psn;
-    logic [PSN_W-1:0]     first_psn;
-    logic [SLOT_W-1:0]    slot;
-  } resend_entry_t;
-
   // Stage 0 request
   rel_step_e s0_op;
   logic [CTX_IDX_W-1:0] s0_idx;

@@ -76,13 +76,13 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - A 4-way write-back context cache with 8 miss slots, pins and a three-way limit on long pins.
 - An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse.
 
-Reads, atomics and the responder are designed and reviewed in the documents but not built,
-except the responder unit `qh_resp`, which has its own testbench and is not yet connected.
+Reads and atomics are designed and reviewed in the documents but not built. The responder unit
+`qh_resp` is built and runs in its own testbench, but it is not connected in `qh_rnic`.
 
 ## Building and testing
 
 The test command is `make lint test elab mutants`. `bash .ci/run` installs what it needs (apt
-packages `zlib1g-dev` and `rumur`) and runs it. Verilator 5.052, slang and Yosys with `read_slang`
+packages `zlib1g-dev`, `rumur` and `ccache`) and runs it. Verilator 5.052, slang and Yosys with `read_slang`
 are expected on the path.
 
 | Target | What it does |
@@ -104,14 +104,12 @@ still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 186.5 Gb/s | `make test`, test `throughput` seed 71 |
-| The same on one striped path of four links | (reported only) | 49.4 Gb/s | `make test`, test `throughput_striped` seed 99 |
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 179.4 Gb/s | `make test`, test `throughput` seed 71 |
-| The same on one striped path of four links | (reported only) | 49.3 Gb/s | `make test`, test `throughput_striped` seed 99 |
-| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.9 Gb/s over 124,518,400 bytes, 30 packets lost (27 dropped, 3 corrupted) | `make perf`, test `loss_perf` seed 87 |
-| Packets resent over packets lost | at most 2 | 46 resent for 30 lost in the same run, and 46 resent for 37 lost (33 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted | `make perf`, and `make test` test `loss_ratio` seed 113 |
-| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 2,007,040 bits of RAM macros, over the limit (table below) | `make synth`, elaborated design |
-| Inline send, doorbell to first flit, context hit | 30 cycles | 27 cycles on each of the 8 windows, 1 to 64 bytes. 27 or 28 cycles on 31 of 32 sends over 32 cached connections and 35 cycles on one (window 5, known issues) | `make test`, tests `inline_fast_path` seed 1 and `inline_latency` seed 121 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 181.0 Gb/s | `make test`, test `throughput` seed 71 |
+| The same on one striped path of four links | (reported only) | 49.1 Gb/s | `make test`, test `throughput_striped` seed 99 |
+| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.9 Gb/s over 124,518,400 bytes, 30 packets lost (27 dropped, 3 corrupted), on the design before sends, inline sends and completion reads were added. Not run again since. 175.8 Gb/s over 1.5 MB on the current design | `make perf`, test `loss_perf` seed 87, and `make test` test `loss_throughput` seed 81 |
+| Packets resent over packets lost | at most 2 | 49 resent for 35 lost (33 dropped, 2 corrupted) at 3 % dropped and 0.3 % corrupted, and 46 for 30 in the `make perf` run above | `make test` test `loss_ratio` seed 113, and `make perf` |
+| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,547,136 data bits in RAM wrappers. Macro bits are measured for four units only (279,232). For the whole design they are computed, not synthesized, as 1,560,384 | `make synth` (table below) |
+| Inline send, doorbell to first flit, context hit | 30 cycles | 27 cycles on every one of 32 sends over 32 cached connections and all 8 windows, 1 to 64 bytes | `make test`, test `inline_latency` seed 121 |
 
 ### Synthesis
 
@@ -173,117 +171,111 @@ not been pipelined further.
 
 Targets and timing:
 
-- Write throughput is 186.5 Gb/s over 8 MB against 190 Gb/s (`throughput` seed 71, listed in
-  `known_fail.list`). Two attempts on the transmit intake took it from 131 Gb/s (178.2 Gb/s over
-- Write throughput is 179.4 Gb/s over 8 MB against 190 Gb/s (`throughput` seed 71, listed in
-  `known_fail.list`). It was 181.4 Gb/s before send completions read their WQEs back. Two attempts on the transmit intake took it from 131 Gb/s (178.2 Gb/s over
-  1.5 MB). The longer `make perf` run reaches 190.9 Gb/s even with loss, so the start-up loss below
-  weighs less over more data. Counted from the
-  first packet, path 0 of the sender is busy 1,000, 295 and 0 cycles in the first three windows of
-  1,024 cycles, because qh_sq offers no work item between cycles about 1,500 and 4,250 after reset
-  although every doorbell has reached it. Connections are blocked at qh_sq once they hold four
-  messages, and the first completions come back at about cycle 3,400, which may be the cause; it
+- Write throughput is 181.0 Gb/s over 8 MB against 190 Gb/s (`throughput` seed 71, listed in
+  `known_fail.list`). Two attempts on the transmit intake took it from 131 Gb/s to 181.4 Gb/s, and
+  it has moved between 179 and 187 Gb/s with the later changes. Counted from the first packet,
+  path 0 of the sender is busy 1,000, 295 and 0 cycles in the first three windows of 1,024
+  cycles, because qh_sq offers no work item between cycles about 1,500 and 4,250 after reset
+  although every doorbell has reached it. Connections are held at qh_sq once they hold four
+  messages, and the first completions come back at about cycle 3,400, which may be the cause. It
   has not been looked into. In the middle of the run each link is busy 95 % of the cycles.
 - A striped path is fed one flit a cycle by qh_tx, so one path of four links carries at most a
-  quarter of what four paths of one link carry (49.3 Gb/s in `throughput_striped`).
-- On-chip RAM macros total 2,007,040 bits against the 1,572,864-bit limit. Every one-read
-  one-write array takes whole 128 x 64 register-file tiles, so narrow or shallow arrays waste most
-  of a tile (the 4,096 x 11 tail table of qh_sq takes 262,144 bits for 45,056 bits of data).
-  qh_rel alone holds 279,040 bits of RAM against its 88,064-bit budget (state, message table,
-  first PSNs, path chains and the timer wheel). Three flop arrays over 4,096 bits sit outside the
-  RAM wrappers (qh_sq 256 x 64, qh_reseq 64 x 184, qh_place 8 x 577).
-- `make synth` has not finished a whole-design run, so cells and timing at 2.5 ns are not
-  measured and no path has been pipelined from a timing report. The flow uses ABC's area script,
-  because the speed script ran for over 90 minutes on qh_ctx alone.
-- Inline sends leave the sender, but no receiver takes a send yet, so the peer drops them
-  (DROP_FIELD) and the sender resends them from the send queue until the retry limit. The inline
-  latency is measured on the first frame only, and `inline_fast_path` stops before the first
-  resend.
-- On its way to the first flit an inline send spends 12 cycles in qh_tx and qh_rel against a
-  budget of 6 (message start, admission, chunk claim). The other stages are under budget.
+  quarter of what four paths of one link carry (49.1 Gb/s in `throughput_striped`).
+- Synthesis (second attempt): four of eleven units finished (qh_host, qh_tpt, qh_cq, qh_rel).
+  qh_ctx, qh_sq and qh_reseq were stopped at the time limit, qh_tx, qh_link, qh_rx and qh_place
+  were not run, and no whole-design run was made. Cells, macros and timing of those seven units
+  are not measured. qh_resp is not synthesized.
+- Timing (second attempt): qh_rel misses 2.5 ns by 6,920 ps (worst path 9,370 ps, 11,109 failing
+  endpoints) and has not been pipelined further. The other three finished units meet 2.5 ns. The
+  netlists are not buffered, so these paths are pessimistic, and the units that did not finish
+  have no timing figure.
+- SRAM: the data bits (1,547,136) and the computed macro bits (1,560,384) are under the limit, but
+  qh_rel holds 266,240 data bits against its 88,064-bit budget, three flop arrays over 4,096 bits
+  sit outside the RAM wrappers (qh_sq 256 x 64, qh_reseq 64 x 184, qh_place 8 x 577), and the
+  storage plan is over the limit once reads and atomics are built (microarchitecture, Storage).
+  qh_resp's arrays take 10,724 bits more than its plan.
+- An inline send spends 12 cycles in qh_tx and qh_rel against a budget of 6 (message start,
+  admission and chunk claim). The other stages are under budget, and the total of 27 meets the
+  target.
+- `make mutants` took 65 minutes with 29 rows on this machine while other builds ran (load average
+  11 to 28 on 8 cores), against about 20 minutes wanted for the per-landing CI.
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
+- `throughput` seed 71: the target above.
 - `pacing` seed 112: pacing holds a connection at the scheduler, so it spaces messages and not the
   packets of one message (73 cycles apart against a `pace_gap` of 600).
-- `random_stream` seed 14: send completions carry `wr_id` and `length` as zero, while the
-  testbench now checks them against the WQE in every test. `single_write` seed 1 and
-  `random_stream` seed 11 fail on these two fields alone, and so does every other test that
-  completes a write, until the read of the WQE at completion is merged. Only seed 14 is listed.
-  An entry with both fields zero is accepted only after another connection of its context set
-  was read, because a completion whose cache entry has changed hands cannot read its WQE.
-- `inline_latency` seed 121, `inline_b2b` seeds 122 and 123 and `inline_busy` seed 124: this tree
-  has the inline data path but no receiver for sends, so every inline send is dropped at the peer
-  (DROP_FIELD), ends at the retry limit (status 2) and never reaches a receive ring. The two
-  designs conflict in qh_tx_seg and are not merged here. `inline_latency` also measured one send
-  at 35 cycles (connection 123, window 5) against the 30-cycle target, while the other 31 took 27
-  or 28. Timer resends of the earlier sends were running on the same paths at that time, so the
-  links were not idle, but this has not been confirmed.
-- `throughput` seed 71: the target above.
-- `send_three_to_one` seed 203, `ring_full` seed 204 and `send_loss` seed 206: every send is
-  placed, completed and checked, but the closing NAK check reports NAKs it cannot explain (1, 1
-  and 2 + 5). A send refused by its ring is unmarked, so its chained successor NAKs it as lost,
-  and the check excuses such NAKs only at a node that counted DROP_BUSY or PROT_FAULT, not
-  RING_FULL.
-- `inline_latency` seed 121, `inline_b2b` seeds 122 and 123, `inline_busy` seed 124: no receiver
-  takes a send yet, so every inline send is dropped at the peer (DROP_FIELD) and ends at the retry
-  limit. These tests also expect the WQE's `imm` in `aux`, and an inline send carries zero there
-  (specification, section Doorbells and inline sends). The sends that `inline_latency` measured
-  before its connections reached the retry limit took 27 cycles each. After the retry limit,
-  qh_tx still sends the later messages of the connection, on PSNs already used, because it does
-  not act on the flush answer of the message start (`msg_resp_flush`), and the tests see those as
-  sends with the wrong data. Acting on it must also release the window of a flushed inline send.
+- `inline_fast_path` seed 1: the test posts its inline sends without telling the reference model,
+  because it was written while no receiver took sends. Now the peer takes them, and the
+  scoreboard reports their completions as having nothing outstanding. Its latency and frame checks
+  pass (27 cycles on each window).
+- `rogue_send` seed 207: DROP_DUP at node 1 rises by 2 where the test expects only the rogue
+  duplicate. The honest sends of the test are refused 7 times for a full ring, and a refused
+  packet can be resent twice (see the refusal weakness below), which would explain the second
+  duplicate. This has not been confirmed.
+- `orig_after_retrans` seed 102: 5 packets resent for 2 lost, against at most 2 to 1. Node 1
+  refused 3 packets as busy (DROP_BUSY), and their retry-later resends count with the loss
+  resends. The check does not allow for refusals, and why the receiver's context set is busy in
+  this run is not known. It passed before sends, inline sends and completion reads were merged.
 
 Other weaknesses:
 
-- After a connection reaches the retry limit, a packet of a later inline send can leave with the
-  PSN of an earlier one and without `retrans` (`inline_b2b` seed 122, node 1 connection 105,
-  PSN 0xcdcfcc sent with 6 bytes and then with 10 bytes of another send, about 500 cycles after
-  the failure). It has only been seen in this tree, where every send is resent until the limit,
-  and has not been looked into.
+- After a connection reaches its retry limit, qh_tx still sends its later messages on PSNs already
+  used, because it does not act on the flush answer of the message start (`msg_resp_flush`). In a
+  tree where no receiver took sends, `inline_b2b` seed 122 saw node 1 connection 105 send PSN
+  0xcdcfcc first with a 6-byte send and then, without `retrans`, with 10 bytes of another one.
+  Acting on the answer must also release the pin and, for an inline send, the window. No test in
+  `top.list` reaches it now.
+- A send-queue completion carries `wr_id` and `length` zero when the connection's cache entry has
+  been given to another connection before the completion reaches qh_cq. Nothing counts it, no test
+  has been seen to hit it, and the scoreboard accepts both fields zero only after another
+  connection of the same context set was read. The error path of the WQE read (status 5) is not
+  tested.
+- During a grouping change, frames that the peer sent on a link before its switch can leave the
+  deskew stage after the markers and be checked against the new width, so they are dropped as
+  DROP_FRAMING and recovered by the timer (0 to 3 per node in `mode_change` seeds 91 to 95). A
+  marker overtaking data still queued in the transmit port would explain it. `mode_change` does
+  not compare receive counts, so it passes.
 - qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
   dropped as DROP_BUSY without a NAK and recovered by the timer. Small frames can fill the queue:
   `cwnd_marks` (256-byte payloads on one link, host write latency up to 400 cycles) shows 6 to 9
   such drops.
-- A receiver NAKs as lost a packet it refused itself (retry later or access fault), because it
-  is not marked received, so such a packet can be resent twice. The testbench accepts a lost NAK
-  it cannot explain only at a node that counted a refusal.
+- A receiver NAKs as lost a packet it refused itself (retry later, a full ring or an access
+  fault), because it is not marked received, so such a packet can be resent twice. The testbench
+  accepts a lost NAK it cannot explain only at a node that counted a refusal.
 - An acknowledgment that is due but not yet built when its context is evicted is not sent. The
   sender's timer recovers, and the duplicate it resends is acknowledged.
 - A resend driven by a lost NAK was seen followed by up to four timer resends of the same PSN with
   no cumulative progress (`random_stream` seed 18 by hand, 9 resent for 4 lost). The cause is not
   found.
-- qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
+- An inline send carries no immediate value (`aux` is zero), because the fast path does not read
+  the descriptor.
+- The slot decision of qh_place picks the ring's fields from 64 and adds the slot offset in one
+  cycle, and has not been timed. The reset values of the ring registers are checked for one ring.
 - In qh_resp, an atomic drained at the retry limit before its read is never reported placed, so
-  later requests of its connection keep their entries. Its arrays also take 10,724 bits more than
-  the plan, which leaves 2,716 under the SRAM limit (microarchitecture, "Changes in the RTL").
-- The AXI host memory model of the top-level testbench and the one of the qh_host unit testbench
-  are two copies of one idea and could be one model.
+  later requests of its connection keep their entries.
+- qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
+- The in-order retire table is written three times (qh_cq, qh_cq_nq and qh_cq_wqe), and the two
+  AXI host memory models of the testbenches are two copies of one idea. qh_sq.sv has about 930
+  lines, past the split point.
 
-Not built yet: reads, atomics and the responder, inline sends, and the `coverage`, `formal` and
-`pnr` targets.
-Not built yet: reads, atomics and the responder, sends other than inline sends, receive rings, and the
-`coverage`, `formal` and `pnr` targets.
+Not built yet: reads and atomics, the connection of qh_resp, pacing between the packets of one
+message, and the `coverage`, `formal` and `pnr` targets.
 
 Mutants:
 
-- The table holds 30 rows. M03, M25 and M26 left it because their lines are gone (M03's text is
-  now on two lines), and M31 to M35 were drawn with a second seed. CI runs 28 of them: the 12
-  rows of units with their own testbench (ctx, host, cq, rel, tpt, reseq) and 16 rows of sq, tx,
-  rx and place, each against the shortest top-level run found to kill it. M12, M20 and M28 (the
+- The table holds 30 rows, all deliberate test bugs applied to copies of the tree. CI runs 28 of
+  them: the 12 rows of units with their own testbench (ctx, host, cq, rel, tpt, reseq) and 16 rows
+  of sq, tx, rx and place, each against the shortest run found to kill it. M12, M20 and M28 (the
   resend path and the chain field) are killed by `lost_nak`, M19 and M33 (promotion of a pending
-  connection) by `pending`, and the others by `registers`, `single_write`, `random_stream` or
-  `eviction_holes`.
-- M22 (qh_ctx) is waived as equivalent, but no proof of it has finished, so it is unproved.
+  connection) by the cycle watchdog of `pending`, and the others by `registers`, `single_write`,
+  `random_stream` or `eviction_holes`.
+- M22 (qh_ctx) is waived as equivalent, but no proof of it has finished, so it is unproved. An
+  eqy run with the RAMs inlined spent over 15 minutes on one of 18,499 pairs and was stopped.
 - M18 (qh_sq_fetch) survives and is not run in CI. It changes a reset value that every fetch
   overwrites before reading it, and no proof was run.
-- M31 (the write forwarding of the pending bitmap) survives `single_write` and `pending`, whose
-  connections share one bitmap word, and is not run in CI. Why `pending` does not reach it has
-  not been looked into.
-- Mutant builds share a ccache store that a build of the unmodified tree fills first. A
-  top-level row whose fault keeps every signal alive now costs about 40 to 55 s of CPU time
-  instead of 183 s. One whose fault lets Verilator delete a register still compiles everything.
-- `make mutants` took 65 minutes on a machine shared with other builds (load average 11 to 28
-  on 8 cores), with 29 rows, far over the 20 minutes wanted for CI. There, rows M01, M10, M11 and
-  M15 did not finish their runs within the wall-clock limit, so they count as failed. They were
-  killed in earlier runs on a quieter machine.
+- M31 (the write forwarding of the pending bitmap) survives `single_write` and `pending` and is
+  not run in CI. Why `pending` does not reach it has not been looked into.
+- Mutant builds share a ccache store that a build of the unmodified tree fills first. A top-level
+  row whose fault keeps every signal alive costs about 40 to 55 s of CPU time instead of 183 s.
+  One whose fault lets Verilator delete a register still compiles everything.
