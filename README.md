@@ -213,6 +213,13 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   duplicate. The honest sends of the test are refused 7 times for a full ring, and a refused
   packet can be resent twice (see the refusal weakness below), which would explain the second
   duplicate. This has not been confirmed.
+- `mode_change` seed 91: during a grouping change, frames that the peer sent on a link before its
+  switch can leave the deskew stage after the markers and be checked against the new width, so
+  they are dropped as DROP_FRAMING (10 at node 0 and 1 at node 1 in this run) and recovered by the
+  timer. Their successors NAK them as lost, and the test fails on those NAKs because the fabric
+  lost nothing. A marker overtaking data still queued in the transmit port would explain it. It
+  has not been confirmed. Frames are now padded for the grouping of their grant, which took the
+  drops of this seed from 11 to 2 in one run, but later changes moved the timing again.
 - `orig_after_retrans` seed 102: 5 packets resent for 2 lost, against at most 2 to 1. Node 1
   refused 3 packets as busy (DROP_BUSY), and their retry-later resends count with the loss
   resends. The check does not allow for refusals, and why the receiver's context set is busy in
@@ -231,11 +238,6 @@ Other weaknesses:
   has been seen to hit it, and the scoreboard accepts both fields zero only after another
   connection of the same context set was read. The error path of the WQE read (status 5) is not
   tested.
-- During a grouping change, frames that the peer sent on a link before its switch can leave the
-  deskew stage after the markers and be checked against the new width, so they are dropped as
-  DROP_FRAMING and recovered by the timer (0 to 3 per node in `mode_change` seeds 91 to 95). A
-  marker overtaking data still queued in the transmit port would explain it. `mode_change` does
-  not compare receive counts, so it passes.
 - qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
   dropped as DROP_BUSY without a NAK and recovered by the timer. Small frames can fill the queue:
   `cwnd_marks` (256-byte payloads on one link, host write latency up to 400 cycles) shows 6 to 9
