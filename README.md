@@ -254,6 +254,10 @@ Other weaknesses:
   the descriptor.
 - The slot decision of qh_place picks the ring's fields from 64 and adds the slot offset in one
   cycle, and has not been timed. The reset values of the ring registers are checked for one ring.
+- The free-list read-ahead visits one ring per cycle and reads one slot number per visit, so a
+  single ring is given at most one new slot number every 64 cycles. Sends of many connections
+  into one ring are limited to that rate once its four read-ahead numbers are used up. No target
+  covers it and it has not been measured.
 - In qh_resp, an atomic drained at the retry limit before its read is never reported placed, so
   later requests of its connection keep their entries.
 - qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
