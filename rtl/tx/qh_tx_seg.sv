@@ -220,7 +220,7 @@ module qh_tx_seg
     item.invalid = item_invalid;
     item.payload_log2 = item_log2;
     item.npkts = item_invalid ? 16'd1 : 16'(item_npkts);
-    item.send = (work_item.wqe.opcode == WQE_SEND);
+    item.send = item_send;
     item.from_window = work_item.from_window;
     item.window = work_item.window;
   end
@@ -307,7 +307,7 @@ module qh_tx_seg
     adm_next.left = next_left[walk_entry];
     adm_next.offset = next_off[walk_entry];
     adm_next.pkt.notify = (msg[walk_entry].opcode == WQE_WRITE_NOTIFY);
-    adm_next.pkt.send = (msg[walk_entry].opcode == WQE_SEND);
+    adm_next.pkt.send = msg[walk_entry].send;
     adm_next.pkt.first = (next_psn[walk_entry] == first_psn[walk_entry]);
     adm_next.pkt.last = (next_left[walk_entry] == 16'd1);
     adm_next.pkt.psn = next_psn[walk_entry];
