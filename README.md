@@ -274,8 +274,10 @@ Mutants:
   them: the 12 rows of units with their own testbench (ctx, host, cq, rel, tpt, reseq) and 16 rows
   of sq, tx, rx and place, each against the shortest run found to kill it. M12, M20 and M28 (the
   resend path and the chain field) are killed by `lost_nak`, M19 and M33 (promotion of a pending
-  connection) by the cycle watchdog of `pending`, and the others by `registers`, `single_write`,
-  `random_stream` or `eviction_holes`.
+  connection) by the cycle watchdog of `pending`, M11 by an assertion in `pending`, and the others
+  by `registers`, `single_write` or `random_stream`. M11 used to run against `eviction_holes`,
+  but at `-O0` that run did not finish within the 1,200 s wall-clock limit on the unmodified
+  tree while other rows were building, so it could not count as a kill.
 - M22 (qh_ctx) is waived as equivalent, but no proof of it has finished, so it is unproved. An
   eqy run with the RAMs inlined spent over 15 minutes on one of 18,499 pairs and was stopped.
 - M18 (qh_sq_fetch) survives and is not run in CI. It changes a reset value that every fetch
