@@ -23,6 +23,7 @@ rtl/common/qh_cqe_if.sv
 rtl/common/qh_irq_if.sv
 rtl/common/qh_resp_if.sv
 rtl/common/qh_rack_if.sv
+rtl/common/qh_rdone_if.sv
 rtl/common/qh_rstart_if.sv
 rtl/common/qh_rsp_tx_if.sv
 rtl/common/qh_fifo.sv

@@ -14,9 +14,14 @@ interface qh_ackreq_if;
   qh_nak_e              nak_reason;
   logic [PSN_W-1:0]     nak_psn;
   logic [N_PATHS-1:0]   marks;
+  // Header bit rack with resp_epsn in bits 231:208, and bit nak_rsp: the NAK names a response PSN
+  logic                 rack;
+  logic [PSN_W-1:0]     resp_epsn;
+  logic                 nak_rsp;
 
   modport reseq(output valid, conn, peer_node, peer_conn, sprayed, path, cum_psn, nak, nak_reason,
-                nak_psn, marks, input ready);
+                nak_psn, marks, rack, resp_epsn, nak_rsp,
+                input ready);
   modport tx(input valid, conn, peer_node, peer_conn, sprayed, path, cum_psn, nak, nak_reason, nak_psn,
-             marks, output ready);
+             marks, rack, resp_epsn, nak_rsp, output ready);
 endinterface

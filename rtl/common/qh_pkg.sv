@@ -246,7 +246,8 @@ package qh_pkg;
 
   // Bytes 48..55, owned by qh_reseq
   typedef struct packed {
-    logic [39:0]      reserved;
+    logic [15:0]      reserved;
+    logic [PSN_W-1:0] resp_epsn;
     logic [PSN_W-1:0] epsn;
   } qh_ctx_rcv_t;
 
@@ -589,7 +590,8 @@ package qh_pkg;
     TPT_BOUNDS = 3'd2,
     TPT_RIGHT  = 3'd3,
     TPT_PD     = 3'd4,
-    TPT_HOST   = 3'd5
+    TPT_HOST   = 3'd5,
+    TPT_ALIGN  = 3'd6
   } qh_tpt_status_e;
 
   typedef enum logic [1:0] {
@@ -611,8 +613,23 @@ package qh_pkg;
     qh_wqe_t              wqe;
   } qh_work_t;
 
-  // Completion record parked by qh_reseq until the cumulative point passes it
+  localparam int unsigned RSP_ENTRIES = 32;
+  localparam int unsigned RSP_ENTRY_W = 5;
+
+  // Records parked by qh_reseq: completion entries, responder start records and response records
+  typedef enum logic [1:0] {
+    REC_CQE   = 2'd0,
+    REC_START = 2'd1,
+    REC_RESP  = 2'd2
+  } qh_rec_kind_e;
+
+  // Completion record parked by qh_reseq until the cumulative point passes it. A start record
+  // names its responder entry in rsp_entry. A response record keeps the packet's aux in imm (request
+  // PSN and status), its opcode and its last flag.
   typedef struct packed {
+    qh_rec_kind_e           kind;
+    logic [RSP_ENTRY_W-1:0] rsp_entry;
+    logic                   rsp_last;
     logic [CQ_W-1:0]    cq;
     logic [7:0]         opcode;
     logic [31:0]        imm;
@@ -647,14 +664,16 @@ package qh_pkg;
     // A send takes a slot of its ring before it is placed
     logic                    send;
     logic                    at_epsn;
+    // The PSN is of the response sequence
+    logic                    rsp_seq;
+    // An atomic: its record parks and its PSN stays unplaced until qh_resp reports it
+    logic                    hold;
   } qh_place_cmd_t;
 
   // ---------------------------------------------------------------------------
   // Responder
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned RSP_ENTRIES = 32;
-  localparam int unsigned RSP_ENTRY_W = 5;
   localparam int unsigned RSP_SLOTS = 8;
   localparam int unsigned RSP_SLOT_W = 3;
   localparam int unsigned RSP_WINDOW = 32;

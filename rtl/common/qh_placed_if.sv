@@ -11,7 +11,13 @@ interface qh_placed_if;
   // A send its ring refused: nothing placed, its mark is cleared and the NAK raised
   logic                 refuse;
   qh_nak_e              refuse_reason;
+  // The PSN is of the response sequence
+  logic                 rsp_seq;
+  // An atomic's start record: park it and leave the PSN unplaced
+  logic                 hold;
 
-  modport place(output valid, idx, psn, has_record, record, refuse, refuse_reason, input ready);
-  modport reseq(input valid, idx, psn, has_record, record, refuse, refuse_reason, output ready);
+  modport place(output valid, idx, psn, has_record, record, refuse, refuse_reason, rsp_seq, hold,
+                input ready);
+  modport reseq(input valid, idx, psn, has_record, record, refuse, refuse_reason, rsp_seq, hold,
+                output ready);
 endinterface

@@ -22,6 +22,10 @@ interface qh_rel_tx_if;
   // The connection is in error: send nothing of the message, qh_rel completes it as flushed
   logic                 msg_resp_flush;
 
+  // A fenced message start refused while reads or atomics of the connection are open
+  logic                 msg_resp_fence;
+  logic                 msg_fence;
+
   // Admission of one packet to staging, answered in request order. Asking changes no state, because
   // qh_tx may have several requests in flight and asks again for a PSN whose answer it dropped.
   logic                 adm_valid;
@@ -59,15 +63,15 @@ interface qh_rel_tx_if;
   logic [WQE_IDX_W-1:0] rtx_wqe_index;
 
   modport tx(output msg_valid, msg_idx, msg_conn, msg_opcode, msg_wqe_index, msg_npkts, msg_length,
-             msg_cq, msg_wr_id, adm_valid, adm_idx, adm_psn, chain_valid, chain_idx, chain_psn,
+             msg_cq, msg_wr_id, msg_fence, adm_valid, adm_idx, adm_psn, chain_valid, chain_idx, chain_psn,
              chain_path, chain_vc, chain_retrans, rtx_ready, lerr_valid, lerr_idx, lerr_psn, lerr_status,
-             input msg_ready, msg_resp_valid, msg_resp_ok, msg_resp_psn, msg_resp_flush, adm_ready, adm_resp_valid,
+             input msg_ready, msg_resp_valid, msg_resp_ok, msg_resp_psn, msg_resp_flush, msg_resp_fence, adm_ready, adm_resp_valid,
              adm_resp_ok, chain_ready, chain_resp_valid, chain_resp_has, chain_resp_dist, rtx_valid,
              rtx_idx, rtx_conn, rtx_psn, rtx_first_psn, rtx_wqe_index);
   modport rel(input msg_valid, msg_idx, msg_conn, msg_opcode, msg_wqe_index, msg_npkts, msg_length,
-              msg_cq, msg_wr_id, adm_valid, adm_idx, adm_psn, chain_valid, chain_idx, chain_psn,
+              msg_cq, msg_wr_id, msg_fence, adm_valid, adm_idx, adm_psn, chain_valid, chain_idx, chain_psn,
               chain_path, chain_vc, chain_retrans, rtx_ready, lerr_valid, lerr_idx, lerr_psn, lerr_status,
-              output msg_ready, msg_resp_valid, msg_resp_ok, msg_resp_psn, msg_resp_flush, adm_ready, adm_resp_valid,
+              output msg_ready, msg_resp_valid, msg_resp_ok, msg_resp_psn, msg_resp_flush, msg_resp_fence, adm_ready, adm_resp_valid,
               adm_resp_ok, chain_ready, chain_resp_valid, chain_resp_has, chain_resp_dist, rtx_valid,
               rtx_idx, rtx_conn, rtx_psn, rtx_first_psn, rtx_wqe_index);
 endinterface

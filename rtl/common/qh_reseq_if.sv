@@ -10,6 +10,7 @@ interface qh_reseq_if;
   logic                 chk_chain_valid;
   logic [CHAIN_W-1:0]   chk_chain;
   logic                 chk_record;
+  logic                 chk_rsp_seq;
   logic                 chk_resp_valid;
   qh_chk_result_e       chk_resp_result;
   logic                 chk_resp_at_epsn;
@@ -19,6 +20,7 @@ interface qh_reseq_if;
   logic [CTX_IDX_W-1:0] clr_idx;
   logic [PSN_W-1:0]     clr_psn;
   logic                 clr_record;
+  logic                 clr_rsp_seq;
 
   // Acknowledge again, for a duplicate
   logic                 reack_valid;
@@ -43,16 +45,19 @@ interface qh_reseq_if;
   logic [CONN_W-1:0]    busy_nak_peer_conn;
   logic [PATH_W-1:0]    busy_nak_path;
   logic [PSN_W-1:0]     busy_nak_psn;
+  logic                 busy_nak_rsp;
 
   modport rx(output chk_valid, chk_idx, chk_psn, clr_valid, clr_idx, clr_psn, reack_valid, reack_idx,
              nak_valid, nak_idx, nak_reason, nak_psn, mark_valid, mark_idx, mark_path,
              chk_chain_valid, chk_chain, chk_record, clr_record, busy_nak_valid, busy_nak_conn,
              busy_nak_peer_node, busy_nak_peer_conn, busy_nak_path, busy_nak_psn,
+             chk_rsp_seq, clr_rsp_seq, busy_nak_rsp,
              input chk_ready, chk_resp_valid, chk_resp_result, chk_resp_at_epsn, busy_nak_room);
   modport reseq(input chk_valid, chk_idx, chk_psn, clr_valid, clr_idx, clr_psn, reack_valid, reack_idx,
                 nak_valid, nak_idx, nak_reason, nak_psn, mark_valid, mark_idx, mark_path,
                 chk_chain_valid, chk_chain, chk_record, clr_record, busy_nak_valid, busy_nak_conn,
                 busy_nak_peer_node, busy_nak_peer_conn, busy_nak_path, busy_nak_psn,
+                chk_rsp_seq, clr_rsp_seq, busy_nak_rsp,
                 output chk_ready, chk_resp_valid, chk_resp_result, chk_resp_at_epsn,
                        busy_nak_room);
 endinterface

@@ -11,6 +11,11 @@ interface qh_tpt_if;
   logic [4:0]         req_access;
   logic [ROFF_W-1:0]  req_offset;
   logic [PLEN_W-1:0]  req_len;
+  // Check-only: region checks over req_long_len bytes, no page-list read (a read request)
+  logic               req_check_only;
+  logic [RSP_LEN_W-1:0] req_long_len;
+  // The position fbo + offset must be a multiple of 8 (an atomic)
+  logic               req_align8;
 
   // Response, in any order, never back-pressured; seg_len bytes are contiguous from paddr
   logic               resp_valid;
@@ -20,7 +25,9 @@ interface qh_tpt_if;
   logic [PLEN_W-1:0]  resp_seg_len;
 
   modport requester(output req_valid, req_tag, req_key, req_pd, req_access, req_offset, req_len,
+                    req_check_only, req_long_len, req_align8,
                     input req_ready, resp_valid, resp_tag, resp_status, resp_paddr, resp_seg_len);
   modport tpt(input req_valid, req_tag, req_key, req_pd, req_access, req_offset, req_len,
+              req_check_only, req_long_len, req_align8,
               output req_ready, resp_valid, resp_tag, resp_status, resp_paddr, resp_seg_len);
 endinterface
