@@ -116,8 +116,8 @@ grant order through a small order queue. WLAST comes from AWLEN. AR, AW and W le
 register slices with a skid entry. The two arbiters run on ``por_n``, and a drain flag holds new
 grants after an ``rst_n`` pulse until every open ID is back.
 
-For the responder (not built) both arbiters gain a client, ``qh_resp``, capped at 8 reads and 8
-writes for its atomics.
+The responder ``qh_resp`` is the last client of both arbiters, capped at 8 reads and 8 writes for
+its atomics.
 
 qh_ctx
 ------
@@ -151,7 +151,7 @@ five pin ports are registered once and applied together with the decision stage'
 An owner writes its group only while it holds a pin, so a gather never races an update. Latencies
 are given in the interface specification, section Context cache timing.
 
-The responder (not built) adds a sixth pin port. Its pins are short, so they never count against
+The responder has the sixth pin port. Its pins are short, so they never count against
 the three-way limit, and a long lookup by ``qh_sq`` for a connection on the fourth way answers busy
 as usual. The receiver group gains ``resp_epsn``, gathered and filled with the rest of that group.
 

@@ -10,4 +10,5 @@
 -f rtl/reseq/reseq.f
 -f rtl/rel/rel.f
 -f rtl/cq/cq.f
+-f rtl/resp/resp.f
 rtl/top/qh_rnic.sv

@@ -39,30 +39,30 @@ module qh_host_chk
     input logic                               m_axi_bready,
 
     // Arbiters
-    input logic [       4:0]               rd_ar_valid,
-    input logic [       4:0][  AXI_AW-1:0] rd_ar_addr,
-    input logic [       4:0][AXI_LENW-1:0] rd_ar_len,
-    input logic [       4:0]               rd_ar_ready,
-    input logic [       4:0]               rd_r_valid,
-    input logic [       3:0]               wr_aw_valid,
-    input logic [       3:0][  AXI_AW-1:0] wr_aw_addr,
-    input logic [       3:0][AXI_LENW-1:0] wr_aw_len,
-    input logic [       3:0]               wr_aw_ready,
-    input logic [       3:0]               wr_b_valid,
-    input logic [       3:0]               wr_w_last,
+    input logic [       5:0]               rd_ar_valid,
+    input logic [       5:0][  AXI_AW-1:0] rd_ar_addr,
+    input logic [       5:0][AXI_LENW-1:0] rd_ar_len,
+    input logic [       5:0]               rd_ar_ready,
+    input logic [       5:0]               rd_r_valid,
+    input logic [       4:0]               wr_aw_valid,
+    input logic [       4:0][  AXI_AW-1:0] wr_aw_addr,
+    input logic [       4:0][AXI_LENW-1:0] wr_aw_len,
+    input logic [       4:0]               wr_aw_ready,
+    input logic [       4:0]               wr_b_valid,
+    input logic [       4:0]               wr_w_last,
     input logic                            w_take,
     input logic                            beat_last,
-    input logic [       1:0]               head_client,
+    input logic [       2:0]               head_client,
     input logic [AXI_SW-1:0]               beat_strb,
     input logic                            drain,
     input logic                            rd_grant,
     input logic                            rd_id_available,
     input logic                            wr_grant,
     input logic                            wr_id_available,
-    input logic [       4:0][   AXI_IDW:0] rd_held,
-    input logic [       4:0][   AXI_IDW:0] rd_caps,
-    input logic [       3:0][   AXI_IDW:0] wr_held,
-    input logic [       3:0][   AXI_IDW:0] wr_caps,
+    input logic [       5:0][   AXI_IDW:0] rd_held,
+    input logic [       5:0][   AXI_IDW:0] rd_caps,
+    input logic [       4:0][   AXI_IDW:0] wr_held,
+    input logic [       4:0][   AXI_IDW:0] wr_caps,
     input logic [ AXI_IDW:0]               rd_free,
     input logic [ AXI_IDW:0]               wr_free,
 
@@ -161,7 +161,7 @@ module qh_host_chk
   ) |-> m_axi_rready && m_axi_bready);
 
   // Client rules: at most 16 beats, never across 4 KB
-  for (genvar c = 0; c < 5; c++) begin : g_rd_client
+  for (genvar c = 0; c < 6; c++) begin : g_rd_client
     a_rd_burst_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
                      rd_ar_valid[c] |-> rd_ar_len[c] < AXI_LENW'(AXI_MAX_BEATS) &&
@@ -171,7 +171,7 @@ module qh_host_chk
     assert property (@(posedge clk) disable iff (!por_n) rd_held[c] <= rd_caps[c]);
   end
 
-  for (genvar c = 0; c < 4; c++) begin : g_client
+  for (genvar c = 0; c < 5; c++) begin : g_client
 
     a_wr_burst_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -296,7 +296,7 @@ bind qh_host qh_host_chk u_host_chk (
     .wr_aw_len      (aw_len),
     .wr_aw_ready    (aw_ready),
     .wr_b_valid     (b_valid),
-    .wr_w_last      ({wr_irq.w_last, wr_cq.w_last, wr_place.w_last, wr_ctx.w_last}),
+    .wr_w_last      ({wr_resp.w_last, wr_irq.w_last, wr_cq.w_last, wr_place.w_last, wr_ctx.w_last}),
     .w_take         (u_wr_arb.w_take),
     .beat_last      (u_wr_arb.beat_last),
     .head_client    (u_wr_arb.head_client),

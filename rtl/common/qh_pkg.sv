@@ -532,6 +532,7 @@ package qh_pkg;
     EVS_RESEQ,
     EVS_REL,
     EVS_CQ,
+    EVS_RESP,
     N_EV_UNITS
   } qh_event_source_e;
 

@@ -1,4 +1,4 @@
-// Short and long pin counts of every entry. The five pin ports are registered once and applied
+// Short and long pin counts of every entry. The six pin ports are registered once and applied
 // together with the one change that the decision stage makes in the same cycle.
 module qh_ctx_pins
   import qh_pkg::*;
@@ -14,6 +14,7 @@ module qh_ctx_pins
     qh_ctx_pin_if.ctx pin_rx,
     qh_ctx_pin_if.ctx pin_reseq,
     qh_ctx_pin_if.ctx pin_rel,
+    qh_ctx_pin_if.ctx pin_resp,
 
     input logic                 own_valid,
     input logic                 own_up,
@@ -24,7 +25,7 @@ module qh_ctx_pins
     output logic [CTX_ENTRIES-1:0][ LONG_PIN_W-1:0] long_pins
 );
 
-  localparam int unsigned PIN_PORTS = 5;
+  localparam int unsigned PIN_PORTS = 6;
 
   logic [PIN_PORTS-1:0] pin_q_valid;
   logic [PIN_PORTS-1:0] pin_q_acquire;
@@ -44,14 +45,26 @@ module qh_ctx_pins
       pin_q_long <= '0;
       pin_q_idx <= '0;
     end else begin
-      pin_q_valid <= {pin_rel.valid, pin_reseq.valid, pin_rx.valid, pin_tx.valid, pin_sq.valid};
+      pin_q_valid <= {
+        pin_resp.valid, pin_rel.valid, pin_reseq.valid, pin_rx.valid, pin_tx.valid, pin_sq.valid
+      };
       pin_q_acquire <= {
-        pin_rel.acquire, pin_reseq.acquire, pin_rx.acquire, pin_tx.acquire, pin_sq.acquire
+        pin_resp.acquire,
+        pin_rel.acquire,
+        pin_reseq.acquire,
+        pin_rx.acquire,
+        pin_tx.acquire,
+        pin_sq.acquire
       };
       pin_q_long <= {
-        pin_rel.is_long, pin_reseq.is_long, pin_rx.is_long, pin_tx.is_long, pin_sq.is_long
+        pin_resp.is_long,
+        pin_rel.is_long,
+        pin_reseq.is_long,
+        pin_rx.is_long,
+        pin_tx.is_long,
+        pin_sq.is_long
       };
-      pin_q_idx <= {pin_rel.idx, pin_reseq.idx, pin_rx.idx, pin_tx.idx, pin_sq.idx};
+      pin_q_idx <= {pin_resp.idx, pin_rel.idx, pin_reseq.idx, pin_rx.idx, pin_tx.idx, pin_sq.idx};
     end
   end
 

@@ -74,23 +74,26 @@ module qh_host
     qh_axi_rd_if.arbiter rd_tx,
     qh_axi_rd_if.arbiter rd_tpt,
     qh_axi_rd_if.arbiter rd_cq,
+    qh_axi_rd_if.arbiter rd_resp,
     qh_axi_wr_if.arbiter wr_ctx,
     qh_axi_wr_if.arbiter wr_place,
     qh_axi_wr_if.arbiter wr_cq,
+    qh_axi_wr_if.arbiter wr_resp,
     qh_irq_if.host       irq,
     qh_regbus_if.host    regs_ctx,
     qh_regbus_if.host    regs_place,
     qh_regbus_if.host    regs_cq
 );
 
-  localparam int unsigned N_RD = 5;
-  localparam int unsigned N_WR = 4;
+  localparam int unsigned N_RD = 6;
+  localparam int unsigned N_WR = 5;
   localparam int unsigned RD_CLIENT_W = 3;
-  localparam int unsigned CLIENT_W = 2;
+  localparam int unsigned CLIENT_W = 3;
 
-  // ID caps per client, in client order (rd: ctx, sq, tx, tpt, cq; wr: ctx, place, cq, irq)
-  localparam logic [N_RD-1:0][AXI_IDW:0] RD_CAPS = {7'd16, 7'd16, 7'd40, 7'd16, 7'd16};
-  localparam logic [N_WR-1:0][AXI_IDW:0] WR_CAPS = {7'd4, 7'd16, 7'd40, 7'd16};
+  // ID caps per client, in client order (rd: ctx, sq, tx, tpt, cq, resp; wr: ctx, place, cq, irq,
+  // resp)
+  localparam logic [N_RD-1:0][AXI_IDW:0] RD_CAPS = {7'd8, 7'd16, 7'd16, 7'd40, 7'd16, 7'd16};
+  localparam logic [N_WR-1:0][AXI_IDW:0] WR_CAPS = {7'd8, 7'd4, 7'd16, 7'd40, 7'd16};
 
   qh_axi_wr_if wr_irq ();
 
@@ -295,14 +298,28 @@ module qh_host
 
   // Read clients
   assign ar_valid = {
-    rd_cq.ar_valid, rd_tpt.ar_valid, rd_tx.ar_valid, rd_sq.ar_valid, rd_ctx.ar_valid
+    rd_resp.ar_valid,
+    rd_cq.ar_valid,
+    rd_tpt.ar_valid,
+    rd_tx.ar_valid,
+    rd_sq.ar_valid,
+    rd_ctx.ar_valid
   };
-  assign ar_addr = {rd_cq.ar_addr, rd_tpt.ar_addr, rd_tx.ar_addr, rd_sq.ar_addr, rd_ctx.ar_addr};
-  assign ar_len = {rd_cq.ar_len, rd_tpt.ar_len, rd_tx.ar_len, rd_sq.ar_len, rd_ctx.ar_len};
-  assign ar_tag = {rd_cq.ar_tag, rd_tpt.ar_tag, rd_tx.ar_tag, rd_sq.ar_tag, rd_ctx.ar_tag};
-  assign {rd_cq.ar_ready, rd_tpt.ar_ready, rd_tx.ar_ready, rd_sq.ar_ready, rd_ctx.ar_ready} =
-      ar_ready;
-  assign {rd_cq.r_valid, rd_tpt.r_valid, rd_tx.r_valid, rd_sq.r_valid, rd_ctx.r_valid} = r_valid;
+  assign ar_addr = {
+    rd_resp.ar_addr, rd_cq.ar_addr, rd_tpt.ar_addr, rd_tx.ar_addr, rd_sq.ar_addr, rd_ctx.ar_addr
+  };
+  assign ar_len = {
+    rd_resp.ar_len, rd_cq.ar_len, rd_tpt.ar_len, rd_tx.ar_len, rd_sq.ar_len, rd_ctx.ar_len
+  };
+  assign ar_tag = {
+    rd_resp.ar_tag, rd_cq.ar_tag, rd_tpt.ar_tag, rd_tx.ar_tag, rd_sq.ar_tag, rd_ctx.ar_tag
+  };
+  assign {
+    rd_resp.ar_ready, rd_cq.ar_ready, rd_tpt.ar_ready, rd_tx.ar_ready, rd_sq.ar_ready, rd_ctx.ar_ready
+  } = ar_ready;
+  assign {
+    rd_resp.r_valid, rd_cq.r_valid, rd_tpt.r_valid, rd_tx.r_valid, rd_sq.r_valid, rd_ctx.r_valid
+  } = r_valid;
 
   assign rd_ctx.r_data = r_data;
   assign rd_ctx.r_resp = r_resp;
@@ -324,18 +341,32 @@ module qh_host
   assign rd_cq.r_resp = r_resp;
   assign rd_cq.r_last = r_last;
   assign rd_cq.r_tag = r_tag;
+  assign rd_resp.r_data = r_data;
+  assign rd_resp.r_resp = r_resp;
+  assign rd_resp.r_last = r_last;
+  assign rd_resp.r_tag = r_tag;
 
   // Write clients
-  assign aw_valid = {wr_irq.aw_valid, wr_cq.aw_valid, wr_place.aw_valid, wr_ctx.aw_valid};
-  assign aw_addr = {wr_irq.aw_addr, wr_cq.aw_addr, wr_place.aw_addr, wr_ctx.aw_addr};
-  assign aw_len = {wr_irq.aw_len, wr_cq.aw_len, wr_place.aw_len, wr_ctx.aw_len};
-  assign aw_tag = {wr_irq.aw_tag, wr_cq.aw_tag, wr_place.aw_tag, wr_ctx.aw_tag};
-  assign w_valid = {wr_irq.w_valid, wr_cq.w_valid, wr_place.w_valid, wr_ctx.w_valid};
-  assign w_data = {wr_irq.w_data, wr_cq.w_data, wr_place.w_data, wr_ctx.w_data};
-  assign w_strb = {wr_irq.w_strb, wr_cq.w_strb, wr_place.w_strb, wr_ctx.w_strb};
-  assign {wr_irq.aw_ready, wr_cq.aw_ready, wr_place.aw_ready, wr_ctx.aw_ready} = aw_ready;
-  assign {wr_irq.w_ready, wr_cq.w_ready, wr_place.w_ready, wr_ctx.w_ready} = w_ready;
-  assign {wr_irq.b_valid, wr_cq.b_valid, wr_place.b_valid, wr_ctx.b_valid} = b_valid;
+  assign aw_valid = {
+    wr_resp.aw_valid, wr_irq.aw_valid, wr_cq.aw_valid, wr_place.aw_valid, wr_ctx.aw_valid
+  };
+  assign aw_addr = {
+    wr_resp.aw_addr, wr_irq.aw_addr, wr_cq.aw_addr, wr_place.aw_addr, wr_ctx.aw_addr
+  };
+  assign aw_len = {wr_resp.aw_len, wr_irq.aw_len, wr_cq.aw_len, wr_place.aw_len, wr_ctx.aw_len};
+  assign aw_tag = {wr_resp.aw_tag, wr_irq.aw_tag, wr_cq.aw_tag, wr_place.aw_tag, wr_ctx.aw_tag};
+  assign w_valid = {
+    wr_resp.w_valid, wr_irq.w_valid, wr_cq.w_valid, wr_place.w_valid, wr_ctx.w_valid
+  };
+  assign w_data = {wr_resp.w_data, wr_irq.w_data, wr_cq.w_data, wr_place.w_data, wr_ctx.w_data};
+  assign w_strb = {wr_resp.w_strb, wr_irq.w_strb, wr_cq.w_strb, wr_place.w_strb, wr_ctx.w_strb};
+  assign {
+    wr_resp.aw_ready, wr_irq.aw_ready, wr_cq.aw_ready, wr_place.aw_ready, wr_ctx.aw_ready
+  } = aw_ready;
+  assign {wr_resp.w_ready, wr_irq.w_ready, wr_cq.w_ready, wr_place.w_ready, wr_ctx.w_ready} =
+      w_ready;
+  assign {wr_resp.b_valid, wr_irq.b_valid, wr_cq.b_valid, wr_place.b_valid, wr_ctx.b_valid} =
+      b_valid;
 
   assign wr_ctx.b_resp = b_resp;
   assign wr_ctx.b_tag = b_tag;
@@ -345,6 +376,8 @@ module qh_host
   assign wr_cq.b_tag = b_tag;
   assign wr_irq.b_resp = b_resp;
   assign wr_irq.b_tag = b_tag;
+  assign wr_resp.b_resp = b_resp;
+  assign wr_resp.b_tag = b_tag;
 
   qh_axi_rd_arb #(
       .N_CLIENTS(N_RD),

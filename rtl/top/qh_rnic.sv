@@ -92,6 +92,7 @@ module qh_rnic
   qh_events_t ev_reseq;
   qh_events_t ev_rel;
   qh_events_t ev_cq;
+  qh_events_t ev_resp;
   qh_events_t [N_EV_UNITS-1:0] ev_units;
   qh_link_events_t [N_EV_LINK_UNITS-1:0] ev_links;
 
@@ -105,6 +106,7 @@ module qh_rnic
   assign ev_units[EVS_RESEQ] = ev_reseq;
   assign ev_units[EVS_REL] = ev_rel;
   assign ev_units[EVS_CQ] = ev_cq;
+  assign ev_units[EVS_RESP] = ev_resp;
 
 
   // Host memory clients
@@ -115,9 +117,11 @@ module qh_rnic
   qh_axi_rd_if rd_tpt_walk ();
   qh_axi_rd_if rd_place ();
   qh_axi_rd_if rd_cq ();
+  qh_axi_rd_if rd_resp ();
   qh_axi_wr_if wr_ctx ();
   qh_axi_wr_if wr_place ();
   qh_axi_wr_if wr_cq ();
+  qh_axi_wr_if wr_resp ();
 
   // Register ports of units
   qh_regbus_if regs_ctx ();
@@ -134,6 +138,7 @@ module qh_rnic
   qh_ctx_pin_if pin_rx ();
   qh_ctx_pin_if pin_reseq ();
   qh_ctx_pin_if pin_rel ();
+  qh_ctx_pin_if pin_resp ();
   qh_ctx_fill_if fill ();
   qh_work_if work ();
   qh_sq_rel_if sq_rel ();
@@ -154,10 +159,54 @@ module qh_rnic
   qh_cqe_if cqe_reseq ();
   qh_irq_if irq ();
 
-  // The responder group has no owner yet
-  assign fill.gather_rsp = '0;
-  assign fill.rsp_dirty = 1'b0;
-  assign fill.rsp_dirty_idx = '0;
+  // Responder
+  qh_resp_if resp ();
+  qh_rack_if rack ();
+  qh_rstart_if rstart ();
+  qh_rsp_tx_if rsp_tx ();
+  qh_rdone_if rdone ();
+
+  // Requests and response acknowledgments from qh_rx
+  assign resp.valid = 1'b0;
+  assign resp.idx = '0;
+  assign resp.hdr = '0;
+  assign resp.operands = '0;
+  assign resp.operands_hi = '0;
+  assign resp.paddr = '0;
+  assign resp.path = '0;
+  assign resp.sprayed = 1'b0;
+  assign resp.pd = '0;
+  assign resp.at_epsn = 1'b0;
+  assign rack.valid = 1'b0;
+  assign rack.idx = '0;
+  assign rack.cum_valid = 1'b0;
+  assign rack.cum_psn = '0;
+  assign rack.nak_valid = 1'b0;
+  assign rack.nak_reason = NAK_LOST;
+  assign rack.nak_psn = '0;
+
+  // Start records from qh_reseq
+  assign rstart.start_valid = 1'b0;
+  assign rstart.start_entry = '0;
+  assign rstart.placed_ready = 1'b1;
+
+  // Packet jobs to qh_tx
+  assign rsp_tx.job_ready = 1'b0;
+  assign rsp_tx.end_valid = 1'b0;
+  assign rsp_tx.end_entry = '0;
+  assign rsp_tx.end_failed = 1'b0;
+
+  // Answered reads and atomics between qh_reseq and qh_rel
+  assign rdone.rec_valid = 1'b0;
+  assign rdone.rec_idx = '0;
+  assign rdone.rec_req_psn = '0;
+  assign rdone.rec_status = '0;
+  assign rdone.rec_last = 1'b0;
+  assign rdone.prog_valid = 1'b0;
+  assign rdone.prog_idx = '0;
+  assign rdone.rec_ready = 1'b1;
+  assign rdone.close_valid = 1'b0;
+  assign rdone.close_idx = '0;
 
   qh_host u_host (
       .clk           (clk),
@@ -221,9 +270,11 @@ module qh_rnic
       .rd_tx         (rd_tx),
       .rd_tpt        (rd_tpt),
       .rd_cq         (rd_cq),
+      .rd_resp       (rd_resp),
       .wr_ctx        (wr_ctx),
       .wr_place      (wr_place),
       .wr_cq         (wr_cq),
+      .wr_resp       (wr_resp),
       .irq           (irq),
       .regs_ctx      (regs_ctx),
       .regs_place    (regs_place),
@@ -241,6 +292,7 @@ module qh_rnic
       .pin_rx   (pin_rx),
       .pin_reseq(pin_reseq),
       .pin_rel  (pin_rel),
+      .pin_resp (pin_resp),
       .fill     (fill),
       .rd       (rd_ctx),
       .wr       (wr_ctx),
@@ -380,6 +432,21 @@ module qh_rnic
       .sq     (sq_rel),
       .cqe    (cqe_rel),
       .ev     (ev_rel)
+  );
+
+  qh_resp u_resp (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (cfg),
+      .req   (resp),
+      .rack  (rack),
+      .rstart(rstart),
+      .tx    (rsp_tx),
+      .pin   (pin_resp),
+      .fill  (fill),
+      .rd    (rd_resp),
+      .wr    (wr_resp),
+      .ev    (ev_resp)
   );
 
   qh_cq u_cq (

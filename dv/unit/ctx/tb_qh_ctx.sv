@@ -25,6 +25,7 @@ module tb_qh_ctx;
   qh_ctx_pin_if pin_rx ();
   qh_ctx_pin_if pin_reseq ();
   qh_ctx_pin_if pin_rel ();
+  qh_ctx_pin_if pin_resp ();
   qh_ctx_fill_if fill ();
   qh_axi_rd_if rd ();
   qh_axi_wr_if wr ();
@@ -41,6 +42,7 @@ module tb_qh_ctx;
       .pin_rx   (pin_rx),
       .pin_reseq(pin_reseq),
       .pin_rel  (pin_rel),
+      .pin_resp (pin_resp),
       .fill     (fill),
       .rd       (rd),
       .wr       (wr),
@@ -547,19 +549,25 @@ module tb_qh_ctx;
         pin_reseq.is_long <= is_long;
         pin_reseq.idx <= CTX_IDX_W'(index);
       end
-      default: begin
+      4: begin
         pin_rel.valid <= valid;
         pin_rel.acquire <= acquire;
         pin_rel.is_long <= is_long;
         pin_rel.idx <= CTX_IDX_W'(index);
       end
+      default: begin
+        pin_resp.valid <= valid;
+        pin_resp.acquire <= acquire;
+        pin_resp.is_long <= is_long;
+        pin_resp.idx <= CTX_IDX_W'(index);
+      end
     endcase
   endtask
 
-  // Ports 0, 1 and 4 carry long pins, ports 2 and 3 short ones, as in the block
+  // Ports 0, 1 and 4 carry long pins, ports 2, 3 and 5 short ones, as in the block
   task automatic pin_step();
-    bit port_used[5] = '{default: 0};
-    for (int p = 0; p < 5; p++) drive_pin(p, 0, 0, 0, $urandom_range(CTX_ENTRIES - 1));
+    bit port_used[6] = '{default: 0};
+    for (int p = 0; p < 6; p++) drive_pin(p, 0, 0, 0, $urandom_range(CTX_ENTRIES - 1));
     while (pin_queue.size() > 0) begin
       pin_cmd_t cmd = pin_queue[0];
       int port = cmd.is_long ? (cmd.acquire ? 4 : 1) : (cmd.acquire ? 2 : 3);
@@ -571,7 +579,7 @@ module tb_qh_ctx;
       else held_short[cmd.idx] += cmd.acquire ? 1 : -1;
     end
     if (!random_mode) return;
-    for (int p = 0; p < 5; p++) begin
+    for (int p = 0; p < 6; p++) begin
       bit is_long = (p == 0 || p == 1 || p == 4);
       int candidates[$];
       if (port_used[p]) continue;
@@ -584,7 +592,7 @@ module tb_qh_ctx;
         drive_pin(p, 1, 0, is_long, index);
         if (is_long) held_long[index]--;
         else held_short[index]--;
-      end else if ((p == 4 || p == 2) && chance(3)) begin
+      end else if ((p == 4 || p == 2 || p == 5) && chance(3)) begin
         int index = candidates[$urandom_range(candidates.size()-1)];
         if (held_short[index] + held_long[index] < 8) begin
           drive_pin(p, 1, 1, is_long, index);
@@ -1200,6 +1208,7 @@ module tb_qh_ctx;
     pin_rx.valid = 1'b0;
     pin_reseq.valid = 1'b0;
     pin_rel.valid = 1'b0;
+    pin_resp.valid = 1'b0;
     fill.sq_dirty = 1'b0;
     fill.snd_dirty = 1'b0;
     fill.rcv_dirty = 1'b0;
@@ -1264,6 +1273,7 @@ module tb_qh_ctx;
     pin_rx.valid = 1'b0;
     pin_reseq.valid = 1'b0;
     pin_rel.valid = 1'b0;
+    pin_resp.valid = 1'b0;
     fill.sq_dirty = 1'b0;
     fill.snd_dirty = 1'b0;
     fill.rcv_dirty = 1'b0;

@@ -82,10 +82,12 @@ module tb_qh_host;
   qh_axi_rd_if rd_tx ();
   qh_axi_rd_if rd_tpt ();
   qh_axi_rd_if rd_cq ();
+  qh_axi_rd_if rd_resp ();
   qh_work_if work ();
   qh_axi_wr_if wr_ctx ();
   qh_axi_wr_if wr_place ();
   qh_axi_wr_if wr_cq ();
+  qh_axi_wr_if wr_resp ();
   qh_irq_if irq ();
   qh_db_if db ();
   qh_inline_if inl ();
@@ -159,9 +161,11 @@ module tb_qh_host;
       .rd_tx         (rd_tx),
       .rd_tpt        (rd_tpt),
       .rd_cq         (rd_cq),
+      .rd_resp       (rd_resp),
       .wr_ctx        (wr_ctx),
       .wr_place      (wr_place),
       .wr_cq         (wr_cq),
+      .wr_resp       (wr_resp),
       .irq           (irq),
       .regs_ctx      (regs_ctx),
       .regs_place    (regs_place),
@@ -244,6 +248,13 @@ module tb_qh_host;
       .rst_n(rst_n),
       .rd(rd_tpt)
   );
+  tb_rd_client #(
+      .INDEX(4)
+  ) u_rd_resp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd(rd_resp)
+  );
   tb_wr_client #(
       .INDEX(0)
   ) u_wr_ctx (
@@ -257,6 +268,13 @@ module tb_qh_host;
       .clk(clk),
       .rst_n(rst_n),
       .wr(wr_place)
+  );
+  tb_wr_client #(
+      .INDEX(2)
+  ) u_wr_resp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr(wr_resp)
   );
 
   // ---------------------------------------------------------------------------
@@ -593,11 +611,13 @@ module tb_qh_host;
     u_rd_tpt.enable = on;
     u_wr_ctx.enable = on;
     u_wr_place.enable = on;
+    u_rd_resp.enable = on;
+    u_wr_resp.enable = on;
   endtask
 
   function automatic int unsigned clients_pending();
     return u_rd_ctx.pending() + u_rd_sq.pending() + u_rd_tx.pending() + u_rd_tpt.pending() +
-        u_wr_ctx.pending() + u_wr_place.pending();
+        u_wr_ctx.pending() + u_wr_place.pending() + u_rd_resp.pending() + u_wr_resp.pending();
   endfunction
 
   task automatic wait_quiet();

@@ -15,13 +15,21 @@
         lines++;
       end
     end
+    foreach (u_wr_resp.done[i]) begin
+      for (int b = 0; b <= int'(u_wr_resp.done[i].len); b++) begin
+        logic [AXI_AW-7:0] line = u_wr_resp.done[i].addr[AXI_AW-1:6] + (AXI_AW - 6)'(b);
+        check(u_mem.read_line(line) == u_wr_resp.payload(line), "resp write data in memory");
+        lines++;
+      end
+    end
     $display("  %0d written lines checked", lines);
   endtask
 
   task automatic client_errors();
-    check(u_rd_ctx.errors + u_rd_sq.errors + u_rd_tx.errors + u_rd_tpt.errors == 0,
-          "read clients saw no bad response");
-    check(u_wr_ctx.errors + u_wr_place.errors == 0, "write clients saw no bad response");
+    check(u_rd_ctx.errors + u_rd_sq.errors + u_rd_tx.errors + u_rd_tpt.errors +
+          u_rd_resp.errors == 0, "read clients saw no bad response");
+    check(u_wr_ctx.errors + u_wr_place.errors + u_wr_resp.errors == 0,
+          "write clients saw no bad response");
     check(u_mem.errors == 0, "memory model saw legal bursts");
   endtask
 
@@ -389,6 +397,8 @@
     u_rd_tpt.region = 64'h0000_0013_0000_0000;
     u_wr_ctx.region = 64'h0000_0020_0000_0000;
     u_wr_place.region = 64'h0000_0021_0000_0000;
+    u_rd_resp.region = 64'h0000_0014_0000_0000;
+    u_wr_resp.region = 64'h0000_0022_0000_0000;
     u_rd_tpt.error_pct = 10;
     u_wr_place.error_pct = 10;
     u_rd_tx.rate_pct = 90;
@@ -409,9 +419,11 @@
           $sformatf("write error count %0d, memory gave %0d", value, u_mem.wr_error_resps));
     expect_reg(REG_INT_STATUS, 32'h1 << INT_AXI_ERROR);
     write_reg(REG_INT_STATUS, 32'h1F);
-    $display("  reads %0d %0d %0d %0d, writes %0d %0d, open at most %0d reads %0d writes",
+    $display("  reads %0d %0d %0d %0d %0d, writes %0d %0d %0d, open at most %0d reads %0d writes",
              u_rd_ctx.completed, u_rd_sq.completed, u_rd_tx.completed, u_rd_tpt.completed,
-             u_wr_ctx.completed, u_wr_place.completed, u_mem.max_rd_open, u_mem.max_wr_open);
+             u_rd_resp.completed, u_wr_ctx.completed, u_wr_place.completed, u_wr_resp.completed,
+             u_mem.max_rd_open, u_mem.max_wr_open);
+    check(u_rd_resp.completed > 0 && u_wr_resp.completed > 0, "responder clients served");
     check(u_mem.max_rd_open == AXI_MAX_RD && u_mem.max_wr_open > 10,
           "many transactions open at once");
   endtask
@@ -438,7 +450,7 @@
 
     // Wait for a client burst part way through its beats
     while (!(u_host.u_wr_arb.order_valid && u_host.u_wr_arb.beat != '0 &&
-             u_host.u_wr_arb.head_client != 2'd3 && u_host.u_wr_arb.head_client != 2'd2) &&
+             u_host.u_wr_arb.head_client != 3'd3 && u_host.u_wr_arb.head_client != 3'd2) &&
            guard < 10000) begin
       @(negedge clk);
       guard++;
