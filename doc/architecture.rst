@@ -69,10 +69,8 @@ Interface               Between                  Carries
 ``qh_sq_rel_if``        qh_rel, qh_sq            block, unblock and error of a connection
 ``qh_cqe_if``           qh_rel or qh_reseq, cq   completion entries
 ``qh_irq_if``           qh_cq, qh_host           interrupt writes
-``qh_resp_if``          qh_rx, qh_resp           read and atomic requests (qh_rx side not
-                                                 built)
-``qh_rack_if``          qh_rx, qh_resp           response acknowledgments (qh_rx side not
-                                                 built)
+``qh_resp_if``          qh_rx, qh_resp           read and atomic requests
+``qh_rack_if``          qh_rx, qh_resp           response acknowledgments
 ``qh_rstart_if``        qh_reseq, qh_resp        start records, atomic placed reports
                                                  (qh_reseq side not built)
 ``qh_rsp_tx_if``        qh_resp, qh_tx           response packet jobs (qh_tx side not built)
@@ -420,21 +418,38 @@ equalled ``epsn``, and the send then goes to ``qh_place`` as one command carryin
 ring named by the context's ``rring`` and its completion record. Every send is a record packet at
 the sequence check. Its RX_PKT is counted by ``qh_place`` once it has a slot.
 
-Reads and atomics (not built) add these cases to dispatch. The capture stage keeps the first two
-payload flits of a read or atomic request as its operands, and a waiting frame reads back four
-flits instead of two. A request that passes its sequence check gets a check-only translation
-(read) or a one-page translation with the alignment check (atomic), and is offered to ``qh_resp``.
-A read or atomic is a record packet at the sequence check. An accepted request goes to
-``qh_place`` as a zero-length command with its start record, and a refused one is cleared, with
-its record, and NAKed with retry later. While ``CTRL.enable`` is clear, read and atomic requests
-and their responses are dropped before their lookup. A response packet is checked against the
-response window, translated through its ``rkey`` field with the local-write right and placed like
-a write. If that translation fails, the packet is still marked and reported placed without
-data, with a record of status 4, and no NAK is sent, because the responder did nothing wrong.
-That record is only known to be needed after the mark, so every response packet is a record
-packet at the sequence check.
-An acknowledgment goes to ``qh_rel`` as before and, when it carries a response cumulative point,
-also to ``qh_resp``. Its dispatch waits until both FIFOs have room.
+Reads and atomics add these cases to dispatch. The capture stage keeps the first two payload
+flits of every frame in its slot as operands, and a waiting frame takes them from the same
+four-flit read-back as its header. While ``CTRL.enable`` is clear, read and atomic requests and
+their responses get no lookup and are dropped as DROP_CONN.
+
+A request asks ``qh_tpt`` as soon as its lookup hits, like a write, so the region walk overlaps the
+sequence check. A read asks for a check-only translation over its read length with the
+remote-read right, and an atomic for a one-page translation of 8 bytes with the alignment check and
+the remote-atomic right. The answer is only acted on once the check has marked the request, so the
+outcome is the one of the check order. A read or atomic is a record packet at the sequence check.
+A failed translation clears the mark with its record and sends an access NAK. Otherwise the slot
+number goes into a 4-entry offer FIFO, and ``qh_resp_if`` is driven from the slot table at the
+FIFO's head, because the slot cannot change before its answer is taken. The answer arrives one cycle
+after the handshake and is written back to the slot. An accepted request goes to ``qh_place`` as a
+zero-length command with a start record naming its responder entry, with ``hold`` set for an
+atomic. A refused one is cleared with its record and NAKed with retry later at its own PSN. The
+request's pin is released only after the answer, because ``qh_resp`` takes its own pin in the cycle
+it accepts.
+
+A response packet is checked against the response window (``chk_rsp_seq``) and translated through
+its ``rkey`` field with the local-write right, then placed like a write with a response record
+(opcode, ``aux`` and the last flag) and ``rsp_seq`` set on its commands. If that translation fails,
+the packet is still marked and reported placed without data, with a record of status 4, and no
+NAK is sent, because the responder did nothing wrong. That record is only known to be needed after
+the mark, so every response packet is a record packet at the sequence check. An error packet asks
+for no translation and is reported in the same way, with the status 1 it carries. A response
+refused for a busy lookup gets a busy NAK with ``busy_nak_rsp`` set.
+
+An acknowledgment goes to ``qh_rel`` as before and, when it has ``rack`` set or is a NAK with
+``nak_rsp`` set, also to ``qh_resp`` on ``qh_rack_if``. A NAK that names a response PSN reaches
+``qh_rel`` as a plain acknowledgment, so its cumulative PSN and congestion marks are still used.
+Its dispatch waits until both FIFOs have room.
 
 qh_tpt
 ------

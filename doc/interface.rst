@@ -1392,10 +1392,14 @@ No. Drop when                                         Outcome
     notification or send on VC 0 and not
     acknowledgment on VC 1, an acknowledgment has
     ``len`` not zero, a send lacks ``first`` or
-    ``last``, or ``len`` exceeds ``2^MAX_PAYLOAD``
+    ``last``, or ``len`` exceeds ``2^MAX_PAYLOAD``.
+    Reads and atomics have rules of their own (see
+    Reads and atomics).
 4   ``dst_node`` differs from NODE_ID                 drop, DROP_NODE, no reply
 5   the context record is not valid, or its fetch     drop, DROP_CONN, no reply
-    failed
+    failed, or the packet is a read or atomic
+    request or response while ``CTRL.enable`` is
+    clear
 6   the context set has no room                       drop, DROP_BUSY, NAK retry later (see Loss
                                                       recovery)
 7   ``src_node`` or ``src_conn`` differs from the     drop, DROP_SOURCE, no reply
@@ -1929,8 +1933,9 @@ Not built in this release
 
 The following are specified by this document or by the requirements and are not built yet:
 
-* Reads, atomics and the responder. A WQE with one of these opcodes is invalid, and a received
-  frame with one of them is a field drop.
+* Reads, atomics and the responder. A WQE with one of these opcodes is invalid. A received read
+  or atomic request that passes every receive check is refused with retry later, because no
+  responder takes it.
 * Pacing between the packets of one message. Pacing holds a connection at the scheduler, so it
   spaces messages.
 

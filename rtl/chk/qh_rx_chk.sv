@@ -32,6 +32,15 @@ module qh_rx_chk
     input logic                                    chk_resp_valid,
     input logic                                    chk_waiting,
 
+    input logic                                 rack_valid,
+    input logic                                 rack_ready,
+    input logic [    CTX_IDX_W+2*PSN_W+2+4-1:0] rack_payload,
+    input logic                                 offer_valid,
+    input logic                                 offer_ready,
+    input logic [CTX_IDX_W+$bits(qh_hdr_t)-1:0] offer_payload,
+    input logic                                 answer_valid,
+    input logic                                 answer_offered,
+
     input logic [N_SLOTS-1:0] lk_wait,
     input logic [N_SLOTS-1:0] tpt_wait,
     input logic [N_SLOTS-1:0] tpt_req,
@@ -92,6 +101,50 @@ module qh_rx_chk
       .ready  (chk_ready),
       .payload(chk_payload)
   );
+
+  qh_hs_chk #(
+      .WIDTH($bits(rack_payload))
+  ) u_rack_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (rack_valid),
+      .ready  (rack_ready),
+      .payload(rack_payload)
+  );
+
+  qh_hs_chk #(
+      .WIDTH($bits(offer_payload))
+  ) u_offer_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (offer_valid),
+      .ready  (offer_ready),
+      .payload(offer_payload)
+  );
+
+  // The responder answers one cycle after each handshake, for a slot still waiting on it
+  a_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> $past(
+      offer_valid && offer_ready
+  ) && answer_offered);
+
+  // Reads and atomics take no data with them
+  a_start_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   plc_valid && plc_cmd.has_record && (plc_cmd.record.kind == REC_START) |->
+                   (plc_cmd.kind == PLC_PLACE) && (plc_cmd.len == '0) && plc_cmd.report &&
+                   !plc_cmd.rsp_seq);
+
+  a_hold_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   plc_valid && plc_cmd.hold |->
+                   plc_cmd.has_record && (plc_cmd.record.kind == REC_START));
+
+  // Every reported response packet parks its record
+  a_response_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   plc_valid && (plc_cmd.kind == PLC_PLACE) && plc_cmd.rsp_seq && plc_cmd.report |->
+                   plc_cmd.has_record && (plc_cmd.record.kind == REC_RESP));
 
   // Answers only for slots that asked
   a_lk_resp_expected :
@@ -174,6 +227,16 @@ bind qh_rx qh_rx_chk u_rx_chk (
     .chk_payload({chk.chk_idx, chk.chk_psn}),
     .chk_resp_valid(chk.chk_resp_valid),
     .chk_waiting(u_dispatch.wait_out_valid),
+    .rack_valid(rack.valid),
+    .rack_ready(rack.ready),
+    .rack_payload({
+      rack.idx, rack.cum_valid, rack.cum_psn, rack.nak_valid, rack.nak_reason, rack.nak_psn
+    }),
+    .offer_valid(resp.valid),
+    .offer_ready(resp.ready),
+    .offer_payload({resp.idx, resp.hdr}),
+    .answer_valid(resp.answer_valid),
+    .answer_offered(slot_phase[offer_slot_q] == PH_OFFERED),
     .lk_wait(lk_wait),
     .tpt_wait(tpt_wait),
     .tpt_req(tpt_req),

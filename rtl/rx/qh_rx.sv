@@ -11,7 +11,7 @@ module qh_rx
     input logic clk,
     input logic rst_n,
 
-    // Node and payload limit only
+    // Enable, node and payload limit only
     /* verilator lint_off UNUSEDSIGNAL */
     input qh_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -24,6 +24,8 @@ module qh_rx
     qh_place_if.rx             plc,
     qh_ack_if.rx               ack,
     qh_rxbuf_if.rx             rxbuf,
+    qh_resp_if.rx              resp,
+    qh_rack_if.rx              rack,
 
     output qh_events_t      ev,
     output qh_link_events_t ev_links
@@ -42,6 +44,10 @@ module qh_rx
   logic [N_LINKS-1:0] cap_hdr_vc;
   qh_hdr_t cap_hdr_data[N_LINKS];
   logic [N_LINKS-1:0][1:0] cap_hdr_width;
+  logic [N_LINKS-1:0] cap_opd;
+  logic [N_LINKS-1:0][LOCAL_W-1:0] cap_opd_slot;
+  logic [N_LINKS-1:0] cap_opd_hi;
+  logic [N_LINKS-1:0][FLIT_W-1:0] cap_opd_data;
   logic [N_LINKS-1:0] cap_end;
   logic [N_LINKS-1:0][LOCAL_W-1:0] cap_end_slot;
   logic [N_LINKS-1:0] cap_end_crc_ok;
@@ -58,6 +64,7 @@ module qh_rx
   logic [N_LINKS-1:0] late_vc;
   qh_hdr_t late_hdr[N_LINKS];
   logic [N_LINKS-1:0][1:0] late_width;
+  logic [N_LINKS-1:0][2*FLIT_W-1:0] late_operands;
   logic [N_LINKS-1:0] late_hdr_in;
   logic [N_LINKS-1:0] late_ended;
   logic [N_LINKS-1:0] late_crc_ok;
@@ -93,6 +100,10 @@ module qh_rx
         .hdr_vc          (cap_hdr_vc[l]),
         .hdr             (cap_hdr_data[l]),
         .hdr_width       (cap_hdr_width[l]),
+        .opd_valid       (cap_opd[l]),
+        .opd_slot        (cap_opd_slot[l]),
+        .opd_hi          (cap_opd_hi[l]),
+        .opd_data        (cap_opd_data[l]),
         .end_valid       (cap_end[l]),
         .end_slot        (cap_end_slot[l]),
         .end_crc_ok      (cap_end_crc_ok[l]),
@@ -103,12 +114,13 @@ module qh_rx
         .fetch_addr      (fetch_req_addr[l]),
         .fetch_take      (fetch_take[l]),
         .fetch_data_valid(fetch_back[l]),
-        .fetch_data      (rxbuf.rd_data[2*FLIT_W-1:0]),
+        .fetch_data      (rxbuf.rd_data),
         .late_valid      (late[l]),
         .late_slot       (late_slot[l]),
         .late_vc         (late_vc[l]),
         .late_hdr        (late_hdr[l]),
         .late_width      (late_width[l]),
+        .late_operands   (late_operands[l]),
         .late_hdr_in     (late_hdr_in[l]),
         .late_ended      (late_ended[l]),
         .late_crc_ok     (late_crc_ok[l]),
@@ -192,6 +204,7 @@ module qh_rx
   logic [N_HDRS-1:0] hdr_field_ok;
   logic [N_HDRS-1:0] hdr_node_ok;
   logic [N_HDRS-1:0] hdr_is_ack;
+  logic [N_HDRS-1:0] hdr_disabled;
   logic [N_HDRS-1:0][FRAME_FLITS_W-1:0] hdr_expected;
   logic [PLEN_W:0] max_len;
 
@@ -218,14 +231,27 @@ module qh_rx
       logic is_write;
       logic is_send;
       logic on_vc;
+      logic request_ok;
+      logic response_ok;
       h = hdr_in[l];
       is_write = (h.opcode == OP_WRITE) || (h.opcode == OP_WRITE_NOTIFY);
       is_send = (h.opcode == OP_SEND) && h.flags.first && h.flags.last;
       hdr_is_ack[l] = (h.opcode == OP_ACK);
       on_vc = ((is_write || is_send) && (hdr_in_vc[l] == 1'(VC_REQ))) ||
           (hdr_is_ack[l] && (hdr_in_vc[l] == 1'(VC_RSP)));
-      hdr_field_ok[l] = on_vc && ((PLEN_W + 1)'(h.len) <= max_len) &&
-          (!hdr_is_ack[l] || (h.len == '0));
+
+      // Requests and responses have lengths of their own, whatever MAX_PAYLOAD says
+      request_ok = (hdr_in_vc[l] == 1'(VC_REQ)) &&
+          (((h.opcode == OP_READ_REQ) && (h.len == PLEN_W'(READ_REQ_LEN)) &&
+            (h.aux[31:RSP_LEN_W] == '0)) ||
+           (is_atomic(h.opcode) && (h.len == PLEN_W'(ATOMIC_REQ_LEN))));
+      response_ok = (hdr_in_vc[l] == 1'(VC_RSP)) && is_response(h.opcode) &&
+          (h.len <= PLEN_W'(MAX_PAYLOAD)) &&
+          ((h.opcode != OP_ATOMIC_RESP) || h.flags.nak || (h.len == PLEN_W'(ATOMIC_LEN)));
+
+      hdr_field_ok[l] = (on_vc && ((PLEN_W + 1)'(h.len) <= max_len) &&
+                         (!hdr_is_ack[l] || (h.len == '0))) || request_ok || response_ok;
+      hdr_disabled[l] = !cfg.enable && (is_request(h.opcode) || is_response(h.opcode));
       hdr_node_ok[l] = (h.dst_node == cfg.node_id);
       hdr_expected[l] = frame_flits(h.len, hdr_in_width[l]);
     end
@@ -242,7 +268,11 @@ module qh_rx
     p.opcode = h.opcode;
     p.cmark = h.flags.cmark;
     p.nak = h.flags.nak;
+    p.first = h.flags.first;
     p.last = h.flags.last;
+    p.retrans = h.flags.retrans;
+    p.rack = h.flags.reserved[FLAG_RACK];
+    p.nak_rsp = h.flags.reserved[FLAG_NAK_RSP];
     p.chain_valid = h.flags.chain_valid;
     p.chain = h.chain;
     p.path = h.path;
@@ -255,12 +285,24 @@ module qh_rx
     return p;
   endfunction
 
+  // Bytes the first translation covers. A read only has its region checked, and an atomic
+  // needs its 8 bytes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PLEN_W-1:0] first_len(input qh_hdr_t h);
+    /* verilator lint_on UNUSEDSIGNAL */
+    if (h.opcode == OP_READ_REQ) return '0;
+    if (is_atomic(h.opcode)) return PLEN_W'(ATOMIC_LEN);
+    return h.len;
+  endfunction
+
   packet_t slot_pkt[N_SLOTS];
   logic [N_SLOTS-1:0][KEY_W-1:0] slot_rkey;
   logic [N_SLOTS-1:0] slot_hdr_in;
   logic [N_SLOTS-1:0] slot_field_ok;
   logic [N_SLOTS-1:0] slot_node_ok;
   logic [N_SLOTS-1:0] slot_is_ack;
+  logic [N_SLOTS-1:0] slot_disabled;
+  logic [N_SLOTS-1:0][1:0][FLIT_W-1:0] slot_operands;
   logic [N_SLOTS-1:0][FRAME_FLITS_W-1:0] slot_expected;
   logic [N_SLOTS-1:0] slot_ended;
   logic [N_SLOTS-1:0] slot_crc_ok;
@@ -277,6 +319,10 @@ module qh_rx
   logic [N_SLOTS-1:0][RRING_W-1:0] slot_rring;
   logic [N_SLOTS-1:0] slot_at_epsn;
   logic [N_SLOTS-1:0] slot_source_ok;
+  logic [N_SLOTS-1:0][PATH_W-1:0] slot_path;
+  logic [N_SLOTS-1:0] slot_sprayed;
+  logic [N_SLOTS-1:0] slot_accepted;
+  logic [N_SLOTS-1:0][RSP_ENTRY_W-1:0] slot_entry;
 
   logic [N_SLOTS-1:0] tpt_req;
   logic [N_SLOTS-1:0] tpt_wait;
@@ -341,16 +387,24 @@ module qh_rx
       lk.req_tag  <= lk_pick;
     end
     if (tpt_load) begin
+      logic [7:0] opcode;
+      opcode = slot_pkt[tpt_pick].opcode;
       tpt.req_tag <= tpt_pick;
       tpt.req_key <= slot_rkey[tpt_pick];
       tpt.req_pd <= slot_pd[tpt_pick];
       tpt.req_offset <= slot_offset[tpt_pick];
       tpt.req_len <= slot_remaining[tpt_pick];
+      tpt.req_check_only <= (opcode == OP_READ_REQ);
+      tpt.req_long_len <= slot_pkt[tpt_pick].aux[RSP_LEN_W-1:0];
+      tpt.req_align8 <= is_atomic(opcode);
+      if (opcode == OP_READ_REQ) tpt.req_access <= ACC_REMOTE_READ;
+      else if (is_atomic(opcode)) tpt.req_access <= ACC_REMOTE_ATOMIC;
+      else if (is_response(opcode)) tpt.req_access <= ACC_LOCAL_WRITE;
+      else tpt.req_access <= ACC_REMOTE_WRITE;
     end
   end
 
   assign lk.req_long = 1'b0;
-  assign tpt.req_access = ACC_REMOTE_WRITE;
 
   // Dispatch decisions
   logic act;
@@ -358,7 +412,11 @@ module qh_rx
   logic act_slotted;
   logic act_to_chk;
   logic act_to_second;
+  logic act_to_offer;
   logic [SLOT_W-1:0] chk_done_slot;
+  logic offer_valid;
+  logic [SLOT_W-1:0] offer_slot;
+  logic [SLOT_W-1:0] offer_slot_q;
 
   // Answers and phase changes
   always_ff @(posedge clk) begin
@@ -380,11 +438,12 @@ module qh_rx
           slot_phase[s] <= PH_DECIDE;
         end
         s = {LINK_W'(l), cap_hdr_slot[l]};
-        if (cap_hdr[l] && hdr_field_ok[l] && hdr_node_ok[l]) lk_req[s] <= 1'b1;
+        if (cap_hdr[l] && hdr_field_ok[l] && hdr_node_ok[l] && !hdr_disabled[l]) lk_req[s] <= 1'b1;
 
         s = {LINK_W'(l), late_slot[l]};
         if (late[l]) begin
-          lk_req[s] <= late_hdr_in[l] && hdr_field_ok[N_LINKS+l] && hdr_node_ok[N_LINKS+l];
+          lk_req[s] <= late_hdr_in[l] && hdr_field_ok[N_LINKS+l] && hdr_node_ok[N_LINKS+l] &&
+              !hdr_disabled[N_LINKS+l];
           lk_wait[s] <= 1'b0;
           tpt_req[s] <= 1'b0;
           tpt_wait[s] <= 1'b0;
@@ -402,8 +461,10 @@ module qh_rx
         s = SLOT_W'(lk.resp_tag);
         lk_wait[s] <= 1'b0;
         if ((lk.resp_status == CTX_HIT) && !slot_is_ack[s] && (slot_pkt[s].opcode != OP_SEND) &&
-            (lk.resp_ro.peer_node == slot_pkt[s].src_node) &&
-            (lk.resp_ro.peer_conn == slot_pkt[s].src_conn)) begin
+            !(is_response(
+                slot_pkt[s].opcode
+            ) && slot_pkt[s].nak) && (lk.resp_ro.peer_node == slot_pkt[s].src_node) &&
+                (lk.resp_ro.peer_conn == slot_pkt[s].src_conn)) begin
           tpt_req[s]  <= 1'b1;
           tpt_wait[s] <= 1'b1;
         end
@@ -415,17 +476,19 @@ module qh_rx
         logic [SLOT_W-1:0] s;
         logic rest;
         s = SLOT_W'(tpt.resp_tag);
-        rest = (tpt.resp_status == TPT_OK) && !slot_second[s] &&
+        rest = (tpt.resp_status == TPT_OK) && !slot_second[s] && !is_request(slot_pkt[s].opcode) &&
             (tpt.resp_seg_len != '0) && (tpt.resp_seg_len < slot_remaining[s]);
         tpt_req[s]  <= rest;
         tpt_wait[s] <= rest;
       end
 
       if (chk.chk_resp_valid) slot_phase[chk_done_slot] <= PH_CHECKED;
+      if (resp.answer_valid) slot_phase[offer_slot_q] <= PH_ANSWERED;
 
       if (act && act_slotted) begin
         if (act_to_chk) slot_phase[act_slot] <= PH_WAIT_CHK;
         else if (act_to_second) slot_phase[act_slot] <= PH_SECOND;
+        else if (act_to_offer) slot_phase[act_slot] <= PH_OFFERED;
       end
     end
   end
@@ -449,12 +512,16 @@ module qh_rx
         slot_field_ok[s] <= hdr_field_ok[l];
         slot_node_ok[s] <= hdr_node_ok[l];
         slot_is_ack[s] <= hdr_is_ack[l];
+        slot_disabled[s] <= hdr_disabled[l];
         slot_expected[s] <= hdr_expected[l];
         slot_pkt[s] <= header_fields(cap_hdr_data[l]);
         slot_rkey[s] <= cap_hdr_data[l].rkey;
         slot_offset[s] <= cap_hdr_data[l].roffset;
-        slot_remaining[s] <= cap_hdr_data[l].len;
+        slot_remaining[s] <= first_len(cap_hdr_data[l]);
       end
+
+      s = {LINK_W'(l), cap_opd_slot[l]};
+      if (cap_opd[l]) slot_operands[s][cap_opd_hi[l]] <= cap_opd_data[l];
 
       s = {LINK_W'(l), cap_end_slot[l]};
       if (cap_end[l]) begin
@@ -478,11 +545,13 @@ module qh_rx
         slot_field_ok[s] <= hdr_field_ok[N_LINKS+l];
         slot_node_ok[s] <= hdr_node_ok[N_LINKS+l];
         slot_is_ack[s] <= hdr_is_ack[N_LINKS+l];
+        slot_disabled[s] <= hdr_disabled[N_LINKS+l];
         slot_expected[s] <= hdr_expected[N_LINKS+l];
         slot_pkt[s] <= header_fields(late_hdr[l]);
         slot_rkey[s] <= late_hdr[l].rkey;
         slot_offset[s] <= late_hdr[l].roffset;
-        slot_remaining[s] <= late_hdr[l].len;
+        slot_remaining[s] <= first_len(late_hdr[l]);
+        slot_operands[s] <= late_operands[l];
       end
     end
 
@@ -495,6 +564,8 @@ module qh_rx
       slot_pd[s] <= lk.resp_ro.pd;
       slot_rcq[s] <= lk.resp_ro.rcq;
       slot_rring[s] <= lk.resp_ro.rring;
+      slot_path[s] <= lk.resp_ro.path;
+      slot_sprayed[s] <= lk.resp_ro.sprayed;
       slot_source_ok[s] <= (lk.resp_ro.peer_node == slot_pkt[s].src_node) &&
           (lk.resp_ro.peer_conn == slot_pkt[s].src_conn);
     end
@@ -509,7 +580,7 @@ module qh_rx
       seg_len[s][slot_second[s]]   <= covers ? slot_remaining[s] : tpt.resp_seg_len;
       if (tpt.resp_status != TPT_OK) begin
         slot_fault[s] <= 1'b1;
-      end else if (!covers) begin
+      end else if (!covers && !is_request(slot_pkt[s].opcode)) begin
         if (slot_second[s] || (tpt.resp_seg_len == '0)) begin
           slot_fault[s] <= 1'b1;
         end else begin
@@ -523,6 +594,11 @@ module qh_rx
     if (chk.chk_resp_valid) begin
       slot_result[chk_done_slot]  <= chk.chk_resp_result;
       slot_at_epsn[chk_done_slot] <= chk.chk_resp_at_epsn;
+    end
+
+    if (resp.answer_valid) begin
+      slot_accepted[offer_slot_q] <= resp.accepted;
+      slot_entry[offer_slot_q] <= resp.entry;
     end
   end
 
@@ -546,6 +622,7 @@ module qh_rx
         view[s].cause = CAUSE_FRAMING;
       else if (!slot_field_ok[s]) view[s].cause = CAUSE_FIELD;
       else if (!slot_node_ok[s]) view[s].cause = CAUSE_NODE;
+      else if (slot_disabled[s]) view[s].cause = CAUSE_CONN;
       else if ((slot_status[s] == CTX_INVALID) || (slot_status[s] == CTX_ERROR))
         view[s].cause = CAUSE_CONN;
       else if (slot_status[s] == CTX_BUSY) view[s].cause = CAUSE_BUSY;
@@ -560,6 +637,9 @@ module qh_rx
       view[s].rcq = slot_rcq[s];
       view[s].rring = slot_rring[s];
       view[s].at_epsn = slot_at_epsn[s];
+      view[s].resp_epsn = slot_offset[s][PSN_W-1:0];
+      view[s].accepted = slot_accepted[s];
+      view[s].entry = slot_entry[s];
       view[s].fault = slot_fault[s];
       view[s].second = slot_second[s];
       view[s].seg_paddr = seg_paddr[s];
@@ -585,13 +665,63 @@ module qh_rx
       .act_slotted  (act_slotted),
       .act_to_chk   (act_to_chk),
       .act_to_second(act_to_second),
+      .act_to_offer (act_to_offer),
       .chk_done_slot(chk_done_slot),
+      .offer_valid  (offer_valid),
+      .offer_ready  (resp.ready),
+      .offer_slot   (offer_slot),
       .chk          (chk),
       .plc          (plc),
       .ack          (ack),
+      .rack         (rack),
       .pin          (pin),
       .ev           (ev)
   );
+
+  // ---------------------------------------------------------------------------
+  // Requests offered to the responder
+  // ---------------------------------------------------------------------------
+
+  // The slot stays put until its answer is taken, so the offer is read straight from the table.
+  // The answer comes one cycle after the handshake.
+  always_ff @(posedge clk) begin
+    if (resp.valid && resp.ready) offer_slot_q <= offer_slot;
+  end
+
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    packet_t p;
+    /* verilator lint_on UNUSEDSIGNAL */
+    p = slot_pkt[offer_slot];
+    resp.valid = offer_valid;
+    resp.idx = slot_idx[offer_slot];
+    resp.hdr = '0;
+    resp.hdr.opcode = p.opcode;
+    resp.hdr.flags.first = p.first;
+    resp.hdr.flags.last = p.last;
+    resp.hdr.flags.retrans = p.retrans;
+    resp.hdr.flags.cmark = p.cmark;
+    resp.hdr.flags.chain_valid = p.chain_valid;
+    resp.hdr.chain = p.chain;
+    resp.hdr.path = p.path;
+    resp.hdr.src_node = p.src_node;
+    resp.hdr.dst_node = cfg.node_id;
+    resp.hdr.src_conn = p.src_conn;
+    resp.hdr.dst_conn = p.dst_conn;
+    resp.hdr.psn = p.psn;
+    resp.hdr.len = p.len;
+    resp.hdr.aux = p.aux;
+    resp.hdr.rkey = slot_rkey[offer_slot];
+    resp.hdr.roffset = slot_offset[offer_slot];
+    resp.operands = slot_operands[offer_slot][0];
+    // A read has one payload flit, and the second one is its trailer
+    resp.operands_hi = (p.opcode == OP_READ_REQ) ? '0 : slot_operands[offer_slot][1];
+    resp.paddr = seg_paddr[offer_slot][0];
+    resp.path = slot_path[offer_slot];
+    resp.sprayed = slot_sprayed[offer_slot];
+    resp.pd = slot_pd[offer_slot];
+    resp.at_epsn = slot_at_epsn[offer_slot];
+  end
 
   // Busy drops of every link count on their own
   always_ff @(posedge clk) begin

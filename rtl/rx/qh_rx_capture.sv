@@ -1,8 +1,8 @@
 // Frame capture on one link: frame bounds, header, CRC and the frame order of both buffers.
 // Every frame written to a buffer gets an entry in that buffer's order queue. A frame that finds
 // no packet slot waits in the buffer with its credit held, and once it has closed and a slot is
-// free its header is read back from the buffer and handed over with the end status kept in its
-// entry. The CRC runs on the link rather than per VC because a link carries one frame at a time.
+// free its header and first payload flits are read back from the buffer and handed over with the
+// end status kept in its entry. The CRC runs on the link rather than per VC because a link carries one frame at a time.
 module qh_rx_capture
   import qh_pkg::*;
 #(
@@ -33,6 +33,12 @@ module qh_rx_capture
     output qh_hdr_t              hdr,
     output logic    [       1:0] hdr_width,
 
+    // First two payload flits, the operands of a read or atomic request
+    output logic              opd_valid,
+    output logic [SLOT_W-1:0] opd_slot,
+    output logic              opd_hi,
+    output logic [FLIT_W-1:0] opd_data,
+
     // Frame ended by its eop. A frame cut short by the next sop gets no end and stays unended.
     output logic                     end_valid,
     output logic [       SLOT_W-1:0] end_slot,
@@ -46,7 +52,7 @@ module qh_rx_capture
     output logic [RXBUF_ADDR_W-1:0] fetch_addr,
     input  logic                    fetch_take,
     input  logic                    fetch_data_valid,
-    input  logic [    2*FLIT_W-1:0] fetch_data,
+    input  logic [    4*FLIT_W-1:0] fetch_data,
 
     // That frame handed over whole: slot, header and end
     output logic                        late_valid,
@@ -54,6 +60,7 @@ module qh_rx_capture
     output logic                        late_vc,
     output qh_hdr_t                     late_hdr,
     output logic    [              1:0] late_width,
+    output logic    [     2*FLIT_W-1:0] late_operands,
     output logic                        late_hdr_in,
     output logic                        late_ended,
     output logic                        late_crc_ok,
@@ -357,12 +364,15 @@ module qh_rx_capture
     if (!rst_n) begin
       new_valid <= 1'b0;
       hdr_valid <= 1'b0;
+      opd_valid <= 1'b0;
       end_valid <= 1'b0;
       late_valid <= 1'b0;
       ev_busy <= 1'b0;
     end else begin
       new_valid <= push_slotted;
       hdr_valid <= extend && last_ready && (index == FRAME_FLITS_W'(1));
+      opd_valid <= extend && last_ready &&
+          ((index == FRAME_FLITS_W'(HDR_FLITS)) || (index == FRAME_FLITS_W'(HDR_FLITS + 1)));
       end_valid <= closing && (sop_q ? push_slotted : last_ready);
       late_valid <= fetch_data_valid && (fetch_state == FETCH_WAIT);
       ev_busy <= merge || push_drop;
@@ -375,6 +385,9 @@ module qh_rx_capture
     hdr_vc <= vc_q;
     hdr <= qh_hdr_t'({data_q, first_flit[vc_q]});
     hdr_width <= entry_width[vc_q][last];
+    opd_slot <= entry_slot[vc_q][last];
+    opd_hi <= (index != FRAME_FLITS_W'(HDR_FLITS));
+    opd_data <= data_q;
 
     end_slot <= sop_q ? slot_free : entry_slot[vc_q][last];
     end_crc_ok <= crc_ok;
@@ -383,7 +396,8 @@ module qh_rx_capture
 
     late_slot <= fetch_slot;
     late_vc <= fetch_vc;
-    late_hdr <= qh_hdr_t'(fetch_data);
+    late_hdr <= qh_hdr_t'(fetch_data[2*FLIT_W-1:0]);
+    late_operands <= fetch_data[4*FLIT_W-1:2*FLIT_W];
     late_width <= entry_width[fetch_vc][fetch_ptr];
     late_hdr_in <= (entry_flits[fetch_vc][fetch_ptr] >= FRAME_FLITS_W'(HDR_FLITS));
     late_ended <= entry_ended[fetch_vc][fetch_ptr];

@@ -1,8 +1,8 @@
 // Dispatch of the eight buffer heads, one action per cycle. A settled head is dropped, handed
-// to qh_rel as an acknowledgment, sent to qh_reseq for its sequence check, or placed. Every output
-// goes through a small FIFO, and a head is only picked when the FIFOs its action may use have
-// room, so a stalled neighbour holds up only the heads that need it. Head readiness is
-// registered to keep the mux chain short.
+// to qh_rel as an acknowledgment, sent to qh_reseq for its sequence check, offered to qh_resp as
+// a read or atomic request, or placed. Every output goes through a small FIFO, and a head is only
+// picked when the FIFOs its action may use have room, so a stalled neighbour holds up only the
+// heads that need it. Head readiness is registered to keep the mux chain short.
 module qh_rx_dispatch
   import qh_pkg::*;
   import qh_rx_pkg::*;
@@ -27,11 +27,18 @@ module qh_rx_dispatch
     output logic              act_slotted,
     output logic              act_to_chk,
     output logic              act_to_second,
+    output logic              act_to_offer,
     output logic [SLOT_W-1:0] chk_done_slot,
+
+    // Requests waiting to be offered to the responder
+    output logic              offer_valid,
+    input  logic              offer_ready,
+    output logic [SLOT_W-1:0] offer_slot,
 
     qh_reseq_if.rx       chk,
     qh_place_if.rx       plc,
     qh_ack_if.rx         ack,
+    qh_rack_if.rx        rack,
     qh_ctx_pin_if.holder pin,
 
     output qh_events_t ev
@@ -49,10 +56,20 @@ module qh_rx_dispatch
 
   typedef struct packed {
     logic [CTX_IDX_W-1:0] idx;
+    logic                 cum_valid;
+    logic [PSN_W-1:0]     cum_psn;
+    logic                 nak;
+    qh_nak_e              reason;
+    logic [PSN_W-1:0]     nak_psn;
+  } rack_t;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
     logic [PSN_W-1:0]     psn;
     logic                 chain_valid;
     logic [CHAIN_W-1:0]   chain;
     logic                 record;
+    logic                 rsp_seq;
   } chk_req_t;
 
   logic act_pop;
@@ -63,6 +80,10 @@ module qh_rx_dispatch
   logic ack_push;
   ack_t ack_entry;
   ack_t ack_out;
+  logic rack_push;
+  rack_t rack_entry;
+  rack_t rack_out;
+  logic offer_push;
   logic chk_push;
   chk_req_t chk_entry;
   chk_req_t chk_out;
@@ -72,6 +93,7 @@ module qh_rx_dispatch
   logic plc_room;
   logic chk_room;
   logic ack_room;
+  logic offer_room;
   logic [N_RXBUF-1:0] ready_q;
   logic [N_RXBUF-1:0] eligible;
   logic last_act;
@@ -80,6 +102,8 @@ module qh_rx_dispatch
   logic [2:0] plc_count;
   logic [2:0] ack_count;
   logic [2:0] chk_count;
+  logic [2:0] rack_count;
+  logic [2:0] offer_count;
 
   // Watched by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -88,26 +112,32 @@ module qh_rx_dispatch
   logic plc_in_ready;
   logic ack_in_ready;
   logic chk_in_ready;
+  logic rack_in_ready;
+  logic offer_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [N_RXBUF-1:0] head_ready;
   logic [RXBUF_ID_W-1:0] act_buf;
   logic any_ready;
 
   // Room for two, because the readiness below is a cycle old when it is used
-  assign plc_room = (plc_count <= 3'd2);
-  assign chk_room = (chk_count <= 3'd2) && wait_in_ready;
-  assign ack_room = (ack_count <= 3'd2);
+  assign plc_room   = (plc_count <= 3'd2);
+  assign chk_room   = (chk_count <= 3'd2) && wait_in_ready;
+  assign ack_room   = (ack_count <= 3'd2) && (rack_count <= 3'd2);
+  assign offer_room = (offer_count <= 3'd2);
 
   always_comb begin
     for (int b = 0; b < N_RXBUF; b++) begin
       logic [SLOT_W-1:0] s;
       logic settled;
       logic deciding;
+      logic offering;
       s = {LINK_W'(b / N_VCS), head_slot[b]};
-      settled = !view[s].waiting && (view[s].phase != PH_WAIT_CHK);
+      settled = !view[s].waiting && (view[s].phase != PH_WAIT_CHK) && (view[s].phase != PH_OFFERED);
       deciding = head_slotted[b] && (view[s].phase == PH_DECIDE);
+      offering = head_slotted[b] && (view[s].phase == PH_CHECKED) && is_request(view[s].pkt.opcode);
       head_ready[b] = plc_room && head_valid[b] && head_closed[b] &&
-          (!head_slotted[b] || settled) && (!deciding || (view[s].is_ack ? ack_room : chk_room));
+          (!head_slotted[b] || settled) && (!deciding || (view[s].is_ack ? ack_room : chk_room)) &&
+          (!offering || offer_room);
     end
   end
 
@@ -151,23 +181,33 @@ module qh_rx_dispatch
   logic pinned;
   logic needs_record;
   logic is_send;
+  logic is_req;
+  logic is_rsp;
   qh_ack_aux_t aux;
 
   assign sv = view[act_slot];
   assign pkt = sv.pkt;
   assign aux = qh_ack_aux_t'(pkt.aux);
   assign is_send = (pkt.opcode == OP_SEND);
-  assign needs_record = is_send || (pkt.last && (pkt.opcode == OP_WRITE_NOTIFY));
+  assign is_req = is_request(pkt.opcode);
+  assign is_rsp = is_response(pkt.opcode);
+
+  // A response may fail its local check after it is marked, and then it still parks a record
+  assign needs_record = is_send || (pkt.last && (pkt.opcode == OP_WRITE_NOTIFY)) || is_req ||
+      is_rsp;
   assign cause = sv.cause;
   assign pinned = sv.pinned;
 
   // Action for the chosen head
   logic do_free;
   logic do_place;
+  logic do_empty;
   logic do_ack;
+  logic do_rack;
   logic do_pin;
   logic do_reack;
   logic do_fault;
+  logic do_refuse;
   logic do_busy_nak;
   logic place_second;
   qh_events_t act_ev;
@@ -175,14 +215,18 @@ module qh_rx_dispatch
   always_comb begin
     do_free = 1'b0;
     do_place = 1'b0;
+    do_empty = 1'b0;
     do_ack = 1'b0;
+    do_rack = 1'b0;
     do_pin = 1'b0;
     do_reack = 1'b0;
     do_fault = 1'b0;
+    do_refuse = 1'b0;
     do_busy_nak = 1'b0;
     place_second = 1'b0;
     act_to_chk = 1'b0;
     act_to_second = 1'b0;
+    act_to_offer = 1'b0;
     act_pop = 1'b0;
     act_ev = '0;
 
@@ -210,8 +254,10 @@ module qh_rx_dispatch
               default: act_ev[EV_DROP_SOURCE] = 1'b1;
             endcase
           end else if (sv.is_ack) begin
+            // A NAK that names a response PSN is for the responder alone
             do_free = 1'b1;
             do_ack = 1'b1;
+            do_rack = pkt.rack || (pkt.nak && pkt.nak_rsp);
             do_pin = 1'b1;
             act_pop = 1'b1;
             act_ev[EV_RX_ACK] = 1'b1;
@@ -237,12 +283,21 @@ module qh_rx_dispatch
             do_pin = 1'b1;
             act_pop = 1'b1;
             act_ev[EV_DROP_WINDOW] = 1'b1;
+          end else if (is_rsp && (sv.fault || pkt.nak)) begin
+            // Reported placed without data, so its record still reaches the requester
+            do_place = 1'b1;
+            do_empty = 1'b1;
+            act_pop = 1'b1;
+            act_ev[EV_PROT_FAULT] = sv.fault;
+            act_ev[EV_RX_PKT] = !sv.fault;
           end else if (sv.fault) begin
             do_free = 1'b1;
             do_pin = 1'b1;
             do_fault = 1'b1;
             act_pop = 1'b1;
             act_ev[EV_PROT_FAULT] = 1'b1;
+          end else if (is_req) begin
+            act_to_offer = 1'b1;
           end else begin
             // A send is counted by qh_place once it has a slot
             do_place = 1'b1;
@@ -256,6 +311,19 @@ module qh_rx_dispatch
           place_second = 1'b1;
           act_pop = 1'b1;
           act_ev[EV_RX_PKT] = 1'b1;
+        end
+        PH_ANSWERED: begin
+          act_pop = 1'b1;
+          if (sv.accepted) begin
+            do_place = 1'b1;
+            do_empty = 1'b1;
+            act_ev[EV_RX_PKT] = 1'b1;
+          end else begin
+            do_free = 1'b1;
+            do_pin = 1'b1;
+            do_refuse = 1'b1;
+            act_ev[EV_DROP_BUSY] = 1'b1;
+          end
         end
         default: ;
       endcase
@@ -278,11 +346,12 @@ module qh_rx_dispatch
       plc_cmd.src_offset = place_second ? sv.seg_len[0] : '0;
       plc_cmd.len = sv.seg_len[place_second];
       plc_cmd.paddr = sv.seg_paddr[place_second];
-      plc_cmd.last_seg = place_second || !sv.second;
+      plc_cmd.last_seg = place_second || !sv.second || do_empty;
       plc_cmd.report = plc_cmd.last_seg;
       plc_cmd.idx = sv.idx;
       plc_cmd.psn = pkt.psn;
       plc_cmd.has_record = plc_cmd.last_seg && needs_record;
+      plc_cmd.record.kind = REC_CQE;
       plc_cmd.record.cq = sv.rcq;
       plc_cmd.record.opcode = is_send ? CQE_OP_RECV_SEND : CQE_OP_RECV_NOTIFY;
       plc_cmd.record.imm = pkt.aux;
@@ -294,6 +363,23 @@ module qh_rx_dispatch
         plc_cmd.record.src_node = pkt.src_node;
         plc_cmd.record.src_conn = pkt.src_conn;
       end
+      if (is_req) begin
+        plc_cmd.record.kind = REC_START;
+        plc_cmd.record.rsp_entry = sv.entry;
+        plc_cmd.record.opcode = pkt.opcode;
+        plc_cmd.hold = is_atomic(pkt.opcode);
+      end
+      if (is_rsp) begin
+        plc_cmd.record.kind = REC_RESP;
+        plc_cmd.record.opcode = pkt.opcode;
+        plc_cmd.record.rsp_last = pkt.last;
+        if (sv.fault) plc_cmd.record.imm[27:24] = RSP_STATUS_LOCAL;
+        plc_cmd.rsp_seq = 1'b1;
+      end
+      if (do_empty) begin
+        plc_cmd.len   = '0;
+        plc_cmd.paddr = '0;
+      end
       plc_cmd.send = is_send;
       plc_cmd.at_epsn = sv.at_epsn;
     end else begin
@@ -301,23 +387,32 @@ module qh_rx_dispatch
     end
   end
 
-  assign plc_push = act && (do_free || do_place);
-  assign ack_push = act && do_ack;
-  assign chk_push = act && act_to_chk;
+  assign plc_push   = act && (do_free || do_place);
+  assign ack_push   = act && do_ack;
+  assign rack_push  = act && do_rack;
+  assign chk_push   = act && act_to_chk;
+  assign offer_push = act && act_to_offer;
 
   always_comb begin
     ack_entry.idx = sv.idx;
     ack_entry.conn = pkt.dst_conn;
     ack_entry.cum_psn = pkt.psn;
-    ack_entry.nak = pkt.nak;
+    ack_entry.nak = pkt.nak && !pkt.nak_rsp;
     ack_entry.reason = qh_nak_e'(aux.reason);
     ack_entry.nak_psn = aux.nak_psn;
     ack_entry.marks = aux.marks;
+    rack_entry.idx = sv.idx;
+    rack_entry.cum_valid = pkt.rack;
+    rack_entry.cum_psn = sv.resp_epsn;
+    rack_entry.nak = pkt.nak && pkt.nak_rsp;
+    rack_entry.reason = qh_nak_e'(aux.reason);
+    rack_entry.nak_psn = aux.nak_psn;
     chk_entry.idx = sv.idx;
     chk_entry.psn = pkt.psn;
     chk_entry.chain_valid = pkt.chain_valid;
     chk_entry.chain = pkt.chain;
     chk_entry.record = needs_record;
+    chk_entry.rsp_seq = is_rsp;
   end
 
   qh_fifo #(
@@ -359,6 +454,44 @@ module qh_rx_dispatch
   assign ack.marks = ack_out.marks;
 
   qh_fifo #(
+      .WIDTH($bits(rack_t)),
+      .DEPTH(4)
+  ) u_rack_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rack_push),
+      .in_ready (rack_in_ready),
+      .in_data  (rack_entry),
+      .out_valid(rack.valid),
+      .out_ready(rack.ready),
+      .out_data (rack_out),
+      .count    (rack_count)
+  );
+
+  assign rack.idx = rack_out.idx;
+  assign rack.cum_valid = rack_out.cum_valid;
+  assign rack.cum_psn = rack_out.cum_psn;
+  assign rack.nak_valid = rack_out.nak;
+  assign rack.nak_reason = rack_out.reason;
+  assign rack.nak_psn = rack_out.nak_psn;
+
+  // Requests keep their slot while they wait, so only the slot number queues here
+  qh_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(4)
+  ) u_offer_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (offer_push),
+      .in_ready (offer_in_ready),
+      .in_data  (act_slot),
+      .out_valid(offer_valid),
+      .out_ready(offer_ready),
+      .out_data (offer_slot),
+      .count    (offer_count)
+  );
+
+  qh_fifo #(
       .WIDTH($bits(chk_req_t)),
       .DEPTH(4)
   ) u_chk_fifo (
@@ -378,6 +511,7 @@ module qh_rx_dispatch
   assign chk.chk_chain_valid = chk_out.chain_valid;
   assign chk.chk_chain = chk_out.chain;
   assign chk.chk_record = chk_out.record;
+  assign chk.chk_rsp_seq = chk_out.rsp_seq;
 
   // Checks are answered in request order, so the slots waiting for them form a queue
   qh_fifo #(
@@ -410,8 +544,8 @@ module qh_rx_dispatch
     end else begin
       pin.valid <= act && do_pin;
       chk.reack_valid <= act && do_reack;
-      chk.nak_valid <= act && do_fault;
-      chk.clr_valid <= act && do_fault;
+      chk.nak_valid <= act && (do_fault || do_refuse);
+      chk.clr_valid <= act && (do_fault || do_refuse);
       chk.mark_valid <= chk_push && pkt.cmark;
       chk.busy_nak_valid <= act && do_busy_nak;
       ev <= (act ? act_ev : '0);
@@ -422,16 +556,18 @@ module qh_rx_dispatch
     pin.idx <= sv.idx;
     chk.reack_idx <= sv.idx;
     chk.nak_idx <= sv.idx;
-    chk.nak_reason <= NAK_ACCESS;
+    chk.nak_reason <= do_refuse ? NAK_RETRY_LATER : NAK_ACCESS;
     chk.nak_psn <= pkt.psn;
     chk.clr_idx <= sv.idx;
     chk.clr_psn <= pkt.psn;
     chk.clr_record <= needs_record;
+    chk.clr_rsp_seq <= is_rsp;
     chk.busy_nak_conn <= pkt.dst_conn;
     chk.busy_nak_peer_node <= pkt.src_node;
     chk.busy_nak_peer_conn <= pkt.src_conn;
     chk.busy_nak_path <= pkt.path;
     chk.busy_nak_psn <= pkt.psn;
+    chk.busy_nak_rsp <= is_rsp;
     chk.mark_idx <= sv.idx;
     chk.mark_path <= pkt.path;
   end

@@ -150,6 +150,8 @@ module qh_rnic
   qh_placed_if placed ();
   qh_reseq_if chk ();
   qh_ack_if ack ();
+  qh_resp_if resp ();
+  qh_rack_if rack ();
   qh_cqe_if cqe_rel ();
   qh_cqe_if cqe_reseq ();
   qh_irq_if irq ();
@@ -318,9 +320,23 @@ module qh_rnic
       .plc  (plc),
       .ack  (ack),
       .rxbuf   (rxbuf),
+      .resp    (resp),
+      .rack    (rack),
       .ev      (ev_rx),
       .ev_links(ev_links[EVL_RX])
   );
+
+  // Responder not connected yet: every request is refused and response acknowledgments are
+  // taken and dropped
+  assign resp.ready = 1'b1;
+  assign resp.accepted = 1'b0;
+  assign resp.entry = '0;
+  assign rack.ready = 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) resp.answer_valid <= 1'b0;
+    else resp.answer_valid <= resp.valid;
+  end
 
   qh_tpt u_tpt (
       .clk   (clk),

@@ -77,7 +77,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse.
 
 Reads and atomics are designed and reviewed in the documents but not built. The responder unit
-`qh_resp` is built and runs in its own testbench, but it is not connected in `qh_rnic`.
+`qh_resp` is built and runs in its own testbench, but it is not connected in `qh_rnic`. `qh_rx`
+checks read and atomic requests and responses and offers requests on `qh_resp_if`, and until the
+responder is connected every request that passes its checks is refused with retry later.
 
 ## Building and testing
 
@@ -220,6 +222,12 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   lost nothing. A marker overtaking data still queued in the transmit port would explain it. It
   has not been confirmed. Frames are now padded for the grouping of their grant, which took the
   drops of this seed from 11 to 2 in one run, but later changes moved the timing again.
+- `rogue_full` seed 98: the test still expects a 64-byte read response and an 8-byte atomic
+  response on VC 1 to be field drops, as they were before receive check 3 took reads and atomics.
+  They now pass check 3, and until qh_reseq keeps the response window they are checked against
+  the request window and placed, which also throws off the later counts of the test (DROP_FIELD 7
+  against 9, DROP_WINDOW 0 against 1, and two writes outside every expected destination). The test
+  has to follow "Reads and atomics" of the specification.
 - `orig_after_retrans` seed 102: 5 packets resent for 2 lost, against at most 2 to 1. Node 1
   refused 3 packets as busy (DROP_BUSY), and their retry-later resends count with the loss
   resends. The check does not allow for refusals, and why the receiver's context set is busy in
