@@ -234,6 +234,55 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
      - 24 connection pairs, each given six writes of up to 3,000 bytes behind a single doorbell,
        twice. Every activation then needs a send-queue slot, so the doorbells that arrive while a
        slot is being taken wait in the pending bitmap and must be promoted from there.
+   * - read_sizes
+     - Reads of 1 byte to 64 KB on two connections, at random alignments of the remote source and
+       the local sink across pages, with a random ``MAX_PAYLOAD`` of 10 to 12 on both instances.
+   * - read_both_ways
+     - 32 connection pairs, each side posting two reads of up to 16 KB, so both responders see 64
+       requests against their 32 entries.
+   * - read_eight
+     - Eight reads posted at each end of one sprayed connection, more than the six a requester
+       keeps open.
+   * - read_then_write
+     - Four rounds on one connection of a write and then a read of the same bytes (the read must
+       return the written data), a read and then a fenced write of the same bytes (the read must
+       return the old data), and a 64 KB read followed by four short writes that complete after it.
+   * - atomic_after_lost_write
+     - On four sprayed connections, an 8-byte write and then a fetch-add to the same bytes, with
+       the write's packet dropped once. The fetch-add must return the written value and the target
+       must end as that value plus the addend.
+   * - fetch_add_line
+     - Four instances. Nodes 1 to 3 each have four connections to node 0 and nodes 0, 2 and 3 four
+       to node 1, and every connection posts six fetch-adds of random addends to one target of its
+       peer, with ``RETRY_TIMEOUT`` 32,768. Each target must end as its start value plus the sum of
+       its 72 addends.
+   * - cmp_swap_race
+     - Six rounds in which eight connections each post a compare-swap of the target's current
+       value for a value of their own. Exactly one of each round must find the current value, the
+       other seven must find the winner's value, and the target must end as the winner's value.
+   * - atomic_dup
+     - A fetch-add and a matching compare-swap on two connections whose first two atomic
+       responses are dropped, so that the requester's timer sends the atomic again. The
+       responder must count a duplicate, the request must have been resent, and each target must
+       be changed exactly once.
+   * - read_shared_set
+     - Six connection pairs of one context set at both ends, each side posting four reads and two
+       writes per connection, with ``RETRY_TIMEOUT`` 16,384.
+   * - read_33
+     - 33 reads of 16 to 32 KB on 33 connections, posted first and their doorbells then written
+       back to back. The responder must refuse at least one with retry later (DROP_BUSY), and
+       every read must complete with status 0.
+   * - read_loss
+     - Eight sprayed connection pairs, each side posting eight reads, fetch-adds to a target of
+       its own and writes at random, with 1 in 1,000 data frames dropped. Every fetch-add target
+       must end as its start value plus its addends.
+   * - read_prot
+     - Nine connections, each with a good read, then one faulting WQE, then a read and a write
+       that must be flushed. The faults are a wrong key tag, a region without remote-read right
+       and a read past the region end, an atomic without remote-atomic right, one not aligned to 8
+       bytes and one past the region end (status 1, PROT_FAULT at the responder), a read and a
+       fetch-add into a sink without local-write right (status 4, PROT_FAULT at the requester, and
+       the fetch-add still applied), and a read of 2^24 bytes (status 6).
 
 
 The send tests check, from the reference model: every send completes at its sender with opcode
@@ -248,8 +297,20 @@ does not predict which send takes which slot, because the order between receive 
 free and packets may leave their sender out of PSN order. Only ring_last_slot checks the slots
 themselves.
 
-Reads and atomics are not built, so the rogue tests send their opcodes only as field drops, and
-no test covers their rights, windows or responses yet.
+The read and atomic tests check, from the reference model, every byte a read places in its
+local sink against the responder's bytes when the read was posted, or against the data of an
+earlier write of the same connection to them, and allow no other write at the requester. Each
+atomic target at a responder must only be written, with strobes on its 8 bytes, by a waiting
+atomic whose operation takes the target's current value to the value written, never ahead of an
+earlier fetch-add of the same connection, and at most once per atomic. The 8 bytes an atomic
+places in its sink must be the value its own write replaced, or, for a compare-swap that wrote
+nothing, a value the target held that differs from the compare value. Completions come in WQE
+order with the predicted status, ``wr_id`` and length, and a read or atomic completing with
+status 0 must have every byte of its answer placed and answered. The response sequence is kept
+apart from the request sequence in the fabric's loss accounting, so that a NAK of a response PSN
+is explained only by a lost or refused response packet.
+
+The rogue tests send read and atomic opcodes only as field drops.
 In the inline tests every frame of an inline send is compared with the send as posted (opcode,
 ``first`` and ``last``, ``len``, ``imm`` in ``aux``, zero ``rkey`` and ``roffset``, nodes,
 connections, PSN and payload), and each send must leave exactly once without ``retrans``. Every
@@ -443,6 +504,12 @@ are not built yet, and the rule each one checks is in the interface specificatio
 
 Reads and atomics
 ~~~~~~~~~~~~~~~~~
+
+Of the cases above, reads in both directions, the atomic after a lost write and responses in a
+full set now run as ``read_both_ways``, ``atomic_after_lost_write`` and ``read_shared_set``, and
+``read_33``, ``atomic_dup``, ``read_prot`` and ``fetch_add_line`` cover parts of
+``resp_33_reads``, ``resp_dup_atomic``, ``resp_remote_faults``, ``resp_local_fault`` and
+``resp_atomic_hot_line``. The rest of this section is still planned.
 
 These top-level tests are planned for the responder and the requester's reads and atomics. The
 reads and atomics cases above become ``resp_bidir_32`` (reads in both directions),

@@ -1,4 +1,5 @@
-// Transaction-level reference model of RDMA writes and the scoreboard that checks the design
+// Transaction-level reference model of RDMA writes, sends, reads and atomics, and the scoreboard
+// that checks the design
 package qh_model_pkg;
   import qh_pkg::*;
 
@@ -164,6 +165,27 @@ package qh_model_pkg;
     bit received;
     longint unsigned post_cycle;
     longint unsigned done_cycle;
+    // Reads and atomics: operands, the atomic's target at the responder and what it returned
+    bit fence;
+    bit [63:0] compare_add;
+    bit [63:0] swap;
+    longint unsigned target;
+    bit executed;
+    bit [63:0] original;
+    bit [7:0] result[8];
+    bit [7:0] result_seen;
+    int result_bytes;
+    bit result_checked;
+  endclass
+
+  // The 8 bytes an atomic works on, with every value they held and the atomics still to run
+  class qh_atomic_target;
+    int node;
+    longint unsigned addr;
+    bit [63:0] value;
+    bit [63:0] history[$];
+    qh_msg waiting[$];
+    int writes;
   endclass
 
   class qh_conn_state;
@@ -258,6 +280,86 @@ package qh_model_pkg;
       r = n.regions[int'(key[REGION_IDX_W-1:0])];
       va = r.fbo + offset;
       return r.pages[va>>12] + (va & 64'hFFF);
+    endfunction
+
+    function bit is_read_or_atomic(bit [7:0] opcode);
+      return opcode inside {WQE_READ, WQE_FETCH_ADD, WQE_CMP_SWAP};
+    endfunction
+
+    // A read lands at its requester: the responder's bytes as they were when it was posted, in
+    // response packets of the responder's maximum payload, each checked against lkey
+    function void predict_read(qh_msg m, ref bit [7:0] data[$], ref longint unsigned addr[$],
+                               ref byte kind[$]);
+      qh_node_state s;
+      qh_node_state d;
+      qh_conn_state c;
+      qh_conn_state pc;
+      int payload;
+      int packets;
+      bit local_fault;
+      bit remote_fault;
+      s = nodes[m.src];
+      d = nodes[m.dst];
+      c = s.conns[m.conn];
+      pc = d.conns[m.peer_conn];
+      payload = 1 << d.max_payload_log2;
+      packets = (m.length == 0) ? 1 : (m.length + payload - 1) / payload;
+      remote_fault = check_region(d, m.rkey, pc.pd, ACC_REMOTE_READ, m.roffset, m.length) != TPT_OK;
+      local_fault = 0;
+      // An invalid read sends nothing
+      if (m.length > 24'hFF_FFFF) packets = 0;
+      for (int k = 0; k < packets && !remote_fault; k++) begin
+        int first;
+        int plen;
+        bit bad;
+        first = k * payload;
+        plen = (m.length - first < payload) ? m.length - first : payload;
+        bad = check_region(s, m.lkey, c.pd, ACC_LOCAL_WRITE, m.loffset + first, plen) != TPT_OK;
+        if (bad) local_fault = 1;
+        for (int i = first; i < first + plen; i++) begin
+          if (bad) continue;
+          data.push_back(d.mem.read_byte(translate(d, m.rkey, m.roffset + i)));
+          addr.push_back(translate(s, m.lkey, m.loffset + i));
+          kind.push_back(c.errored ? 1 : 0);
+        end
+      end
+      if (c.errored) m.exp_status = CQE_FLUSHED;
+      else if (m.length > 24'hFF_FFFF) m.exp_status = CQE_INVALID;
+      else if (remote_fault) m.exp_status = CQE_REMOTE_ACCESS;
+      else if (local_fault) m.exp_status = CQE_LOCAL_ACCESS;
+      else m.exp_status = CQE_OK;
+      if (!(m.exp_status inside {CQE_OK, CQE_FLUSHED})) begin
+        foreach (kind[i]) kind[i] = 1;
+        c.errored = 1;
+      end
+    endfunction
+
+    // An atomic: the 8 bytes at rkey and roffset, with remote-atomic right and 8-byte alignment
+    // at the responder, and a sink at the requester with local-write right
+    function void predict_atomic(qh_msg m);
+      qh_node_state s;
+      qh_node_state d;
+      qh_conn_state c;
+      qh_conn_state pc;
+      qh_region r;
+      bit remote_fault;
+      s = nodes[m.src];
+      d = nodes[m.dst];
+      c = s.conns[m.conn];
+      pc = d.conns[m.peer_conn];
+      remote_fault = check_region(d, m.rkey, pc.pd, ACC_REMOTE_ATOMIC, m.roffset, 8) != TPT_OK;
+      if (!remote_fault) begin
+        r = d.regions[int'(m.rkey[REGION_IDX_W-1:0])];
+        if (((r.fbo + m.roffset) & 7) != 0) remote_fault = 1;
+      end
+      if (c.errored) m.exp_status = CQE_FLUSHED;
+      else if (remote_fault) m.exp_status = CQE_REMOTE_ACCESS;
+      else if (check_region(s, m.lkey, c.pd, ACC_LOCAL_WRITE, m.loffset, 8) != TPT_OK)
+        m.exp_status = CQE_LOCAL_ACCESS;
+      else m.exp_status = CQE_OK;
+      // A flushed atomic may still have been started before the failure, so it keeps its target
+      if (!remote_fault) m.target = translate(d, m.rkey, m.roffset);
+      if (!(m.exp_status inside {CQE_OK, CQE_FLUSHED})) c.errored = 1;
     endfunction
 
     // A send lands in a slot of the receiver's ring, so no address is known in advance
@@ -403,6 +505,11 @@ package qh_model_pkg;
       qh_node_state s;
       bit [7:0] seen[$];
       int index;
+      if (m.opcode == WQE_READ) begin
+        $display("  read %0d: node %0d conn %0d wqe %0d, %0d bytes, loffset %h roffset %h",
+                 m.id, m.src, m.conn, m.wqe_index, m.length, m.loffset, m.roffset);
+        return;
+      end
       s = model.nodes[m.src];
       for (int i = b; i < 64 && seen.size() < 8; i++) seen.push_back(data[i*8+:8]);
       index = -1;
@@ -440,18 +547,44 @@ package qh_model_pkg;
       return 0;
     endfunction
 
+    // A read returns what earlier writes of its connection placed at its source
+    function void see_earlier_writes(qh_msg m, ref bit [7:0] data[$]);
+      qh_node_state d;
+      d = model.nodes[m.dst];
+      if (!expect_lines.exists(m.dst)) return;
+      foreach (data[i]) begin
+        longint unsigned a;
+        qh_line_exp l;
+        qh_msg w;
+        a = model.translate(d, m.rkey, m.roffset + i);
+        if (!expect_lines[m.dst].exists(a >> 6)) continue;
+        l = expect_lines[m.dst][a>>6];
+        if (!l.required[a&63]) continue;
+        w = model.msgs[l.msg[a&63]];
+        if (w.src == m.src && w.conn == m.conn) data[i] = l.data[a&63];
+      end
+    endfunction
+
     // Predict and register a write posted on its send queue
     function void add_write(qh_msg m);
       bit [7:0] data[$];
       longint unsigned addr[$];
       byte kind[$];
       qh_node_state s;
+      int sink;
+      sink = m.dst;
       if (m.opcode == WQE_SEND) model.predict_send(m);
+      else if (m.opcode == WQE_READ) begin
+        model.predict_read(m, data, addr, kind);
+        sink = m.src;
+        if (m.exp_status == CQE_OK) see_earlier_writes(m, data);
+      end else if (m.opcode inside {WQE_FETCH_ADD, WQE_CMP_SWAP}) model.predict_atomic(m);
       else model.predict_write(m, data, addr, kind);
       s = model.nodes[m.src];
       m.id = model.msgs.size();
       model.msgs.push_back(m);
       s.conns[m.conn].pending.push_back(m);
+      if (m.opcode inside {WQE_FETCH_ADD, WQE_CMP_SWAP}) add_atomic(m);
       if (m.opcode == WQE_SEND && m.exp_status == CQE_OK)
         model.nodes[m.dst].conns[m.peer_conn].recv_pending.push_back(m);
       if (m.opcode == WQE_WRITE_NOTIFY && m.exp_status == CQE_OK)
@@ -463,10 +596,10 @@ package qh_model_pkg;
         if (kind[i] == 2) continue;
         line_no = addr[i] >> 6;
         b = int'(addr[i] & 63);
-        if (!expect_lines[m.dst].exists(line_no)) expect_lines[m.dst][line_no] = new();
-        l = expect_lines[m.dst][line_no];
+        if (!expect_lines[sink].exists(line_no)) expect_lines[sink][line_no] = new();
+        l = expect_lines[sink][line_no];
         if (l.required[b] || l.optional[b]) begin
-          error($sformatf("test setup: destinations overlap at node %0d address %h", m.dst,
+          error($sformatf("test setup: destinations overlap at node %0d address %h", sink,
                           addr[i]));
           continue;
         end
@@ -479,12 +612,164 @@ package qh_model_pkg;
       end
     endfunction
 
+    // Atomic targets by node and address, and the sink bytes of atomics at their requesters
+    qh_atomic_target targets[int][longint unsigned];
+    qh_msg sink_msg[int][longint unsigned];
+    int sink_index[int][longint unsigned];
+
+    // The value a test put at an atomic target, or will have put there by earlier writes of the
+    // connection, before any atomic of the test reaches it
+    function void declare_target(int node, longint unsigned addr, bit [63:0] value);
+      qh_atomic_target t;
+      t = new();
+      t.node = node;
+      t.addr = addr;
+      t.value = value;
+      t.history.push_back(value);
+      targets[node][addr] = t;
+    endfunction
+
+    function void add_atomic(qh_msg m);
+      qh_node_state s;
+      if (m.target != 0) begin
+        if (!targets.exists(m.dst) || !targets[m.dst].exists(m.target))
+          declare_target(m.dst, m.target,
+                         64'(model.nodes[m.dst].mem.read_vec(m.target, 8)));
+        targets[m.dst][m.target].waiting.push_back(m);
+      end
+      if (!(m.exp_status inside {CQE_OK, CQE_FLUSHED})) return;
+      s = model.nodes[m.src];
+      for (int i = 0; i < 8; i++) begin
+        longint unsigned a;
+        a = model.translate(s, m.lkey, m.loffset + i);
+        if (sink_msg.exists(m.src) && sink_msg[m.src].exists(a))
+          error($sformatf("test setup: atomic sinks overlap at node %0d address %h", m.src, a));
+        sink_msg[m.src][a] = m;
+        sink_index[m.src][a] = i;
+      end
+      if (m.exp_status == CQE_OK) m.bytes_required = 8;
+    endfunction
+
+    function bit [63:0] apply_atomic(qh_msg m, bit [63:0] value);
+      if (m.opcode == WQE_FETCH_ADD) return value + m.compare_add;
+      return (value == m.compare_add) ? m.swap : value;
+    endfunction
+
+    // An atomic's write at its target: the only one of the waiting atomics whose operation
+    // takes the current value to the one written, and never one of its connection out of order
+    function bit on_atomic_beat(int node, longint unsigned line_no, bit [511:0] data,
+                                bit [63:0] strb);
+      if (!targets.exists(node)) return 0;
+      foreach (targets[node][addr]) begin
+        qh_atomic_target t;
+        bit [63:0] mask;
+        bit [63:0] written;
+        qh_msg hit;
+        int b;
+        t = targets[node][addr];
+        if ((addr >> 6) != line_no) continue;
+        b = int'(addr & 63);
+        mask = 64'hFF << b;
+        if ((strb & mask) == 0) continue;
+        // A placement write owns bytes it has not yet written
+        if (expect_lines.exists(node) && expect_lines[node].exists(line_no)) begin
+          qh_line_exp l;
+          bit pending;
+          l = expect_lines[node][line_no];
+          pending = 0;
+          for (int k = 0; k < 64; k++)
+            if (mask[k] && strb[k] && (l.required[k] || l.optional[k]) && !l.written[k]) pending = 1;
+          if (pending) continue;
+        end
+        if (strb != mask) begin
+          error($sformatf("node %0d: atomic write at %h with strobes %h, expected %h", node, addr,
+                          strb, mask));
+          return 1;
+        end
+        written = data[b*8+:64];
+        hit = null;
+        foreach (t.waiting[i]) begin
+          qh_msg m;
+          bit earlier_open;
+          m = t.waiting[i];
+          if (m.executed || m.result_checked && m.opcode == WQE_CMP_SWAP) continue;
+          if (m.opcode == WQE_CMP_SWAP && t.value != m.compare_add) continue;
+          if (apply_atomic(m, t.value) != written) continue;
+          earlier_open = 0;
+          for (int k = 0; k < i; k++)
+            if (t.waiting[k].conn == m.conn && t.waiting[k].src == m.src &&
+                !t.waiting[k].executed && t.waiting[k].opcode == WQE_FETCH_ADD &&
+                t.waiting[k].exp_status inside {CQE_OK, CQE_LOCAL_ACCESS})
+              earlier_open = 1;
+          if (earlier_open) continue;
+          hit = m;
+          break;
+        end
+        t.writes++;
+        if (hit == null) begin
+          error($sformatf("node %0d: atomic write of %h at %h, which held %h; no waiting atomic gives that",
+                          node, written, addr, t.value));
+          t.value = written;
+          t.history.push_back(written);
+          return 1;
+        end
+        hit.executed = 1;
+        hit.original = t.value;
+        t.value = written;
+        t.history.push_back(written);
+        if (hit.result_bytes == 8) check_atomic_result(hit);
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // The 8 bytes an atomic returned: what its own write replaced, or for a compare-swap that
+    // wrote nothing, a value the target held and that differs from the compare value
+    function void check_atomic_result(qh_msg m);
+      bit [63:0] r;
+      qh_atomic_target t;
+      bit seen;
+      for (int i = 0; i < 8; i++) r[i*8+:8] = m.result[i];
+      t = targets[m.dst][m.target];
+      if (m.executed) begin
+        if (r != m.original)
+          error($sformatf("node %0d conn %0d wqe %0d: atomic returned %h, its write replaced %h",
+                          m.src, m.conn, m.wqe_index, r, m.original));
+        m.result_checked = 1;
+        return;
+      end
+      if (m.opcode == WQE_FETCH_ADD || r == m.compare_add) return;
+      seen = 0;
+      foreach (t.history[i]) if (t.history[i] == r) seen = 1;
+      if (!seen)
+        error($sformatf("node %0d conn %0d wqe %0d: compare-swap returned %h, which the target never held",
+                        m.src, m.conn, m.wqe_index, r));
+      m.result_checked = 1;
+    endfunction
+
+    function bit on_sink_byte(int node, longint unsigned addr, bit [7:0] value);
+      qh_msg m;
+      if (!sink_msg.exists(node) || !sink_msg[node].exists(addr)) return 0;
+      m = sink_msg[node][addr];
+      if (m.result_seen[sink_index[node][addr]]) begin
+        error($sformatf("node %0d: byte %h of the result of wqe %0d (conn %0d) written twice",
+                        node, addr, m.wqe_index, m.conn));
+        return 1;
+      end
+      m.result[sink_index[node][addr]] = value;
+      m.result_seen[sink_index[node][addr]] = 1;
+      m.result_bytes++;
+      if (m.result_bytes == 8) check_atomic_result(m);
+      return 1;
+    endfunction
+
     // One W beat accepted by a host memory
     function void on_write_beat(int node, longint unsigned line_no, bit [511:0] data,
                                 bit [63:0] strb);
       qh_line_exp l;
       bit have;
       if (on_ring_beat(node, line_no, data, strb)) return;
+      if (on_atomic_beat(node, line_no, data, strb)) return;
       have = expect_lines.exists(node) && expect_lines[node].exists(line_no);
       if (have) l = expect_lines[node][line_no];
       for (int b = 0; b < 64; b++) begin
@@ -500,7 +785,7 @@ package qh_model_pkg;
             if (kind_count["data"] <= 3) explain(node, addr, data, b, model.msgs[l.msg[b]]);
           end
           l.written[b] = 1;
-        end else if (!is_allowed(node, addr)) begin
+        end else if (!on_sink_byte(node, addr, data[b*8+:8]) && !is_allowed(node, addr)) begin
           error($sformatf("node %0d: write to %h outside every expected destination", node, addr));
           break;
         end
@@ -514,6 +799,13 @@ package qh_model_pkg;
       qh_line_exp l;
       count_answered(node, line_no, strb);
       on_ring_landed(node, line_no, strb);
+      if (sink_msg.exists(node))
+        for (int b = 0; b < 64; b++)
+          if (strb[b] && sink_msg[node].exists(line_no * 64 + b)) begin
+            qh_msg m;
+            m = sink_msg[node][line_no * 64 + b];
+            if (m.exp_status == CQE_OK) m.bytes_landed++;
+          end
       if (!expect_lines.exists(node) || !expect_lines[node].exists(line_no)) return;
       l = expect_lines[node][line_no];
       for (int b = 0; b < 64; b++) begin
@@ -941,7 +1233,8 @@ package qh_model_pkg;
       qh_node_state d;
       longint unsigned line_no;
       longint unsigned seen[longint unsigned];
-      if (!m.done || m.retired || m.exp_status != CQE_OK || m.length == 0 || m.opcode == WQE_SEND)
+      if (!m.done || m.retired || m.exp_status != CQE_OK || m.length == 0 || m.opcode == WQE_SEND ||
+          model.is_read_or_atomic(m.opcode))
         return;
       d = model.nodes[m.dst];
       for (int i = 0; i < m.length; i += 64) begin
@@ -1008,6 +1301,20 @@ package qh_model_pkg;
         end
       end
       if (missing > 5) error($sformatf("%0d bytes never placed in all", missing));
+      foreach (model.msgs[i]) begin
+        qh_msg m;
+        m = model.msgs[i];
+        if (!(m.opcode inside {WQE_FETCH_ADD, WQE_CMP_SWAP}) || m.exp_status != CQE_OK || m.aborted)
+          continue;
+        if (m.result_bytes != 8)
+          error($sformatf("node %0d conn %0d wqe %0d: %0d of 8 result bytes of the atomic placed",
+                          m.src, m.conn, m.wqe_index, m.result_bytes));
+        else if (!m.result_checked)
+          error($sformatf("node %0d conn %0d wqe %0d: atomic returned %h but never wrote its target",
+                          m.src, m.conn, m.wqe_index, {m.result[7], m.result[6], m.result[5],
+                                                       m.result[4], m.result[3], m.result[2],
+                                                       m.result[1], m.result[0]}));
+      end
       foreach (model.nodes[n]) foreach (model.nodes[n].rings[i]) begin
         qh_ring_state r;
         r = model.nodes[n].rings[i];

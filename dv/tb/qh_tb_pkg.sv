@@ -157,6 +157,8 @@ package qh_tb_pkg;
     longint unsigned sop_at[MAX_NODES][$];
     bit [127:0] sop_flit[MAX_NODES][$];
 
+    // Resent data frames by opcode
+    int resent_op[int];
     // Per sending connection, keyed by node * 65536 + connection
     int resent_of[int];
     int lost_of[int];
@@ -196,6 +198,20 @@ package qh_tb_pkg;
 
     function int conn_key(int node, int conn);
       return node * 65536 + conn;
+    endfunction
+
+    // Response PSNs run in a sequence of their own, so their losses are kept apart
+    function int rsp_key(int node, int conn);
+      return (1 << 24) + node * 65536 + conn;
+    endfunction
+
+    function bit is_response(qh_hdr_t hdr);
+      return hdr.opcode inside {OP_READ_RESP, OP_ATOMIC_RESP};
+    endfunction
+
+    // Header bit 15 of an acknowledgment: the NAK names a response PSN
+    function bit names_response(qh_hdr_t hdr);
+      return hdr.flags.reserved[1];
     endfunction
 
     function qh_fault_rule add_rule(qh_fault_e action);
@@ -238,8 +254,10 @@ package qh_tb_pkg;
       int key;
       qh_ack_aux_t aux;
       if (frame_kind == FRAME_DATA) begin
-        key = conn_key(src, int'(hdr.src_conn));
+        key = is_response(hdr) ? rsp_key(src, int'(hdr.src_conn)) : conn_key(src, int'(hdr.src_conn));
         if (hdr.flags.retrans) begin
+          if (!resent_op.exists(int'(hdr.opcode))) resent_op[int'(hdr.opcode)] = 0;
+          resent_op[int'(hdr.opcode)]++;
           if (!resent_of.exists(key)) resent_of[key] = 0;
           resent_of[key]++;
           if (!resends_at[key].exists(int'(hdr.psn))) resends_at[key][int'(hdr.psn)] = 0;
@@ -259,7 +277,8 @@ package qh_tb_pkg;
       // A packet refused with retry later was never marked, so a later packet may name it lost
       if (frame_kind == FRAME_NAK) begin
         aux = qh_ack_aux_t'(hdr.aux);
-        key = conn_key(dst, int'(hdr.dst_conn));
+        key = names_response(hdr) ? rsp_key(dst, int'(hdr.dst_conn)) :
+            conn_key(dst, int'(hdr.dst_conn));
         // A packet the receiver refused is not received either, so its successor on the path may
         // NAK it as lost
         if (aux.reason inside {NAK_RETRY_LATER, NAK_ACCESS}) refused_at[key][int'(aux.nak_psn)] = 1;
@@ -289,7 +308,8 @@ package qh_tb_pkg;
       bit damaged;
       hdr = qh_hdr_t'({flits[1], flits[0]});
       frame_kind = data_frame ? FRAME_DATA : hdr.flags.nak ? FRAME_NAK : FRAME_ACK;
-      key = data_frame ? conn_key(src, int'(hdr.src_conn)) : conn_key(dst, int'(hdr.dst_conn));
+      key = !data_frame ? conn_key(dst, int'(hdr.dst_conn)) :
+          is_response(hdr) ? rsp_key(src, int'(hdr.src_conn)) : conn_key(src, int'(hdr.src_conn));
       account(src, dst, hdr, frame_kind);
       if (data_frame && hdr.flags.retrans) retrans_from[src]++;
       if (frame_kind == FRAME_NAK) begin
@@ -672,6 +692,12 @@ package qh_tb_pkg;
     longint unsigned next_dst[MAX_NODES];
     qh_region src_region[MAX_NODES];
     qh_region dst_region[MAX_NODES];
+    // Reads and atomics: a source peers may read, a local sink, and a region of atomic targets
+    qh_region read_region[MAX_NODES];
+    qh_region sink_region[MAX_NODES];
+    qh_region atomic_region[MAX_NODES];
+    longint unsigned next_sink[MAX_NODES];
+    longint unsigned next_target[MAX_NODES];
     bit [PD_W-1:0] pd[MAX_NODES];
     bit consumers_paused;
     int next_path;
@@ -830,6 +856,66 @@ package qh_tb_pkg;
       next_dst[n] = 0;
     endfunction
 
+    function automatic void add_read_regions(int n, longint unsigned read_len = 2 * 1024 * 1024,
+                                             longint unsigned sink_len = 8 * 1024 * 1024);
+      read_region[n] = add_region(n, read_len, ACC_REMOTE_READ | ACC_LOCAL_READ);
+      fill_random(n, read_region[n]);
+      sink_region[n] = add_region(n, sink_len, ACC_LOCAL_WRITE);
+      atomic_region[n] = add_region(n, 64 * 1024, ACC_REMOTE_ATOMIC | ACC_REMOTE_WRITE |
+                                    ACC_LOCAL_READ);
+      next_sink[n] = 0;
+      next_target[n] = 0;
+    endfunction
+
+    function automatic longint unsigned alloc_sink(int n, int length, int align = -1);
+      longint unsigned off;
+      off = next_sink[n] + 64 * $urandom_range(4, 0);
+      off = align_offset(sink_region[n], off, align);
+      next_sink[n] = off + length;
+      if (next_sink[n] > sink_region[n].length)
+        sb.error($sformatf("test setup: sink region of node %0d exhausted", n));
+      return off;
+    endfunction
+
+    // An 8-byte atomic target on a line of its own, holding value
+    function automatic longint unsigned alloc_target(int n, bit [63:0] value);
+      longint unsigned off;
+      qh_node_state s;
+      s = model.nodes[n];
+      off = align_offset(atomic_region[n], next_target[n], 8 * $urandom_range(7, 0));
+      next_target[n] = off + 64;
+      if (next_target[n] > atomic_region[n].length)
+        sb.error($sformatf("test setup: atomic region of node %0d exhausted", n));
+      s.mem.write_vec(model.translate(s, atomic_region[n].key(), off), 1024'(value), 8);
+      sb.declare_target(n, model.translate(s, atomic_region[n].key(), off), value);
+      return off;
+    endfunction
+
+    // A read of length bytes from the peer's read region into this node's sink
+    task automatic post_read(int n, int conn, int length, int src_align = -1, int dst_align = -1,
+                             bit fence = 0);
+      qh_conn_state c;
+      longint unsigned loff;
+      longint unsigned roff;
+      c = model.nodes[n].conns[conn];
+      roff = $urandom_range(int'(read_region[c.peer_node].length) - length - 128, 0);
+      roff = align_offset(read_region[c.peer_node], roff, src_align);
+      loff = alloc_sink(n, length, dst_align);
+      post(n, conn, WQE_READ, length, loff, roff, sink_region[n].key(),
+           read_region[c.peer_node].key(), 1, -1, '0, '0, fence);
+    endtask
+
+    // A fetch-add or compare-swap on a target of the peer, its result into this node's sink
+    task automatic post_atomic(int n, int conn, bit [7:0] opcode, longint unsigned target,
+                               bit [63:0] compare_add, bit [63:0] swap = '0, bit fence = 0,
+                               int sink_align = -1);
+      qh_conn_state c;
+      c = model.nodes[n].conns[conn];
+      post(n, conn, opcode, 8, alloc_sink(n, 8, sink_align), target,
+           sink_region[n].key(), atomic_region[c.peer_node].key(), 1, -1, compare_add, swap,
+           fence);
+    endtask
+
     // Offset at or after off whose translated address is align bytes into a 64-byte line
     function automatic longint unsigned align_offset(qh_region r, longint unsigned off, int align);
       longint unsigned va;
@@ -942,7 +1028,8 @@ package qh_tb_pkg;
 
     task automatic post(int n, int conn, bit [7:0] opcode, int length, longint unsigned loffset,
                         longint unsigned roffset, bit [KEY_W-1:0] lkey, bit [KEY_W-1:0] rkey,
-                        bit ring = 1, int local_status = -1);
+                        bit ring = 1, int local_status = -1, bit [63:0] compare_add = '0,
+                        bit [63:0] swap = '0, bit fence = 0);
       qh_conn_state c;
       qh_msg m;
       qh_wqe_t w;
@@ -969,6 +1056,9 @@ package qh_tb_pkg;
       m.imm = $urandom;
       m.post_cycle = cycle;
       m.local_status = local_status;
+      m.compare_add = compare_add;
+      m.swap = swap;
+      m.fence = fence;
       sb.add_write(m);
       w = '0;
       w.opcode = opcode;
@@ -979,6 +1069,10 @@ package qh_tb_pkg;
       w.roffset = roffset;
       w.imm = m.imm;
       w.wr_id = m.wr_id;
+      w.compare_add = compare_add;
+      w.swap = swap;
+      // WQE bit 9
+      w.flags_reserved[0] = fence;
       s.mem.write_vec(c.sq_base + longint'(c.posted % (1 << c.sq_log2)) * 64, 1024'(w), 64);
       c.posted++;
       if (first_post == 0) first_post = cycle;

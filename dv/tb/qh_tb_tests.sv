@@ -598,6 +598,7 @@ class qh_tb_tests;
 `include "qh_tb_inline_tests.svh"
 `include "dv/tb/qh_tb_inline_dbg.svh"
 `include "dv/tb/qh_tb_sq_tests.svh"
+`include "dv/tb/qh_tb_read_tests.svh"
 
   task automatic run();
     int value;
@@ -660,6 +661,18 @@ class qh_tb_tests;
       "inline_b2b": test_inline_b2b();
       "inline_busy": test_inline_busy();
       "inline_fast_path": test_inline_fast_path();
+      "read_sizes": test_read_sizes();
+      "read_both_ways": test_read_both_ways();
+      "read_eight": test_read_eight();
+      "read_then_write": test_read_then_write();
+      "atomic_after_lost_write": test_atomic_after_lost_write();
+      "fetch_add_line": test_fetch_add_line();
+      "cmp_swap_race": test_cmp_swap_race();
+      "atomic_dup": test_atomic_dup();
+      "read_shared_set": test_read_shared_set();
+      "read_33": test_read_33();
+      "read_loss": test_read_loss();
+      "read_prot": test_read_prot();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();
