@@ -444,7 +444,9 @@ the packet is still marked and reported placed without data, with a record of st
 NAK is sent, because the responder did nothing wrong. That record is only known to be needed after
 the mark, so every response packet is a record packet at the sequence check. An error packet asks
 for no translation and is reported in the same way, with the status 1 it carries. A response
-refused for a busy lookup gets a busy NAK with ``busy_nak_rsp`` set.
+refused for a busy lookup gets a busy NAK with ``busy_nak_rsp`` set. ``qh_reseq`` answers a
+response of a connection that is closed or in error with a window result and the ``epsn`` flag
+set, a pair that never comes otherwise, and the packet is then dropped as DROP_CONN without reply.
 
 An acknowledgment goes to ``qh_rel`` as before and, when it has ``rack`` set or is a NAK with
 ``nak_rsp`` set, also to ``qh_resp`` on ``qh_rack_if``. A NAK that names a response PSN reaches

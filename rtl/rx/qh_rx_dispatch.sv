@@ -279,10 +279,12 @@ module qh_rx_dispatch
             act_pop = 1'b1;
             act_ev[EV_DROP_BUSY] = 1'b1;
           end else if (sv.result != CHK_NEW) begin
+            // A window answer at epsn means the requester's connection is closed or in error
             do_free = 1'b1;
             do_pin = 1'b1;
             act_pop = 1'b1;
-            act_ev[EV_DROP_WINDOW] = 1'b1;
+            if (is_rsp && sv.at_epsn) act_ev[EV_DROP_CONN] = 1'b1;
+            else act_ev[EV_DROP_WINDOW] = 1'b1;
           end else if (is_rsp && (sv.fault || pkt.nak)) begin
             // Reported placed without data, so its record still reaches the requester
             do_place = 1'b1;
