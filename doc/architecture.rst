@@ -74,7 +74,6 @@ Interface               Between                  Carries
 ``qh_rack_if``          qh_rx, qh_resp           response acknowledgments (qh_rx side not
                                                  built)
 ``qh_rstart_if``        qh_reseq, qh_resp        start records, atomic placed reports
-                                                 (qh_reseq side not built)
 ``qh_rsp_tx_if``        qh_resp, qh_tx           response packet jobs (qh_tx side not built)
 ``qh_rdone_if``         qh_reseq, qh_rel         answered reads and atomics, response progress,
                                                  closed entries (not built)
@@ -532,32 +531,59 @@ That report clears the received bit instead of setting the placed bit, gives bac
 reserved, raises the NAK it carries unless one already waits, and releases the short pin like any
 placed report.
 
-Reads and atomics (not built) add a second window per entry, for the response sequence:
-``resp_epsn`` and received and placed bitmaps of 32 PSNs, in a 256 x 88 RAM beside the request
-window. A check, a clear or a placed report names its sequence, and both windows go through the
-same stages, so the cycle-level behaviour and the hold on an entry in the apply stage carry over.
-The response advance is a find-first-zero over 32 bits. The check answer's flag of whether the PSN
-equalled ``epsn``, built for sends, also serves the responder's last entry. Records are tagged with their sequence.
-Records of the response sequence go to ``qh_rel`` and start records go to ``qh_resp``, both
-through the existing release, and a start record is released when its PSN equals ``epsn`` (or
-lies before it), not only when the point has passed it. A start record with ``hold`` whose PSN
-already equals ``epsn`` goes out as it is parked. The atomic placed reports from ``qh_resp`` merge
-with those of ``qh_place`` in front of the check stage.
+Reads and atomics add a second window per entry, for the response sequence. Its received and
+placed bitmaps of 32 PSNs sit in a 256 x 64 RAM beside the request window, and ``resp_epsn``, the
+count of response PSNs not yet reported and the NAK's sequence bit sit in the state word next to
+``epsn``, so the acknowledgment builder reads them from its own copy. Together that is the 88 bits
+per entry of the plan. A check, a clear or a placed report names its sequence, and both windows go
+through the same stages, so the cycle-level behaviour and the hold on an entry in the apply stage
+carry over. The response advance is a find-first-zero over 32 bits. The check answer's flag of
+whether the PSN equalled its cumulative point, built for sends, also serves the responder's last
+entry. A fill loads ``resp_epsn`` from the record and clears the response bitmaps, and a gather
+returns ``resp_epsn`` alone.
 
-An acknowledgment carries both cumulative points, and its flag is raised by either window. The
-response window counts its advance against ``min(ACK_COUNT, 16)`` so that its 32-PSN window never
-closes before an acknowledgment is due, and it raises the flag at once when its point passes the
-last packet of a response, because the responder holds an entry until then. While a response
-acknowledgment is due, ``qh_reseq`` holds a short pin on the entry. A report that passes the last
-packet of a response sets the entry's response-due bit and keeps its pin, even when the flag is
-already up for another reason or an acknowledgment is being built. The bit and the pin are
-cleared when ``qh_tx`` takes an acknowledgment built after the bit was set, and a bit still set
-when an earlier acknowledgment is applied raises the flag again at once. The requester's context
-therefore cannot be evicted with the acknowledgment due, and the responder never waits for its
-timer to learn that a response arrived. Each response advance also sends a progress
-event to ``qh_rel``, dropped when its 4-entry queue is full. An entry whose connection is in error
-has a closed bit, set by ``qh_rel`` and by a fill of a record with ``error`` set, and every
-response packet for a closed entry is dropped.
+An entry whose connection is in error has a closed bit, set by ``close_valid`` from ``qh_rel``
+and by a fill of a record with ``error`` set, and cleared by a fill without it. A response check
+on a closed entry marks nothing and answers ``CHK_WINDOW`` with ``chk_resp_at_epsn`` set. That
+pair never comes otherwise, because a PSN at the cumulative point is always inside the window, so
+``qh_rx`` can tell the closed entry apart and count the drop as DROP_CONN. A receiver that ignores
+the flag still drops the packet without a reply.
+
+The record pool sits in its own module, ``qh_reseq_pool``, and records carry their kind. An
+advance of either window queues one release job when the connection has a record parked, and the
+job hands out the records it passes in PSN order: completion entries to ``qh_cq``, start records to
+``qh_resp`` and response records to ``qh_rel``, each through a small FIFO. A response record gives
+``qh_rel`` the entry, the request PSN and status from ``aux`` and the packet's ``last`` flag. A
+start record is released when the request point reaches its PSN, not only when the point has
+passed it. A placed report with ``hold`` parks its start record and leaves the PSN unplaced, and
+when that PSN already equals ``epsn`` it queues a release job of no length, so the record goes out
+as it is parked. The atomic placed reports from ``qh_resp`` merge with those of ``qh_place`` in
+front of the check stage, ahead of them, and release no pin because ``qh_resp`` holds its own.
+Every response packet is a record packet at its check, and a response packet placed without a
+record gives its count back. A placed report is taken only while the release queue has room for
+it and for the two reports ahead of it in the pipeline.
+
+An acknowledgment carries both cumulative points, and its flag is raised by either window. Every
+acknowledgment built from an entry has ``rack`` set and reports ``resp_epsn``, ``nak_rsp`` says
+which sequence its NAK names, and a busy NAK has ``rack`` clear and takes ``nak_rsp`` from
+``qh_rx``. The response window counts its advance against ``min(ACK_COUNT, 16)`` so that its
+32-PSN window never closes before an acknowledgment is due, and it raises the flag at once when
+its point passes the last packet of a response, because the responder holds an entry until then.
+
+While a response acknowledgment is due, ``qh_reseq`` holds a short pin on the entry. A third
+stage after the write-back looks for a parked response record with ``last`` set inside the
+response advance, one compare per record, because the release job of that advance has not yet
+run. A report that passes such a record sets the entry's response-due bit and raises the flag,
+even when the flag is already up for another reason or an acknowledgment is being built. The first
+report to set the bit keeps its pin, and every placed pin now goes back one cycle later than
+before, from that stage. The builder notes whether the bit was set when it read the entry. When
+``qh_tx`` takes such an acknowledgment, and no other response was passed after the read, the bit
+is cleared and its pin is released. The release waits for a cycle without a placed pin, so the
+placed reports are held back at stage 0 for a few cycles and no new acknowledgment is read until
+it has gone. A bit that stays set has its flag up already, so the next acknowledgment follows at
+once. The requester's context therefore cannot be evicted with the acknowledgment due, and the
+responder never waits for its timer to learn that a response arrived. Each response advance also
+sends a progress event to ``qh_rel``, which drops it when its 4-entry queue is full.
 
 qh_rel
 ------

@@ -272,6 +272,17 @@ congestion mark with no progress after it, a mark on a path already in the ackno
 sent, busy NAKs, and refills that land on each cycle around the acknowledgment builder's next
 read.
 
+Its response-sequence cases run on one entry that the random model leaves alone. They cover the
+32-PSN window (new, received twice, last in the window, past it, before ``resp_epsn``, clears), a
+lost response predecessor NAKed with ``nak_rsp``, response records released to ``qh_rel`` in PSN
+order only once ``resp_epsn`` passes them, the progress event, the acknowledgment made due at once
+by the last packet of a response with its pin kept until that acknowledgment is taken, the count
+of ``min(ACK_COUNT, 16)``, 80 response packets placed without records passing the 64-record limit,
+start records of a read and of atomics (held at ``epsn``, and two reported out of order), closed
+entries from ``qh_rel`` and from a fill with ``error`` set, and ``resp_epsn`` through gather and
+fill. In the random traffic every acknowledgment is checked for ``rack`` and ``resp_epsn``, and
+every busy NAK for ``rack`` clear and the ``nak_rsp`` it was given.
+
 The ``qh_host`` testbench drives ``qh_cq`` through its real registers and AXI master, so we did not
 give ``qh_cq`` a testbench of its own. It logs every write on the master with the cycles of its
 AW, first W beat and B response. Its notification and statistics cases are below.

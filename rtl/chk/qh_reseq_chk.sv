@@ -30,8 +30,50 @@ module qh_reseq_chk
     input logic [PSN_W-1:0] ack_nak_psn,
     input logic [N_PATHS-1:0] ack_marks,
     input logic [N_PATHS-1:0] late_marks,
-    input logic pending_apply
+    input logic pending_apply,
+    input logic start_valid,
+    input logic start_ready,
+    input logic [RSP_ENTRY_W-1:0] start_entry,
+    input logic rec_valid,
+    input logic rec_ready,
+    input logic [CTX_IDX_W+PSN_W+5-1:0] rec,
+    input logic pin_valid,
+    input logic due_clear,
+    input logic due_release_pending
 );
+
+  qh_hs_chk #(
+      .WIDTH(RSP_ENTRY_W)
+  ) u_start_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (start_valid),
+      .ready  (start_ready),
+      .payload(start_entry)
+  );
+
+  qh_hs_chk #(
+      .WIDTH(CTX_IDX_W + PSN_W + 5)
+  ) u_answer_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (rec_valid),
+      .ready  (rec_ready),
+      .payload(rec)
+  );
+
+  // The pin kept for a response-due bit goes back before the next acknowledgment can clear one,
+  // and within the few cycles that placed reports already in the pipeline take
+  a_due_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n) due_clear |-> !due_release_pending);
+
+  a_due_release_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $rose(due_release_pending) |-> ##[1:4] !due_release_pending);
+
+  a_due_release_pin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $fell(due_release_pending) |-> pin_valid);
 
   a_fill_room :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> side_room[0]);
@@ -113,5 +155,14 @@ bind qh_reseq qh_reseq_chk u_reseq_chk (
     .ack_nak_psn(ackreq.nak_psn),
     .ack_marks  (ackreq.marks),
     .late_marks (late_marks),
-    .pending_apply(pending_apply)
+    .pending_apply(pending_apply),
+    .start_valid(rstart.start_valid),
+    .start_ready(rstart.start_ready),
+    .start_entry(rstart.start_entry),
+    .rec_valid  (rdone.rec_valid),
+    .rec_ready  (rdone.rec_ready),
+    .rec        ({rdone.rec_idx, rdone.rec_req_psn, rdone.rec_status, rdone.rec_last}),
+    .pin_valid  (pin.valid),
+    .due_clear  (due_clear),
+    .due_release_pending(due_release_pending)
 );

@@ -1,1 +1,2 @@
+rtl/reseq/qh_reseq_pool.sv
 rtl/reseq/qh_reseq.sv

@@ -153,11 +153,22 @@ module qh_rnic
   qh_cqe_if cqe_rel ();
   qh_cqe_if cqe_reseq ();
   qh_irq_if irq ();
+  qh_rstart_if rstart ();
+  qh_rdone_if rdone ();
 
   // The responder group has no owner yet
   assign fill.gather_rsp = '0;
   assign fill.rsp_dirty = 1'b0;
   assign fill.rsp_dirty_idx = '0;
+
+  // Start records and answers have no taker yet
+  assign rstart.start_ready = 1'b1;
+  assign rstart.placed_valid = 1'b0;
+  assign rstart.placed_idx = '0;
+  assign rstart.placed_psn = '0;
+  assign rdone.rec_ready = 1'b1;
+  assign rdone.close_valid = 1'b0;
+  assign rdone.close_idx = '0;
 
   qh_host u_host (
       .clk           (clk),
@@ -365,6 +376,8 @@ module qh_rnic
       .pin   (pin_reseq),
       .ackreq(ackreq),
       .cqe   (cqe_reseq),
+      .rstart(rstart),
+      .rdone (rdone),
       .ev    (ev_reseq)
   );
 

@@ -41,6 +41,8 @@ module tb_qh_reseq;
   qh_ctx_pin_if pin ();
   qh_ackreq_if ackreq ();
   qh_cqe_if cqe ();
+  qh_rstart_if rstart ();
+  qh_rdone_if rdone ();
 
   qh_reseq dut (
       .clk   (clk),
@@ -52,6 +54,8 @@ module tb_qh_reseq;
       .pin   (pin),
       .ackreq(ackreq),
       .cqe   (cqe),
+      .rstart(rstart),
+      .rdone (rdone),
       .ev    (ev)
   );
 
@@ -64,6 +68,7 @@ module tb_qh_reseq;
   // Connection model
   logic [CONN_W-1:0] conn_num[N_CONNS];
   logic [PSN_W-1:0] c_epsn[N_CONNS];
+  logic [PSN_W-1:0] c_resp_epsn[N_CONNS];
   logic [WINDOW-1:0] c_rcv[N_CONNS];
   logic [WINDOW-1:0] c_plc[N_CONNS];
   qh_ctx_ro_t c_ro[N_CONNS];
@@ -104,6 +109,7 @@ module tb_qh_reseq;
   logic [PATH_W-1:0] b_path[$];
   logic [PSN_W-1:0] b_psn[$];
   int b_time[$];
+  logic b_rsp[$];
   int busy_seen = 0;
   int retry_seen = 0;
   int lost_seen = 0;
@@ -148,16 +154,38 @@ module tb_qh_reseq;
   int x_lost[$];
   logic [PSN_W-1:0] x_pred[$];
   int last_result = -1;
+  logic last_at_epsn = 1'b0;
+
+  // Response sequence, checked by the directed steps on one entry that the model leaves alone
+  int rsp_slot = -1;
+  int r_ack_count = 0;
+  int r_ack_cycle = 0;
+  logic [PSN_W-1:0] r_ack_cum;
+  logic [PSN_W-1:0] r_ack_resp;
+  logic r_ack_rack;
+  logic r_ack_nak;
+  logic r_ack_nak_rsp;
+  qh_nak_e r_ack_reason;
+  logic [PSN_W-1:0] r_ack_nak_psn;
+  int r_starts[$];
+  logic [CTX_IDX_W-1:0] r_rec_idx[$];
+  logic [PSN_W-1:0] r_rec_req_psn[$];
+  logic [3:0] r_rec_status[$];
+  logic r_rec_last[$];
+  int r_prog = 0;
+  logic [CTX_IDX_W-1:0] r_prog_idx;
 
   // Gathers waiting for their data
   int g_due[$];
   int g_slot[$];
   logic [PSN_W-1:0] g_epsn[$];
+  logic [PSN_W-1:0] g_resp[$];
   logic [WINDOW-1:0] g_rcv[$];
   logic [WINDOW-1:0] g_plc[$];
 
   // Driver state
   logic chk_hold = 1'b0;
+  logic rsp_placed_hold = 1'b0;
   logic placed_hold = 1'b0;
   int placed_slot = 0;
   logic traffic = 1'b0;
@@ -280,6 +308,7 @@ module tb_qh_reseq;
       conn_num[c] = CONN_W'((c % 2 == 1 ? 37 : 5) + 64 * (c + 1));
       if ($urandom % 2 == 0) c_epsn[c] = PSN_W'(24'hFFFFFF - ($urandom % 300));
       else c_epsn[c] = PSN_W'($urandom);
+      c_resp_epsn[c] = PSN_W'($urandom);
       c_rcv[c] = '0;
       c_plc[c] = '0;
       c_ro[c] = '0;
@@ -348,9 +377,11 @@ module tb_qh_reseq;
     b_path.delete();
     b_psn.delete();
     b_time.delete();
+    b_rsp.delete();
     g_due.delete();
     g_slot.delete();
     g_epsn.delete();
+    g_resp.delete();
     g_rcv.delete();
     g_plc.delete();
     chk_hold = 1'b0;
@@ -369,6 +400,8 @@ module tb_qh_reseq;
     chk.nak_valid = 1'b0;
     chk.mark_valid = 1'b0;
     chk.busy_nak_valid = 1'b0;
+    rdone.close_valid = 1'b0;
+    if (!rsp_placed_hold) rstart.placed_valid = 1'b0;
     if (!chk_hold) chk.chk_valid = 1'b0;
     if (!placed_hold) placed.valid = 1'b0;
   endfunction
@@ -382,6 +415,7 @@ module tb_qh_reseq;
     chk.chk_record = record;
     chk.chk_chain_valid = chain_valid;
     chk.chk_chain = CHAIN_W'(chain);
+    chk.chk_rsp_seq = 1'b0;
     chk_hold = 1'b1;
     s_flight[s].push_back(psn);
   endfunction
@@ -393,6 +427,8 @@ module tb_qh_reseq;
     placed.psn = psn;
     placed.has_record = has_record;
     placed.record = record;
+    placed.rsp_seq = 1'b0;
+    placed.hold = 1'b0;
     placed_hold = 1'b1;
     placed_slot = s;
     s_placing[s] = 1'b1;
@@ -400,6 +436,7 @@ module tb_qh_reseq;
 
   function automatic qh_rcv_record_t make_record(input int c);
     qh_rcv_record_t record;
+    record = '0;
     record.cq = CQ_W'($urandom);
     record.opcode = CQE_OP_RECV_NOTIFY;
     record.imm = $urandom;
@@ -422,6 +459,7 @@ module tb_qh_reseq;
     chk.clr_valid = 1'b1;
     chk.clr_idx = slot_idx[s];
     chk.clr_psn = psn;
+    chk.clr_rsp_seq = 1'b0;
     c_rcv[s_conn[s]][psn[WINDOW_W-1:0]] = 1'b0;
     s_change[s] = cycle + 1;
     s_clr[s] = cycle + 1;
@@ -474,6 +512,8 @@ module tb_qh_reseq;
     chk.busy_nak_peer_conn = CONN_W'($urandom);
     chk.busy_nak_path = PATH_W'($urandom);
     chk.busy_nak_psn = psn;
+    chk.busy_nak_rsp = 1'($urandom);
+    b_rsp.push_back(chk.busy_nak_rsp);
     b_conn.push_back(chk.busy_nak_conn);
     b_node.push_back(chk.busy_nak_peer_node);
     b_peer.push_back(chk.busy_nak_peer_conn);
@@ -482,13 +522,15 @@ module tb_qh_reseq;
     b_time.push_back(cycle + 1);
   endfunction
 
-  function automatic void give_fill(input int s, input int c);
+  function automatic void give_fill(input int s, input int c, input logic error = 1'b0);
     qh_ctx_rec_t rec;
     rec = '0;
     rec.ro = c_ro[c];
     rec.snd.next_psn = PSN_W'($urandom);
     rec.snd.una = PSN_W'($urandom);
+    rec.snd.error = error;
     rec.rcv.epsn = c_epsn[c];
+    rec.rcv.resp_epsn = c_resp_epsn[c];
     rec.win.received = c_rcv[c];
     rec.win.placed = c_plc[c];
     fill.fill_valid = 1'b1;
@@ -517,6 +559,7 @@ module tb_qh_reseq;
     g_due.push_back(cycle + 1 + CTX_GATHER_LAT);
     g_slot.push_back(s);
     g_epsn.push_back(c_epsn[c]);
+    g_resp.push_back(c_resp_epsn[c]);
     g_rcv.push_back(c_rcv[c]);
     g_plc.push_back(c_plc[c]);
     s_mode[s] = MODE_GATHER;
@@ -538,6 +581,17 @@ module tb_qh_reseq;
     psn = chk.chk_psn;
     if (s < 0 || s_conn[s] < 0) begin
       fail($sformatf("bench sent chk on unknown idx %0d", chk.chk_idx));
+      return;
+    end
+    if (s == rsp_slot) begin
+      x_slot.push_back(s);
+      x_psn.push_back(psn);
+      x_expect.push_back(-1);
+      x_either.push_back(1'b0);
+      x_record.push_back(chk.chk_record);
+      x_pool.push_back(POOL_ACCEPT);
+      x_lost.push_back(0);
+      x_pred.push_back('0);
       return;
     end
     c = s_conn[s];
@@ -618,11 +672,13 @@ module tb_qh_reseq;
     c = s_conn[s];
     seen = int'(chk.chk_resp_result);
     last_result = seen;
+    last_at_epsn = chk.chk_resp_at_epsn;
     for (int i = 0; i < s_flight[s].size(); i++)
       if (s_flight[s][i] == psn) begin
         s_flight[s].delete(i);
         break;
       end
+    if (expect_result < 0) return;
 
     // A packet that would be new may also be refused for the pool
     allowed = (seen == expect_result);
@@ -664,6 +720,10 @@ module tb_qh_reseq;
     bit_index = placed.psn[WINDOW_W-1:0];
     placed_hold = 1'b0;
     s_placing[s] = 1'b0;
+    if (s == rsp_slot) begin
+      s_pins[s]++;
+      return;
+    end
     if (!c_rcv[c][bit_index] || c_plc[c][bit_index]) fail("bench placed a PSN it does not hold");
     c_plc[c][bit_index] = 1'b1;
     if (placed.has_record) begin
@@ -696,7 +756,8 @@ module tb_qh_reseq;
         ackreq.conn == b_conn[0] && ackreq.nak_psn == b_psn[0]) begin
       if (ackreq.peer_node != b_node[0] || ackreq.peer_conn != b_peer[0] || ackreq.sprayed ||
           ackreq.path != b_path[0] || ackreq.marks != '0 ||
-          ackreq.cum_psn != (b_psn[0] ^ PSN_W'(24'h800000)))
+          ackreq.cum_psn != (b_psn[0] ^ PSN_W'(24'h800000)) || ackreq.rack ||
+          ackreq.nak_rsp != b_rsp[0])
         fail($sformatf("busy NAK for conn %04h psn %06h carries wrong fields", ackreq.conn,
                        ackreq.nak_psn));
       void'(b_conn.pop_front());
@@ -705,6 +766,7 @@ module tb_qh_reseq;
       void'(b_path.pop_front());
       void'(b_psn.pop_front());
       void'(b_time.pop_front());
+      void'(b_rsp.pop_front());
       busy_seen++;
       return;
     end
@@ -719,7 +781,8 @@ module tb_qh_reseq;
         c = s_last_evicted[i];
         if (c >= 0 && conn_num[c] == ackreq.conn && (s_conn[i] < 0 || ack_offer <= s_fill_edge[i] + 2))
         begin
-          if (ackreq.peer_node != c_ro[c].peer_node || ackreq.peer_conn != c_ro[c].peer_conn)
+          if (ackreq.peer_node != c_ro[c].peer_node || ackreq.peer_conn != c_ro[c].peer_conn ||
+              !ackreq.rack || ackreq.resp_epsn != c_resp_epsn[c])
             fail($sformatf("acknowledgment for evicted conn %04h carries wrong peer fields",
                            ackreq.conn));
           if (trace) $display("%0d stale ack conn %04h offered %0d", cycle, ackreq.conn, ack_offer);
@@ -732,6 +795,26 @@ module tb_qh_reseq;
       return;
     end
     c = s_conn[s];
+    if (s == rsp_slot) begin
+      if (trace)
+        $display("%0d rsp ack conn %04h cum %06h resp %06h rack %0d nak %0d %0d %06h rsp %0d", cycle,
+                 ackreq.conn, ackreq.cum_psn, ackreq.resp_epsn, ackreq.rack, ackreq.nak,
+                 ackreq.nak_reason, ackreq.nak_psn, ackreq.nak_rsp);
+      r_ack_count++;
+      r_ack_cycle = cycle;
+      r_ack_cum = ackreq.cum_psn;
+      r_ack_resp = ackreq.resp_epsn;
+      r_ack_rack = ackreq.rack;
+      r_ack_nak = ackreq.nak;
+      r_ack_nak_rsp = ackreq.nak_rsp;
+      r_ack_reason = ackreq.nak_reason;
+      r_ack_nak_psn = ackreq.nak_psn;
+      return;
+    end
+    // Every acknowledgment built from an entry carries its response point
+    if (!ackreq.rack || ackreq.resp_epsn != c_resp_epsn[c] || ackreq.nak_rsp)
+      fail($sformatf("acknowledgment for conn %04h: rack %0d resp_epsn %06h nak_rsp %0d, expected 1 %06h 0",
+                     ackreq.conn, ackreq.rack, ackreq.resp_epsn, ackreq.nak_rsp, c_resp_epsn[c]));
     if (trace)
       $display("%0d ack conn %04h cum %06h nak %0d %0d %06h marks %b (model epsn %06h, last cum %06h)",
                cycle, ackreq.conn, ackreq.cum_psn, ackreq.nak, ackreq.nak_reason, ackreq.nak_psn,
@@ -844,6 +927,9 @@ module tb_qh_reseq;
     s = g_slot.pop_front();
     void'(g_due.pop_front());
     c = s_conn[s];
+    if (fill.gather_rcv.resp_epsn != g_resp[0])
+      fail($sformatf("gather idx %0d: resp_epsn expected %06h, seen %06h", slot_idx[s], g_resp[0],
+                     fill.gather_rcv.resp_epsn));
     if (fill.gather_rcv.epsn != g_epsn[0])
       fail($sformatf("gather idx %0d: epsn expected %06h, seen %06h", slot_idx[s], g_epsn[0],
                      fill.gather_rcv.epsn));
@@ -854,6 +940,7 @@ module tb_qh_reseq;
       fail($sformatf("gather idx %0d: placed bitmap expected %h, seen %h", slot_idx[s], g_plc[0],
                      fill.gather_win.placed));
     void'(g_epsn.pop_front());
+    void'(g_resp.pop_front());
     void'(g_rcv.pop_front());
     void'(g_plc.pop_front());
     c_slot[c] = -1;
@@ -868,7 +955,7 @@ module tb_qh_reseq;
     logic [PSN_W-1:0] distance;
     int h;
     for (int s = 0; s < N_SLOTS; s++) begin
-      if (s_conn[s] < 0) continue;
+      if (s_conn[s] < 0 || s == rsp_slot) continue;
       c = s_conn[s];
       s_hist[s][cycle%HIST] = c_epsn[c];
       distance = c_epsn[c] - a_cum[s];
@@ -990,6 +1077,25 @@ module tb_qh_reseq;
 
       if (g_due.size() > 0 && g_due[0] == cycle) check_gather();
 
+      if (rstart.placed_valid && rstart.placed_ready) rsp_placed_hold = 1'b0;
+      if (rstart.start_valid && rstart.start_ready) begin
+        if (trace) $display("%0d start entry %0d", cycle, rstart.start_entry);
+        r_starts.push_back(int'(rstart.start_entry));
+      end
+      if (rdone.rec_valid && rdone.rec_ready) begin
+        if (trace)
+          $display("%0d answer idx %0d req %06h status %0d last %0d", cycle, rdone.rec_idx,
+                   rdone.rec_req_psn, rdone.rec_status, rdone.rec_last);
+        r_rec_idx.push_back(rdone.rec_idx);
+        r_rec_req_psn.push_back(rdone.rec_req_psn);
+        r_rec_status.push_back(rdone.rec_status);
+        r_rec_last.push_back(rdone.rec_last);
+      end
+      if (rdone.prog_valid) begin
+        r_prog++;
+        r_prog_idx = rdone.prog_idx;
+      end
+
       tick_budgets();
     end
   end
@@ -1090,6 +1196,7 @@ module tb_qh_reseq;
     logic gathered;
     gathered = 1'b0;
     for (int s = 0; s < N_SLOTS; s++) begin
+      if (s == rsp_slot) continue;
       case (s_mode[s])
         MODE_ACTIVE:
         if (ending || (evict_slot < 0 && traffic && cycle >= next_evict && s == pick_slot(MODE_ACTIVE)))
@@ -1454,6 +1561,287 @@ module tb_qh_reseq;
     repeat (50) step();
   endtask
 
+  // Response sequence steps on the entry rsp_slot
+  task automatic rsp_check(input logic [PSN_W-1:0] psn, input logic rsp, input logic record,
+                           input logic chain_valid, input int chain, input int expect_result,
+                           input logic expect_at_epsn, input string what);
+    int limit;
+    start_chk(rsp_slot, psn, record, chain_valid, chain);
+    chk.chk_rsp_seq = rsp;
+    wait_chk();
+    limit = 50;
+    while (x_slot.size() != 0 && limit > 0) begin
+      step();
+      limit--;
+    end
+    if (last_result != expect_result || last_at_epsn != expect_at_epsn)
+      fail($sformatf("directed %s: psn %06h answered %0d at_epsn %0d, expected %0d at_epsn %0d",
+                     what, psn, last_result, last_at_epsn, expect_result, expect_at_epsn));
+  endtask
+
+  task automatic rsp_place(input logic [PSN_W-1:0] psn, input logic rsp, input logic has_record,
+                           input qh_rcv_record_t record, input logic hold);
+    start_placed(rsp_slot, psn, has_record, record);
+    placed.rsp_seq = rsp;
+    placed.hold = hold;
+    wait_placed();
+  endtask
+
+  task automatic rsp_clear(input logic [PSN_W-1:0] psn, input logic rsp, input logic record);
+    chk.clr_valid = 1'b1;
+    chk.clr_idx = slot_idx[rsp_slot];
+    chk.clr_psn = psn;
+    chk.clr_record = record;
+    chk.clr_rsp_seq = rsp;
+    step();
+  endtask
+
+  task automatic atomic_placed(input logic [PSN_W-1:0] psn);
+    rstart.placed_valid = 1'b1;
+    rstart.placed_idx = slot_idx[rsp_slot];
+    rstart.placed_psn = psn;
+    rsp_placed_hold = 1'b1;
+    do step(); while (rsp_placed_hold);
+  endtask
+
+  task automatic rsp_reack(output logic [PSN_W-1:0] cum);
+    int seen;
+    seen = r_ack_count;
+    chk.reack_valid = 1'b1;
+    chk.reack_idx = slot_idx[rsp_slot];
+    step();
+    wait_rsp_ack(seen, 100);
+    if (r_ack_count == seen) fail("directed: no acknowledgment after a reack");
+    cum = r_ack_cum;
+  endtask
+
+  task automatic wait_rsp_ack(input int seen, input int limit);
+    while (r_ack_count == seen && limit > 0) begin
+      step();
+      limit--;
+    end
+  endtask
+
+  function automatic qh_rcv_record_t rsp_record(input logic [PSN_W-1:0] req_psn, input int status,
+                                                input logic last);
+    qh_rcv_record_t record;
+    record = '0;
+    record.kind = REC_RESP;
+    record.opcode = 8'h08;
+    record.imm = {4'd0, 4'(status), req_psn};
+    record.rsp_last = last;
+    record.conn = conn_num[s_conn[rsp_slot]];
+    return record;
+  endfunction
+
+  function automatic qh_rcv_record_t start_record(input int entry);
+    qh_rcv_record_t record;
+    record = '0;
+    record.kind = REC_START;
+    record.rsp_entry = RSP_ENTRY_W'(entry);
+    record.opcode = 8'h02;
+    record.conn = conn_num[s_conn[rsp_slot]];
+    return record;
+  endfunction
+
+  task automatic directed_rsp();
+    int s;
+    int c;
+    int seen;
+    int starts;
+    int prog;
+    int limit;
+    logic [PSN_W-1:0] epsn;
+    logic [PSN_W-1:0] resp;
+    logic [PSN_W-1:0] req;
+    logic [PSN_W-1:0] cum;
+    qh_rcv_record_t none;
+    s = 5;
+    rsp_slot = s;
+    c = s_conn[s];
+    none = '0;
+    ackreq.ready = 1'b1;
+    cqe.ready = 1'b1;
+    cfg.ack_count = 8'd200;
+    cfg.ack_timer = 16'd5000;
+    repeat (20) step();
+    epsn = c_epsn[c];
+    resp = c_resp_epsn[c];
+    req = epsn - 3;
+
+    // Window of 32 response PSNs from resp_epsn, apart from the request window
+    rsp_check(resp, 1'b1, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b1, "response at resp_epsn");
+    rsp_check(resp, 1'b1, 1'b1, 1'b0, 0, EXPECT_DUP, 1'b1, "response received twice");
+    rsp_check(resp + 31, 1'b1, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b0, "last response in the window");
+    rsp_check(resp + 32, 1'b1, 1'b1, 1'b0, 0, EXPECT_WINDOW, 1'b0, "response past the window");
+    rsp_check(resp - 1, 1'b1, 1'b1, 1'b0, 0, EXPECT_DUP, 1'b0, "response before resp_epsn");
+    rsp_check(epsn + 40, 1'b0, 1'b0, 1'b0, 0, EXPECT_NEW, 1'b0, "request beside the responses");
+    rsp_clear(epsn + 40, 1'b0, 1'b0);
+    rsp_clear(resp + 31, 1'b1, 1'b1);
+    repeat (4) step();
+    rsp_check(resp + 31, 1'b1, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b0, "response after its clear");
+    rsp_clear(resp + 31, 1'b1, 1'b1);
+    repeat (4) step();
+
+    // A lost response predecessor is NAKed with nak_rsp
+    seen = r_ack_count;
+    rsp_check(resp + 5, 1'b1, 1'b1, 1'b1, 1, EXPECT_NEW, 1'b0, "response with a lost predecessor");
+    wait_rsp_ack(seen, 100);
+    if (r_ack_count == seen || !r_ack_nak || r_ack_reason != NAK_LOST || r_ack_nak_psn != resp + 4 ||
+        !r_ack_nak_rsp || !r_ack_rack || r_ack_resp != resp || r_ack_cum != epsn)
+      fail($sformatf("directed response chain: ack nak %0d reason %0d psn %06h nak_rsp %0d rack %0d resp %06h cum %06h",
+                     r_ack_nak, r_ack_reason, r_ack_nak_psn, r_ack_nak_rsp, r_ack_rack, r_ack_resp,
+                     r_ack_cum));
+    repeat (NAK_SETTLE) step();
+
+    // Response records go to qh_rel in PSN order once resp_epsn passes them, and passing the last
+    // packet makes an acknowledgment due at once and keeps a pin until it is taken
+    for (int k = 1; k < 5; k++)
+      rsp_check(resp + PSN_W'(k), 1'b1, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b0, "response packet");
+    ackreq.ready = 1'b0;
+    seen = r_ack_count;
+    prog = r_prog;
+    rsp_place(resp + 5, 1'b1, 1'b1, rsp_record(req, 0, 1'b1), 1'b0);
+    rsp_place(resp + 2, 1'b1, 1'b1, rsp_record(req, 1, 1'b0), 1'b0);
+    rsp_place(resp + 4, 1'b1, 1'b0, none, 1'b0);
+    rsp_place(resp + 3, 1'b1, 1'b0, none, 1'b0);
+    rsp_place(resp + 1, 1'b1, 1'b0, none, 1'b0);
+    repeat (40) step();
+    if (r_rec_idx.size() != 0 || r_prog != prog)
+      fail("directed response records: released before resp_epsn passed them");
+    rsp_place(resp, 1'b1, 1'b0, none, 1'b0);
+    repeat (40) step();
+    if (r_rec_idx.size() != 2) fail($sformatf("directed response records: %0d released, expected 2",
+                                              r_rec_idx.size()));
+    else if (r_rec_idx[0] != slot_idx[s] || r_rec_req_psn[0] != req || r_rec_status[0] != 4'd1 ||
+             r_rec_last[0] || r_rec_idx[1] != slot_idx[s] || r_rec_req_psn[1] != req ||
+             r_rec_status[1] != 4'd0 || !r_rec_last[1])
+      fail("directed response records: wrong order or fields");
+    r_rec_idx.delete();
+    r_rec_req_psn.delete();
+    r_rec_status.delete();
+    r_rec_last.delete();
+    if (r_prog == prog || r_prog_idx != slot_idx[s]) fail("directed response progress: not reported");
+    if (s_pins[s] != 1)
+      fail($sformatf("directed response due: %0d pins held while the acknowledgment waits, expected 1",
+                     s_pins[s]));
+    resp = resp + 6;
+    ackreq.ready = 1'b1;
+    limit = 60;
+    while (!(r_ack_count != seen && r_ack_resp == resp) && limit > 0) begin
+      step();
+      limit--;
+    end
+    if (limit == 0) fail("directed response due: no acknowledgment with the new resp_epsn");
+    else if (!r_ack_rack || r_ack_nak) fail("directed response due: wrong acknowledgment fields");
+    repeat (20) step();
+    if (s_pins[s] != 0) fail("directed response due: pin kept after the acknowledgment");
+
+    // The response count is min(ACK_COUNT, 16): 15 PSNs wait, the 16th makes the acknowledgment due
+    repeat (40) step();
+    seen = r_ack_count;
+    for (int k = 0; k < 15; k++)
+      rsp_check(resp + PSN_W'(k), 1'b1, 1'b1, 1'b0, 0, EXPECT_NEW, k == 0, "counted response");
+    for (int k = 14; k >= 0; k--) rsp_place(resp + PSN_W'(k), 1'b1, 1'b0, none, 1'b0);
+    repeat (100) step();
+    if (r_ack_count != seen) fail("directed response count: acknowledged before 16 PSNs");
+    rsp_check(resp + 15, 1'b1, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b1, "16th counted response");
+    rsp_place(resp + 15, 1'b1, 1'b0, none, 1'b0);
+    wait_rsp_ack(seen, 60);
+    if (r_ack_count == seen || r_ack_resp != resp + 16)
+      fail("directed response count: no acknowledgment after 16 PSNs");
+    resp = resp + 16;
+
+    // Every response packet counts as a record packet and gives the count back when placed
+    // without a record, so far more than the pool's 64 pass without a refusal
+    for (int k = 0; k < 40; k++) begin
+      rsp_check(resp + 1, 1'b1, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b0, "response beyond the pool");
+      rsp_check(resp, 1'b1, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b1, "response beyond the pool");
+      rsp_place(resp + 1, 1'b1, 1'b0, none, 1'b0);
+      rsp_place(resp, 1'b1, 1'b0, none, 1'b0);
+      resp = resp + 2;
+    end
+    repeat (40) step();
+
+    // A read's start record waits until every earlier PSN is placed
+    starts = r_starts.size();
+    rsp_check(epsn + 1, 1'b0, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b0, "read request");
+    rsp_place(epsn + 1, 1'b0, 1'b1, start_record(7), 1'b0);
+    repeat (40) step();
+    if (r_starts.size() != starts) fail("directed start: released before the earlier PSN was placed");
+    rsp_check(epsn, 1'b0, 1'b0, 1'b0, 0, EXPECT_NEW, 1'b1, "write ahead of the read");
+    rsp_place(epsn, 1'b0, 1'b0, none, 1'b0);
+    epsn = epsn + 2;
+    repeat (40) step();
+    if (r_starts.size() != starts + 1 || r_starts[starts] != 7)
+      fail("directed start: read start record not released");
+
+    // An atomic held at epsn starts as it is parked and is placed by its own report
+    starts = r_starts.size();
+    rsp_check(epsn, 1'b0, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b1, "atomic request");
+    rsp_place(epsn, 1'b0, 1'b1, start_record(9), 1'b1);
+    repeat (40) step();
+    if (r_starts.size() != starts + 1 || r_starts[starts] != 9)
+      fail("directed start: held start record at epsn not released");
+    rsp_reack(cum);
+    if (cum != epsn) fail($sformatf("directed start: held PSN placed, cum %06h epsn %06h", cum, epsn));
+    atomic_placed(epsn);
+    epsn = epsn + 1;
+    repeat (20) step();
+    rsp_reack(cum);
+    if (cum != epsn) fail($sformatf("directed start: atomic report did not place, cum %06h", cum));
+
+    // Two atomics reported out of order start in PSN order
+    starts = r_starts.size();
+    rsp_check(epsn + 1, 1'b0, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b0, "second atomic");
+    rsp_place(epsn + 1, 1'b0, 1'b1, start_record(11), 1'b1);
+    rsp_check(epsn, 1'b0, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b1, "first atomic");
+    rsp_place(epsn, 1'b0, 1'b1, start_record(12), 1'b1);
+    repeat (40) step();
+    if (r_starts.size() != starts + 1 || r_starts[starts] != 12)
+      fail("directed start: first atomic not started alone");
+    atomic_placed(epsn);
+    repeat (40) step();
+    if (r_starts.size() != starts + 2 || r_starts[starts+1] != 11)
+      fail("directed start: second atomic not started once the first was placed");
+    atomic_placed(epsn + 1);
+    epsn = epsn + 2;
+    repeat (20) step();
+    rsp_reack(cum);
+    if (cum != epsn) fail($sformatf("directed start: atomics not placed, cum %06h epsn %06h", cum, epsn));
+
+    // A closed entry drops its responses and still takes requests
+    rdone.close_valid = 1'b1;
+    rdone.close_idx = slot_idx[s];
+    step();
+    repeat (4) step();
+    rsp_check(resp, 1'b1, 1'b1, 1'b0, 0, EXPECT_WINDOW, 1'b1, "response for a closed entry");
+    rsp_check(epsn, 1'b0, 1'b0, 1'b0, 0, EXPECT_NEW, 1'b1, "request for a closed entry");
+    rsp_place(epsn, 1'b0, 1'b0, none, 1'b0);
+    epsn = epsn + 1;
+    repeat (60) step();
+
+    // resp_epsn goes out with the gather and comes back with the fill, and a fill with error set
+    // closes the entry
+    c_epsn[c] = epsn;
+    c_resp_epsn[c] = resp;
+    if (s_pins[s] != 0) fail("directed: pins held before the gather");
+    give_gather(s);
+    repeat (8) step();
+    give_fill(s, c, 1'b1);
+    repeat (8) step();
+    rsp_check(resp, 1'b1, 1'b1, 1'b0, 0, EXPECT_WINDOW, 1'b1, "response after a fill with error");
+    give_gather(s);
+    repeat (8) step();
+    give_fill(s, c, 1'b0);
+    repeat (8) step();
+    rsp_check(resp, 1'b1, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b1, "response after a fill without error");
+    rsp_clear(resp, 1'b1, 1'b1);
+    repeat (100) step();
+    if (r_rec_idx.size() != 0) fail("directed: response records released with no response placed");
+    rsp_slot = -1;
+  endtask
+
   task automatic run(input int cycles);
     repeat (cycles) begin
       @(negedge clk);
@@ -1479,6 +1867,15 @@ module tb_qh_reseq;
     chk.chk_valid = 1'b0;
     placed.valid = 1'b0;
     placed.refuse = 1'b0;
+    placed.rsp_seq = 1'b0;
+    placed.hold = 1'b0;
+    chk.chk_rsp_seq = 1'b0;
+    chk.clr_rsp_seq = 1'b0;
+    chk.busy_nak_rsp = 1'b0;
+    rstart.start_ready = 1'b1;
+    rstart.placed_valid = 1'b0;
+    rdone.rec_ready = 1'b1;
+    rdone.close_valid = 1'b0;
     placed.refuse_reason = NAK_NONE;
     ackreq.ready = 1'b1;
     cqe.ready = 1'b1;
@@ -1491,6 +1888,7 @@ module tb_qh_reseq;
     // Fill every entry, then the directed checks on the first
     run(20);
     directed();
+    directed_rsp();
 
     // Count-driven acknowledgments, light backpressure, reset in the middle
     cfg.ack_count = 8'd4;

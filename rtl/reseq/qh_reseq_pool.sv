@@ -1,0 +1,306 @@
+// Record pool of qh_reseq. Records wait in flops until the cumulative point of their sequence
+// passes them, and every advance of a connection with records parked queues up to release them,
+// lowest PSN first. Completion entries go to qh_cq, start records to qh_resp and response records
+// to qh_rel. A start record also leaves when the point lands exactly on its PSN, because the
+// responder may run it once every earlier PSN is placed.
+module qh_reseq_pool
+  import qh_pkg::*;
+#(
+    parameter int unsigned POOL = 64,
+    parameter int unsigned ADV_DEPTH = 8,
+    localparam int unsigned POOL_W = $clog2(POOL),
+    localparam int unsigned HELD_W = POOL_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                        park_valid,
+    input  logic           [CONN_W-1:0] park_conn,
+    input  logic           [ PSN_W-1:0] park_psn,
+    input  qh_rcv_record_t              park_record,
+    output logic                        park_drop,
+
+    input  logic                 adv_push,
+    output logic                 adv_room,
+    output logic                 adv_room_ahead,
+    input  logic [CTX_IDX_W-1:0] adv_idx,
+    input  logic [   CONN_W-1:0] adv_conn,
+    input  logic                 adv_rsp,
+    input  logic [    PSN_W-1:0] adv_from,
+    input  logic [          8:0] adv_span,
+
+    input  logic [CONN_W-1:0] match_conn,
+    output logic              match_any,
+
+    input  logic [CONN_W-1:0] last_conn,
+    input  logic [       5:0] last_from,
+    input  logic [       5:0] last_span,
+    output logic              last_found,
+
+    input  logic              reserve,
+    input  logic              unreserve,
+    output logic [HELD_W-1:0] held,
+    output logic [  POOL-1:0] occupied,
+
+    qh_cqe_if.producer cqe,
+
+    output logic                   start_valid,
+    input  logic                   start_ready,
+    output logic [RSP_ENTRY_W-1:0] start_entry,
+
+    output logic                 rec_valid,
+    input  logic                 rec_ready,
+    output logic [CTX_IDX_W-1:0] rec_idx,
+    output logic [    PSN_W-1:0] rec_req_psn,
+    output logic [          3:0] rec_status,
+    output logic                 rec_last
+);
+
+  localparam int unsigned ADV_CW = $clog2(ADV_DEPTH + 1);
+
+  typedef struct packed {
+    logic [CONN_W-1:0] conn;
+    logic [PSN_W-1:0]  psn;
+    qh_rcv_record_t    record;
+  } park_t;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0]   idx;
+    logic [CONN_W-1:0]      conn;
+    logic                   rsp;
+    logic [PSN_W-1:0] from;
+    logic [8:0]             span;
+  } advance_t;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [PSN_W-1:0]     req_psn;
+    logic [3:0]           status;
+    logic                 last;
+  } answer_t;
+
+  park_t              pool       [POOL];
+  logic  [  POOL-1:0] pool_valid;
+  logic               free_found;
+  logic  [POOL_W-1:0] free_pick;
+
+  // Free place
+  always_comb begin
+    free_found = 1'b0;
+    free_pick  = '0;
+    for (int i = POOL - 1; i >= 0; i--) begin
+      if (!pool_valid[i]) begin
+        free_found = 1'b1;
+        free_pick  = POOL_W'(i);
+      end
+    end
+  end
+
+  assign park_drop = park_valid && !free_found;
+  assign occupied  = pool_valid;
+
+  always_comb begin
+    match_any = 1'b0;
+    for (int i = 0; i < POOL; i++) begin
+      if (pool_valid[i] && pool[i].conn == match_conn) match_any = 1'b1;
+    end
+  end
+
+  // Last packet of a response inside a response advance
+  always_comb begin
+    logic [5:0] offset;
+    last_found = 1'b0;
+    for (int i = 0; i < POOL; i++) begin
+      offset = pool[i].psn[5:0] - last_from;
+      if (pool_valid[i] && pool[i].record.kind == REC_RESP && pool[i].record.rsp_last &&
+          pool[i].conn == last_conn && offset < last_span)
+        last_found = 1'b1;
+    end
+  end
+
+  // Advances waiting to release
+  logic                  adv_valid;
+  logic                  adv_pop;
+  advance_t              adv;
+  logic     [ADV_CW-1:0] adv_count;
+
+  qh_fifo #(
+      .WIDTH($bits(advance_t)),
+      .DEPTH(ADV_DEPTH)
+  ) u_advance_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (adv_push),
+      .in_ready (adv_room),
+      .in_data  ({adv_idx, adv_conn, adv_rsp, adv_from, adv_span}),
+      .out_valid(adv_valid),
+      .out_ready(adv_pop),
+      .out_data (adv),
+      .count    (adv_count)
+  );
+
+  // Stages 1 and 2 of the pipeline may each push one
+  assign adv_room_ahead = (adv_count <= ADV_CW'(ADV_DEPTH - 3));
+
+  // Records inside the head advance, lowest PSN first
+  logic [  POOL-1:0] cand;
+  logic              cand_found;
+  logic [POOL_W-1:0] cand_pick;
+
+  always_comb begin
+    logic [PSN_W-1:0] offset;
+    logic             in_range;
+    logic [      8:0] best;
+    cand_found = 1'b0;
+    cand_pick  = '0;
+    best       = '1;
+    for (int i = 0; i < POOL; i++) begin
+      offset = pool[i].psn - adv.from;
+      in_range = (offset < PSN_W'(adv.span)) ||
+          (pool[i].record.kind == REC_START && offset == PSN_W'(adv.span));
+      cand[i] = pool_valid[i] && pool[i].conn == adv.conn &&
+          ((pool[i].record.kind == REC_RESP) == adv.rsp) && in_range;
+      if (cand[i] && (!cand_found || offset[8:0] < best)) begin
+        cand_found = 1'b1;
+        cand_pick  = POOL_W'(i);
+        best       = offset[8:0];
+      end
+    end
+  end
+
+  qh_rcv_record_t out_record;
+  logic           cqe_room;
+  logic           start_room;
+  logic           rec_room;
+  logic           dest_room;
+  logic           release_push;
+
+  assign out_record = pool[cand_pick].record;
+
+  always_comb begin
+    unique case (out_record.kind)
+      REC_START: dest_room = start_room;
+      REC_RESP:  dest_room = rec_room;
+      default:   dest_room = cqe_room;
+    endcase
+  end
+
+  assign release_push = adv_valid && cand_found && dest_room;
+  assign adv_pop = adv_valid && !cand_found;
+
+  // Count of records parked plus record packets marked and not yet placed or cleared
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      held <= held + HELD_W'(reserve) - HELD_W'(unreserve) - HELD_W'(release_push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pool_valid <= '0;
+    end else begin
+      if (release_push) pool_valid[cand_pick] <= 1'b0;
+      if (park_valid && free_found) pool_valid[free_pick] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_valid && free_found) begin
+      pool[free_pick].conn   <= park_conn;
+      pool[free_pick].psn    <= park_psn;
+      pool[free_pick].record <= park_record;
+    end
+  end
+
+  // Completion entries
+  qh_cqe_t            cqe_in;
+  qh_cqe_t            cqe_out_entry;
+  logic    [CQ_W-1:0] cqe_out_cq;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [     2:0] cqe_level;
+  logic    [     1:0] start_level;
+  logic    [     1:0] rec_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    cqe_in           = '0;
+    cqe_in.conn      = out_record.conn;
+    cqe_in.opcode    = out_record.opcode;
+    cqe_in.status    = CQE_OK;
+    cqe_in.length    = out_record.length;
+    cqe_in.imm       = out_record.imm;
+    cqe_in.wqe_index = out_record.slot;
+    cqe_in.ring      = out_record.ring;
+    cqe_in.src_node  = out_record.src_node;
+    cqe_in.src_conn  = out_record.src_conn;
+  end
+
+  qh_fifo #(
+      .WIDTH(CQ_W + $bits(qh_cqe_t)),
+      .DEPTH(4)
+  ) u_cqe_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (release_push && out_record.kind == REC_CQE),
+      .in_ready (cqe_room),
+      .in_data  ({out_record.cq, cqe_in}),
+      .out_valid(cqe.valid),
+      .out_ready(cqe.ready),
+      .out_data ({cqe_out_cq, cqe_out_entry}),
+      .count    (cqe_level)
+  );
+
+  assign cqe.cq      = cqe_out_cq;
+  assign cqe.cqe     = cqe_out_entry;
+  assign cqe.ctx_idx = '0;
+
+  // Start records
+  qh_fifo #(
+      .WIDTH(RSP_ENTRY_W),
+      .DEPTH(2)
+  ) u_start_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (release_push && out_record.kind == REC_START),
+      .in_ready (start_room),
+      .in_data  (out_record.rsp_entry),
+      .out_valid(start_valid),
+      .out_ready(start_ready),
+      .out_data (start_entry),
+      .count    (start_level)
+  );
+
+  // Response records, with the request PSN and status the response packet carried in aux
+  answer_t answer_in;
+  answer_t answer_out;
+
+  assign answer_in = '{
+          idx: adv.idx,
+          req_psn: out_record.imm[PSN_W-1:0],
+          status: out_record.imm[27:24],
+          last: out_record.rsp_last
+      };
+
+  qh_fifo #(
+      .WIDTH($bits(answer_t)),
+      .DEPTH(2)
+  ) u_answer_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (release_push && out_record.kind == REC_RESP),
+      .in_ready (rec_room),
+      .in_data  (answer_in),
+      .out_valid(rec_valid),
+      .out_ready(rec_ready),
+      .out_data (answer_out),
+      .count    (rec_level)
+  );
+
+  assign rec_idx     = answer_out.idx;
+  assign rec_req_psn = answer_out.req_psn;
+  assign rec_status  = answer_out.status;
+  assign rec_last    = answer_out.last;
+
+endmodule
