@@ -508,3 +508,128 @@
     if (faults[0] != 32'(local_faults))
       sb.error($sformatf("node 0: PROT_FAULT %0d, expected %0d", faults[0], local_faults));
   endtask
+
+  // Scoreboard self-check without the design: reads and atomics are posted without doorbells,
+  // and their placements are fed to the scoreboard by hand, right and then wrong
+  task automatic feed_bytes(int n, longint unsigned addr[$], bit [7:0] data[$]);
+    foreach (addr[i]) begin
+      bit [511:0] line;
+      bit [63:0] strb;
+      line = '0;
+      strb = '0;
+      line[(addr[i]&63)*8+:8] = data[i];
+      strb[addr[i]&63] = 1'b1;
+      sb.on_write_beat(n, addr[i] >> 6, line, strb);
+      sb.on_write_landed(n, addr[i] >> 6, strb);
+    end
+  endtask
+
+  task automatic feed_target(int n, longint unsigned addr, bit [63:0] value);
+    bit [511:0] line;
+    line = '0;
+    line[(addr&63)*8+:64] = value;
+    sb.on_write_beat(n, addr >> 6, line, 64'hFF << (addr & 63));
+    sb.on_write_landed(n, addr >> 6, 64'hFF << (addr & 63));
+  endtask
+
+  task automatic feed_result(qh_msg m, bit [63:0] value);
+    longint unsigned addr[$];
+    bit [7:0] data[$];
+    for (int i = 0; i < 8; i++) begin
+      addr.push_back(model.translate(model.nodes[m.src], m.lkey, m.loffset + i));
+      data.push_back(value[i*8+:8]);
+    end
+    feed_bytes(m.src, addr, data);
+  endtask
+
+  // The scoreboard must flag what the step did, and the flag is then taken back
+  task automatic expect_flagged(string what, int errors_before);
+    if (sb.errors == errors_before) sb.error($sformatf("model check: %s was not caught", what));
+    else begin
+      $display("model check: %s caught, as it must be", what);
+      sb.errors = errors_before;
+    end
+  endtask
+
+  task automatic test_read_model_check();
+    qh_msg read;
+    qh_msg add;
+    qh_msg cas;
+    longint unsigned addr[$];
+    bit [7:0] data[$];
+    longint unsigned target;
+    longint unsigned target_addr;
+    bit [63:0] init;
+    int errors_before;
+    qh_node_state s;
+    qh_node_state d;
+    start_reads(12);
+    check_stats = 0;
+    s = model.nodes[0];
+    d = model.nodes[1];
+    env.connect(0, 31, 1, 131);
+
+    // A read of 300 bytes placed right
+    env.post(0, 31, WQE_READ, 300, env.alloc_sink(0, 300), 5000, env.sink_region[0].key(),
+             env.read_region[1].key(), 0);
+    read = last_msg();
+    for (int i = 0; i < 300; i++) begin
+      addr.push_back(model.translate(s, read.lkey, read.loffset + i));
+      data.push_back(d.mem.read_byte(model.translate(d, read.rkey, read.roffset + i)));
+    end
+    feed_bytes(0, addr, data);
+    if (sb.errors != 0 || read.bytes_landed != 300 || read.exp_status != CQE_OK)
+      sb.error($sformatf("model check: a right read leaves %0d errors and %0d bytes landed",
+                         sb.errors, read.bytes_landed));
+
+    // The same read again with one byte wrong, and a byte written twice
+    env.post(0, 31, WQE_READ, 300, env.alloc_sink(0, 300), 5000, env.sink_region[0].key(),
+             env.read_region[1].key(), 0);
+    read = last_msg();
+    addr.delete();
+    for (int i = 0; i < 300; i++) addr.push_back(model.translate(s, read.lkey, read.loffset + i));
+    data[17] = ~data[17];
+    errors_before = sb.errors;
+    feed_bytes(0, addr, data);
+    expect_flagged("a wrong read byte", errors_before);
+    errors_before = sb.errors;
+    addr = addr[5:5];
+    data = data[5:5];
+    feed_bytes(0, addr, data);
+    expect_flagged("a read byte written twice", errors_before);
+
+    // A fetch-add and a compare-swap that matches its result
+    init = 64'h0123_4567_89AB_CDEF;
+    target = env.alloc_target(1, init);
+    target_addr = model.translate(d, env.atomic_region[1].key(), target);
+    env.post(0, 31, WQE_FETCH_ADD, 8, env.alloc_sink(0, 8), target, env.sink_region[0].key(),
+             env.atomic_region[1].key(), 0, -1, 64'd1000);
+    add = last_msg();
+    env.post(0, 31, WQE_CMP_SWAP, 8, env.alloc_sink(0, 8, 61), target, env.sink_region[0].key(),
+             env.atomic_region[1].key(), 0, -1, init + 1000, 64'h5555);
+    cas = last_msg();
+    errors_before = sb.errors;
+    feed_result(add, init);
+    feed_target(1, target_addr, init + 1000);
+    feed_target(1, target_addr, 64'h5555);
+    feed_result(cas, init + 1000);
+    if (sb.errors != errors_before || !add.result_checked || !cas.result_checked ||
+        add.bytes_landed != 8 || cas.bytes_landed != 8)
+      sb.error("model check: right atomics were not taken");
+
+    // A write at the target that no atomic explains, and a result that is not what was replaced
+    errors_before = sb.errors;
+    feed_target(1, target_addr, 64'h7777);
+    expect_flagged("an atomic run twice", errors_before);
+    env.post(0, 31, WQE_FETCH_ADD, 8, env.alloc_sink(0, 8), target, env.sink_region[0].key(),
+             env.atomic_region[1].key(), 0, -1, 64'd1);
+    add = last_msg();
+    feed_target(1, target_addr, 64'h7778);
+    errors_before = sb.errors;
+    feed_result(add, 64'h5555);
+    expect_flagged("a wrong atomic result", errors_before);
+
+    // Nothing was rung, so the design completes none of them
+    foreach (model.msgs[i]) model.msgs[i].aborted = 1;
+    model.nodes[0].conns[31].pending.delete();
+  endtask

@@ -673,6 +673,7 @@ class qh_tb_tests;
       "read_33": test_read_33();
       "read_loss": test_read_loss();
       "read_prot": test_read_prot();
+      "read_model_check": test_read_model_check();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();
