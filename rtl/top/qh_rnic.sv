@@ -166,44 +166,13 @@ module qh_rnic
   qh_rsp_tx_if rsp_tx ();
   qh_rdone_if rdone ();
 
-  // Requests and response acknowledgments from qh_rx
-  assign resp.valid = 1'b0;
-  assign resp.idx = '0;
-  assign resp.hdr = '0;
-  assign resp.operands = '0;
-  assign resp.operands_hi = '0;
-  assign resp.paddr = '0;
-  assign resp.path = '0;
-  assign resp.sprayed = 1'b0;
-  assign resp.pd = '0;
-  assign resp.at_epsn = 1'b0;
-  assign rack.valid = 1'b0;
-  assign rack.idx = '0;
-  assign rack.cum_valid = 1'b0;
-  assign rack.cum_psn = '0;
-  assign rack.nak_valid = 1'b0;
-  assign rack.nak_reason = NAK_LOST;
-  assign rack.nak_psn = '0;
-
-  // Start records from qh_reseq
-  assign rstart.start_valid = 1'b0;
-  assign rstart.start_entry = '0;
-  assign rstart.placed_ready = 1'b1;
-
   // Packet jobs to qh_tx
   assign rsp_tx.job_ready = 1'b0;
   assign rsp_tx.end_valid = 1'b0;
   assign rsp_tx.end_entry = '0;
   assign rsp_tx.end_failed = 1'b0;
 
-  // Answered reads and atomics between qh_reseq and qh_rel
-  assign rdone.rec_valid = 1'b0;
-  assign rdone.rec_idx = '0;
-  assign rdone.rec_req_psn = '0;
-  assign rdone.rec_status = '0;
-  assign rdone.rec_last = 1'b0;
-  assign rdone.prog_valid = 1'b0;
-  assign rdone.prog_idx = '0;
+  // Answered reads and atomics, taken by qh_rel
   assign rdone.rec_ready = 1'b1;
   assign rdone.close_valid = 1'b0;
   assign rdone.close_idx = '0;
@@ -370,6 +339,8 @@ module qh_rnic
       .plc  (plc),
       .ack  (ack),
       .rxbuf   (rxbuf),
+      .resp    (resp),
+      .rack    (rack),
       .ev      (ev_rx),
       .ev_links(ev_links[EVL_RX])
   );
@@ -417,6 +388,8 @@ module qh_rnic
       .pin   (pin_reseq),
       .ackreq(ackreq),
       .cqe   (cqe_reseq),
+      .rstart(rstart),
+      .rdone (rdone),
       .ev    (ev_reseq)
   );
 
