@@ -1037,8 +1037,13 @@ Changes in the RTL
   nothing of the 288 cycles that the specification allows for the scan.
 * Completed atomics leave their slots one per cycle. In that cycle the placed report is queued,
   the successor on the line is woken, ``line_tail`` is dropped and the result is written, so the
-  packet job is eligible at ``b + 2`` rather than ``b + 1``. A draining atomic that skips its
-  read and write takes the same cycle when no slot completes.
+  packet job is eligible at ``b + 2`` rather than ``b + 1``.
+* A draining atomic that has not issued its read still goes through the atomic engine. It takes a
+  slot and the atomic RAM read, which gives its request PSN, and its slot completes at once with
+  no AXI access. It then reports its PSN placed, wakes its successor and is freed like any
+  completed atomic. An atomic whose start record arrives after the drain goes the same way
+  without entering its line chain. Without the placed report ``qh_reseq`` would keep every later
+  start record of the connection parked, and the entries of those requests would never be freed.
 * A job is built in the cycle after the RAM read and pushed into the job FIFO in that cycle, one
   cycle earlier than the table above.
 * A timeout that finds ``retries`` equal to ``RETRY_LIMIT`` drains the connection, so the drain
@@ -1051,10 +1056,8 @@ reports (4 x 32), which the plan did not count. That leaves 2,716 bits under the
 and due times can go back to ticks, with the scan bound widened in the specification, if the bits
 are needed.
 
-One case is open. An atomic that is drained before its read is never placed, so ``qh_reseq``
-keeps every later start record of that connection parked, and entries held for later requests of
-the connection are never freed. A draining atomic that never ran should report its PSN placed when
-it leaves, which needs its request PSN outside the atomic RAM. The unit testbench avoids this case.
+The unit testbench drains an atomic held behind a hole with a read behind it, and checks that the
+atomic reports its PSN placed without running and that the read's entry is freed.
 
 Requester side of reads and atomics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

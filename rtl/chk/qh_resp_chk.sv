@@ -183,6 +183,10 @@ module qh_resp_chk
   a_slots_held :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_busy) >= running_count);
 
+  a_ar_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ar_valid |-> running[ar[RSP_ENTRY_W-1:0]]);
+
   a_r_running :
   assert property (@(posedge clk) disable iff (!rst_n)
                    r_valid |-> running[r_tag[RSP_ENTRY_W-1:0]] && r_last);

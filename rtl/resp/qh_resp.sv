@@ -86,7 +86,6 @@ module qh_resp
   logic                             done_error;
   qh_rsp_result_t                   done_result;
   logic           [      PSN_W-1:0] done_psn;
-  logic           [RSP_ENTRIES-1:0] skip;
   logic                             release_valid;
   logic           [RSP_ENTRY_W-1:0] release_entry;
   logic                             placed_ready;
@@ -238,11 +237,10 @@ module qh_resp
     end
   end
 
-  // Atomics
+  // Atomics, drained ones included, because they still owe their placed report
   always_comb begin
     for (int unsigned e = 0; e < RSP_ENTRIES; e++) begin
-      want_issue[e] = (entries[e].state == RSP_ISSUE) && !entries[e].drain;
-      skip[e] = (entries[e].state == RSP_ISSUE) && entries[e].drain;
+      want_issue[e] = (entries[e].state == RSP_ISSUE);
     end
   end
 
@@ -267,24 +265,11 @@ module qh_resp
       .wr            (wr)
   );
 
-  assign placed_in  = '{idx: entries[done_entry].idx, psn: done_psn};
+  assign placed_in = '{idx: entries[done_entry].idx, psn: done_psn};
 
-  // A completed atomic goes first, then a draining atomic that skips its read and write
   assign done_ready = placed_ready;
-
-  always_comb begin
-    release_valid = 1'b0;
-    release_entry = '0;
-    if (done_valid && done_ready) begin
-      release_valid = 1'b1;
-      release_entry = done_entry;
-    end else if (!done_valid && (|skip)) begin
-      release_valid = 1'b1;
-      for (int e = RSP_ENTRIES - 1; e >= 0; e--) begin
-        if (skip[e]) release_entry = RSP_ENTRY_W'(e);
-      end
-    end
-  end
+  assign release_valid = done_valid && done_ready;
+  assign release_entry = done_entry;
 
   /* verilator lint_off PINCONNECTEMPTY */
   qh_fifo #(
@@ -458,12 +443,14 @@ module qh_resp
         entries[take_entry].line <= req.paddr[AXI_AW-1:6];
       end
 
-      // Started, or freed if it drained while held
+      // Started, or dropped if it drained while held. A dropped atomic still has to report its
+      // PSN placed, or qh_reseq would keep every later start record of its connection parked.
       chain_valid <= start_done && !start_drop && (entries[start_entry].kind != RSP_READ);
       chain_entry <= start_entry;
       if (start_done) begin
         if (start_drop) begin
-          entries[start_entry].state <= RSP_UNPIN;
+          entries[start_entry].state <=
+              (entries[start_entry].kind == RSP_READ) ? RSP_UNPIN : RSP_ISSUE;
         end else begin
           entries[start_entry].state <=
               (entries[start_entry].kind == RSP_READ) ? RSP_ACTIVE : RSP_CHAIN;
@@ -489,7 +476,7 @@ module qh_resp
         end
       end
 
-      if (issue_valid) entries[issue_entry].state <= RSP_RUN;
+      if (issue_valid && !entries[issue_entry].drain) entries[issue_entry].state <= RSP_RUN;
 
       // Atomic released: wake the successor on the line and give up the tail
       if (release_valid) begin

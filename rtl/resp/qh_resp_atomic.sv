@@ -1,7 +1,9 @@
 // Atomic engine of the responder. An atomic takes one of 8 slots when its one-beat line read is
 // issued and keeps it until its last AXI response, because R data cannot be held back while the
 // write may wait for an ID. The ALU works on the 8 bytes at address bits 5:3 of the beat, and the
-// write is one beat with wstrb on those bytes. Completed slots are handed back one per cycle.
+// write is one beat with wstrb on those bytes. Completed slots are handed back one per cycle. An
+// atomic that was drained before its read still takes a slot, only to fetch its request PSN for
+// the placed report, and its slot completes without touching host memory.
 module qh_resp_atomic
   import qh_pkg::*;
 (
@@ -59,10 +61,14 @@ module qh_resp_atomic
     logic [PSN_W-1:0]       psn;
     logic [63:0]            value;
     logic                   error;
+    logic                   skip;
   } slot_t;
 
   slot_t slots[RSP_SLOTS];
   logic [RSP_ENTRIES-1:0][RSP_SLOT_W-1:0] slot_of;
+
+  logic [RSP_ENTRIES-1:0] skip_held;
+  logic [RSP_ENTRIES-1:0] may_issue;
 
   logic [RSP_SLOTS-1:0] slot_free;
   logic [RSP_SLOTS-1:0] slot_wants_write;
@@ -116,15 +122,18 @@ module qh_resp_atomic
     end
   end
 
-  // Issue: lowest waiting entry, one every other cycle while the AR register is empty
+  // Issue: lowest waiting entry, one every other cycle while the AR register is empty. A drained
+  // atomic stays in its issue state while its slot runs, so it is masked here until it is done.
+  assign may_issue = want_issue & ~skip_held;
+
   always_comb begin
     issue_entry = '0;
     for (int e = RSP_ENTRIES - 1; e >= 0; e--) begin
-      if (want_issue[e]) issue_entry = RSP_ENTRY_W'(e);
+      if (may_issue[e]) issue_entry = RSP_ENTRY_W'(e);
     end
   end
 
-  assign issue_valid = (|want_issue) && any_free && !load_valid && !ar_valid_q;
+  assign issue_valid = (|may_issue) && any_free && !load_valid && !ar_valid_q;
 
   // R and B find their slot through the entry number in the tag
   assign r_slot = slot_of[rd.r_tag[RSP_ENTRY_W-1:0]];
@@ -155,6 +164,7 @@ module qh_resp_atomic
     if (!rst_n) begin
       for (int unsigned s = 0; s < RSP_SLOTS; s++) slots[s] <= '0;
       slot_of <= '0;
+      skip_held <= '0;
       load_valid <= 1'b0;
       load_slot <= '0;
       ar_valid_q <= 1'b0;
@@ -175,16 +185,20 @@ module qh_resp_atomic
         slots[free_slot].entry <= issue_entry;
         slots[free_slot].kind <= entries[issue_entry].kind;
         slots[free_slot].error <= 1'b0;
+        slots[free_slot].skip <= entries[issue_entry].drain;
         slot_of[issue_entry] <= free_slot;
+        if (entries[issue_entry].drain) skip_held[issue_entry] <= 1'b1;
       end
       if (load_valid) begin
-        slots[load_slot].state <= SLOT_READ;
+        slots[load_slot].state <= slots[load_slot].skip ? SLOT_DONE : SLOT_READ;
         slots[load_slot].addr <= load_data.addr;
         slots[load_slot].operand <= load_data.compare_add;
         slots[load_slot].swap <= load_data.swap;
         slots[load_slot].psn <= load_data.req_psn;
+      end
+      if (load_valid && !slots[load_slot].skip) begin
         ar_valid_q <= 1'b1;
-        ar_addr_q <= {load_data.addr[AXI_AW-1:6], 6'b0};
+        ar_addr_q  <= {load_data.addr[AXI_AW-1:6], 6'b0};
         ar_entry_q <= slots[load_slot].entry;
       end else if (rd.ar_ready) begin
         ar_valid_q <= 1'b0;
@@ -222,7 +236,10 @@ module qh_resp_atomic
         if (wr.b_resp[1]) slots[b_slot].error <= 1'b1;
       end
 
-      if (done_valid && done_ready) slots[done_slot].state <= SLOT_FREE;
+      if (done_valid && done_ready) begin
+        slots[done_slot].state <= SLOT_FREE;
+        skip_held[slots[done_slot].entry] <= 1'b0;
+      end
     end
   end
 

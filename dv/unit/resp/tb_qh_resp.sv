@@ -509,9 +509,8 @@ module tb_qh_resp;
       int id = start_req;
       int conn = r[id].conn;
       r[id].plog2 = int'(cfg.max_payload_log2);
-      if (r[id].dead) begin
-        r[id].placed = 1'b1;
-      end else begin
+      // A drained atomic that never ran still reports its PSN placed
+      if (!r[id].dead) begin
         r[id].first = c_resp_psn[conn];
         r[id].last = c_resp_psn[conn] + PSN_W'(npkts_of(id, r[id].plog2) - 1);
         for (int p = 0; p < npkts_of(id, r[id].plog2); p++) c_owner[conn][r[id].first+PSN_W'(p)] = id;
@@ -533,7 +532,8 @@ module tb_qh_resp;
       end
       if (id < 0 || r[id].kind == RSP_READ || r[id].kind == K_WRITE)
         fail($sformatf("placed report %0h for no atomic", rstart.placed_psn));
-      else if (!r[id].ran || r[id].placed) fail($sformatf("req %0d: placed report out of turn", id));
+      else if (r[id].placed || !(r[id].ran || (r[id].dead && r[id].state >= S_STARTED)))
+        fail($sformatf("req %0d: placed report out of turn", id));
       else r[id].placed = 1'b1;
     end
 
@@ -1096,12 +1096,15 @@ module tb_qh_resp;
 
   // Retry limit: a connection whose requester receives nothing is drained. In the first case
   // its read has started and its atomic waits on a line behind another connection's slow
-  // atomic, in the second a read is held behind a hole until after the drain.
-  task automatic drain_case(input int conn, input bit line_case);
+  // atomic, in the second a read is held behind a hole until after the drain, and in the third
+  // an atomic and then a read are held behind a hole.
+  task automatic drain_case(input int conn, input int mode);
+    bit line_case = (mode == 0);
     int id;
     int hole;
     int waiter;
     int after;
+    int dropped = -1;
     int resent_before;
     int exceeded_before;
     c_black_hole[conn] = 1'b1;
@@ -1116,6 +1119,10 @@ module tb_qh_resp;
       run(4);
     end else begin
       hole = add_hole(conn, -1);
+      if (mode == 2) begin
+        dropped = add_atomic(conn, RSP_FETCH_ADD, N_LINES - 2, 1, cycle);
+        run(4);
+      end
       waiter = add_read(conn, 300, cycle);
     end
     resent_before = n_resends;
@@ -1130,6 +1137,12 @@ module tb_qh_resp;
     settle("drain", 40000);
     if (r[waiter].ran) fail("drained atomic ran");
     if (line_case && !r[after].ran) fail("atomic after the drained one never ran");
+    if (line_case && !r[waiter].placed) fail("drained atomic on the line never reported placed");
+    if (dropped >= 0) begin
+      if (r[dropped].ran) fail("dropped atomic ran");
+      if (!r[dropped].placed) fail("dropped atomic never reported placed");
+      if (r[waiter].state != S_DONE) fail("the read behind the dropped atomic kept its entry");
+    end
     c_black_hole[conn] = 1'b0;
   endtask
 
@@ -1141,10 +1154,11 @@ module tb_qh_resp;
     rd_lat_min = 3000;
     rd_lat_max = 3000;
     job_ready_pct = 100;
-    drain_case(0, 1'b1);
+    drain_case(0, 0);
     rd_lat_min = 10;
     rd_lat_max = 40;
-    drain_case(4, 1'b0);
+    drain_case(4, 1);
+    drain_case(5, 2);
     cfg.retry_limit = 4'd7;
   endtask
 

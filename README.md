@@ -76,10 +76,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - A 4-way write-back context cache with 8 miss slots, pins and a three-way limit on long pins.
 - An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse.
 
-Reads and atomics are designed and reviewed in the documents but not built. The responder unit
-`qh_resp` is built and runs in its own testbench, but it is not connected in `qh_rnic`. `qh_rx`
-checks read and atomic requests and responses and offers requests on `qh_resp_if`, and until the
-responder is connected every request that passes its checks is refused with retry later.
+Reads and atomics are designed and reviewed in the documents and are being built unit by unit.
+The responder unit `qh_resp` is connected in `qh_rnic` and runs in its own testbench. `qh_rx`
+checks read and atomic requests and responses and offers requests on `qh_resp_if`.
 
 ## Building and testing
 
@@ -266,14 +265,12 @@ Other weaknesses:
   single ring is given at most one new slot number every 64 cycles. Sends of many connections
   into one ring are limited to that rate once its four read-ahead numbers are used up. No target
   covers it and it has not been measured.
-- In qh_resp, an atomic drained at the retry limit before its read is never reported placed, so
-  later requests of its connection keep their entries.
 - qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
 - The in-order retire table is written three times (qh_cq, qh_cq_nq and qh_cq_wqe), and the two
   AXI host memory models of the testbenches are two copies of one idea. qh_sq.sv has about 930
   lines, past the split point.
 
-Not built yet: reads and atomics, the connection of qh_resp, pacing between the packets of one
+Not built yet: reads and atomics, pacing between the packets of one
 message, and the `coverage`, `formal` and `pnr` targets.
 
 Mutants:
