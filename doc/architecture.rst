@@ -75,7 +75,7 @@ Interface               Between                  Carries
                                                  built)
 ``qh_rstart_if``        qh_reseq, qh_resp        start records, atomic placed reports
                                                  (qh_reseq side not built)
-``qh_rsp_tx_if``        qh_resp, qh_tx           response packet jobs (qh_tx side not built)
+``qh_rsp_tx_if``        qh_resp, qh_tx           response packet jobs
 ``qh_rdone_if``         qh_reseq, qh_rel         answered reads and atomics, response progress,
                                                  closed entries (not built)
 ======================= ======================== ===============================================
@@ -254,12 +254,18 @@ in request order. There is one frame stream per path. Each sends the header, the
 padded to 16 bytes, pad flits and the CRC trailer, and fetches staging words into a three-word
 queue because the shared read port visits each stream every fourth cycle.
 
-Reads and atomics (not built) change ``qh_tx`` in three places. A read or atomic request is a
-one-packet message whose 16 or 32 operand bytes are written into a staging chunk from the WQE
-instead of being read from host memory. Response packet jobs from ``qh_resp`` enter the packet
-slot table beside the packets of the intake, taking a free slot in turn with the intake whenever
-both wait, translate with the remote-read right and the job's
-``pd``, and launch on VC 1 with a chain request that names the response sequence.
+Reads and atomics change ``qh_tx`` in three places. A read or atomic request is a one-packet
+message whose 16 or 32 operand bytes are written into its staging chunk from the WQE instead of
+being read from host memory. The operands take the beat path of the inline window copy, so the
+packet is ready as soon as its copy is issued. A resend of the request reads the WQE back and
+builds the same packet. Response packet jobs from ``qh_resp`` wait in one register and take a free
+slot that no admission request has been promised, in turns with the intake whenever both wait.
+They translate with the remote-read right and the job's ``pd`` and launch on VC 1 with a chain
+request that names the response sequence. An atomic response copies its 8-byte result like the
+operands of a request. A response slot whose translation or payload read fails is not killed. It
+gives its chunks back, waits for its outstanding bursts, and leaves as an error packet (``len``
+zero, ``nak`` set, status 1 in ``aux``). Every job's end is reported to ``qh_resp`` when its packet
+starts on a path, with the failure flag of that packet.
 
 A work item whose message start is refused for a fence cannot simply be retried in the intake,
 because the intake takes one work item at a time and every other connection would wait behind it
@@ -270,6 +276,13 @@ oldest buffered item is retried every 32 cycles while the intake goes on with ot
 Four entries are enough for one connection, because ``qh_sq`` holds at most four fetched work items
 of a connection beyond a block. When a second fenced connection finds the buffer full, the intake
 waits as it does for a full message table.
+
+In the RTL the later items of a buffered connection still enter a message entry first, and move
+from there into the buffer one per cycle, oldest first, so work order is kept without a second
+write port. For a retry the oldest item is lent to a free message entry, ahead of new work, and
+asks for its start like any other entry. It counts as older than the unstarted entries of its
+connection and younger than the started ones. Once started it leaves the buffer, and when refused
+again it stays at the head and waits another 32 cycles.
 
 Inline send path
 ----------------
@@ -1072,7 +1085,7 @@ Total                                                                  1,536,768
 Reads and atomics, which are not built, add the arrays below. Flops are counted with the RAMs,
 as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits. The receive rings of
 ``qh_place`` and the send queue table and WQE read slots of ``qh_cq`` (22,656 bits) came after
-this plan, and with them the plan is 15,488 bits over the limit once reads and atomics are
+this plan, and with them the plan is 18,728 bits over the limit once reads and atomics are
 built, so that much has to come out of an existing array.
 
 =========== ========================================================== ===========
@@ -1088,8 +1101,11 @@ qh_resp     counters 1,024). qh_resp: entry RAM 32 x 360, entry flops
             ``resp_psn`` 256 x 24, together 26,752. The row grows from
             18,432 to 33,280.
 qh_rx       operands of 16 packet slots, 16 x 256 flops                4,096
-qh_tx       fence buffer, 4 work items of 544 bits in flops            2,176
-Total                                                                  51,072
+qh_tx       fence buffer, 4 work items of 610 bits, operands and       5,928
+            response fields of the 16 packet slots 16 x 145, operands
+            of the 8 message entries 8 x 130 and of the resend 128,
+            all in flops
+Total                                                                  54,824
 =========== ========================================================== ===========
 
-The new total is 1,588,352 bits.
+The new total is 1,591,592 bits.

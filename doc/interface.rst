@@ -1929,8 +1929,9 @@ Not built in this release
 
 The following are specified by this document or by the requirements and are not built yet:
 
-* Reads, atomics and the responder. A WQE with one of these opcodes is invalid, and a received
-  frame with one of them is a field drop.
+* Reads, atomics and the responder, apart from the requester's transmit side. A read or atomic
+  WQE is sent as its request packet, and a received frame with one of these opcodes is a field
+  drop.
 * Pacing between the packets of one message. Pacing holds a connection at the scheduler, so it
   spaces messages.
 

@@ -234,6 +234,24 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
      - 24 connection pairs, each given six writes of up to 3,000 bytes behind a single doorbell,
        twice. Every activation then needs a send-queue slot, so the doorbells that arrive while a
        slot is being taken wait in the pending bitmap and must be promoted from there.
+   * - tx_requests
+     - One connection posts a read of 16,777,215 bytes, a fetch-add, a fenced compare-swap and a
+       short read, and a second connection a read of 16,777,216 bytes. Every request frame is
+       compared with the Packets table of "Reads and atomics" (opcode, ``first`` and ``last``,
+       ``len`` 16 or 32, read length or zero in ``aux``, ``rkey``, ``roffset``, VC 0 and the
+       operand bytes), and each must leave once without ``retrans``. The peer drops these frames,
+       so the timer must resend the oldest, and every resend must carry the same packet. The
+       overlong read must complete with status 6 and send nothing.
+   * - tx_responses
+     - Eight response jobs are forced onto the job input of node 0's ``qh_tx``, which is tied off
+       while ``qh_resp`` is not connected: a read packet within the source region, a 4,096-byte
+       resend that is not first, a zero-length packet, an atomic result, a job marked as an
+       error, a source key with the wrong tag, a source region without the remote-read right and
+       a packet that is not last. Each must leave once on VC 1 with the opcode, flags, PSN,
+       ``len``, ``aux`` (request PSN and status), ``rkey`` and ``roffset`` of the Packets table and
+       the payload read from the source region. The error job and the two bad sources must leave
+       as error packets, and every job must be reported ended once, failed only for the two bad
+       sources.
 
 
 The send tests check, from the reference model: every send completes at its sender with opcode

@@ -87,8 +87,33 @@ module qh_tx_chk
     input logic [ SLOTS-1:0] killed,
     input logic [ SLOTS-1:0] copy_busy,
     input logic              stage_rd_valid,
-    input logic [SLOT_W-1:0] stage_rd_slot
+    input logic [SLOT_W-1:0] stage_rd_slot,
+
+    // Fence buffer
+    input logic                                  fence_push,
+    input logic                                  fence_pop,
+    input logic [      FENCE_W:0]                fence_count,
+    input logic [FENCE_DEPTH-1:0]                fence_held_valid,
+    input logic [FENCE_DEPTH-1:0][CTX_IDX_W-1:0] fence_held_idx,
+    input logic [       MSGS-1:0]                probe_flag,
+    input logic [      MSG_W-1:0]                msg_entry,
+
+    // Response jobs
+    input logic        job_valid,
+    input logic        job_ready,
+    input qh_rsp_job_t job,
+    input logic        end_valid
 );
+
+  qh_hs_chk #(
+      .WIDTH($bits(qh_rsp_job_t))
+  ) u_job (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (job_valid),
+      .ready  (job_ready),
+      .payload(job)
+  );
 
   // Handshakes
   qh_hs_chk #(
@@ -336,6 +361,43 @@ module qh_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_rd_valid |-> !copy_busy[stage_rd_slot]);
 
+  // Fence buffer bounds, and no work item starts ahead of a buffered item of its connection
+  // except the buffer's own oldest item
+  logic msg_fenced;
+
+  always_comb begin
+    msg_fenced = 1'b0;
+    for (int k = 0; k < FENCE_DEPTH; k++) begin
+      if (fence_held_valid[k] && (fence_held_idx[k] == msg_idx)) msg_fenced = 1'b1;
+    end
+  end
+
+  a_fence_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fence_push |-> (fence_count < (FENCE_W + 1)'(FENCE_DEPTH)) || fence_pop);
+
+  a_fence_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_pop |-> fence_count != '0);
+
+  a_fence_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   msg_valid && msg_fenced |-> probe_flag[msg_entry]);
+
+  // Every response job ends exactly once
+  logic [SLOT_W+1:0] jobs_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) jobs_open <= '0;
+    else jobs_open <= jobs_open + (SLOT_W + 2)'(job_valid && job_ready) - (SLOT_W + 2)'(end_valid);
+  end
+
+  a_job_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   end_valid |-> (jobs_open != '0) || (job_valid && job_ready));
+
+  a_jobs_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) jobs_open <= (SLOT_W + 2)'(SLOTS + 2));
+
 endmodule
 
 bind qh_tx qh_tx_chk u_tx_chk (
@@ -411,5 +473,16 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .killed          (u_slots.killed),
     .copy_busy       (copy_busy),
     .stage_rd_valid  (stage_rd_valid),
-    .stage_rd_slot   (rd_slot[stage_rd_tag])
+    .stage_rd_slot   (rd_slot[stage_rd_tag]),
+    .fence_push      (u_seg.fence_push),
+    .fence_pop       (u_seg.fence_pop),
+    .fence_count     (u_seg.fence_count),
+    .fence_held_valid(u_seg.fence_held_valid),
+    .fence_held_idx  (u_seg.fence_held_idx),
+    .probe_flag      (u_seg.probe_flag),
+    .msg_entry       (u_seg.msg_entry),
+    .job_valid       (rsp.job_valid),
+    .job_ready       (rsp.job_ready),
+    .job             (rsp.job),
+    .end_valid       (rsp.end_valid)
 );

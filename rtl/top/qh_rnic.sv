@@ -142,6 +142,7 @@ module qh_rnic
   qh_tpt_if tpt_rx ();
   qh_ackreq_if ackreq ();
   qh_txpath_if txpath ();
+  qh_rsp_tx_if rsp_tx ();
 
   // Receive side
   qh_rxstream_if rxs ();
@@ -158,6 +159,8 @@ module qh_rnic
   assign fill.gather_rsp = '0;
   assign fill.rsp_dirty = 1'b0;
   assign fill.rsp_dirty_idx = '0;
+  assign rsp_tx.job_valid = 1'b0;
+  assign rsp_tx.job = '0;
 
   qh_host u_host (
       .clk           (clk),
@@ -274,6 +277,7 @@ module qh_rnic
       .tpt   (tpt_tx),
       .rd    (rd_tx),
       .ackreq(ackreq),
+      .rsp   (rsp_tx),
       .path  (txpath),
       .ev    (ev_tx)
   );

@@ -22,6 +22,7 @@ module qh_tx
     qh_tpt_if.requester  tpt,
     qh_axi_rd_if.client  rd,
     qh_ackreq_if.tx      ackreq,
+    qh_rsp_tx_if.tx      rsp,
     qh_txpath_if.tx      path,
 
     output qh_events_t ev
@@ -35,10 +36,12 @@ module qh_tx
   logic [INLINE_W-1:0] win_window;
   logic [6:0] win_len;
   logic win_wait;
+  logic win_from_window;
+  logic [AXI_DW/2-1:0] win_operands;
 
-  assign inl.rd_valid = win_go;
+  assign inl.rd_valid = win_go && win_from_window;
   assign inl.rd_window = win_window;
-  assign inl.release_valid = win_go;
+  assign inl.release_valid = win_go && win_from_window;
   assign inl.release_window = win_window;
 
   // Observed only by the bound checker
@@ -71,6 +74,16 @@ module qh_tx
   logic inv_gnt;
   logic [CTX_IDX_W-1:0] inv_idx;
   logic [PSN_W-1:0] inv_psn;
+  logic walk_wait;
+  logic walk_load;
+
+  // Response jobs
+  logic rsp_slot_ok;
+  logic rsp_emit_valid;
+  qh_tx_pkt_t rsp_emit_pkt;
+  logic rsp_end_valid;
+  logic [RSP_ENTRY_W-1:0] rsp_end_entry;
+  logic rsp_end_failed;
 
   // Resends
   logic rtx_emit_valid;
@@ -202,9 +215,11 @@ module qh_tx
       .msg_length      (rel.msg_length),
       .msg_cq          (rel.msg_cq),
       .msg_wr_id       (rel.msg_wr_id),
+      .msg_fence       (rel.msg_fence),
       .msg_resp_valid  (rel.msg_resp_valid),
       .msg_resp_ok     (rel.msg_resp_ok),
       .msg_resp_psn    (rel.msg_resp_psn),
+      .msg_resp_fence  (rel.msg_resp_fence),
       .adm_valid       (rel.adm_valid),
       .adm_ready       (rel.adm_ready),
       .adm_idx         (rel.adm_idx),
@@ -212,10 +227,12 @@ module qh_tx
       .adm_resp_valid  (rel.adm_resp_valid),
       .adm_resp_ok     (rel.adm_resp_ok),
       .slot_free_count (slot_free_count),
-      .slot_taken      (rtx_emit_valid),
+      .slot_taken      (rtx_emit_valid || rsp_emit_valid),
       .emit_valid      (seg_emit_valid),
       .emit_pkt        (seg_emit_pkt),
       .slots_promised  (slots_promised),
+      .walk_wait       (walk_wait),
+      .walk_load       (walk_load),
       .kill_valid      (kill_valid),
       .kill_idx        (kill_idx),
       .kill_first_psn  (kill_first_psn),
@@ -262,8 +279,32 @@ module qh_tx
   // admitted packet to fill
   assign rtx_slot_ok = !kill_valid && !seg_emit_valid &&
       (slot_free_count > (SLOT_W + 1)'(slots_promised));
-  assign fill_valid = rtx_emit_valid || seg_emit_valid;
-  assign fill_pkt = seg_emit_valid ? seg_emit_pkt : rtx_emit_pkt;
+
+  // A response job takes a slot on the same terms, in a cycle with no resend to fill
+  assign rsp_slot_ok = rtx_slot_ok && !rtx_emit_valid;
+
+  qh_tx_rsp u_rsp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .running      (running),
+      .job_valid    (rsp.job_valid),
+      .job_ready    (rsp.job_ready),
+      .job          (rsp.job),
+      .slot_ok      (rsp_slot_ok),
+      .intake_wait  (walk_wait),
+      .intake_load  (walk_load),
+      .emit_valid   (rsp_emit_valid),
+      .emit_pkt     (rsp_emit_pkt),
+      .end_in_valid (rsp_end_valid),
+      .end_in_entry (rsp_end_entry),
+      .end_in_failed(rsp_end_failed),
+      .end_valid    (rsp.end_valid),
+      .end_entry    (rsp.end_entry),
+      .end_failed   (rsp.end_failed)
+  );
+
+  assign fill_valid = rtx_emit_valid || seg_emit_valid || rsp_emit_valid;
+  assign fill_pkt   = seg_emit_valid ? seg_emit_pkt : rtx_emit_valid ? rtx_emit_pkt : rsp_emit_pkt;
 
   qh_tx_slots u_slots (
       .clk             (clk),
@@ -301,6 +342,8 @@ module qh_tx
       .win_window      (win_window),
       .win_len         (win_len),
       .win_wait        (win_wait),
+      .win_from_window (win_from_window),
+      .win_operands    (win_operands),
       .extra_valid     (extra_valid),
       .extra_slot      (extra_slot),
       .done_valid      (done_valid),
@@ -362,48 +405,50 @@ module qh_tx
   );
 
   qh_tx_fetch u_fetch (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .seg_valid   (seg_valid),
-      .seg_data    (seg_data),
-      .seg_count   (seg_count),
-      .seg_in_ready(seg_in_ready),
-      .claim_active(claim_active),
-      .claim_slot  (claim_done_slot),
-      .claim_count (claim_count),
-      .wqe_ar_valid(wqe_ar_valid),
-      .wqe_ar_ready(wqe_ar_ready),
-      .wqe_ar_addr (wqe_ar_addr),
-      .wqe_r_valid (wqe_r_valid),
-      .wqe_r_data  (wqe_r_data),
-      .wqe_r_err   (wqe_r_err),
-      .win_ok      (win_ok),
-      .win_go      (win_go),
-      .win_slot    (win_slot),
-      .win_len     (win_len),
-      .win_data    (inl.rd_data),
-      .win_wait    (win_wait),
-      .ar_valid    (rd.ar_valid),
-      .ar_ready    (rd.ar_ready),
-      .ar_addr     (rd.ar_addr),
-      .ar_len      (rd.ar_len),
-      .ar_tag      (rd.ar_tag),
-      .r_valid     (rd.r_valid),
-      .r_data      (rd.r_data),
-      .r_resp      (rd.r_resp),
-      .r_last      (rd.r_last),
-      .r_tag       (rd.r_tag),
-      .extra_valid (extra_valid),
-      .extra_slot  (extra_slot),
-      .beat_valid  (beat_valid),
-      .beat_slot   (beat_slot),
-      .beat_base   (beat_base),
-      .beat_lo     (beat_lo),
-      .beat_hi     (beat_hi),
-      .beat_data   (beat_data),
-      .beat_err    (beat_err),
-      .beat_last   (beat_last),
-      .burst_busy  (burst_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seg_valid      (seg_valid),
+      .seg_data       (seg_data),
+      .seg_count      (seg_count),
+      .seg_in_ready   (seg_in_ready),
+      .claim_active   (claim_active),
+      .claim_slot     (claim_done_slot),
+      .claim_count    (claim_count),
+      .wqe_ar_valid   (wqe_ar_valid),
+      .wqe_ar_ready   (wqe_ar_ready),
+      .wqe_ar_addr    (wqe_ar_addr),
+      .wqe_r_valid    (wqe_r_valid),
+      .wqe_r_data     (wqe_r_data),
+      .wqe_r_err      (wqe_r_err),
+      .win_ok         (win_ok),
+      .win_go         (win_go),
+      .win_slot       (win_slot),
+      .win_len        (win_len),
+      .win_data       (inl.rd_data),
+      .win_wait       (win_wait),
+      .win_from_window(win_from_window),
+      .win_operands   (win_operands),
+      .ar_valid       (rd.ar_valid),
+      .ar_ready       (rd.ar_ready),
+      .ar_addr        (rd.ar_addr),
+      .ar_len         (rd.ar_len),
+      .ar_tag         (rd.ar_tag),
+      .r_valid        (rd.r_valid),
+      .r_data         (rd.r_data),
+      .r_resp         (rd.r_resp),
+      .r_last         (rd.r_last),
+      .r_tag          (rd.r_tag),
+      .extra_valid    (extra_valid),
+      .extra_slot     (extra_slot),
+      .beat_valid     (beat_valid),
+      .beat_slot      (beat_slot),
+      .beat_base      (beat_base),
+      .beat_lo        (beat_lo),
+      .beat_hi        (beat_hi),
+      .beat_data      (beat_data),
+      .beat_err       (beat_err),
+      .beat_last      (beat_last),
+      .burst_busy     (burst_busy)
   );
 
   qh_tx_realign u_realign (
@@ -499,6 +544,9 @@ module qh_tx
   assign ack_fields.aux.marks = ackreq.marks;
   assign ack_fields.aux.reason = ackreq.nak_reason;
   assign ack_fields.aux.nak_psn = ackreq.nak_psn;
+  assign ack_fields.rack = ackreq.rack;
+  assign ack_fields.resp_epsn = ackreq.resp_epsn;
+  assign ack_fields.nak_rsp = ackreq.nak_rsp;
 
   qh_tx_launch u_launch (
       .clk             (clk),
@@ -544,6 +592,9 @@ module qh_tx
       .start_vc        (start_vc),
       .free_valid      (launch_free_valid),
       .free_slot       (launch_free_slot),
+      .rsp_end_valid   (rsp_end_valid),
+      .rsp_end_entry   (rsp_end_entry),
+      .rsp_end_failed  (rsp_end_failed),
       .ev_pkt          (ev_pkt),
       .ev_ack          (ev_ack),
       .ev_rtx          (ev_rtx),
@@ -594,6 +645,11 @@ module qh_tx
       rel.lerr_status <= CQE_INVALID;
     end
   end
+
+  // Payload and response sources are always translated in full
+  assign tpt.req_check_only = 1'b0;
+  assign tpt.req_long_len = '0;
+  assign tpt.req_align8 = 1'b0;
 
   assign pin.acquire = 1'b0;
   assign pin.is_long = 1'b1;

@@ -51,6 +51,9 @@ module qh_tx_fetch
     input  logic [               6:0] win_len,
     input  logic [INLINE_BYTES*8-1:0] win_data,
     input  logic                      win_wait,
+    // Operand bytes of a read or atomic request take the same path
+    input  logic                      win_from_window,
+    input  logic [      AXI_DW/2-1:0] win_operands,
 
     // One more burst than segments for a slot
     output logic              extra_valid,
@@ -178,6 +181,8 @@ module qh_tx_fetch
   logic win_q;
   logic [SLOT_W-1:0] win_q_slot;
   logic [6:0] win_q_len;
+  logic win_q_window;
+  logic [AXI_DW/2-1:0] win_q_operands;
 
   assign win_ok = !(r_valid && !r_is_wqe);
 
@@ -189,7 +194,9 @@ module qh_tx_fetch
   always_ff @(posedge clk) begin
     if (win_go) begin
       win_q_slot <= win_slot;
-      win_q_len  <= win_len;
+      win_q_len <= win_len;
+      win_q_window <= win_from_window;
+      win_q_operands <= win_operands;
     end
   end
 
@@ -237,7 +244,7 @@ module qh_tx_fetch
       beat_base <= '0;
       beat_lo   <= '0;
       beat_hi   <= win_q_len;
-      beat_data <= win_data;
+      beat_data <= win_q_window ? win_data : AXI_DW'(win_q_operands);
       beat_err  <= 1'b0;
       beat_last <= 1'b1;
     end else if (r0_valid) begin

@@ -64,6 +64,11 @@ module qh_tx_launch
     output logic              free_valid,
     output logic [SLOT_W-1:0] free_slot,
 
+    // End of a response job
+    output logic                   rsp_end_valid,
+    output logic [RSP_ENTRY_W-1:0] rsp_end_entry,
+    output logic                   rsp_end_failed,
+
     output logic ev_pkt,
     output logic ev_ack,
     output logic ev_rtx,
@@ -129,7 +134,7 @@ module qh_tx_launch
       l0.ack <= '0;
       l0.path <= '0;
       l0.flits <= frame_flits(pkt_table[cand_slot].len, 2'd0);
-      l0.vc <= 1'b0;
+      l0.vc <= pkt_table[cand_slot].response;
       req_paths <= pkt_table[cand_slot].sprayed ? path_enable : N_PATHS'(1) << pkt_table[cand_slot].path;
     end
   end
@@ -145,9 +150,10 @@ module qh_tx_launch
   assign chain_idx = pkt_table[l1.slot].idx;
   assign chain_psn = pkt_table[l1.slot].psn;
   assign chain_path = l1.path;
-  assign chain_vc = 1'(VC_REQ);
+  assign chain_vc = pkt_table[l1.slot].response ? 1'(VC_RSP) : 1'(VC_REQ);
   assign chain_retrans = pkt_table[l1.slot].retrans;
-  assign pin_push = chain_done && pkt_table[l1.slot].last && !pkt_table[l1.slot].retrans;
+  assign pin_push = chain_done && pkt_table[l1.slot].last && !pkt_table[l1.slot].retrans &&
+      !pkt_table[l1.slot].response;
   assign pin_idx = pkt_table[l1.slot].idx;
 
   always_ff @(posedge clk) begin
@@ -232,12 +238,18 @@ module qh_tx_launch
       start_hdr.dst_conn = head.ack.peer_conn;
       start_hdr.psn = head.ack.cum_psn;
       start_hdr.aux = head.ack.aux;
+      // Header bit 14 is rack, which puts resp_epsn in the low roffset bits, and bit 15 is nak_rsp
+      start_hdr.flags.reserved = {head.ack.nak_rsp, head.ack.rack};
+      start_hdr.roffset = head.ack.rack ? ROFF_W'(head.ack.resp_epsn) : '0;
     end else begin
-      start_hdr.opcode = pkt_table[head.slot].send ? OP_SEND :
+      start_hdr.opcode = (pkt_table[head.slot].operands || pkt_table[head.slot].response) ?
+          pkt_table[head.slot].opcode :
+          pkt_table[head.slot].send ? OP_SEND :
           pkt_table[head.slot].notify ? OP_WRITE_NOTIFY : OP_WRITE;
       start_hdr.flags.first = pkt_table[head.slot].first;
       start_hdr.flags.last = pkt_table[head.slot].last;
       start_hdr.flags.retrans = pkt_table[head.slot].retrans;
+      start_hdr.flags.nak = pkt_table[head.slot].nak;
       start_hdr.flags.chain_valid = chain_head.has;
       start_hdr.chain = chain_head.has ? chain_head.distance : '0;
       start_hdr.dst_node = pkt_table[head.slot].peer_node;
@@ -246,7 +258,8 @@ module qh_tx_launch
       start_hdr.psn = pkt_table[head.slot].psn;
       start_hdr.len = pkt_table[head.slot].len;
       // An inline send has no notification value, because the fast path never reads its WQE
-      start_hdr.aux = (pkt_table[head.slot].notify ||
+      start_hdr.aux = (pkt_table[head.slot].notify || pkt_table[head.slot].operands ||
+                       pkt_table[head.slot].response ||
                        (pkt_table[head.slot].send && !pkt_table[head.slot].is_inline)) ?
           pkt_table[head.slot].imm : '0;
       start_hdr.rkey = pkt_table[head.slot].send ? '0 : pkt_table[head.slot].rkey;
@@ -262,6 +275,10 @@ module qh_tx_launch
 
   assign free_valid = go && !head.is_ack && (pkt_table[head.slot].len == '0);
   assign free_slot = head.slot;
+
+  assign rsp_end_valid = go && !head.is_ack && pkt_table[head.slot].response;
+  assign rsp_end_entry = pkt_table[head.slot].entry;
+  assign rsp_end_failed = pkt_table[head.slot].failed;
 
   assign ev_pkt = go && !head.is_ack;
   assign ev_rtx = go && !head.is_ack && pkt_table[head.slot].retrans;

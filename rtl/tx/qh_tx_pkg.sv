@@ -37,32 +37,51 @@ package qh_tx_pkg;
   localparam int unsigned ADM_DEPTH = 4;
   localparam int unsigned ADM_CNT_W = 3;
 
+  // Work items held back by a fence
+  localparam int unsigned FENCE_DEPTH = 4;
+  localparam int unsigned FENCE_W = 2;
+
+  // Operand payloads of read and atomic requests, written into staging from the WQE
+  localparam int unsigned OPERAND_W = 128;
+  localparam int unsigned READ_REQ_BYTES = 16;
+  localparam int unsigned ATOMIC_REQ_BYTES = 32;
+
+  // Status in aux of a response error packet
+  localparam logic [3:0] RSP_STATUS_ERROR = 4'd1;
+
   // Everything known about one packet once it is admitted
   typedef struct packed {
-    logic                 retrans;
-    logic                 notify;
-    logic                 send;
-    logic                 first;
-    logic                 last;
-    logic [PSN_W-1:0]     psn;
-    logic [PSN_W-1:0]     first_psn;
-    logic [PLEN_W-1:0]    len;
-    logic [KEY_W-1:0]     rkey;
-    logic [ROFF_W-1:0]    roffset;
-    logic [31:0]          imm;
-    logic [CTX_IDX_W-1:0] idx;
-    logic [CONN_W-1:0]    conn;
-    logic [NODE_W-1:0]    peer_node;
-    logic [CONN_W-1:0]    peer_conn;
-    logic                 sprayed;
-    logic [PATH_W-1:0]    path;
-    logic [KEY_W-1:0]     lkey;
-    logic [PD_W-1:0]      pd;
-    logic [ROFF_W-1:0]    loffset;
-    logic                 is_inline;
-    logic [AXI_AW-1:0]    inline_addr;
-    logic                 from_window;
-    logic [INLINE_W-1:0]  window;
+    logic [7:0]             opcode;
+    logic                   operands;
+    logic [OPERAND_W-1:0]   operand;
+    logic                   response;
+    logic                   nak;
+    logic                   failed;
+    logic [RSP_ENTRY_W-1:0] entry;
+    logic                   retrans;
+    logic                   notify;
+    logic                   send;
+    logic                   first;
+    logic                   last;
+    logic [PSN_W-1:0]       psn;
+    logic [PSN_W-1:0]       first_psn;
+    logic [PLEN_W-1:0]      len;
+    logic [KEY_W-1:0]       rkey;
+    logic [ROFF_W-1:0]      roffset;
+    logic [31:0]            imm;
+    logic [CTX_IDX_W-1:0]   idx;
+    logic [CONN_W-1:0]      conn;
+    logic [NODE_W-1:0]      peer_node;
+    logic [CONN_W-1:0]      peer_conn;
+    logic                   sprayed;
+    logic [PATH_W-1:0]      path;
+    logic [KEY_W-1:0]       lkey;
+    logic [PD_W-1:0]        pd;
+    logic [ROFF_W-1:0]      loffset;
+    logic                   is_inline;
+    logic [AXI_AW-1:0]      inline_addr;
+    logic                   from_window;
+    logic [INLINE_W-1:0]    window;
   } qh_tx_pkt_t;
 
   // One work item as the intake keeps it
@@ -87,6 +106,9 @@ package qh_tx_pkg;
     logic                 is_inline;
     logic [AXI_AW-1:0]    inline_addr;
     logic                 invalid;
+    logic                 operands;
+    logic [OPERAND_W-1:0] operand;
+    logic                 fence;
     logic [3:0]           payload_log2;
     logic [15:0]          npkts;
     logic                 send;
@@ -122,6 +144,9 @@ package qh_tx_pkg;
     logic [PSN_W-1:0]  cum_psn;
     logic              nak;
     qh_ack_aux_t       aux;
+    logic              rack;
+    logic [PSN_W-1:0]  resp_epsn;
+    logic              nak_rsp;
   } qh_tx_ack_t;
 
   // Oldest requester under an age matrix, where older[j][i] is set when j was filled before i

@@ -63,7 +63,7 @@ module qh_tx_rtx
   logic [PSN_W-1:0] psn;
   logic [PSN_W-1:0] first_psn;
   logic [WQE_IDX_W-1:0] wqe_index;
-  // Only the fields a write needs are kept. The upper offset bits were checked when the message
+  // Only the fields a request needs are kept. The upper offset bits were checked when the message
   // was first sent.
   /* verilator lint_off UNUSEDSIGNAL */
   qh_wqe_t wqe_beat;
@@ -76,6 +76,8 @@ module qh_tx_rtx
   logic [ROFF_W-1:0] wqe_loffset;
   logic [ROFF_W-1:0] wqe_roffset;
   logic [31:0] wqe_imm;
+  logic [63:0] wqe_compare_add;
+  logic [63:0] wqe_swap;
   qh_cqe_status_e status;
 
   assign wqe_beat = qh_wqe_t'(wqe_r_data);
@@ -110,6 +112,8 @@ module qh_tx_rtx
   logic [MSG_LEN_W:0] remaining;
   logic [MSG_LEN_W:0] payload;
   logic rebuild_ok;
+  logic read;
+  logic atomic;
   qh_tx_pkt_t rebuilt;
 
   always_comb begin
@@ -122,9 +126,12 @@ module qh_tx_rtx
   assign offset = (MSG_LEN_W + 1)'(index) << payload_log2;
   assign payload = (MSG_LEN_W + 1)'(1) << payload_log2;
   assign remaining = (MSG_LEN_W + 1)'(wqe_length) - offset;
-  assign rebuild_ok = ((wqe_opcode == WQE_WRITE) || (wqe_opcode == WQE_WRITE_NOTIFY) ||
-                       (wqe_opcode == WQE_SEND)) &&
-      ((offset < (MSG_LEN_W + 1)'(wqe_length)) || (index == '0));
+  assign read = (wqe_opcode == WQE_READ);
+  assign atomic = (wqe_opcode == WQE_FETCH_ADD) || (wqe_opcode == WQE_CMP_SWAP);
+  assign rebuild_ok = (((wqe_opcode == WQE_WRITE) || (wqe_opcode == WQE_WRITE_NOTIFY) ||
+                        (wqe_opcode == WQE_SEND)) &&
+                       ((offset < (MSG_LEN_W + 1)'(wqe_length)) || (index == '0))) ||
+      ((read || atomic) && (index == '0));
 
   always_comb begin
     rebuilt = '0;
@@ -150,6 +157,27 @@ module qh_tx_rtx
     rebuilt.loffset = wqe_loffset + ROFF_W'(offset);
     rebuilt.is_inline = wqe_inline;
     rebuilt.inline_addr = data_addr;
+
+    // Read and atomic requests carry their operands, as the segmenter built them
+    rebuilt.opcode = wqe_opcode;
+    if (read || atomic) begin
+      rebuilt.operands = 1'b1;
+      rebuilt.is_inline = 1'b0;
+      rebuilt.first = 1'b1;
+      rebuilt.last = 1'b1;
+      rebuilt.roffset = wqe_roffset;
+      rebuilt.loffset = wqe_loffset;
+    end
+    if (read) begin
+      rebuilt.len = PLEN_W'(READ_REQ_BYTES);
+      rebuilt.imm = 32'(wqe_length[RSP_LEN_W-1:0]);
+      rebuilt.operand = OPERAND_W'({wqe_loffset, 32'd0, wqe_lkey});
+    end
+    if (atomic) begin
+      rebuilt.len = PLEN_W'(ATOMIC_REQ_BYTES);
+      rebuilt.imm = '0;
+      rebuilt.operand = {(wqe_opcode == WQE_CMP_SWAP) ? wqe_swap : 64'd0, wqe_compare_add};
+    end
   end
 
   assign rtx_ready = (state == RTX_IDLE) && running && rst_n;
@@ -197,6 +225,8 @@ module qh_tx_rtx
       wqe_loffset <= wqe_beat.loffset[ROFF_W-1:0];
       wqe_roffset <= wqe_beat.roffset[ROFF_W-1:0];
       wqe_imm <= wqe_beat.imm;
+      wqe_compare_add <= wqe_beat.compare_add;
+      wqe_swap <= wqe_beat.swap;
       status <= CQE_HOST_ERROR;
     end
     if (state == RTX_BUILD) begin

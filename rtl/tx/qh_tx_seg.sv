@@ -28,9 +28,11 @@ module qh_tx_seg
     output logic [MSG_LEN_W-1:0] msg_length,
     output logic [     CQ_W-1:0] msg_cq,
     output logic [         63:0] msg_wr_id,
+    output logic                 msg_fence,
     input  logic                 msg_resp_valid,
     input  logic                 msg_resp_ok,
     input  logic [    PSN_W-1:0] msg_resp_psn,
+    input  logic                 msg_resp_fence,
 
     // Admission
     output logic                 adm_valid,
@@ -46,6 +48,8 @@ module qh_tx_seg
     output logic                       emit_valid,
     output qh_tx_pkt_t                 emit_pkt,
     output logic       [ADM_CNT_W-1:0] slots_promised,
+    output logic                       walk_wait,
+    output logic                       walk_load,
 
     // Message kill from the error path
     input  logic                 kill_valid,
@@ -129,6 +133,30 @@ module qh_tx_seg
   logic [MSGS-1:0] open_vec;
   logic [MSGS-1:0] kill_hit;
 
+  // Fence buffer
+  logic fence_push;
+  qh_tx_msg_t fence_push_item;
+  logic fence_probe_due;
+  logic fence_pop;
+  logic fence_retry;
+  qh_tx_msg_t fence_head;
+  logic fence_full;
+  logic [FENCE_DEPTH-1:0] fence_held_valid;
+  logic [FENCE_DEPTH-1:0][CTX_IDX_W-1:0] fence_held_idx;
+  // Only the checker reads the level
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FENCE_W:0] fence_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MSGS-1:0] probe_flag;
+  logic [MSGS-1:0] in_fence;
+  logic [MSGS-1:0] move_vec;
+  logic fill_fenced;
+  logic probe_load;
+  logic refuse_push;
+  logic move;
+  logic [MSGS-1:0] move_pick;
+  logic [MSG_W-1:0] move_entry;
+
   always_comb begin
     for (int e = 0; e < MSGS; e++) begin
       free_vec[e] = (state[e] == M_FREE);
@@ -137,13 +165,19 @@ module qh_tx_seg
       loading_vec[e] = unstarted_vec[e] || (open_vec[e] && (next_left[e] != '0));
       invalid_vec[e] = (state[e] == M_INVALID);
       kill_hit[e] = open_vec[e] && (msg[e].idx == kill_idx) && (first_psn[e] == kill_first_psn);
+      in_fence[e] = 1'b0;
+      for (int k = 0; k < FENCE_DEPTH; k++) begin
+        if (fence_held_valid[k] && (fence_held_idx[k] == msg[e].idx)) in_fence[e] = 1'b1;
+      end
+      move_vec[e] = (state[e] == M_START) && in_fence[e] && !probe_flag[e];
     end
   end
 
   // Messages of one connection start and load their packets in work order
   always_comb begin
     for (int e = 0; e < MSGS; e++) begin
-      start_vec[e] = (state[e] == M_START) && ((same_conn[e] & unstarted_vec) == '0);
+      start_vec[e] = (state[e] == M_START) && ((same_conn[e] & unstarted_vec) == '0) &&
+          (!in_fence[e] || probe_flag[e]);
       walk_vec[e] = open_vec[e] && (next_left[e] != '0) && (gap[e] == '0) &&
           ((same_conn[e] & loading_vec) == '0);
     end
@@ -163,6 +197,9 @@ module qh_tx_seg
   logic [MSG_LEN_W:0] item_npkts;
   logic item_op_ok;
   logic item_send;
+  logic item_read;
+  logic item_atomic;
+  logic item_operands;
   logic item_invalid;
   logic [WQE_IDX_W-1:0] data_slot;
   logic [31:0] sq_mask;
@@ -175,7 +212,10 @@ module qh_tx_seg
     end
   end
 
-  assign work_ready = (|free_vec) && running && rst_n;
+  // A work item of a buffered connection waits at the intake while the buffer is full, so that
+  // such items never fill every entry and leave none to lend to the buffer's oldest item
+  assign work_ready = (|free_vec) && running && rst_n && !probe_load &&
+      !(fill_fenced && fence_full);
   assign fill = work_valid && work_ready;
 
   always_comb begin
@@ -184,12 +224,19 @@ module qh_tx_seg
     if (item_log2 > 4'd12) item_log2 = 4'd12;
   end
 
-  assign item_npkts = (work_item.wqe.length == '0) ? (MSG_LEN_W + 1)'(1) :
+  // A read or atomic request is one packet whatever its length
+  assign item_read = (work_item.wqe.opcode == WQE_READ);
+  assign item_atomic = (work_item.wqe.opcode == WQE_FETCH_ADD) ||
+      (work_item.wqe.opcode == WQE_CMP_SWAP);
+  assign item_operands = item_read || item_atomic;
+  assign item_npkts = ((work_item.wqe.length == '0) || item_operands) ? (MSG_LEN_W + 1)'(1) :
       (MSG_LEN_W + 1)'((work_item.wqe.length - 1'b1) >> item_log2) + 1'b1;
   assign item_op_ok = (work_item.wqe.opcode == WQE_WRITE) ||
-      (work_item.wqe.opcode == WQE_WRITE_NOTIFY) || (work_item.wqe.opcode == WQE_SEND);
+      (work_item.wqe.opcode == WQE_WRITE_NOTIFY) || (work_item.wqe.opcode == WQE_SEND) ||
+      item_operands;
   assign item_send = (work_item.wqe.opcode == WQE_SEND);
   assign item_invalid = !item_op_ok || (item_npkts > (MSG_LEN_W + 1)'(16'hFFFF)) ||
+      (item_read && (work_item.wqe.length[MSG_LEN_W-1:RSP_LEN_W] != '0)) ||
       (item_send && (item_npkts > (MSG_LEN_W + 1)'(1))) ||
       (work_item.wqe.loffset[63:ROFF_W] != '0) ||
       (!item_send && (work_item.wqe.roffset[63:ROFF_W] != '0)) ||
@@ -202,22 +249,33 @@ module qh_tx_seg
     item.conn = work_item.conn;
     item.wqe_index = work_item.wqe_index;
     item.opcode = work_item.wqe.opcode;
-    item.length = work_item.wqe.length;
+    item.length = item_atomic ? '0 : work_item.wqe.length;
     item.scq = work_item.ro.scq;
     item.wr_id = work_item.wqe.wr_id;
     item.rkey = work_item.wqe.rkey;
     item.lkey = work_item.wqe.lkey;
     item.roffset = work_item.wqe.roffset[ROFF_W-1:0];
     item.loffset = work_item.wqe.loffset[ROFF_W-1:0];
-    item.imm = work_item.wqe.imm;
+    item.imm = item_read ? 32'(work_item.wqe.length[RSP_LEN_W-1:0]) :
+        item_atomic ? '0 : work_item.wqe.imm;
     item.pd = work_item.ro.pd;
     item.peer_node = work_item.ro.peer_node;
     item.peer_conn = work_item.ro.peer_conn;
     item.sprayed = work_item.ro.sprayed;
     item.path = work_item.ro.path;
-    item.is_inline = work_item.wqe.inline_data;
+    item.is_inline = work_item.wqe.inline_data && !item_operands;
     item.inline_addr = work_item.ro.sq_base + AXI_AW'({data_slot, 6'b0});
     item.invalid = item_invalid;
+    item.operands = item_operands;
+    item.fence = work_item.wqe.flags_reserved[0];
+    if (item_read) begin
+      item.operand = OPERAND_W'({work_item.wqe.loffset[ROFF_W-1:0], 32'd0, work_item.wqe.lkey});
+    end else begin
+      item.operand = {
+        (work_item.wqe.opcode == WQE_CMP_SWAP) ? work_item.wqe.swap : 64'd0,
+        work_item.wqe.compare_add
+      };
+    end
     item.payload_log2 = item_log2;
     item.npkts = item_invalid ? 16'd1 : 16'(item_npkts);
     item.send = item_send;
@@ -245,7 +303,7 @@ module qh_tx_seg
     end
   end
 
-  assign fill_start = fill && !(|start_vec) && !(|fill_behind) && !msg_valid &&
+  assign fill_start = fill && !fill_fenced && !(|start_vec) && !(|fill_behind) && !msg_valid &&
       (!msg_wait || msg_resp_valid);
 
   assign msg_idx = msg[msg_entry].idx;
@@ -256,6 +314,7 @@ module qh_tx_seg
   assign msg_length = msg[msg_entry].length;
   assign msg_cq = msg[msg_entry].scq;
   assign msg_wr_id = msg[msg_entry].wr_id;
+  assign msg_fence = msg[msg_entry].fence;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -279,6 +338,44 @@ module qh_tx_seg
     end
   end
 
+  // A start refused for a fence moves the work item into the fence buffer, and later items of its
+  // connection follow it there one per cycle, oldest first
+  always_comb begin
+    fill_fenced = 1'b0;
+    for (int k = 0; k < FENCE_DEPTH; k++) begin
+      if (fence_held_valid[k] && (fence_held_idx[k] == work_item.idx)) fill_fenced = 1'b1;
+    end
+  end
+
+  assign refuse_push = msg_resp_valid && !msg_resp_ok && msg_resp_fence &&
+      !probe_flag[msg_entry] && !fence_full;
+  assign move_pick = oldest_msg(move_vec, older);
+  assign move_entry = msg_index(move_pick);
+  assign move = (|move_vec) && !refuse_push && !fence_full;
+  assign fence_push = refuse_push || move;
+  assign fence_push_item = refuse_push ? msg[msg_entry] : msg[move_entry];
+  assign fence_pop = msg_resp_valid && msg_resp_ok && probe_flag[msg_entry];
+  assign fence_retry = msg_resp_valid && !msg_resp_ok && probe_flag[msg_entry];
+
+  // The oldest buffered item is lent to a free entry, ahead of new work, for one start request
+  assign probe_load = fence_probe_due && (|free_vec) && running;
+
+  qh_tx_fence u_fence (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fence_push),
+      .push_item (fence_push_item),
+      .probe_due (fence_probe_due),
+      .probe     (probe_load),
+      .pop       (fence_pop),
+      .retry     (fence_retry),
+      .head_item (fence_head),
+      .full      (fence_full),
+      .held_valid(fence_held_valid),
+      .held_idx  (fence_held_idx),
+      .count     (fence_count)
+  );
+
   // Admission requests
   logic [MSGS-1:0] walk_pick;
   logic [MSG_W-1:0] walk_entry;
@@ -295,6 +392,8 @@ module qh_tx_seg
       (adm_count < ADM_CNT_W'(ADM_DEPTH)) &&
       ((SLOT_W + 1)'(adm_count) + (SLOT_W + 1)'(slot_taken) < slot_free_count);
   assign slots_promised = adm_count;
+  assign walk_wait = |walk_vec;
+  assign walk_load = adm_load;
 
   always_comb begin
     logic [MSG_LEN_W-1:0] remaining;
@@ -306,6 +405,9 @@ module qh_tx_seg
     adm_next.gen = gen[walk_entry];
     adm_next.left = next_left[walk_entry];
     adm_next.offset = next_off[walk_entry];
+    adm_next.pkt.opcode = msg[walk_entry].opcode;
+    adm_next.pkt.operands = msg[walk_entry].operands;
+    adm_next.pkt.operand = msg[walk_entry].operand;
     adm_next.pkt.notify = (msg[walk_entry].opcode == WQE_WRITE_NOTIFY);
     adm_next.pkt.send = msg[walk_entry].send;
     adm_next.pkt.first = (next_psn[walk_entry] == first_psn[walk_entry]);
@@ -313,6 +415,10 @@ module qh_tx_seg
     adm_next.pkt.psn = next_psn[walk_entry];
     adm_next.pkt.first_psn = first_psn[walk_entry];
     adm_next.pkt.len = (remaining > payload) ? PLEN_W'(payload) : PLEN_W'(remaining);
+    if (msg[walk_entry].operands) begin
+      adm_next.pkt.len = (msg[walk_entry].opcode == WQE_READ) ? PLEN_W'(READ_REQ_BYTES) :
+          PLEN_W'(ATOMIC_REQ_BYTES);
+    end
     adm_next.pkt.rkey = msg[walk_entry].rkey;
     adm_next.pkt.roffset = msg[walk_entry].roffset + ROFF_W'(next_off[walk_entry]);
     adm_next.pkt.imm = msg[walk_entry].imm;
@@ -395,11 +501,20 @@ module qh_tx_seg
   assign inv_idx = msg[inv_entry].idx;
   assign inv_psn = first_psn[inv_entry];
 
-  // Age and connection matrices
+  // Age and connection matrices. A lent fence item goes ahead of the unstarted items of its
+  // connection and behind the started ones.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       older <= '0;
       same_conn <= '0;
+    end else if (probe_load) begin
+      for (int j = 0; j < MSGS; j++) begin
+        older[fill_entry][j] <= (j != 32'(fill_entry));
+        older[j][fill_entry] <= 1'b0;
+        same_conn[fill_entry][j] <= !free_vec[j] && !unstarted_vec[j] &&
+            (msg[j].idx == fence_head.idx);
+        same_conn[j][fill_entry] <= unstarted_vec[j] && (msg[j].idx == fence_head.idx);
+      end
     end else if (fill) begin
       for (int j = 0; j < MSGS; j++) begin
         older[fill_entry][j] <= 1'b0;
@@ -413,6 +528,7 @@ module qh_tx_seg
 
   always_ff @(posedge clk) begin
     if (fill) msg[fill_entry] <= item;
+    else if (probe_load) msg[fill_entry] <= fence_head;
   end
 
   // Per-entry state
@@ -430,6 +546,7 @@ module qh_tx_seg
         emit_left[e] <= '0;
       end
       abort <= '0;
+      probe_flag <= '0;
     end else begin
       for (int e = 0; e < MSGS; e++) begin
         logic is_msg_resp;
@@ -461,7 +578,12 @@ module qh_tx_seg
 
         unique case (state[e])
           M_FREE: begin
-            if (fill && (32'(fill_entry) == e)) begin
+            if (probe_load && (32'(fill_entry) == e)) begin
+              state[e] <= M_START;
+              probe_flag[e] <= 1'b1;
+              abort[e] <= 1'b0;
+              gap[e] <= '0;
+            end else if (fill && (32'(fill_entry) == e)) begin
               state[e] <= fill_start ? M_STARTING : M_START;
               abort[e] <= 1'b0;
               gap[e]   <= '0;
@@ -469,8 +591,10 @@ module qh_tx_seg
           end
           M_START: begin
             if (start_load && start_pick[e]) state[e] <= M_STARTING;
+            else if (move && move_pick[e]) state[e] <= M_FREE;
           end
           M_STARTING: begin
+            if (is_msg_resp) probe_flag[e] <= 1'b0;
             if (is_msg_resp) begin
               if (msg_resp_ok) begin
                 first_psn[e] <= msg_resp_psn;
@@ -479,6 +603,8 @@ module qh_tx_seg
                 next_off[e] <= '0;
                 emit_left[e] <= msg[e].npkts;
                 state[e] <= msg[e].invalid ? M_INVALID : M_WALK;
+              end else if (probe_flag[e] || refuse_push) begin
+                state[e] <= M_FREE;
               end else begin
                 gap[e]   <= GAP_W'(RETRY_GAP);
                 state[e] <= M_WAIT;

@@ -53,6 +53,8 @@ module qh_tx_slots
     output logic [INLINE_W-1:0] win_window,
     output logic [         6:0] win_len,
     output logic                win_wait,
+    output logic                win_from_window,
+    output logic [AXI_DW/2-1:0] win_operands,
 
     // Outstanding pieces: extra bursts and finished bursts
     input logic              extra_valid,
@@ -120,9 +122,22 @@ module qh_tx_slots
   logic [PLEN_W-1:0] held_len[SLOTS];
 
   logic [SLOTS-1:0] xlate_busy_q;
+  logic [SLOTS-1:0] failed;
 
-  assign pkt_table  = pkt;
   assign xlate_busy = xlate_busy_q;
+
+  // A response that fails to translate or read leaves as an error packet with no payload
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      pkt_table[i] = pkt[i];
+      if (failed[i]) begin
+        pkt_table[i].len = '0;
+        pkt_table[i].nak = 1'b1;
+        pkt_table[i].failed = 1'b1;
+        pkt_table[i].imm[27:24] = RSP_STATUS_ERROR;
+      end
+    end
+  end
 
   // State vectors
   logic [SLOTS-1:0] free_vec;
@@ -141,28 +156,34 @@ module qh_tx_slots
   logic [SLOTS-1:0] claim_behind;
   logic [SLOTS-1:0] fill_same;
   logic [SLOTS-1:0] claimed_vec;
+  logic [SLOTS-1:0] copy_vec;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       logic [N_PATHS-1:0] paths;
       paths = pkt[i].sprayed ? path_enable : N_PATHS'(1) << pkt[i].path;
       free_vec[i] = (state[i] == SL_FREE);
+      copy_vec[i] = pkt[i].from_window || pkt[i].operands;
+      failed[i] = err[i] && pkt[i].response;
       alloc_vec[i] = (state[i] == SL_ALLOC) && !killed[i] && !queued[i] && !err[i] &&
-          (held[i] || (xoff[i] == pkt[i].len) || pkt[i].from_window) && !claim_behind[i];
+          (held[i] || (xoff[i] == pkt[i].len) || copy_vec[i]) && !claim_behind[i];
       unclaimed_vec[i] = (state[i] == SL_ALLOC) && !queued[i];
       claimed_vec[i] = (state[i] == SL_CLAIM) || (state[i] == SL_FETCH);
       ready_vec[i] = (state[i] == SL_READY) && !killed[i];
       last_vec[i] = pkt[i].last;
       need_vec[i] = ((state[i] == SL_ALLOC) || claimed_vec[i]) && !killed[i] && !err[i] &&
-          !xlate_busy_q[i] && !held[i] && (xoff[i] != pkt[i].len) && !pkt[i].from_window;
+          !xlate_busy_q[i] && !held[i] && (xoff[i] != pkt[i].len) && !copy_vec[i];
       usable_vec[i] = |(paths & usable_paths);
-      drain_vec[i] = killed[i] && ((state[i] == SL_FETCH) || (state[i] == SL_READY)) &&
+      drain_vec[i] = ((killed[i] && ((state[i] == SL_FETCH) || (state[i] == SL_READY))) ||
+                      (failed[i] && (state[i] == SL_FETCH))) &&
           !xlate_busy_q[i] && (pieces[i] == '0);
-      err_vec[i] = err[i] && !killed[i] && ((state[i] == SL_ALLOC) || claimed_vec[i]);
+      err_vec[i] = err[i] && !pkt[i].response && !killed[i] &&
+          ((state[i] == SL_ALLOC) || claimed_vec[i]);
       live_vec[i] = (state[i] != SL_FREE) && (state[i] != SL_LAUNCH);
       rtx_vec[i] = pkt[i].retrans;
       fetching_vec[i] = (state[i] == SL_ALLOC) || (state[i] == SL_CLAIM) || (state[i] == SL_FETCH);
       fill_same[i] = (state[i] != SL_FREE) && !pkt[i].retrans && !emit_pkt.retrans &&
+          !pkt[i].response && !emit_pkt.response &&
           (pkt[i].idx == emit_pkt.idx) && (pkt[i].first_psn == emit_pkt.first_psn);
     end
   end
@@ -222,7 +243,7 @@ module qh_tx_slots
   logic [SLOT_W-1:0] push_slot;
 
   assign resp_ok = tpt_resp_valid && (tpt_resp_status == TPT_OK) && !killed[tpt_resp_tag];
-  assign push_cand = held & claimed_vec & ~killed;
+  assign push_cand = held & claimed_vec & ~killed & ~failed;
   assign push_pick = oldest(push_cand, older);
   assign push_slot = slot_index(push_pick);
   assign seg_valid = (|push_cand) && seg_in_ready;
@@ -232,7 +253,7 @@ module qh_tx_slots
   assign seg_data.paddr = held_paddr[push_slot];
   assign seg_data.seg_len = held_len[push_slot];
 
-  // Window copies, as soon as the slot's chunk is claimed
+  // Window and operand copies, as soon as the slot's chunk is claimed
   logic [SLOTS-1:0] win_cand;
   logic [SLOTS-1:0] win_pick;
 
@@ -249,9 +270,13 @@ module qh_tx_slots
   assign win_window = pkt[win_slot].window;
   assign win_len = 7'(pkt[win_slot].len);
   assign win_wait = |win_cand;
+  assign win_from_window = pkt[win_slot].from_window;
+  assign win_operands = {
+    16'd0, pkt[win_slot].loffset, 32'd0, pkt[win_slot].lkey, pkt[win_slot].operand
+  };
 
   always_comb begin
-    for (int i = 0; i < SLOTS; i++) copy_busy[i] = pkt[i].from_window && (pieces[i] != '0);
+    for (int i = 0; i < SLOTS; i++) copy_busy[i] = copy_vec[i] && (pieces[i] != '0);
   end
 
   // Launch candidate
@@ -277,7 +302,7 @@ module qh_tx_slots
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      kill_mask[i] = live_vec[i] && (pkt[i].idx == kill_idx) &&
+      kill_mask[i] = live_vec[i] && !pkt[i].response && (pkt[i].idx == kill_idx) &&
           (pkt[i].first_psn == kill_first_psn);
     end
   end
@@ -314,7 +339,7 @@ module qh_tx_slots
       tpt_req_tag <= xlate_slot;
       tpt_req_key <= pkt[xlate_slot].lkey;
       tpt_req_pd <= pkt[xlate_slot].pd;
-      tpt_req_access <= ACC_LOCAL_READ;
+      tpt_req_access <= pkt[xlate_slot].response ? ACC_REMOTE_READ : ACC_LOCAL_READ;
       tpt_req_offset <= pkt[xlate_slot].loffset + ROFF_W'(xoff[xlate_slot]);
       tpt_req_len <= pkt[xlate_slot].len - xoff[xlate_slot];
     end
@@ -422,12 +447,13 @@ module qh_tx_slots
               pieces[i] <= '0;
               xlate_busy_q[i] <= 1'b0;
               held[i] <= 1'b0;
-              win_pending[i] <= emit_pkt.from_window;
+              win_pending[i] <= emit_pkt.from_window || emit_pkt.operands;
             end
           end
           SL_ALLOC: begin
             if (alloc_valid && alloc_ready && (32'(alloc_slot) == i)) state[i] <= SL_CLAIM;
             else if (killed[i] && !queued[i] && !xlate_busy_q[i]) state[i] <= SL_FREE;
+            else if (failed[i] && !queued[i] && !xlate_busy_q[i]) state[i] <= SL_READY;
           end
           // A window copy lands in staging three cycles after it is issued, and the launch
           // pipeline takes longer than that to reach its first staging read, so the packet is
@@ -438,9 +464,9 @@ module qh_tx_slots
           end
           SL_FETCH: begin
             if (drain_vec[i] && (32'(release_slot) == i)) begin
-              state[i] <= SL_FREE;
+              state[i] <= killed[i] ? SL_FREE : SL_READY;
             end else if (!killed[i] && !err[i] && !xlate_busy_q[i] && !held[i] &&
-                         ((pieces[i] == '0) || pkt[i].from_window) && (xoff[i] == pkt[i].len) &&
+                         ((pieces[i] == '0) || copy_vec[i]) && (xoff[i] == pkt[i].len) &&
                          !win_pending[i] && !is_copy) begin
               state[i] <= SL_READY;
             end

@@ -1,6 +1,8 @@
 rtl/tx/qh_tx_pkg.sv
+rtl/tx/qh_tx_fence.sv
 rtl/tx/qh_tx_seg.sv
 rtl/tx/qh_tx_rtx.sv
+rtl/tx/qh_tx_rsp.sv
 rtl/tx/qh_tx_slots.sv
 rtl/tx/qh_tx_stage.sv
 rtl/tx/qh_tx_fetch.sv

@@ -76,8 +76,11 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - A 4-way write-back context cache with 8 miss slots, pins and a three-way limit on long pins.
 - An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse.
 
-Reads and atomics are designed and reviewed in the documents but not built. The responder unit
-`qh_resp` is built and runs in its own testbench, but it is not connected in `qh_rnic`.
+Reads and atomics are designed and reviewed in the documents and built only in part. The
+transmit unit sends read and atomic requests with their operands, keeps fenced work in its fence
+buffer, builds response packets from `qh_resp` jobs and puts the response fields into
+acknowledgments. The responder unit `qh_resp` is built and runs in its own testbench, but it is
+not connected in `qh_rnic`.
 
 ## Building and testing
 
@@ -260,6 +263,9 @@ Other weaknesses:
   covers it and it has not been measured.
 - In qh_resp, an atomic drained at the retry limit before its read is never reported placed, so
   later requests of its connection keep their entries.
+- The fence buffer of qh_tx has not run in simulation, because qh_rel does not yet refuse a
+  start for a fence. The response packet path runs only in test `tx_responses`, whose jobs the
+  testbench forces onto the tied-off input of qh_tx, since qh_resp is not connected.
 - qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
 - The in-order retire table is written three times (qh_cq, qh_cq_nq and qh_cq_wqe), and the two
   AXI host memory models of the testbenches are two copies of one idea. qh_sq.sv has about 930
