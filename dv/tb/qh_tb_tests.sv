@@ -595,6 +595,7 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_sys_tests.svh"
 `include "dv/tb/qh_tb_send_tests.svh"
 `include "dv/tb/qh_tb_send_dbg.svh"
+`include "dv/tb/qh_tb_tx_req.svh"
 `include "qh_tb_inline_tests.svh"
 `include "dv/tb/qh_tb_inline_dbg.svh"
 `include "dv/tb/qh_tb_sq_tests.svh"
@@ -656,6 +657,8 @@ class qh_tb_tests;
       "send_loss": test_send_loss();
       "rogue_send": test_rogue_send();
       "send_dbg": test_send_dbg();
+      "tx_requests": test_tx_requests();
+      "tx_responses": test_tx_responses();
       "inline_latency": test_inline_latency();
       "inline_b2b": test_inline_b2b();
       "inline_busy": test_inline_busy();
