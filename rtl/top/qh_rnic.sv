@@ -166,12 +166,6 @@ module qh_rnic
   qh_rsp_tx_if rsp_tx ();
   qh_rdone_if rdone ();
 
-  // Packet jobs to qh_tx
-  assign rsp_tx.job_ready = 1'b0;
-  assign rsp_tx.end_valid = 1'b0;
-  assign rsp_tx.end_entry = '0;
-  assign rsp_tx.end_failed = 1'b0;
-
   // Answered reads and atomics, taken by qh_rel
   assign rdone.rec_ready = 1'b1;
   assign rdone.close_valid = 1'b0;
@@ -295,6 +289,7 @@ module qh_rnic
       .tpt   (tpt_tx),
       .rd    (rd_tx),
       .ackreq(ackreq),
+      .rsp   (rsp_tx),
       .path  (txpath),
       .ev    (ev_tx)
   );

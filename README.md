@@ -76,9 +76,12 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - A 4-way write-back context cache with 8 miss slots, pins and a three-way limit on long pins.
 - An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse.
 
-Reads and atomics are designed and reviewed in the documents and are being built unit by unit.
-The responder unit `qh_resp` is connected in `qh_rnic` and runs in its own testbench. `qh_rx`
-checks read and atomic requests and responses and offers requests on `qh_resp_if`.
+Reads and atomics are designed and reviewed in the documents and built only in part. The
+transmit unit sends read and atomic requests with their operands, keeps fenced work in its fence
+buffer, builds response packets from `qh_resp` jobs and puts the response fields into
+acknowledgments. The responder unit `qh_resp` is connected in `qh_rnic` and runs in its own
+testbench. `qh_rx` checks read and atomic requests and responses and offers requests on
+`qh_resp_if`.
 
 ## Building and testing
 
@@ -265,6 +268,8 @@ Other weaknesses:
   single ring is given at most one new slot number every 64 cycles. Sends of many connections
   into one ring are limited to that rate once its four read-ahead numbers are used up. No target
   covers it and it has not been measured.
+- The fence buffer of qh_tx has not run in simulation, because qh_rel does not yet refuse a
+  start for a fence. Test `tx_responses` forces its response jobs onto the job input of qh_tx.
 - qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
 - The in-order retire table is written three times (qh_cq, qh_cq_nq and qh_cq_wqe), and the two
   AXI host memory models of the testbenches are two copies of one idea. qh_sq.sv has about 930
