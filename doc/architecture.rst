@@ -458,10 +458,13 @@ one walk                                                  5 + read latency + 1 +
 region and page walk                                      about 2 x (read latency + 6) + 5
 ========================================================= =====================================
 
-For reads and atomics (not built) a request carries a right (local write, remote read or remote
-atomic besides the two used today), a 24-bit length and a check-only flag. A check-only request
-ends after the region checks and reads no page list, so a read's bounds are checked over its
-whole length at once. An atomic request adds the alignment check after bounds.
+For reads and atomics a request may ask for any of the five rights, and it carries two more flags
+and a 24-bit length. A check-only request (a read at the responder) compares ``offset`` plus the
+24-bit length with the region length, ignores ``len``, and is answered after the region checks with
+a zero address and segment length. It reads no page list, so a read of up to 16 MB is checked at
+once, in 5 cycles when its region is cached. The alignment flag (an atomic) adds a check after
+bounds that fails with status ALIGN unless ``fbo + offset`` is a multiple of 8, before any page
+list is read. A request with neither flag is handled as before.
 
 qh_place
 --------
@@ -493,9 +496,13 @@ cancels the reads of its ring still in flight, so a stale slot number never land
 the read port of ``qh_tpt`` through ``qh_place_rd_share``, which tells the data apart by tag bit 7,
 so ``qh_host`` keeps its four read clients.
 
-For reads and atomics (not built) a zero-length command may carry a start record and a ``hold``
-flag, which ``qh_place`` passes to ``qh_reseq`` with its placed report, and every report carries
-the sequence (request or response) of its PSN.
+For reads and atomics every command carries ``rsp_seq`` and ``hold``, and ``qh_place`` passes both
+to ``qh_reseq`` with the placed report. A response packet is placed like a write and reported with
+``rsp_seq`` set. A request that the responder has accepted comes as a zero-length command with its
+start record, and an atomic's also has ``hold`` set. Such a command takes a tracker like any packet,
+frees its frame and is reported once it leaves the step engine, since it has no write to wait for.
+Note that reports of different packets leave in any order, each once every B response of its own
+packet is back, and refusals go ahead of them, so ``qh_reseq`` must not rely on report order.
 
 qh_reseq
 --------

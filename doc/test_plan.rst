@@ -261,8 +261,8 @@ hold the payload with each byte written once and answered, and the rest of the s
 Unit testbenches
 ----------------
 
-``qh_ctx``, ``qh_link``, ``qh_tpt``, ``qh_rel``, ``qh_reseq``, ``qh_resp`` and ``qh_host`` (with
-``qh_cq``) have testbenches of their own in ``dv/unit``, each against a model of its unit's rules.
+``qh_ctx``, ``qh_link``, ``qh_tpt``, ``qh_place``, ``qh_rel``, ``qh_reseq``, ``qh_resp`` and
+``qh_host`` (with ``qh_cq``) have testbenches of their own in ``dv/unit``, each against a model of its unit's rules.
 
 The ``qh_reseq`` testbench runs on every seed listed for it in ``dv/tests/cases/unit_seeds.list``.
 Besides its random traffic with evictions, chains and a phase that keeps the record pool full, it
@@ -271,6 +271,26 @@ backward predecessors, and a second loss while one NAK waits), the record pool a
 congestion mark with no progress after it, a mark on a path already in the acknowledgment being
 sent, busy NAKs, and refills that land on each cycle around the acknowledgment builder's next
 read.
+
+The ``qh_tpt`` testbench checks every answer against a translation written from "Translation and
+protection" and "Remote checks", with random traffic on both ports, flushes, table changes and a
+reset in mid-traffic. About one request in ten is check-only with a length of up to 2^24 - 1 bytes,
+and about one in ten asks for alignment. Directed cases give the status from the specification:
+bounds over a 16 MB region at exactly the last byte and one byte past it, a check-only request
+that must read the region entry alone while every line of its page list returns an error, atomic
+positions that are not a multiple of 8, alignment after bounds and after the right, and every one
+of the five rights against regions that grant only one.
+
+The ``qh_place`` testbench sends 3,000 packets in the commands ``qh_rx`` would send: writes of one
+or two segments, zero-length writes, start records of reads and atomics, response packets, failed
+responses without data and dropped frames, spread over the eight receive buffers. Each segment has
+a 4 KB page of its own at a random offset. Host memory accepts bursts and beats at random rates and
+answers B responses after 2 to 60 cycles, or 300 cycles for one burst in 50. At the end every byte
+of every segment must hold its payload byte and no other byte may have been written, and the
+bursts must number exactly as the rules of "Placement" give. Every packet but a dropped one must
+be reported once, with the index, PSN, record, ``rsp_seq`` and ``hold`` of its command, and only
+once every one of its B responses has been delivered. Frees must come in frame order per buffer with
+the frame's flits. Receive rings are not exercised here, because the top-level tests cover them.
 
 The ``qh_host`` testbench drives ``qh_cq`` through its real registers and AXI master, so we did not
 give ``qh_cq`` a testbench of its own. It logs every write on the master with the cycles of its

@@ -5,50 +5,55 @@ module qh_place_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                                plc_valid,
-    input logic                                plc_ready,
-    input qh_place_cmd_t                       plc_cmd,
-    input logic                                aw_valid,
-    input logic                                aw_ready,
-    input logic          [         AXI_AW-1:0] aw_addr,
-    input logic          [       AXI_LENW-1:0] aw_len,
-    input logic          [   CLIENT_TAG_W-1:0] aw_tag,
-    input logic                                w_valid,
-    input logic                                w_ready,
-    input logic          [AXI_DW+AXI_SW+1-1:0] w_payload,
-    input logic                                b_valid,
-    input logic          [   CLIENT_TAG_W-1:0] b_tag,
-    input logic                                placed_valid,
-    input logic                                placed_ready,
-    input logic          [PSN_W+CTX_IDX_W-1:0] placed_payload,
-    input logic                                w_push,
-    input logic                                w_in_ready,
-    input logic                                aw_push,
-    input logic                                aw_in_ready,
-    input logic          [               15:0] trk_busy,
-    input logic                                own_read,
-    input logic                                fetch_valid,
-    input logic                                fetch_ready,
-    input logic          [     RXBUF_ID_W-1:0] fetch_buf,
-    input logic          [   RXBUF_ADDR_W-1:0] fetch_addr,
-    input logic                                rd_valid,
-    input logic          [     RXBUF_ID_W-1:0] rd_buf,
-    input logic          [   RXBUF_ADDR_W-1:0] rd_addr,
-    input logic                                ar_valid,
-    input logic                                ar_ready,
-    input logic          [         AXI_AW-1:0] ar_addr,
-    input logic          [       AXI_LENW-1:0] ar_len,
-    input logic          [   CLIENT_TAG_W-1:0] ar_tag,
-    input logic                                r_valid,
-    input logic          [   CLIENT_TAG_W-1:0] r_tag,
-    input logic          [                3:0] reads_busy,
-    input logic                                refuse_push,
-    input logic                                refuse_room,
-    input logic                                alloc_valid,
-    input logic                                alloc_ok,
-    input logic                                alloc_fault,
-    input logic          [               15:0] alloc_free,
-    input logic          [                2:0] scan_ahead
+    input logic                                 plc_valid,
+    input logic                                 plc_ready,
+    input qh_place_cmd_t                        plc_cmd,
+    input logic                                 aw_valid,
+    input logic                                 aw_ready,
+    input logic           [         AXI_AW-1:0] aw_addr,
+    input logic           [       AXI_LENW-1:0] aw_len,
+    input logic           [   CLIENT_TAG_W-1:0] aw_tag,
+    input logic                                 w_valid,
+    input logic                                 w_ready,
+    input logic           [AXI_DW+AXI_SW+1-1:0] w_payload,
+    input logic                                 b_valid,
+    input logic           [   CLIENT_TAG_W-1:0] b_tag,
+    input logic                                 placed_valid,
+    input logic                                 placed_ready,
+    input logic           [PSN_W+CTX_IDX_W-1:0] placed_payload,
+    input logic                                 placed_has_record,
+    input qh_rcv_record_t                       placed_record,
+    input logic                                 placed_refuse,
+    input logic                                 placed_rsp_seq,
+    input logic                                 placed_hold,
+    input logic                                 w_push,
+    input logic                                 w_in_ready,
+    input logic                                 aw_push,
+    input logic                                 aw_in_ready,
+    input logic           [               15:0] trk_busy,
+    input logic                                 own_read,
+    input logic                                 fetch_valid,
+    input logic                                 fetch_ready,
+    input logic           [     RXBUF_ID_W-1:0] fetch_buf,
+    input logic           [   RXBUF_ADDR_W-1:0] fetch_addr,
+    input logic                                 rd_valid,
+    input logic           [     RXBUF_ID_W-1:0] rd_buf,
+    input logic           [   RXBUF_ADDR_W-1:0] rd_addr,
+    input logic                                 ar_valid,
+    input logic                                 ar_ready,
+    input logic           [         AXI_AW-1:0] ar_addr,
+    input logic           [       AXI_LENW-1:0] ar_len,
+    input logic           [   CLIENT_TAG_W-1:0] ar_tag,
+    input logic                                 r_valid,
+    input logic           [   CLIENT_TAG_W-1:0] r_tag,
+    input logic           [                3:0] reads_busy,
+    input logic                                 refuse_push,
+    input logic                                 refuse_room,
+    input logic                                 alloc_valid,
+    input logic                                 alloc_ok,
+    input logic                                 alloc_fault,
+    input logic           [               15:0] alloc_free,
+    input logic           [                2:0] scan_ahead
 );
 
   // A header read-back of qh_rx goes out whole in a cycle without a read of our own
@@ -92,14 +97,43 @@ module qh_place_chk
   );
 
   qh_hs_chk #(
-      .WIDTH(PSN_W + CTX_IDX_W)
+      .WIDTH(PSN_W + CTX_IDX_W + $bits(qh_rcv_record_t) + 4)
   ) u_placed (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (placed_valid),
-      .ready  (placed_ready),
-      .payload(placed_payload)
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(placed_valid),
+      .ready(placed_ready),
+      .payload({
+        placed_payload, placed_record, placed_has_record, placed_refuse, placed_rsp_seq, placed_hold
+      })
   );
+
+  // Start records and response packets
+  a_hold_is_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   plc_valid && plc_cmd.hold |->
+                   plc_cmd.kind == PLC_PLACE && plc_cmd.len == '0 && plc_cmd.last_seg &&
+                   plc_cmd.report && plc_cmd.has_record && plc_cmd.record.kind == REC_START &&
+                   !plc_cmd.send && !plc_cmd.rsp_seq);
+
+  a_start_is_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   plc_valid && plc_cmd.kind == PLC_PLACE && plc_cmd.has_record &&
+                   plc_cmd.record.kind == REC_START |->
+                   plc_cmd.len == '0 && !plc_cmd.send && !plc_cmd.rsp_seq);
+
+  a_response_not_send :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   plc_valid && plc_cmd.rsp_seq |-> !plc_cmd.send);
+
+  a_refusal_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   placed_valid && placed_refuse |-> !placed_rsp_seq && !placed_hold);
+
+  a_hold_report_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   placed_valid && placed_hold |->
+                   !placed_refuse && placed_has_record && placed_record.kind == REC_START);
 
   // Bursts
   a_burst_length :
@@ -162,50 +196,55 @@ module qh_place_chk
 endmodule
 
 bind qh_place qh_place_chk u_place_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .plc_valid     (plc.valid),
-    .plc_ready     (plc.ready),
-    .plc_cmd       (plc.cmd),
-    .aw_valid      (wr.aw_valid),
-    .aw_ready      (wr.aw_ready),
-    .aw_addr       (wr.aw_addr),
-    .aw_len        (wr.aw_len),
-    .aw_tag        (wr.aw_tag),
-    .w_valid       (wr.w_valid),
-    .w_ready       (wr.w_ready),
-    .w_payload     ({wr.w_data, wr.w_strb, wr.w_last}),
-    .b_valid       (wr.b_valid),
-    .b_tag         (wr.b_tag),
-    .placed_valid  (placed.valid),
-    .placed_ready  (placed.ready),
-    .placed_payload({placed.psn, placed.idx}),
-    .w_push        (w_push),
-    .w_in_ready    (w_in_ready),
-    .aw_push       (aw_push),
-    .aw_in_ready   (aw_in_ready),
-    .trk_busy      (trk_busy),
-    .own_read      (own_read),
-    .fetch_valid   (rxbuf.fetch_valid),
-    .fetch_ready   (rxbuf.fetch_ready),
-    .fetch_buf     (rxbuf.fetch_buf),
-    .fetch_addr    (rxbuf.fetch_addr),
-    .rd_valid      (rxbuf.rd_valid),
-    .rd_buf        (rxbuf.rd_buf),
-    .rd_addr       (rxbuf.rd_addr),
-    .ar_valid      (rd.ar_valid),
-    .ar_ready      (rd.ar_ready),
-    .ar_addr       (rd.ar_addr),
-    .ar_len        (rd.ar_len),
-    .ar_tag        (rd.ar_tag),
-    .r_valid       (rd.r_valid),
-    .r_tag         (rd.r_tag),
-    .reads_busy    (u_ring.read_busy),
-    .refuse_push   (refuse_push),
-    .refuse_room   (refuse_room),
-    .alloc_valid   (cmd_valid && cmd.send),
-    .alloc_ok      (alloc_ok),
-    .alloc_fault   (alloc_fault),
-    .alloc_free    (u_ring.alloc_free),
-    .scan_ahead    (u_ring.ahead[u_ring.scan])
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .plc_valid        (plc.valid),
+    .plc_ready        (plc.ready),
+    .plc_cmd          (plc.cmd),
+    .aw_valid         (wr.aw_valid),
+    .aw_ready         (wr.aw_ready),
+    .aw_addr          (wr.aw_addr),
+    .aw_len           (wr.aw_len),
+    .aw_tag           (wr.aw_tag),
+    .w_valid          (wr.w_valid),
+    .w_ready          (wr.w_ready),
+    .w_payload        ({wr.w_data, wr.w_strb, wr.w_last}),
+    .b_valid          (wr.b_valid),
+    .b_tag            (wr.b_tag),
+    .placed_valid     (placed.valid),
+    .placed_ready     (placed.ready),
+    .placed_payload   ({placed.psn, placed.idx}),
+    .placed_has_record(placed.has_record),
+    .placed_record    (placed.record),
+    .placed_refuse    (placed.refuse),
+    .placed_rsp_seq   (placed.rsp_seq),
+    .placed_hold      (placed.hold),
+    .w_push           (w_push),
+    .w_in_ready       (w_in_ready),
+    .aw_push          (aw_push),
+    .aw_in_ready      (aw_in_ready),
+    .trk_busy         (trk_busy),
+    .own_read         (own_read),
+    .fetch_valid      (rxbuf.fetch_valid),
+    .fetch_ready      (rxbuf.fetch_ready),
+    .fetch_buf        (rxbuf.fetch_buf),
+    .fetch_addr       (rxbuf.fetch_addr),
+    .rd_valid         (rxbuf.rd_valid),
+    .rd_buf           (rxbuf.rd_buf),
+    .rd_addr          (rxbuf.rd_addr),
+    .ar_valid         (rd.ar_valid),
+    .ar_ready         (rd.ar_ready),
+    .ar_addr          (rd.ar_addr),
+    .ar_len           (rd.ar_len),
+    .ar_tag           (rd.ar_tag),
+    .r_valid          (rd.r_valid),
+    .r_tag            (rd.r_tag),
+    .reads_busy       (u_ring.read_busy),
+    .refuse_push      (refuse_push),
+    .refuse_room      (refuse_room),
+    .alloc_valid      (cmd_valid && cmd.send),
+    .alloc_ok         (alloc_ok),
+    .alloc_fault      (alloc_fault),
+    .alloc_free       (u_ring.alloc_free),
+    .scan_ahead       (u_ring.ahead[u_ring.scan])
 );

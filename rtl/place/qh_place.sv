@@ -49,6 +49,8 @@ module qh_place
     logic [PSN_W-1:0]     psn;
     logic                 has_record;
     qh_rcv_record_t       record;
+    logic                 rsp_seq;
+    logic                 hold;
   } report_t;
 
   typedef struct packed {
@@ -558,6 +560,8 @@ module qh_place
       trk_info[cmd_trk].psn <= acmd.psn;
       trk_info[cmd_trk].has_record <= acmd.has_record;
       trk_info[cmd_trk].record <= acmd.record;
+      trk_info[cmd_trk].rsp_seq <= acmd.rsp_seq;
+      trk_info[cmd_trk].hold <= acmd.hold;
     end
   end
 
@@ -576,6 +580,8 @@ module qh_place
       placed.record <= '0;
       placed.refuse <= 1'b1;
       placed.refuse_reason <= refuse_out.reason;
+      placed.rsp_seq <= 1'b0;
+      placed.hold <= 1'b0;
     end else if (report_load) begin
       placed.idx <= trk_info[report_trk].idx;
       placed.psn <= trk_info[report_trk].psn;
@@ -583,6 +589,8 @@ module qh_place
       placed.record <= trk_info[report_trk].record;
       placed.refuse <= 1'b0;
       placed.refuse_reason <= NAK_NONE;
+      placed.rsp_seq <= trk_info[report_trk].rsp_seq;
+      placed.hold <= trk_info[report_trk].hold;
     end
   end
 

@@ -87,6 +87,9 @@ module qh_tpt
     logic [4:0] access;
     logic [ROFF_W-1:0]      offset;
     logic [PLEN_W-1:0]      len;
+    logic                   check_only;
+    logic [RSP_LEN_W-1:0]   long_len;
+    logic                   align8;
     logic                   retried;
     logic                   fwd;
     logic [WALK_W-1:0]      walk;
@@ -304,6 +307,9 @@ module qh_tpt
       new_op.access = rx_req.req_access;
       new_op.offset = rx_req.req_offset;
       new_op.len = rx_req.req_len;
+      new_op.check_only = rx_req.req_check_only;
+      new_op.long_len = rx_req.req_long_len;
+      new_op.align8 = rx_req.req_align8;
     end else begin
       new_op.tag = tx_req.req_tag;
       new_op.key = tx_req.req_key;
@@ -311,6 +317,9 @@ module qh_tpt
       new_op.access = tx_req.req_access;
       new_op.offset = tx_req.req_offset;
       new_op.len = tx_req.req_len;
+      new_op.check_only = tx_req.req_check_only;
+      new_op.long_len = tx_req.req_long_len;
+      new_op.align8 = tx_req.req_align8;
     end
     if (replay_go) begin
       new_op = slot_op[replay_slot];
@@ -379,7 +388,7 @@ module qh_tpt
       p3_status <= p2_status;
       p3_region_miss <= !p2_region_ok;
     end
-    p3_end <= VA_W'(p2.offset) + VA_W'(p2.len);
+    p3_end <= VA_W'(p2.offset) + (p2.check_only ? VA_W'(p2.long_len) : VA_W'(p2.len));
     p3_length <= p2_region.length;
     p3_host_err <= p2_host_err;
     p3_region_addr <= cfg.region_base[AXI_AW-1:5] + (AXI_AW - 5)'(p2.key.index);
@@ -390,13 +399,16 @@ module qh_tpt
     else p3_valid <= p2_valid;
   end
 
-  // Stage 4: bounds, page-list line address and TLB read
+  // Stage 4: bounds, alignment, page-list line address and TLB read
   assign tlb_raddr = p3.va[LINE_SHIFT+:TLB_SET_W] ^ p3.key.index[TLB_SET_W-1:0];
 
   always_ff @(posedge clk) begin
     p4 <= p3;
     p4_status <= p3_status;
-    if (!p3.checked && p3_status == TPT_OK && p3_end > VA_W'(p3_length)) p4_status <= TPT_BOUNDS;
+    if (!p3.checked && p3_status == TPT_OK) begin
+      if (p3_end > VA_W'(p3_length)) p4_status <= TPT_BOUNDS;
+      else if (p3.align8 && p3.va[2:0] != '0) p4_status <= TPT_ALIGN;
+    end
     p4_region_miss <= p3_region_miss;
     p4_host_err <= p3_host_err;
     p4_region_addr <= p3_region_addr;
@@ -456,7 +468,8 @@ module qh_tpt
     end else if (p4_status != TPT_OK) begin
       s4_respond = 1'b1;
       s4_status  = p4_status;
-    end else if (p4.len == '0) begin
+    end else if (p4.len == '0 || p4.check_only) begin
+      // Check-only requests read no page list
       s4_respond = 1'b1;
     end else if (tlb_hit || fwd_page) begin
       s4_respond = 1'b1;

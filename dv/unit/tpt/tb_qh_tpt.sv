@@ -14,13 +14,20 @@ module tb_qh_tpt;
   localparam int unsigned WARM_INDEX = 5001;
   localparam int unsigned COLD_INDEX = 5002;
   localparam int unsigned HIT_LATENCY = 5;
+  localparam int unsigned LONG_INDEX = 5003;
+  localparam int unsigned ALIGN_INDEX = 5004;
+  localparam int unsigned RIGHTS_INDEX = 5005;
+  localparam longint unsigned LONG_MAX = (64'h1 << RSP_LEN_W) - 1;
 
   typedef struct packed {
-    logic [KEY_W-1:0]   key;
-    logic [PD_W-1:0]    pd;
+    logic [KEY_W-1:0]     key;
+    logic [PD_W-1:0]      pd;
     logic [4:0] access;
-    logic [ROFF_W-1:0]  offset;
-    logic [PLEN_W-1:0]  len;
+    logic [ROFF_W-1:0]    offset;
+    logic [PLEN_W-1:0]    len;
+    logic                 check_only;
+    logic [RSP_LEN_W-1:0] long_len;
+    logic                 align8;
   } req_t;
 
   typedef struct packed {
@@ -29,9 +36,12 @@ module tb_qh_tpt;
     logic [PLEN_W-1:0] seg_len;
   } result_t;
 
+  // A directed request may carry the status the specification gives for it
   typedef struct {
-    req_t req;
-    int   id;
+    req_t           req;
+    int             id;
+    bit             has_want;
+    qh_tpt_status_e want;
   } script_t;
 
   typedef struct {
@@ -91,6 +101,8 @@ module tb_qh_tpt;
   result_t expected[PORTS][TAGS];
   req_t sent[PORTS][TAGS];
   int sent_id[PORTS][TAGS];
+  bit sent_has_want[PORTS][TAGS];
+  qh_tpt_status_e sent_want[PORTS][TAGS];
   longint unsigned accepted_at[PORTS][TAGS];
   script_t script[PORTS][$];
   log_t done_log[$];
@@ -101,6 +113,10 @@ module tb_qh_tpt;
   int unsigned status_seen[8];
   int unsigned split_seen = 0;
   int unsigned empty_seen = 0;
+  int unsigned check_only_seen[8];
+  int unsigned align8_seen[8];
+  int unsigned right_ok_seen[5];
+  int unsigned right_fail_seen[5];
   longint unsigned max_latency = 0;
   longint unsigned flush_cycle = 0;
   longint unsigned change_flush = 0;
@@ -110,6 +126,8 @@ module tb_qh_tpt;
   result_t offered_exp[PORTS];
   req_t offered_req[PORTS];
   int offered_id[PORTS];
+  bit offered_has_want[PORTS];
+  qh_tpt_status_e offered_want[PORTS];
   logic [3:0] offered_tag[PORTS];
 
   // Per-port stream state so that runs of requests hit the TLB
@@ -208,10 +226,13 @@ module tb_qh_tpt;
     if (!region.valid || region.key_tag != key.tag) result.status = TPT_KEY;
     else if (region.pd != req.pd) result.status = TPT_PD;
     else if ((req.access & ~region.access) != 0) result.status = TPT_RIGHT;
-    else if (longint'(req.offset) + longint'(req.len) > longint'(region.length))
+    else if (longint'(req.offset) + (req.check_only ? longint'(req.long_len) : longint'(req.len))
+        > longint'(region.length))
       result.status = TPT_BOUNDS;
+    else if (req.align8 && ((longint'(region.fbo) + longint'(req.offset)) % 8) != 0)
+      result.status = TPT_ALIGN;
     else result.status = TPT_OK;
-    if (result.status != TPT_OK || req.len == 0) return result;
+    if (result.status != TPT_OK || req.len == 0 || req.check_only) return result;
 
     va = longint'(region.fbo) + longint'(req.offset);
     entry_addr = (region.page_list & ~64'h3f) + (va >> 12) * 8;
@@ -230,7 +251,7 @@ module tb_qh_tpt;
     int unsigned count = 0;
     while (count < N_TABLE) begin
       int unsigned index = $urandom_range(0, N_REGIONS - 1);
-      bit taken = (index >= STREAM_INDEX - 4 && index <= COLD_INDEX + 4);
+      bit taken = (index >= STREAM_INDEX - 4 && index <= RIGHTS_INDEX + 8);
       for (int unsigned k = 0; k < count; k++) if (table_index[k] == index) taken = 1'b1;
       if (!taken) begin
         table_index[count] = index;
@@ -309,7 +330,39 @@ module tb_qh_tpt;
       req.len = PLEN_W'($urandom_range(0, 4096));
     end
     req.offset = ROFF_W'(offset);
-    stream_on[p] = 1'b1;
+    req.check_only = 1'b0;
+    req.long_len = '0;
+    req.align8 = 1'b0;
+
+    // Check-only and aligned requests, in the shapes qh_rx sends for reads and atomics
+    kind = $urandom_range(0, 9);
+    if (kind == 0) begin
+      req.check_only = 1'b1;
+      if (longint'(req.offset) > length) req.long_len = RSP_LEN_W'($urandom);
+      else begin
+        room = length - longint'(req.offset);
+        case ($urandom_range(
+            0, 3
+        ))
+          0: req.long_len = RSP_LEN_W'((room < LONG_MAX) ? room : LONG_MAX);
+          1: req.long_len = RSP_LEN_W'((room < LONG_MAX) ? room + 1 : LONG_MAX);
+          2:
+          req.long_len = RSP_LEN_W'({$urandom, $urandom} % (((room < LONG_MAX) ? room : LONG_MAX) + 1));
+          default: req.long_len = RSP_LEN_W'($urandom);
+        endcase
+      end
+      if ($urandom_range(0, 1) == 0) req.access = ACC_REMOTE_READ;
+    end else if (kind == 1) begin
+      req.align8 = 1'b1;
+      req.len = PLEN_W'(8);
+      if ($urandom_range(0, 1) == 0 && longint'(req.offset) <= length) begin
+        longint unsigned va = longint'(region.fbo) + longint'(req.offset);
+        longint unsigned down = va & ~64'h7;
+        if (down >= longint'(region.fbo)) req.offset = ROFF_W'(down - longint'(region.fbo));
+      end
+      if ($urandom_range(0, 1) == 0) req.access = ACC_REMOTE_ATOMIC;
+    end
+    stream_on[p]   = 1'b1;
     stream_slot[p] = k;
     stream_next[p] = offset + longint'(req.len);
     return req;
@@ -405,6 +458,11 @@ module tb_qh_tpt;
                      got.seg_len, expected[p][t].status.name(), expected[p][t].paddr,
                      expected[p][t].seg_len);
           end
+          if (busy[p][t] && sent_has_want[p][t] && got.status != sent_want[p][t]) begin
+            errors++;
+            $display("ERROR %0d port %0d request %0d: status %s, the specification gives %s",
+                     cycle, p, sent_id[p][t], got.status.name(), sent_want[p][t].name());
+          end
           if (busy[p][t]) begin
             log_t entry;
             entry.id = sent_id[p][t];
@@ -415,6 +473,12 @@ module tb_qh_tpt;
             status_seen[got.status]++;
             if (got.status == TPT_OK && got.seg_len < sent[p][t].len) split_seen++;
             if (got.status == TPT_OK && sent[p][t].len == 0) empty_seen++;
+            if (sent[p][t].check_only) check_only_seen[got.status]++;
+            if (sent[p][t].align8) align8_seen[got.status]++;
+            if ($onehot(sent[p][t].access) && got.status == TPT_OK)
+              right_ok_seen[$clog2(sent[p][t].access)]++;
+            if ($onehot(sent[p][t].access) && got.status == TPT_RIGHT)
+              right_fail_seen[$clog2(sent[p][t].access)]++;
             answered++;
           end
           busy[p][t] = 1'b0;
@@ -427,6 +491,8 @@ module tb_qh_tpt;
           expected[p][t] = offered_exp[p];
           sent[p][t] = offered_req[p];
           sent_id[p][t] = offered_id[p];
+          sent_has_want[p][t] = offered_has_want[p];
+          sent_want[p][t] = offered_want[p];
           accepted_at[p][t] = cycle;
           offered[p] = 1'b0;
           issued++;
@@ -443,10 +509,14 @@ module tb_qh_tpt;
             int id;
             script_t s;
             id = -1;
+            offered_has_want[p] = 1'b0;
+            offered_want[p] = TPT_OK;
             if (script[p].size() > 0) begin
-              s   = script[p].pop_front();
+              s = script[p].pop_front();
               req = s.req;
-              id  = s.id;
+              id = s.id;
+              offered_has_want[p] = s.has_want;
+              offered_want[p] = s.want;
             end else begin
               req = request_random(p);
             end
@@ -462,6 +532,9 @@ module tb_qh_tpt;
             port_if[p].req_access <= req.access;
             port_if[p].req_offset <= req.offset;
             port_if[p].req_len <= req.len;
+            port_if[p].req_check_only <= req.check_only;
+            port_if[p].req_long_len <= req.long_len;
+            port_if[p].req_align8 <= req.align8;
           end
         end
 
@@ -535,7 +608,35 @@ module tb_qh_tpt;
     s.req.access = ACC_REMOTE_WRITE;
     s.req.offset = ROFF_W'(offset);
     s.req.len = PLEN_W'(len);
+    s.req.check_only = 1'b0;
+    s.req.long_len = '0;
+    s.req.align8 = 1'b0;
     s.id = id;
+    s.has_want = 1'b0;
+    s.want = TPT_OK;
+    script[p].push_back(s);
+  endfunction
+
+  // A directed request on a region entry with the status the specification gives for it
+  function automatic void push_want(int p, int id, int unsigned index, logic [4:0] access,
+                                    longint unsigned offset, int unsigned len, bit check_only,
+                                    longint unsigned long_len, bit align8, qh_tpt_status_e want);
+    script_t s;
+    qh_region_t region = region_read(index);
+    qh_key_t key;
+    key.index = REGION_IDX_W'(index);
+    key.tag = region.key_tag;
+    s.req.key = key;
+    s.req.pd = region.pd;
+    s.req.access = access;
+    s.req.offset = ROFF_W'(offset);
+    s.req.len = PLEN_W'(len);
+    s.req.check_only = check_only;
+    s.req.long_len = RSP_LEN_W'(long_len);
+    s.req.align8 = align8;
+    s.id = id;
+    s.has_want = 1'b1;
+    s.want = want;
     script[p].push_back(s);
   endfunction
 
@@ -549,6 +650,13 @@ module tb_qh_tpt;
     region.page_list = plist_of(index);
     region_write(index, region);
     plist_fill(plist_of(index), 16);
+  endfunction
+
+  function automatic int unsigned answered_other(int unsigned seen[8]);
+    int unsigned n = 0;
+    for (int s = 0; s < 8; s++)
+    if (s != int'(TPT_OK) && s != int'(TPT_BOUNDS) && s != int'(TPT_ALIGN)) n += seen[s];
+    return n;
   endfunction
 
   function automatic log_t find_log(int id);
@@ -604,6 +712,106 @@ module tb_qh_tpt;
     end
   endtask
 
+  // Check-only requests over a 16 MB region: bounds over the whole length, one table read and no
+  // page list, which is poisoned here so that a read of it would show as a host error
+  task automatic test_check_only();
+    qh_region_t region = '0;
+    int unsigned reads_before;
+    log_t hit;
+    quiesce();
+    region.valid = 1'b1;
+    region.key_tag = KEY_TAG_W'($urandom);
+    region.pd = 16'd9;
+    region.access = ACC_REMOTE_READ | ACC_LOCAL_WRITE;
+    region.fbo = 12'h345;
+    region.length = 48'h100_0000;
+    region.page_list = plist_of(LONG_INDEX);
+    region_write(LONG_INDEX, region);
+    for (int unsigned line = 0; line < 4096 / 8; line++)
+      poison[(plist_of(LONG_INDEX)>>6)+line] = 1'b1;
+    pulse_flush();
+    reads_before = ar_count;
+    push_want(1, 4000, LONG_INDEX, ACC_REMOTE_READ, 0, 0, 1'b1, LONG_MAX, 1'b0, TPT_OK);
+    quiesce();
+    if (ar_count - reads_before != 1) begin
+      errors++;
+      $display("ERROR check-only: %0d table reads, expected the region entry alone",
+               ar_count - reads_before);
+    end
+    reads_before = ar_count;
+    // Offset 1 ends exactly at the last byte, offset 2 one byte past it
+    push_want(1, 4001, LONG_INDEX, ACC_REMOTE_READ, 1, 0, 1'b1, LONG_MAX, 1'b0, TPT_OK);
+    push_want(1, 4002, LONG_INDEX, ACC_REMOTE_READ, 2, 0, 1'b1, LONG_MAX, 1'b0, TPT_BOUNDS);
+    // len is ignored, and would fail bounds if it were not
+    push_want(0, 4003, LONG_INDEX, ACC_REMOTE_READ, 48'hFF_F800, 4096, 1'b1, 48'h800, 1'b0, TPT_OK);
+    push_want(0, 4004, LONG_INDEX, ACC_REMOTE_READ, 48'hFF_F000, 0, 1'b1, 4097, 1'b0, TPT_BOUNDS);
+    push_want(0, 4005, LONG_INDEX, ACC_REMOTE_READ, 48'h100_0000, 0, 1'b1, 0, 1'b0, TPT_OK);
+    push_want(1, 4006, LONG_INDEX, ACC_REMOTE_READ, 48'h100_0000, 0, 1'b1, 1, 1'b0, TPT_BOUNDS);
+    // The region lacks the remote-atomic right
+    push_want(1, 4007, LONG_INDEX, ACC_REMOTE_ATOMIC, 0, 0, 1'b1, 8, 1'b0, TPT_RIGHT);
+    push_want(1, 4008, LONG_INDEX, ACC_LOCAL_WRITE, 48'h80_0000, 0, 1'b1, 48'h80_0000, 1'b0,
+              TPT_OK);
+    quiesce();
+    hit = find_log(4001);
+    if (ar_count - reads_before != 0 || hit.latency != 64'(HIT_LATENCY)) begin
+      errors++;
+      $display("ERROR check-only: %0d table reads and a hit in %0d cycles, expected 0 and %0d",
+               ar_count - reads_before, hit.latency, HIT_LATENCY);
+    end else begin
+      $display("check-only: 16 MB bounds in one table read, hit in %0d cycles", hit.latency);
+    end
+    for (int unsigned line = 0; line < 4096 / 8; line++)
+      poison.delete((plist_of(LONG_INDEX) >> 6) + line);
+  endtask
+
+  // Alignment comes after bounds and before the page list, and every right is checked alone
+  task automatic test_align_rights();
+    qh_region_t region = '0;
+    quiesce();
+    region.valid = 1'b1;
+    region.key_tag = KEY_TAG_W'($urandom);
+    region.pd = 16'd5;
+    region.access = ACC_REMOTE_ATOMIC;
+    region.fbo = 12'h803;
+    region.length = 48'h2000;
+    region.page_list = plist_of(ALIGN_INDEX);
+    region_write(ALIGN_INDEX, region);
+    plist_fill(plist_of(ALIGN_INDEX), 3);
+    pulse_flush();
+    // fbo + 5 = 0x808 is aligned, fbo + 4 is not
+    push_want(0, 5000, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 5, 8, 1'b0, 0, 1'b1, TPT_OK);
+    push_want(0, 5001, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 4, 8, 1'b0, 0, 1'b1, TPT_ALIGN);
+    push_want(0, 5002, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 4, 8, 1'b0, 0, 1'b0, TPT_OK);
+    push_want(1, 5007, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 1, 8, 1'b0, 0, 1'b1, TPT_ALIGN);
+    push_want(0, 5003, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 48'h1FF9, 8, 1'b0, 0, 1'b1, TPT_BOUNDS);
+    push_want(0, 5004, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 48'h1FF5, 8, 1'b0, 0, 1'b1, TPT_OK);
+    push_want(0, 5005, ALIGN_INDEX, ACC_REMOTE_READ, 4, 8, 1'b0, 0, 1'b1, TPT_RIGHT);
+    push_want(1, 5006, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 48'h7FD, 8, 1'b0, 0, 1'b1, TPT_OK);
+    quiesce();
+
+    // One right per region, asked for by each of the five rights
+    for (int r = 0; r < 5; r++) begin
+      region = '0;
+      region.valid = 1'b1;
+      region.key_tag = KEY_TAG_W'($urandom);
+      region.pd = 16'd6;
+      region.access = 5'(1 << r);
+      region.length = 48'h1000;
+      region.page_list = plist_of(RIGHTS_INDEX + r);
+      region_write(RIGHTS_INDEX + r, region);
+      plist_fill(plist_of(RIGHTS_INDEX + r), 1);
+    end
+    pulse_flush();
+    for (int r = 0; r < 5; r++) begin
+      for (int a = 0; a < 5; a++) begin
+        push_want(a % 2, 5100 + r * 8 + a, RIGHTS_INDEX + r, 5'(1 << a), 16, 64, 1'b0, 0, 1'b0,
+                  (r == a) ? TPT_OK : TPT_RIGHT);
+      end
+    end
+    quiesce();
+    $display("alignment and rights: directed cases done");
+  endtask
+
   // Random traffic with flushes, table changes and one reset, all in mid-traffic
   task automatic test_random();
     bit reset_done = 1'b0;
@@ -655,7 +863,8 @@ module tb_qh_tpt;
   initial begin
     int unsigned seed;
     seed = 1;
-    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    if (!$value$plusargs("seed=%d", seed)) void'($value$plusargs("verilator+seed+%d", seed));
+    $display("seed %0d", seed);
     void'($urandom(seed));
     cfg = '0;
     cfg.region_base = REGION_BASE;
@@ -669,14 +878,32 @@ module tb_qh_tpt;
 
     test_stream();
     test_hit_under_miss();
+    test_check_only();
+    test_align_rights();
     test_random();
 
     $display("longest request %0d cycles", max_latency);
     $display(
-        "answered %0d: ok %0d key %0d bounds %0d right %0d pd %0d host %0d, split %0d, empty %0d",
+        "answered %0d: ok %0d key %0d bounds %0d right %0d pd %0d host %0d align %0d, split %0d, empty %0d",
         answered, status_seen[TPT_OK], status_seen[TPT_KEY], status_seen[TPT_BOUNDS],
-        status_seen[TPT_RIGHT], status_seen[TPT_PD], status_seen[TPT_HOST], split_seen, empty_seen);
-    for (int s = int'(TPT_OK); s <= int'(TPT_HOST); s++) begin
+        status_seen[TPT_RIGHT], status_seen[TPT_PD], status_seen[TPT_HOST], status_seen[TPT_ALIGN],
+        split_seen, empty_seen);
+    $display("check-only: ok %0d bounds %0d other %0d, aligned: ok %0d align %0d other %0d",
+             check_only_seen[TPT_OK], check_only_seen[TPT_BOUNDS], answered_other(check_only_seen),
+             align8_seen[TPT_OK], align8_seen[TPT_ALIGN], answered_other(align8_seen));
+    if (check_only_seen[TPT_OK] == 0 || check_only_seen[TPT_BOUNDS] == 0 ||
+        align8_seen[TPT_OK] == 0 || align8_seen[TPT_ALIGN] == 0) begin
+      errors++;
+      $display("ERROR check-only or aligned outcome never seen");
+    end
+    for (int r = 0; r < 5; r++) begin
+      if (right_ok_seen[r] == 0 || right_fail_seen[r] == 0) begin
+        errors++;
+        $display("ERROR right %0d: %0d passed and %0d refused", r, right_ok_seen[r],
+                 right_fail_seen[r]);
+      end
+    end
+    for (int s = int'(TPT_OK); s <= int'(TPT_ALIGN); s++) begin
       if (status_seen[s] == 0) begin
         errors++;
         $display("ERROR status %0d never seen", s);
