@@ -278,7 +278,8 @@ lost response predecessor NAKed with ``nak_rsp``, response records released to `
 order only once ``resp_epsn`` passes them, the progress event, the acknowledgment made due at once
 by the last packet of a response with its pin kept until that acknowledgment is taken, the count
 of ``min(ACK_COUNT, 16)``, 80 response packets placed without records passing the 64-record limit,
-start records of a read and of atomics (held at ``epsn``, and two reported out of order), closed
+a response refused at that limit and NAKed with ``nak_rsp`` while the last place goes to the
+response at ``resp_epsn``, start records of a read and of atomics (held at ``epsn``, and two reported out of order), closed
 entries from ``qh_rel`` and from a fill with ``error`` set, and ``resp_epsn`` through gather and
 fill. In the random traffic every acknowledgment is checked for ``rack`` and ``resp_epsn``, and
 every busy NAK for ``rack`` clear and the ``nak_rsp`` it was given.

@@ -1763,6 +1763,36 @@ module tb_qh_reseq;
     end
     repeat (40) step();
 
+    // The record limit holds response packets too. With 63 records counted a response is refused
+    // and NAKed with nak_rsp, and the last place goes to the response at resp_epsn.
+    for (int k = 1; k <= 40; k++)
+      rsp_check(epsn + PSN_W'(k), 1'b0, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b0, "request holding a record");
+    for (int k = 1; k <= 23; k++)
+      rsp_check(resp + PSN_W'(k), 1'b1, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b0, "response holding a record");
+    seen = r_ack_count;
+    rsp_check(resp + 24, 1'b1, 1'b1, 1'b0, 0, EXPECT_RETRY, 1'b0, "response refused for the pool");
+    wait_rsp_ack(seen, 100);
+    if (r_ack_count == seen || !r_ack_nak || r_ack_reason != NAK_RETRY_LATER ||
+        r_ack_nak_psn != resp + 24 || !r_ack_nak_rsp || !r_ack_rack)
+      fail($sformatf("directed response pool: ack nak %0d reason %0d psn %06h nak_rsp %0d rack %0d",
+                     r_ack_nak, r_ack_reason, r_ack_nak_psn, r_ack_nak_rsp, r_ack_rack));
+    repeat (NAK_SETTLE) step();
+    rsp_check(resp, 1'b1, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b1, "response at resp_epsn with one place left");
+    rsp_check(epsn, 1'b0, 1'b1, 1'b0, 0, EXPECT_RETRY, 1'b1, "request with the pool full");
+    repeat (NAK_SETTLE + 40) step();
+    for (int k = 1; k <= 40; k++) begin
+      rsp_clear(epsn + PSN_W'(k), 1'b0, 1'b1);
+      step();
+    end
+    for (int k = 0; k <= 23; k++) begin
+      rsp_clear(resp + PSN_W'(k), 1'b1, 1'b1);
+      step();
+    end
+    repeat (20) step();
+    rsp_check(resp + 24, 1'b1, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b0, "response after the pool emptied");
+    rsp_clear(resp + 24, 1'b1, 1'b1);
+    repeat (20) step();
+
     // A read's start record waits until every earlier PSN is placed
     starts = r_starts.size();
     rsp_check(epsn + 1, 1'b0, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b0, "read request");
