@@ -1,5 +1,5 @@
 Test plan
-==
+=========
 
 Every test runs from ``make test`` with assertions on, from random initial state, and with the
 four invariant checkers of the testbench active: each payload byte placed exactly once at its
@@ -362,7 +362,7 @@ response at ``resp_epsn``, start records of a read and of atomics (held at ``eps
 entries from ``qh_rel`` and from a fill with ``error`` set, and ``resp_epsn`` through gather and
 fill. In the random traffic every acknowledgment is checked for ``rack`` and ``resp_epsn``, and
 every busy NAK for ``rack`` clear and the ``nak_rsp`` it was given.
-=======
+
 The ``qh_tpt`` testbench checks every answer against a translation written from "Translation and
 protection" and "Remote checks", with random traffic on both ports, flushes, table changes and a
 reset in mid-traffic. About one request in ten is check-only with a length of up to 2^24 - 1 bytes,
