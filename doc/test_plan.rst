@@ -252,6 +252,12 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        the payload read from the source region. The error job and the two bad sources must leave
        as error packets, and every job must be reported ended once, failed only for the two bad
        sources.
+   * - tx_fence_path
+     - Four connection pairs stream 40 writes of up to 2,000 bytes each way with short gaps, and
+       node 0 takes every message start refused for a full message table as refused for a fence.
+       Those work items and the later ones of their connections pass through the fence buffer of
+       ``qh_tx``, and the scoreboard checks every write and completion as usual. At least one work
+       item must have entered the buffer.
 
 
 The send tests check, from the reference model: every send completes at its sender with opcode

@@ -1,6 +1,8 @@
 // Response job driver, bound into every node of the top-level testbench. Until qh_resp is
 // connected in qh_rnic its job input to qh_tx is tied off, so a test that queues jobs here has
-// them forced onto that input, and every end report of qh_tx is logged.
+// them forced onto that input, and every end report of qh_tx is logged. A test can also have
+// every refused message start of a node taken as a fence refusal. Nothing is forced until a test
+// asks for it.
 package qh_tb_rsp_pkg;
   import qh_pkg::*;
 
@@ -19,6 +21,10 @@ package qh_tb_rsp_pkg;
 
   // Cache entry of each connection, as its last work item named it
   int idx_of[4][int];
+
+  // Refused starts taken as fence refusals, and work items moved into the fence buffer
+  bit fence_refuse[4];
+  int unsigned fence_pushes[4];
 endpackage
 
 module qh_tb_rsp_drive
@@ -32,6 +38,7 @@ module qh_tb_rsp_drive
     input logic                   work_ready,
     input logic [     CONN_W-1:0] work_conn,
     input logic [  CTX_IDX_W-1:0] work_idx,
+    input logic                   fence_push,
     input logic                   job_ready,
     input logic                   end_valid,
     input logic [RSP_ENTRY_W-1:0] end_entry,
@@ -49,6 +56,7 @@ module qh_tb_rsp_drive
   always @(posedge clk) begin
     if (work_valid && work_ready) idx_of[NODE][int'(work_conn)] = int'(work_idx);
     if (job_valid && job_ready) taken[NODE]++;
+    if (fence_push) fence_pushes[NODE]++;
     if (!job_valid || job_ready) begin
       if (enable && (jobs[NODE].size() != 0)) begin
         job <= jobs[NODE].pop_front();
@@ -68,8 +76,14 @@ module qh_tb_rsp_drive
   end
 
   initial begin
+    wait (enable);
     force u_dut.rsp_tx.job_valid = job_valid;
     force u_dut.rsp_tx.job = job;
+  end
+
+  initial begin
+    wait (fence_refuse[NODE]);
+    force u_dut.rel_tx.msg_resp_fence = 1'b1;
   end
 
 endmodule
@@ -82,6 +96,7 @@ bind qh_tb_node qh_tb_rsp_drive #(
     .work_ready(u_dut.work.ready),
     .work_conn (u_dut.work.item.conn),
     .work_idx  (u_dut.work.item.idx),
+    .fence_push(u_dut.u_tx.u_seg.fence_push),
     .job_ready (u_dut.rsp_tx.job_ready),
     .end_valid (u_dut.rsp_tx.end_valid),
     .end_entry (u_dut.rsp_tx.end_entry),

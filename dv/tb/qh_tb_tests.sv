@@ -659,6 +659,7 @@ class qh_tb_tests;
       "send_dbg": test_send_dbg();
       "tx_requests": test_tx_requests();
       "tx_responses": test_tx_responses();
+      "tx_fence_path": test_tx_fence_path();
       "inline_latency": test_inline_latency();
       "inline_b2b": test_inline_b2b();
       "inline_busy": test_inline_busy();

@@ -339,3 +339,18 @@
     fabric.keep_frames = 0;
     qh_tb_rsp_pkg::enable = 0;
   endtask
+
+  // Every refused message start of node 0 is taken as a fence refusal, so each start refused for
+  // a full message table goes through the fence buffer, and the writes behind it follow it there
+  task automatic test_tx_fence_path();
+    int a[$];
+    int b[$];
+    start(10);
+    qh_tb_rsp_pkg::fence_refuse[0] = 1;
+    pairs(4, a, b);
+    streams(a, b, 40, 20, 2000);
+    env.wait_done(3000000);
+    $display("tx_fence_path: %0d work items moved into the fence buffer",
+             qh_tb_rsp_pkg::fence_pushes[0]);
+    if (qh_tb_rsp_pkg::fence_pushes[0] == 0) sb.error("no work item went through the fence buffer");
+  endtask

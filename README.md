@@ -263,8 +263,9 @@ Other weaknesses:
   covers it and it has not been measured.
 - In qh_resp, an atomic drained at the retry limit before its read is never reported placed, so
   later requests of its connection keep their entries.
-- The fence buffer of qh_tx has not run in simulation, because qh_rel does not yet refuse a
-  start for a fence. The response packet path runs only in test `tx_responses`, whose jobs the
+- qh_rel does not yet refuse a start for a fence, so the fence buffer of qh_tx runs only in test
+  `tx_fence_path`, where the testbench takes every start refused for a full message table as a
+  fence refusal. The response packet path runs only in test `tx_responses`, whose jobs the
   testbench forces onto the tied-off input of qh_tx, since qh_resp is not connected.
 - qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
 - The in-order retire table is written three times (qh_cq, qh_cq_nq and qh_cq_wqe), and the two
