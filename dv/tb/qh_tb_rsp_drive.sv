@@ -1,8 +1,6 @@
-// Response job driver, bound into every node of the top-level testbench. Until qh_resp is
-// connected in qh_rnic its job input to qh_tx is tied off, so a test that queues jobs here has
-// them forced onto that input, and every end report of qh_tx is logged. A test can also have
-// every refused message start of a node taken as a fence refusal. Nothing is forced until a test
-// asks for it.
+// Response job driver, bound into every node of the top-level testbench. A test that queues jobs
+// here has them forced onto the job input of qh_tx in place of those of qh_resp, and every end
+// report of qh_tx is logged.
 package qh_tb_rsp_pkg;
   import qh_pkg::*;
 
@@ -75,12 +73,14 @@ module qh_tb_rsp_drive
     end
   end
 
+  // Only a test that queues jobs here takes the input over from qh_resp
   initial begin
     wait (enable);
     force u_dut.rsp_tx.job_valid = job_valid;
     force u_dut.rsp_tx.job = job;
   end
 
+  // A test can have every refused message start of a node taken as a fence refusal
   initial begin
     wait (fence_refuse[NODE]);
     force u_dut.rel_tx.msg_resp_fence = 1'b1;
