@@ -268,8 +268,9 @@ Other weaknesses:
   single ring is given at most one new slot number every 64 cycles. Sends of many connections
   into one ring are limited to that rate once its four read-ahead numbers are used up. No target
   covers it and it has not been measured.
-- The fence buffer of qh_tx has not run in simulation, because qh_rel does not yet refuse a
-  start for a fence. Test `tx_responses` forces its response jobs onto the job input of qh_tx.
+- The fence buffer of qh_tx runs in test `tx_fence_path`, where the testbench takes every start
+  refused for a full message table as a fence refusal. Test `tx_responses` forces its response
+  jobs onto the job input of qh_tx in place of those of qh_resp.
 - qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
 - The in-order retire table is written three times (qh_cq, qh_cq_nq and qh_cq_wqe), and the two
   AXI host memory models of the testbenches are two copies of one idea. qh_sq.sv has about 930
