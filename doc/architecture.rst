@@ -623,18 +623,23 @@ message table would take 96 bits for each of the 2,048 messages (196,608 bits), 
 the unit's budget, so ``qh_cq`` reads them back from the WQE instead (see qh_cq). ``qh_rel``
 only adds the cache entry number of the connection to each completion record.
 
-Reads and atomics (not built) add three things. Each message-table entry gains an answered bit
-and an error status from the response records, and a read or atomic completes only once it is
-both acknowledged and answered. An answer that matches an open read or atomic is also applied as
-a cumulative acknowledgment of the PSN after it, through the same pipeline pass, because the
-responder runs a request only after every earlier PSN is placed. A 3-bit count per connection of reads and atomics not yet
-completed refuses a message start with ``fence`` set while it is not zero. The retransmission
+Reads and atomics add three things. Each message-table entry gains an answered bit and an error
+status from the response records, and a read or atomic completes only once it is both
+acknowledged and answered. These sit in a separate 256 x 32 answer RAM, four bits per slot (open,
+answered, remote error, local error), read on every pass and bypassed like the state word, so an
+answer can be matched against all eight slots at once. An answer that matches an open read or
+atomic is also applied as a cumulative acknowledgment of the PSN after it, through the same
+pipeline pass, because the responder runs a request only after every earlier PSN is placed. A
+3-bit count per connection of reads and atomics not yet completed refuses a message start with
+``fence`` set while it is not zero, and holds the connection at ``qh_sq`` until it is zero. The retransmission
 timer also runs while a read or atomic waits for its answer, and is renewed by the response
 progress events of ``qh_reseq``. When it expires with every request PSN acknowledged it resends
 the oldest unanswered read or atomic request, which the responder takes as a duplicate, and at the
 retry limit that message completes with status 2. When a connection moves to error, ``qh_rel``
 sets the closed bit of its entry in ``qh_reseq``. Chain requests for response packets use the
-VC 1 chain state and leave the request sequence alone.
+VC 1 chain state and leave the request sequence alone. The chain RAM word holds both VCs
+(256 x 192), because a chain is kept as a whole PSN. Storing only the low 9 bits would mistake a
+predecessor more than 256 PSNs back for a near one.
 
 qh_cq
 -----

@@ -1833,10 +1833,22 @@ open read or atomic acknowledges nothing. Its status is the first that
 applies: 1 if its request got an access NAK or any of its response packets was an error packet,
 4 if a response packet failed the requester's local check, 2 at the retry limit, otherwise 0.
 
+A read or atomic fails like any other message, and the connection moves to error when its answer
+arrives with status 1 or 4, not when the WQE reaches the head of the send queue. From then on the
+requester drops the responses of the connection, so an earlier read or atomic that is still
+unanswered completes with status 3. For example, with reads at PSNs 10 and 11 both acknowledged
+and 10 still waiting for its answer, an answer for 11 that carries an error packet completes 10
+with status 3 and 11 with status 1.
+
 The requester's retransmission timer also runs while a read or atomic waits for its response, and
-response progress renews it. When it expires with every request PSN acknowledged, the oldest
-unanswered read or atomic request is resent and a retry is counted, and at ``RETRY_LIMIT`` that WQE
-completes with status 2.
+response progress renews it and clears the retry count. When it expires with every request PSN
+acknowledged, the oldest unanswered read or atomic request is resent and a retry is counted, and at
+``RETRY_LIMIT`` that WQE completes with status 2.
+
+At most 6 of the 8 messages of a connection may be reads and atomics, and a start beyond that is
+refused like a start into a full table. A fenced WQE that finds a read or atomic of its connection
+not yet completed is not started, and the connection is held at the send scheduler until the last
+of them completes.
 
 Collisions of reads and atomics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

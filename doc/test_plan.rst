@@ -344,6 +344,33 @@ cases compare it with numbers worked by hand.
      - The refused PSN is resent between ``BACKOFF`` and ``BACKOFF + 160`` cycles after the NAK, a
        second refusal while one waits is ignored, and a peer that refuses ``una`` every 250 cycles
        still reaches the retry limit after four timeouts.
+   * - Reads and atomics in the random phase
+     - Reads, fetch-adds and compare-swaps among the writes, one start in six fenced, answers for
+       sent requests with error records now and then, answers that name no open request, response
+       progress events and VC 1 chain requests. The model checks every start answer including
+       the fence flag, every completion and every close of an entry against its moves to error.
+   * - Six requests
+     - Six reads and atomics are taken and the seventh refused, two writes fill the table and a
+       third is refused, and a fenced write is refused with the fence flag. Acknowledged reads wait
+       for their answers, in order, and an error record followed by the last record fails its
+       read with status 4 and flushes the rest, with one close.
+   * - Fence
+     - A fenced write behind an open read is refused and blocks the connection, which is
+       unblocked when the read completes, and the same write is then taken.
+   * - Answer as acknowledgment
+     - Answers naming a write or no message acknowledge nothing. An answer for a read acknowledges
+       its PSN and the write before it.
+   * - Request failures
+     - An access NAK on a fetch-add completes it with status 1, and a read whose response held an
+       error packet completes with status 1. Each flushes the next WQE and closes the entry once.
+   * - VC 1 chains
+     - Chain answers of both VCs on shared paths, and a lost NAK for a PSN only reached by a VC 1
+       chain gives no resend.
+   * - Read timer
+     - An acknowledged, unanswered read is resent (its own PSN, first PSN and WQE index) between
+       ``RETRY_TIMEOUT`` and ``RETRY_TIMEOUT + 160`` cycles after the acknowledgment, a progress
+       event renews the timer and clears the count, and with ``RETRY_LIMIT`` 2 the read fails with
+       status 2 after three resends.
 
 The ``qh_resp`` testbench plays ``qh_rx``, ``qh_reseq``, ``qh_tx``, the requester and host
 memory, and runs on every seed listed for it in ``dv/tests/cases/unit_seeds.list``. Its model

@@ -18,6 +18,8 @@ module qh_rel_chk
     input logic msg_ready,
     input logic [15:0] msg_npkts,
     input logic msg_resp_valid,
+    input logic msg_resp_ok,
+    input logic msg_resp_fence,
     input logic adm_valid,
     input logic adm_ready,
     input logic adm_resp_valid,
@@ -26,9 +28,10 @@ module qh_rel_chk
     input logic chain_resp_valid,
     input logic chain_resp_has,
     input logic regroup,
-    input logic [CTX_ENTRIES-1:0][N_PATHS-1:0] chain_has,
+    input logic [CTX_ENTRIES-1:0][N_VCS-1:0][N_PATHS-1:0] chain_has,
     input logic gather_valid,
     input logic [CTX_ENTRIES-1:0][3:0] count,
+    input logic [CTX_ENTRIES-1:0][2:0] reads,
     input logic rtx_push,
     input logic rtx_room,
     input logic resend_push,
@@ -54,6 +57,10 @@ module qh_rel_chk
   a_msg_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
                    msg_valid && msg_ready |-> ##2 msg_resp_valid);
+
+  a_fence_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   msg_resp_valid && msg_resp_fence |-> !msg_resp_ok);
 
   a_adm_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,6 +101,10 @@ module qh_rel_chk
   for (genvar i = 0; i < CTX_ENTRIES; i++) begin : g_count
     a_table_bound :
     assert property (@(posedge clk) disable iff (!rst_n) count[i] <= 4'(MSG_TABLE));
+
+    a_reads_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     reads[i] <= 3'(MSG_TABLE_REQ) && 4'(reads[i]) <= count[i]);
   end
 
 endmodule
@@ -115,6 +126,8 @@ bind qh_rel qh_rel_chk u_rel_chk (
     .msg_ready       (tx.msg_ready),
     .msg_npkts       (tx.msg_npkts),
     .msg_resp_valid  (tx.msg_resp_valid),
+    .msg_resp_ok     (tx.msg_resp_ok),
+    .msg_resp_fence  (tx.msg_resp_fence),
     .adm_valid       (tx.adm_valid),
     .adm_ready       (tx.adm_ready),
     .adm_resp_valid  (tx.adm_resp_valid),
@@ -126,6 +139,7 @@ bind qh_rel qh_rel_chk u_rel_chk (
     .chain_has       (chain_has),
     .gather_valid    (fill.gather_valid),
     .count           (count),
+    .reads           (reads),
     .rtx_push        (rtx_push),
     .rtx_room        (rtx_room),
     .resend_push     (resend_push),

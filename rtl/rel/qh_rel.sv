@@ -15,6 +15,7 @@ module qh_rel
 
            qh_rel_tx_if.rel     tx,
            qh_ack_if.rel        ack,
+           qh_rdone_if.rel      rdone,
            qh_ctx_fill_if.rel   fill,
            qh_ctx_pin_if.holder pin,
            qh_sq_rel_if.rel     sq,
@@ -58,6 +59,11 @@ module qh_rel
   logic [N_PATHS-1:0] s1_marks;
   logic [PATH_W-1:0] s1_path;
   logic s1_vc;
+  logic s1_fence;
+  logic [3:0] s1_answer_status;
+  logic s1_answer_last;
+  logic s1_unanswered;
+  logic [SLOT_W-1:0] s1_slot;
   qh_cqe_status_e s1_status;
   rel_snd_t s1_fill_snd;
   logic [15:0] s1_pace_gap;
@@ -77,6 +83,9 @@ module qh_rel
   rel_msg_t msg_wr;
   logic msg_we;
   logic [MSGTAB_AW-1:0] msg_waddr;
+  answer_word_t answer_rd;
+  answer_word_t answer_wr;
+  logic answer_we;
 
   // Bypass of the previous cycle's writes
   logic state_byp_valid;
@@ -89,16 +98,26 @@ module qh_rel
   logic [CTX_IDX_W-1:0] first_byp_idx;
   logic [SLOT_W-1:0] first_byp_slot;
   logic [PSN_W-1:0] first_byp;
+  logic answer_byp_valid;
+  logic [CTX_IDX_W-1:0] answer_byp_idx;
+  answer_word_t answer_byp;
 
   rel_state_t st;
   chain_word_t chains;
   first_word_t firsts;
+  answer_word_t answers;
 
   // Table bookkeeping in flops
   logic [CTX_ENTRIES-1:0][SLOT_W-1:0] head;
   logic [CTX_ENTRIES-1:0][COUNT_W-1:0] count;
-  logic [CTX_ENTRIES-1:0][N_PATHS-1:0] chain_has;
+  logic [CTX_ENTRIES-1:0][N_VCS-1:0][N_PATHS-1:0] chain_has;
   logic [CTX_ENTRIES-1:0] pending;
+
+  // Reads and atomics not yet completed, and fenced starts waiting for them
+  logic [CTX_ENTRIES-1:0][READS_W-1:0] reads;
+  logic [CTX_ENTRIES-1:0] fence_wait;
+  logic [READS_W-1:0] reads_next;
+  logic fence_wait_next;
 
   // Reasons to hold a connection at qh_sq, and what qh_sq was last told
   logic [CTX_ENTRIES-1:0] blocked;
@@ -143,6 +162,14 @@ module qh_rel
   logic cqe_room;
   logic rtx_room;
   logic resend_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Response progress, dropped when full because it only renews a timer
+  logic progress_valid;
+  logic [CTX_IDX_W-1:0] progress_idx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic progress_room;
+  logic [2:0] progress_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Local error queue
@@ -210,6 +237,21 @@ module qh_rel
       .out_ready(lerr_q_ready),
       .out_data (lerr_q_data),
       .count    (lerr_q_level)
+  );
+
+  qh_fifo #(
+      .WIDTH(CTX_IDX_W),
+      .DEPTH(4)
+  ) u_progress_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rdone.prog_valid && progress_room),
+      .in_ready (progress_room),
+      .in_data  (rdone.prog_idx),
+      .out_valid(progress_valid),
+      .out_ready(s0_op == STEP_PROGRESS),
+      .out_data (progress_idx),
+      .count    (progress_level)
   );
 
   // ---------------------------------------------------------------------------
@@ -291,6 +333,9 @@ module qh_rel
     end else if (ack_ok) begin
       s0_op  = STEP_ACK;
       s0_idx = ack.idx;
+    end else if (rdone.rec_valid) begin
+      s0_op  = STEP_ANSWER;
+      s0_idx = rdone.rec_idx;
     end else if (complete_ok) begin
       s0_op  = STEP_COMPLETE;
       s0_idx = pick_idx;
@@ -300,6 +345,9 @@ module qh_rel
     end else if (wheel_ok) begin
       s0_op  = STEP_WHEEL;
       s0_idx = wheel_idx;
+    end else if (progress_valid) begin
+      s0_op  = STEP_PROGRESS;
+      s0_idx = progress_idx;
     end else if (chain_ok) begin
       s0_op  = STEP_CHAIN;
       s0_idx = tx.chain_idx;
@@ -316,6 +364,7 @@ module qh_rel
   assign fill_q_ready = (s0_op == STEP_FILL);
   assign lerr_q_ready = (s0_op == STEP_LERR);
   assign ack.ready = (s0_op == STEP_ACK);
+  assign rdone.rec_ready = (s0_op == STEP_ANSWER);
   assign tx.chain_ready = (s0_op == STEP_CHAIN);
   assign tx.adm_ready = (s0_op == STEP_ADM);
   assign tx.msg_ready = (s0_op == STEP_MSG);
@@ -356,13 +405,27 @@ module qh_rel
       .DEPTH(CTX_ENTRIES)
   ) u_first_ram (
       .clk    (clk),
-      .rd_en  (s0_op == STEP_ACK || s0_op == STEP_WHEEL),
+      .rd_en  (s0_op != STEP_NONE),
       .rd_addr(s0_idx),
       .rd_data(first_rd),
       .wr_en  (first_we),
       .wr_addr(s1_idx),
       .wr_be  (first_be),
       .wr_data(first_wr)
+  );
+
+  // Answer state of the eight slots of a table, all compared at once
+  qh_ram_1r1w #(
+      .WIDTH($bits(answer_word_t)),
+      .DEPTH(CTX_ENTRIES)
+  ) u_answer_ram (
+      .clk    (clk),
+      .rd_en  (s0_op != STEP_NONE),
+      .rd_addr(s0_idx),
+      .rd_data(answer_rd),
+      .wr_en  (answer_we),
+      .wr_addr(s1_idx),
+      .wr_data(answer_wr)
   );
 
   qh_ram_1r1w #(
@@ -404,6 +467,11 @@ module qh_rel
     s1_cq <= tx.msg_cq;
     s1_path <= tx.chain_path;
     s1_vc <= tx.chain_vc;
+    s1_fence <= tx.msg_fence;
+    s1_answer_status <= rdone.rec_status;
+    s1_answer_last <= rdone.rec_last;
+    s1_unanswered <= resend_out.unanswered;
+    s1_slot <= s0_slot;
     s1_status <= lerr_q_data.status;
     s1_fill_snd <= fill_q_data.snd;
     s1_pace_gap <= fill_q_data.pace_gap;
@@ -415,6 +483,10 @@ module qh_rel
         s1_psn  <= resend_out.psn;
         s1_psn2 <= resend_out.first_psn;
       end
+      STEP_ANSWER: begin
+        s1_psn  <= rdone.rec_req_psn;
+        s1_psn2 <= rdone.rec_req_psn + 1'b1;
+      end
       STEP_CHAIN: s1_psn <= tx.chain_psn;
       STEP_ADM: s1_psn <= tx.adm_psn;
       default: ;
@@ -423,6 +495,7 @@ module qh_rel
 
   assign st = (state_byp_valid && state_byp_idx == s1_idx) ? state_byp : state_rd;
   assign chains = (chain_byp_valid && chain_byp_idx == s1_idx) ? chain_byp : chain_rd;
+  assign answers = (answer_byp_valid && answer_byp_idx == s1_idx) ? answer_byp : answer_rd;
 
   always_comb begin
     firsts = first_rd;
@@ -446,6 +519,8 @@ module qh_rel
   logic msg_resp_valid_q;
   logic msg_resp_ok_q;
   logic msg_resp_flush_q;
+  logic msg_fenced;
+  logic msg_resp_fence_q;
   logic [PSN_W-1:0] msg_resp_psn_q;
   logic adm_resp_valid_q;
   logic adm_resp_ok_q;
@@ -464,65 +539,78 @@ module qh_rel
   assign hd  = head[s1_idx];
 
   qh_rel_decide u_decide (
-      .cfg            (cfg),
-      .now            (now),
-      .s1_op          (s1_op),
-      .s1_idx         (s1_idx),
-      .s1_conn        (s1_conn),
-      .s1_psn         (s1_psn),
-      .s1_psn2        (s1_psn2),
-      .s1_npkts       (s1_npkts),
-      .s1_opcode      (s1_opcode),
-      .s1_wqe_index   (s1_wqe_index),
-      .s1_cq          (s1_cq),
-      .s1_nak         (s1_nak),
-      .s1_nak_reason  (s1_nak_reason),
-      .s1_marks       (s1_marks),
-      .s1_path        (s1_path),
-      .s1_vc          (s1_vc),
-      .s1_status      (s1_status),
-      .s1_fill_snd    (s1_fill_snd),
-      .s1_pace_gap    (s1_pace_gap),
-      .st             (st),
-      .chains         (chains),
-      .firsts         (firsts),
-      .msg_rd         (msg_rd),
-      .cnt            (cnt),
-      .hd             (hd),
-      .blocked        (blocked[s1_idx]),
-      .state_we       (state_we),
-      .state_wr       (state_wr),
-      .chain_we       (chain_we),
-      .chain_wr       (chain_wr),
-      .first_we       (first_we),
-      .first_be       (first_be),
-      .first_wr       (first_wr),
-      .msg_we         (msg_we),
-      .msg_wr         (msg_wr),
-      .msg_waddr      (msg_waddr),
-      .count_next     (count_next),
-      .complete_go    (complete_go),
-      .set_pending    (set_pending),
-      .msg_fits       (msg_fits),
-      .adm_fits       (adm_fits),
-      .chain_fits     (chain_fits),
-      .chain_diff     (chain_diff),
-      .pin_valid_d    (pin_valid_d),
-      .pin_acquire_d  (pin_acquire_d),
-      .dirty_d        (dirty_d),
-      .error_d        (error_d),
-      .timeout_d      (timeout_d),
-      .exceeded_d     (exceeded_d),
-      .block_d        (block_d),
-      .unblock_d      (unblock_d),
-      .cqe_push       (cqe_push),
-      .cqe_in         (cqe_in),
-      .rtx_push       (rtx_push),
-      .rtx_in         (rtx_in),
-      .resend_push    (resend_push),
-      .resend_in      (resend_in),
-      .insert_push    (insert_push),
-      .insert_deadline(insert_deadline)
+      .cfg             (cfg),
+      .now             (now),
+      .s1_op           (s1_op),
+      .s1_idx          (s1_idx),
+      .s1_conn         (s1_conn),
+      .s1_psn          (s1_psn),
+      .s1_psn2         (s1_psn2),
+      .s1_npkts        (s1_npkts),
+      .s1_opcode       (s1_opcode),
+      .s1_wqe_index    (s1_wqe_index),
+      .s1_cq           (s1_cq),
+      .s1_nak          (s1_nak),
+      .s1_nak_reason   (s1_nak_reason),
+      .s1_marks        (s1_marks),
+      .s1_path         (s1_path),
+      .s1_vc           (s1_vc),
+      .s1_fence        (s1_fence),
+      .s1_answer_status(s1_answer_status),
+      .s1_answer_last  (s1_answer_last),
+      .s1_unanswered   (s1_unanswered),
+      .s1_slot         (s1_slot),
+      .s1_status       (s1_status),
+      .s1_fill_snd     (s1_fill_snd),
+      .s1_pace_gap     (s1_pace_gap),
+      .st              (st),
+      .chains          (chains),
+      .firsts          (firsts),
+      .msg_rd          (msg_rd),
+      .answers         (answers),
+      .cnt             (cnt),
+      .hd              (hd),
+      .reads           (reads[s1_idx]),
+      .fence_wait      (fence_wait[s1_idx]),
+      .blocked         (blocked[s1_idx]),
+      .state_we        (state_we),
+      .state_wr        (state_wr),
+      .chain_we        (chain_we),
+      .chain_wr        (chain_wr),
+      .first_we        (first_we),
+      .first_be        (first_be),
+      .first_wr        (first_wr),
+      .msg_we          (msg_we),
+      .msg_wr          (msg_wr),
+      .msg_waddr       (msg_waddr),
+      .answer_we       (answer_we),
+      .answer_wr       (answer_wr),
+      .count_next      (count_next),
+      .reads_next      (reads_next),
+      .fence_wait_next (fence_wait_next),
+      .complete_go     (complete_go),
+      .set_pending     (set_pending),
+      .msg_fits        (msg_fits),
+      .msg_fenced      (msg_fenced),
+      .adm_fits        (adm_fits),
+      .chain_fits      (chain_fits),
+      .chain_diff      (chain_diff),
+      .pin_valid_d     (pin_valid_d),
+      .pin_acquire_d   (pin_acquire_d),
+      .dirty_d         (dirty_d),
+      .error_d         (error_d),
+      .timeout_d       (timeout_d),
+      .exceeded_d      (exceeded_d),
+      .block_d         (block_d),
+      .unblock_d       (unblock_d),
+      .cqe_push        (cqe_push),
+      .cqe_in          (cqe_in),
+      .rtx_push        (rtx_push),
+      .rtx_in          (rtx_in),
+      .resend_push     (resend_push),
+      .resend_in       (resend_in),
+      .insert_push     (insert_push),
+      .insert_deadline (insert_deadline)
   );
 
   // ---------------------------------------------------------------------------
@@ -534,32 +622,40 @@ module qh_rel
       state_byp_valid <= 1'b0;
       chain_byp_valid <= 1'b0;
       first_byp_valid <= 1'b0;
+      answer_byp_valid <= 1'b0;
       pending <= '0;
+      reads <= '0;
+      fence_wait <= '0;
       blocked <= '0;
       head <= '0;
       count <= '0;
       chain_has <= '0;
     end else begin
-      state_byp_valid <= state_we;
-      chain_byp_valid <= chain_we;
-      first_byp_valid <= first_we;
+      state_byp_valid  <= state_we;
+      chain_byp_valid  <= chain_we;
+      first_byp_valid  <= first_we;
+      answer_byp_valid <= answer_we;
 
       if (s0_op == STEP_COMPLETE) pending[s0_idx] <= 1'b0;
       if (set_pending) pending[s1_idx] <= 1'b1;
       if (block_d) blocked[s1_idx] <= 1'b1;
       if (unblock_d) blocked[s1_idx] <= 1'b0;
       count[s1_idx] <= count_next;
+      reads[s1_idx] <= reads_next;
+      fence_wait[s1_idx] <= fence_wait_next;
 
       unique case (s1_op)
         STEP_FILL: begin
           head[s1_idx] <= '0;
           count[s1_idx] <= '0;
           chain_has[s1_idx] <= '0;
+          reads[s1_idx] <= '0;
+          fence_wait[s1_idx] <= 1'b0;
           pending[s1_idx] <= 1'b0;
           blocked[s1_idx] <= 1'b0;
         end
         STEP_COMPLETE: if (complete_go) head[s1_idx] <= hd + 1'b1;
-        STEP_CHAIN: if (s1_vc == 1'b0) chain_has[s1_idx][s1_path] <= 1'b1;
+        STEP_CHAIN: chain_has[s1_idx][s1_vc][s1_path] <= 1'b1;
         default: ;
       endcase
 
@@ -577,6 +673,8 @@ module qh_rel
     first_byp_idx <= s1_idx;
     first_byp_slot <= msg_waddr[SLOT_W-1:0];
     first_byp <= st.snd.next_psn;
+    answer_byp_idx <= s1_idx;
+    answer_byp <= answer_wr;
   end
 
   always_ff @(posedge clk) begin
@@ -594,11 +692,12 @@ module qh_rel
   always_ff @(posedge clk) begin
     msg_resp_ok_q <= msg_fits;
     msg_resp_flush_q <= st.snd.error;
+    msg_resp_fence_q <= msg_fenced;
     msg_resp_psn_q <= st.snd.next_psn;
     // A connection in error admits the rest of a message already started, so qh_tx never waits on
     // a window that can no longer open. Later messages are flushed at their start instead.
     adm_resp_ok_q <= adm_fits;
-    chain_resp_has_q <= (s1_vc == 1'b0) && chain_has[s1_idx][s1_path] && chain_fits && (chain_diff != '0);
+    chain_resp_has_q <= chain_has[s1_idx][s1_vc][s1_path] && chain_fits && (chain_diff != '0);
     chain_resp_dist_q <= chain_diff[CHAIN_W-1:0];
     gather_q <= st.snd;
   end
@@ -606,6 +705,7 @@ module qh_rel
   assign tx.msg_resp_valid = msg_resp_valid_q;
   assign tx.msg_resp_ok = msg_resp_ok_q;
   assign tx.msg_resp_flush = msg_resp_flush_q;
+  assign tx.msg_resp_fence = msg_resp_fence_q;
   assign tx.msg_resp_psn = msg_resp_psn_q;
   assign tx.adm_resp_valid = adm_resp_valid_q;
   assign tx.adm_resp_ok = adm_resp_ok_q;
@@ -661,7 +761,7 @@ module qh_rel
       .count    (cqe_level)
   );
 
-  assign cqe.cq  = cqe_out.cq;
+  assign cqe.cq = cqe_out.cq;
   assign cqe.cqe = cqe_out.cqe;
   assign cqe.ctx_idx = cqe_out.idx;
 
@@ -749,6 +849,19 @@ module qh_rel
   // Errors are flushed through the message table, so qh_sq keeps handing the work over
   assign sq.error_valid = 1'b0;
   assign sq.error_conn  = '0;
+
+  // qh_reseq drops the responses of a connection from the cycle it moves to error
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdone.close_valid <= 1'b0;
+    end else begin
+      rdone.close_valid <= error_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rdone.close_idx <= s1_idx;
+  end
 
   logic timeout_q;
   logic exceeded_q;

@@ -23,6 +23,11 @@ module qh_rel_decide
     input logic [N_PATHS-1:0] s1_marks,
     input logic [PATH_W-1:0] s1_path,
     input logic s1_vc,
+    input logic s1_fence,
+    input logic [3:0] s1_answer_status,
+    input logic s1_answer_last,
+    input logic s1_unanswered,
+    input logic [SLOT_W-1:0] s1_slot,
     input qh_cqe_status_e s1_status,
     input rel_snd_t s1_fill_snd,
     input logic [15:0] s1_pace_gap,
@@ -32,8 +37,11 @@ module qh_rel_decide
     input chain_word_t chains,
     input first_word_t firsts,
     input rel_msg_t msg_rd,
+    input answer_word_t answers,
     input logic [COUNT_W-1:0] cnt,
     input logic [SLOT_W-1:0] hd,
+    input logic [READS_W-1:0] reads,
+    input logic fence_wait,
     input logic blocked,
 
     // Writes back
@@ -47,12 +55,17 @@ module qh_rel_decide
     output logic msg_we,
     output rel_msg_t msg_wr,
     output logic [MSGTAB_AW-1:0] msg_waddr,
+    output logic answer_we,
+    output answer_word_t answer_wr,
     output logic [COUNT_W-1:0] count_next,
+    output logic [READS_W-1:0] reads_next,
+    output logic fence_wait_next,
     output logic complete_go,
     output logic set_pending,
 
     // Answers
     output logic msg_fits,
+    output logic msg_fenced,
     output logic adm_fits,
     output logic chain_fits,
     output logic [PSN_W-1:0] chain_diff,
@@ -86,6 +99,17 @@ module qh_rel_decide
     return limit;
   endfunction
 
+  function automatic logic is_request(input logic [7:0] opcode);
+    return opcode == 8'(OP_READ_REQ) || opcode == 8'(OP_FETCH_ADD) || opcode == 8'(OP_CMP_SWAP);
+  endfunction
+
+  function automatic qh_cqe_status_e answer_status(input logic remote_error,
+                                                   input logic local_error);
+    if (remote_error) return CQE_REMOTE_ACCESS;
+    if (local_error) return CQE_LOCAL_ACCESS;
+    return CQE_OK;
+  endfunction
+
   function automatic logic [23:0] earliest(input logic a_valid, input logic [23:0] a,
                                            input logic b_valid, input logic [23:0] b,
                                            input logic c_valid, input logic [23:0] c);
@@ -112,16 +136,31 @@ module qh_rel_decide
 
   assign adm_offset = s1_psn - st.snd.una;
   assign adm_fits = st.snd.error || (adm_offset < PSN_W'(window));
-  assign chain_diff = s1_psn - chains[s1_path];
+  assign chain_diff = s1_psn - chains[s1_vc][s1_path];
   assign chain_fits = (chain_diff[PSN_W-1:CHAIN_W-1] == '0) ||
       (chain_diff[PSN_W-1:CHAIN_W-1] == '1);
   assign ack_advances = psn_lt(st.snd.una, s1_psn) && !psn_lt(st.snd.next_psn, s1_psn);
-  assign msg_fits = (cnt < COUNT_W'(MSG_TABLE_REQ));
+
+  // Reads and atomics take at most MSG_TABLE_REQ slots, and a fenced start waits for all of them
+  logic msg_request;
+
+  assign msg_request = is_request(s1_opcode);
+  assign msg_fenced = s1_fence && (reads != '0) && !st.snd.error;
+  assign msg_fits = (cnt < COUNT_W'(MSG_TABLE)) &&
+      (!msg_request || reads < READS_W'(MSG_TABLE_REQ)) && !msg_fenced;
 
   // Head message. Acknowledgments still move una in error, so the failed message and those after
   // it are decided by the error before any acknowledgment is looked at.
   assign head_acked = psn_lt(msg_rd.last_psn, st.snd.una);
   assign head_failed = st.snd.error && !st.err_done && !psn_lt(msg_rd.last_psn, st.err_psn);
+
+  // A read or atomic also waits for its answer. In error its responses are dropped, so one that is
+  // still unanswered is flushed instead.
+  rel_answer_t head_answer;
+  qh_cqe_status_e head_answer_status;
+
+  assign head_answer = answers[hd];
+  assign head_answer_status = answer_status(head_answer.remote_error, head_answer.local_error);
 
   always_comb begin
     complete_go = 1'b0;
@@ -132,13 +171,82 @@ module qh_rel_decide
         complete_status = CQE_FLUSHED;
       end else if (head_failed) begin
         complete_go = 1'b1;
-        complete_status = st.err_status;
+        complete_status = (head_answer.open && head_answer_status != CQE_OK) ?
+            head_answer_status : st.err_status;
       end else if (head_acked) begin
-        complete_go = 1'b1;
-        complete_status = CQE_OK;
+        if (!head_answer.open) begin
+          complete_go = 1'b1;
+          complete_status = CQE_OK;
+        end else if (head_answer.answered) begin
+          complete_go = 1'b1;
+          complete_status = head_answer_status;
+        end else if (st.snd.error) begin
+          complete_go = 1'b1;
+          complete_status = CQE_FLUSHED;
+        end
       end
     end
   end
+
+  // The open read or atomic an answer names, among all slots at once
+  logic answer_found;
+  logic [SLOT_W-1:0] answer_slot;
+  logic [SLOT_W-1:0] answer_at;
+  logic answer_advances;
+
+  always_comb begin
+    answer_found = 1'b0;
+    answer_slot = '0;
+    answer_at = '0;
+    for (int k = 0; k < MSG_TABLE; k++) begin
+      answer_at = hd + SLOT_W'(k);
+      if (COUNT_W'(k) < cnt && answers[answer_at].open && firsts[answer_at] == s1_psn) begin
+        answer_found = 1'b1;
+        answer_slot  = answer_at;
+      end
+    end
+  end
+
+  assign answer_advances = psn_lt(st.snd.una, s1_psn2) && !psn_lt(st.snd.next_psn, s1_psn2);
+
+  // Error status of the named message with this record's added
+  logic answer_remote;
+  logic answer_local;
+  qh_cqe_status_e answer_result;
+
+  assign answer_remote = answers[answer_slot].remote_error ||
+      (s1_answer_status == 4'(CQE_REMOTE_ACCESS));
+  assign answer_local = answers[answer_slot].local_error ||
+      (s1_answer_status == 4'(CQE_LOCAL_ACCESS));
+  assign answer_result = answer_status(answer_remote, answer_local);
+
+  // Oldest read or atomic that was sent and still waits for its answer
+  logic waiting_found;
+  logic [SLOT_W-1:0] waiting_slot;
+  logic [SLOT_W-1:0] waiting_at;
+
+  always_comb begin
+    waiting_found = 1'b0;
+    waiting_slot = '0;
+    waiting_at = '0;
+    for (int k = MSG_TABLE - 1; k >= 0; k--) begin
+      waiting_at = hd + SLOT_W'(k);
+      if (COUNT_W'(k) < cnt && answers[waiting_at].open && !answers[waiting_at].answered && psn_lt(
+              firsts[waiting_at], st.sent_next
+          )) begin
+        waiting_found = 1'b1;
+        waiting_slot  = waiting_at;
+      end
+    end
+  end
+
+  // A resend for a missing answer is still wanted if its slot holds the same unanswered request
+  logic [SLOT_W-1:0] resend_offset;
+  logic resend_waiting;
+
+  assign resend_offset = s1_slot - hd;
+  assign resend_waiting = (COUNT_W'(resend_offset) < cnt) && answers[s1_slot].open &&
+      !answers[s1_slot].answered && (msg_rd.last_psn == s1_psn);
 
   // The message of a NAKed or refused PSN is the slot whose first PSN is at or below it and whose
   // successor's is above it, or else the newest message
@@ -202,9 +310,11 @@ module qh_rel_decide
   assign retry_elapsed = now - st.progress_at;
   assign refused_elapsed = now - st.refused_at;
   assign pace_elapsed = now - st.sent_at;
-  assign retry_armed = (cnt != '0) && !st.snd.error && psn_lt(st.snd.una, st.sent_next);
+  assign retry_armed = (cnt != '0) && !st.snd.error && (psn_lt(
+      st.snd.una, st.sent_next
+  ) || waiting_found);
   assign retry_due = retry_armed && (retry_elapsed >= cfg.retry_timeout);
-  assign chain_new = !psn_lt(s1_psn, st.sent_next);
+  assign chain_new = (s1_vc == 1'b0) && !psn_lt(s1_psn, st.sent_next);
   assign chain_arm = chain_new && (st.snd.una == st.sent_next) && !st.snd.error;
   assign chain_pace = (s1_vc == 1'b0) && (st.pace_gap != '0) && !st.snd.error;
 
@@ -219,7 +329,10 @@ module qh_rel_decide
     msg_we = 1'b0;
     msg_wr = '0;
     msg_waddr = {s1_idx, SLOT_W'(hd + SLOT_W'(cnt))};
+    answer_we = 1'b0;
+    answer_wr = answers;
     count_next = cnt;
+    reads_next = reads;
     set_pending = 1'b0;
     pin_valid_d = 1'b0;
     pin_acquire_d = 1'b0;
@@ -242,7 +355,8 @@ module qh_rel_decide
         conn: st.conn,
         psn: lookup_psn,
         first_psn: firsts[lookup_slot],
-        slot: lookup_slot
+        slot: lookup_slot,
+        unanswered: 1'b0
     };
     insert_push = 1'b0;
     insert_deadline = now;
@@ -320,6 +434,42 @@ module qh_rel_decide
         end
       end
 
+      // An answer with its last record also acknowledges its request PSN and every earlier one. A
+      // failed answer moves the connection to error at once, like an access NAK, because its
+      // request is then settled and the responses still due to it will be dropped.
+      STEP_ANSWER: begin
+        if (answer_found) begin
+          hold_update = 1'b1;
+          answer_we = 1'b1;
+          answer_wr[answer_slot].remote_error = answer_remote;
+          answer_wr[answer_slot].local_error = answer_local;
+          if (s1_answer_last) begin
+            answer_wr[answer_slot].answered = 1'b1;
+            state_we = 1'b1;
+            dirty_d = 1'b1;
+            state_wr.snd.retries = '0;
+            state_wr.progress_at = now;
+            if (answer_advances) state_wr.snd.una = s1_psn2;
+            if (answer_result != CQE_OK && !st.snd.error) begin
+              error_d = 1'b1;
+              state_wr.snd.error = 1'b1;
+              state_wr.err_status = answer_result;
+              state_wr.err_psn = s1_psn;
+            end
+          end
+          set_pending = 1'b1;
+        end
+      end
+
+      STEP_PROGRESS: begin
+        if (reads != '0 && !st.snd.error) begin
+          state_we = 1'b1;
+          dirty_d = (st.snd.retries != '0);
+          state_wr.snd.retries = '0;
+          state_wr.progress_at = now;
+        end
+      end
+
       STEP_LERR: begin
         hold_update = 1'b1;
         if (!st.snd.error) begin
@@ -342,6 +492,7 @@ module qh_rel_decide
           state_wr.snd.sq_comp = msg_rd.wqe_index + 1'b1;
           state_wr.head_first = msg_rd.last_psn + 1'b1;
           if (!msg_rd.flushed && !st.err_done && head_failed) state_wr.err_done = 1'b1;
+          if (is_request(msg_rd.opcode)) reads_next = reads - 1'b1;
           cqe_push = 1'b1;
           cqe_in.cq = st.cq;
           cqe_in.idx = s1_idx;
@@ -356,23 +507,22 @@ module qh_rel_decide
 
       // The packet may have been acknowledged while its WQE index was read
       STEP_RESEND: begin
-        if (s1_conn == st.conn && !st.snd.error && !psn_lt(
+        if (s1_conn == st.conn && !st.snd.error && (s1_unanswered ? resend_waiting : !psn_lt(
                 s1_psn, st.snd.una
             ) && psn_lt(
                 s1_psn, st.sent_next
-            )) begin
+            ))) begin
           rtx_push = 1'b1;
           rtx_in.psn = s1_psn;
           rtx_in.first_psn = s1_psn2;
         end
       end
 
+      // A response packet on VC 1 only moves its own chain
       STEP_CHAIN: begin
-        hold_update = 1'b1;
-        if (s1_vc == 1'b0) begin
-          chain_we = 1'b1;
-          chain_wr[s1_path] = s1_psn;
-        end
+        hold_update = (s1_vc == 1'b0);
+        chain_we = 1'b1;
+        chain_wr[s1_vc][s1_path] = s1_psn;
         if (chain_new) begin
           state_we = 1'b1;
           state_wr.sent_next = s1_psn + 1'b1;
@@ -410,12 +560,20 @@ module qh_rel_decide
             retry_left = 1'b0;
             state_wr.snd.error = 1'b1;
             state_wr.err_status = CQE_RETRY_EXCEEDED;
-            state_wr.err_psn = st.snd.una;
+            state_wr.err_psn = psn_lt(st.snd.una, st.sent_next) ? st.snd.una : firsts[waiting_slot];
             set_pending = 1'b1;
           end else begin
             state_wr.snd.retries = st.snd.retries + 1'b1;
             state_wr.progress_at = now;
-            resend_push = lookup_found;
+            if (psn_lt(st.snd.una, st.sent_next)) begin
+              resend_push = lookup_found;
+            end else begin
+              resend_push = 1'b1;
+              resend_in.psn = firsts[waiting_slot];
+              resend_in.first_psn = firsts[waiting_slot];
+              resend_in.slot = waiting_slot;
+              resend_in.unanswered = 1'b1;
+            end
           end
         end
 
@@ -447,11 +605,15 @@ module qh_rel_decide
       end
 
       STEP_MSG: begin
+        hold_update = msg_fenced;
         if (msg_fits) begin
           state_we = 1'b1;
           dirty_d = 1'b1;
           hold_update = 1'b1;
           count_next = cnt + 1'b1;
+          if (msg_request) reads_next = reads + 1'b1;
+          answer_we = 1'b1;
+          answer_wr[msg_waddr[SLOT_W-1:0]] = '{open: msg_request && !st.snd.error, default: 1'b0};
           state_wr.cq = s1_cq;
           msg_we = 1'b1;
           msg_wr.opcode = s1_opcode;
@@ -488,7 +650,10 @@ module qh_rel_decide
       state_wr.snd.cwnd, cfg.window
   )));
   assign pace_hold = state_wr.paced;
-  assign block_d = hold_update && (table_deep || window_full || pace_hold) && !blocked;
-  assign unblock_d = hold_update && !(table_deep || window_full || pace_hold) && blocked;
+  assign fence_wait_next = (fence_wait || (s1_op == STEP_MSG && msg_fenced)) && (reads_next != '0);
+  assign block_d = hold_update && (table_deep || window_full || pace_hold || fence_wait_next) &&
+      !blocked;
+  assign unblock_d = hold_update && !(table_deep || window_full || pace_hold || fence_wait_next) &&
+      blocked;
 
 endmodule

@@ -6,12 +6,15 @@ package qh_rel_pkg;
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned TIME_W = 24;
   localparam int unsigned MSGTAB_AW = CTX_IDX_W + SLOT_W;
+  localparam int unsigned READS_W = 3;
 
   typedef enum logic [3:0] {
     STEP_NONE,
     STEP_GATHER,
     STEP_FILL,
     STEP_ACK,
+    STEP_ANSWER,
+    STEP_PROGRESS,
     STEP_LERR,
     STEP_COMPLETE,
     STEP_RESEND,
@@ -61,8 +64,20 @@ package qh_rel_pkg;
     logic                 flushed;
   } rel_msg_t;
 
-  typedef logic [N_PATHS-1:0][PSN_W-1:0] chain_word_t;
+  // Chains of both VCs, the response sequence on VC 1
+  typedef logic [N_VCS-1:0][N_PATHS-1:0][PSN_W-1:0] chain_word_t;
   typedef logic [MSG_TABLE-1:0][PSN_W-1:0] first_word_t;
+
+  // Answer state of one message-table slot. Only a read or atomic that was started outside an
+  // error is open for answers.
+  typedef struct packed {
+    logic open;
+    logic answered;
+    logic remote_error;
+    logic local_error;
+  } rel_answer_t;
+
+  typedef rel_answer_t [MSG_TABLE-1:0] answer_word_t;
 
   typedef struct packed {
     logic [CQ_W-1:0]      cq;
@@ -85,6 +100,8 @@ package qh_rel_pkg;
     logic [PSN_W-1:0]     psn;
     logic [PSN_W-1:0]     first_psn;
     logic [SLOT_W-1:0]    slot;
+    // A read or atomic request resent for its missing answer, already acknowledged
+    logic                 unanswered;
   } resend_entry_t;
 
 endpackage

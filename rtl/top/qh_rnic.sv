@@ -153,6 +153,16 @@ module qh_rnic
   qh_cqe_if cqe_rel ();
   qh_cqe_if cqe_reseq ();
   qh_irq_if irq ();
+  qh_rdone_if rdone ();
+
+  // Answers from qh_reseq are not connected yet
+  assign rdone.rec_valid = 1'b0;
+  assign rdone.rec_idx = '0;
+  assign rdone.rec_req_psn = '0;
+  assign rdone.rec_status = '0;
+  assign rdone.rec_last = 1'b0;
+  assign rdone.prog_valid = 1'b0;
+  assign rdone.prog_idx = '0;
 
   // The responder group has no owner yet
   assign fill.gather_rsp = '0;
@@ -375,6 +385,7 @@ module qh_rnic
       .regroup(regroup),
       .tx     (rel_tx),
       .ack    (ack),
+      .rdone  (rdone),
       .fill   (fill),
       .pin    (pin_rel),
       .sq     (sq_rel),

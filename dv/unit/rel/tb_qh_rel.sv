@@ -14,6 +14,7 @@ module tb_qh_rel;
 
   qh_rel_tx_if tx ();
   qh_ack_if ack ();
+  qh_rdone_if rdone ();
   qh_ctx_fill_if fill ();
   qh_ctx_pin_if pin ();
   qh_sq_rel_if sq ();
@@ -26,6 +27,7 @@ module tb_qh_rel;
       .regroup(regroup),
       .tx     (tx),
       .ack    (ack),
+      .rdone  (rdone),
       .fill   (fill),
       .pin    (pin),
       .sq     (sq),
@@ -51,8 +53,9 @@ module tb_qh_rel;
     logic [PSN_W-1:0]     head_first;
     int                   resends;
     int                   pins;
-    logic [N_PATHS-1:0]   chain_has;
-    logic [PSN_W-1:0]     chain_psn[N_PATHS];
+    logic [N_VCS-1:0][N_PATHS-1:0] chain_has;
+    logic [PSN_W-1:0]     chain_psn[N_VCS][N_PATHS];
+    logic [PSN_W-1:0]     rsp_psn;
     logic [CWND_W-1:0]    cwnd;
     logic [PSN_W-1:0]     recover;
     int                   acked;
@@ -65,6 +68,11 @@ module tb_qh_rel;
     logic [7:0]           opcode;
     logic [WQE_IDX_W-1:0] wqe;
     logic                 flushed;
+    // A read or atomic started outside an error, and its answer so far
+    logic                 request;
+    logic                 answered;
+    logic                 remote_error;
+    logic                 local_error;
   } msg_t;
 
   typedef struct {
@@ -107,12 +115,42 @@ module tb_qh_rel;
   int naks_excused = 0;
   int cuts = 0;
   int growths = 0;
+  int closes_expected[N_IDX];
+  int closes_seen[N_IDX];
+  int answers_matched = 0;
+  int answers_ignored = 0;
+  int requests_done = 0;
+  int fence_refusals = 0;
+  int request_refusals = 0;
+  int rsp_chains = 0;
+  logic last_msg_ok;
+  logic last_msg_fence;
+  cqe_t cqe_log[$];
+
+  typedef struct {
+    logic             has;
+    logic [CHAIN_W-1:0] distance;
+  } chain_seen_t;
+
+  chain_seen_t chain_log[$];
 
   // Timer slack of two 64-cycle wheel ticks and a few pipeline cycles
   localparam int TIMER_SLACK = 160;
 
   // Packets of messages accepted but not yet chained: psn, whether admitted
   logic [PSN_W-1:0] todo_q[N_IDX][$];
+
+  // Answer offered by a driver, and withdrawn by the monitor
+  logic answer_want = 1'b0;
+  logic answer_stop = 1'b0;
+
+  assign rdone.rec_valid = answer_want && !answer_stop;
+
+  // Stimulus timing
+  int chain_cycle = 0;
+  logic refilling = 1'b0;
+  int lerr_cycle = 0;
+  int ack_cycle = 0;
 
   int errors = 0;
   logic final_gather = 1'b0;
@@ -141,6 +179,8 @@ module tb_qh_rel;
     logic [WQE_IDX_W-1:0] wqe;
     logic [15:0] npkts;
     logic       deferred;
+    logic       fence;
+    logic       fence_possible;
   } resp_t;
 
   typedef struct {
@@ -178,6 +218,44 @@ module tb_qh_rel;
     return -1;
   endfunction
 
+  function automatic logic is_request(logic [7:0] opcode);
+    return opcode == 8'(OP_READ_REQ) || opcode == 8'(OP_FETCH_ADD) || opcode == 8'(OP_CMP_SWAP);
+  endfunction
+
+  function automatic int requests_in_table(int e);
+    int n = 0;
+    foreach (table_q[e][i]) if (is_request(table_q[e][i].opcode)) n++;
+    return n;
+  endfunction
+
+  function automatic int requests_completing(int e);
+    int n = 0;
+    foreach (expect_q[e][i]) if (is_request(expect_q[e][i].opcode)) n++;
+    return n;
+  endfunction
+
+  // Oldest sent read or atomic still waiting for its answer, or -1
+  function automatic int waiting_request(int e);
+    foreach (table_q[e][i]) begin
+      if (table_q[e][i].request && !table_q[e][i].answered && psn_lt(table_q[e][i].first, ent[e].sent))
+        return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic qh_cqe_status_e answer_status(msg_t m);
+    if (m.remote_error) return CQE_REMOTE_ACCESS;
+    if (m.local_error) return CQE_LOCAL_ACCESS;
+    return CQE_OK;
+  endfunction
+
+  function automatic void go_error(int e, qh_cqe_status_e status, logic [PSN_W-1:0] psn);
+    ent[e].error = 1'b1;
+    ent[e].err_status = status;
+    ent[e].err_psn = psn;
+    closes_expected[e]++;
+  endfunction
+
   function automatic logic deferred_ahead(int e);
     foreach (resp_q[i]) begin
       if (resp_q[i].kind == R_MSG && resp_q[i].idx == e && resp_q[i].deferred) return 1'b1;
@@ -204,10 +282,16 @@ module tb_qh_rel;
       c.wqe = m.wqe;
       if (m.flushed || (ent[e].error && ent[e].err_done)) c.status = CQE_FLUSHED;
       else if (ent[e].error && !psn_lt(m.last, ent[e].err_psn)) begin
-        c.status = ent[e].err_status;
+        c.status = (m.request && answer_status(m) != CQE_OK) ? answer_status(m) : ent[e].err_status;
         ent[e].err_done = 1'b1;
-      end else if (psn_lt(m.last, ent[e].una)) c.status = CQE_OK;
-      else break;
+      end else if (psn_lt(m.last, ent[e].una)) begin
+        // A read or atomic also needs its answer, which never comes once the connection is in error
+        if (!m.request) c.status = CQE_OK;
+        else if (m.answered) c.status = answer_status(m);
+        else if (ent[e].error) c.status = CQE_FLUSHED;
+        else break;
+      end else break;
+      if (m.request) requests_done++;
       void'(table_q[e].pop_front());
       ent[e].head_first = m.last + 1'b1;
       expect_q[e].push_back(c);
@@ -223,6 +307,10 @@ module tb_qh_rel;
     m.wqe = wqe;
     m.first = ent[e].next_psn;
     m.flushed = ent[e].error;
+    m.request = is_request(opcode) && !ent[e].error;
+    m.answered = 1'b0;
+    m.remote_error = 1'b0;
+    m.local_error = 1'b0;
     if (ent[e].error) m.last = ent[e].next_psn;
     else begin
       m.last = ent[e].next_psn + PSN_W'(npkts) - 1'b1;
@@ -233,9 +321,11 @@ module tb_qh_rel;
     settle(e);
   endfunction
 
-  // Grouping change pulses
+  // Grouping change pulses, held off while chain answers are checked by hand
+  logic regroup_off = 1'b0;
+
   always @(posedge clk) begin
-    regroup <= rst_n && ($urandom_range(0, 399) == 0) && !regroup;
+    regroup <= rst_n && ($urandom_range(0, 399) == 0) && !regroup && !regroup_off;
   end
 
   // Handshake monitor: applies each accepted operation to the model in acceptance order
@@ -305,10 +395,34 @@ module tb_qh_rel;
           end
 
           if (ack.nak && ack.nak_reason == NAK_ACCESS && !ent[e].error &&
-              !psn_lt(ack.nak_psn, ent[e].una) && psn_lt(ack.nak_psn, ent[e].next_psn)) begin
-            ent[e].error = 1'b1;
-            ent[e].err_status = CQE_REMOTE_ACCESS;
-            ent[e].err_psn = ack.nak_psn;
+              !psn_lt(ack.nak_psn, ent[e].una) && psn_lt(ack.nak_psn, ent[e].next_psn))
+            go_error(e, CQE_REMOTE_ACCESS, ack.nak_psn);
+          settle(e);
+        end
+      end
+
+      // An answer names an open read or atomic by its request PSN, adds its error status, and with
+      // its last record acknowledges that PSN and every earlier one
+      if (rdone.rec_valid && rdone.rec_ready) begin
+        int e;
+        int k;
+        e = find(rdone.rec_idx);
+        k = -1;
+        foreach (table_q[e][i]) if (table_q[e][i].request && table_q[e][i].first == rdone.rec_req_psn) k = i;
+        if (k < 0) answers_ignored++;
+        else begin
+          logic [PSN_W-1:0] after;
+          answers_matched++;
+          if (rdone.rec_status == 4'(CQE_REMOTE_ACCESS)) table_q[e][k].remote_error = 1'b1;
+          if (rdone.rec_status == 4'(CQE_LOCAL_ACCESS)) table_q[e][k].local_error = 1'b1;
+          if (rdone.rec_last) begin
+            table_q[e][k].answered = 1'b1;
+            after = rdone.rec_req_psn + 1'b1;
+            ent[e].resends = 0;
+            ent[e].timer_start = cycle;
+            if (psn_lt(ent[e].una, after) && !psn_lt(ent[e].next_psn, after)) ent[e].una = after;
+            if (answer_status(table_q[e][k]) != CQE_OK && !ent[e].error)
+              go_error(e, answer_status(table_q[e][k]), rdone.rec_req_psn);
           end
           settle(e);
         end
@@ -318,11 +432,7 @@ module tb_qh_rel;
         int e;
         e = find(tx.lerr_idx);
         lerr_cycle = cycle;
-        if (!ent[e].error) begin
-          ent[e].error = 1'b1;
-          ent[e].err_status = tx.lerr_status;
-          ent[e].err_psn = tx.lerr_psn;
-        end
+        if (!ent[e].error) go_error(e, tx.lerr_status, tx.lerr_psn);
         settle(e);
       end
 
@@ -341,9 +451,28 @@ module tb_qh_rel;
         r.opcode = tx.msg_opcode;
         r.wqe = tx.msg_wqe_index;
         r.npkts = tx.msg_npkts;
-        r.ok = (table_q[e].size() < MSG_TABLE_REQ);
-        r.deferred = r.ok && (table_q[e].size() + expect_q[e].size() >= MSG_TABLE_REQ ||
-                              deferred_ahead(e));
+        begin
+          // Bounds from the completions the design may not have made yet
+          int held;
+          int held_most;
+          int requests;
+          int requests_most;
+          logic request;
+          logic ok_most;
+          logic fence_most;
+          held = table_q[e].size();
+          held_most = held + expect_q[e].size();
+          requests = requests_in_table(e);
+          requests_most = requests + requests_completing(e);
+          request = is_request(tx.msg_opcode);
+          r.fence = tx.msg_fence && requests != 0 && !ent[e].error;
+          fence_most = tx.msg_fence && requests_most != 0 && !ent[e].error;
+          r.ok = held < MSG_TABLE && (!request || requests < MSG_TABLE_REQ) && !r.fence;
+          ok_most = held_most < MSG_TABLE && (!request || requests_most < MSG_TABLE_REQ) &&
+              !fence_most;
+          r.fence_possible = fence_most;
+          r.deferred = (r.ok != ok_most) || (r.fence != fence_most) || deferred_ahead(e);
+        end
         r.flush = ent[e].error;
         r.psn = ent[e].next_psn;
         if (r.deferred) deferred_msgs++;
@@ -375,13 +504,15 @@ module tb_qh_rel;
         r = '{kind: R_CHAIN, snd: '0, default: 0};
         r.due = cycle + 2;
         r.idx = e;
-        diff = tx.chain_psn - ent[e].chain_psn[tx.chain_path];
-        r.has = ent[e].chain_has[tx.chain_path] && diff != '0 &&
+        // Response packets on VC 1 keep chains of their own and leave the request sequence alone
+        diff = tx.chain_psn - ent[e].chain_psn[tx.chain_vc][tx.chain_path];
+        r.has = ent[e].chain_has[tx.chain_vc][tx.chain_path] && diff != '0 &&
             (diff[PSN_W-1:CHAIN_W-1] == '0 || diff[PSN_W-1:CHAIN_W-1] == '1);
         r.distance = diff[CHAIN_W-1:0];
-        ent[e].chain_has[tx.chain_path] = 1'b1;
-        ent[e].chain_psn[tx.chain_path] = tx.chain_psn;
-        if (psn_lt(ent[e].sent, tx.chain_psn + 1'b1)) begin
+        if (tx.chain_vc && r.has) rsp_chains++;
+        ent[e].chain_has[tx.chain_vc][tx.chain_path] = 1'b1;
+        ent[e].chain_psn[tx.chain_vc][tx.chain_path] = tx.chain_psn;
+        if (!tx.chain_vc && psn_lt(ent[e].sent, tx.chain_psn + 1'b1)) begin
           if (ent[e].sent == ent[e].una) ent[e].timer_start = cycle;
           ent[e].sent = tx.chain_psn + 1'b1;
         end
@@ -394,17 +525,24 @@ module tb_qh_rel;
         r = resp_q.pop_front();
         unique case (r.kind)
           R_MSG: begin
+            last_msg_ok = tx.msg_resp_ok;
+            last_msg_fence = tx.msg_resp_fence;
+            if (tx.msg_resp_valid && tx.msg_resp_fence) fence_refusals++;
+            if (tx.msg_resp_valid && !tx.msg_resp_ok && !tx.msg_resp_fence && is_request(r.opcode))
+              request_refusals++;
             if (!tx.msg_resp_valid) fail("missing message answer");
             else if (r.deferred) begin
               deferred_msgs--;
+              if (tx.msg_resp_fence && !r.fence_possible) fail("fence refusal with nothing open");
               if (tx.msg_resp_ok) begin
                 if (tx.msg_resp_flush != ent[r.idx].error) fail("message flush flag");
                 else if (!ent[r.idx].error && tx.msg_resp_psn != ent[r.idx].next_psn)
                   fail("first PSN of a deferred message");
                 apply_msg(r.idx, r.opcode, r.wqe, r.npkts);
               end
-            end else if (tx.msg_resp_ok != r.ok)
-              fail($sformatf("message ok %0b expected %0b", tx.msg_resp_ok, r.ok));
+            end else if (tx.msg_resp_ok != r.ok || tx.msg_resp_fence != r.fence)
+              fail($sformatf("message ok %0b fence %0b expected %0b %0b", tx.msg_resp_ok,
+                             tx.msg_resp_fence, r.ok, r.fence));
             else if (r.ok && tx.msg_resp_flush != r.flush) fail("message flush flag");
             else if (r.ok && !r.flush && tx.msg_resp_psn != r.psn)
               fail($sformatf("first PSN %0h expected %0h", tx.msg_resp_psn, r.psn));
@@ -413,6 +551,7 @@ module tb_qh_rel;
             if (!tx.adm_resp_valid || tx.adm_resp_ok != r.ok) fail($sformatf("admission answer %0b expected %0b (error %0b una %h)", tx.adm_resp_ok, r.ok, ent[r.idx].error, ent[r.idx].una));
           end
           R_CHAIN: begin
+            chain_log.push_back('{has: tx.chain_resp_has, distance: tx.chain_resp_dist});
             if (!tx.chain_resp_valid || tx.chain_resp_has != r.has) fail("chain answer");
             else if (r.has && tx.chain_resp_dist != r.distance) fail("chain distance");
           end
@@ -491,9 +630,11 @@ module tb_qh_rel;
         if (rtx_mode == RTX_TIMER && (cycle - ent[e].timer_start < int'(cfg.retry_timeout) ||
             cycle - ent[e].timer_start > int'(cfg.retry_timeout) + TIMER_SLACK))
           fail($sformatf("retry limit %0d cycles after the last start", cycle - ent[e].timer_start));
-        ent[e].error = 1'b1;
-        ent[e].err_status = CQE_RETRY_EXCEEDED;
-        ent[e].err_psn = ent[e].una;
+        // With every request PSN acknowledged the limit falls on the read or atomic resent for its
+        // answer
+        if (psn_lt(ent[e].una, ent[e].sent) || waiting_request(e) < 0)
+          go_error(e, CQE_RETRY_EXCEEDED, ent[e].una);
+        else go_error(e, CQE_RETRY_EXCEEDED, table_q[e][waiting_request(e)].first);
         settle(e);
       end
 
@@ -508,12 +649,25 @@ module tb_qh_rel;
         else begin
           cqe_t c;
           c = expect_q[e].pop_front();
+          cqe_log.push_back('{conn: cqe.cqe.conn, opcode: cqe.cqe.opcode, status: cqe.cqe.status,
+                              wqe: cqe.cqe.wqe_index});
           if (c.status != cqe.cqe.status || c.wqe != cqe.cqe.wqe_index || c.opcode != cqe.cqe.opcode)
             fail($sformatf("completion conn %0h wqe %0d status %0d, expected wqe %0d status %0d",
                            cqe.cqe.conn, cqe.cqe.wqe_index, cqe.cqe.status, c.wqe, c.status));
           if (cqe.cq != 6'(e)) fail("completion queue number");
         end
       end
+
+      if (rdone.close_valid) begin
+        int e;
+        e = find(rdone.close_idx);
+        if (e < 0 || !ent[e].error) fail("close of an entry not in error");
+        else closes_seen[e]++;
+      end
+
+      // An answer still offered when its connection has moved to error is withdrawn, because the
+      // model may already have flushed the read it names
+      answer_stop <= answer_want && (ent[find(rdone.rec_idx)].error || refilling);
 
       if (sq.block_valid) hold_log.push_back('{cycle: cycle, conn: sq.block_conn, block: 1'b1});
       if (sq.unblock_valid) hold_log.push_back('{cycle: cycle, conn: sq.unblock_conn, block: 1'b0});
@@ -544,6 +698,7 @@ module tb_qh_rel;
     ent[e].sq_comp = 16'($urandom);
     ent[e].wqe_next = ent[e].sq_comp;
     ent[e].chain_has = '0;
+    ent[e].rsp_psn = PSN_W'($urandom);
     if (cwnd >= 0) ent[e].cwnd = CWND_W'(cwnd);
     else ent[e].cwnd = ($urandom_range(0, 1) == 0) ? '0 : CWND_W'($urandom_range(1, 8));
     ent[e].recover = ent[e].una;
@@ -565,17 +720,13 @@ module tb_qh_rel;
     @(posedge clk);
   endtask
 
-  // Directed stimulus
-  int chain_cycle = 0;
-  logic refilling = 1'b0;
-  int lerr_cycle = 0;
-  int ack_cycle = 0;
 
-  task automatic send_msg(int e, int npkts);
+  task automatic send_msg(int e, int npkts, logic [7:0] opcode = 8'(OP_WRITE), logic fence = 1'b0);
     tx.msg_valid <= 1'b1;
     tx.msg_idx <= ent[e].idx;
     tx.msg_conn <= ent[e].conn;
-    tx.msg_opcode <= 8'd0;
+    tx.msg_opcode <= opcode;
+    tx.msg_fence <= fence;
     tx.msg_wqe_index <= ent[e].wqe_next;
     tx.msg_npkts <= 16'(npkts);
     tx.msg_cq <= 6'(e);
@@ -583,6 +734,44 @@ module tb_qh_rel;
     do @(posedge clk); while (!tx.msg_ready);
     tx.msg_valid <= 1'b0;
     repeat (3) @(posedge clk);
+  endtask
+
+  task automatic send_answer(int e, logic [PSN_W-1:0] psn, logic [3:0] status = '0,
+                             logic last = 1'b1);
+    answer_want <= 1'b1;
+    rdone.rec_idx <= ent[e].idx;
+    rdone.rec_req_psn <= psn;
+    rdone.rec_status <= status;
+    rdone.rec_last <= last;
+    do @(posedge clk); while (!rdone.rec_ready);
+    answer_want <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic send_chain(int e, logic [PSN_W-1:0] psn, logic [PATH_W-1:0] path, logic vc);
+    tx.chain_valid <= 1'b1;
+    tx.chain_idx <= ent[e].idx;
+    tx.chain_psn <= psn;
+    tx.chain_path <= path;
+    tx.chain_vc <= vc;
+    do @(posedge clk); while (!tx.chain_ready);
+    tx.chain_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic expect_completions(string what, int e, int first_wqe, int offsets[$], int statuses[$]);
+    if (cqe_log.size() != offsets.size())
+      fail($sformatf("%s: %0d completions, expected %0d", what, cqe_log.size(), offsets.size()));
+    else begin
+      foreach (offsets[i]) begin
+        if (cqe_log[i].conn != ent[e].conn || cqe_log[i].wqe != WQE_IDX_W'(first_wqe + offsets[i]) ||
+            cqe_log[i].status != 8'(statuses[i]))
+          fail($sformatf("%s: completion %0d is WQE +%0d status %0d, expected +%0d status %0d",
+                         what, i, cqe_log[i].wqe - WQE_IDX_W'(first_wqe), cqe_log[i].status,
+                         offsets[i], statuses[i]));
+      end
+    end
+    cqe_log.delete();
   endtask
 
   task automatic send_chains(int e, int gap = 0);
@@ -636,6 +825,8 @@ module tb_qh_rel;
       logic want_adm;
       logic want_chain;
       logic want_lerr;
+      logic want_rsp;
+      logic [7:0] opcode;
       e = $urandom_range(0, N_IDX - 1);
       choice = $urandom_range(0, 99);
       want_msg = (choice < 20 && table_q[e].size() < MSG_TABLE);
@@ -644,8 +835,16 @@ module tb_qh_rel;
           (todo_q[e][0] - ent[e].una) < PSN_W'(window(e));
       want_lerr = !want_msg && !want_adm && !want_chain && choice == 95 && !ent[e].error &&
           todo_q[e].size() != 0;
+      want_rsp = !want_msg && !want_adm && !want_chain && choice >= 90 && choice < 95;
+      unique case ($urandom_range(0, 9))
+        0, 1: opcode = 8'(OP_READ_REQ);
+        2: opcode = 8'(OP_FETCH_ADD);
+        3: opcode = 8'(OP_CMP_SWAP);
+        4, 5: opcode = 8'(OP_WRITE_NOTIFY);
+        default: opcode = 8'(OP_WRITE);
+      endcase
       // A connection in error with nothing left is created again, so that NAKs keep mattering
-      if (!want_msg && !want_adm && !want_chain && !want_lerr && ent[e].error &&
+      if (!want_msg && !want_adm && !want_chain && !want_lerr && !want_rsp && ent[e].error &&
           table_q[e].size() == 0 && expect_q[e].size() == 0 &&
           deferred_msgs == 0 && choice >= 96) begin
         tx.msg_valid <= 1'b0;
@@ -663,14 +862,15 @@ module tb_qh_rel;
       end
       tx.msg_valid <= want_msg;
       tx.adm_valid <= want_adm;
-      tx.chain_valid <= want_chain;
+      tx.chain_valid <= want_chain || want_rsp;
       tx.lerr_valid <= want_lerr;
       if (want_msg) begin
         tx.msg_idx <= ent[e].idx;
         tx.msg_conn <= ent[e].conn;
-        tx.msg_opcode <= 8'($urandom_range(0, 1));
+        tx.msg_opcode <= opcode;
+        tx.msg_fence <= ($urandom_range(0, 5) == 0);
         tx.msg_wqe_index <= ent[e].wqe_next;
-        tx.msg_npkts <= 16'($urandom_range(1, 6));
+        tx.msg_npkts <= is_request(opcode) ? 16'd1 : 16'($urandom_range(1, 6));
         tx.msg_cq <= 6'(e);
         ent[e].wqe_next = ent[e].wqe_next + 1'b1;
         do @(posedge clk); while (!tx.msg_ready);
@@ -683,6 +883,13 @@ module tb_qh_rel;
         tx.chain_psn <= todo_q[e].pop_front();
         tx.chain_path <= 2'($urandom);
         tx.chain_vc <= 1'b0;
+        do @(posedge clk); while (!tx.chain_ready);
+      end else if (want_rsp) begin
+        ent[e].rsp_psn = ent[e].rsp_psn + PSN_W'($urandom_range(1, 3));
+        tx.chain_idx <= ent[e].idx;
+        tx.chain_psn <= ent[e].rsp_psn;
+        tx.chain_path <= 2'($urandom_range(0, 1));
+        tx.chain_vc <= 1'b1;
         do @(posedge clk); while (!tx.chain_ready);
       end else begin
         tx.lerr_idx <= ent[e].idx;
@@ -729,6 +936,59 @@ module tb_qh_rel;
     end
   endtask
 
+  // Answers for sent reads and atomics, some with an error record first, and a few that name no
+  // open request
+  task automatic answer_driver();
+    forever begin
+      int e;
+      int k;
+      int pick;
+      logic [PSN_W-1:0] psn;
+      logic [3:0] status;
+      logic last;
+      repeat ($urandom_range(1, 8)) @(posedge clk);
+      e = $urandom_range(0, N_IDX - 1);
+      if (ent[e].error || refilling) continue;
+      k = -1;
+      foreach (table_q[e][i]) begin
+        if (table_q[e][i].request && !table_q[e][i].answered &&
+            psn_lt(table_q[e][i].first, ent[e].sent) && (k < 0 || $urandom_range(0, 2) == 0))
+          k = i;
+      end
+      pick = $urandom_range(0, 99);
+      status = '0;
+      last = 1'b1;
+      if (pick < 8) psn = ent[e].next_psn + PSN_W'($urandom_range(0, 40));
+      else if (k < 0) continue;
+      else begin
+        psn = table_q[e][k].first;
+        if (pick < 11) status = 4'(CQE_REMOTE_ACCESS);
+        else if (pick < 14) status = 4'(CQE_LOCAL_ACCESS);
+        else if (pick < 20) begin
+          status = 4'(CQE_REMOTE_ACCESS);
+          last = 1'b0;
+        end
+      end
+      answer_want <= 1'b1;
+      rdone.rec_idx <= ent[e].idx;
+      rdone.rec_req_psn <= psn;
+      rdone.rec_status <= status;
+      rdone.rec_last <= last;
+      do @(posedge clk); while (rdone.rec_valid && !rdone.rec_ready);
+      answer_want <= 1'b0;
+    end
+  endtask
+
+  task automatic progress_driver();
+    forever begin
+      logic want;
+      want = ($urandom_range(0, 15) == 0);
+      rdone.prog_valid <= want;
+      rdone.prog_idx <= ent[$urandom_range(0, N_IDX - 1)].idx;
+      @(posedge clk);
+    end
+  endtask
+
   task automatic gather_driver();
     repeat (CYCLES) begin
       repeat ($urandom_range(20, 80)) @(posedge clk);
@@ -752,7 +1012,9 @@ module tb_qh_rel;
     tx.adm_valid = 1'b0;
     tx.chain_valid = 1'b0;
     tx.lerr_valid = 1'b0;
+    tx.msg_fence = 1'b0;
     tx.rtx_ready = 1'b1;
+    rdone.prog_valid = 1'b0;
     ack.valid = 1'b0;
     fill.fill_valid = 1'b0;
     fill.gather_valid = 1'b0;
@@ -760,6 +1022,8 @@ module tb_qh_rel;
     for (int i = 0; i < N_IDX; i++) begin
       ent[i].idx = CTX_IDX_W'(i * 37 + 5);
       ent[i].pins = 0;
+      closes_expected[i] = 0;
+      closes_seen[i] = 0;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -771,6 +1035,8 @@ module tb_qh_rel;
       tx_driver();
       ack_driver();
       gather_driver();
+      answer_driver();
+      progress_driver();
       forever begin
         cqe.ready <= ($urandom_range(0, 3) != 0);
         @(posedge clk);
@@ -784,6 +1050,9 @@ module tb_qh_rel;
     tx.lerr_valid <= 1'b0;
     ack.valid <= 1'b0;
     fill.gather_valid <= 1'b0;
+    answer_want <= 1'b0;
+    rdone.prog_valid <= 1'b0;
+    tx.msg_fence <= 1'b0;
     cqe.ready <= 1'b1;
     @(posedge clk);
 
@@ -791,6 +1060,15 @@ module tb_qh_rel;
     for (int round = 0; round < 4; round++) begin
       for (int e = 0; e < N_IDX; e++) begin
         logic [PSN_W-1:0] limit;
+        if (!ent[e].error) begin
+          logic [PSN_W-1:0] waiting[$];
+          foreach (table_q[e][i]) begin
+            if (table_q[e][i].request && !table_q[e][i].answered &&
+                psn_lt(table_q[e][i].first, ent[e].sent))
+              waiting.push_back(table_q[e][i].first);
+          end
+          foreach (waiting[i]) send_answer(e, waiting[i]);
+        end
         limit = ent[e].sent;
         if (ent[e].error && psn_lt(ent[e].err_psn, limit)) limit = ent[e].err_psn;
         ack.valid <= 1'b1;
@@ -827,6 +1105,14 @@ module tb_qh_rel;
     end
     if (nak_resends < 30) fail($sformatf("only %0d NAK resends in the random phase", nak_resends));
     if (cuts < 10 || growths < 10) fail($sformatf("%0d window cuts and %0d growths", cuts, growths));
+    if (answers_matched < 100 || answers_ignored < 10 || requests_done < 100 || fence_refusals < 5 ||
+        rsp_chains < 20)
+      fail($sformatf("random phase: %0d answers matched, %0d ignored, %0d reads and atomics done, %0d fence and %0d limit refusals, %0d VC 1 chains",
+                     answers_matched, answers_ignored, requests_done, fence_refusals,
+                     request_refusals, rsp_chains));
+    $display("random phase: %0d answers matched, %0d ignored, %0d reads and atomics completed, %0d fence refusals, %0d refusals past six requests, %0d VC 1 chains",
+             answers_matched, answers_ignored, requests_done, fence_refusals, request_refusals,
+             rsp_chains);
     $display("random phase: %0d NAK resends, %0d excused by a later acknowledgment, %0d cuts, %0d growths",
              nak_resends, naks_excused, cuts, growths);
 
@@ -977,7 +1263,7 @@ module tb_qh_rel;
       send_ack(3, p, NAK_RETRY_LATER, p + 2);
       repeat (400 + TIMER_SLACK + 300) @(posedge clk);
       if (rtx_log.size() != 1) fail($sformatf("%0d resends after two refusals", rtx_log.size()));
-      else if (rtx_log[0].psn != p + 1 || rtx_log[0].first != p || rtx_log[0].wqe != w)
+      else if (rtx_log[0].psn != PSN_W'(p + 1) || rtx_log[0].first != p || rtx_log[0].wqe != w)
         fail("retry-later resend names the wrong packet");
       else if (rtx_log[0].cycle - refused_at < 400 || rtx_log[0].cycle - refused_at > 400 + TIMER_SLACK)
         fail($sformatf("retry-later resend %0d cycles after the refusal, backoff 400",
@@ -988,9 +1274,10 @@ module tb_qh_rel;
       send_ack(3, p, NAK_RETRY_LATER, p + 2);
       refused_at = ack_cycle;
       repeat (400 + TIMER_SLACK) @(posedge clk);
-      if (rtx_log.size() != 2 || rtx_log[1].psn != p + 2 ||
+      if (rtx_log.size() != 2 || rtx_log[1].psn != PSN_W'(p + 2) ||
           rtx_log[1].cycle - refused_at < 400 || rtx_log[1].cycle - refused_at > 400 + TIMER_SLACK)
-        fail("second refusal not resent after its backoff");
+        fail($sformatf("second refusal: %0d resends, the last %0d cycles after the refusal",
+                       rtx_log.size(), rtx_log[rtx_log.size()-1].cycle - refused_at));
 
       // A peer that refuses una for ever
       while (!ent[3].error && cycle - start < 5 * (3000 + TIMER_SLACK)) begin
@@ -1001,6 +1288,221 @@ module tb_qh_rel;
       else if (cycle - start < 4 * 3000) fail("retry limit before four timeouts");
       send_ack(3, p + 4);
       repeat (100) @(posedge clk);
+    end
+
+
+    // Reads and atomics: six of the eight slots, fenced starts, answers and their errors
+    rtx_mode = RTX_LOG;
+    cfg.retry_timeout = 24'hFF_FFFF;
+    cfg.retry_limit = 4'd7;
+    begin
+      logic [PSN_W-1:0] p;
+      int w;
+      int closes;
+      do_fill(2, '0, 0);
+      p = ent[2].next_psn;
+      w = int'(ent[2].wqe_next);
+      closes = closes_seen[2];
+      cqe_log.delete();
+      for (int m = 0; m < 6; m++) begin
+        send_msg(2, 1, (m % 3 == 2) ? 8'(OP_CMP_SWAP) : 8'(OP_READ_REQ));
+        if (!last_msg_ok) fail($sformatf("request %0d of six refused", m));
+      end
+      send_msg(2, 1, 8'(OP_FETCH_ADD));
+      if (last_msg_ok || last_msg_fence) fail("seventh request not refused as a full table");
+      send_msg(2, 1);
+      send_msg(2, 1);
+      if (!last_msg_ok) fail("write into the last two slots refused");
+      send_msg(2, 1);
+      if (last_msg_ok || last_msg_fence) fail("ninth message not refused");
+      send_msg(2, 1, 8'(OP_WRITE), 1'b1);
+      if (last_msg_ok || !last_msg_fence) fail("fenced write behind open reads not refused");
+      send_chains(2);
+      send_ack(2, p + 8);
+      repeat (20) @(posedge clk);
+      if (cqe_log.size() != 0) fail("reads completed before their answers");
+      send_answer(2, p + 1);
+      repeat (20) @(posedge clk);
+      if (cqe_log.size() != 0) fail("answer overtook an unanswered read");
+      send_answer(2, p);
+      send_answer(2, p + 2, 4'(CQE_LOCAL_ACCESS), 1'b0);
+      repeat (20) @(posedge clk);
+      if (ent[2].error) fail("an error record without last moved the connection to error");
+      send_answer(2, p + 2);
+      repeat (30) @(posedge clk);
+      expect_completions("six requests", 2, w, '{0, 1, 2, 3, 4, 5, 7, 8}, '{0, 0, 4, 3, 3, 3, 3, 3});
+      if (closes_seen[2] != closes + 1) fail("failed answer did not close the entry once");
+    end
+
+    // A fenced start blocks its connection until the last read completes
+    begin
+      logic [PSN_W-1:0] p;
+      int w;
+      do_fill(2, '0, 0);
+      p = ent[2].next_psn;
+      w = int'(ent[2].wqe_next);
+      cqe_log.delete();
+      send_msg(2, 1, 8'(OP_READ_REQ));
+      send_chains(2);
+      hold_log.delete();
+      send_msg(2, 2, 8'(OP_WRITE), 1'b1);
+      if (last_msg_ok || !last_msg_fence) fail("fenced write not refused");
+      if (hold_log.size() != 1 || !hold_log[0].block || hold_log[0].conn != ent[2].conn)
+        fail("fence refusal did not block the connection");
+      send_ack(2, p + 1);
+      repeat (20) @(posedge clk);
+      if (hold_log.size() != 1 || cqe_log.size() != 0) fail("acknowledged read completed unanswered");
+      send_answer(2, p);
+      repeat (20) @(posedge clk);
+      if (hold_log.size() != 2 || hold_log[1].block) fail("last read completed without an unblock");
+      send_msg(2, 2, 8'(OP_WRITE), 1'b1);
+      if (!last_msg_ok || last_msg_fence) fail("fenced write refused with no read open");
+      send_chains(2);
+      send_ack(2, p + 3);
+      repeat (20) @(posedge clk);
+      expect_completions("fence", 2, w, '{0, 2}, '{0, 0});
+    end
+
+    // An answer acknowledges its request PSN and every earlier one, and one that names no open
+    // read acknowledges nothing
+    begin
+      logic [PSN_W-1:0] p;
+      int w;
+      do_fill(2, '0, 0);
+      p = ent[2].next_psn;
+      w = int'(ent[2].wqe_next);
+      cqe_log.delete();
+      send_msg(2, 3);
+      send_msg(2, 1, 8'(OP_READ_REQ));
+      send_msg(2, 1);
+      send_chains(2);
+      send_answer(2, p + 4);
+      send_answer(2, p + 50);
+      send_answer(2, p + 1);
+      repeat (20) @(posedge clk);
+      if (cqe_log.size() != 0 || ent[2].una != p) fail("an answer naming no read acknowledged");
+      send_answer(2, p + 3);
+      repeat (20) @(posedge clk);
+      if (ent[2].una != PSN_W'(p + 4))
+        fail($sformatf("answer did not acknowledge up to its request (una +%0d, %0d messages, sent +%0d)",
+                       ent[2].una - p, table_q[2].size(), ent[2].sent - p));
+      expect_cwnd(2, 0);
+      expect_completions("answer as acknowledgment", 2, w, '{0, 1}, '{0, 0});
+      send_ack(2, p + 5);
+      repeat (20) @(posedge clk);
+      expect_completions("write after the read", 2, w, '{2}, '{0});
+    end
+
+    // An access NAK on a request, and an error packet followed by the last record
+    begin
+      logic [PSN_W-1:0] p;
+      int w;
+      int closes;
+      do_fill(2, '0, 0);
+      p = ent[2].next_psn;
+      w = int'(ent[2].wqe_next);
+      closes = closes_seen[2];
+      cqe_log.delete();
+      send_msg(2, 1, 8'(OP_FETCH_ADD));
+      send_msg(2, 1);
+      send_chains(2);
+      send_ack(2, p, NAK_ACCESS, p);
+      repeat (20) @(posedge clk);
+      expect_completions("access NAK", 2, w, '{0, 1}, '{1, 3});
+      if (closes_seen[2] != closes + 1) fail("access NAK did not close the entry once");
+
+      do_fill(2, '0, 0);
+      p = ent[2].next_psn;
+      w = int'(ent[2].wqe_next);
+      closes = closes_seen[2];
+      send_msg(2, 1, 8'(OP_READ_REQ));
+      send_msg(2, 1, 8'(OP_READ_REQ));
+      send_chains(2);
+      send_answer(2, p, 4'(CQE_REMOTE_ACCESS), 1'b0);
+      send_answer(2, p, 4'(CQE_LOCAL_ACCESS), 1'b0);
+      send_answer(2, p);
+      repeat (20) @(posedge clk);
+      expect_completions("error packet", 2, w, '{0, 1}, '{1, 3});
+      if (closes_seen[2] != closes + 1) fail("error packet did not close the entry once");
+    end
+
+    // VC 1 chains are their own, and do not count as sent request PSNs
+    begin
+      logic [PSN_W-1:0] p;
+      logic [PSN_W-1:0] q;
+      do_fill(0, '0, 0);
+      p = ent[0].next_psn;
+      q = p + 24'h12_3456;
+      regroup_off = 1'b1;
+      repeat (2) @(posedge clk);
+      send_msg(0, 6);
+      chain_log.delete();
+      send_chain(0, q, 2'd1, 1'b1);
+      send_chain(0, q + 3, 2'd1, 1'b1);
+      send_chain(0, p, 2'd1, 1'b0);
+      send_chain(0, q + 1, 2'd2, 1'b1);
+      send_chain(0, p + 1, 2'd1, 1'b0);
+      send_chain(0, p + 10, 2'd3, 1'b1);
+      if (chain_log.size() != 6 || chain_log[0].has || !chain_log[1].has ||
+          chain_log[1].distance != 9'd3 || chain_log[2].has || chain_log[3].has ||
+          !chain_log[4].has || chain_log[4].distance != 9'd1 || chain_log[5].has)
+        fail("VC 1 chains");
+      regroup_off = 1'b0;
+      rtx_log.delete();
+      send_ack(0, p, NAK_LOST, p + 4);
+      repeat (30) @(posedge clk);
+      if (rtx_log.size() != 0) fail("a VC 1 chain made an unsent request PSN resendable");
+      while (todo_q[0].size() != 0 && todo_q[0][0] != PSN_W'(p + 2)) void'(todo_q[0].pop_front());
+      send_chains(0);
+      send_ack(0, p + 6);
+      repeat (20) @(posedge clk);
+    end
+
+    // The timer resends an acknowledged read that waits for its answer, response progress renews
+    // it, and the retry limit fails that read
+    begin
+      logic [PSN_W-1:0] p;
+      int w;
+      int start;
+      int closes;
+      rtx_mode = RTX_LOG;
+      cfg.retry_timeout = 24'd300;
+      cfg.retry_limit = 4'd2;
+      timeout_entry = 1;
+      do_fill(1, '0, 0);
+      p = ent[1].next_psn;
+      w = int'(ent[1].wqe_next);
+      closes = closes_seen[1];
+      send_msg(1, 2);
+      send_msg(1, 1, 8'(OP_READ_REQ));
+      send_msg(1, 1);
+      send_chains(1);
+      rtx_log.delete();
+      cqe_log.delete();
+      send_ack(1, p + 4);
+      start = ack_cycle;
+      repeat (300 + TIMER_SLACK + 20) @(posedge clk);
+      if (rtx_log.size() != 1) fail($sformatf("%0d resends for an unanswered read", rtx_log.size()));
+      else if (rtx_log[0].psn != PSN_W'(p + 2) || rtx_log[0].first != PSN_W'(p + 2) ||
+               rtx_log[0].wqe != WQE_IDX_W'(w + 1))
+        fail("timer resend names the wrong request");
+      else if (rtx_log[0].cycle - start < 300 || rtx_log[0].cycle - start > 300 + TIMER_SLACK)
+        fail($sformatf("read resent %0d cycles after its acknowledgment", rtx_log[0].cycle - start));
+      else $display("read timer: resent %0d cycles after its acknowledgment",
+                    rtx_log[0].cycle - start);
+      repeat (100) @(posedge clk);
+      rdone.prog_valid <= 1'b1;
+      rdone.prog_idx <= ent[1].idx;
+      @(posedge clk);
+      rdone.prog_valid <= 1'b0;
+      start = cycle;
+      repeat (300 + TIMER_SLACK) @(posedge clk);
+      if (rtx_log.size() != 2 || rtx_log[1].psn != PSN_W'(p + 2) || rtx_log[1].cycle - start < 300)
+        fail("response progress did not renew the timer");
+      repeat (4 * (300 + TIMER_SLACK)) @(posedge clk);
+      if (rtx_log.size() != 3) fail($sformatf("%0d resends before the retry limit, expected 3", rtx_log.size()));
+      expect_completions("read retry limit", 1, w, '{0, 1, 2}, '{0, 2, 3});
+      if (closes_seen[1] != closes + 1) fail("retry limit did not close the entry once");
     end
 
     // Completion index travels with the record
@@ -1019,10 +1521,16 @@ module tb_qh_rel;
       if (ent[e].pins != 0) fail($sformatf("entry %0d holds %0d pins", e, ent[e].pins));
     end
     if (cqes_seen < 100) fail($sformatf("only %0d completions", cqes_seen));
+    for (int e = 0; e < N_IDX; e++) begin
+      if (closes_seen[e] != closes_expected[e])
+        fail($sformatf("entry %0d closed %0d times, moved to error %0d times", e, closes_seen[e],
+                       closes_expected[e]));
+    end
 
     // Every timeout either resends or fails the connection, and each is counted once
     // The timer phase ends in one retry-limit expiry, and the backoff phase in the second
-    if (timeout_events != resends_total + 1 || exceeded_total != 2)
+    // and the read timer case in the third
+    if (timeout_events != resends_total + 1 || exceeded_total != 3)
       fail($sformatf("%0d timeout events for %0d resends and %0d retry-limit failures",
                      timeout_events, resends_total, exceeded_total));
     $display("qh_rel unit test: %0d completions, %0d errors", cqes_seen, errors);

@@ -258,6 +258,11 @@ Other weaknesses:
   single ring is given at most one new slot number every 64 cycles. Sends of many connections
   into one ring are limited to that rate once its four read-ahead numbers are used up. No target
   covers it and it has not been measured.
+- qh_rel keeps reads and atomics in a 256 x 32 answer RAM (8,192 bits), and its chain RAM holds
+  the VC 1 chains beside the VC 0 ones (256 x 192, 24,576 bits more than before). Neither is in
+  the synthesis table above, and both add to the storage overrun.
+- qh_rel takes response progress events through a 4-entry queue and drops them when it is full.
+  A dropped event only leaves the timer of a waiting read to run from the previous progress.
 - In qh_resp, an atomic drained at the retry limit before its read is never reported placed, so
   later requests of its connection keep their entries.
 - qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
