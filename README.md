@@ -271,6 +271,11 @@ Other weaknesses:
 - The fence buffer of qh_tx runs in test `tx_fence_path`, where the testbench takes every start
   refused for a full message table as a fence refusal. Test `tx_responses` forces its response
   jobs onto the job input of qh_tx in place of those of qh_resp.
+- qh_rel keeps reads and atomics in a 256 x 32 answer RAM (8,192 bits), and its chain RAM holds
+  the VC 1 chains beside the VC 0 ones (256 x 192, 24,576 bits more than before). Neither is in
+  the synthesis table above, and both add to the storage overrun.
+- qh_rel takes response progress events through a 4-entry queue and drops them when it is full.
+  A dropped event only leaves the timer of a waiting read to run from the previous progress.
 - qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
 - The in-order retire table is written three times (qh_cq, qh_cq_nq and qh_cq_wqe), and the two
   AXI host memory models of the testbenches are two copies of one idea. qh_sq.sv has about 930
