@@ -230,6 +230,10 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   the request window and placed, which also throws off the later counts of the test (DROP_FIELD 7
   against 9, DROP_WINDOW 0 against 1, and two writes outside every expected destination). The test
   has to follow "Reads and atomics" of the specification.
+- `tx_responses` seed 132: the test forces its own response jobs onto the job input of qh_tx.
+  With qh_resp connected, qh_tx reports the end of those jobs to qh_resp too, which never issued
+  them, and the checker of qh_resp stops the run (`a_end_counted`). The test has to keep its jobs
+  away from qh_resp. Tests `read_sizes` and `read_both_ways` run the response path end to end.
 - `orig_after_retrans` seed 102: 5 packets resent for 2 lost, against at most 2 to 1. Node 1
   refused 3 packets as busy (DROP_BUSY), and their retry-later resends count with the loss
   resends. The check does not allow for refusals, and why the receiver's context set is busy in
