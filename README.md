@@ -234,6 +234,10 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   With qh_resp connected, qh_tx reports the end of those jobs to qh_resp too, which never issued
   them, and the checker of qh_resp stops the run (`a_end_counted`). The test has to keep its jobs
   away from qh_resp. Tests `read_sizes` and `read_both_ways` run the response path end to end.
+- `read_prot` seed 312: six of the nine reads posted ahead of a failing request complete with
+  status 3 where the test expects 0. The access NAK of the later request arrives before the read's
+  response, and the read rule of "Reads and atomics" (Completions) then completes the earlier,
+  still unanswered read with status 3. The test and its model do not follow that rule yet.
 - `orig_after_retrans` seed 102: 5 packets resent for 2 lost, against at most 2 to 1. Node 1
   refused 3 packets as busy (DROP_BUSY), and their retry-later resends count with the loss
   resends. The check does not allow for refusals, and why the receiver's context set is busy in
