@@ -464,7 +464,9 @@ and a 24-bit length. A check-only request (a read at the responder) compares ``o
 a zero address and segment length. It reads no page list, so a read of up to 16 MB is checked at
 once, in 5 cycles when its region is cached. The alignment flag (an atomic) adds a check after
 bounds that fails with status ALIGN unless ``fbo + offset`` is a multiple of 8, before any page
-list is read. A request with neither flag is handled as before.
+list is read. A request with neither flag is handled as before. Only the receive port takes the
+two flags, since reads and atomics are checked where they arrive, and the transmit port's are
+ignored.
 
 qh_place
 --------

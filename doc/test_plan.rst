@@ -275,11 +275,12 @@ read.
 The ``qh_tpt`` testbench checks every answer against a translation written from "Translation and
 protection" and "Remote checks", with random traffic on both ports, flushes, table changes and a
 reset in mid-traffic. About one request in ten is check-only with a length of up to 2^24 - 1 bytes,
-and about one in ten asks for alignment. Directed cases give the status from the specification:
-bounds over a 16 MB region at exactly the last byte and one byte past it, a check-only request
-that must read the region entry alone while every line of its page list returns an error, atomic
-positions that are not a multiple of 8, alignment after bounds and after the right, and every one
-of the five rights against regions that grant only one.
+and about one in ten asks for alignment. Both flags are also set on the transmit port, which must
+ignore them. Directed cases give the status from the specification: bounds over a 16 MB region at
+exactly the last byte and one byte past it, a check-only request that must read the region entry
+alone while every line of its page list returns an error, atomic positions that are not a multiple
+of 8, alignment after bounds and after the right, and every one of the five rights against regions
+that grant only one.
 
 The ``qh_place`` testbench sends 3,000 packets in the commands ``qh_rx`` would send: writes of one
 or two segments, zero-length writes, start records of reads and atomics, response packets, failed

@@ -9,12 +9,7 @@ module qh_tpt_chk
     input logic                                              tx_req_ready,
     input logic           [                             4:0] tx_req_access,
     input logic           [4+KEY_W+PD_W+5+ROFF_W+PLEN_W-1:0] tx_req_payload,
-    input logic           [                             3:0] tx_req_tag,
-    input logic                                              tx_req_check_only,
-    input logic           [                   RSP_LEN_W-1:0] tx_req_long_len,
-    input logic                                              tx_req_align8,
     input logic                                              tx_resp_valid,
-    input logic           [                             3:0] tx_resp_tag,
     input qh_tpt_status_e                                    tx_resp_status,
     input logic           [                      AXI_AW-1:0] tx_resp_paddr,
     input logic           [                      PLEN_W-1:0] tx_resp_seg_len,
@@ -43,13 +38,13 @@ module qh_tpt_chk
 );
 
   qh_hs_chk #(
-      .WIDTH(4 + KEY_W + PD_W + 5 + ROFF_W + PLEN_W + RSP_LEN_W + 2)
+      .WIDTH(4 + KEY_W + PD_W + 5 + ROFF_W + PLEN_W)
   ) u_tx_req (
       .clk    (clk),
       .rst_n  (rst_n),
       .valid  (tx_req_valid),
       .ready  (tx_req_ready),
-      .payload({tx_req_payload, tx_req_check_only, tx_req_long_len, tx_req_align8})
+      .payload(tx_req_payload)
   );
 
   qh_hs_chk #(
@@ -104,36 +99,25 @@ module qh_tpt_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    rx_resp_valid |-> 13'(rx_resp_paddr[11:0]) + rx_resp_seg_len <= 13'd4096);
 
-  // Check-only and aligned requests, remembered per tag until answered
-  logic [15:0] tx_check_only_q;
-  logic [15:0] tx_align8_q;
+  // Check-only and aligned requests, remembered per tag until answered. The transmit port never
+  // asks for either.
   logic [15:0] rx_check_only_q;
   logic [15:0] rx_align8_q;
 
   always_ff @(posedge clk) begin
-    if (tx_req_valid && tx_req_ready) begin
-      tx_check_only_q[tx_req_tag] <= tx_req_check_only;
-      tx_align8_q[tx_req_tag] <= tx_req_align8;
-    end
     if (rx_req_valid && rx_req_ready) begin
       rx_check_only_q[rx_req_tag] <= rx_req_check_only;
       rx_align8_q[rx_req_tag] <= rx_req_align8;
     end
   end
 
-  a_tx_check_only_no_address :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   tx_resp_valid && tx_check_only_q[tx_resp_tag] |->
-                   tx_resp_paddr == '0 && tx_resp_seg_len == '0);
-
   a_rx_check_only_no_address :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rx_resp_valid && rx_check_only_q[rx_resp_tag] |->
                    rx_resp_paddr == '0 && rx_resp_seg_len == '0);
 
-  a_tx_align_asked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   tx_resp_valid && tx_resp_status == TPT_ALIGN |-> tx_align8_q[tx_resp_tag]);
+  a_tx_no_align :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_resp_valid |-> tx_resp_status != TPT_ALIGN);
 
   a_rx_align_asked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -166,12 +150,7 @@ bind qh_tpt qh_tpt_chk u_tpt_chk (
       tx_req.req_offset,
       tx_req.req_len
     }),
-    .tx_req_tag(tx_req.req_tag),
-    .tx_req_check_only(tx_req.req_check_only),
-    .tx_req_long_len(tx_req.req_long_len),
-    .tx_req_align8(tx_req.req_align8),
     .tx_resp_valid(tx_req.resp_valid),
-    .tx_resp_tag(tx_req.resp_tag),
     .tx_resp_status(tx_req.resp_status),
     .tx_resp_paddr(tx_req.resp_paddr),
     .tx_resp_seg_len(tx_req.resp_seg_len),

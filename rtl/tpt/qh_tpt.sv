@@ -311,15 +311,13 @@ module qh_tpt
       new_op.long_len = rx_req.req_long_len;
       new_op.align8 = rx_req.req_align8;
     end else begin
+      // Only the receive side checks reads and atomics, so the transmit port's flags stay clear
       new_op.tag = tx_req.req_tag;
       new_op.key = tx_req.req_key;
       new_op.pd = tx_req.req_pd;
       new_op.access = tx_req.req_access;
       new_op.offset = tx_req.req_offset;
       new_op.len = tx_req.req_len;
-      new_op.check_only = tx_req.req_check_only;
-      new_op.long_len = tx_req.req_long_len;
-      new_op.align8 = tx_req.req_align8;
     end
     if (replay_go) begin
       new_op = slot_op[replay_slot];

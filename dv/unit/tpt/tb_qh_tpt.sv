@@ -368,6 +368,15 @@ module tb_qh_tpt;
     return req;
   endfunction
 
+  // The transmit port ignores the check-only and alignment flags
+  function automatic req_t tx_view(req_t req);
+    req_t plain = req;
+    plain.check_only = 1'b0;
+    plain.long_len = '0;
+    plain.align8 = 1'b0;
+    return plain;
+  endfunction
+
   function automatic int free_tag(int p);
     for (int t = 0; t < TAGS; t++) begin
       int tag = (t + int'(cycle)) % TAGS;
@@ -521,7 +530,7 @@ module tb_qh_tpt;
               req = request_random(p);
             end
             offered[p] = 1'b1;
-            offered_req[p] = req;
+            offered_req[p] = (p == 0) ? tx_view(req) : req;
             offered_id[p] = id;
             offered_tag[p] = 4'(t);
             offered_exp[p] = reference(req);
@@ -743,9 +752,9 @@ module tb_qh_tpt;
     push_want(1, 4001, LONG_INDEX, ACC_REMOTE_READ, 1, 0, 1'b1, LONG_MAX, 1'b0, TPT_OK);
     push_want(1, 4002, LONG_INDEX, ACC_REMOTE_READ, 2, 0, 1'b1, LONG_MAX, 1'b0, TPT_BOUNDS);
     // len is ignored, and would fail bounds if it were not
-    push_want(0, 4003, LONG_INDEX, ACC_REMOTE_READ, 48'hFF_F800, 4096, 1'b1, 48'h800, 1'b0, TPT_OK);
-    push_want(0, 4004, LONG_INDEX, ACC_REMOTE_READ, 48'hFF_F000, 0, 1'b1, 4097, 1'b0, TPT_BOUNDS);
-    push_want(0, 4005, LONG_INDEX, ACC_REMOTE_READ, 48'h100_0000, 0, 1'b1, 0, 1'b0, TPT_OK);
+    push_want(1, 4003, LONG_INDEX, ACC_REMOTE_READ, 48'hFF_F800, 4096, 1'b1, 48'h800, 1'b0, TPT_OK);
+    push_want(1, 4004, LONG_INDEX, ACC_REMOTE_READ, 48'hFF_F000, 0, 1'b1, 4097, 1'b0, TPT_BOUNDS);
+    push_want(1, 4005, LONG_INDEX, ACC_REMOTE_READ, 48'h100_0000, 0, 1'b1, 0, 1'b0, TPT_OK);
     push_want(1, 4006, LONG_INDEX, ACC_REMOTE_READ, 48'h100_0000, 0, 1'b1, 1, 1'b0, TPT_BOUNDS);
     // The region lacks the remote-atomic right
     push_want(1, 4007, LONG_INDEX, ACC_REMOTE_ATOMIC, 0, 0, 1'b1, 8, 1'b0, TPT_RIGHT);
@@ -779,17 +788,19 @@ module tb_qh_tpt;
     plist_fill(plist_of(ALIGN_INDEX), 3);
     pulse_flush();
     // fbo + 5 = 0x808 is aligned, fbo + 4 is not
-    push_want(0, 5000, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 5, 8, 1'b0, 0, 1'b1, TPT_OK);
-    push_want(0, 5001, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 4, 8, 1'b0, 0, 1'b1, TPT_ALIGN);
-    push_want(0, 5002, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 4, 8, 1'b0, 0, 1'b0, TPT_OK);
+    push_want(1, 5000, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 5, 8, 1'b0, 0, 1'b1, TPT_OK);
+    push_want(1, 5001, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 4, 8, 1'b0, 0, 1'b1, TPT_ALIGN);
+    push_want(1, 5002, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 4, 8, 1'b0, 0, 1'b0, TPT_OK);
     push_want(1, 5007, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 1, 8, 1'b0, 0, 1'b1, TPT_ALIGN);
-    push_want(0, 5003, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 48'h1FF9, 8, 1'b0, 0, 1'b1, TPT_BOUNDS);
-    push_want(0, 5004, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 48'h1FF5, 8, 1'b0, 0, 1'b1, TPT_OK);
-    push_want(0, 5005, ALIGN_INDEX, ACC_REMOTE_READ, 4, 8, 1'b0, 0, 1'b1, TPT_RIGHT);
+    push_want(1, 5003, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 48'h1FF9, 8, 1'b0, 0, 1'b1, TPT_BOUNDS);
+    push_want(1, 5004, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 48'h1FF5, 8, 1'b0, 0, 1'b1, TPT_OK);
+    push_want(1, 5005, ALIGN_INDEX, ACC_REMOTE_READ, 4, 8, 1'b0, 0, 1'b1, TPT_RIGHT);
     push_want(1, 5006, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 48'h7FD, 8, 1'b0, 0, 1'b1, TPT_OK);
+    // The transmit port ignores the flag
+    push_want(0, 5008, ALIGN_INDEX, ACC_REMOTE_ATOMIC, 4, 8, 1'b0, 0, 1'b1, TPT_OK);
     quiesce();
 
-    // One right per region, asked for by each of the five rights
+    // One right per region, asked for by each of the five rights on both ports
     for (int r = 0; r < 5; r++) begin
       region = '0;
       region.valid = 1'b1;
