@@ -74,7 +74,7 @@ Interface               Between                  Carries
 ``qh_rstart_if``        qh_reseq, qh_resp        start records, atomic placed reports
 ``qh_rsp_tx_if``        qh_resp, qh_tx           response packet jobs
 ``qh_rdone_if``         qh_reseq, qh_rel         answered reads and atomics, response progress,
-                                                 closed entries (not built)
+                                                 closed entries
 ======================= ======================== ===============================================
 
 qh_host
@@ -751,9 +751,9 @@ NQ is disarmed.
 qh_resp
 -------
 
-The unit is built in ``rtl/resp`` and has its own testbench, but it is not yet connected at the
-top level, because its peers ``qh_rx``, ``qh_reseq`` and ``qh_tx`` do not drive their ends of its
-interfaces yet. The RTL follows the design below, except where "Changes in the RTL" says otherwise.
+The unit is built in ``rtl/resp``, has its own testbench and is connected at the top level to
+``qh_rx``, ``qh_reseq``, ``qh_tx``, ``qh_ctx`` and ``qh_host``. The RTL follows the design below,
+except where "Changes in the RTL" says otherwise.
 
 The responder serves reads and atomics that arrive from the peer. It holds 32 entries, one per
 request, from the cycle the request is accepted until its whole response has been acknowledged

@@ -238,6 +238,13 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   status 3 where the test expects 0. The access NAK of the later request arrives before the read's
   response, and the read rule of "Reads and atomics" (Completions) then completes the earlier,
   still unanswered read with status 3. The test and its model do not follow that rule yet.
+- `tx_fence_path` seed 133: the testbench forces the fence flag of every message-start answer of
+  node 0 high, accepted starts included, and the checker of qh_rel, which now drives that flag
+  itself, stops the run on the first accepted start (`a_fence_refuses`).
+- `tx_requests` seed 131: the test expects the peer to drop every read and atomic request frame.
+  The peer now checks them and answers with access NAKs (PROT_FAULT 4 at node 1), the connections
+  move to error, and the test's frame checks fail (a fenced compare-swap is reported sent twice
+  without `retrans`, which is not yet explained).
 - `orig_after_retrans` seed 102: 5 packets resent for 2 lost, against at most 2 to 1. Node 1
   refused 3 packets as busy (DROP_BUSY), and their retry-later resends count with the loss
   resends. The check does not allow for refusals, and why the receiver's context set is busy in
