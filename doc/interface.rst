@@ -1246,6 +1246,11 @@ completes with status 2 and the connection moves to error. With the reset values
 connection that hears nothing resends ``una`` about 4,096, 8,192 and up to 28,672 cycles after its
 first packet and fails about 32,768 cycles after it.
 
+The timer also runs in error while a packet before the failed one is unacknowledged, because the
+messages before the failure still need their acknowledgments to complete. Its deadline resends
+``una`` as above. At the retry limit the message holding ``una`` completes with status 2, and
+every later one, the failed one included, with status 3.
+
 Deadlines are kept on a wheel of 32 slots, one visited every 64 cycles. A timer resend, a
 retry-later resend and the end of a pacing hold come at or after their nominal cycle and at most
 160 cycles later, plus two cycles for every other connection that falls due in the same slot.

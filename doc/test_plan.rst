@@ -371,6 +371,9 @@ cases compare it with numbers worked by hand.
        ``RETRY_TIMEOUT`` and ``RETRY_TIMEOUT + 160`` cycles after the acknowledgment, a progress
        event renews the timer and clears the count, and with ``RETRY_LIMIT`` 2 the read fails with
        status 2 after three resends.
+   * - Timer in error
+     - A write is sent and a fetch-add behind it fails locally. The write is resent once by the
+       timer, and after its acknowledgment completes with status 0 and the fetch-add with 6.
 
 The ``qh_resp`` testbench plays ``qh_rx``, ``qh_reseq``, ``qh_tx``, the requester and host
 memory, and runs on every seed listed for it in ``dv/tests/cases/unit_seeds.list``. Its model

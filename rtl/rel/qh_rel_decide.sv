@@ -310,9 +310,15 @@ module qh_rel_decide
   assign retry_elapsed = now - st.progress_at;
   assign refused_elapsed = now - st.refused_at;
   assign pace_elapsed = now - st.sent_at;
-  assign retry_armed = (cnt != '0) && !st.snd.error && (psn_lt(
-      st.snd.una, st.sent_next
-  ) || waiting_found);
+  // In error the timer still covers the packets before the failed one, which must be acknowledged
+  // for the earlier messages to complete
+  logic una_open;
+  logic una_before_error;
+
+  assign una_open = psn_lt(st.snd.una, st.sent_next);
+  assign una_before_error = una_open && psn_lt(st.snd.una, st.err_psn);
+  assign retry_armed = (cnt != '0) &&
+      (st.snd.error ? una_before_error : (una_open || waiting_found));
   assign retry_due = retry_armed && (retry_elapsed >= cfg.retry_timeout);
   assign chain_new = (s1_vc == 1'b0) && !psn_lt(s1_psn, st.sent_next);
   assign chain_arm = chain_new && (st.snd.una == st.sent_next) && !st.snd.error;
@@ -507,11 +513,13 @@ module qh_rel_decide
 
       // The packet may have been acknowledged while its WQE index was read
       STEP_RESEND: begin
-        if (s1_conn == st.conn && !st.snd.error && (s1_unanswered ? resend_waiting : !psn_lt(
+        if (s1_conn == st.conn && (s1_unanswered ? resend_waiting && !st.snd.error : !psn_lt(
                 s1_psn, st.snd.una
             ) && psn_lt(
                 s1_psn, st.sent_next
-            ))) begin
+            ) && (!st.snd.error || psn_lt(
+                s1_psn, st.err_psn
+            )))) begin
           rtx_push = 1'b1;
           rtx_in.psn = s1_psn;
           rtx_in.first_psn = s1_psn2;
@@ -556,11 +564,11 @@ module qh_rel_decide
           retry_remain = cfg.retry_timeout;
           if (st.snd.retries >= cfg.retry_limit) begin
             exceeded_d = 1'b1;
-            error_d = 1'b1;
+            error_d = !st.snd.error;
             retry_left = 1'b0;
             state_wr.snd.error = 1'b1;
             state_wr.err_status = CQE_RETRY_EXCEEDED;
-            state_wr.err_psn = psn_lt(st.snd.una, st.sent_next) ? st.snd.una : firsts[waiting_slot];
+            state_wr.err_psn = una_open ? st.snd.una : firsts[waiting_slot];
             set_pending = 1'b1;
           end else begin
             state_wr.snd.retries = st.snd.retries + 1'b1;

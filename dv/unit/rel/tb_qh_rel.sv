@@ -632,7 +632,10 @@ module tb_qh_rel;
           fail($sformatf("retry limit %0d cycles after the last start", cycle - ent[e].timer_start));
         // With every request PSN acknowledged the limit falls on the read or atomic resent for its
         // answer
-        if (psn_lt(ent[e].una, ent[e].sent) || waiting_request(e) < 0)
+        if (ent[e].error) begin
+          ent[e].err_status = CQE_RETRY_EXCEEDED;
+          ent[e].err_psn = ent[e].una;
+        end else if (psn_lt(ent[e].una, ent[e].sent) || waiting_request(e) < 0)
           go_error(e, CQE_RETRY_EXCEEDED, ent[e].una);
         else go_error(e, CQE_RETRY_EXCEEDED, table_q[e][waiting_request(e)].first);
         settle(e);
@@ -1503,6 +1506,40 @@ module tb_qh_rel;
       if (rtx_log.size() != 3) fail($sformatf("%0d resends before the retry limit, expected 3", rtx_log.size()));
       expect_completions("read retry limit", 1, w, '{0, 1, 2}, '{0, 2, 3});
       if (closes_seen[1] != closes + 1) fail("retry limit did not close the entry once");
+    end
+
+    // A packet lost before a failed message is still resent by the timer
+    begin
+      logic [PSN_W-1:0] p;
+      int w;
+      int start;
+      do_fill(1, '0, 0);
+      p = ent[1].next_psn;
+      w = int'(ent[1].wqe_next);
+      send_msg(1, 1);
+      send_msg(1, 1, 8'(OP_FETCH_ADD));
+      void'(todo_q[1].pop_front());
+      send_chain(1, p, 2'd0, 1'b0);
+      start = cycle;
+      tx.lerr_valid <= 1'b1;
+      tx.lerr_idx <= ent[1].idx;
+      tx.lerr_psn <= PSN_W'(p + 1);
+      tx.lerr_status <= CQE_INVALID;
+      @(posedge clk);
+      tx.lerr_valid <= 1'b0;
+      rtx_log.delete();
+      cqe_log.delete();
+      repeat (300 + TIMER_SLACK + 20) @(posedge clk);
+      if (rtx_log.size() != 1 || rtx_log[0].psn != p || rtx_log[0].first != p ||
+          rtx_log[0].wqe != WQE_IDX_W'(w))
+        fail($sformatf("%0d timer resends of the packet before a failed message", rtx_log.size()));
+      else if (rtx_log[0].cycle - start < 300 || rtx_log[0].cycle - start > 300 + TIMER_SLACK + 4)
+        fail($sformatf("packet before a failed message resent after %0d cycles",
+                       rtx_log[0].cycle - start));
+      send_ack(1, PSN_W'(p + 1));
+      repeat (400) @(posedge clk);
+      if (rtx_log.size() != 1) fail("timer resent after the acknowledgment in error");
+      expect_completions("timer in error", 1, w, '{0, 1}, '{0, 6});
     end
 
     // Completion index travels with the record
