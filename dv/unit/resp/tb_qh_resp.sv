@@ -7,6 +7,8 @@ module tb_qh_resp;
   localparam int NC = 40;
   localparam int MAXR = 4096;
   localparam int MAX_PRINTS = 200;
+  // Seeds 1 to 6 finish within 78,000 cycles
+  localparam int WATCHDOG = 200000;
   localparam longint LINE_BASE = 64'h0000_0012_3400_0000;
   localparam int N_LINES = 24;
   localparam int HOT_LINES = 3;
@@ -463,9 +465,13 @@ module tb_qh_resp;
   endtask
 
   // One cycle of every actor
-  task automatic step();
+  task automatic actors();
     @(posedge clk);
     cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL tb_qh_resp: watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
 
     // Answer to the request of the cycle before, registered by the responder
     if (answer_req >= 0) begin
@@ -846,6 +852,24 @@ module tb_qh_resp;
     if (gather_due.size() != 0 && gather_due[0] == cycle + 1) begin
       // checked by gather_check
     end
+  endtask
+
+  // The actors run in a process of their own, so that their code is built once rather than at
+  // each of the fifty or so places that wait a cycle
+  event step_go;
+  event step_done;
+
+  initial begin
+    forever begin
+      @step_go;
+      actors();
+      ->step_done;
+    end
+  end
+
+  task automatic step();
+    ->step_go;
+    @step_done;
   endtask
 
   task automatic run(input int n);
