@@ -52,6 +52,7 @@ TESTS = {
     "rel": "unit-rel",
     "tpt": "unit-tpt",
     "reseq": "unit-reseq",
+    "resp": "unit-resp",
     "sq": "top-all",
     "tx": "top-all",
     "rx": "top-all",

@@ -270,8 +270,9 @@ message, and the `coverage`, `formal` and `pnr` targets.
 
 Mutants:
 
-- The table holds 30 rows, all deliberate test bugs applied to copies of the tree. CI runs 28 of
-  them: the 12 rows of units with their own testbench (ctx, host, cq, rel, tpt, reseq) and 16 rows
+- The table holds 34 rows, all deliberate test bugs applied to copies of the tree. CI runs 30 of
+  them: the 12 rows of units with their own testbench (ctx, host, cq, rel, tpt, reseq), two of
+  the four rows of qh_resp, and 16 rows
   of sq, tx, rx and place, each against the shortest run found to kill it. M12, M20 and M28 (the
   resend path and the chain field) are killed by `lost_nak`, M19 and M33 (promotion of a pending
   connection) by the cycle watchdog of `pending`, M11 by an assertion in `pending`, and the others
@@ -282,6 +283,9 @@ Mutants:
   eqy run with the RAMs inlined spent over 15 minutes on one of 18,499 pairs and was stopped.
 - M18 (qh_sq_fetch) survives and is not run in CI. It changes a reset value that every fetch
   overwrites before reading it, and no proof was run.
+- M37 and M39 (qh_resp) survive the resp testbench and are not run in CI. M37 resets the time
+  counter to all ones, which moves every time stamp by one cycle and nothing else, and no proof was
+  run. M39 changes only job fields that `qh_tx` ignores for that kind of response.
 - M31 (the write forwarding of the pending bitmap) survives `single_write` and `pending` and is
   not run in CI. Why `pending` does not reach it has not been looked into.
 - Mutant builds share a ccache store that a build of the unmodified tree fills first. A top-level

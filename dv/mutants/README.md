@@ -39,6 +39,12 @@ python3 dv/mutants/draw.py --units host ctx sq tx link rx tpt place reseq rel cq
 
 A later draw takes a new seed, skips lines already in the table and appends its rows. Rows are never edited. A row is deleted only when its line is gone or it does not build.
 
+A unit that joins the design later gets its rows from a draw of its own, sized to its number of candidate lines at the rate of the first draw, which took 30 rows from 3,038 lines (about one row per 100 lines). qh_resp has 404 candidate lines (278 control, 126 data), so it got four rows, M36 to M39:
+
+```
+python3 dv/mutants/draw.py --units resp --count 4 --seed qinghai-rnic-mutants-3
+```
+
 ## Running
 
 `make mutants` runs the rows selected by `in_ci.txt`. A line holding a unit name selects every row of that unit with the test in its row, and is added in the landing where the unit's own tests first pass. A line holding a row id and a test selects that row with that test instead, which is how rows of units without a unit testbench run against one top-level test and seed rather than `top-all`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
@@ -83,4 +89,8 @@ A build error or a wall-clock timeout is never counted as a kill. The runner pri
 
 A survivor either gets a new check in its unit's testbench or checker, or is proved equivalent to the original. `equiv.py <id> --nomatch <net>` runs eqy on the row's unit against the unmodified RTL. The `--nomatch` nets are the one the mutant changes and the conditions that guard its readers, so that each guard is compared together with what it guards rather than as a free input. `equiv.py <id> --method induct` instead flattens both copies of the unit, pairs their registers and nets by name except the `--nomatch` nets, and has Yosys prove by induction that one step keeps every pair equal. It needs no partitions but is a single long run, and it cannot prove a row that changes a reset value, because the two copies then start from different states. A waiver names the method that proved the row, or says plainly that no proof has finished. At most two survivors may be waived, each with a written reason in `waivers.tsv` (id, tab, reason). The runner refuses a longer list.
 
-Three rows survive today. M22 is waived without a finished proof, for the reason given in `waivers.tsv`. M31 survives the `pending` test and is not yet understood. M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read response for a fetch that was never issued could tell the two apart, and a correct AXI slave never sends one. M18 survived single_write seed 1 and reset_mid seed 61. The induction above cannot prove it because the reset states differ, and no other proof was run, so M18 is neither waived nor run in CI.
+Five rows survive today. M22 is waived without a finished proof, for the reason given in `waivers.tsv`. M31 survives the `pending` test and is not yet understood. M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read response for a fetch that was never issued could tell the two apart, and a correct AXI slave never sends one. M18 survived single_write seed 1 and reset_mid seed 61. The induction above cannot prove it because the reset states differ, and no other proof was run, so M18 is neither waived nor run in CI.
+
+Two of the four qh_resp rows survive the resp testbench on seed 1 and are not run in CI. M37 resets the responder's time counter `now` to all ones instead of zero. Every reader of `now` takes a difference or a wrapping comparison against a time stamped from `now` itself (entry stamps, `resend_due` and the waiter stamps of qh_resp_intake), and each of those is written before it is read, so the mutant's `now` and every stamp taken from it stay exactly one below the original's, and the two behave the same at every port. The run matched the unmodified one count for count (77,475 cycles, 6,338 jobs). Like M18 it changes a reset value, so the induction method cannot prove it, and no other proof was run. M39 fills the job defaults with ones instead of zeros in qh_resp_jobs. The only fields left at the default are the result of a read response and `src_key` and `src_offset` of an atomic response, which `qh_tx` ignores for that kind of job. The two versions do differ at the `tx.job` port, so M39 is not equivalent, but no check can see it unless the specification requires unused job fields to be zero, which it does not.
+
+M36 (round-robin candidates) and M38 (the request PSN of an atomic slot) are killed by the resp testbench and run in CI. M36 stops every new packet, and the run ends at the testbench's 200,000-cycle watchdog. M38 sends placed reports with PSN zero, and the testbench finds no atomic with that PSN.
