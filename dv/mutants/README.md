@@ -45,6 +45,8 @@ A unit that joins the design later gets its rows from a draw of its own, sized t
 python3 dv/mutants/draw.py --units resp --count 4 --seed qinghai-rnic-mutants-3
 ```
 
+M06 left the table when its line of qh_reseq appeared twice, and its place was taken by one row drawn from qh_reseq alone with seed `qinghai-rnic-mutants-4` (M40, killed by the reseq testbench).
+
 ## Running
 
 `make mutants` runs the rows selected by `in_ci.txt`. A line holding a unit name selects every row of that unit with the test in its row, and is added in the landing where the unit's own tests first pass. A line holding a row id and a test selects that row with that test instead, which is how rows of units without a unit testbench run against one top-level test and seed rather than `top-all`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
