@@ -72,7 +72,7 @@ Interface               Between                  Carries
 ``qh_resp_if``          qh_rx, qh_resp           read and atomic requests
 ``qh_rack_if``          qh_rx, qh_resp           response acknowledgments
 ``qh_rstart_if``        qh_reseq, qh_resp        start records, atomic placed reports
-``qh_rsp_tx_if``        qh_resp, qh_tx           response packet jobs (qh_tx side not built)
+``qh_rsp_tx_if``        qh_resp, qh_tx           response packet jobs
 ``qh_rdone_if``         qh_reseq, qh_rel         answered reads and atomics, response progress,
                                                  closed entries (not built)
 ======================= ======================== ===============================================
@@ -251,12 +251,18 @@ in request order. There is one frame stream per path. Each sends the header, the
 padded to 16 bytes, pad flits and the CRC trailer, and fetches staging words into a three-word
 queue because the shared read port visits each stream every fourth cycle.
 
-Reads and atomics (not built) change ``qh_tx`` in three places. A read or atomic request is a
-one-packet message whose 16 or 32 operand bytes are written into a staging chunk from the WQE
-instead of being read from host memory. Response packet jobs from ``qh_resp`` enter the packet
-slot table beside the packets of the intake, taking a free slot in turn with the intake whenever
-both wait, translate with the remote-read right and the job's
-``pd``, and launch on VC 1 with a chain request that names the response sequence.
+Reads and atomics change ``qh_tx`` in three places. A read or atomic request is a one-packet
+message whose 16 or 32 operand bytes are written into its staging chunk from the WQE instead of
+being read from host memory. The operands take the beat path of the inline window copy, so the
+packet is ready as soon as its copy is issued. A resend of the request reads the WQE back and
+builds the same packet. Response packet jobs from ``qh_resp`` wait in one register and take a free
+slot that no admission request has been promised, in turns with the intake whenever both wait.
+They translate with the remote-read right and the job's ``pd`` and launch on VC 1 with a chain
+request that names the response sequence. An atomic response copies its 8-byte result like the
+operands of a request. A response slot whose translation or payload read fails is not killed. It
+gives its chunks back, waits for its outstanding bursts, and leaves as an error packet (``len``
+zero, ``nak`` set, status 1 in ``aux``). Every job's end is reported to ``qh_resp`` when its packet
+starts on a path, with the failure flag of that packet.
 
 A work item whose message start is refused for a fence cannot simply be retried in the intake,
 because the intake takes one work item at a time and every other connection would wait behind it
@@ -267,6 +273,13 @@ oldest buffered item is retried every 32 cycles while the intake goes on with ot
 Four entries are enough for one connection, because ``qh_sq`` holds at most four fetched work items
 of a connection beyond a block. When a second fenced connection finds the buffer full, the intake
 waits as it does for a full message table.
+
+In the RTL the later items of a buffered connection still enter a message entry first, and move
+from there into the buffer one per cycle, oldest first, so work order is kept without a second
+write port. For a retry the oldest item is lent to a free message entry, ahead of new work, and
+asks for its start like any other entry. It counts as older than the unstarted entries of its
+connection and younger than the started ones. Once started it leaves the buffer, and when refused
+again it stays at the head and waits another 32 cycles.
 
 Inline send path
 ----------------
@@ -474,10 +487,13 @@ one walk                                                  5 + read latency + 1 +
 region and page walk                                      about 2 x (read latency + 6) + 5
 ========================================================= =====================================
 
-For reads and atomics (not built) a request carries a right (local write, remote read or remote
-atomic besides the two used today), a 24-bit length and a check-only flag. A check-only request
-ends after the region checks and reads no page list, so a read's bounds are checked over its
-whole length at once. An atomic request adds the alignment check after bounds.
+For reads and atomics a request may ask for any of the five rights, and it carries two more flags
+and a 24-bit length. A check-only request (a read at the responder) compares ``offset`` plus the
+24-bit length with the region length, ignores ``len``, and is answered after the region checks with
+a zero address and segment length. It reads no page list, so a read of up to 16 MB is checked at
+once, in 5 cycles when its region is cached. The alignment flag (an atomic) adds a check after
+bounds that fails with status ALIGN unless ``fbo + offset`` is a multiple of 8, before any page
+list is read. A request with neither flag is handled as before.
 
 qh_place
 --------
@@ -509,9 +525,13 @@ cancels the reads of its ring still in flight, so a stale slot number never land
 the read port of ``qh_tpt`` through ``qh_place_rd_share``, which tells the data apart by tag bit 7,
 so ``qh_host`` keeps its four read clients.
 
-For reads and atomics (not built) a zero-length command may carry a start record and a ``hold``
-flag, which ``qh_place`` passes to ``qh_reseq`` with its placed report, and every report carries
-the sequence (request or response) of its PSN.
+For reads and atomics every command carries ``rsp_seq`` and ``hold``, and ``qh_place`` passes both
+to ``qh_reseq`` with the placed report. A response packet is placed like a write and reported with
+``rsp_seq`` set. A request that the responder has accepted comes as a zero-length command with its
+start record, and an atomic's also has ``hold`` set. Such a command takes a tracker like any packet,
+frees its frame and is reported once it leaves the step engine, since it has no write to wait for.
+Note that reports of different packets leave in any order, each once every B response of its own
+packet is back, and refusals go ahead of them, so ``qh_reseq`` must not rely on report order.
 
 qh_reseq
 --------
@@ -1037,8 +1057,13 @@ Changes in the RTL
   nothing of the 288 cycles that the specification allows for the scan.
 * Completed atomics leave their slots one per cycle. In that cycle the placed report is queued,
   the successor on the line is woken, ``line_tail`` is dropped and the result is written, so the
-  packet job is eligible at ``b + 2`` rather than ``b + 1``. A draining atomic that skips its
-  read and write takes the same cycle when no slot completes.
+  packet job is eligible at ``b + 2`` rather than ``b + 1``.
+* A draining atomic that has not issued its read still goes through the atomic engine. It takes a
+  slot and the atomic RAM read, which gives its request PSN, and its slot completes at once with
+  no AXI access. It then reports its PSN placed, wakes its successor and is freed like any
+  completed atomic. An atomic whose start record arrives after the drain goes the same way
+  without entering its line chain. Without the placed report ``qh_reseq`` would keep every later
+  start record of the connection parked, and the entries of those requests would never be freed.
 * A job is built in the cycle after the RAM read and pushed into the job FIFO in that cycle, one
   cycle earlier than the table above.
 * A timeout that finds ``retries`` equal to ``RETRY_LIMIT`` drains the connection, so the drain
@@ -1051,10 +1076,8 @@ reports (4 x 32), which the plan did not count. That leaves 2,716 bits under the
 and due times can go back to ticks, with the scan bound widened in the specification, if the bits
 are needed.
 
-One case is open. An atomic that is drained before its read is never placed, so ``qh_reseq``
-keeps every later start record of that connection parked, and entries held for later requests of
-the connection are never freed. A draining atomic that never ran should report its PSN placed when
-it leaves, which needs its request PSN outside the atomic RAM. The unit testbench avoids this case.
+The unit testbench drains an atomic held behind a hole with a read behind it, and checks that the
+atomic reports its PSN placed without running and that the read's entry is freed.
 
 Requester side of reads and atomics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1115,7 +1138,7 @@ Total                                                                  1,536,768
 Reads and atomics, which are not built, add the arrays below. Flops are counted with the RAMs,
 as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits. The receive rings of
 ``qh_place`` and the send queue table and WQE read slots of ``qh_cq`` (22,656 bits) came after
-this plan, and with them the plan is 15,488 bits over the limit once reads and atomics are
+this plan, and with them the plan is 18,728 bits over the limit once reads and atomics are
 built, so that much has to come out of an existing array.
 
 =========== ========================================================== ===========
@@ -1131,8 +1154,11 @@ qh_resp     counters 1,024). qh_resp: entry RAM 32 x 360, entry flops
             ``resp_psn`` 256 x 24, together 26,752. The row grows from
             18,432 to 33,280.
 qh_rx       operands of 16 packet slots, 16 x 256 flops                4,096
-qh_tx       fence buffer, 4 work items of 544 bits in flops            2,176
-Total                                                                  51,072
+qh_tx       fence buffer, 4 work items of 610 bits, operands and       5,928
+            response fields of the 16 packet slots 16 x 145, operands
+            of the 8 message entries 8 x 130 and of the resend 128,
+            all in flops
+Total                                                                  54,824
 =========== ========================================================== ===========
 
-The new total is 1,588,352 bits.
+The new total is 1,591,592 bits.

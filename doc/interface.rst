@@ -1933,9 +1933,9 @@ Not built in this release
 
 The following are specified by this document or by the requirements and are not built yet:
 
-* Reads, atomics and the responder. A WQE with one of these opcodes is invalid. A received read
-  or atomic request that passes every receive check is refused with retry later, because no
-  responder takes it.
+* Reads, atomics and the responder, in part. A read or atomic WQE is sent as its request packet,
+  and a received read or atomic request that passes every receive check is offered to the
+  responder.
 * Pacing between the packets of one message. Pacing holds a connection at the scheduler, so it
   spaces messages.
 

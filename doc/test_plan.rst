@@ -1,5 +1,5 @@
 Test plan
-=========
+==
 
 Every test runs from ``make test`` with assertions on, from random initial state, and with the
 four invariant checkers of the testbench active: each payload byte placed exactly once at its
@@ -283,6 +283,24 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        bytes and one past the region end (status 1, PROT_FAULT at the responder), a read and a
        fetch-add into a sink without local-write right (status 4, PROT_FAULT at the requester, and
        the fetch-add still applied), and a read of 2^24 bytes (status 6).
+   * - tx_requests
+     - One connection posts a read of 16,777,215 bytes, a fetch-add, a fenced compare-swap and a
+       short read, and a second connection a read of 16,777,216 bytes. Every request frame is
+       compared with the Packets table of "Reads and atomics" (opcode, ``first`` and ``last``,
+       ``len`` 16 or 32, read length or zero in ``aux``, ``rkey``, ``roffset``, VC 0 and the
+       operand bytes), and each must leave once without ``retrans``. The peer drops these frames,
+       so the timer must resend the oldest, and every resend must carry the same packet. The
+       overlong read must complete with status 6 and send nothing.
+   * - tx_responses
+     - Eight response jobs are forced onto the job input of node 0's ``qh_tx``, which is tied off
+       while ``qh_resp`` is not connected: a read packet within the source region, a 4,096-byte
+       resend that is not first, a zero-length packet, an atomic result, a job marked as an
+       error, a source key with the wrong tag, a source region without the remote-read right and
+       a packet that is not last. Each must leave once on VC 1 with the opcode, flags, PSN,
+       ``len``, ``aux`` (request PSN and status), ``rkey`` and ``roffset`` of the Packets table and
+       the payload read from the source region. The error job and the two bad sources must leave
+       as error packets, and every job must be reported ended once, failed only for the two bad
+       sources.
 
 
 The send tests check, from the reference model: every send completes at its sender with opcode
@@ -322,8 +340,8 @@ hold the payload with each byte written once and answered, and the rest of the s
 Unit testbenches
 ----------------
 
-``qh_ctx``, ``qh_link``, ``qh_tpt``, ``qh_rel``, ``qh_reseq``, ``qh_resp`` and ``qh_host`` (with
-``qh_cq``) have testbenches of their own in ``dv/unit``, each against a model of its unit's rules.
+``qh_ctx``, ``qh_link``, ``qh_tpt``, ``qh_place``, ``qh_rel``, ``qh_reseq``, ``qh_resp`` and
+``qh_host`` (with ``qh_cq``) have testbenches of their own in ``dv/unit``, each against a model of its unit's rules.
 
 The ``qh_reseq`` testbench runs on every seed listed for it in ``dv/tests/cases/unit_seeds.list``.
 Besides its random traffic with evictions, chains and a phase that keeps the record pool full, it
@@ -339,10 +357,31 @@ lost response predecessor NAKed with ``nak_rsp``, response records released to `
 order only once ``resp_epsn`` passes them, the progress event, the acknowledgment made due at once
 by the last packet of a response with its pin kept until that acknowledgment is taken, the count
 of ``min(ACK_COUNT, 16)``, 80 response packets placed without records passing the 64-record limit,
-start records of a read and of atomics (held at ``epsn``, and two reported out of order), closed
+a response refused at that limit and NAKed with ``nak_rsp`` while the last place goes to the
+response at ``resp_epsn``, start records of a read and of atomics (held at ``epsn``, and two reported out of order), closed
 entries from ``qh_rel`` and from a fill with ``error`` set, and ``resp_epsn`` through gather and
 fill. In the random traffic every acknowledgment is checked for ``rack`` and ``resp_epsn``, and
 every busy NAK for ``rack`` clear and the ``nak_rsp`` it was given.
+=======
+The ``qh_tpt`` testbench checks every answer against a translation written from "Translation and
+protection" and "Remote checks", with random traffic on both ports, flushes, table changes and a
+reset in mid-traffic. About one request in ten is check-only with a length of up to 2^24 - 1 bytes,
+and about one in ten asks for alignment. Directed cases give the status from the specification:
+bounds over a 16 MB region at exactly the last byte and one byte past it, a check-only request
+that must read the region entry alone while every line of its page list returns an error, atomic
+positions that are not a multiple of 8, alignment after bounds and after the right, and every one
+of the five rights against regions that grant only one.
+
+The ``qh_place`` testbench sends 3,000 packets in the commands ``qh_rx`` would send: writes of one
+or two segments, zero-length writes, start records of reads and atomics, response packets, failed
+responses without data and dropped frames, spread over the eight receive buffers. Each segment has
+a 4 KB page of its own at a random offset. Host memory accepts bursts and beats at random rates and
+answers B responses after 2 to 60 cycles, or 300 cycles for one burst in 50. At the end every byte
+of every segment must hold its payload byte and no other byte may have been written, and the
+bursts must number exactly as the rules of "Placement" give. Every packet but a dropped one must
+be reported once, with the index, PSN, record, ``rsp_seq`` and ``hold`` of its command, and only
+once every one of its B responses has been delivered. Frees must come in frame order per buffer with
+the frame's flits. Receive rings are not exercised here, because the top-level tests cover them.
 
 The ``qh_host`` testbench drives ``qh_cq`` through its real registers and AXI master, so we did not
 give ``qh_cq`` a testbench of its own. It logs every write on the master with the cycles of its
