@@ -7,7 +7,7 @@ module tb_qh_resp;
   localparam int NC = 40;
   localparam int MAXR = 4096;
   localparam int MAX_PRINTS = 200;
-  // Seeds 1 to 6 finish within 78,000 cycles
+  // Seeds 1 to 6 finish within 80,000 cycles
   localparam int WATCHDOG = 200000;
   localparam longint LINE_BASE = 64'h0000_0012_3400_0000;
   localparam int N_LINES = 24;
