@@ -93,6 +93,6 @@ A survivor either gets a new check in its unit's testbench or checker, or is pro
 
 Five rows survive today. M22 is waived without a finished proof, for the reason given in `waivers.tsv`. M31 survives the `pending` test and is not yet understood. M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read response for a fetch that was never issued could tell the two apart, and a correct AXI slave never sends one. M18 survived single_write seed 1 and reset_mid seed 61. The induction above cannot prove it because the reset states differ, and no other proof was run, so M18 is neither waived nor run in CI.
 
-Two of the four qh_resp rows survive the resp testbench on seeds 1, 2 and 3 and are not run in CI. M37 resets the responder's time counter `now` to all ones instead of zero. Every reader of `now` takes a difference or a wrapping comparison against a time stamped from `now` itself (entry stamps, `resend_due` and the waiter stamps of qh_resp_intake), and each of those is written before it is read, so the mutant's `now` and every stamp taken from it stay exactly one below the original's, and the two behave the same at every port. Each run matched the unmodified one count for count (77,475 cycles and 6,338 jobs on seed 1). Like M18 it changes a reset value, so the induction method cannot prove it, and no other proof was run. M39 fills the job defaults with ones instead of zeros in qh_resp_jobs. The only fields left at the default are the result of a read response and `src_key` and `src_offset` of an atomic response, which `qh_tx` ignores for that kind of job. The two versions do differ at the `tx.job` port, so M39 is not equivalent, but no check can see it unless the specification requires unused job fields to be zero, which it does not.
+Two of the four qh_resp rows survive the resp testbench on seeds 1, 2 and 3 and are not run in CI. M37 resets the responder's time counter `now` to all ones instead of zero. Every reader of `now` takes a difference or a wrapping comparison against a time stamped from `now` itself (entry stamps, `resend_due` and the waiter stamps of qh_resp_intake), and each of those is written before it is read, so the mutant's `now` and every stamp taken from it stay exactly one below the original's, and the two behave the same at every port. Each run matched the unmodified one count for count (78,864 cycles and 6,361 jobs on seed 1 of the current testbench, and seeds 2 and 3 before its third drain case was added). Like M18 it changes a reset value, so the induction method cannot prove it, and no other proof was run. M39 fills the job defaults with ones instead of zeros in qh_resp_jobs. The only fields left at the default are the result of a read response and `src_key` and `src_offset` of an atomic response, which `qh_tx` ignores for that kind of job. The two versions do differ at the `tx.job` port, so M39 is not equivalent, but no check can see it unless the specification requires unused job fields to be zero, which it does not.
 
 M36 (round-robin candidates) and M38 (the request PSN of an atomic slot) are killed by the resp testbench and run in CI. M36 stops every new packet, and the run ends at the testbench's 200,000-cycle watchdog. M38 sends placed reports with PSN zero, and the testbench finds no atomic with that PSN.
