@@ -1,5 +1,5 @@
 Test plan
-==
+=========
 
 Every test runs from ``make test`` with assertions on, from random initial state, and with the
 four invariant checkers of the testbench active: each payload byte placed exactly once at its
@@ -301,6 +301,12 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        the payload read from the source region. The error job and the two bad sources must leave
        as error packets, and every job must be reported ended once, failed only for the two bad
        sources.
+   * - tx_fence_path
+     - Four connection pairs stream 40 writes of up to 2,000 bytes each way with short gaps, and
+       node 0 takes every message start refused for a full message table as refused for a fence.
+       Those work items and the later ones of their connections pass through the fence buffer of
+       ``qh_tx``, and the scoreboard checks every write and completion as usual. At least one work
+       item must have entered the buffer.
 
 
 The send tests check, from the reference model: every send completes at its sender with opcode
@@ -362,7 +368,7 @@ response at ``resp_epsn``, start records of a read and of atomics (held at ``eps
 entries from ``qh_rel`` and from a fill with ``error`` set, and ``resp_epsn`` through gather and
 fill. In the random traffic every acknowledgment is checked for ``rack`` and ``resp_epsn``, and
 every busy NAK for ``rack`` clear and the ``nak_rsp`` it was given.
-=======
+
 The ``qh_tpt`` testbench checks every answer against a translation written from "Translation and
 protection" and "Remote checks", with random traffic on both ports, flushes, table changes and a
 reset in mid-traffic. About one request in ten is check-only with a length of up to 2^24 - 1 bytes,
@@ -455,6 +461,33 @@ cases compare it with numbers worked by hand.
      - The refused PSN is resent between ``BACKOFF`` and ``BACKOFF + 160`` cycles after the NAK, a
        second refusal while one waits is ignored, and a peer that refuses ``una`` every 250 cycles
        still reaches the retry limit after four timeouts.
+   * - Reads and atomics in the random phase
+     - Reads, fetch-adds and compare-swaps among the writes, one start in six fenced, answers for
+       sent requests with error records now and then, answers that name no open request, response
+       progress events and VC 1 chain requests. The model checks every start answer including
+       the fence flag, every completion and every close of an entry against its moves to error.
+   * - Six requests
+     - Six reads and atomics are taken and the seventh refused, two writes fill the table and a
+       third is refused, and a fenced write is refused with the fence flag. Acknowledged reads wait
+       for their answers, in order, and an error record followed by the last record fails its
+       read with status 4 and flushes the rest, with one close.
+   * - Fence
+     - A fenced write behind an open read is refused and blocks the connection, which is
+       unblocked when the read completes, and the same write is then taken.
+   * - Answer as acknowledgment
+     - Answers naming a write or no message acknowledge nothing. An answer for a read acknowledges
+       its PSN and the write before it.
+   * - Request failures
+     - An access NAK on a fetch-add completes it with status 1, and a read whose response held an
+       error packet completes with status 1. Each flushes the next WQE and closes the entry once.
+   * - VC 1 chains
+     - Chain answers of both VCs on shared paths, and a lost NAK for a PSN only reached by a VC 1
+       chain gives no resend.
+   * - Read timer
+     - An acknowledged, unanswered read is resent (its own PSN, first PSN and WQE index) between
+       ``RETRY_TIMEOUT`` and ``RETRY_TIMEOUT + 160`` cycles after the acknowledgment, a progress
+       event renews the timer and clears the count, and with ``RETRY_LIMIT`` 2 the read fails with
+       status 2 after three resends.
 
 The ``qh_resp`` testbench plays ``qh_rx``, ``qh_reseq``, ``qh_tx``, the requester and host
 memory, and runs on every seed listed for it in ``dv/tests/cases/unit_seeds.list``. Its model

@@ -166,11 +166,6 @@ module qh_rnic
   qh_rsp_tx_if rsp_tx ();
   qh_rdone_if rdone ();
 
-  // Answered reads and atomics, taken by qh_rel
-  assign rdone.rec_ready = 1'b1;
-  assign rdone.close_valid = 1'b0;
-  assign rdone.close_idx = '0;
-
   qh_host u_host (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -395,6 +390,7 @@ module qh_rnic
       .regroup(regroup),
       .tx     (rel_tx),
       .ack    (ack),
+      .rdone  (rdone),
       .fill   (fill),
       .pin    (pin_rel),
       .sq     (sq_rel),
