@@ -301,6 +301,11 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        the payload read from the source region. The error job and the two bad sources must leave
        as error packets, and every job must be reported ended once, failed only for the two bad
        sources.
+   * - read_model_check
+     - A check of the scoreboard itself, with no doorbell rung. Placements of reads and atomics
+       are fed to it by hand: right ones must be taken, and a wrong read byte, a byte written
+       twice, an atomic target written with no atomic to explain it and a wrong atomic result
+       must each be flagged.
 
 
 The send tests check, from the reference model: every send completes at its sender with opcode
@@ -327,6 +332,13 @@ order with the predicted status, ``wr_id`` and length, and a read or atomic comp
 status 0 must have every byte of its answer placed and answered. The response sequence is kept
 apart from the request sequence in the fabric's loss accounting, so that a NAK of a response PSN
 is explained only by a lost or refused response packet.
+
+Every read or atomic request the fabric takes from a sender must match an outstanding WQE of its
+connection and carry the ``len``, ``aux`` and operand bytes of the packet table in the
+specification. Every response must name in ``aux`` the PSN of a request seen on the wire, come
+from that request's peer connection, and carry the requester's ``lkey``, and packet ``k`` of a
+read must carry ``loffset + k*P`` with the length, ``first`` and ``last`` that the responder's
+maximum payload gives.
 
 The rogue tests send read and atomic opcodes only as field drops.
 In the inline tests every frame of an inline send is compared with the send as posted (opcode,

@@ -763,6 +763,125 @@ package qh_model_pkg;
       return 1;
     endfunction
 
+    // Read and atomic requests seen on the wire, by requester connection and request PSN
+    qh_msg request_at[longint unsigned];
+
+    function longint unsigned request_key(int node, int conn, bit [PSN_W-1:0] psn);
+      return (longint'(node) << 40) | (longint'(conn) << 24) | longint'(psn);
+    endfunction
+
+    function bit [7:0] payload_byte(bit [127:0] flits[$], int index);
+      return flits[HDR_FLITS+index/16][(index%16)*8+:8];
+    endfunction
+
+    // Requests and responses as the fabric takes them from a sender, against the packet table
+    // of the specification
+    function void on_data_frame(int src, bit [127:0] flits[$]);
+      qh_hdr_t hdr;
+      hdr = qh_hdr_t'({flits[1], flits[0]});
+      if (hdr.opcode inside {OP_READ_REQ, OP_FETCH_ADD, OP_CMP_SWAP}) on_request_frame(src, hdr, flits);
+      if (hdr.opcode inside {OP_READ_RESP, OP_ATOMIC_RESP}) on_response_frame(src, hdr);
+    endfunction
+
+    function void on_request_frame(int src, qh_hdr_t hdr, bit [127:0] flits[$]);
+      longint unsigned key;
+      qh_msg m;
+      bit [255:0] operands;
+      bit [255:0] expected;
+      int size;
+      size = (hdr.opcode == OP_READ_REQ) ? 16 : 32;
+      key = request_key(src, int'(hdr.src_conn), hdr.psn);
+      if (int'(hdr.len) != size || !hdr.flags.first || !hdr.flags.last) begin
+        error_kind("wire", $sformatf("wire: node %0d conn %0d request %h with len %0d, first %0d, last %0d",
+                                     src, hdr.src_conn, hdr.psn, hdr.len, hdr.flags.first,
+                                     hdr.flags.last));
+        return;
+      end
+      operands = '0;
+      for (int i = 0; i < size; i++) operands[i*8+:8] = payload_byte(flits, i);
+      if (request_at.exists(key)) m = request_at[key];
+      else if (model.nodes[src].conns.exists(int'(hdr.src_conn)))
+        foreach (model.nodes[src].conns[int'(hdr.src_conn)].pending[i]) begin
+          qh_msg p;
+          p = model.nodes[src].conns[int'(hdr.src_conn)].pending[i];
+          if (p.opcode == hdr.opcode && p.rkey == hdr.rkey && ROFF_W'(p.roffset) == hdr.roffset &&
+              (p.opcode != WQE_READ || 24'(p.length) == hdr.aux[23:0])) begin
+            m = p;
+            break;
+          end
+        end
+      if (m == null) begin
+        error_kind("wire", $sformatf("wire: node %0d conn %0d request %h (opcode %h) matches no outstanding WQE",
+                                     src, hdr.src_conn, hdr.psn, hdr.opcode));
+        return;
+      end
+      request_at[key] = m;
+      expected = '0;
+      if (m.opcode == WQE_READ) begin
+        expected[31:0] = m.lkey;
+        expected[111:64] = 48'(m.loffset);
+      end else begin
+        expected[63:0] = m.compare_add;
+        expected[127:64] = (m.opcode == WQE_CMP_SWAP) ? m.swap : '0;
+        expected[159:128] = m.lkey;
+        expected[239:192] = 48'(m.loffset);
+      end
+      if (operands != expected || hdr.aux != ((m.opcode == WQE_READ) ? 32'(m.length) : 32'd0))
+        error_kind("wire", $sformatf("wire: node %0d conn %0d wqe %0d request aux %h operands %h, expected %h and %h",
+                                     src, m.conn, m.wqe_index, hdr.aux, operands, expected,
+                                     (m.opcode == WQE_READ) ? 32'(m.length) : 32'd0));
+    endfunction
+
+    // A response names its request PSN in aux and carries the requester's sink as its key and
+    // offset, packet k of a read at loffset + k * P
+    function void on_response_frame(int src, qh_hdr_t hdr);
+      qh_msg m;
+      int requester;
+      longint unsigned key;
+      longint unsigned offset;
+      int payload;
+      int k;
+      int length;
+      requester = model.node_of_id(int'(hdr.dst_node));
+      key = request_key(requester, int'(hdr.dst_conn), hdr.aux[23:0]);
+      if (!request_at.exists(key)) begin
+        error_kind("wire", $sformatf("wire: node %0d conn %0d response %h names request %h, which no request carried",
+                                     src, hdr.src_conn, hdr.psn, hdr.aux[23:0]));
+        return;
+      end
+      m = request_at[key];
+      if (int'(hdr.src_conn) != m.peer_conn || (hdr.opcode == OP_ATOMIC_RESP) != (m.opcode != WQE_READ))
+        error_kind("wire", $sformatf("wire: node %0d conn %0d response opcode %h for wqe %0d of node %0d conn %0d",
+                                     src, hdr.src_conn, hdr.opcode, m.wqe_index, m.src, m.conn));
+      if (hdr.flags.nak) begin
+        if (hdr.len != 0 || hdr.aux[27:24] != 4'd1)
+          error_kind("wire", $sformatf("wire: node %0d error packet with len %0d status %0d", src,
+                                       hdr.len, hdr.aux[27:24]));
+        return;
+      end
+      if (hdr.rkey != m.lkey || hdr.aux[27:24] != 0) begin
+        error_kind("wire", $sformatf("wire: node %0d conn %0d response for wqe %0d carries key %h aux %h, expected key %h",
+                                     src, hdr.src_conn, m.wqe_index, hdr.rkey, hdr.aux, m.lkey));
+        return;
+      end
+      offset = longint'(hdr.roffset) - m.loffset;
+      if (m.opcode != WQE_READ) begin
+        if (hdr.len != 8 || offset != 0)
+          error_kind("wire", $sformatf("wire: node %0d atomic response for wqe %0d with len %0d at offset %0d",
+                                       src, m.wqe_index, hdr.len, offset));
+        return;
+      end
+      payload = 1 << model.nodes[src].max_payload_log2;
+      k = int'(offset / payload);
+      length = (m.length - k * payload < payload) ? m.length - k * payload : payload;
+      if (longint'(hdr.roffset) < m.loffset || offset % payload != 0 ||
+          (m.length != 0 && k * payload >= m.length) || int'(hdr.len) != length ||
+          hdr.flags.last != (k * payload + length == m.length) || hdr.flags.first != (k == 0))
+        error_kind("wire", $sformatf("wire: node %0d read response for wqe %0d (%0d bytes, P %0d) at offset %0d with len %0d, first %0d, last %0d",
+                                     src, m.wqe_index, m.length, payload, offset, hdr.len,
+                                     hdr.flags.first, hdr.flags.last));
+    endfunction
+
     // One W beat accepted by a host memory
     function void on_write_beat(int node, longint unsigned line_no, bit [511:0] data,
                                 bit [63:0] strb);

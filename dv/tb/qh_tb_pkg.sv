@@ -311,6 +311,7 @@ package qh_tb_pkg;
       key = !data_frame ? conn_key(dst, int'(hdr.dst_conn)) :
           is_response(hdr) ? rsp_key(src, int'(hdr.src_conn)) : conn_key(src, int'(hdr.src_conn));
       account(src, dst, hdr, frame_kind);
+      if (data_frame && board != null) board.on_data_frame(src, flits);
       if (data_frame && hdr.flags.retrans) retrans_from[src]++;
       if (frame_kind == FRAME_NAK) begin
         qh_ack_aux_t nak_aux;
