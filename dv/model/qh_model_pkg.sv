@@ -804,8 +804,12 @@ package qh_model_pkg;
         foreach (model.nodes[src].conns[int'(hdr.src_conn)].pending[i]) begin
           qh_msg p;
           p = model.nodes[src].conns[int'(hdr.src_conn)].pending[i];
+          // Several atomics of one connection can share a target, so the sink and operand tell
+          // them apart
           if (p.opcode == hdr.opcode && p.rkey == hdr.rkey && ROFF_W'(p.roffset) == hdr.roffset &&
-              (p.opcode != WQE_READ || 24'(p.length) == hdr.aux[23:0])) begin
+              (p.opcode == WQE_READ ? 24'(p.length) == hdr.aux[23:0] &&
+               48'(p.loffset) == operands[111:64] :
+               p.compare_add == operands[63:0] && 48'(p.loffset) == operands[239:192])) begin
             m = p;
             break;
           end
