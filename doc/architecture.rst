@@ -193,7 +193,7 @@ emission from the prefetch buffer                2 work items every 3 cycles
 destination table clear after reset              4,096
 ================================================ ============================================
 
-A WQE with ``fence`` set (not built) is fetched like any other. The fence is enforced by ``qh_rel``
+A WQE with ``fence`` set is fetched like any other. The fence is enforced by ``qh_rel``
 at message start.
 
 qh_tx
@@ -1142,7 +1142,7 @@ qh_resp
 Total                                                                  1,536,768
 =========== ========================================================== ===========
 
-Reads and atomics, which are not built, add the arrays below. Flops are counted with the RAMs,
+Reads and atomics add the arrays below. Flops are counted with the RAMs,
 as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits. The receive rings of
 ``qh_place`` and the send queue table and WQE read slots of ``qh_cq`` (22,656 bits) came after
 this plan, and with them the plan is 18,728 bits over the limit once reads and atomics are

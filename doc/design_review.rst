@@ -131,7 +131,7 @@ Responder review
 The responder design was reviewed before its RTL by working the cases below through it. Each row
 is a case that failed on the design as first written. The SRAM figures and the AXI caps of the
 design were recomputed and held, with 13,440 bits left under the limit once the fixes below are
-in. None of the tests named here exists yet.
+in. The tests named "planned" do not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -164,11 +164,11 @@ in. None of the tests named here exists yet.
    * - ``ACK_COUNT`` is 64 and a read of 1 MB is outstanding. The requester acknowledges responses by count only after 64 PSNs, so the 32-PSN response window closes and the read moves 32 packets per timed acknowledgment, 256 to 512 cycles each.
      - major
      - The response window counts its advance against ``min(ACK_COUNT, 16)``.
-     - planned: resp_long_read
+     - reseq unit testbench (the 16-PSN count); planned: resp_long_read
    * - Six connections of one set, three with long pins on the responder's side. A 1 MB read on a fourth connection holds the remaining way for about 17,700 cycles, so writes and reads of the other two connections are refused with retry later for that time and, with a few such reads queued, reach their retry limit with no packet lost.
      - major
      - None in the design. A response needs its cache entry for its chain state and acknowledgments. The specification states the limit and how to set ``RETRY_TIMEOUT`` for it.
-     - planned: resp_fourth_way
+     - read_shared_set
    * - Write traffic at full rate keeps the intake of ``qh_tx`` busy. With no rule for sharing packet slots, response jobs may wait behind it indefinitely, and a read fails at the requester's retry limit.
      - major
      - Response jobs and the intake take free packet slots in turn.
@@ -176,11 +176,11 @@ in. None of the tests named here exists yet.
    * - Fetch-adds to one counter from two connections. The first finishes its write and waits for its response to be acknowledged, still holding ``line_tail``. The second becomes ready, chooses the first as the atomic to wait on, and is never released, because the first's write response has already come back.
      - critical
      - An atomic gives up ``line_tail`` in the cycle its write (or its read, if it writes nothing) completes.
-     - planned: resp_atomic_hot_line
+     - resp unit testbench (Atomics), fetch_add_line and cmp_swap_race; planned: resp_atomic_hot_line
    * - A connection's head response reaches the responder's retry limit while a later atomic of the connection has its AXI read open and a later read is still waiting for a hole. Both entries are freed at once. The atomic's read data returns to an entry that was given to another request, and the parked start record of the read later starts whatever request then holds its entry number.
      - critical
      - At the retry limit entries go to draining and are freed only once nothing of them is outstanding: after the last AXI response of a running atomic, and on the arrival of the start record of one not yet started.
-     - planned: resp_dead_path
+     - resp unit testbench (Retry limit); planned: resp_dead_path
    * - An acknowledgment that frees the last live entry of a connection is applied in the cycle a new entry of that connection starts. The new entry copies the old ``una``, 32 or more below its ``first``, so its window is shut, it hands out no packet, no acknowledgment or timer can open it, and the read never completes.
      - critical
      - The ``una`` written by an acknowledgment in that cycle is bypassed into the copy.
@@ -188,7 +188,7 @@ in. None of the tests named here exists yet.
    * - Fetch-adds to one line from two connections. Atomic A holds ``line_tail`` and its write response comes back in cycle ``b``. In ``b + 1`` A releases every entry whose ``wait_on`` names it, which is none, and gives up ``line_tail``, while atomic C enters its chain in the same cycle, still sees A's ``line_tail``, records A in ``wait_on`` and takes ``line_tail``. Nothing will release C, and every later atomic to that line waits behind it.
      - critical
      - The line compare ignores ``line_tail`` of an entry released in the same cycle, and the new atomic issues at once.
-     - planned: resp_atomic_hot_line
+     - resp unit testbench (Atomics), fetch_add_line; planned: resp_atomic_hot_line
    * - Sixteen fetch-adds to sixteen lines. The first eight reads return and their writes take all 8 atomic writes (or placement holds every free write ID). The ninth read's result is registered and waits for its write, and the tenth beat arrives one cycle later with no register to go to. The master must not lower ``rready``, so one result is lost.
      - critical
      - Each atomic holds one of 8 slots from its read to its last response. The slot holds the operands, then the original and new values, until the write is granted.
@@ -196,11 +196,11 @@ in. None of the tests named here exists yet.
    * - A fetch-add whose line read gets an error response. The ALU adds to the beat's data, which is not the memory's value, and the sum is written over the 8 bytes.
      - critical
      - An atomic whose read fails writes nothing. It is placed and wakes its successor right after the read, and its response is an error packet.
-     - planned: resp_atomic_axi_error
+     - resp unit testbench (Mixed with faults); planned: resp_atomic_axi_error
    * - Atomic A of connection 1 runs on a line, atomic B of connection 2 waits on A, and atomic C of connection 3 waits on B. Connection 2's head response reaches the retry limit. B has started and has no AXI transaction open, so it is freed at once and its entry is taken by a read. A's completion releases nobody, C waits for an entry that never completes, and the line is blocked for good.
      - critical
      - A draining atomic that waits on its line stays in the chain. When released it skips its read and write, wakes its successor and is freed.
-     - planned: resp_dead_path_line
+     - resp unit testbench (Retry limit); planned: resp_dead_path_line
    * - The requester's record pool holds 64 records, 63 above holes and one at ``epsn``. A sprayed 4-packet read lands in a region of 8 KB. Response packet 2 arrives before packet 1, is not the last and has no ``nak``, so the check does not count it as a record packet. After the mark its local check fails on bounds, and its record of status 4 has no room. The record is lost and the read completes with status 0 over bytes that were never placed, or the placed reports stall.
      - critical
      - Every response packet is a record packet at the check, and one placed without a record gives its count back.
@@ -212,11 +212,11 @@ in. None of the tests named here exists yet.
    * - 32 connections keep 6 fetch-adds each outstanding to one counter. The entries are full and one is freed per atomic, every 200 to 800 cycles. Each free goes to whichever refused request comes back first, so one connection can lose 41 frees in a row, pass the 32,768 cycles of the default retry settings without progress and fail with status 2 with nothing lost.
      - major
      - A connection refused at its ``epsn`` joins a 32-entry waiter queue, and free entries are kept for queued connections in order. The specification bounds the wait at 64 atomics on a hot line and says how to set ``RETRY_TIMEOUT`` for it.
-     - planned: resp_atomic_hot_line
+     - resp unit testbench (Admission, Waiter expiry); planned: resp_atomic_hot_line
    * - On the requester, ``ACK_COUNT`` writes received on a connection raise its flag and the acknowledgment builder reads the entry. One cycle later the last packet of a read response on that connection is placed. The flag is already up, so that report keeps no pin. The acknowledgment is taken with the old response point, the leftover progress only restarts the timer, the read completes and releases its long pin, and an eviction in the next 512 cycles loses the acknowledgment. The responder then holds its entry until its own timer resends.
      - major
      - A report that passes the last packet of a response sets a response-due bit and keeps its pin even when the flag is up, and the bit raises the flag again if an earlier acknowledgment is applied while it is set.
-     - planned: resp_evict_after_read
+     - reseq unit testbench (response-due acknowledgment); planned: resp_evict_after_read
    * - An atomic becomes its connection's head when the response before it is acknowledged, and then waits 6,000 cycles for its line. Its ``stamp`` is already ``RETRY_TIMEOUT`` old when its packet is handed out, so the scan resends the response within 32 cycles of the first copy and counts a retry with nothing lost.
      - minor
      - The ``stamp`` also restarts when the head hands out a packet while no packet of its connection is outstanding.

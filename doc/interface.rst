@@ -1638,9 +1638,6 @@ hit or an allocation makes a way the most recent.
 Reads and atomics
 -----------------
 
-This section is not built yet. It binds the responder and the requester's reads and atomics
-when they are built, and until then the rules of "Not built in this release" apply.
-
 A read or atomic WQE is sent as one request packet with one PSN of the request sequence. The
 peer's responder runs it once every earlier PSN of the connection is placed, and sends the result
 back as response packets that take PSNs from a second sequence of the connection, the response
@@ -1950,12 +1947,6 @@ Not built in this release
 
 The following are specified by this document or by the requirements and are not built yet:
 
-* Reads, atomics and the responder, in part. A read or atomic WQE is sent as its request packet,
-  and a received read or atomic request that passes every receive check is offered to the
-  responder.
 * Pacing between the packets of one message. Pacing holds a connection at the scheduler, so it
   spaces messages.
 
-The rules below were settled for them and bind their design.
-
-* The rules of reads, atomics and the responder are in "Reads and atomics".

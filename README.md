@@ -76,12 +76,23 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - A 4-way write-back context cache with 8 miss slots, pins and a three-way limit on long pins.
 - An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse.
 
-Reads and atomics are designed and reviewed in the documents and built only in part. The
-transmit unit sends read and atomic requests with their operands, keeps fenced work in its fence
-buffer, builds response packets from `qh_resp` jobs and puts the response fields into
-acknowledgments. The responder unit `qh_resp` is connected in `qh_rnic` and runs in its own
-testbench. `qh_rx` checks read and atomic requests and responses and offers requests on
-`qh_resp_if`.
+Reads, fetch-adds and compare-swaps run end to end between instances:
+
+- The requester sends each as one request packet with its operands and places read responses and
+  atomic results through its own `lkey`, checked for the local-write right. A read or atomic
+  completes in send-queue order once its request is acknowledged and its whole response placed,
+  and a WQE with `fence` waits in the fence buffer of qh_tx until every earlier read and atomic
+  of its connection has completed.
+- The responder `qh_resp` holds 32 entries and keeps the last free one for a request at its
+  connection's cumulative point, with a waiter queue for connections refused there. A full
+  responder answers retry later. A request runs only once every earlier PSN of its connection is
+  placed.
+- Atomics are one-beat line reads and writes on the AXI master, one at a time per 64-byte line in
+  the order they become ready and in parallel across lines. The original value stays in the
+  entry, so a resent response carries it and an atomic never runs twice.
+- Responses take PSNs from a second sequence per connection, with its own 32-PSN window,
+  cumulative acknowledgment (`rack`), chain NAKs and resends rebuilt from host memory.
+- Remote checks of the region, rights, bounds and atomic alignment answer access NAKs.
 
 ## Building and testing
 
@@ -196,8 +207,10 @@ Targets and timing:
 - SRAM: the data bits (1,547,136) and the computed macro bits (1,560,384) are under the limit, but
   qh_rel holds 266,240 data bits against its 88,064-bit budget, three flop arrays over 4,096 bits
   sit outside the RAM wrappers (qh_sq 256 x 64, qh_reseq 64 x 184, qh_place 8 x 577), and the
-  storage plan is over the limit once reads and atomics are built (microarchitecture, Storage).
-  qh_resp's arrays take 10,724 bits more than its plan.
+  storage plan is 18,728 bits over the limit with reads and atomics (microarchitecture, Storage).
+  qh_resp's arrays take 10,724 bits more than its plan, and the fields that qh_tx added for
+  requests, responses and the fence buffer take 5,928 flop bits against 2,176 planned. None of
+  this has been synthesized.
 - An inline send spends 12 cycles in qh_tx and qh_rel against a budget of 6 (message start,
   admission and chunk claim). The other stages are under budget, and the total of 27 meets the
   target.
@@ -226,10 +239,8 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   drops of this seed from 11 to 2 in one run, but later changes moved the timing again.
 - `rogue_full` seed 98: the test still expects a 64-byte read response and an 8-byte atomic
   response on VC 1 to be field drops, as they were before receive check 3 took reads and atomics.
-  They now pass check 3, and until qh_reseq keeps the response window they are checked against
-  the request window and placed, which also throws off the later counts of the test (DROP_FIELD 7
-  against 9, DROP_WINDOW 0 against 1, and two writes outside every expected destination). The test
-  has to follow "Reads and atomics" of the specification.
+  They now pass check 3 and are checked against the response window, which throws off the later
+  counts of the test. The test has to follow "Reads and atomics" of the specification.
 - `tx_responses` seed 132: the test forces its own response jobs onto the job input of qh_tx.
   With qh_resp connected, qh_tx reports the end of those jobs to qh_resp too, which never issued
   them, and the checker of qh_resp stops the run (`a_end_counted`). The test has to keep its jobs
@@ -242,9 +253,10 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   node 0 high, accepted starts included, and the checker of qh_rel, which now drives that flag
   itself, stops the run on the first accepted start (`a_fence_refuses`).
 - `tx_requests` seed 131: the test expects the peer to drop every read and atomic request frame.
-  The peer now checks them and answers with access NAKs (PROT_FAULT 4 at node 1), the connections
-  move to error, and the test's frame checks fail (a fenced compare-swap is reported sent twice
-  without `retrans`, which is not yet explained).
+  The peer now checks them and answers, and the test posts its requests without registering them
+  with the reference model, so the wire checks of the scoreboard report each request frame as
+  matching no outstanding WQE. Its own frame checks fail too: a fenced compare-swap is reported
+  sent twice without `retrans`, which is not explained.
 - `orig_after_retrans` seed 102: 5 packets resent for 2 lost, against at most 2 to 1. Node 1
   refused 3 packets as busy (DROP_BUSY), and their retry-later resends count with the loss
   resends. The check does not allow for refusals, and why the receiver's context set is busy in
@@ -296,8 +308,12 @@ Other weaknesses:
   AXI host memory models of the testbenches are two copies of one idea. qh_sq.sv has about 930
   lines, past the split point.
 
-Not built yet: reads and atomics, pacing between the packets of one
-message, and the `coverage`, `formal` and `pnr` targets.
+Not built yet: pacing between the packets of one message, and the `coverage`, `formal` and `pnr`
+targets. Of the planned responder tests in the test plan, `resp_reset_responder`,
+`resp_reset_requester`, `resp_long_read`, `resp_reads_under_writes`, `resp_fence`,
+`resp_error_packet`, `resp_record_pool` and `resp_local_fault_pool` are not written, so resets
+with reads in flight, long reads, reads under full write traffic, the fence rules of the collision
+table and the requester's record pool with reads are not run at the top level.
 
 Mutants:
 
