@@ -173,6 +173,10 @@ package qh_model_pkg;
     bit executed;
     bit [63:0] original;
     bit [7:0] result[8];
+    // A read or atomic still unanswered when a later WQE of its connection fails: the connection
+    // may move to error before its answer arrives, and it then completes flushed
+    bit may_flush;
+    bit flushed_early;
     bit [7:0] result_seen;
     int result_bytes;
     bit result_checked;
@@ -581,6 +585,11 @@ package qh_model_pkg;
       end else if (m.opcode inside {WQE_FETCH_ADD, WQE_CMP_SWAP}) model.predict_atomic(m);
       else model.predict_write(m, data, addr, kind);
       s = model.nodes[m.src];
+      if (!(m.exp_status inside {CQE_OK, CQE_FLUSHED}))
+        foreach (s.conns[m.conn].pending[j])
+          if (s.conns[m.conn].pending[j].opcode inside {WQE_READ, WQE_FETCH_ADD, WQE_CMP_SWAP} &&
+              s.conns[m.conn].pending[j].exp_status == CQE_OK)
+            s.conns[m.conn].pending[j].may_flush = 1;
       m.id = model.msgs.size();
       model.msgs.push_back(m);
       s.conns[m.conn].pending.push_back(m);
@@ -1032,6 +1041,8 @@ package qh_model_pkg;
           error($sformatf("node %0d conn %0d wqe %0d: status %0d after the peer's reset", node,
                           e.conn, m.wqe_index, e.status));
         if (e.status != CQE_OK) cs.reset_failed = 1;
+      end else if (m.may_flush && e.status == CQE_FLUSHED) begin
+        m.flushed_early = 1;
       end else if (e.status != 8'(m.exp_status))
         error($sformatf("node %0d conn %0d wqe %0d: status %0d, expected %0d", node, e.conn,
                         m.wqe_index, e.status, m.exp_status));
@@ -1414,7 +1425,9 @@ package qh_model_pkg;
         qh_line_exp l;
         l = expect_lines[n][line_no];
         for (int b = 0; b < 64; b++) begin
-          if (!l.required[b] || l.landed[b] || model.msgs[l.msg[b]].aborted) continue;
+          if (!l.required[b] || l.landed[b] || model.msgs[l.msg[b]].aborted ||
+              model.msgs[l.msg[b]].flushed_early)
+            continue;
           if (model.msgs[l.msg[b]].peer_reset && model.msgs[l.msg[b]].seen_status != CQE_OK)
             continue;
           missing++;
@@ -1427,7 +1440,8 @@ package qh_model_pkg;
       foreach (model.msgs[i]) begin
         qh_msg m;
         m = model.msgs[i];
-        if (!(m.opcode inside {WQE_FETCH_ADD, WQE_CMP_SWAP}) || m.exp_status != CQE_OK || m.aborted)
+        if (!(m.opcode inside {WQE_FETCH_ADD, WQE_CMP_SWAP}) || m.exp_status != CQE_OK || m.aborted ||
+            m.flushed_early)
           continue;
         if (m.result_bytes != 8)
           error($sformatf("node %0d conn %0d wqe %0d: %0d of 8 result bytes of the atomic placed",

@@ -245,10 +245,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   With qh_resp connected, qh_tx reports the end of those jobs to qh_resp too, which never issued
   them, and the checker of qh_resp stops the run (`a_end_counted`). The test has to keep its jobs
   away from qh_resp. Tests `read_sizes` and `read_both_ways` run the response path end to end.
-- `read_prot` seed 312: six of the nine reads posted ahead of a failing request complete with
-  status 3 where the test expects 0. The access NAK of the later request arrives before the read's
-  response, and the read rule of "Reads and atomics" (Completions) then completes the earlier,
-  still unanswered read with status 3. The test and its model do not follow that rule yet.
 - `tx_fence_path` seed 133: the testbench forces the fence flag of every message-start answer of
   node 0 high, accepted starts included, and the checker of qh_rel, which now drives that flag
   itself, stops the run on the first accepted start (`a_fence_refuses`).
