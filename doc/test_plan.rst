@@ -282,7 +282,9 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        and a read past the region end, an atomic without remote-atomic right, one not aligned to 8
        bytes and one past the region end (status 1, PROT_FAULT at the responder), a read and a
        fetch-add into a sink without local-write right (status 4, PROT_FAULT at the requester, and
-       the fetch-add still applied), and a read of 2^24 bytes (status 6).
+       the fetch-add still applied), and a read of 2^24 bytes (status 6). The good read completes
+       with status 0, or with status 3 when the failure moves the connection to error before its
+       answer arrives.
    * - tx_requests
      - One connection posts a read of 16,777,215 bytes, a fetch-add, a fenced compare-swap and a
        short read, and a second connection a read of 16,777,216 bytes. Every request frame is
