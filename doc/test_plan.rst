@@ -151,7 +151,7 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        twice. Both sides then build the connections again and new traffic must complete.
    * - rogue_full
      - The rogue test, then truncated frames, frames of 1 and 2 flits, a frame without end of
-       frame, the read and atomic opcodes, a send without ``first``, responses and acknowledgments
+       frame, reads and atomics of the wrong length, a send without ``first``, responses and acknowledgments
        that break the field rules, a wrong source node, the window edge, an old duplicate and five translation
        faults (no right, wrong domain, invalid region, out of bounds, missing entry) on links 1
        and 3 while honest writes run on paths 0 and 2. Each counter must move by exactly its

@@ -838,9 +838,9 @@
     int a[$];
     int b[$];
     bit honest_done;
-    qh_opcode_e unbuilt[4];
+    qh_opcode_e bad_len[4];
 
-    unbuilt = '{OP_READ_REQ, OP_SEND, OP_FETCH_ADD, OP_CMP_SWAP};
+    bad_len = '{OP_READ_REQ, OP_SEND, OP_FETCH_ADD, OP_CMP_SWAP};
     test_rogue();
 
     // Honest traffic on pinned paths 0 and 2, rogue frames on links 1 and 3
@@ -920,22 +920,23 @@
     expected[EV_DROP_FIELD]++;
     env.cycles(400);
 
-    // Opcodes not built, a send that is not one whole packet, and responses or acknowledgments
-    // that break the field rules
-    foreach (unbuilt[i]) begin
+    // Reads and atomics of the wrong length, a send that is not one whole packet, and responses
+    // or acknowledgments that break the field rules
+    foreach (bad_len[i]) begin
       h = base;
-      h.opcode = unbuilt[i];
-      h.len = unbuilt[i] == OP_SEND ? 13'd64 : 13'd0;
-      if (unbuilt[i] == OP_SEND) h.flags.first = 0;
+      h.opcode = bad_len[i];
+      h.len = bad_len[i] == OP_SEND ? 13'd64 : 13'd0;
+      if (bad_len[i] == OP_SEND) h.flags.first = 0;
       send_frame(1, i % 2 ? 3 : 1, h, int'(h.len));
       expected[EV_DROP_FIELD]++;
     end
+    // A read response on the request VC, and an atomic response that is not 8 bytes
     h = base;
     h.opcode = OP_READ_RESP;
-    send_frame(1, 1, h, 64, VC_RSP);
+    send_frame(1, 1, h, 64, VC_REQ);
     h.opcode = OP_ATOMIC_RESP;
-    h.len = 13'd8;
-    send_frame(1, 3, h, 8, VC_RSP);
+    h.len = 13'd16;
+    send_frame(1, 3, h, 16, VC_RSP);
     h = base;
     h.opcode = OP_ACK;
     h.len = 13'd0;

@@ -119,10 +119,10 @@ still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 181.0 Gb/s | `make test`, test `throughput` seed 71 |
-| The same on one striped path of four links | (reported only) | 49.1 Gb/s | `make test`, test `throughput_striped` seed 99 |
-| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.9 Gb/s over 124,518,400 bytes, 30 packets lost (27 dropped, 3 corrupted), on the design before sends, inline sends and completion reads were added. Not run again since. 175.8 Gb/s over 1.5 MB on the current design | `make perf`, test `loss_perf` seed 87, and `make test` test `loss_throughput` seed 81 |
-| Packets resent over packets lost | at most 2 | 49 resent for 35 lost (33 dropped, 2 corrupted) at 3 % dropped and 0.3 % corrupted, and 46 for 30 in the `make perf` run above | `make test` test `loss_ratio` seed 113, and `make perf` |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 186.4 Gb/s | `make test`, test `throughput` seed 71 |
+| The same on one striped path of four links | (reported only) | 48.9 Gb/s | `make test`, test `throughput_striped` seed 99 |
+| The same with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.9 Gb/s over 124,518,400 bytes, 30 packets lost (27 dropped, 3 corrupted), on the design before sends, inline sends and completion reads were added. Not run again since. 182.5 Gb/s over 1.5 MB on the current design | `make perf`, test `loss_perf` seed 87, and `make test` test `loss_throughput` seed 81 |
+| Packets resent over packets lost | at most 2 | 52 resent for 39 lost (33 dropped, 6 corrupted) at 3 % dropped and 0.3 % corrupted, and 46 for 30 in the `make perf` run above | `make test` test `loss_ratio` seed 113, and `make perf` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,547,136 data bits in RAM wrappers. Macro bits are measured for four units only (279,232). For the whole design they are computed, not synthesized, as 1,560,384 | `make synth` (table below) |
 | Inline send, doorbell to first flit, context hit | 30 cycles | 27 cycles on every one of 32 sends over 32 cached connections and all 8 windows, 1 to 64 bytes | `make test`, test `inline_latency` seed 121 |
 
@@ -186,16 +186,17 @@ not been pipelined further.
 
 Targets and timing:
 
-- Write throughput is 181.0 Gb/s over 8 MB against 190 Gb/s (`throughput` seed 71, listed in
+- Write throughput is 186.4 Gb/s over 8 MB against 190 Gb/s (`throughput` seed 71, listed in
   `known_fail.list`). Two attempts on the transmit intake took it from 131 Gb/s to 181.4 Gb/s, and
-  it has moved between 179 and 187 Gb/s with the later changes. Counted from the first packet,
+  it has moved between 179 and 187 Gb/s with the later changes. The path-busy figures below were
+  taken at 181.0 Gb/s and not measured again. Counted from the first packet,
   path 0 of the sender is busy 1,000, 295 and 0 cycles in the first three windows of 1,024
   cycles, because qh_sq offers no work item between cycles about 1,500 and 4,250 after reset
   although every doorbell has reached it. Connections are held at qh_sq once they hold four
   messages, and the first completions come back at about cycle 3,400, which may be the cause. It
   has not been looked into. In the middle of the run each link is busy 95 % of the cycles.
 - A striped path is fed one flit a cycle by qh_tx, so one path of four links carries at most a
-  quarter of what four paths of one link carry (49.1 Gb/s in `throughput_striped`).
+  quarter of what four paths of one link carry (48.9 Gb/s in `throughput_striped`).
 - Synthesis (second attempt): four of eleven units finished (qh_host, qh_tpt, qh_cq, qh_rel).
   qh_ctx, qh_sq and qh_reseq were stopped at the time limit, qh_tx, qh_link, qh_rx and qh_place
   were not run, and no whole-design run was made. Cells, macros and timing of those seven units
@@ -229,18 +230,16 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 - `rogue_send` seed 207: DROP_DUP at node 1 rises by 2 where the test expects only the rogue
   duplicate. The honest sends of the test are refused 7 times for a full ring, and a refused
   packet can be resent twice (see the refusal weakness below), which would explain the second
-  duplicate. This has not been confirmed.
+  duplicate. This has not been confirmed. It passed in the last clean-clone run and once by hand
+  after reads and atomics were merged, and stays listed because the cause was not found.
 - `mode_change` seed 91: during a grouping change, frames that the peer sent on a link before its
   switch can leave the deskew stage after the markers and be checked against the new width, so
   they are dropped as DROP_FRAMING (10 at node 0 and 1 at node 1 in this run) and recovered by the
   timer. Their successors NAK them as lost, and the test fails on those NAKs because the fabric
   lost nothing. A marker overtaking data still queued in the transmit port would explain it. It
   has not been confirmed. Frames are now padded for the grouping of their grant, which took the
-  drops of this seed from 11 to 2 in one run, but later changes moved the timing again.
-- `rogue_full` seed 98: the test still expects a 64-byte read response and an 8-byte atomic
-  response on VC 1 to be field drops, as they were before receive check 3 took reads and atomics.
-  They now pass check 3 and are checked against the response window, which throws off the later
-  counts of the test. The test has to follow "Reads and atomics" of the specification.
+  drops of this seed from 11 to 2 in one run, but later changes moved the timing again. It passed
+  in the last clean-clone run, and stays listed because the cause was not found.
 - `tx_responses` seed 132: the test forces its own response jobs onto the job input of qh_tx.
   With qh_resp connected, qh_tx reports the end of those jobs to qh_resp too, which never issued
   them, and the checker of qh_resp stops the run (`a_end_counted`). The test has to keep its jobs
