@@ -301,7 +301,7 @@ Other weaknesses:
 - qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
 - The in-order retire table is written three times (qh_cq, qh_cq_nq and qh_cq_wqe), and the two
   AXI host memory models of the testbenches are two copies of one idea. qh_sq.sv has about 930
-  lines, past the split point.
+  lines and qh_reseq.sv about 1,310, both past the split point.
 
 Not built yet: pacing between the packets of one message, and the `coverage`, `formal` and `pnr`
 targets. Of the planned responder tests in the test plan, `resp_reset_responder`,
