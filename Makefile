@@ -10,7 +10,7 @@ RTL_F := rtl/qh_rnic.f
 CHK_F := rtl/chk/chk.f
 VFLAGS := --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
 
-.PHONY: all lint test elab model clean dv-build synth
+.PHONY: all lint test elab model clean dv-build synth coverage formal
 
 DV_BUILD := $(BUILD)/dv
 DV_OPT ?= -O2
@@ -18,7 +18,10 @@ DV_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timesca
 	--x-assign unique --x-initial unique -j $(JOBS) -CFLAGS $(DV_OPT) -LDFLAGS -lz
 DV_EXTRA ?=
 DV_FLAGS += $(DV_EXTRA)
-DV_SRC := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c')
+# Line, branch and cover-property counts of the RTL, written by every test run
+DV_COV ?= --coverage-line --coverage-user dv/coverage.vlt
+DV_FLAGS += $(DV_COV)
+DV_SRC := $(shell find rtl dv -name '*.sv' -o -name '*.vlt' -o -name '*.svh' -o -name '*.f' -o -name '*.c')
 UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
 all: lint test elab
@@ -55,6 +58,26 @@ $(DV_BUILD)/unit/%/sim: $(DV_SRC)
 	$(VERILATOR) $(DV_FLAGS) -f dv/unit/$*/files.f --top-module tb_qh_$* \
 	  --Mdir $(DV_BUILD)/unit/$* -o sim > $(DV_BUILD)/unit/$*.build.log 2>&1 || \
 	  { tail -30 $(DV_BUILD)/unit/$*.build.log; exit 1; }
+
+# Merges the data files that make test left, one per run, and fails under 90 % or on an unhit
+# cover point
+COV_BUILD := $(BUILD)/coverage
+
+coverage:
+	mkdir -p $(COV_BUILD)
+	@ls $(DV_BUILD)/logs/*.dat > /dev/null || { echo "no coverage data, run make test first"; exit 1; }
+	verilator_coverage --write $(COV_BUILD)/merged.dat $(DV_BUILD)/logs/*.dat
+	verilator_coverage --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
+	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat > /dev/null
+	python3 dv/coverage_report.py --info $(COV_BUILD)/merged.info --dat $(COV_BUILD)/merged.dat \
+	  | tee $(COV_BUILD)/report.txt; exit $${PIPESTATUS[0]}
+
+# SymbiYosys proofs, every formal/*/*.sby, each task with its own wall-clock limit. Anything but
+# PASS fails, and each proof is reported as full or bounded with its depth.
+FORMAL_LIMIT ?= 900
+
+formal:
+	python3 formal/run.py --build $(BUILD)/formal --jobs $(JOBS) --limit $(FORMAL_LIMIT)
 
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
 

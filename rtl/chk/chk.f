@@ -16,3 +16,4 @@ rtl/chk/qh_rx_capture_chk.sv
 rtl/chk/qh_place_chk.sv
 rtl/chk/qh_reseq_chk.sv
 rtl/chk/qh_resp_chk.sv
+rtl/chk/qh_rnic_chk.sv

@@ -1,0 +1,3 @@
+`verilator_config
+// Only the RTL is measured
+coverage_off -file "*dv/*"
