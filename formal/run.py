@@ -52,9 +52,10 @@ def kind(mode, depth):
 
 
 def run_task(sby, task, build, limit):
-    name = sby.stem + (f"_{task}" if task else "")
+    name = f"{sby.parent.name}/{sby.stem}" + (f"_{task}" if task else "")
     workdir = build / name
     log = build / f"{name}.log"
+    workdir.parent.mkdir(parents=True, exist_ok=True)
     command = ["sby", "-f", "-d", str(workdir.resolve()), sby.name] + ([task] if task else [])
     start = time.time()
     try:

@@ -12,6 +12,9 @@ const
   RESP_ENTRIES: 1;
   RETRY_LIMIT: 1;
   START_PSN: 6;
+  -- Completion records a receiver can park, 64 in the design. Two are enough for the last one to
+  -- be kept for the packet at the cumulative point.
+  POOL: 2;
 
   -- Switches for the review cases. The shipped setting is the protocol we build.
   SHARED_SPACE: false;
@@ -45,6 +48,7 @@ type
   place_t: 0..2;
   retry_t: 0..RETRY_LIMIT;
   entries_t: 0..RESP_ENTRIES;
+  pool_t: 0..POOL;
   table_t: 0..1;
   loss_t: 0..MAX_LOSS;
   early_t: 0..MAX_EARLY;
@@ -143,6 +147,7 @@ var
   rent: array [node_t] of array [msg_t] of estate_t;
   rpsn: array [node_t] of array [msg_t] of psn_t;
   rused: array [node_t] of entries_t;
+  pool: array [node_t] of pool_t;
   losses: loss_t;
   early: early_t;
 
@@ -222,6 +227,22 @@ end;
 function is_request(k: kind_t): boolean;
 begin
   return k = K_READ | k = K_ATOMIC;
+end;
+
+-- Packets that need a completion record: the last packet of a write with notification, a
+-- request, and every response packet, which parks a record when it fails its local check
+function needs_record(k: pkt_t): boolean;
+begin
+  return (k.kind = K_WRITE & k.last) | is_request(k.kind) | k.kind = K_RESP;
+end;
+
+-- The last free record is kept for the packet at the cumulative point
+function pool_room(n: node_t; at_epsn: boolean): boolean;
+begin
+  if at_epsn then
+    return pool[n] < POOL;
+  end;
+  return pool[n] + 1 < POOL;
 end;
 
 -- Sender helpers
@@ -541,6 +562,7 @@ begin
     end;
     comp[n] := 0;
     rused[n] := 0;
+    pool[n] := 0;
   end;
   losses := 0;
   early := 0;
@@ -589,6 +611,8 @@ begin
         end;
       end;
       notified[1 - n][i.m] := true;
+      assert pool[n] > 0 "notification record released from an empty pool";
+      pool[n] := pool[n] - 1;
     end;
     if i.last & i.kind = K_RESP then
       for o: off_t do
@@ -599,6 +623,8 @@ begin
       rspdone[n][i.m] := true;
     end;
     if is_request(i.kind) then
+      assert pool[n] > 0 "start record released from an empty pool";
+      pool[n] := pool[n] - 1;
       if rent[n][i.m] = E_HELD then
         rent[n][i.m] := E_READY;
         if HOLD_READS then
@@ -709,6 +735,7 @@ ruleset n: node_t; s: space_t; q: psn_t; p: path_t do
     l := locate(n, s, q);
     assert l.found "resend of a PSN that no message owns";
     send_pkt(n, p, s, l.tab, l.m, l.off, q);
+    cover s = rsp_space() "response packet resent after a NAK";
     seq[n][s].rtx[q] := false;
   end;
 end;
@@ -723,6 +750,7 @@ ruleset n: node_t; s: space_t; q: psn_t; p: path_t do
     l := locate(n, s, q);
     assert l.found "resend of a PSN that no message owns";
     send_pkt(n, p, s, l.tab, l.m, l.off, q);
+    cover l.tab = 0 & wl_kind(n, l.m) = K_WRITE "write resent after a refusal";
     seq[n][s].rnr[q] := false;
   end;
 end;
@@ -819,6 +847,11 @@ ruleset n: node_t; p: path_t do
     if pd(k.psn, e) >= WIN | rcv[d][s].recv[k.psn] then
       -- Duplicate: drop and acknowledge again
       rcv[d][s].ack_pend := true;
+    elsif needs_record(k) & !pool_room(d, k.psn = e) then
+      -- Record pool nearly full: refuse unmarked, the sender resends after its backoff
+      cover k.psn != e "record packet refused out of order";
+      cover k.psn = e "record packet refused at the cumulative point";
+      post_nak(d, s, R_RETRY, k.psn);
     else
       if is_request(k.kind) then
         if rent[d][k.m] != E_NONE then
@@ -831,6 +864,7 @@ ruleset n: node_t; p: path_t do
           accept := free >= 1;
         end;
         if accept then
+          pool[d] := pool[d] + 1;
           rused[d] := rused[d] + 1;
           rent[d][k.m] := E_HELD;
           rpsn[d][k.m] := k.psn;
@@ -858,6 +892,11 @@ ruleset n: node_t; p: path_t do
         rcv[d][s].info[k.psn].m := k.m;
         rcv[d][s].info[k.psn].off := k.off;
         rcv[d][s].info[k.psn].last := k.last;
+        -- A notification is parked until its PSN is released, a response placed without a
+        -- record gives its count back at once
+        if needs_record(k) & k.kind != K_RESP then
+          pool[d] := pool[d] + 1;
+        end;
         place(d, s, k.psn);
       end;
     end;

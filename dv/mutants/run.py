@@ -142,8 +142,9 @@ def make_env(build, cache):
 
 
 def make_sim(copy, sim, jobs, opt, env):
+    # No coverage counters in the copies, which only need to pass or fail
     make = ["make", "-C", str(copy), "BUILD=build", f"JOBS={jobs}", f"DV_OPT={opt}", f"DV_EXTRA={STABLE}",
-            sim]
+            "DV_COV=", sim]
     if Path("/usr/bin/time").exists():
         make = ["/usr/bin/time", "-f", "build cpu %U s user %S s system"] + make
     built = subprocess.run(make, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, env=env)

@@ -48,12 +48,12 @@ module qh_cq_retire_props #(
   );
 
   // Shadow: open and done slots, the next slot to retire, and the data of one watched slot
-  logic [DEPTH-1:0] open;
-  logic [DEPTH-1:0] finished;
+  logic [ DEPTH-1:0] open;
+  logic [ DEPTH-1:0] finished;
   logic [SLOT_W-1:0] oldest;
   logic [SLOT_W-1:0] newest;
   logic [SLOT_W-1:0] watch_q;
-  logic [WIDTH-1:0] watch_data;
+  logic [ WIDTH-1:0] watch_data;
 
   // The solver picks the watched slot once
   always_ff @(posedge clk) watch_q <= watch;

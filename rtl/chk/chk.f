@@ -17,3 +17,4 @@ rtl/chk/qh_place_chk.sv
 rtl/chk/qh_reseq_chk.sv
 rtl/chk/qh_resp_chk.sv
 rtl/chk/qh_rnic_chk.sv
+rtl/chk/qh_cov_ctx_wb.sv

@@ -208,6 +208,36 @@ module qh_resp_chk
     end
   end
 
+  // An atomic reads its line once and writes it at most once, after the read, per acceptance
+  logic [RSP_ENTRIES-1:0] read_issued;
+  logic [RSP_ENTRIES-1:0] write_issued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_issued  <= '0;
+      write_issued <= '0;
+    end else begin
+      if (ar_valid && ar_ready) read_issued[ar[RSP_ENTRY_W-1:0]] <= 1'b1;
+      if (aw_valid && aw_ready) write_issued[aw[RSP_ENTRY_W-1:0]] <= 1'b1;
+      if (take) begin
+        read_issued[take_entry]  <= 1'b0;
+        write_issued[take_entry] <= 1'b0;
+      end
+    end
+  end
+
+  a_atomic_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ar_valid && ar_ready |-> !read_issued[ar[RSP_ENTRY_W-1:0]]);
+
+  a_atomic_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   aw_valid && aw_ready |-> !write_issued[aw[RSP_ENTRY_W-1:0]]);
+
+  a_atomic_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   aw_valid && aw_ready |-> read_issued[aw[RSP_ENTRY_W-1:0]]);
+
   // A waiting atomic waits on a live atomic of its own line
   for (genvar i = 0; i < RSP_ENTRIES; i++) begin : g_wait
     a_wait_target :

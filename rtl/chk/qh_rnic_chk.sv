@@ -15,7 +15,7 @@ module qh_rnic_chk
     input logic [N_PATHS-1:0]             tx_ready,
     input logic [N_PATHS-1:0]             tx_sop,
     input logic [N_PATHS-1:0][FLIT_W-1:0] tx_data,
-    input logic [      1:0]               tx_width_log2,
+    input logic [        1:0]             tx_width_log2,
     input logic [N_LINKS-1:0]             rx_valid,
     input logic [N_LINKS-1:0]             rx_sop,
     input logic [N_LINKS-1:0][FLIT_W-1:0] rx_data,
@@ -26,16 +26,16 @@ module qh_rnic_chk
     input logic    ackreq_nak,
     input qh_nak_e ackreq_reason,
 
-    input logic                         rel_cqe_valid,
-    input logic                         rel_cqe_ready,
-    input logic [                  7:0] rel_cqe_status,
-    input logic                         reseq_cqe_valid,
-    input logic                         reseq_cqe_ready,
-    input logic [                  7:0] reseq_cqe_status,
-    input logic                         adm_resp_valid,
-    input logic                         adm_resp_ok,
-    input logic                         resp_answer_valid,
-    input logic                         resp_accepted,
+    input logic                        rel_cqe_valid,
+    input logic                        rel_cqe_ready,
+    input logic       [           7:0] rel_cqe_status,
+    input logic                        reseq_cqe_valid,
+    input logic                        reseq_cqe_ready,
+    input logic       [           7:0] reseq_cqe_status,
+    input logic                        adm_resp_valid,
+    input logic                        adm_resp_ok,
+    input logic                        resp_answer_valid,
+    input logic                        resp_accepted,
     input qh_events_t [N_EV_UNITS-1:0] ev_units
 );
 
@@ -66,41 +66,61 @@ module qh_rnic_chk
       if (tx_first[p] && hdr.opcode != OP_ACK && hdr.psn == '0) tx_psn_zero = 1'b1;
     end
     for (int l = 0; l < N_LINKS; l++) begin
-      rx_first[l] = rx_valid[l] && rx_sop[l] && (rx_width_log2[l] == 2'd0);
+      rx_first[l]  = rx_valid[l] && rx_sop[l] && (rx_width_log2[l] == 2'd0);
       rx_opcode[l] = rx_data[l][7:0];
       if (rx_first[l]) rx_seen[rx_opcode[l]] = 1'b1;
     end
   end
 
-  c_tx_write : cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_WRITE]);
-  c_tx_write_notify : cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_WRITE_NOTIFY]);
-  c_tx_read_req : cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_READ_REQ]);
-  c_tx_send : cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_SEND]);
-  c_tx_fetch_add : cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_FETCH_ADD]);
-  c_tx_cmp_swap : cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_CMP_SWAP]);
-  c_tx_read_resp : cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_READ_RESP]);
-  c_tx_atomic_resp : cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_ATOMIC_RESP]);
-  c_tx_ack : cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_ACK]);
+  c_tx_write :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_WRITE]);
+  c_tx_write_notify :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_WRITE_NOTIFY]);
+  c_tx_read_req :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_READ_REQ]);
+  c_tx_send :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_SEND]);
+  c_tx_fetch_add :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_FETCH_ADD]);
+  c_tx_cmp_swap :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_CMP_SWAP]);
+  c_tx_read_resp :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_READ_RESP]);
+  c_tx_atomic_resp :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_ATOMIC_RESP]);
+  c_tx_ack :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_seen[OP_ACK]);
 
-  c_rx_write : cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_WRITE]);
-  c_rx_write_notify : cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_WRITE_NOTIFY]);
-  c_rx_read_req : cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_READ_REQ]);
-  c_rx_send : cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_SEND]);
-  c_rx_fetch_add : cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_FETCH_ADD]);
-  c_rx_cmp_swap : cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_CMP_SWAP]);
-  c_rx_read_resp : cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_READ_RESP]);
-  c_rx_atomic_resp : cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_ATOMIC_RESP]);
-  c_rx_ack : cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_ACK]);
+  c_rx_write :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_WRITE]);
+  c_rx_write_notify :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_WRITE_NOTIFY]);
+  c_rx_read_req :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_READ_REQ]);
+  c_rx_send :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_SEND]);
+  c_rx_fetch_add :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_FETCH_ADD]);
+  c_rx_cmp_swap :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_CMP_SWAP]);
+  c_rx_read_resp :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_READ_RESP]);
+  c_rx_atomic_resp :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_ATOMIC_RESP]);
+  c_rx_ack :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_seen[OP_ACK]);
 
   // NAK reasons sent
   logic nak_out;
 
   assign nak_out = ackreq_valid && ackreq_ready && ackreq_nak;
 
-  c_nak_lost : cover property (@(posedge clk) disable iff (!rst_n) nak_out && ackreq_reason == NAK_LOST);
+  c_nak_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_out && ackreq_reason == NAK_LOST);
   c_nak_retry_later :
   cover property (@(posedge clk) disable iff (!rst_n) nak_out && ackreq_reason == NAK_RETRY_LATER);
-  c_nak_access : cover property (@(posedge clk) disable iff (!rst_n) nak_out && ackreq_reason == NAK_ACCESS);
+  c_nak_access :
+  cover property (@(posedge clk) disable iff (!rst_n) nak_out && ackreq_reason == NAK_ACCESS);
   c_nak_invalid :
   cover property (@(posedge clk) disable iff (!rst_n) nak_out && ackreq_reason == NAK_INVALID);
 
@@ -112,36 +132,56 @@ module qh_rnic_chk
     for (int u = 0; u < N_EV_UNITS; u++) ev_any |= ev_units[u];
   end
 
-  c_drop_crc : cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_CRC]);
-  c_drop_framing : cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_FRAMING]);
-  c_drop_field : cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_FIELD]);
-  c_drop_node : cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_NODE]);
-  c_drop_conn : cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_CONN]);
-  c_drop_source : cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_SOURCE]);
-  c_drop_window : cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_WINDOW]);
-  c_drop_dup : cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_DUP]);
-  c_drop_busy : cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_BUSY]);
-  c_prot_fault : cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_PROT_FAULT]);
-  c_ring_full : cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_RING_FULL]);
-  c_retry_limit : cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_RETRY_EXCEEDED]);
+  c_drop_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_CRC]);
+  c_drop_framing :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_FRAMING]);
+  c_drop_field :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_FIELD]);
+  c_drop_node :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_NODE]);
+  c_drop_conn :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_CONN]);
+  c_drop_source :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_SOURCE]);
+  c_drop_window :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_WINDOW]);
+  c_drop_dup :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_DUP]);
+  c_drop_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_DROP_BUSY]);
+  c_prot_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_PROT_FAULT]);
+  c_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_RING_FULL]);
+  c_retry_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_any[EV_RETRY_EXCEEDED]);
 
   // Completion statuses from either producer
   logic [7:0] cqe_seen;
 
   always_comb begin
     cqe_seen = '0;
-    if (rel_cqe_valid && rel_cqe_ready && rel_cqe_status < 8'd8) cqe_seen[rel_cqe_status[2:0]] = 1'b1;
+    if (rel_cqe_valid && rel_cqe_ready && rel_cqe_status < 8'd8)
+      cqe_seen[rel_cqe_status[2:0]] = 1'b1;
     if (reseq_cqe_valid && reseq_cqe_ready && reseq_cqe_status < 8'd8)
       cqe_seen[reseq_cqe_status[2:0]] = 1'b1;
   end
 
-  c_cqe_ok : cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_OK]);
-  c_cqe_remote_access : cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_REMOTE_ACCESS]);
-  c_cqe_retry_exceeded : cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_RETRY_EXCEEDED]);
-  c_cqe_flushed : cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_FLUSHED]);
-  c_cqe_local_access : cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_LOCAL_ACCESS]);
-  c_cqe_host_error : cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_HOST_ERROR]);
-  c_cqe_invalid : cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_INVALID]);
+  c_cqe_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_OK]);
+  c_cqe_remote_access :
+  cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_REMOTE_ACCESS]);
+  c_cqe_retry_exceeded :
+  cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_RETRY_EXCEEDED]);
+  c_cqe_flushed :
+  cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_FLUSHED]);
+  c_cqe_local_access :
+  cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_LOCAL_ACCESS]);
+  c_cqe_host_error :
+  cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_HOST_ERROR]);
+  c_cqe_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n) cqe_seen[CQE_INVALID]);
 
   // Groupings and every change between them
   logic [1:0] width_q;
@@ -184,8 +224,10 @@ module qh_rnic_chk
     else if (tx_psn_top) psn_top_sent <= 1'b1;
   end
 
-  c_psn_wrap : cover property (@(posedge clk) disable iff (!rst_n) psn_top_sent && tx_psn_zero);
-  c_window_full : cover property (@(posedge clk) disable iff (!rst_n) adm_resp_valid && !adm_resp_ok);
+  c_psn_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) psn_top_sent && tx_psn_zero);
+  c_window_full :
+  cover property (@(posedge clk) disable iff (!rst_n) adm_resp_valid && !adm_resp_ok);
   c_responder_full :
   cover property (@(posedge clk) disable iff (!rst_n) resp_answer_valid && !resp_accepted);
 
@@ -194,9 +236,12 @@ module qh_rnic_chk
 
   always_ff @(posedge clk) busy_q <= |link_tx_valid || |link_rx_valid;
 
-  c_reset_mid_traffic : cover property (@(posedge clk) $fell(rst_n) && por_n && busy_q);
-  c_por_mid_traffic : cover property (@(posedge clk) $fell(por_n) && busy_q);
-  c_peer_restart : cover property (@(posedge clk) disable iff (!rst_n) |($fell(link_up)));
+  c_reset_mid_traffic :
+  cover property (@(posedge clk) $fell(rst_n) && por_n && busy_q);
+  c_por_mid_traffic :
+  cover property (@(posedge clk) $fell(por_n) && busy_q);
+  c_peer_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) |($fell(link_up)));
 
 endmodule
 

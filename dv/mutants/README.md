@@ -47,6 +47,12 @@ python3 dv/mutants/draw.py --units resp --count 4 --seed qinghai-rnic-mutants-3
 
 M06 left the table when its line of qh_reseq appeared twice, and its place was taken by one row drawn from qh_reseq alone with seed `qinghai-rnic-mutants-4` (M40, killed by the reseq testbench).
 
+Because two of the four qh_resp rows survive, qh_resp got four more rows, M41 to M44, drawn after the table reached 34 rows:
+
+```
+python3 dv/mutants/draw.py --units resp --count 4 --seed qinghai-rnic-mutants-5
+```
+
 ## Running
 
 `make mutants` runs the rows selected by `in_ci.txt`. A line holding a unit name selects every row of that unit with the test in its row, and is added in the landing where the unit's own tests first pass. A line holding a row id and a test selects that row with that test instead, which is how rows of units without a unit testbench run against one top-level test and seed rather than `top-all`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
@@ -91,7 +97,7 @@ A build error or a wall-clock timeout is never counted as a kill. The runner pri
 
 A survivor either gets a new check in its unit's testbench or checker, or is proved equivalent to the original. `equiv.py <id> --nomatch <net>` runs eqy on the row's unit against the unmodified RTL. The `--nomatch` nets are the one the mutant changes and the conditions that guard its readers, so that each guard is compared together with what it guards rather than as a free input. `equiv.py <id> --method induct` instead flattens both copies of the unit, pairs their registers and nets by name except the `--nomatch` nets, and has Yosys prove by induction that one step keeps every pair equal. It needs no partitions but is a single long run, and it cannot prove a row that changes a reset value, because the two copies then start from different states. A waiver names the method that proved the row, or says plainly that no proof has finished. At most two survivors may be waived, each with a written reason in `waivers.tsv` (id, tab, reason). The runner refuses a longer list.
 
-Five rows survive today. M22 is waived without a finished proof, for the reason given in `waivers.tsv`. M31 survives the `pending` test and is not yet understood. M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read response for a fetch that was never issued could tell the two apart, and a correct AXI slave never sends one. M18 survived single_write seed 1 and reset_mid seed 61. The induction above cannot prove it because the reset states differ, and no other proof was run, so M18 is neither waived nor run in CI.
+Five rows survive today. M22 is waived without a finished proof, for the reason given in `waivers.tsv`. M31 survives the `pending` test. It forces `last_wr_word` of qh_sq_pending to zero, so an operation on a bitmap word that was written in the cycle before reads the stale RAM word and loses the earlier bit. Connections past 1,024 sit in words 16 and above, and `pending` seed 121 never sets two connections of one word in consecutive cycles, so a top-level run that does is needed. M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read response for a fetch that was never issued could tell the two apart, and a correct AXI slave never sends one. M18 survived single_write seed 1 and reset_mid seed 61. The induction above cannot prove it because the reset states differ, and no other proof was run, so M18 is neither waived nor run in CI.
 
 Two of the four qh_resp rows survive the resp testbench on seeds 1, 2 and 3 and are not run in CI. M37 resets the responder's time counter `now` to all ones instead of zero. Every reader of `now` takes a difference or a wrapping comparison against a time stamped from `now` itself (entry stamps, `resend_due` and the waiter stamps of qh_resp_intake), and each of those is written before it is read, so the mutant's `now` and every stamp taken from it stay exactly one below the original's, and the two behave the same at every port. Each run matched the unmodified one count for count (78,864 cycles and 6,361 jobs on seed 1 of the current testbench, and seeds 2 and 3 before its third drain case was added). Like M18 it changes a reset value, so the induction method cannot prove it, and no other proof was run. M39 fills the job defaults with ones instead of zeros in qh_resp_jobs. The only fields left at the default are the result of a read response and `src_key` and `src_offset` of an atomic response, which `qh_tx` ignores for that kind of job. The two versions do differ at the `tx.job` port, so M39 is not equivalent, but no check can see it unless the specification requires unused job fields to be zero, which it does not.
 
