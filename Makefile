@@ -77,8 +77,8 @@ mutants:
 # SRAM, cell and timing tables (outside CI)
 FLOW_HOME ?= /opt/orfs/flow
 SYN_BUILD := $(abspath $(BUILD))/synth
-SYN_UNITS ?= host ctx sq tx link rx tpt place reseq rel cq
-SYN_LIMIT ?= 3600
+SYN_UNITS ?= host ctx sq tx link rx tpt place reseq rel cq resp
+SYN_LIMIT ?= 1800
 SYN_JOBS ?= 3
 SYN_SRC := rtl/common/* syn/config.mk syn/timing.tcl syn/constraint.sdc
 SYN_FLOW = env MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

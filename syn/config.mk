@@ -25,7 +25,7 @@ export DESIGN_NAME = qh_rnic
 export DESIGN_NICKNAME = qh_rnic
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
-SYN_UNITS = host ctx sq tx link rx tpt place reseq rel cq
+SYN_UNITS = host ctx sq tx link rx tpt place reseq rel cq resp
 export SYNTH_KEEP_MODULES = $(foreach unit,$(SYN_UNITS),qh_$(unit)$$qh_rnic.u_$(unit))
 endif
 

@@ -79,7 +79,7 @@ def main():
         if not status.startswith("finished"):
             problems.append(f"{top}: {status}")
             shown = status if status == "not run" else f"not finished ({status})"
-            sram.append(f"| {top} | {data_bits[unit]:,} | {shown} | | |")
+            sram.append(f"| {top} | {data_bits[unit]:,} | {shown} | | | |")
             paths.append(f"| {top} | {shown} | | | | |")
             continue
         base = build / unit
@@ -100,13 +100,16 @@ def main():
         bits = sum(count * int(MACRO.match(kind).group(1)) * int(MACRO.match(kind).group(2))
                    for kind, count in macros.items())
         listing = ", ".join(f"{count} x {kind}" for kind, count in sorted(macros.items()))
-        sram.append((top, data_bits[unit], bits, listing, cells))
+        flops = sum(count for kind, count in types.items() if "DFF" in kind)
+        sram.append((top, data_bits[unit], bits, listing, cells, flops))
 
         lines = tsv.read_text().splitlines()
         if len(lines) < 2 or not lines[0].startswith("unit\t"):
             problems.append(f"{top}: no path in {tsv}")
             continue
         _, start, end, arrival, slack, failing = lines[1].split("\t")
+        if float(slack) < 0:
+            problems.append(f"{top}: worst setup slack {slack} ps, {failing} failing endpoints")
         paths.append(f"| {top} | `{start}` | `{end}` | {arrival} | {slack} | {failing} |")
 
         for module, cell, rows, width in memories(mem):
@@ -115,20 +118,24 @@ def main():
                               f"{rows * width:,} |")
 
     finished = [row for row in sram if isinstance(row, tuple)]
-    out = ["| Unit | Data bits | Macro bits | Macros | Cells |", "|---|---:|---:|---|---:|"]
+    out = ["| Unit | Data bits | Macro bits | Macros | Cells | Flops |",
+           "|---|---:|---:|---|---:|---:|"]
     for row in sram:
         if isinstance(row, tuple):
-            top, data, bits, listing, cells = row
-            out.append(f"| {top} | {data:,} | {bits:,} | {listing} | {cells:,} |")
+            top, data, bits, listing, cells, flops = row
+            out.append(f"| {top} | {data:,} | {bits:,} | {listing} | {cells:,} | {flops:,} |")
         else:
             out.append(row)
     total_data = sum(data_bits.values())
     total_bits = sum(row[2] for row in finished)
     total_cells = sum(row[4] for row in finished)
+    total_flops = sum(row[5] for row in finished)
     scope = "" if len(finished) == len(args.units) else \
         f" ({len(finished)} of {len(args.units)} units finished)"
     out.append(f"| Total{scope} | {total_data:,} | {total_bits:,} of {SRAM_LIMIT:,} | | "
-               f"{total_cells:,} |")
+               f"{total_cells:,} | {total_flops:,} |")
+    if len(finished) == len(args.units) and total_bits > SRAM_LIMIT:
+        problems.append(f"macro bits {total_bits:,} over the limit of {SRAM_LIMIT:,}")
     out += ["", "| Unit | Start | End | Arrival (ps) | Slack (ps) | Failing endpoints |",
             "|---|---|---|---:|---:|---:|"] + paths
     out += ["", f"| Unit | Flop array over {FLOP_ARRAY_BITS:,} bits | Rows | Width | Bits |",

@@ -1,7 +1,11 @@
-# Worst setup path of a unit's synthesized netlist, slow corner, ideal clocks
+# Worst setup path of a unit's synthesized netlist after repair_design, slow corner, ideal clocks
 if { ![info exists ::timing_loaded] } {
   source $::env(SCRIPTS_DIR)/load.tcl
   load_design 1_synth.odb 1_synth.sdc
+
+  # Buffer high-fanout nets and resize before timing, as placement would, so that an unbuffered net
+  # of a hundred loads does not hide the logic depth of the path
+  repair_design
   set out_dir [file dirname [file dirname [file dirname [file dirname $::env(RESULTS_DIR)]]]]
 }
 
