@@ -89,7 +89,7 @@ model:
 	  gcc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
 	  echo "== $$m"; timeout 300 $(BUILD)/model/$$m | tee $(BUILD)/model/$$m.log; \
 	  test $${PIPESTATUS[0]} -eq 0; \
-	  if grep "hit 0 times" $(BUILD)/model/$$m.log; then exit 1; fi; \
+	  if grep "not hit" $(BUILD)/model/$$m.log; then exit 1; fi; \
 	done
 
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each built and run on its own copy of the tree

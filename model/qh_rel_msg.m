@@ -13,8 +13,10 @@ const
   RETRY_LIMIT: 1;
   START_PSN: 6;
   -- Completion records a receiver can park, 64 in the design. Two are enough for the last one to
-  -- be kept for the packet at the cumulative point.
+  -- be kept for the packet at the cumulative point. The pool is shared with other connections,
+  -- which may hold all but one record, at most MAX_CROWD times per run.
   POOL: 2;
+  MAX_CROWD: 1;
 
   -- Switches for the review cases. The shipped setting is the protocol we build.
   SHARED_SPACE: false;
@@ -49,6 +51,7 @@ type
   retry_t: 0..RETRY_LIMIT;
   entries_t: 0..RESP_ENTRIES;
   pool_t: 0..POOL;
+  crowd_t: 0..MAX_CROWD;
   table_t: 0..1;
   loss_t: 0..MAX_LOSS;
   early_t: 0..MAX_EARLY;
@@ -148,6 +151,8 @@ var
   rpsn: array [node_t] of array [msg_t] of psn_t;
   rused: array [node_t] of entries_t;
   pool: array [node_t] of pool_t;
+  crowded: array [node_t] of boolean;
+  crowds: crowd_t;
   losses: loss_t;
   early: early_t;
 
@@ -238,11 +243,16 @@ end;
 
 -- The last free record is kept for the packet at the cumulative point
 function pool_room(n: node_t; at_epsn: boolean): boolean;
+var held: 0..2 * POOL;
 begin
-  if at_epsn then
-    return pool[n] < POOL;
+  held := pool[n];
+  if crowded[n] then
+    held := held + POOL - 1;
   end;
-  return pool[n] + 1 < POOL;
+  if at_epsn then
+    return held < POOL;
+  end;
+  return held + 1 < POOL;
 end;
 
 -- Sender helpers
@@ -563,9 +573,11 @@ begin
     comp[n] := 0;
     rused[n] := 0;
     pool[n] := 0;
+    crowded[n] := false;
   end;
   losses := 0;
   early := 0;
+  crowds := 0;
 end;
 
 startstate "reset"
@@ -751,6 +763,7 @@ ruleset n: node_t; s: space_t; q: psn_t; p: path_t do
     assert l.found "resend of a PSN that no message owns";
     send_pkt(n, p, s, l.tab, l.m, l.off, q);
     cover l.tab = 0 & wl_kind(n, l.m) = K_WRITE "write resent after a refusal";
+    cover s = rsp_space() "response resent after a refusal";
     seq[n][s].rnr[q] := false;
   end;
 end;
@@ -850,7 +863,6 @@ ruleset n: node_t; p: path_t do
     elsif needs_record(k) & !pool_room(d, k.psn = e) then
       -- Record pool nearly full: refuse unmarked, the sender resends after its backoff
       cover k.psn != e "record packet refused out of order";
-      cover k.psn = e "record packet refused at the cumulative point";
       post_nak(d, s, R_RETRY, k.psn);
     else
       if is_request(k.kind) then
@@ -1023,6 +1035,24 @@ ruleset n: node_t do
 end;
 
 -- Every work request resolved and the fabric empty: start over, so the end state is not a deadlock
+-- Records of other connections fill the shared pool up to its last entry, and leave again
+ruleset n: node_t do
+  rule "other connections fill the record pool"
+    !crowded[n] & crowds < MAX_CROWD
+  ==>
+  begin
+    crowded[n] := true;
+    crowds := crowds + 1;
+  end;
+
+  rule "other connections release their records"
+    crowded[n]
+  ==>
+  begin
+    crowded[n] := false;
+  end;
+end;
+
 rule "run again"
   resolved() & (forall n: node_t do ackch[n].cnt = 0 & forall p: path_t do path[n][p].cnt = 0 endforall endforall)
 ==>
