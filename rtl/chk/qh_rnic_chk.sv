@@ -1,4 +1,4 @@
-// Cover points of the test plan seen at the boundaries between units, bound into every qh_rnic
+// Cover points seen at the boundaries between units, bound into qh_rnic
 module qh_rnic_chk
   import qh_pkg::*;
 (
