@@ -1035,7 +1035,7 @@ ruleset n: node_t do
 end;
 
 -- Every work request resolved and the fabric empty: start over, so the end state is not a deadlock
--- Records of other connections fill the shared pool up to its last entry, and leave again
+-- Records of other connections fill the shared pool up to its last entry for the rest of the run
 ruleset n: node_t do
   rule "other connections fill the record pool"
     !crowded[n] & crowds < MAX_CROWD
@@ -1043,13 +1043,6 @@ ruleset n: node_t do
   begin
     crowded[n] := true;
     crowds := crowds + 1;
-  end;
-
-  rule "other connections release their records"
-    crowded[n]
-  ==>
-  begin
-    crowded[n] := false;
   end;
 end;
 

@@ -53,6 +53,8 @@ Because two of the four qh_resp rows survive, qh_resp got four more rows, M41 to
 python3 dv/mutants/draw.py --units resp --count 4 --seed qinghai-rnic-mutants-5
 ```
 
+M42 (`ar_len` of the atomic line read made all ones) and M44 (every atomic slot load into slot 0) are killed by the resp testbench on seed 1 and run in CI. M43 makes an expired waiter of qh_resp_intake remove the oldest waiter instead, and survives seed 1, because the testbench never lets a younger waiter expire while an older one still waits. M41 turns the backoff test of a refused response into one that never comes due. Its seed-1 run hit the 300 s wall-clock limit on a machine loaded to 40 runnable jobs, so it is undecided rather than killed, and neither row runs in CI yet.
+
 ## Running
 
 `make mutants` runs the rows selected by `in_ci.txt`. A line holding a unit name selects every row of that unit with the test in its row, and is added in the landing where the unit's own tests first pass. A line holding a row id and a test selects that row with that test instead, which is how rows of units without a unit testbench run against one top-level test and seed rather than `top-all`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
