@@ -247,9 +247,62 @@ message once to ``qh_rel``. Chunks return to the free map as soon as their last 
 The launch pipeline picks a frame (acknowledgments first, then the oldest ready packet), asks
 ``qh_link`` for a path, records the packet as sent through ``qh_rel``'s chain request and starts
 the frame on the granted path. Up to four packets wait for their chain answers, which come back
-in request order. There is one frame stream per path. Each sends the header, the payload zero
-padded to 16 bytes, pad flits and the CRC trailer, and fetches staging words into a three-word
-queue because the shared read port visits each stream every fourth cycle.
+in request order. There is one frame stream per path, and it is as wide as the widest path of
+that number can be: path 0 has four lanes, path 1 two, and paths 2 and 3 one each.
+
+Frame streams
+~~~~~~~~~~~~~
+
+A stream sends a path of ``W`` links one word of ``W`` flits per cycle, so a striped path carries
+the same bytes per cycle as ``W`` one-link paths. The frame is the flit sequence of the
+interface specification (header, payload zero padded to 16 bytes, pad flits up to a multiple of
+``W``, CRC trailer), and word ``k`` holds flits ``kW`` to ``kW + W - 1``. The stream takes ``W``
+from the grant's width when the frame starts and keeps it to the frame's end.
+
+Payload comes from staging through the shared read port, which reads one 512-bit word per cycle,
+from the even or the odd bank by the word's parity. The port is given round robin to the streams
+that have room in their three-word queue. A path of four links uses one word per cycle, each of
+two paths of two links one word every second cycle, and each one-link path one word every fourth
+cycle, so the port keeps every grouping busy. Three words cover the two-cycle read latency with
+one word to spare.
+
+The header is two flits, so the payload is two flits out of step with the frame words. We keep a
+two-flit carry that holds the header at the start of the frame. On a four-link path each word is
+the carry followed by flits 0 and 1 of the queue head, and flits 2 and 3 of the head become the
+next carry. A two-link path sends the carry first and then the halves of each queue word in turn,
+and a one-link path sends the two carry flits and then the quarters of each word. Flits past the
+payload are zero, and bytes past the payload in its last flit are masked to zero.
+
+The stream is a pipeline of three registered stages that move together whenever the output
+register is empty or taken by ``qh_link``:
+
+===== ================================================= ==========================================
+Stage Work                                              Registers
+===== ================================================= ==========================================
+A     lane muxes from the carry and queue head, tail    word of ``W`` x 128 bits, first-word and
+      byte mask, pad and trailer lanes zeroed           last-word flags
+C     CRC terms of the word                             word, ``T``, ``T_last`` (2 x 32 bits)
+O     running CRC, trailer written into lane ``W - 1``  word to ``qh_link``, running CRC
+      of the last word
+===== ================================================= ==========================================
+
+The CRC is CRC-32 of the zlib polynomial with the header's congestion mark taken as zero. One
+128-bit step is linear, so step(``s``, ``D``) = ``A``\(``s``) xor ``g``\(``D``), where ``A``
+advances the register over 128 zero bits and ``g`` is the step from a zero register. Over a word
+of ``W`` flits the register becomes ``A^W(s) xor T`` with ``T`` = xor over lanes ``j`` of
+``A^(W-1-j)(g(D_j))``. Stage C computes ``T`` and, for the trailer, ``T_last``, the same sum over
+lanes 0 to ``W - 2`` with one power of ``A`` less, since the trailer lane is not covered. Each
+term is a constant 32 x 128 matrix, so each bit of ``T`` is an xor tree of at most 512 inputs.
+Stage O updates the register (``A^W(s) xor T``, from all ones at the first word) and writes
+``~(A^(W-1)(s) xor T_last)`` into the trailer, which is a 32 x 32 matrix and two xors behind the
+register. The running register is the only loop, and no stage holds more than an xor tree and a
+3-to-1 mux on ``W``.
+
+The RTL does not follow this plan yet. Every stream still sends one flit per cycle, and the
+deskew takes one flit per cycle per path.
+
+Compared with the one-flit stream this adds two cycles from the frame start to its first flit on
+the link, which the inline send budget absorbs (27 to 29 cycles).
 
 Reads and atomics change ``qh_tx`` in three places. A read or atomic request is a one-packet
 message whose 16 or 32 operand bytes are written into its staging chunk from the WQE instead of
@@ -337,15 +390,31 @@ four flit-interleaved banks of 128 x 128 bits (bank = address bits 1:0), so a re
 consecutive flits. The framing and the available count of each link's pair of buffers sit in
 ``qh_link_frame``, after the deskew stage.
 
-On transmit, each path stream is dealt out to the lanes of its group by a per-path lane pointer,
-and the lane that takes a flit charges it to the credit counter of the path's first lane. Only one
-lane of a path can take a flit in a cycle, so each counter sees at most one charge per cycle. On
-receive, ``qh_link_deskew`` pushes every data flit and marker into a 30-entry lane FIFO. Each path
-then pops its lanes in the same round-robin order into a registered stream on its first lane's
-index, which feeds ``qh_link_frame`` and the buffer of that link. Because the pop follows the
-dealing order, the deskew needs no timing alignment at all, and the FIFO depth only has to cover
-the 16-cycle skew bound plus the transmitter's two-flit output FIFO. We keep the FIFOs in flops
-(4 x 30 x 134 bits) to stay under the RAM wrapper threshold.
+On transmit, the word of a path of ``W`` links goes to its lanes in one cycle, flit ``j`` to
+link ``pW + j``. The word is taken only when every lane of the path has room in its output
+FIFO, none has a control flit waiting and all are up, and the credit of the path's first lane on
+the word's VC is at least ``W``. That test is an OR over the upper bits of the credit count,
+because ``W`` is a power of two. The first lane's counter is charged ``W`` flits per word. A
+control flit on any lane holds the whole path for a cycle, which costs a credit flit every 256
+cycles per lane and one per 16 cycles on the first lane while the peer frees its buffer, about
+3 % at most.
+
+The grant works as before on the padded frame length. A path stays busy from its grant until
+``qh_link`` takes the word with the trailer, so a busy path also covers the words still in the
+three stages of the ``qh_tx`` stream.
+
+On receive, ``qh_link_deskew`` pushes every data flit and marker into a 30-entry lane FIFO. Each
+path takes a word from its lanes once every lane from its pointer to the last lane, or to the
+first lane whose head has ``eop``, shows a data flit. The pointer is zero at every word boundary
+when the peer pads its frames, and it only moves inside a word when a frame ends short of the
+last lane. The word goes out on the first lane's index, as up to four flits with a count, to
+``qh_link_frame``, which applies the frame rules to the word and writes it into the buffer of
+that link at consecutive addresses. Any four consecutive addresses fall in the four banks, so one
+write per bank covers the word. ``qh_rxstream_if`` carries the same word to ``qh_rx``, whose
+capture stage checks the CRC with the terms above. Because the take follows the dealing order,
+the deskew needs no timing alignment, and the FIFO depth only has to cover the 16-cycle skew
+bound plus the transmitter's output FIFO. We keep the FIFOs in flops (4 x 30 x 134 bits) to
+stay under the RAM wrapper threshold.
 
 A grouping change runs through a small state machine. RUN moves to DRAIN once the target width
 differs and all links have been up for 32 cycles. DRAIN blocks grants and waits for every path to
@@ -361,6 +430,12 @@ unsent. On receive, the deskew stage tags every flit it pops with the grouping i
 moment, which is the grouping the flit was sent in because the markers separate the two.
 ``qh_rx`` keeps the tag of each frame in its order-queue entry and checks the frame's length
 against it, so a pair whose two ends change width at different times loses no frame.
+
+With wide streams the sequence is the same. DRAIN sees a path idle only once its last word has
+left the ``qh_tx`` pipeline and been taken into the lane FIFOs, and every marker enters its lane's
+output FIFO behind that lane's last data flit. The width on ``qh_txpath_if`` changes in the cycle
+of the switch, while no frame is granted, and each stream takes the new width at its next frame
+start.
 
 In the first cycle of a new transmit grouping ``qh_link`` raises ``regroup`` for one cycle. This
 happens when MARK switches, and when an init drops a grouping wider than one link or a change that
