@@ -426,10 +426,12 @@ the peer would empty the deskew FIFOs, so a marker must never be in one at that 
 Frames are padded for the grouping they are granted in. ``qh_tx`` keeps the unpadded length
 of the frame it is asking for and pads it with the width that ``qh_link`` shows on
 ``qh_txpath_if``, which only changes while no grant is made and no granted frame is still
-unsent. On receive, the deskew stage tags every flit it pops with the grouping in force at that
-moment, which is the grouping the flit was sent in because the markers separate the two.
-``qh_rx`` keeps the tag of each frame in its order-queue entry and checks the frame's length
-against it, so a pair whose two ends change width at different times loses no frame.
+unsent. On receive, the deskew stage still tags every flit with the grouping in force when it is
+popped, but ``qh_rx`` no longer checks the length against that tag. A switch regroups each of its
+ports after the markers of the block on that port, so the grouping a frame arrives in is the
+receiver's own, while its padding is the sender's. The two differ for as long as the two ends of
+a pair are set to different widths, and a check against the tag would drop every frame whose
+length does not fit both. ``qh_rx`` therefore accepts the frame length of any of the three widths.
 
 With wide streams the sequence is the same. DRAIN sees a path idle only once its last word has
 left the ``qh_tx`` pipeline and been taken into the lane FIFOs, and every marker enters its lane's

@@ -1111,19 +1111,18 @@ path 1 (now links 2 and 3) carries no chain, and the one after that names it.
 The change holds the grants for as long as the longest frame in progress takes to leave, plus
 a few cycles for the markers. A frame is padded for the width of the grouping in which it is
 granted a path, and grants are made only while no change is under way, so every frame is padded
-for the path it leaves on. The receiver checks the length of a frame against the width of the
-grouping it arrived in, which is the grouping before the markers for flits ahead of them and
-the new one for flits behind them (see Receive checks). The two blocks of a link pair may
-therefore be set to different widths, and frames sent across a change are neither dropped nor
-resent. For example, a 32-byte write granted on a two-link path just before a change to four
-links leaves as 6 flits, and the receiver, which has not yet seen the markers, expects 6.
+for the path it leaves on. The receiver accepts the length of any path width (see Receive
+checks), because the grouping a frame arrives in need not be the one it was padded for. A switch
+groups each of its ports after the markers of the block on that port, so while the two ends of a
+connection change at different times, a frame padded for two links can reach a receiver whose
+links are still single. Frames sent across a change are therefore neither dropped nor resent.
+For example, a 32-byte write is 5 flits, and the receiver takes it as 5, 6 or 8 flits.
 
 An init received on any link sends both directions back to four one-link paths at once. The
 frames in progress on a path of several links are swallowed, every deskew FIFO is emptied, and
 the configured width is reached again through markers. A frame that was granted on a path of
 several links but had not sent its first flit when the init arrived leaves on the one-link path
-padded for the old width, fails the receiver's length check and is recovered by the
-retransmission timer.
+padded for the old width, which the receiver accepts.
 
 Transmit order
 ~~~~~~~~~~~~~~
@@ -1390,9 +1389,9 @@ No. Drop when                                         Outcome
 1   the frame ended by end of frame, was not broken,  drop, DROP_CRC, no reply
     has at least 3 flits and the CRC differs
 2   the frame was cut or broken, has fewer than 2     drop, DROP_FRAMING, no reply
-    flits, or its length differs from the frame
-    length for ``len`` and the width of the path
-    it arrived on
+    flits, or its length is not the frame length
+    for ``len`` on a path of one, two or four
+    links
 3   the opcode is not write, write with               drop, DROP_FIELD, no reply
     notification or send on VC 0 and not
     acknowledgment on VC 1, an acknowledgment has

@@ -43,7 +43,10 @@ module qh_rx
   logic [N_LINKS-1:0][LOCAL_W-1:0] cap_hdr_slot;
   logic [N_LINKS-1:0] cap_hdr_vc;
   qh_hdr_t cap_hdr_data[N_LINKS];
+  // The arriving grouping says nothing about the padding once a switch regroups the links
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [N_LINKS-1:0][1:0] cap_hdr_width;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [N_LINKS-1:0] cap_opd;
   logic [N_LINKS-1:0][LOCAL_W-1:0] cap_opd_slot;
   logic [N_LINKS-1:0] cap_opd_hi;
@@ -63,7 +66,9 @@ module qh_rx
   logic [N_LINKS-1:0][LOCAL_W-1:0] late_slot;
   logic [N_LINKS-1:0] late_vc;
   qh_hdr_t late_hdr[N_LINKS];
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [N_LINKS-1:0][1:0] late_width;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [N_LINKS-1:0][2*FLIT_W-1:0] late_operands;
   logic [N_LINKS-1:0] late_hdr_in;
   logic [N_LINKS-1:0] late_ended;
@@ -200,7 +205,6 @@ module qh_rx
 
   qh_hdr_t hdr_in[N_HDRS];
   logic [N_HDRS-1:0] hdr_in_vc;
-  logic [N_HDRS-1:0][1:0] hdr_in_width;
   logic [N_HDRS-1:0] hdr_field_ok;
   logic [N_HDRS-1:0] hdr_node_ok;
   logic [N_HDRS-1:0] hdr_is_ack;
@@ -212,10 +216,8 @@ module qh_rx
     for (int l = 0; l < N_LINKS; l++) begin
       hdr_in[l] = cap_hdr_data[l];
       hdr_in_vc[l] = cap_hdr_vc[l];
-      hdr_in_width[l] = cap_hdr_width[l];
       hdr_in[N_LINKS+l] = late_hdr[l];
       hdr_in_vc[N_LINKS+l] = late_vc[l];
-      hdr_in_width[N_LINKS+l] = late_width[l];
     end
   end
 
@@ -253,7 +255,7 @@ module qh_rx
                          (!hdr_is_ack[l] || (h.len == '0))) || request_ok || response_ok;
       hdr_disabled[l] = !cfg.enable && (is_request(h.opcode) || is_response(h.opcode));
       hdr_node_ok[l] = (h.dst_node == cfg.node_id);
-      hdr_expected[l] = frame_flits(h.len, hdr_in_width[l]);
+      hdr_expected[l] = frame_flits(h.len, 2'd0);
     end
   end
 
@@ -611,14 +613,23 @@ module qh_rx
 
   slot_view_t [N_SLOTS-1:0] view;
 
+  // A frame is padded for the sender's path, which a switch may group differently from the
+  // links it arrives on, so the padding of every path width is accepted
+  function automatic logic padded_length(input logic [FRAME_FLITS_W-1:0] flits,
+                                         input logic [FRAME_FLITS_W-1:0] unpadded);
+    return (flits == unpadded) || (flits == ((unpadded + 1'b1) & ~FRAME_FLITS_W'(1))) ||
+        (flits == ((unpadded + FRAME_FLITS_W'(3)) & ~FRAME_FLITS_W'(3)));
+  endfunction
+
   always_comb begin
     for (int s = 0; s < N_SLOTS; s++) begin
       logic crc_checked;
+      logic length_ok;
+      length_ok = padded_length(slot_flits[s], slot_expected[s]);
       crc_checked = slot_ended[s] && !slot_broken[s] &&
           (slot_flits[s] >= FRAME_FLITS_W'(HDR_FLITS + 1));
       if (crc_checked && !slot_crc_ok[s]) view[s].cause = CAUSE_CRC;
-      else if (!slot_ended[s] || slot_broken[s] || !slot_hdr_in[s] ||
-               (slot_flits[s] != slot_expected[s]))
+      else if (!slot_ended[s] || slot_broken[s] || !slot_hdr_in[s] || !length_ok)
         view[s].cause = CAUSE_FRAMING;
       else if (!slot_field_ok[s]) view[s].cause = CAUSE_FIELD;
       else if (!slot_node_ok[s]) view[s].cause = CAUSE_NODE;
