@@ -460,6 +460,28 @@ first frame flit accepted on the path                     g + 1 or later
 that flit valid on ``link_tx``                            one cycle after it is accepted
 ========================================================= =====================================
 
+The credit loop of one link is checked with SymbiYosys in ``formal/link``. The wrapper joins a
+sending port to a receiving port and its ``qh_link_frame``, with a buffer of 2 flits per VC, a
+credit period of 16 cycles and a gap of 2 so that the interesting states come early. Both fabric
+directions stall at random, the sender offers arbitrary flits on either VC, and the consumer
+frees any amount the buffer holds. Three properties are asserted:
+
+============================ ===============================================================
+Property                     Meaning
+============================ ===============================================================
+``a_data_has_credit``        a data flit leaves the sender only while the credit count it has
+                             received exceeds the flits it sent since the last restart
+``a_credit_within_space_*``  every credit count sent back, less the flits received since the
+                             restart, fits in the free space of that VC's buffer
+``a_no_overrun``             no data flit reaches a full buffer
+============================ ===============================================================
+
+The proof is bounded, not full. ``link.sby`` checks every property to depth 20 from reset. A cover
+run of the same wrapper (``mode cover``) reaches a full buffer, and at step 20 a credit returned
+after the buffer has been filled and emptied once, so the bound covers one refill. ``qh_link_chk`` carries the same three properties as
+concurrent assertions over all four links of the full unit (``a_data_has_credit``,
+``a_credit_within_space`` and ``a_no_overrun``), where the buffers are 512 flits.
+
 qh_rx
 -----
 

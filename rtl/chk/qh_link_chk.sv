@@ -42,6 +42,11 @@ module qh_link_chk
     input logic                                          regroup,
     input logic [N_LINKS-1:0]                            overflow,
 
+    // Deskewed flits into the framing stage, and the space advertised back
+    input logic [N_LINKS-1:0]                          frame_in_valid,
+    input logic [N_LINKS-1:0]                          frame_in_vc,
+    input logic [N_LINKS-1:0][N_VCS-1:0][CREDIT_W-1:0] avail,
+
     // Buffer writes and frees
     input logic [      N_LINKS-1:0]                   wr_valid,
     input logic [      N_LINKS-1:0]                   wr_sop,
@@ -178,7 +183,29 @@ module qh_link_chk
     assert property (@(posedge clk) disable iff (!rst_n)
                      wr_valid[l] && !seen[wr_vc[l]] |-> wr_sop[l]);
 
+    // Flits received since the last restart of the link, as the peer counts them against credit
+    logic [N_VCS-1:0][CREDIT_W-1:0] received;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || restart[l]) begin
+        received <= '0;
+      end else if (frame_in_valid[l]) begin
+        received[frame_in_vc[l]] <= received[frame_in_vc[l]] + 1'b1;
+      end
+    end
+
     for (genvar v = 0; v < N_VCS; v++) begin : g_vc
+      a_no_overrun :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       frame_in_valid[l] && frame_in_vc[l] == 1'(v) |->
+                       occupancy[l][v] < (RXBUF_ADDR_W + 1)'(RXBUF_FLITS));
+
+      // The peer may still send avail - received flits, and they must fit in the free space
+      a_credit_within_space :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       CREDIT_W'(avail[l][v] - received[v]) <=
+                       CREDIT_W'(RXBUF_FLITS) - CREDIT_W'(occupancy[l][v]));
+
       a_occupancy_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
                        occupancy[l][v] <= (RXBUF_ADDR_W + 1)'(RXBUF_FLITS));
@@ -232,6 +259,9 @@ bind qh_link qh_link_chk u_link_chk (
       g_port[0].u_port.credit_left
     }),
     .occupancy(occ),
+    .frame_in_valid(ds_valid),
+    .frame_in_vc(ds_vc),
+    .avail(avail),
     .wr_valid(rxs.valid),
     .wr_sop(rxs.sop),
     .wr_vc(rxs.vc),

@@ -3,7 +3,10 @@
 // available count that the link advertises grows with every flit freed or dropped with credit.
 module qh_link_frame
   import qh_pkg::*;
-(
+#(
+    // Smaller only in the formal proofs
+    parameter int unsigned BUF_FLITS = RXBUF_FLITS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -53,7 +56,7 @@ module qh_link_frame
       logic mine;
       logic full;
       mine = in_valid && (in_vc == 1'(v));
-      full = (occ[v] == OCC_W'(RXBUF_FLITS));
+      full = (occ[v] == OCC_W'(BUF_FLITS));
       accept[v] = mine && !full && (in_sop || (open[v] && (count[v] != COUNT_W'(FRAME_LIMIT))));
       discard[v] = mine && !full && !accept[v];
       overrun[v] = mine && full;
@@ -69,7 +72,7 @@ module qh_link_frame
       open <= '0;
       skipping <= '0;
       count <= '0;
-      for (int v = 0; v < N_VCS; v++) avail[v] <= CREDIT_W'(RXBUF_FLITS);
+      for (int v = 0; v < N_VCS; v++) avail[v] <= CREDIT_W'(BUF_FLITS);
     end else begin
       occ <= occ_next;
       for (int v = 0; v < N_VCS; v++) begin
@@ -86,7 +89,7 @@ module qh_link_frame
 
         // The peer restarts from zero, so we advertise only the space not yet freed
         if (restart) begin
-          avail[v] <= CREDIT_W'(RXBUF_FLITS) - CREDIT_W'(occ_next[v]);
+          avail[v] <= CREDIT_W'(BUF_FLITS) - CREDIT_W'(occ_next[v]);
           open[v] <= 1'b0;
           skipping[v] <= 1'b0;
         end else begin

@@ -6,7 +6,11 @@
 module qh_link_port
   import qh_pkg::*;
 #(
-    parameter int unsigned SCORE_W = 10
+    parameter int unsigned SCORE_W = 10,
+    // Shorter only in the formal proofs
+    parameter int unsigned INIT_PERIOD = 64,
+    parameter int unsigned CREDIT_PERIOD = 256,
+    parameter int unsigned CREDIT_GAP = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -64,11 +68,8 @@ module qh_link_port
     output logic up
 );
 
-  localparam int unsigned INIT_PERIOD = 64;
-  localparam int unsigned CREDIT_PERIOD = 256;
   localparam int unsigned INIT_TIMER_W = $clog2(INIT_PERIOD);
   localparam int unsigned CREDIT_TIMER_W = $clog2(CREDIT_PERIOD);
-  localparam int unsigned CREDIT_GAP = 16;
   localparam int unsigned CREDIT_GAP_W = $clog2(CREDIT_GAP);
   localparam int unsigned OUT_W = FLIT_W + 4;
 
