@@ -263,8 +263,10 @@ Payload comes from staging through the shared read port, which reads one 512-bit
 from the even or the odd bank by the word's parity. The port is given round robin to the streams
 that have room in their three-word queue. A path of four links uses one word per cycle, each of
 two paths of two links one word every second cycle, and each one-link path one word every fourth
-cycle, so the port keeps every grouping busy. Three words cover the two-cycle read latency with
-one word to spare.
+cycle, so the port keeps every grouping busy. A stream has room when its queued words, plus the
+words in flight, minus the word it pops in the same cycle, are fewer than three. The pop has to
+count, because with a two-cycle read latency a four-link path would otherwise get only two words
+in three cycles.
 
 The header is two flits, so the payload is two flits out of step with the frame words. We keep a
 two-flit carry that holds the header at the start of the frame. On a four-link path each word is
@@ -298,11 +300,21 @@ Stage O updates the register (``A^W(s) xor T``, from all ones at the first word)
 register. The running register is the only loop, and no stage holds more than an xor tree and a
 3-to-1 mux on ``W``.
 
-The RTL does not follow this plan yet. Every stream still sends one flit per cycle, and the
-deskew takes one flit per cycle per path.
+The RTL does not follow this plan yet. Every stream still sends one flit per cycle, the deskew
+takes one flit per cycle per path, and a striped path still charges and fills its first link's
+buffer.
 
 Compared with the one-flit stream this adds two cycles from the frame start to its first flit on
 the link, which the inline send budget absorbs (27 to 29 cycles).
+
+Back-to-back frames on one path must not leave a gap, because a 4 KB frame on a four-link path is
+only 65 words and a gap of four cycles would already cost 6 %. Each stream therefore holds one
+waiting start. ``qh_link`` clears a path's ``busy`` when the stream issues the staging read of the
+frame's last word, so the next grant of that path can be made while the tail is still in stages
+A, C and O. The waiting frame starts its reads in the cycle after, and its first word follows
+the previous trailer with no idle cycle when its data is there. The stream reports ``active``
+from a start until its trailer is taken, and a grouping change waits for every stream to be
+inactive as well as every path to be idle.
 
 Reads and atomics change ``qh_tx`` in three places. A read or atomic request is a one-packet
 message whose 16 or 32 operand bytes are written into its staging chunk from the WQE instead of
@@ -391,27 +403,31 @@ consecutive flits. The framing and the available count of each link's pair of bu
 ``qh_link_frame``, after the deskew stage.
 
 On transmit, the word of a path of ``W`` links goes to its lanes in one cycle, flit ``j`` to
-link ``pW + j``. The word is taken only when every lane of the path has room in its output
-FIFO, none has a control flit waiting and all are up, and the credit of the path's first lane on
-the word's VC is at least ``W``. That test is an OR over the upper bits of the credit count,
-because ``W`` is a power of two. The first lane's counter is charged ``W`` flits per word. A
-control flit on any lane holds the whole path for a cycle, which costs a credit flit every 256
-cycles per lane and one per 16 cycles on the first lane while the peer frees its buffer, about
-3 % at most.
+link ``pW + j``. Each lane keeps its own credit and its own buffer at the peer, as a one-link path
+does, so flit ``j`` is charged to link ``pW + j`` and stored in that link's buffer. A striped path
+then has ``W`` buffers of 512 flits, the same as ``W`` one-link paths. With one shared buffer a
+4 KB frame of 260 flits would leave room for only one frame in flight, and a four-link path would
+carry about 3 flits a cycle at best. The word is taken only when every lane of the path has room
+in its output FIFO, no control flit waiting and credit on the word's VC.
 
-The grant works as before on the padded frame length. A path stays busy from its grant until
-``qh_link`` takes the word with the trailer, so a busy path also covers the words still in the
-three stages of the ``qh_tx`` stream.
+A control flit on any lane costs the whole path one word, because the other lanes cannot run
+ahead of it. We send the credit flits of a wide path on all its lanes in the same cycle, once any
+lane is due, and space them at least 64 cycles apart while the counts keep changing. The counts
+are cumulative, so a late flit loses nothing, and the cost stays below 2 % in both directions.
+
+The grant works as before on the padded frame length, with the credit of the path's first lane
+standing for the path.
 
 On receive, ``qh_link_deskew`` pushes every data flit and marker into a 30-entry lane FIFO. Each
 path takes a word from its lanes once every lane from its pointer to the last lane, or to the
 first lane whose head has ``eop``, shows a data flit. The pointer is zero at every word boundary
 when the peer pads its frames, and it only moves inside a word when a frame ends short of the
-last lane. The word goes out on the first lane's index, as up to four flits with a count, to
-``qh_link_frame``, which applies the frame rules to the word and writes it into the buffer of
-that link at consecutive addresses. Any four consecutive addresses fall in the four banks, so one
-write per bank covers the word. ``qh_rxstream_if`` carries the same word to ``qh_rx``, whose
-capture stage checks the CRC with the terms above. Because the take follows the dealing order,
+last lane. Flit ``j`` of the word goes to ``qh_link_frame`` of lane ``pW + j`` and is written into
+that link's buffer at the lane's next address, so logical flit ``k`` of a frame sits in lane
+``k mod W`` at the frame's base address plus ``k / W`` (a mask and a shift). ``qh_rxbuf_if`` reads
+keep their meaning of four consecutive logical flits, and the buffer wrapper maps them to one
+read per lane. ``qh_rxstream_if`` carries the word on the lanes of the path to ``qh_rx``, whose
+capture stage takes the ``W`` flits in lane order and checks the CRC with the terms above. Because the take follows the dealing order,
 the deskew needs no timing alignment, and the FIFO depth only has to cover the 16-cycle skew
 bound plus the transmitter's output FIFO. We keep the FIFOs in flops (4 x 30 x 134 bits) to
 stay under the RAM wrapper threshold.
