@@ -49,8 +49,8 @@ module qh_tx_stage
 );
 
   logic [STAGE_CHUNKS-1:0] free_map;
-  logic [CHUNK_W-1:0] chunk_map[SLOTS][PKT_CHUNKS];
-  logic [NCHUNK_W-1:0] chunk_count[SLOTS];
+  logic [SLOTS-1:0][PKT_CHUNKS-1:0][CHUNK_W-1:0] chunk_map;
+  logic [SLOTS-1:0][NCHUNK_W-1:0] chunk_count;
 
   // Claim walk
   logic claiming;
