@@ -622,30 +622,112 @@ placed reports are held back at stage 0 for a few cycles and no new acknowledgme
 it has gone. A bit that stays set has its flag up already, so the next acknowledgment follows at
 once. The requester's context therefore cannot be evicted with the acknowledgment due, and the
 responder never waits for its timer to learn that a response arrived. Each response advance also
-sends a progress event to ``qh_rel``, which drops it when its 4-entry queue is full.
+sends a progress event to ``qh_rel``, which coalesces it per entry.
 
 qh_rel
 ------
 
 Every request from ``qh_tx``, every received acknowledgment, every fill or gather of the sender
-group and every entry due on the timer wheel goes through one two-stage pipeline. Stage 0 reads the
-state, chain, first-PSN and message-table RAMs, and stage 1 (``qh_rel_decide``, which holds no
-state) decides, writes them back and answers. A bypass register per RAM covers an update of the
-entry read in the cycle before. The state word keeps the sender group of the context record
-without its reserved bits. A connection's
-message table is a ring of 8 entries holding each message's last PSN, opcode and WQE index, and a
-separate RAM holds the first PSN of all 8 in one word. Completions leave in table order, one per
+group and every entry due on the timer wheel goes through one pipeline of three stages. The pick
+stage (``qh_rel_pick``) chooses one operation and registers it with its entry number. The read
+stage (``qh_rel_store``) addresses the state, chain, answer and message-table RAMs straight from
+that register, and the decide stage (``qh_rel_decide``, which holds no state) decides, writes the
+RAMs back and answers. No RAM address passes through a compare, a queue level or the head
+pointer, so the pick has a whole cycle to itself. The state word keeps the sender group of the
+context record without its reserved bits. A connection's message table is a ring of 8 entries
+holding each message's last PSN, opcode and WQE index. Completions leave in table order, one per
 pass, driven by a pending bit per entry, through a 4-entry FIFO to ``qh_cq``. The long pin of a
 connection is taken when its table goes from empty to one message and released when it empties.
 
+============ ======= ==================================================================
+Stage        Cycle   Work
+============ ======= ==================================================================
+Pick         t       priority pick of one source, source handshake, request registered
+Read         t + 1   every RAM read at the registered entry, the message table as a
+                     whole row of 8 slots
+Decide       t + 2   bypass merge, head slot selected, decision, RAM and flop writes,
+                     queue pushes, gather answered
+Answer       t + 3   registered answers to ``qh_tx``, pin, dirty mark, block and unblock
+============ ======= ==================================================================
+
+The pick order is gather, fill, local error, acknowledgment, answer, completion, resend pass,
+wheel entry, response progress, chain, admission and message start. ``qh_tx`` gets its message,
+admission and chain answers three cycles after the handshake. A gather is answered straight from
+the decide stage, without the answer register, because every owner of a context group returns it
+exactly two cycles after the request.
+
+The message table is eight RAMs of 256 words, one per slot, read together at the entry number. The
+decide stage takes the slot at the head pointer for a completion, a wheel entry or an
+acknowledgment, and the stored slot for a resend pass. Messages take consecutive PSNs, so the first
+PSN of a slot is the last PSN of the slot before it plus one, and that of the head slot is
+``head_first`` in the state word. The lookups compare against the last PSNs directly (a PSN is at or
+after the first PSN of a slot exactly when it is after the last PSN of the slot before), so no
+adder sits in front of the compares. A flushed message takes no PSN but records ``next_psn`` as
+its last PSN. The first PSN worked out for the message after it is then one too high, which is
+harmless because every message after a flushed one is flushed too and lookups only run below the
+failed PSN.
+
+The head pointer, the message count, the open read count, the fence flag, the hold flag, the chain
+valid bits, the pending bits and the progress bits are flops that only the decide stage reads and
+writes (the pick only clears pending and progress bits), so they are always current there and need
+no forwarding.
+
+Operations of one entry can follow each other in every cycle. An operation in the read stage reads
+its RAM words in the same cycle as the decide stage writes the operation just ahead. The RAMs
+return the old word in that case, so every write is also kept for one cycle in a bypass register
+(the state word, the chain word, the answer word and one message slot), and the decide stage takes
+the bypassed word or slot when its entry number matches. A write made two cycles ahead is already
+in the RAM when the read happens. The cases are these:
+
+=========================================== ============================================
+Same entry, back to back                    How the second operation sees the first
+=========================================== ============================================
+any write, then any read of that RAM        bypass register of the RAM
+message start, then completion or resend    message slot bypass, ``next_psn`` in the
+                                            state bypass
+completion, then completion                 head and count flops, state bypass
+                                            (``head_first``)
+completion, then message start              count flop, the new slot is written at
+                                            ``head + count``
+acknowledgment, then completion             state bypass (``una``)
+answer, then answer or completion           answer word bypass
+fill, then anything                         state bypass, flops cleared by the fill
+anything, then gather                       state bypass, answered from the decide stage
+=========================================== ============================================
+
+The lowest pending entry is picked by a registered tree of pairs (``qh_rel_lowest``), one cycle
+behind the pending bits, and the pick clears the bit. An entry can therefore be picked twice in a
+row. The second completion sees the first one's head and count, completes the next message if it
+is ready and otherwise does nothing, which costs one pipeline slot. A bit set by the decide stage
+wins over the clear of the same cycle.
+
+Every queue that the decide stage pushes keeps room for the two operations in the read and decide
+stages. A pick that may push into a queue therefore needs the queue's level at most its depth less
+three. The levels are registers of the FIFOs, and the pick result is registered, so the compares
+stay out of the RAM address.
+
+================================= ===============================================
+Queue (4 entries each)            Operations that may push
+================================= ===============================================
+completions to ``qh_cq``          completion
+resend passes                     lost NAK, wheel entry
+resends to ``qh_tx``              resend pass
+timer inserts of the wheel        retry-later NAK, wheel entry, chain
+================================= ===============================================
+
+Response progress events from ``qh_reseq`` have no ready. Each one sets a progress bit of its
+entry, which a second ``qh_rel_lowest`` tree picks like the pending bits, so events for one entry
+coalesce and none is dropped. An event only renews the timer of a waiting read, so one pass after
+any number of events does the same as one pass per event. An event wins over the pick's clear of
+the same cycle, and a fill clears the bit of its entry.
+
 Resends take two passes. A lost NAK, a timer expiry (for ``una``) or a refused PSN whose backoff
-has run out is matched against the eight first PSNs in stage 1. The message is the slot whose first
+has run out is matched against the eight first PSNs in the decide stage. The message is the slot whose first
 PSN is at or below the PSN and whose successor's is above it, or else the newest message. The head
 message is not used for ``una``, because it may be acknowledged and still waiting for room to
 complete. The PSN, that first PSN and the slot wait in a 4-entry resend queue. Their second pass
 reads the WQE index from the message table, checks that the PSN is still open and queues the
-resend to ``qh_tx``. A pass that may queue a resend, link a timer or push a completion enters
-stage 0 only while its queue has room for it and for the operation already in stage 1.
+resend to ``qh_tx``.
 
 The timers are a wheel of 32 slots of 256 bits, one bit per cache entry, in a 1R1W RAM
 (``qh_rel_wheel``). Every 64 cycles one slot is read and cleared, and its entries are handed to
@@ -676,11 +758,11 @@ are decided by the error before any acknowledgment is looked at.
 
 The chain PSNs sit in the chain RAM, but whether a path has a chain at all is a bit per entry and
 path held in flops (256 x 4). A ``regroup`` pulse from ``qh_link`` clears all of these bits in one
-cycle, and the clear wins over the bit that stage 1 sets in the same cycle. A chain request
-accepted in the pulse cycle or later therefore answers without a chain, and one accepted in the
-cycle before keeps its answer but leaves no chain behind. We clear the flops instead of keeping a
+cycle, and the clear wins over the bit that the decide stage sets in the same cycle. A chain request
+picked in the cycle before the pulse or later therefore answers without a chain, and one picked two
+cycles before keeps its answer but leaves no chain behind. We clear the flops instead of keeping a
 generation number in each RAM word, because the old PSNs are never read behind a clear bit, the
-chain answer stays at two cycles and no sweep is needed. The pulse is registered in ``qh_link``,
+chain answer keeps its fixed latency and no sweep is needed. The pulse is registered in ``qh_link``,
 so the clear only has to fan out from one flop.
 
 Send completions do not carry ``wr_id`` and ``length`` out of ``qh_rel``. Keeping them in the

@@ -17,7 +17,15 @@ const
   -- Every op of an entry waits while another op of that entry is in the apply stage, so an op
   -- only ever merges a finished row. LONG_PIPE false selects it.
   LONG_PIPE: false;
-  REL_MAX: 4;
+
+  -- qh_rel: operations per run, message table slots, completion queue depth and message tags
+  REL_MAX: 5;
+  SLOTS: 2;
+  CQ_DEPTH: 2;
+  TAGS: 4;
+
+  -- Response progress events per run
+  PROG_MAX: 2;
 
 type
   psn_t: 0..PSN_N-1;
@@ -49,20 +57,50 @@ type
     exprow: row_t;
   end;
 
+  rslot_t: 0..SLOTS-1;
+  rcount_t: 0..SLOTS;
+  tag_t: 0..TAGS-1;
+  cq_t: 0..CQ_DEPTH;
+
+  msg_t: record
+    last: psn_t;
+    tag: tag_t;
+  end;
+
+  row_w: array [rslot_t] of msg_t;
+
   snd_t: record
     next: psn_t;
     una: psn_t;
     chain: array [path_t] of psn_t;
   end;
 
-  rop_e: enum {ROP_NONE, ROP_ISSUE, ROP_CHAIN, ROP_ACK};
+  rop_e: enum {ROP_NONE, ROP_MSG, ROP_CHAIN, ROP_ACK, ROP_COMPLETE, ROP_RESEND, ROP_GATHER,
+               ROP_PROGRESS};
+  prog_t: 0..PROG_MAX;
 
+  -- Pick register (read stage) and decide stage of qh_rel. st and row are the RAM words read for
+  -- the operation, exp_* the answers of the sequential reference taken at the pick.
   rstage_t: record
     op: rop_e;
     path: path_t;
     psn: psn_t;
+    slot: rslot_t;
+    tag: tag_t;
     st: snd_t;
+    row: row_w;
     exp: psn_t;
+    exp_go: boolean;
+    exp_tag: tag_t;
+  end;
+
+  -- Bypass registers: the state word and the one message slot written last cycle
+  rlast_t: record
+    st_valid: boolean;
+    st: snd_t;
+    msg_valid: boolean;
+    slot: rslot_t;
+    msg: msg_t;
   end;
 
 var
@@ -85,12 +123,33 @@ var
   resident: array [idx_t] of boolean;
   evictions: evict_t;
 
-  -- qh_rel sender RAM of one entry and stages M, W, L
+  -- qh_rel: state RAM and message row of one entry, head and count flops, stages R (pick
+  -- register) and D (decide), bypass L, pending bit and its registered pick, completion queue
   sram: snd_t;
-  rm: rstage_t;
-  rw: rstage_t;
-  rl: rstage_t;
+  mram: row_w;
+  head: rslot_t;
+  count: rcount_t;
+  rr: rstage_t;
+  rd: rstage_t;
+  rl: rlast_t;
+  pending: boolean;
+  pick_q: boolean;
+  cq_level: cq_t;
+  cq_credit: cq_t;
+
+  -- Progress due bit and its registered pick. owed is the reference: an event came and no pass
+  -- has been picked after it.
+  prog_due: boolean;
+  prog_q: boolean;
+  prog_owed: boolean;
+  prog_events: prog_t;
+
+  -- Sequential reference of the sender
   sref: snd_t;
+  mref: row_w;
+  ref_head: rslot_t;
+  ref_count: rcount_t;
+  ref_tag: tag_t;
   rel_ops: rel_t;
   sender_phase: boolean;
 
@@ -310,73 +369,175 @@ begin
   end;
 end;
 
--- One clock of qh_rel's sender pipeline
-procedure rel_clock(op: rop_e; path: path_t; p: psn_t; e: psn_t);
-var merged: snd_t;
-var nr: rstage_t;
-var word: snd_t;
-var answer: psn_t;
+function rlt(a: psn_t; b: psn_t): boolean;
 begin
-  if rm.op != ROP_NONE then
-    if rw.op != ROP_NONE then
-      merged := rw.st;
-    elsif rl.op != ROP_NONE then
-      merged := rl.st;
-    else
-      merged := rm.st;
+  return pd(b, a) > 0 & pd(b, a) < PSN_N / 2;
+end;
+
+function rslot(a: rslot_t; n: rcount_t): rslot_t;
+begin
+  return (a + n) % SLOTS;
+end;
+
+function occupied(s: rslot_t): boolean;
+begin
+  return pd(s + SLOTS, ref_head) % SLOTS < ref_count;
+end;
+
+function rel_busy(): boolean;
+begin
+  return rr.op != ROP_NONE | rd.op != ROP_NONE;
+end;
+
+function reserved(): cq_t;
+var n: cq_t;
+begin
+  n := 0;
+  if rr.op = ROP_COMPLETE then n := n + 1; end;
+  if rd.op = ROP_COMPLETE then n := n + 1; end;
+  return n;
+end;
+
+-- One clock of qh_rel: the decide stage works on what the read stage fetched last cycle with the
+-- bypass register, the read stage reads the RAMs before this cycle's write, and the pick register
+-- takes the new operation
+procedure rel_clock(op: rop_e; path: path_t; p: psn_t; ks: rslot_t; tg: tag_t; e: psn_t;
+                    go: boolean; etag: tag_t; ev: boolean);
+var st: snd_t;
+var row: row_w;
+var nr: rstage_t;
+var wr: rlast_t;
+var set_pending: boolean;
+var hm: msg_t;
+var done: boolean;
+begin
+  undefine wr;
+  wr.st_valid := false;
+  wr.msg_valid := false;
+  set_pending := false;
+
+  -- Decide
+  if rd.op != ROP_NONE then
+    st := rd.st;
+    if rl.st_valid then
+      st := rl.st;
     end;
-    if rm.op = ROP_ISSUE then
-      answer := merged.next;
-      assert answer = rm.exp "issued PSN differs from the sequential one";
-    elsif rm.op = ROP_CHAIN then
-      if isundefined(rm.exp) then
-        assert isundefined(merged.chain[rm.path]) "chain answer invented a predecessor";
+    row := rd.row;
+    if rl.msg_valid then
+      row[rl.slot] := rl.msg;
+    end;
+
+    if rd.op = ROP_MSG then
+      assert st.next = rd.exp "message start got a PSN that differs from the sequential one";
+      assert count < SLOTS "message start with a full table";
+      wr.msg_valid := true;
+      wr.slot := rslot(head, count);
+      wr.msg.last := st.next;
+      wr.msg.tag := rd.tag;
+      count := count + 1;
+      wr.st_valid := true;
+      wr.st := st;
+      wr.st.next := padd(st.next, 1);
+    elsif rd.op = ROP_CHAIN then
+      if isundefined(rd.exp) then
+        assert isundefined(st.chain[rd.path]) "chain answer invented a predecessor";
       else
-        assert !isundefined(merged.chain[rm.path]) "chain answer lost its predecessor";
-        assert merged.chain[rm.path] = rm.exp "chain answer differs from the sequential one";
+        assert !isundefined(st.chain[rd.path]) "chain answer lost its predecessor";
+        assert st.chain[rd.path] = rd.exp "chain answer differs from the sequential one";
       end;
+      wr.st_valid := true;
+      wr.st := st;
+      wr.st.chain[rd.path] := rd.psn;
+    elsif rd.op = ROP_ACK then
+      wr.st_valid := true;
+      wr.st := st;
+      if pd(rd.psn, st.una) <= pd(st.next, st.una) then
+        wr.st.una := rd.psn;
+      end;
+      if count > 0 then
+        set_pending := true;
+      end;
+    elsif rd.op = ROP_COMPLETE then
+      hm := row[head];
+      done := count > 0 & rlt(hm.last, st.una);
+      assert done = rd.exp_go "completion decided differently from the sequential one";
+      if done then
+        assert hm.tag = rd.exp_tag "completion of the wrong message";
+        assert cq_level < CQ_DEPTH "completion pushed into a full queue";
+        cq_level := cq_level + 1;
+        if count != 1 then
+          set_pending := true;
+        end;
+        head := rslot(head, 1);
+        count := count - 1;
+      else
+        cq_credit := cq_credit + 1;
+      end;
+    elsif rd.op = ROP_RESEND then
+      assert row[rd.slot].last = rd.exp "resend pass read a stale message slot";
+    elsif rd.op = ROP_GATHER then
+      assert st.next = rd.exp & st.una = rd.psn "gather returned a state that differs from the sequential one";
     end;
   end;
 
-  word := sram;
-
-  undefine rl;
-  rl.op := ROP_NONE;
-  if rw.op != ROP_NONE then
-    sram := rw.st;
-    rl := rw;
+  -- Read: the RAMs return the old word when the decide stage writes the same one
+  if rr.op != ROP_NONE then
+    rr.st := sram;
+    rr.row := mram;
   end;
 
-  rw := rm;
-  if rm.op != ROP_NONE then
-    if rm.op = ROP_ISSUE then
-      rw.st := merged;
-      rw.st.next := padd(merged.next, 1);
-    elsif rm.op = ROP_CHAIN then
-      rw.st := merged;
-      rw.st.chain[rm.path] := rm.psn;
-    else
-      rw.st := merged;
-      if pd(rm.psn, merged.una) <= pd(merged.next, merged.una) then
-        rw.st.una := rm.psn;
-      end;
+  -- Write and bypass register
+  if wr.st_valid then
+    sram := wr.st;
+  end;
+  if wr.msg_valid then
+    mram[wr.slot] := wr.msg;
+  end;
+  rl := wr;
+
+  -- Pending bit: the pick sees it one cycle late, and a set wins over the pick's clear
+  pick_q := pending;
+  if op = ROP_COMPLETE then
+    pending := false;
+  end;
+  if set_pending then
+    pending := true;
+  end;
+
+  -- Progress due bit: events coalesce, and an event wins over the pick's clear of the same cycle
+  prog_q := prog_due;
+  if op = ROP_PROGRESS then
+    prog_due := false;
+    if !ev then
+      prog_owed := false;
     end;
   end;
+  if ev then
+    prog_due := true;
+    prog_owed := true;
+    prog_events := prog_events + 1;
+  end;
 
-  undefine rm;
-  rm.op := ROP_NONE;
+  -- Shift and pick
+  rd := rr;
+  undefine rr;
+  rr.op := ROP_NONE;
   if op != ROP_NONE then
     undefine nr;
     nr.op := op;
     nr.path := path;
     nr.psn := p;
-    nr.st := word;
-    if op != ROP_ACK then
-      if !isundefined(e) then
-        nr.exp := e;
-      end;
+    nr.slot := ks;
+    nr.tag := tg;
+    nr.exp_go := go;
+    nr.exp_tag := etag;
+    if !isundefined(e) then
+      nr.exp := e;
     end;
-    rm := nr;
+    if op = ROP_COMPLETE then
+      cq_credit := cq_credit - 1;
+    end;
+    rr := nr;
   end;
 end;
 
@@ -414,15 +575,31 @@ begin
   sender_phase := false;
   undefine sram;
   undefine sref;
+  undefine mram;
+  undefine mref;
   sram.next := 0;
   sram.una := 0;
   sref := sram;
-  undefine rm;
-  rm.op := ROP_NONE;
-  undefine rw;
-  rw.op := ROP_NONE;
+  head := 0;
+  count := 0;
+  ref_head := 0;
+  ref_count := 0;
+  ref_tag := 0;
+  undefine rr;
+  rr.op := ROP_NONE;
+  undefine rd;
+  rd.op := ROP_NONE;
   undefine rl;
-  rl.op := ROP_NONE;
+  rl.st_valid := false;
+  rl.msg_valid := false;
+  pending := false;
+  pick_q := false;
+  prog_due := false;
+  prog_q := false;
+  prog_owed := false;
+  prog_events := 0;
+  cq_level := 0;
+  cq_credit := CQ_DEPTH;
   rel_ops := 0;
 end;
 
@@ -526,18 +703,26 @@ begin
   sender_phase := true;
 end;
 
-ruleset path: path_t do
-  rule "issue"
-    sender_phase & rel_ops < REL_MAX & pd(sref.next, sref.una) < WIN
-  ==>
-  var p: psn_t;
-  begin
-    p := sref.next;
-    sref.next := padd(sref.next, 1);
-    rel_ops := rel_ops + 1;
-    rel_clock(ROP_ISSUE, path, 0, p);
-  end;
+rule "message start"
+  sender_phase & rel_ops < REL_MAX & pd(sref.next, sref.una) < WIN & ref_count < SLOTS
+==>
+var p: psn_t;
+var t: tag_t;
+var m: msg_t;
+begin
+  p := sref.next;
+  t := ref_tag;
+  m.last := p;
+  m.tag := t;
+  mref[rslot(ref_head, ref_count)] := m;
+  ref_count := ref_count + 1;
+  ref_tag := (ref_tag + 1) % TAGS;
+  sref.next := padd(sref.next, 1);
+  rel_ops := rel_ops + 1;
+  rel_clock(ROP_MSG, 0, 0, 0, t, p, false, 0, false);
+end;
 
+ruleset path: path_t do
   rule "chain at path grant"
     sender_phase & rel_ops < REL_MAX & pd(sref.next, sref.una) > 0
   ==>
@@ -551,7 +736,7 @@ ruleset path: path_t do
     end;
     sref.chain[path] := p;
     rel_ops := rel_ops + 1;
-    rel_clock(ROP_CHAIN, path, p, e);
+    rel_clock(ROP_CHAIN, path, p, 0, 0, e, false, 0, false);
   end;
 end;
 
@@ -564,29 +749,112 @@ ruleset d: 1..WIN do
     undefine e;
     sref.una := padd(sref.una, d);
     rel_ops := rel_ops + 1;
-    rel_clock(ROP_ACK, 0, sref.una, e);
+    rel_clock(ROP_ACK, 0, sref.una, 0, 0, e, false, 0, false);
   end;
 end;
 
+-- The registered pick of the pending bit, with a completion credit
+rule "completion"
+  sender_phase & pick_q & cq_credit > 0
+==>
+var go: boolean;
+var t: tag_t;
+var e: psn_t;
+begin
+  undefine e;
+  go := ref_count > 0 & rlt(mref[ref_head].last, sref.una);
+  t := 0;
+  if go then
+    t := mref[ref_head].tag;
+    undefine mref[ref_head];
+    ref_head := rslot(ref_head, 1);
+    ref_count := ref_count - 1;
+  end;
+  rel_clock(ROP_COMPLETE, 0, 0, 0, 0, e, go, t, false);
+end;
+
+ruleset k: rslot_t do
+  rule "resend pass of a stored slot"
+    sender_phase & rel_ops < REL_MAX & occupied(k)
+  ==>
+  begin
+    rel_ops := rel_ops + 1;
+    rel_clock(ROP_RESEND, 0, 0, k, 0, mref[k].last, false, 0, false);
+  end;
+end;
+
+rule "gather"
+  sender_phase & rel_ops < REL_MAX
+==>
+begin
+  rel_ops := rel_ops + 1;
+  rel_clock(ROP_GATHER, 0, sref.una, 0, 0, sref.next, false, 0, false);
+end;
+
+rule "completion leaves"
+  sender_phase & cq_level > 0
+==>
+begin
+  cq_level := cq_level - 1;
+  cq_credit := cq_credit + 1;
+end;
+
 rule "sender idle clock"
-  rm.op != ROP_NONE | rw.op != ROP_NONE
+  sender_phase & (rel_busy() | pick_q | prog_q | prog_due)
 ==>
 var e: psn_t;
 begin
   undefine e;
-  rel_clock(ROP_NONE, 0, 0, e);
+  rel_clock(ROP_NONE, 0, 0, 0, 0, e, false, 0, false);
+end;
+
+-- qh_reseq reports progress without a ready, in any cycle
+rule "progress event"
+  sender_phase & prog_events < PROG_MAX
+==>
+var e: psn_t;
+begin
+  undefine e;
+  rel_clock(ROP_NONE, 0, 0, 0, 0, e, false, 0, true);
+end;
+
+ruleset ev: boolean do
+  rule "progress pass"
+    sender_phase & prog_q & (!ev | prog_events < PROG_MAX)
+  ==>
+  var e: psn_t;
+  begin
+    undefine e;
+    rel_clock(ROP_PROGRESS, 0, 0, 0, 0, e, false, 0, ev);
+  end;
 end;
 
 rule "run again"
-  sender_phase & rel_ops = REL_MAX & rm.op = ROP_NONE & rw.op = ROP_NONE
+  sender_phase & rel_ops = REL_MAX & !rel_busy() & !prog_due & !prog_q
 ==>
 begin
   reset_all();
 end;
 
 invariant "sender state settles to the sequential one"
-  (rm.op = ROP_NONE & rw.op = ROP_NONE) ->
-    (sram.next = sref.next & sram.una = sref.una & forall path: path_t do chain_eq(path) endforall);
+  (sender_phase & !rel_busy()) ->
+    (sram.next = sref.next & sram.una = sref.una & head = ref_head & count = ref_count &
+     forall path: path_t do chain_eq(path) endforall);
+
+invariant "message slots settle to the sequential ones"
+  (sender_phase & !rel_busy()) ->
+    forall k: rslot_t do occupied(k) -> (mram[k].last = mref[k].last & mram[k].tag = mref[k].tag)
+    endforall;
+
+invariant "no acknowledged message is left without a completion pass"
+  (sender_phase & !rel_busy() & !pending & !pick_q) ->
+    !(ref_count > 0 & rlt(mref[ref_head].last, sref.una));
+
+invariant "no progress event is left without a pass"
+  (sender_phase & !rel_busy() & !prog_due & !prog_q) -> !prog_owed;
+
+invariant "completion credits add up"
+  cq_credit + cq_level + reserved() = CQ_DEPTH;
 
 invariant "window settles to the sequential one"
   pipe_empty() -> forall i: idx_t do resident[i] -> settled(i) endforall;
