@@ -667,10 +667,12 @@ its last PSN. The first PSN worked out for the message after it is then one too 
 harmless because every message after a flushed one is flushed too and lookups only run below the
 failed PSN.
 
-The head pointer, the message count, the open read count, the fence flag, the hold flag, the chain
-valid bits, the pending bits and the progress bits are flops that only the decide stage reads and
-writes (the pick only clears pending and progress bits), so they are always current there and need
-no forwarding.
+The head pointer, the message count, the open read count, the fence flag, the hold flag and the
+chain valid bit of the request's path are flops per entry. The read stage selects them at the
+registered entry number into registers, next to the RAM read, so the 256-way selects are out of the
+decide stage. When the decide stage changes the same entry in that cycle, its new values are
+registered instead. The pending and progress bits sit in the pick stage and are only set and
+cleared there and from the decide stage.
 
 Operations of one entry can follow each other in every cycle. An operation in the read stage reads
 its RAM words in the same cycle as the decide stage writes the operation just ahead. The RAMs
@@ -696,10 +698,16 @@ anything, then gather                       state bypass, answered from the deci
 =========================================== ============================================
 
 The lowest pending entry is picked by a registered tree of pairs (``qh_rel_lowest``), one cycle
-behind the pending bits, and the pick clears the bit. An entry can therefore be picked twice in a
-row. The second completion sees the first one's head and count, completes the next message if it
-is ready and otherwise does nothing, which costs one pipeline slot. A bit set by the decide stage
-wins over the clear of the same cycle.
+behind the pending bits, and the pick clears the bit. The tree therefore still shows an entry in
+the cycle after its pick, and the pick skips the entry that is in the read stage as a completion.
+Completions of different entries can go one per cycle, and those of one entry one per two cycles.
+A bit set by the decide stage wins over the clear of the same cycle.
+
+Local errors, acknowledgments and answers go ahead of completions, resend passes, wheel entries,
+progress passes and the requests of ``qh_tx``, except in the cycle after one of them was taken
+while a later source waited. Under an acknowledgment in every cycle the later sources therefore get
+every other cycle. Gathers and fills always go first, because a gather has no ready and a fill
+comes before everything else of its entry.
 
 Every queue that the decide stage pushes keeps room for the two operations in the read and decide
 stages. A pick that may push into a queue therefore needs the queue's level at most its depth less
@@ -714,6 +722,13 @@ resend passes                     lost NAK, wheel entry
 resends to ``qh_tx``              resend pass
 timer inserts of the wheel        retry-later NAK, wheel entry, chain
 ================================= ===============================================
+
+Work queued for an entry can outlive an eviction and refill of that entry. A resend pass carries
+its connection and is dropped in the decide stage when the state word names another one, or when
+its slot has left the table. The table holds the long pin until it is empty, and an empty table
+means ``una`` has reached ``next_psn``, so a refill of the same connection leaves no PSN open for
+an old pass. A wheel entry or a completion that meets a refilled entry sees an empty table and
+does nothing.
 
 Response progress events from ``qh_reseq`` have no ready. Each one sets a progress bit of its
 entry, which a second ``qh_rel_lowest`` tree picks like the pending bits, so events for one entry
@@ -758,9 +773,10 @@ are decided by the error before any acknowledgment is looked at.
 
 The chain PSNs sit in the chain RAM, but whether a path has a chain at all is a bit per entry and
 path held in flops (256 x 4). A ``regroup`` pulse from ``qh_link`` clears all of these bits in one
-cycle, and the clear wins over the bit that the decide stage sets in the same cycle. A chain request
-picked in the cycle before the pulse or later therefore answers without a chain, and one picked two
-cycles before keeps its answer but leaves no chain behind. We clear the flops instead of keeping a
+cycle, and the clear wins over the bit that the decide stage sets in the same cycle. The pulse is
+registered once more in ``qh_rel`` and clears the bits in the read stage of a chain request, so a
+request accepted in the pulse cycle or later answers without a chain, and one accepted in the
+cycle before keeps its answer but leaves no chain behind. We clear the flops instead of keeping a
 generation number in each RAM word, because the old PSNs are never read behind a clear bit, the
 chain answer keeps its fixed latency and no sweep is needed. The pulse is registered in ``qh_link``,
 so the clear only has to fan out from one flop.
@@ -787,6 +803,25 @@ sets the closed bit of its entry in ``qh_reseq``. Chain requests for response pa
 VC 1 chain state and leave the request sequence alone. The chain RAM word holds both VCs
 (256 x 192), because a chain is kept as a whole PSN. Storing only the low 9 bits would mistake a
 predecessor more than 256 PSNs back for a near one.
+
+The arrays of ``qh_rel`` over 4,096 bits are below. The plan gave the unit 88,064 bits for message
+tables of 30 bits a slot, 9-bit chains and the wheel. The first-PSN RAM (256 x 192, 49,152 bits) is
+gone, because first PSNs are worked out from the last PSNs of the row. The rest of the excess is
+the state word, which the plan did not count against ``qh_rel``, the opcode and WQE index of each
+message, and the whole-PSN chains of both VCs.
+
+=================== ============= =========== ===========================================
+Array               Words x bits  Bits        Contents
+=================== ============= =========== ===========================================
+state word          256 x 328     83,968      sender group, timer starts, error and
+                                              pacing state, window bookkeeping
+message table       8 x 256 x 49  100,352     last PSN, opcode, WQE index, flushed bit,
+                                              one RAM per slot
+chain word          256 x 192     49,152      last PSN per VC and path
+answer word         256 x 32      8,192       open, answered and two error bits per slot
+timer wheel         32 x 256      8,192       one bit per entry and wheel slot
+Total                             249,856
+=================== ============= =========== ===========================================
 
 qh_cq
 -----

@@ -1,6 +1,7 @@
 // Checker bound into qh_rel
 module qh_rel_chk
   import qh_pkg::*;
+  import qh_rel_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -39,7 +40,23 @@ module qh_rel_chk
     input logic insert_push,
     input logic insert_in_ready,
     input logic block_valid,
-    input logic unblock_valid
+    input logic unblock_valid,
+
+    // Decide stage
+    input rel_req_t d_req,
+    input logic [PSN_W-1:0] una,
+    input logic [PSN_W-1:0] next_psn,
+    input logic [PSN_W-1:0] head_first,
+    input logic error,
+    input logic [CWND_W-1:0] window,
+    input logic adm_fits,
+    input msg_row_t msgs,
+    input logic [SLOT_W-1:0] hd,
+    input logic [COUNT_W-1:0] cnt,
+    input logic [PSN_W-1:0] lookup_psn,
+    input logic chain_has_now,
+    input logic chain_fits,
+    input logic [PSN_W-1:0] chain_diff
 );
 
   a_fill_room :
@@ -56,7 +73,7 @@ module qh_rel_chk
 
   a_msg_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   msg_valid && msg_ready |-> ##2 msg_resp_valid);
+                   msg_valid && msg_ready |-> ##3 msg_resp_valid);
 
   a_fence_refuses :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -64,19 +81,19 @@ module qh_rel_chk
 
   a_adm_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   adm_valid && adm_ready |-> ##2 adm_resp_valid);
+                   adm_valid && adm_ready |-> ##3 adm_resp_valid);
 
   // Grouping change
   a_regroup_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) regroup |=> chain_has == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) regroup |-> ##2 chain_has == '0);
 
   a_regroup_no_chain :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   chain_valid && chain_ready && regroup |-> ##2 !chain_resp_has);
+                   chain_valid && chain_ready && regroup |-> ##3 !chain_resp_has);
 
   a_chain_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   chain_valid && chain_ready |-> ##2 chain_resp_valid);
+                   chain_valid && chain_ready |-> ##3 chain_resp_valid);
 
   a_gather_not_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -97,6 +114,62 @@ module qh_rel_chk
 
   a_hold_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(block_valid && unblock_valid));
+
+  // Admission stays below una plus the window
+  a_adm_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   d_req.op == STEP_ADM && adm_fits && !error |->
+                   (d_req.psn - una) < PSN_W'(window));
+
+  // A reserved PSN belongs to exactly one message of the table. Flushed messages take no PSNs, so
+  // the check is left out in error.
+  logic [MSG_TABLE-1:0] owner;
+  logic row_read;
+  logic probe_reserved;
+
+  always_comb begin
+    logic [PSN_W-1:0] first;
+    logic [SLOT_W-1:0] slot;
+    first = head_first;
+    owner = '0;
+    for (int k = 0; k < MSG_TABLE; k++) begin
+      slot = hd + SLOT_W'(k);
+      if (COUNT_W'(k) < cnt) begin
+        owner[k] = ((lookup_psn - first) <= (msgs[slot].last_psn - first));
+        first = msgs[slot].last_psn + 1'b1;
+      end
+    end
+  end
+
+  assign row_read = d_req.op inside {STEP_ACK, STEP_ANSWER, STEP_COMPLETE, STEP_WHEEL,
+                                     STEP_RESEND};
+  assign probe_reserved = (lookup_psn - head_first) < (next_psn - head_first);
+
+  a_one_message :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   row_read && !error && cnt != '0 && probe_reserved |-> $onehot(owner));
+
+  // The chain answer names the last packet granted on the path, kept here for every entry
+  logic [CTX_ENTRIES-1:0][N_VCS-1:0][N_PATHS-1:0] sent_valid;
+  logic [CTX_ENTRIES-1:0][N_VCS-1:0][N_PATHS-1:0][PSN_W-1:0] sent_psn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_valid <= '0;
+    end else begin
+      if (d_req.op == STEP_FILL) sent_valid[d_req.idx] <= '0;
+      if (d_req.op == STEP_CHAIN) begin
+        sent_valid[d_req.idx][d_req.vc][d_req.path] <= 1'b1;
+        sent_psn[d_req.idx][d_req.vc][d_req.path] <= d_req.psn;
+      end
+    end
+  end
+
+  a_chain_previous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   d_req.op == STEP_CHAIN && chain_has_now && chain_fits && chain_diff != '0 |->
+                   sent_valid[d_req.idx][d_req.vc][d_req.path] &&
+                   chain_diff == d_req.psn - sent_psn[d_req.idx][d_req.vc][d_req.path]);
 
   for (genvar i = 0; i < CTX_ENTRIES; i++) begin : g_count
     a_table_bound :
@@ -147,5 +220,19 @@ bind qh_rel qh_rel_chk u_rel_chk (
     .insert_push     (insert_push),
     .insert_in_ready (u_wheel.queue_in_ready),
     .block_valid     (sq.block_valid),
-    .unblock_valid   (sq.unblock_valid)
+    .unblock_valid   (sq.unblock_valid),
+    .d_req           (d_req),
+    .una             (st.snd.una),
+    .next_psn        (st.snd.next_psn),
+    .head_first      (st.head_first),
+    .error           (st.snd.error),
+    .window          (u_decide.window),
+    .adm_fits        (adm_fits),
+    .msgs            (msgs),
+    .hd              (hd),
+    .cnt             (cnt),
+    .lookup_psn      (u_decide.lookup_psn),
+    .chain_has_now   (chain_has_now),
+    .chain_fits      (chain_fits),
+    .chain_diff      (chain_diff)
 );

@@ -1,9 +1,9 @@
 // Sender reliability state per cached context. Every request from qh_tx, every received
 // acknowledgment, every fill or gather and every entry due on the timer wheel goes through one
-// two-stage pipeline, in which stage 0 reads the state, chain, first-PSN and message-table RAMs and
-// stage 1 (qh_rel_decide) decides, writes them back and answers. A bypass register covers an update
-// of the entry read in the cycle before. A lost NAK or an expired backoff finds its message among
-// the eight first PSNs and comes round once more to read the WQE index for the resend.
+// pipeline: qh_rel_pick chooses and registers the operation, qh_rel_store reads the RAMs at the
+// registered entry and merges the last write, and qh_rel_decide decides and writes back. A lost
+// NAK or an expired backoff finds its message in the table row and comes round once more to read
+// the WQE index for the resend.
 module qh_rel
   import qh_pkg::*;
   import qh_rel_pkg::*;
@@ -23,95 +23,35 @@ module qh_rel
     output qh_events_t          ev
 );
 
-  localparam int unsigned CQE_FIFO_DEPTH = 4;
-  localparam int unsigned CQE_LEVEL_W = $clog2(CQE_FIFO_DEPTH + 1);
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH + 1);
 
-  typedef struct packed {
-    logic [CTX_IDX_W-1:0] idx;
-    logic [CONN_W-1:0]    conn;
-    logic [15:0]          pace_gap;
-    rel_snd_t             snd;
-  } fill_entry_t;
+  // Two operations that may push sit in the read and decide stages when the pick looks
+  localparam int unsigned PICK_LEVEL = QUEUE_DEPTH - 3;
 
-  typedef struct packed {
-    logic [CTX_IDX_W-1:0] idx;
-    logic [PSN_W-1:0]     psn;
-    qh_cqe_status_e       status;
-  } lerr_entry_t;
+  // Requests in the read and decide stages
+  rel_req_t r_req;
+  rel_req_t d_req;
 
-  // Stage 0 request
-  rel_step_e s0_op;
-  logic [CTX_IDX_W-1:0] s0_idx;
-  logic [SLOT_W-1:0] s0_slot;
-
-  // Stage 1 request
-  rel_step_e s1_op;
-  logic [CTX_IDX_W-1:0] s1_idx;
-  logic [CONN_W-1:0] s1_conn;
-  logic [PSN_W-1:0] s1_psn;
-  logic [PSN_W-1:0] s1_psn2;
-  logic [15:0] s1_npkts;
-  logic [7:0] s1_opcode;
-  logic [WQE_IDX_W-1:0] s1_wqe_index;
-  logic [CQ_W-1:0] s1_cq;
-  logic s1_nak;
-  qh_nak_e s1_nak_reason;
-  logic [N_PATHS-1:0] s1_marks;
-  logic [PATH_W-1:0] s1_path;
-  logic s1_vc;
-  logic s1_fence;
-  logic [3:0] s1_answer_status;
-  logic s1_answer_last;
-  logic s1_unanswered;
-  logic [SLOT_W-1:0] s1_slot;
-  qh_cqe_status_e s1_status;
-  rel_snd_t s1_fill_snd;
-  logic [15:0] s1_pace_gap;
-
-  // RAM ports
-  rel_state_t state_rd;
-  rel_state_t state_wr;
-  logic state_we;
-  chain_word_t chain_rd;
-  chain_word_t chain_wr;
-  logic chain_we;
-  first_word_t first_rd;
-  logic first_we;
-  logic [MSG_TABLE*3-1:0] first_be;
-  first_word_t first_wr;
-  rel_msg_t msg_rd;
-  rel_msg_t msg_wr;
-  logic msg_we;
-  logic [MSGTAB_AW-1:0] msg_waddr;
-  answer_word_t answer_rd;
-  answer_word_t answer_wr;
-  logic answer_we;
-
-  // Bypass of the previous cycle's writes
-  logic state_byp_valid;
-  logic [CTX_IDX_W-1:0] state_byp_idx;
-  rel_state_t state_byp;
-  logic chain_byp_valid;
-  logic [CTX_IDX_W-1:0] chain_byp_idx;
-  chain_word_t chain_byp;
-  logic first_byp_valid;
-  logic [CTX_IDX_W-1:0] first_byp_idx;
-  logic [SLOT_W-1:0] first_byp_slot;
-  logic [PSN_W-1:0] first_byp;
-  logic answer_byp_valid;
-  logic [CTX_IDX_W-1:0] answer_byp_idx;
-  answer_word_t answer_byp;
-
+  // RAM words of the entry in the decide stage, and their writes
   rel_state_t st;
   chain_word_t chains;
-  first_word_t firsts;
   answer_word_t answers;
+  msg_row_t msgs;
+  rel_state_t state_wr;
+  logic state_we;
+  chain_word_t chain_wr;
+  logic chain_we;
+  answer_word_t answer_wr;
+  logic answer_we;
+  rel_msg_t msg_wr;
+  logic msg_we;
+  logic [SLOT_W-1:0] msg_wslot;
 
   // Table bookkeeping in flops
   logic [CTX_ENTRIES-1:0][SLOT_W-1:0] head;
   logic [CTX_ENTRIES-1:0][COUNT_W-1:0] count;
   logic [CTX_ENTRIES-1:0][N_VCS-1:0][N_PATHS-1:0] chain_has;
-  logic [CTX_ENTRIES-1:0] pending;
 
   // Reads and atomics not yet completed, and fenced starts waiting for them
   logic [CTX_ENTRIES-1:0][READS_W-1:0] reads;
@@ -128,51 +68,30 @@ module qh_rel
   logic [TIME_W-1:0] now;
   logic insert_push;
   logic [TIME_W-1:0] insert_deadline;
-  logic insert_room;
+  logic [LEVEL_W-1:0] insert_level;
   logic wheel_valid;
+  logic wheel_ready;
   logic [CTX_IDX_W-1:0] wheel_idx;
-  logic wheel_ok;
 
   // Resends
   logic rtx_push;
   rtx_entry_t rtx_in;
   rtx_entry_t rtx_out;
-  logic [2:0] rtx_level;
+  logic [LEVEL_W-1:0] rtx_level;
   logic resend_push;
   resend_entry_t resend_in;
   resend_entry_t resend_out;
   logic resend_valid;
-  logic [2:0] resend_level;
-  logic resend_ok;
+  logic resend_ready;
+  logic [LEVEL_W-1:0] resend_level;
   logic timeout_d;
   logic exceeded_d;
 
-  // Fill queue
+  // Fill and local error queues
   logic fill_q_valid;
   logic fill_q_ready;
   fill_entry_t fill_q_data;
   fill_entry_t fill_in;
-
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic lerr_q_room;
-  logic [2:0] lerr_q_level;
-  logic fill_q_room;
-  logic [2:0] fill_q_level;
-  logic cqe_room;
-  logic rtx_room;
-  logic resend_room;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Response progress, dropped when full because it only renews a timer
-  logic progress_valid;
-  logic [CTX_IDX_W-1:0] progress_idx;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic progress_room;
-  logic [2:0] progress_level;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Local error queue
   logic lerr_q_valid;
   logic lerr_q_ready;
   lerr_entry_t lerr_q_data;
@@ -181,16 +100,18 @@ module qh_rel
   logic cqe_push;
   cqe_entry_t cqe_in;
   cqe_entry_t cqe_out;
-  logic [CQE_LEVEL_W-1:0] cqe_level;
+  logic [LEVEL_W-1:0] cqe_level;
 
-  // Pending completion pick
-  logic pick_valid;
-  logic [CTX_IDX_W-1:0] pick_idx;
-  logic complete_ok;
-  logic ack_ok;
-  logic chain_ok;
-  logic room_rtx;
-  logic room_resend;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic lerr_q_room;
+  logic [LEVEL_W-1:0] lerr_q_level;
+  logic fill_q_room;
+  logic [LEVEL_W-1:0] fill_q_level;
+  logic cqe_room;
+  logic rtx_room;
+  logic resend_room;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Fill capture
   assign fill_in = '{
@@ -209,7 +130,7 @@ module qh_rel
 
   qh_fifo #(
       .WIDTH($bits(fill_entry_t)),
-      .DEPTH(4)
+      .DEPTH(QUEUE_DEPTH)
   ) u_fill_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -226,7 +147,7 @@ module qh_rel
   // acknowledgments, which therefore always see an error reported before them.
   qh_fifo #(
       .WIDTH($bits(lerr_entry_t)),
-      .DEPTH(4)
+      .DEPTH(QUEUE_DEPTH)
   ) u_lerr_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -239,391 +160,209 @@ module qh_rel
       .count    (lerr_q_level)
   );
 
-  qh_fifo #(
-      .WIDTH(CTX_IDX_W),
-      .DEPTH(4)
-  ) u_progress_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rdone.prog_valid && progress_room),
-      .in_ready (progress_room),
-      .in_data  (rdone.prog_idx),
-      .out_valid(progress_valid),
-      .out_ready(s0_op == STEP_PROGRESS),
-      .out_data (progress_idx),
-      .count    (progress_level)
+  // Pick stage
+  logic set_pending;
+  logic clear_entry;
+
+  assign clear_entry = (d_req.op == STEP_FILL);
+
+  qh_rel_pick u_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tx          (tx),
+      .ack         (ack),
+      .rdone       (rdone),
+      .gather_valid(fill.gather_valid),
+      .gather_idx  (fill.gather_idx),
+      .fill_q_valid(fill_q_valid),
+      .fill_q_ready(fill_q_ready),
+      .fill_q_data (fill_q_data),
+      .lerr_q_valid(lerr_q_valid),
+      .lerr_q_ready(lerr_q_ready),
+      .lerr_q_data (lerr_q_data),
+      .resend_valid(resend_valid),
+      .resend_ready(resend_ready),
+      .resend_data (resend_out),
+      .wheel_valid (wheel_valid),
+      .wheel_ready (wheel_ready),
+      .wheel_idx   (wheel_idx),
+      .cqe_space   (cqe_level <= LEVEL_W'(PICK_LEVEL)),
+      .resend_space(resend_level <= LEVEL_W'(PICK_LEVEL)),
+      .rtx_space   (rtx_level <= LEVEL_W'(PICK_LEVEL)),
+      .insert_space(insert_level <= LEVEL_W'(PICK_LEVEL)),
+      .set_pending (set_pending),
+      .clear_entry (clear_entry),
+      .decide_idx  (d_req.idx),
+      .req         (r_req)
   );
 
-  // ---------------------------------------------------------------------------
-  // Stage 0: pick one operation
-  // ---------------------------------------------------------------------------
-
-  // The lowest pending entry, found by a tree of pairs and registered. The pick is one cycle
-  // behind the pending bits, which is safe: an entry that has just entered stage 1 is kept out by
-  // complete_ok, and a completion of an entry with an empty table does nothing.
-  localparam int unsigned PICK_LEVELS = CTX_IDX_W;
-
-  logic [PICK_LEVELS:0][CTX_ENTRIES-1:0] pick_tree_valid;
-  logic [PICK_LEVELS:0][CTX_ENTRIES-1:0][CTX_IDX_W-1:0] pick_tree_idx;
-
-  always_comb begin
-    for (int level = 0; level <= PICK_LEVELS; level++) begin
-      for (int i = 0; i < CTX_ENTRIES; i++) begin
-        if (level == 0) begin
-          pick_tree_valid[level][i] = pending[i];
-          pick_tree_idx[level][i]   = CTX_IDX_W'(i);
-        end else if (i < (CTX_ENTRIES >> level)) begin
-          pick_tree_valid[level][i] = pick_tree_valid[level-1][2*i] ||
-              pick_tree_valid[level-1][2*i+1];
-          pick_tree_idx[level][i] = pick_tree_valid[level-1][2*i] ?
-              pick_tree_idx[level-1][2*i] : pick_tree_idx[level-1][2*i+1];
-        end else begin
-          pick_tree_valid[level][i] = 1'b0;
-          pick_tree_idx[level][i]   = '0;
-        end
-      end
-    end
-  end
+  // Read stage
+  qh_rel_store u_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_op     (r_req.op),
+      .rd_idx    (r_req.idx),
+      .wr_idx    (d_req.idx),
+      .state_we  (state_we),
+      .state_wr  (state_wr),
+      .chain_we  (chain_we),
+      .chain_wr  (chain_wr),
+      .answer_we (answer_we),
+      .answer_wr (answer_wr),
+      .msg_we    (msg_we),
+      .msg_wslot (msg_wslot),
+      .msg_wr    (msg_wr),
+      .decide_idx(d_req.idx),
+      .st        (st),
+      .chains    (chains),
+      .answers   (answers),
+      .msgs      (msgs)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pick_valid <= 1'b0;
+      d_req <= '0;
     end else begin
-      pick_valid <= pick_tree_valid[PICK_LEVELS][0];
+      d_req <= r_req;
     end
   end
 
-  always_ff @(posedge clk) begin
-    pick_idx <= pick_tree_idx[PICK_LEVELS][0];
-  end
-
-  // Each queue keeps room for the push of the operation already in stage 1
-  assign room_rtx = (rtx_level <= 3'd2);
-  assign room_resend = (resend_level <= 3'd2);
-
-  assign ack_ok = ack.valid &&
-      (!(ack.nak && ack.nak_reason == NAK_LOST) || room_resend) &&
-      (!(ack.nak && ack.nak_reason == NAK_RETRY_LATER) || insert_room);
-
-  // A completion needs room for its entry, and must not overtake one of the same entry
-  assign complete_ok = pick_valid && (cqe_level <= ($bits(
-      cqe_level
-  ))'(CQE_FIFO_DEPTH - 2)) && !(s1_op != STEP_NONE && s1_idx == pick_idx);
-
-  // These two read the head or a stored slot of the message table, so they wait out a change of
-  // the same entry in stage 1
-  assign resend_ok = resend_valid && room_rtx && !(s1_op != STEP_NONE && s1_idx == resend_out.idx);
-  assign wheel_ok = wheel_valid && room_resend && insert_room &&
-      !(s1_op != STEP_NONE && s1_idx == wheel_idx);
-
-  assign chain_ok = tx.chain_valid && insert_room;
-
-  always_comb begin
-    s0_op  = STEP_NONE;
-    s0_idx = '0;
-    if (fill.gather_valid) begin
-      s0_op  = STEP_GATHER;
-      s0_idx = fill.gather_idx;
-    end else if (fill_q_valid) begin
-      s0_op  = STEP_FILL;
-      s0_idx = fill_q_data.idx;
-    end else if (lerr_q_valid) begin
-      s0_op  = STEP_LERR;
-      s0_idx = lerr_q_data.idx;
-    end else if (ack_ok) begin
-      s0_op  = STEP_ACK;
-      s0_idx = ack.idx;
-    end else if (rdone.rec_valid) begin
-      s0_op  = STEP_ANSWER;
-      s0_idx = rdone.rec_idx;
-    end else if (complete_ok) begin
-      s0_op  = STEP_COMPLETE;
-      s0_idx = pick_idx;
-    end else if (resend_ok) begin
-      s0_op  = STEP_RESEND;
-      s0_idx = resend_out.idx;
-    end else if (wheel_ok) begin
-      s0_op  = STEP_WHEEL;
-      s0_idx = wheel_idx;
-    end else if (progress_valid) begin
-      s0_op  = STEP_PROGRESS;
-      s0_idx = progress_idx;
-    end else if (chain_ok) begin
-      s0_op  = STEP_CHAIN;
-      s0_idx = tx.chain_idx;
-    end else if (tx.adm_valid) begin
-      s0_op  = STEP_ADM;
-      s0_idx = tx.adm_idx;
-    end else if (tx.msg_valid) begin
-      s0_op  = STEP_MSG;
-      s0_idx = tx.msg_idx;
-    end
-    s0_slot = (s0_op == STEP_RESEND) ? resend_out.slot : head[s0_idx];
-  end
-
-  assign fill_q_ready = (s0_op == STEP_FILL);
-  assign lerr_q_ready = (s0_op == STEP_LERR);
-  assign ack.ready = (s0_op == STEP_ACK);
-  assign rdone.rec_ready = (s0_op == STEP_ANSWER);
-  assign tx.chain_ready = (s0_op == STEP_CHAIN);
-  assign tx.adm_ready = (s0_op == STEP_ADM);
-  assign tx.msg_ready = (s0_op == STEP_MSG);
-
-  // ---------------------------------------------------------------------------
-  // RAMs
-  // ---------------------------------------------------------------------------
-
-  qh_ram_1r1w #(
-      .WIDTH($bits(rel_state_t)),
-      .DEPTH(CTX_ENTRIES)
-  ) u_state_ram (
-      .clk    (clk),
-      .rd_en  (s0_op != STEP_NONE),
-      .rd_addr(s0_idx),
-      .rd_data(state_rd),
-      .wr_en  (state_we),
-      .wr_addr(s1_idx),
-      .wr_data(state_wr)
-  );
-
-  qh_ram_1r1w #(
-      .WIDTH($bits(chain_word_t)),
-      .DEPTH(CTX_ENTRIES)
-  ) u_chain_ram (
-      .clk    (clk),
-      .rd_en  (s0_op == STEP_CHAIN),
-      .rd_addr(s0_idx),
-      .rd_data(chain_rd),
-      .wr_en  (chain_we),
-      .wr_addr(s1_idx),
-      .wr_data(chain_wr)
-  );
-
-  // First PSN of each message, one 24-bit lane per table slot
-  qh_ram_1r1w_be #(
-      .WIDTH($bits(first_word_t)),
-      .DEPTH(CTX_ENTRIES)
-  ) u_first_ram (
-      .clk    (clk),
-      .rd_en  (s0_op != STEP_NONE),
-      .rd_addr(s0_idx),
-      .rd_data(first_rd),
-      .wr_en  (first_we),
-      .wr_addr(s1_idx),
-      .wr_be  (first_be),
-      .wr_data(first_wr)
-  );
-
-  // Answer state of the eight slots of a table, all compared at once
-  qh_ram_1r1w #(
-      .WIDTH($bits(answer_word_t)),
-      .DEPTH(CTX_ENTRIES)
-  ) u_answer_ram (
-      .clk    (clk),
-      .rd_en  (s0_op != STEP_NONE),
-      .rd_addr(s0_idx),
-      .rd_data(answer_rd),
-      .wr_en  (answer_we),
-      .wr_addr(s1_idx),
-      .wr_data(answer_wr)
-  );
-
-  qh_ram_1r1w #(
-      .WIDTH($bits(rel_msg_t)),
-      .DEPTH(CTX_ENTRIES * MSG_TABLE)
-  ) u_msg_ram (
-      .clk    (clk),
-      .rd_en  (s0_op == STEP_COMPLETE || s0_op == STEP_WHEEL || s0_op == STEP_RESEND),
-      .rd_addr({s0_idx, s0_slot}),
-      .rd_data(msg_rd),
-      .wr_en  (msg_we),
-      .wr_addr(msg_waddr),
-      .wr_data(msg_wr)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Stage 1 registers
-  // ---------------------------------------------------------------------------
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1_op <= STEP_NONE;
-    end else begin
-      s1_op <= s0_op;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s1_idx <= s0_idx;
-    s1_conn <= ack.conn;
-    s1_psn <= ack.cum_psn;
-    s1_psn2 <= ack.nak_psn;
-    s1_nak <= ack.nak;
-    s1_nak_reason <= ack.nak_reason;
-    s1_marks <= ack.marks;
-    s1_npkts <= tx.msg_npkts;
-    s1_opcode <= tx.msg_opcode;
-    s1_wqe_index <= tx.msg_wqe_index;
-    s1_cq <= tx.msg_cq;
-    s1_path <= tx.chain_path;
-    s1_vc <= tx.chain_vc;
-    s1_fence <= tx.msg_fence;
-    s1_answer_status <= rdone.rec_status;
-    s1_answer_last <= rdone.rec_last;
-    s1_unanswered <= resend_out.unanswered;
-    s1_slot <= s0_slot;
-    s1_status <= lerr_q_data.status;
-    s1_fill_snd <= fill_q_data.snd;
-    s1_pace_gap <= fill_q_data.pace_gap;
-    unique case (s0_op)
-      STEP_FILL: s1_conn <= fill_q_data.conn;
-      STEP_LERR: s1_psn <= lerr_q_data.psn;
-      STEP_RESEND: begin
-        s1_conn <= resend_out.conn;
-        s1_psn  <= resend_out.psn;
-        s1_psn2 <= resend_out.first_psn;
-      end
-      STEP_ANSWER: begin
-        s1_psn  <= rdone.rec_req_psn;
-        s1_psn2 <= rdone.rec_req_psn + 1'b1;
-      end
-      STEP_CHAIN: s1_psn <= tx.chain_psn;
-      STEP_ADM: s1_psn <= tx.adm_psn;
-      default: ;
-    endcase
-  end
-
-  assign st = (state_byp_valid && state_byp_idx == s1_idx) ? state_byp : state_rd;
-  assign chains = (chain_byp_valid && chain_byp_idx == s1_idx) ? chain_byp : chain_rd;
-  assign answers = (answer_byp_valid && answer_byp_idx == s1_idx) ? answer_byp : answer_rd;
-
-  always_comb begin
-    firsts = first_rd;
-    if (first_byp_valid && first_byp_idx == s1_idx) firsts[first_byp_slot] = first_byp;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 1: decide
-  // ---------------------------------------------------------------------------
-
-  logic [COUNT_W-1:0] cnt;
-  logic [COUNT_W-1:0] count_next;
-  logic [SLOT_W-1:0] hd;
+  // Decisions
   logic [PSN_W-1:0] chain_diff;
   logic chain_fits;
   logic msg_fits;
+  logic msg_fenced;
   logic adm_fits;
   logic complete_go;
-
-  // Responses, registered
-  logic msg_resp_valid_q;
-  logic msg_resp_ok_q;
-  logic msg_resp_flush_q;
-  logic msg_fenced;
-  logic msg_resp_fence_q;
-  logic [PSN_W-1:0] msg_resp_psn_q;
-  logic adm_resp_valid_q;
-  logic adm_resp_ok_q;
-  logic chain_resp_valid_q;
-  logic chain_resp_has_q;
-  logic [CHAIN_W-1:0] chain_resp_dist_q;
-  rel_snd_t gather_q;
-  logic set_pending;
   logic pin_valid_d;
   logic pin_acquire_d;
   logic dirty_d;
   logic error_d;
-  logic error_q;
 
-  assign cnt = count[s1_idx];
-  assign hd  = head[s1_idx];
+  // Entry flops, read in the read stage. The decide stage may be changing the same entry in that
+  // cycle, so its new values are taken instead.
+  logic [COUNT_W-1:0] cnt;
+  logic [COUNT_W-1:0] count_next;
+  logic [SLOT_W-1:0] hd;
+  logic [SLOT_W-1:0] head_next;
+  logic [READS_W-1:0] reads_now;
+  logic fence_wait_now;
+  logic blocked_now;
+  logic blocked_next;
+  logic chain_has_now;
+  logic same_entry;
+  logic same_chain;
 
-  qh_rel_decide u_decide (
-      .cfg             (cfg),
-      .now             (now),
-      .s1_op           (s1_op),
-      .s1_idx          (s1_idx),
-      .s1_conn         (s1_conn),
-      .s1_psn          (s1_psn),
-      .s1_psn2         (s1_psn2),
-      .s1_npkts        (s1_npkts),
-      .s1_opcode       (s1_opcode),
-      .s1_wqe_index    (s1_wqe_index),
-      .s1_cq           (s1_cq),
-      .s1_nak          (s1_nak),
-      .s1_nak_reason   (s1_nak_reason),
-      .s1_marks        (s1_marks),
-      .s1_path         (s1_path),
-      .s1_vc           (s1_vc),
-      .s1_fence        (s1_fence),
-      .s1_answer_status(s1_answer_status),
-      .s1_answer_last  (s1_answer_last),
-      .s1_unanswered   (s1_unanswered),
-      .s1_slot         (s1_slot),
-      .s1_status       (s1_status),
-      .s1_fill_snd     (s1_fill_snd),
-      .s1_pace_gap     (s1_pace_gap),
-      .st              (st),
-      .chains          (chains),
-      .firsts          (firsts),
-      .msg_rd          (msg_rd),
-      .answers         (answers),
-      .cnt             (cnt),
-      .hd              (hd),
-      .reads           (reads[s1_idx]),
-      .fence_wait      (fence_wait[s1_idx]),
-      .blocked         (blocked[s1_idx]),
-      .state_we        (state_we),
-      .state_wr        (state_wr),
-      .chain_we        (chain_we),
-      .chain_wr        (chain_wr),
-      .first_we        (first_we),
-      .first_be        (first_be),
-      .first_wr        (first_wr),
-      .msg_we          (msg_we),
-      .msg_wr          (msg_wr),
-      .msg_waddr       (msg_waddr),
-      .answer_we       (answer_we),
-      .answer_wr       (answer_wr),
-      .count_next      (count_next),
-      .reads_next      (reads_next),
-      .fence_wait_next (fence_wait_next),
-      .complete_go     (complete_go),
-      .set_pending     (set_pending),
-      .msg_fits        (msg_fits),
-      .msg_fenced      (msg_fenced),
-      .adm_fits        (adm_fits),
-      .chain_fits      (chain_fits),
-      .chain_diff      (chain_diff),
-      .pin_valid_d     (pin_valid_d),
-      .pin_acquire_d   (pin_acquire_d),
-      .dirty_d         (dirty_d),
-      .error_d         (error_d),
-      .timeout_d       (timeout_d),
-      .exceeded_d      (exceeded_d),
-      .block_d         (block_d),
-      .unblock_d       (unblock_d),
-      .cqe_push        (cqe_push),
-      .cqe_in          (cqe_in),
-      .rtx_push        (rtx_push),
-      .rtx_in          (rtx_in),
-      .resend_push     (resend_push),
-      .resend_in       (resend_in),
-      .insert_push     (insert_push),
-      .insert_deadline (insert_deadline)
-  );
+  assign same_entry = (d_req.op != STEP_NONE) && (d_req.idx == r_req.idx);
 
-  // ---------------------------------------------------------------------------
-  // Stage 1: commit
-  // ---------------------------------------------------------------------------
+  // The grouping change is taken a cycle late, so that it meets a chain request at the same
+  // distance from its handshake as before the pick was registered: one accepted in the pulse cycle
+  // or later answers without a chain, one accepted in the cycle before keeps its answer but leaves
+  // no chain behind.
+  logic regroup_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_byp_valid <= 1'b0;
-      chain_byp_valid <= 1'b0;
-      first_byp_valid <= 1'b0;
-      answer_byp_valid <= 1'b0;
-      pending <= '0;
+      regroup_q <= 1'b0;
+    end else begin
+      regroup_q <= regroup;
+    end
+  end
+  assign same_chain = same_entry && (d_req.vc == r_req.vc) && (d_req.path == r_req.path);
+
+  always_comb begin
+    head_next = hd;
+    blocked_next = blocked_now;
+    if (complete_go && d_req.op == STEP_COMPLETE) head_next = hd + 1'b1;
+    if (block_d) blocked_next = 1'b1;
+    if (unblock_d) blocked_next = 1'b0;
+    if (d_req.op == STEP_FILL) begin
+      head_next = '0;
+      blocked_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cnt <= '0;
+      hd <= '0;
+      reads_now <= '0;
+      fence_wait_now <= 1'b0;
+      blocked_now <= 1'b0;
+      chain_has_now <= 1'b0;
+    end else if (same_entry) begin
+      cnt <= (d_req.op == STEP_FILL) ? '0 : count_next;
+      hd <= head_next;
+      reads_now <= (d_req.op == STEP_FILL) ? '0 : reads_next;
+      fence_wait_now <= (d_req.op == STEP_FILL) ? 1'b0 : fence_wait_next;
+      blocked_now <= blocked_next;
+      chain_has_now <= !regroup_q && d_req.op != STEP_FILL &&
+          ((d_req.op == STEP_CHAIN && same_chain) || chain_has[r_req.idx][r_req.vc][r_req.path]);
+    end else begin
+      cnt <= count[r_req.idx];
+      hd <= head[r_req.idx];
+      reads_now <= reads[r_req.idx];
+      fence_wait_now <= fence_wait[r_req.idx];
+      blocked_now <= blocked[r_req.idx];
+      chain_has_now <= !regroup_q && chain_has[r_req.idx][r_req.vc][r_req.path];
+    end
+  end
+
+  // Decide stage
+
+  qh_rel_decide u_decide (
+      .cfg            (cfg),
+      .now            (now),
+      .req            (d_req),
+      .st             (st),
+      .chains         (chains),
+      .msgs           (msgs),
+      .answers        (answers),
+      .cnt            (cnt),
+      .hd             (hd),
+      .reads          (reads_now),
+      .fence_wait     (fence_wait_now),
+      .blocked        (blocked_now),
+      .state_we       (state_we),
+      .state_wr       (state_wr),
+      .chain_we       (chain_we),
+      .chain_wr       (chain_wr),
+      .msg_we         (msg_we),
+      .msg_wr         (msg_wr),
+      .msg_wslot      (msg_wslot),
+      .answer_we      (answer_we),
+      .answer_wr      (answer_wr),
+      .count_next     (count_next),
+      .reads_next     (reads_next),
+      .fence_wait_next(fence_wait_next),
+      .complete_go    (complete_go),
+      .set_pending    (set_pending),
+      .msg_fits       (msg_fits),
+      .msg_fenced     (msg_fenced),
+      .adm_fits       (adm_fits),
+      .chain_fits     (chain_fits),
+      .chain_diff     (chain_diff),
+      .pin_valid_d    (pin_valid_d),
+      .pin_acquire_d  (pin_acquire_d),
+      .dirty_d        (dirty_d),
+      .error_d        (error_d),
+      .timeout_d      (timeout_d),
+      .exceeded_d     (exceeded_d),
+      .block_d        (block_d),
+      .unblock_d      (unblock_d),
+      .cqe_push       (cqe_push),
+      .cqe_in         (cqe_in),
+      .rtx_push       (rtx_push),
+      .rtx_in         (rtx_in),
+      .resend_push    (resend_push),
+      .resend_in      (resend_in),
+      .insert_push    (insert_push),
+      .insert_deadline(insert_deadline)
+  );
+
+  // Flops written by the decide stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       reads <= '0;
       fence_wait <= '0;
       blocked <= '0;
@@ -631,51 +370,42 @@ module qh_rel
       count <= '0;
       chain_has <= '0;
     end else begin
-      state_byp_valid  <= state_we;
-      chain_byp_valid  <= chain_we;
-      first_byp_valid  <= first_we;
-      answer_byp_valid <= answer_we;
+      if (d_req.op != STEP_NONE) begin
+        blocked[d_req.idx] <= blocked_next;
+        head[d_req.idx] <= head_next;
+        count[d_req.idx] <= count_next;
+        reads[d_req.idx] <= reads_next;
+        fence_wait[d_req.idx] <= fence_wait_next;
+      end
 
-      if (s0_op == STEP_COMPLETE) pending[s0_idx] <= 1'b0;
-      if (set_pending) pending[s1_idx] <= 1'b1;
-      if (block_d) blocked[s1_idx] <= 1'b1;
-      if (unblock_d) blocked[s1_idx] <= 1'b0;
-      count[s1_idx] <= count_next;
-      reads[s1_idx] <= reads_next;
-      fence_wait[s1_idx] <= fence_wait_next;
-
-      unique case (s1_op)
+      unique case (d_req.op)
         STEP_FILL: begin
-          head[s1_idx] <= '0;
-          count[s1_idx] <= '0;
-          chain_has[s1_idx] <= '0;
-          reads[s1_idx] <= '0;
-          fence_wait[s1_idx] <= 1'b0;
-          pending[s1_idx] <= 1'b0;
-          blocked[s1_idx] <= 1'b0;
+          count[d_req.idx] <= '0;
+          chain_has[d_req.idx] <= '0;
+          reads[d_req.idx] <= '0;
+          fence_wait[d_req.idx] <= 1'b0;
         end
-        STEP_COMPLETE: if (complete_go) head[s1_idx] <= hd + 1'b1;
-        STEP_CHAIN: chain_has[s1_idx][s1_vc][s1_path] <= 1'b1;
+        STEP_CHAIN: chain_has[d_req.idx][d_req.vc][d_req.path] <= 1'b1;
         default: ;
       endcase
 
-      // A grouping change drops every chain at once, including the one stage 1 writes now. The
-      // valid bits are flops, so the chain RAM itself is left alone.
-      if (regroup) chain_has <= '0;
+      // A grouping change drops every chain at once, including the one the decide stage writes
+      // now. The valid bits are flops, so the chain RAM itself is left alone.
+      if (regroup_q) chain_has <= '0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    state_byp_idx <= s1_idx;
-    state_byp <= state_wr;
-    chain_byp_idx <= s1_idx;
-    chain_byp <= chain_wr;
-    first_byp_idx <= s1_idx;
-    first_byp_slot <= msg_waddr[SLOT_W-1:0];
-    first_byp <= st.snd.next_psn;
-    answer_byp_idx <= s1_idx;
-    answer_byp <= answer_wr;
-  end
+  // Answers to qh_tx
+  logic msg_resp_valid_q;
+  logic msg_resp_ok_q;
+  logic msg_resp_flush_q;
+  logic msg_resp_fence_q;
+  logic [PSN_W-1:0] msg_resp_psn_q;
+  logic adm_resp_valid_q;
+  logic adm_resp_ok_q;
+  logic chain_resp_valid_q;
+  logic chain_resp_has_q;
+  logic [CHAIN_W-1:0] chain_resp_dist_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -683,9 +413,9 @@ module qh_rel
       adm_resp_valid_q   <= 1'b0;
       chain_resp_valid_q <= 1'b0;
     end else begin
-      msg_resp_valid_q   <= (s1_op == STEP_MSG);
-      adm_resp_valid_q   <= (s1_op == STEP_ADM);
-      chain_resp_valid_q <= (s1_op == STEP_CHAIN);
+      msg_resp_valid_q   <= (d_req.op == STEP_MSG);
+      adm_resp_valid_q   <= (d_req.op == STEP_ADM);
+      chain_resp_valid_q <= (d_req.op == STEP_CHAIN);
     end
   end
 
@@ -697,9 +427,8 @@ module qh_rel
     // A connection in error admits the rest of a message already started, so qh_tx never waits on
     // a window that can no longer open. Later messages are flushed at their start instead.
     adm_resp_ok_q <= adm_fits;
-    chain_resp_has_q <= chain_has[s1_idx][s1_vc][s1_path] && chain_fits && (chain_diff != '0);
+    chain_resp_has_q <= chain_has_now && chain_fits && (chain_diff != '0);
     chain_resp_dist_q <= chain_diff[CHAIN_W-1:0];
-    gather_q <= st.snd;
   end
 
   assign tx.msg_resp_valid = msg_resp_valid_q;
@@ -713,15 +442,15 @@ module qh_rel
   assign tx.chain_resp_has = chain_resp_has_q;
   assign tx.chain_resp_dist = chain_resp_dist_q;
 
-  // Gather answers two cycles after its request
+  // Gather answers two cycles after its request, straight from the merged state word
   always_comb begin
     fill.gather_snd = '0;
-    fill.gather_snd.sq_comp = gather_q.sq_comp;
-    fill.gather_snd.error = gather_q.error;
-    fill.gather_snd.retries = gather_q.retries;
-    fill.gather_snd.cwnd = gather_q.cwnd;
-    fill.gather_snd.una = gather_q.una;
-    fill.gather_snd.next_psn = gather_q.next_psn;
+    fill.gather_snd.sq_comp = st.snd.sq_comp;
+    fill.gather_snd.error = st.snd.error;
+    fill.gather_snd.retries = st.snd.retries;
+    fill.gather_snd.cwnd = st.snd.cwnd;
+    fill.gather_snd.una = st.snd.una;
+    fill.gather_snd.next_psn = st.snd.next_psn;
   end
 
   always_ff @(posedge clk) begin
@@ -735,20 +464,17 @@ module qh_rel
   end
 
   always_ff @(posedge clk) begin
-    fill.snd_dirty_idx <= s1_idx;
-    pin.idx <= s1_idx;
+    fill.snd_dirty_idx <= d_req.idx;
+    pin.idx <= d_req.idx;
     pin.acquire <= pin_acquire_d;
   end
 
   assign pin.is_long = 1'b1;
 
-  // ---------------------------------------------------------------------------
   // Completions
-  // ---------------------------------------------------------------------------
-
   qh_fifo #(
       .WIDTH($bits(cqe_entry_t)),
-      .DEPTH(CQE_FIFO_DEPTH)
+      .DEPTH(QUEUE_DEPTH)
   ) u_cqe_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -765,10 +491,7 @@ module qh_rel
   assign cqe.cqe = cqe_out.cqe;
   assign cqe.ctx_idx = cqe_out.idx;
 
-  // ---------------------------------------------------------------------------
   // Timers and resends
-  // ---------------------------------------------------------------------------
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       now <= '0;
@@ -784,19 +507,19 @@ module qh_rel
       .rst_n          (rst_n),
       .now            (now),
       .insert_valid   (insert_push),
-      .insert_room    (insert_room),
-      .insert_idx     (s1_idx),
+      .insert_level   (insert_level),
+      .insert_idx     (d_req.idx),
       .insert_deadline(insert_deadline),
-      .fill_valid     (s1_op == STEP_FILL),
-      .fill_idx       (s1_idx),
+      .fill_valid     (d_req.op == STEP_FILL),
+      .fill_idx       (d_req.idx),
       .due_valid      (wheel_valid),
-      .due_ready      (s0_op == STEP_WHEEL),
+      .due_ready      (wheel_ready),
       .due_idx        (wheel_idx)
   );
 
   qh_fifo #(
       .WIDTH($bits(resend_entry_t)),
-      .DEPTH(4)
+      .DEPTH(QUEUE_DEPTH)
   ) u_resend_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -804,14 +527,14 @@ module qh_rel
       .in_ready (resend_room),
       .in_data  (resend_in),
       .out_valid(resend_valid),
-      .out_ready(s0_op == STEP_RESEND),
+      .out_ready(resend_ready),
       .out_data (resend_out),
       .count    (resend_level)
   );
 
   qh_fifo #(
       .WIDTH($bits(rtx_entry_t)),
-      .DEPTH(4)
+      .DEPTH(QUEUE_DEPTH)
   ) u_rtx_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -860,9 +583,10 @@ module qh_rel
   end
 
   always_ff @(posedge clk) begin
-    rdone.close_idx <= s1_idx;
+    rdone.close_idx <= d_req.idx;
   end
 
+  logic error_q;
   logic timeout_q;
   logic exceeded_q;
 

@@ -1,42 +1,19 @@
-// Stage 1 of qh_rel: from the state, chain, first-PSN and message-table words of one entry and
-// the request in stage 1, this decides the writes back, the answers, the resends and the timer
-// links. It holds no state of its own.
+// Decide stage of qh_rel. From the merged words of one entry and the request in the decide stage,
+// this works out the writes back, the answers, the resends and the timer links. It holds no state.
+// First PSNs are not stored, because messages take consecutive PSNs: the first PSN of a slot is the
+// last PSN of the slot before plus one, and that of the head slot is head_first.
 module qh_rel_decide
   import qh_pkg::*;
   import qh_rel_pkg::*;
 (
     input qh_cfg_t cfg,
     input logic [TIME_W-1:0] now,
-
-    // Request
-    input rel_step_e s1_op,
-    input logic [CTX_IDX_W-1:0] s1_idx,
-    input logic [CONN_W-1:0] s1_conn,
-    input logic [PSN_W-1:0] s1_psn,
-    input logic [PSN_W-1:0] s1_psn2,
-    input logic [15:0] s1_npkts,
-    input logic [7:0] s1_opcode,
-    input logic [WQE_IDX_W-1:0] s1_wqe_index,
-    input logic [CQ_W-1:0] s1_cq,
-    input logic s1_nak,
-    input qh_nak_e s1_nak_reason,
-    input logic [N_PATHS-1:0] s1_marks,
-    input logic [PATH_W-1:0] s1_path,
-    input logic s1_vc,
-    input logic s1_fence,
-    input logic [3:0] s1_answer_status,
-    input logic s1_answer_last,
-    input logic s1_unanswered,
-    input logic [SLOT_W-1:0] s1_slot,
-    input qh_cqe_status_e s1_status,
-    input rel_snd_t s1_fill_snd,
-    input logic [15:0] s1_pace_gap,
+    input rel_req_t req,
 
     // Entry
     input rel_state_t st,
     input chain_word_t chains,
-    input first_word_t firsts,
-    input rel_msg_t msg_rd,
+    input msg_row_t msgs,
     input answer_word_t answers,
     input logic [COUNT_W-1:0] cnt,
     input logic [SLOT_W-1:0] hd,
@@ -49,12 +26,9 @@ module qh_rel_decide
     output rel_state_t state_wr,
     output logic chain_we,
     output chain_word_t chain_wr,
-    output logic first_we,
-    output logic [MSG_TABLE*3-1:0] first_be,
-    output first_word_t first_wr,
     output logic msg_we,
     output rel_msg_t msg_wr,
-    output logic [MSGTAB_AW-1:0] msg_waddr,
+    output logic [SLOT_W-1:0] msg_wslot,
     output logic answer_we,
     output answer_word_t answer_wr,
     output logic [COUNT_W-1:0] count_next,
@@ -134,20 +108,37 @@ module qh_rel_decide
 
   assign window = window_of(st.snd.cwnd, cfg.window);
 
-  assign adm_offset = s1_psn - st.snd.una;
+  assign adm_offset = req.psn - st.snd.una;
   assign adm_fits = st.snd.error || (adm_offset < PSN_W'(window));
-  assign chain_diff = s1_psn - chains[s1_vc][s1_path];
+  assign chain_diff = req.psn - chains[req.vc][req.path];
   assign chain_fits = (chain_diff[PSN_W-1:CHAIN_W-1] == '0) ||
       (chain_diff[PSN_W-1:CHAIN_W-1] == '1);
-  assign ack_advances = psn_lt(st.snd.una, s1_psn) && !psn_lt(st.snd.next_psn, s1_psn);
+  assign ack_advances = psn_lt(st.snd.una, req.psn) && !psn_lt(st.snd.next_psn, req.psn);
 
   // Reads and atomics take at most MSG_TABLE_REQ slots, and a fenced start waits for all of them
   logic msg_request;
 
-  assign msg_request = is_request(s1_opcode);
-  assign msg_fenced = s1_fence && (reads != '0) && !st.snd.error;
+  assign msg_request = is_request(req.opcode);
+  assign msg_fenced = req.fence && (reads != '0) && !st.snd.error;
   assign msg_fits = (cnt < COUNT_W'(MSG_TABLE)) &&
       (!msg_request || reads < READS_W'(MSG_TABLE_REQ)) && !msg_fenced;
+
+  // The head slot, or the stored slot of a resend pass
+  rel_msg_t msg_rd;
+
+  assign msg_rd = msgs[(req.op == STEP_RESEND) ? req.slot : hd];
+
+  function automatic logic [PSN_W-1:0] first_of(input logic [SLOT_W-1:0] slot);
+    if (slot == hd) return st.head_first;
+    return msgs[slot-1'b1].last_psn + 1'b1;
+  endfunction
+
+  // PSNs one below the answer's request and below sent_next, for compares with last PSNs
+  logic [PSN_W-1:0] psn_before;
+  logic [PSN_W-1:0] sent_before;
+
+  assign psn_before  = req.psn - 1'b1;
+  assign sent_before = st.sent_next - 1'b1;
 
   // Head message. Acknowledgments still move una in error, so the failed message and those after
   // it are decided by the error before any acknowledgment is looked at.
@@ -200,14 +191,16 @@ module qh_rel_decide
     answer_at = '0;
     for (int k = 0; k < MSG_TABLE; k++) begin
       answer_at = hd + SLOT_W'(k);
-      if (COUNT_W'(k) < cnt && answers[answer_at].open && firsts[answer_at] == s1_psn) begin
+      if (COUNT_W'(k) < cnt && answers[answer_at].open &&
+          ((k == 0) ? (st.head_first == req.psn) :
+                      (msgs[answer_at-1'b1].last_psn == psn_before))) begin
         answer_found = 1'b1;
         answer_slot  = answer_at;
       end
     end
   end
 
-  assign answer_advances = psn_lt(st.snd.una, s1_psn2) && !psn_lt(st.snd.next_psn, s1_psn2);
+  assign answer_advances = psn_lt(st.snd.una, req.psn2) && !psn_lt(st.snd.next_psn, req.psn2);
 
   // Error status of the named message with this record's added
   logic answer_remote;
@@ -215,9 +208,9 @@ module qh_rel_decide
   qh_cqe_status_e answer_result;
 
   assign answer_remote = answers[answer_slot].remote_error ||
-      (s1_answer_status == 4'(CQE_REMOTE_ACCESS));
+      (req.answer_status == 4'(CQE_REMOTE_ACCESS));
   assign answer_local = answers[answer_slot].local_error ||
-      (s1_answer_status == 4'(CQE_LOCAL_ACCESS));
+      (req.answer_status == 4'(CQE_LOCAL_ACCESS));
   assign answer_result = answer_status(answer_remote, answer_local);
 
   // Oldest read or atomic that was sent and still waits for its answer
@@ -231,9 +224,9 @@ module qh_rel_decide
     waiting_at = '0;
     for (int k = MSG_TABLE - 1; k >= 0; k--) begin
       waiting_at = hd + SLOT_W'(k);
-      if (COUNT_W'(k) < cnt && answers[waiting_at].open && !answers[waiting_at].answered && psn_lt(
-              firsts[waiting_at], st.sent_next
-          )) begin
+      if (COUNT_W'(k) < cnt && answers[waiting_at].open && !answers[waiting_at].answered &&
+          ((k == 0) ? psn_lt(st.head_first, st.sent_next) :
+                      psn_lt(msgs[waiting_at-1'b1].last_psn, sent_before))) begin
         waiting_found = 1'b1;
         waiting_slot  = waiting_at;
       end
@@ -244,9 +237,13 @@ module qh_rel_decide
   logic [SLOT_W-1:0] resend_offset;
   logic resend_waiting;
 
-  assign resend_offset = s1_slot - hd;
-  assign resend_waiting = (COUNT_W'(resend_offset) < cnt) && answers[s1_slot].open &&
-      !answers[s1_slot].answered && (msg_rd.last_psn == s1_psn);
+  // The slot must still be in the table, or its WQE index may be that of an older message
+  logic resend_held;
+
+  assign resend_offset = req.slot - hd;
+  assign resend_held = (COUNT_W'(resend_offset) < cnt);
+  assign resend_waiting = answers[req.slot].open &&
+      !answers[req.slot].answered && (msg_rd.last_psn == req.psn);
 
   // The message of a NAKed or refused PSN is the slot whose first PSN is at or below it and whose
   // successor's is above it, or else the newest message
@@ -255,23 +252,19 @@ module qh_rel_decide
   logic lookup_found;
   logic [SLOT_W-1:0] lookup_slot;
   logic [SLOT_W-1:0] lookup_at;
-  logic [SLOT_W-1:0] lookup_after;
 
-  assign lookup_psn = (s1_op != STEP_WHEEL) ? s1_psn2 : retry_due ? st.snd.una : st.refused_psn;
+  assign lookup_psn = (req.op != STEP_WHEEL) ? req.psn2 : retry_due ? st.snd.una : st.refused_psn;
 
   always_comb begin
     lookup_found = 1'b0;
     lookup_slot = '0;
     lookup_at = '0;
-    lookup_after = '0;
     for (int k = 0; k < MSG_TABLE; k++) begin
       lookup_at = hd + SLOT_W'(k);
-      lookup_after = lookup_at + 1'b1;
-      if (COUNT_W'(k) < cnt && !psn_lt(
-              lookup_psn, firsts[lookup_at]
-          ) && (COUNT_W'(k + 1) == cnt || psn_lt(
-              lookup_psn, firsts[lookup_after]
-          ))) begin
+      if (COUNT_W'(k) < cnt &&
+          ((k == 0) ? !psn_lt(lookup_psn, st.head_first) :
+                      psn_lt(msgs[lookup_at-1'b1].last_psn, lookup_psn)) &&
+          (COUNT_W'(k + 1) == cnt || !psn_lt(msgs[lookup_at].last_psn, lookup_psn))) begin
         lookup_found = 1'b1;
         lookup_slot  = lookup_at;
       end
@@ -285,9 +278,9 @@ module qh_rel_decide
   logic [CWND_W:0] acked_sum;
   logic [CWND_W-1:0] cwnd_half;
 
-  assign una_after = ack_advances ? s1_psn : st.snd.una;
-  assign nak_open = !psn_lt(s1_psn2, una_after) && psn_lt(s1_psn2, st.sent_next);
-  assign advance = s1_psn - st.snd.una;
+  assign una_after = ack_advances ? req.psn : st.snd.una;
+  assign nak_open = !psn_lt(req.psn2, una_after) && psn_lt(req.psn2, st.sent_next);
+  assign advance = req.psn - st.snd.una;
   assign acked_sum = {1'b0, st.acked} +
       ((advance > PSN_W'({CWND_W{1'b1}})) ? {1'b0, {CWND_W{1'b1}}} : {1'b0, advance[CWND_W-1:0]});
   assign cwnd_half = (window > CWND_W'(1)) ? window >> 1 : CWND_W'(1);
@@ -320,21 +313,18 @@ module qh_rel_decide
   assign retry_armed = (cnt != '0) &&
       (st.snd.error ? una_before_error : (una_open || waiting_found));
   assign retry_due = retry_armed && (retry_elapsed >= cfg.retry_timeout);
-  assign chain_new = (s1_vc == 1'b0) && !psn_lt(s1_psn, st.sent_next);
+  assign chain_new = (req.vc == 1'b0) && !psn_lt(req.psn, st.sent_next);
   assign chain_arm = chain_new && (st.snd.una == st.sent_next) && !st.snd.error;
-  assign chain_pace = (s1_vc == 1'b0) && (st.pace_gap != '0) && !st.snd.error;
+  assign chain_pace = (req.vc == 1'b0) && (st.pace_gap != '0) && !st.snd.error;
 
   always_comb begin
     state_we = 1'b0;
     state_wr = st;
     chain_we = 1'b0;
     chain_wr = chains;
-    first_we = 1'b0;
-    first_be = '0;
-    first_wr = '0;
     msg_we = 1'b0;
     msg_wr = '0;
-    msg_waddr = {s1_idx, SLOT_W'(hd + SLOT_W'(cnt))};
+    msg_wslot = hd + SLOT_W'(cnt);
     answer_we = 1'b0;
     answer_wr = answers;
     count_next = cnt;
@@ -349,7 +339,7 @@ module qh_rel_decide
     hold_update = 1'b0;
     rtx_push = 1'b0;
     rtx_in = '{
-        idx: s1_idx,
+        idx: req.idx,
         conn: st.conn,
         psn: st.snd.una,
         first_psn: st.head_first,
@@ -357,10 +347,10 @@ module qh_rel_decide
     };
     resend_push = 1'b0;
     resend_in = '{
-        idx: s1_idx,
+        idx: req.idx,
         conn: st.conn,
         psn: lookup_psn,
-        first_psn: firsts[lookup_slot],
+        first_psn: first_of(lookup_slot),
         slot: lookup_slot,
         unanswered: 1'b0
     };
@@ -375,44 +365,44 @@ module qh_rel_decide
     cqe_push = 1'b0;
     cqe_in = '0;
 
-    unique case (s1_op)
+    unique case (req.op)
       STEP_FILL: begin
         state_we = 1'b1;
         state_wr = '0;
-        state_wr.conn = s1_conn;
-        state_wr.snd = s1_fill_snd;
-        state_wr.err_done = s1_fill_snd.error;
+        state_wr.conn = req.conn;
+        state_wr.snd = req.fill_snd;
+        state_wr.err_done = req.fill_snd.error;
         state_wr.err_status = CQE_FLUSHED;
-        state_wr.sent_next = s1_fill_snd.next_psn;
-        state_wr.head_first = s1_fill_snd.next_psn;
-        state_wr.recover_psn = s1_fill_snd.next_psn;
-        state_wr.pace_gap = s1_pace_gap;
+        state_wr.sent_next = req.fill_snd.next_psn;
+        state_wr.head_first = req.fill_snd.next_psn;
+        state_wr.recover_psn = req.fill_snd.next_psn;
+        state_wr.pace_gap = req.pace_gap;
       end
 
       STEP_ACK: begin
-        if (s1_conn == st.conn) begin
+        if (req.conn == st.conn) begin
           state_we = 1'b1;
           dirty_d = 1'b1;
           hold_update = 1'b1;
           if (ack_advances) begin
-            state_wr.snd.una = s1_psn;
+            state_wr.snd.una = req.psn;
             state_wr.snd.retries = '0;
             state_wr.progress_at = now;
           end
-          if (s1_nak && s1_nak_reason == NAK_ACCESS && !st.snd.error && !psn_lt(
-                  s1_psn2, state_wr.snd.una
+          if (req.nak && req.nak_reason == NAK_ACCESS && !st.snd.error && !psn_lt(
+                  req.psn2, state_wr.snd.una
               ) && psn_lt(
-                  s1_psn2, st.snd.next_psn
+                  req.psn2, st.snd.next_psn
               )) begin
             error_d = 1'b1;
             state_wr.snd.error = 1'b1;
             state_wr.err_status = CQE_REMOTE_ACCESS;
-            state_wr.err_psn = s1_psn2;
+            state_wr.err_psn = req.psn2;
           end
 
           // One window cut per window of packets in flight, one packet more per window acknowledged
           if (!st.snd.error) begin
-            if (s1_marks != '0 && !psn_lt(una_after, st.recover_psn)) begin
+            if (req.marks != '0 && !psn_lt(una_after, st.recover_psn)) begin
               state_wr.snd.cwnd = cwnd_half;
               state_wr.recover_psn = st.sent_next;
               state_wr.acked = '0;
@@ -426,11 +416,11 @@ module qh_rel_decide
             end
           end
 
-          if (s1_nak && nak_open && !st.snd.error) begin
-            if (s1_nak_reason == NAK_LOST && lookup_found) resend_push = 1'b1;
-            if (s1_nak_reason == NAK_RETRY_LATER && !st.refused) begin
+          if (req.nak && nak_open && !st.snd.error) begin
+            if (req.nak_reason == NAK_LOST && lookup_found) resend_push = 1'b1;
+            if (req.nak_reason == NAK_RETRY_LATER && !st.refused) begin
               state_wr.refused = 1'b1;
-              state_wr.refused_psn = s1_psn2;
+              state_wr.refused_psn = req.psn2;
               state_wr.refused_at = now;
               insert_push = 1'b1;
               insert_deadline = now + TIME_W'(cfg.backoff);
@@ -449,18 +439,18 @@ module qh_rel_decide
           answer_we = 1'b1;
           answer_wr[answer_slot].remote_error = answer_remote;
           answer_wr[answer_slot].local_error = answer_local;
-          if (s1_answer_last) begin
+          if (req.answer_last) begin
             answer_wr[answer_slot].answered = 1'b1;
             state_we = 1'b1;
             dirty_d = 1'b1;
             state_wr.snd.retries = '0;
             state_wr.progress_at = now;
-            if (answer_advances) state_wr.snd.una = s1_psn2;
+            if (answer_advances) state_wr.snd.una = req.psn2;
             if (answer_result != CQE_OK && !st.snd.error) begin
               error_d = 1'b1;
               state_wr.snd.error = 1'b1;
               state_wr.err_status = answer_result;
-              state_wr.err_psn = s1_psn;
+              state_wr.err_psn = req.psn;
             end
           end
           set_pending = 1'b1;
@@ -483,8 +473,8 @@ module qh_rel_decide
           state_we = 1'b1;
           dirty_d = 1'b1;
           state_wr.snd.error = 1'b1;
-          state_wr.err_status = s1_status;
-          state_wr.err_psn = s1_psn;
+          state_wr.err_status = req.status;
+          state_wr.err_psn = req.psn;
         end
         if (cnt != '0) set_pending = 1'b1;
       end
@@ -501,7 +491,7 @@ module qh_rel_decide
           if (is_request(msg_rd.opcode)) reads_next = reads - 1'b1;
           cqe_push = 1'b1;
           cqe_in.cq = st.cq;
-          cqe_in.idx = s1_idx;
+          cqe_in.idx = req.idx;
           cqe_in.cqe.conn = st.conn;
           cqe_in.cqe.opcode = msg_rd.opcode;
           cqe_in.cqe.status = complete_status;
@@ -513,27 +503,27 @@ module qh_rel_decide
 
       // The packet may have been acknowledged while its WQE index was read
       STEP_RESEND: begin
-        if (s1_conn == st.conn && (s1_unanswered ? resend_waiting && !st.snd.error : !psn_lt(
-                s1_psn, st.snd.una
+        if (req.conn == st.conn && resend_held && (req.unanswered ? resend_waiting && !st.snd.error : !psn_lt(
+                req.psn, st.snd.una
             ) && psn_lt(
-                s1_psn, st.sent_next
+                req.psn, st.sent_next
             ) && (!st.snd.error || psn_lt(
-                s1_psn, st.err_psn
+                req.psn, st.err_psn
             )))) begin
           rtx_push = 1'b1;
-          rtx_in.psn = s1_psn;
-          rtx_in.first_psn = s1_psn2;
+          rtx_in.psn = req.psn;
+          rtx_in.first_psn = req.psn2;
         end
       end
 
       // A response packet on VC 1 only moves its own chain
       STEP_CHAIN: begin
-        hold_update = (s1_vc == 1'b0);
+        hold_update = (req.vc == 1'b0);
         chain_we = 1'b1;
-        chain_wr[s1_vc][s1_path] = s1_psn;
+        chain_wr[req.vc][req.path] = req.psn;
         if (chain_new) begin
           state_we = 1'b1;
-          state_wr.sent_next = s1_psn + 1'b1;
+          state_wr.sent_next = req.psn + 1'b1;
         end
         if (chain_arm) begin
           state_wr.progress_at = now;
@@ -568,7 +558,7 @@ module qh_rel_decide
             retry_left = 1'b0;
             state_wr.snd.error = 1'b1;
             state_wr.err_status = CQE_RETRY_EXCEEDED;
-            state_wr.err_psn = una_open ? st.snd.una : firsts[waiting_slot];
+            state_wr.err_psn = una_open ? st.snd.una : first_of(waiting_slot);
             set_pending = 1'b1;
           end else begin
             state_wr.snd.retries = st.snd.retries + 1'b1;
@@ -577,8 +567,8 @@ module qh_rel_decide
               resend_push = lookup_found;
             end else begin
               resend_push = 1'b1;
-              resend_in.psn = firsts[waiting_slot];
-              resend_in.first_psn = firsts[waiting_slot];
+              resend_in.psn = first_of(waiting_slot);
+              resend_in.first_psn = first_of(waiting_slot);
               resend_in.slot = waiting_slot;
               resend_in.unanswered = 1'b1;
             end
@@ -621,21 +611,18 @@ module qh_rel_decide
           count_next = cnt + 1'b1;
           if (msg_request) reads_next = reads + 1'b1;
           answer_we = 1'b1;
-          answer_wr[msg_waddr[SLOT_W-1:0]] = '{open: msg_request && !st.snd.error, default: 1'b0};
-          state_wr.cq = s1_cq;
+          answer_wr[msg_wslot] = '{open: msg_request && !st.snd.error, default: 1'b0};
+          state_wr.cq = req.cq;
           msg_we = 1'b1;
-          msg_wr.opcode = s1_opcode;
-          msg_wr.wqe_index = s1_wqe_index;
-          first_we = 1'b1;
-          first_be[3*msg_waddr[SLOT_W-1:0]+:3] = 3'b111;
-          first_wr[msg_waddr[SLOT_W-1:0]] = st.snd.next_psn;
+          msg_wr.opcode = req.opcode;
+          msg_wr.wqe_index = req.wqe_index;
           if (st.snd.error) begin
             msg_wr.flushed = 1'b1;
             msg_wr.last_psn = st.snd.next_psn;
             set_pending = 1'b1;
           end else begin
-            msg_wr.last_psn = st.snd.next_psn + PSN_W'(s1_npkts) - 1'b1;
-            state_wr.snd.next_psn = st.snd.next_psn + PSN_W'(s1_npkts);
+            msg_wr.last_psn = st.snd.next_psn + PSN_W'(req.npkts) - 1'b1;
+            state_wr.snd.next_psn = st.snd.next_psn + PSN_W'(req.npkts);
           end
           if (cnt == '0) begin
             pin_valid_d = 1'b1;
@@ -658,7 +645,7 @@ module qh_rel_decide
       state_wr.snd.cwnd, cfg.window
   )));
   assign pace_hold = state_wr.paced;
-  assign fence_wait_next = (fence_wait || (s1_op == STEP_MSG && msg_fenced)) && (reads_next != '0);
+  assign fence_wait_next = (fence_wait || (req.op == STEP_MSG && msg_fenced)) && (reads_next != '0);
   assign block_d = hold_update && (table_deep || window_full || pace_hold || fence_wait_next) &&
       !blocked;
   assign unblock_d = hold_update && !(table_deep || window_full || pace_hold || fence_wait_next) &&

@@ -5,7 +5,6 @@ package qh_rel_pkg;
   localparam int unsigned SLOT_W = 3;
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned TIME_W = 24;
-  localparam int unsigned MSGTAB_AW = CTX_IDX_W + SLOT_W;
   localparam int unsigned READS_W = 3;
 
   typedef enum logic [3:0] {
@@ -64,9 +63,10 @@ package qh_rel_pkg;
     logic                 flushed;
   } rel_msg_t;
 
+  typedef rel_msg_t [MSG_TABLE-1:0] msg_row_t;
+
   // Chains of both VCs, the response sequence on VC 1
   typedef logic [N_VCS-1:0][N_PATHS-1:0][PSN_W-1:0] chain_word_t;
-  typedef logic [MSG_TABLE-1:0][PSN_W-1:0] first_word_t;
 
   // Answer state of one message-table slot. Only a read or atomic that was started outside an
   // error is open for answers.
@@ -78,6 +78,45 @@ package qh_rel_pkg;
   } rel_answer_t;
 
   typedef rel_answer_t [MSG_TABLE-1:0] answer_word_t;
+
+  // One operation of the pipeline with the fields of its source
+  typedef struct packed {
+    rel_step_e            op;
+    logic [CTX_IDX_W-1:0] idx;
+    logic [CONN_W-1:0]    conn;
+    logic [PSN_W-1:0]     psn;
+    logic [PSN_W-1:0]     psn2;
+    logic [15:0]          npkts;
+    logic [7:0]           opcode;
+    logic [WQE_IDX_W-1:0] wqe_index;
+    logic [CQ_W-1:0]      cq;
+    logic                 nak;
+    qh_nak_e              nak_reason;
+    logic [N_PATHS-1:0]   marks;
+    logic [PATH_W-1:0]    path;
+    logic                 vc;
+    logic                 fence;
+    logic [3:0]           answer_status;
+    logic                 answer_last;
+    logic                 unanswered;
+    logic [SLOT_W-1:0]    slot;
+    qh_cqe_status_e       status;
+    rel_snd_t             fill_snd;
+    logic [15:0]          pace_gap;
+  } rel_req_t;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [CONN_W-1:0]    conn;
+    logic [15:0]          pace_gap;
+    rel_snd_t             snd;
+  } fill_entry_t;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [PSN_W-1:0]     psn;
+    qh_cqe_status_e       status;
+  } lerr_entry_t;
 
   typedef struct packed {
     logic [CQ_W-1:0]      cq;

@@ -13,7 +13,7 @@ module qh_rel_wheel
     input logic [TIME_W-1:0] now,
 
     input  logic                 insert_valid,
-    output logic                 insert_room,
+    output logic [          2:0] insert_level,
     input  logic [CTX_IDX_W-1:0] insert_idx,
     input  logic [   TIME_W-1:0] insert_deadline,
 
@@ -43,7 +43,6 @@ module qh_rel_wheel
   logic queue_valid;
   logic queue_pop;
   insert_t queue_data;
-  logic [2:0] queue_level;
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -60,11 +59,8 @@ module qh_rel_wheel
       .out_valid(queue_valid),
       .out_ready(queue_pop),
       .out_data (queue_data),
-      .count    (queue_level)
+      .count    (insert_level)
   );
-
-  // One insert can be in stage 1 of the pipeline when the room is read
-  assign insert_room = (queue_level <= 3'd2);
 
   // Ticks and visits
   logic [TICK_LOG2-1:0] tick_count;

@@ -446,7 +446,7 @@ module tb_qh_rel;
         int e;
         e = find(tx.msg_idx);
         r = '{kind: R_MSG, snd: '0, default: 0};
-        r.due = cycle + 2;
+        r.due = cycle + 3;
         r.idx = e;
         r.opcode = tx.msg_opcode;
         r.wqe = tx.msg_wqe_index;
@@ -485,7 +485,7 @@ module tb_qh_rel;
         int e;
         e = find(tx.adm_idx);
         r = '{kind: R_ADM, snd: '0, default: 0};
-        r.due = cycle + 2;
+        r.due = cycle + 3;
         r.idx = e;
         r.ok = ent[e].error || ((tx.adm_psn - ent[e].una) < PSN_W'(window(e)));
         resp_q.push_back(r);
@@ -502,7 +502,7 @@ module tb_qh_rel;
         int e;
         e = find(tx.chain_idx);
         r = '{kind: R_CHAIN, snd: '0, default: 0};
-        r.due = cycle + 2;
+        r.due = cycle + 3;
         r.idx = e;
         // Response packets on VC 1 keep chains of their own and leave the request sequence alone
         diff = tx.chain_psn - ent[e].chain_psn[tx.chain_vc][tx.chain_path];
@@ -736,7 +736,7 @@ module tb_qh_rel;
     ent[e].wqe_next = ent[e].wqe_next + 1'b1;
     do @(posedge clk); while (!tx.msg_ready);
     tx.msg_valid <= 1'b0;
-    repeat (3) @(posedge clk);
+    repeat (4) @(posedge clk);
   endtask
 
   task automatic send_answer(int e, logic [PSN_W-1:0] psn, logic [3:0] status = '0,
@@ -759,7 +759,7 @@ module tb_qh_rel;
     tx.chain_vc <= vc;
     do @(posedge clk); while (!tx.chain_ready);
     tx.chain_valid <= 1'b0;
-    repeat (3) @(posedge clk);
+    repeat (4) @(posedge clk);
   endtask
 
   task automatic expect_completions(string what, int e, int first_wqe, int offsets[$], int statuses[$]);
@@ -1508,6 +1508,42 @@ module tb_qh_rel;
       if (closes_seen[1] != closes + 1) fail("retry limit did not close the entry once");
     end
 
+    // Response progress keeps the timer of a waiting read renewed while acknowledgments hold the
+    // pipeline and events for other entries arrive in the same bursts
+    begin
+      logic [PSN_W-1:0] p;
+      rtx_mode = RTX_LOG;
+      cfg.retry_timeout = 24'd300;
+      cfg.retry_limit = 4'd7;
+      timeout_entry = 1;
+      do_fill(1, '0, 0);
+      p = ent[1].next_psn;
+      send_msg(1, 1, 8'(OP_READ_REQ));
+      send_chains(1);
+      send_ack(1, p + 1);
+      rtx_log.delete();
+      for (int burst = 0; burst < 10; burst++) begin
+        ack.valid <= 1'b1;
+        ack.idx <= ent[0].idx;
+        ack.conn <= ent[0].conn ^ 16'h1;
+        ack.cum_psn <= ent[0].una;
+        ack.nak <= 1'b0;
+        ack.nak_reason <= NAK_NONE;
+        ack.marks <= '0;
+        for (int k = 0; k < 8; k++) begin
+          rdone.prog_valid <= (k < 6);
+          rdone.prog_idx <= (k == 5) ? ent[1].idx : CTX_IDX_W'(200 + k);
+          @(posedge clk);
+        end
+        ack.valid <= 1'b0;
+        rdone.prog_valid <= 1'b0;
+        repeat (92) @(posedge clk);
+      end
+      if (rtx_log.size() != 0)
+        fail($sformatf("%0d timer resends while response progress kept coming", rtx_log.size()));
+      else $display("progress bursts: no timer resend in 1,000 cycles, timeout 300");
+    end
+
     // A packet lost before a failed message is still resent by the timer
     begin
       logic [PSN_W-1:0] p;
@@ -1579,7 +1615,7 @@ module tb_qh_rel;
   // Watchdog
   initial begin
     repeat (CYCLES * 20) @(posedge clk);
-    $display("FAIL tb_qh_rel: watchdog (msg %b adm %b chain %b ack %b pending %0d)", tx.msg_valid, tx.adm_valid, tx.chain_valid, ack.valid, $countones(dut.pending));
+    $display("FAIL tb_qh_rel: watchdog (msg %b adm %b chain %b ack %b pending %0d)", tx.msg_valid, tx.adm_valid, tx.chain_valid, ack.valid, $countones(dut.u_pick.pending));
     $finish;
   end
 

@@ -1,0 +1,257 @@
+// One cache entry of qh_rel's decide stage, fed back its own writes, with a window of 8 and two
+// paths
+module qh_rel_formal
+  import qh_pkg::*;
+  import qh_rel_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Free stimulus
+    input logic [        2:0] choice,
+    input logic [  PSN_W-1:0] psn,
+    input logic [        1:0] npkts,
+    input logic               path,
+    input logic               vc,
+    input logic [  PSN_W-1:0] cum_psn,
+    input logic [  PSN_W-1:0] probe,
+    input logic [  PSN_W-1:0] start_psn
+);
+
+  localparam int unsigned WINDOW = 8;
+  localparam int unsigned PATHS = 2;
+
+  // Reset in the first cycle
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+    assume (npkts != '0);
+    assume (32'(path) < PATHS);
+  end
+
+  qh_cfg_t cfg;
+
+  always_comb begin
+    cfg = '0;
+    cfg.window = CWND_W'(WINDOW);
+    cfg.retry_timeout = '1;
+    cfg.retry_limit = 4'd7;
+  end
+
+  // Entry state, written back as qh_rel_store and qh_rel would
+  rel_state_t st;
+  chain_word_t chains;
+  msg_row_t msgs;
+  answer_word_t answers;
+  logic [COUNT_W-1:0] cnt;
+  logic [SLOT_W-1:0] hd;
+  logic [READS_W-1:0] reads;
+  logic fence_wait;
+  logic blocked;
+  logic [N_VCS-1:0][N_PATHS-1:0] chain_has;
+
+  rel_req_t req;
+
+  always_comb begin
+    req = '0;
+    req.idx = '0;
+    req.psn = psn;
+    req.npkts = 16'(npkts);
+    req.opcode = 8'(OP_WRITE);
+    req.path = PATH_W'(path);
+    req.vc = vc;
+    unique case (choice)
+      3'd1: req.op = STEP_MSG;
+      3'd2: req.op = STEP_CHAIN;
+      3'd3: req.op = STEP_ADM;
+      3'd4: begin
+        req.op  = STEP_ACK;
+        req.psn = cum_psn;
+      end
+      3'd5: req.op = STEP_COMPLETE;
+      default: req.op = STEP_NONE;
+    endcase
+  end
+
+  logic state_we;
+  rel_state_t state_wr;
+  logic chain_we;
+  chain_word_t chain_wr;
+  logic msg_we;
+  rel_msg_t msg_wr;
+  logic [SLOT_W-1:0] msg_wslot;
+  logic answer_we;
+  answer_word_t answer_wr;
+  logic [COUNT_W-1:0] count_next;
+  logic [READS_W-1:0] reads_next;
+  logic fence_wait_next;
+  logic complete_go;
+  logic adm_fits;
+  logic chain_fits;
+  logic [PSN_W-1:0] chain_diff;
+  logic block_d;
+  logic unblock_d;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  qh_rel_decide u_decide (
+      .cfg            (cfg),
+      .now            ('0),
+      .req            (req),
+      .st             (st),
+      .chains         (chains),
+      .msgs           (msgs),
+      .answers        (answers),
+      .cnt            (cnt),
+      .hd             (hd),
+      .reads          (reads),
+      .fence_wait     (fence_wait),
+      .blocked        (blocked),
+      .state_we       (state_we),
+      .state_wr       (state_wr),
+      .chain_we       (chain_we),
+      .chain_wr       (chain_wr),
+      .msg_we         (msg_we),
+      .msg_wr         (msg_wr),
+      .msg_wslot      (msg_wslot),
+      .answer_we      (answer_we),
+      .answer_wr      (answer_wr),
+      .count_next     (count_next),
+      .reads_next     (reads_next),
+      .fence_wait_next(fence_wait_next),
+      .complete_go    (complete_go),
+      .set_pending    (),
+      .msg_fits       (),
+      .msg_fenced     (),
+      .adm_fits       (adm_fits),
+      .chain_fits     (chain_fits),
+      .chain_diff     (chain_diff),
+      .pin_valid_d    (),
+      .pin_acquire_d  (),
+      .dirty_d        (),
+      .error_d        (),
+      .timeout_d      (),
+      .exceeded_d     (),
+      .block_d        (block_d),
+      .unblock_d      (unblock_d),
+      .cqe_push       (),
+      .cqe_in         (),
+      .rtx_push       (),
+      .rtx_in         (),
+      .resend_push    (),
+      .resend_in      (),
+      .insert_push    (),
+      .insert_deadline()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The entry starts as a fill at start_psn leaves it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      st <= '0;
+      st.snd.una <= start_psn;
+      st.snd.next_psn <= start_psn;
+      st.sent_next <= start_psn;
+      st.head_first <= start_psn;
+      st.recover_psn <= start_psn;
+      chains <= '0;
+      msgs <= '0;
+      answers <= '0;
+      cnt <= '0;
+      hd <= '0;
+      reads <= '0;
+      fence_wait <= 1'b0;
+      blocked <= 1'b0;
+      chain_has <= '0;
+    end else begin
+      if (state_we) st <= state_wr;
+      if (chain_we) chains <= chain_wr;
+      if (msg_we) msgs[msg_wslot] <= msg_wr;
+      if (answer_we) answers <= answer_wr;
+      cnt <= count_next;
+      if (req.op == STEP_COMPLETE && complete_go) hd <= hd + 1'b1;
+      reads <= reads_next;
+      fence_wait <= fence_wait_next;
+      if (block_d) blocked <= 1'b1;
+      if (unblock_d) blocked <= 1'b0;
+      if (req.op == STEP_CHAIN) chain_has[req.vc][req.path] <= 1'b1;
+    end
+  end
+
+  // Reference: the last packet granted on each path and VC
+  logic [N_VCS-1:0][PATHS-1:0] sent_valid;
+  logic [N_VCS-1:0][PATHS-1:0][PSN_W-1:0] sent_psn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_valid <= '0;
+      sent_psn   <= '0;
+    end else if (req.op == STEP_CHAIN) begin
+      sent_valid[req.vc][path] <= 1'b1;
+      sent_psn[req.vc][path]   <= psn;
+    end
+  end
+
+  // Walk of the table from head_first: each message takes one to three PSNs, and the walk ends at
+  // next_psn. The owners of the probe PSN are found on the same walk.
+  logic [MSG_TABLE-1:0] owner;
+  logic spans_short;
+  logic [PSN_W-1:0] walk_end;
+
+  always_comb begin
+    logic [PSN_W-1:0] first;
+    logic [SLOT_W-1:0] slot;
+    first = st.head_first;
+    owner = '0;
+    spans_short = 1'b1;
+    for (int k = 0; k < MSG_TABLE; k++) begin
+      slot = hd + SLOT_W'(k);
+      if (COUNT_W'(k) < cnt) begin
+        owner[k] = ((probe - first) <= (msgs[slot].last_psn - first));
+        if ((msgs[slot].last_psn - first) > PSN_W'(2)) spans_short = 1'b0;
+        first = msgs[slot].last_psn + 1'b1;
+      end
+    end
+    walk_end = first;
+  end
+
+  logic probe_reserved;
+
+  assign probe_reserved = (probe - st.head_first) < (st.snd.next_psn - st.head_first);
+
+  // Properties
+  logic checking;
+
+  assign checking = rst_n && started;
+
+  a_adm_window :
+  assert property (@(posedge clk) !(checking && req.op == STEP_ADM && adm_fits && !st.snd.error) ||
+                   ((psn - st.snd.una) < PSN_W'(WINDOW)));
+
+  a_one_message :
+  assert property (@(posedge clk) !(checking && probe_reserved && cnt != '0) ||
+                   (owner != '0 && (owner & (owner - 1'b1)) == '0));
+
+  a_chain_previous :
+  assert property (@(posedge clk) !(checking && req.op == STEP_CHAIN && chain_has[vc][path] &&
+                                    chain_fits && chain_diff != '0) ||
+                   (sent_valid[vc][path] && chain_diff == psn - sent_psn[vc][path]));
+
+  // Invariants that make the three inductive
+  a_no_error :
+  assert property (@(posedge clk) !checking || !st.snd.error);
+
+  a_table_walk :
+  assert property (@(posedge clk) !checking ||
+                   (cnt <= COUNT_W'(MSG_TABLE) && spans_short && walk_end == st.snd.next_psn));
+
+  a_chain_kept :
+  assert property (@(posedge clk) !checking ||
+                   ((!chain_has[0][0] || (sent_valid[0][0] && chains[0][0] == sent_psn[0][0])) &&
+                    (!chain_has[0][1] || (sent_valid[0][1] && chains[0][1] == sent_psn[0][1])) &&
+                    (!chain_has[1][0] || (sent_valid[1][0] && chains[1][0] == sent_psn[1][0])) &&
+                    (!chain_has[1][1] || (sent_valid[1][1] && chains[1][1] == sent_psn[1][1]))));
+
+endmodule
