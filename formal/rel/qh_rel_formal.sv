@@ -8,14 +8,14 @@ module qh_rel_formal
     input logic rst_n,
 
     // Free stimulus
-    input logic [        2:0] choice,
-    input logic [  PSN_W-1:0] psn,
-    input logic [        1:0] npkts,
-    input logic               path,
-    input logic               vc,
-    input logic [  PSN_W-1:0] cum_psn,
-    input logic [  PSN_W-1:0] probe,
-    input logic [  PSN_W-1:0] start_psn
+    input logic [      2:0] choice,
+    input logic [PSN_W-1:0] psn,
+    input logic [      1:0] npkts,
+    input logic             path,
+    input logic             vc,
+    input logic [PSN_W-1:0] cum_psn,
+    input logic [PSN_W-1:0] probe,
+    input logic [PSN_W-1:0] start_psn
 );
 
   localparam int unsigned WINDOW = 8;
@@ -201,7 +201,7 @@ module qh_rel_formal
   logic [PSN_W-1:0] walk_end;
 
   always_comb begin
-    logic [PSN_W-1:0] first;
+    logic [ PSN_W-1:0] first;
     logic [SLOT_W-1:0] slot;
     first = st.head_first;
     owner = '0;

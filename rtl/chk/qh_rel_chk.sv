@@ -101,7 +101,11 @@ module qh_rel_chk
 
   a_cqe_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cqe_valid && !cqe_ready |=> cqe_valid && $stable(cqe_cq) && $stable(cqe_entry));
+                   cqe_valid && !cqe_ready |=> cqe_valid && $stable(
+      cqe_cq
+  ) && $stable(
+      cqe_entry
+  ));
 
   a_rtx_room :
   assert property (@(posedge clk) disable iff (!rst_n) rtx_push |-> rtx_room);
@@ -128,7 +132,7 @@ module qh_rel_chk
   logic probe_reserved;
 
   always_comb begin
-    logic [PSN_W-1:0] first;
+    logic [ PSN_W-1:0] first;
     logic [SLOT_W-1:0] slot;
     first = head_first;
     owner = '0;
@@ -141,13 +145,14 @@ module qh_rel_chk
     end
   end
 
-  assign row_read = d_req.op inside {STEP_ACK, STEP_ANSWER, STEP_COMPLETE, STEP_WHEEL,
-                                     STEP_RESEND};
+  assign row_read = d_req.op inside {STEP_ACK, STEP_ANSWER, STEP_COMPLETE, STEP_WHEEL, STEP_RESEND};
   assign probe_reserved = (lookup_psn - head_first) < (next_psn - head_first);
 
   a_one_message :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   row_read && !error && cnt != '0 && probe_reserved |-> $onehot(owner));
+                   row_read && !error && cnt != '0 && probe_reserved |-> $onehot(
+      owner
+  ));
 
   // The chain answer names the last packet granted on the path, kept here for every entry
   logic [CTX_ENTRIES-1:0][N_VCS-1:0][N_PATHS-1:0] sent_valid;
@@ -160,7 +165,7 @@ module qh_rel_chk
       if (d_req.op == STEP_FILL) sent_valid[d_req.idx] <= '0;
       if (d_req.op == STEP_CHAIN) begin
         sent_valid[d_req.idx][d_req.vc][d_req.path] <= 1'b1;
-        sent_psn[d_req.idx][d_req.vc][d_req.path] <= d_req.psn;
+        sent_psn[d_req.idx][d_req.vc][d_req.path]   <= d_req.psn;
       end
     end
   end

@@ -126,7 +126,7 @@ module qh_rel_decide
   // The head slot, or the stored slot of a resend pass
   rel_msg_t msg_rd;
 
-  assign msg_rd = msgs[(req.op == STEP_RESEND) ? req.slot : hd];
+  assign msg_rd = msgs[(req.op==STEP_RESEND)?req.slot : hd];
 
   function automatic logic [PSN_W-1:0] first_of(input logic [SLOT_W-1:0] slot);
     if (slot == hd) return st.head_first;
@@ -142,7 +142,7 @@ module qh_rel_decide
 
   // Head message. Acknowledgments still move una in error, so the failed message and those after
   // it are decided by the error before any acknowledgment is looked at.
-  assign head_acked = psn_lt(msg_rd.last_psn, st.snd.una);
+  assign head_acked  = psn_lt(msg_rd.last_psn, st.snd.una);
   assign head_failed = st.snd.error && !st.err_done && !psn_lt(msg_rd.last_psn, st.err_psn);
 
   // A read or atomic also waits for its answer. In error its responses are dropped, so one that is
@@ -225,8 +225,11 @@ module qh_rel_decide
     for (int k = MSG_TABLE - 1; k >= 0; k--) begin
       waiting_at = hd + SLOT_W'(k);
       if (COUNT_W'(k) < cnt && answers[waiting_at].open && !answers[waiting_at].answered &&
-          ((k == 0) ? psn_lt(st.head_first, st.sent_next) :
-                      psn_lt(msgs[waiting_at-1'b1].last_psn, sent_before))) begin
+          ((k == 0) ? psn_lt(
+              st.head_first, st.sent_next
+          ) : psn_lt(
+              msgs[waiting_at-1'b1].last_psn, sent_before
+          ))) begin
         waiting_found = 1'b1;
         waiting_slot  = waiting_at;
       end
@@ -261,10 +264,13 @@ module qh_rel_decide
     lookup_at = '0;
     for (int k = 0; k < MSG_TABLE; k++) begin
       lookup_at = hd + SLOT_W'(k);
-      if (COUNT_W'(k) < cnt &&
-          ((k == 0) ? !psn_lt(lookup_psn, st.head_first) :
-                      psn_lt(msgs[lookup_at-1'b1].last_psn, lookup_psn)) &&
-          (COUNT_W'(k + 1) == cnt || !psn_lt(msgs[lookup_at].last_psn, lookup_psn))) begin
+      if (COUNT_W'(k) < cnt && ((k == 0) ? !psn_lt(
+              lookup_psn, st.head_first
+          ) : psn_lt(
+              msgs[lookup_at-1'b1].last_psn, lookup_psn
+          )) && (COUNT_W'(k + 1) == cnt || !psn_lt(
+              msgs[lookup_at].last_psn, lookup_psn
+          ))) begin
         lookup_found = 1'b1;
         lookup_slot  = lookup_at;
       end

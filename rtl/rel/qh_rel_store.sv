@@ -9,27 +9,27 @@ module qh_rel_store
     input logic rst_n,
 
     // Read, from the request register
-    input rel_step_e            rd_op,
-    input logic [CTX_IDX_W-1:0] rd_idx,
+    input rel_step_e                 rd_op,
+    input logic      [CTX_IDX_W-1:0] rd_idx,
 
     // Write, from the decide stage
-    input logic [CTX_IDX_W-1:0] wr_idx,
-    input logic                 state_we,
-    input rel_state_t           state_wr,
-    input logic                 chain_we,
-    input chain_word_t          chain_wr,
-    input logic                 answer_we,
-    input answer_word_t         answer_wr,
-    input logic                 msg_we,
-    input logic [   SLOT_W-1:0] msg_wslot,
-    input rel_msg_t             msg_wr,
+    input logic         [CTX_IDX_W-1:0] wr_idx,
+    input logic                         state_we,
+    input rel_state_t                   state_wr,
+    input logic                         chain_we,
+    input chain_word_t                  chain_wr,
+    input logic                         answer_we,
+    input answer_word_t                 answer_wr,
+    input logic                         msg_we,
+    input logic         [   SLOT_W-1:0] msg_wslot,
+    input rel_msg_t                     msg_wr,
 
     // Words of the entry in the decide stage
-    input  logic [CTX_IDX_W-1:0] decide_idx,
-    output rel_state_t           st,
-    output chain_word_t          chains,
-    output answer_word_t         answers,
-    output msg_row_t             msgs
+    input  logic         [CTX_IDX_W-1:0] decide_idx,
+    output rel_state_t                   st,
+    output chain_word_t                  chains,
+    output answer_word_t                 answers,
+    output msg_row_t                     msgs
 );
 
   logic any_rd;
