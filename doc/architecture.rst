@@ -744,6 +744,10 @@ complete. The PSN, that first PSN and the slot wait in a 4-entry resend queue. T
 reads the WQE index from the message table, checks that the PSN is still open and queues the
 resend to ``qh_tx``.
 
+A resend for a lost NAK also starts the retransmission timer again. Without that, a timer started
+at the last acknowledgment before the loss expires while the resend is still on its way and sends
+``una`` once more, and every later expiry before the acknowledgment adds another copy.
+
 The timers are a wheel of 32 slots of 256 bits, one bit per cache entry, in a 1R1W RAM
 (``qh_rel_wheel``). Every 64 cycles one slot is read and cleared, and its entries are handed to
 the pipeline one every two cycles. The pipeline checks each entry's retry, backoff and pacing
@@ -803,6 +807,13 @@ sets the closed bit of its entry in ``qh_reseq``. Chain requests for response pa
 VC 1 chain state and leave the request sequence alone. The chain RAM word holds both VCs
 (256 x 192), because a chain is kept as a whole PSN. Storing only the low 9 bits would mistake a
 predecessor more than 256 PSNs back for a near one.
+
+Three properties are checked twice, as concurrent assertions in ``qh_rel_chk`` during simulation
+and by a SymbiYosys run in ``formal/rel`` on the decide stage of one entry fed back its own writes,
+with a window of 8 and two paths. An admission is never answered beyond ``una`` plus the window,
+a reserved PSN belongs to exactly one message of the table, and a chain answer names the last
+packet granted on its path and VC. The formal run is a bounded check to depth 6 from a filled
+entry, not a full proof, and the table has not yet wrapped its eight slots at that depth.
 
 The arrays of ``qh_rel`` over 4,096 bits are below. The plan gave the unit 88,064 bits for message
 tables of 30 bits a slot, 9-bit chains and the wheel. The first-PSN RAM (256 x 192, 49,152 bits) is

@@ -423,7 +423,12 @@ module qh_rel_decide
           end
 
           if (req.nak && nak_open && !st.snd.error) begin
-            if (req.nak_reason == NAK_LOST && lookup_found) resend_push = 1'b1;
+            // A resend for a lost NAK starts the timer again. Otherwise a timer that ran from an
+            // older start expires while that resend is still on its way, and resends the same PSN.
+            if (req.nak_reason == NAK_LOST && lookup_found) begin
+              resend_push = 1'b1;
+              state_wr.progress_at = now;
+            end
             if (req.nak_reason == NAK_RETRY_LATER && !st.refused) begin
               state_wr.refused = 1'b1;
               state_wr.refused_psn = req.psn2;

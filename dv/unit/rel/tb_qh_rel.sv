@@ -390,8 +390,11 @@ module tb_qh_rel;
             int m;
             m = msg_of(e, ack.nak_psn);
             if (m < 0) fail("NAK for a PSN outside the model's messages");
-            else owed_q[e].push_back('{psn: ack.nak_psn, first: table_q[e][m].first,
-                                       wqe: table_q[e][m].wqe});
+            else begin
+              owed_q[e].push_back('{psn: ack.nak_psn, first: table_q[e][m].first,
+                                    wqe: table_q[e][m].wqe});
+              ent[e].timer_start = cycle;
+            end
           end
 
           if (ack.nak && ack.nak_reason == NAK_ACCESS && !ent[e].error &&
@@ -1542,6 +1545,8 @@ module tb_qh_rel;
       if (rtx_log.size() != 0)
         fail($sformatf("%0d timer resends while response progress kept coming", rtx_log.size()));
       else $display("progress bursts: no timer resend in 1,000 cycles, timeout 300");
+      send_answer(1, p);
+      repeat (20) @(posedge clk);
     end
 
     // A packet lost before a failed message is still resent by the timer
