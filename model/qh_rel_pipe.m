@@ -89,6 +89,8 @@ type
     tag: tag_t;
     st: snd_t;
     row: row_w;
+    hd: rslot_t;
+    cnt: rcount_t;
     exp: psn_t;
     exp_go: boolean;
     exp_tag: tag_t;
@@ -429,12 +431,12 @@ begin
 
     if rd.op = ROP_MSG then
       assert st.next = rd.exp "message start got a PSN that differs from the sequential one";
-      assert count < SLOTS "message start with a full table";
+      assert rd.cnt < SLOTS "message start with a full table";
       wr.msg_valid := true;
-      wr.slot := rslot(head, count);
+      wr.slot := rslot(rd.hd, rd.cnt);
       wr.msg.last := st.next;
       wr.msg.tag := rd.tag;
-      count := count + 1;
+      count := rd.cnt + 1;
       wr.st_valid := true;
       wr.st := st;
       wr.st.next := padd(st.next, 1);
@@ -454,22 +456,22 @@ begin
       if pd(rd.psn, st.una) <= pd(st.next, st.una) then
         wr.st.una := rd.psn;
       end;
-      if count > 0 then
+      if rd.cnt > 0 then
         set_pending := true;
       end;
     elsif rd.op = ROP_COMPLETE then
-      hm := row[head];
-      done := count > 0 & rlt(hm.last, st.una);
+      hm := row[rd.hd];
+      done := rd.cnt > 0 & rlt(hm.last, st.una);
       assert done = rd.exp_go "completion decided differently from the sequential one";
       if done then
         assert hm.tag = rd.exp_tag "completion of the wrong message";
         assert cq_level < CQ_DEPTH "completion pushed into a full queue";
         cq_level := cq_level + 1;
-        if count != 1 then
+        if rd.cnt != 1 then
           set_pending := true;
         end;
-        head := rslot(head, 1);
-        count := count - 1;
+        head := rslot(rd.hd, 1);
+        count := rd.cnt - 1;
       else
         cq_credit := cq_credit + 1;
       end;
@@ -480,10 +482,13 @@ begin
     end;
   end;
 
-  -- Read: the RAMs return the old word when the decide stage writes the same one
+  -- Read: the RAMs return the old word when the decide stage writes the same one. The head and
+  -- count flops are registered here too, with the values the decide stage has just worked out.
   if rr.op != ROP_NONE then
     rr.st := sram;
     rr.row := mram;
+    rr.hd := head;
+    rr.cnt := count;
   end;
 
   -- Write and bypass register
