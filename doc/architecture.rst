@@ -737,30 +737,131 @@ placed reports are held back at stage 0 for a few cycles and no new acknowledgme
 it has gone. A bit that stays set has its flag up already, so the next acknowledgment follows at
 once. The requester's context therefore cannot be evicted with the acknowledgment due, and the
 responder never waits for its timer to learn that a response arrived. Each response advance also
-sends a progress event to ``qh_rel``, which drops it when its 4-entry queue is full.
+sends a progress event to ``qh_rel``, which coalesces it per entry.
 
 qh_rel
 ------
 
 Every request from ``qh_tx``, every received acknowledgment, every fill or gather of the sender
-group and every entry due on the timer wheel goes through one two-stage pipeline. Stage 0 reads the
-state, chain, first-PSN and message-table RAMs, and stage 1 (``qh_rel_decide``, which holds no
-state) decides, writes them back and answers. A bypass register per RAM covers an update of the
-entry read in the cycle before. The state word keeps the sender group of the context record
-without its reserved bits. A connection's
-message table is a ring of 8 entries holding each message's last PSN, opcode and WQE index, and a
-separate RAM holds the first PSN of all 8 in one word. Completions leave in table order, one per
+group and every entry due on the timer wheel goes through one pipeline of three stages. The pick
+stage (``qh_rel_pick``) chooses one operation and registers it with its entry number. The read
+stage (``qh_rel_store``) addresses the state, chain, answer and message-table RAMs straight from
+that register, and the decide stage (``qh_rel_decide``, which holds no state) decides, writes the
+RAMs back and answers. No RAM address passes through a compare, a queue level or the head
+pointer, so the pick has a whole cycle to itself. The state word keeps the sender group of the
+context record without its reserved bits. A connection's message table is a ring of 8 entries
+holding each message's last PSN, opcode and WQE index. Completions leave in table order, one per
 pass, driven by a pending bit per entry, through a 4-entry FIFO to ``qh_cq``. The long pin of a
 connection is taken when its table goes from empty to one message and released when it empties.
 
+============ ======= ==================================================================
+Stage        Cycle   Work
+============ ======= ==================================================================
+Pick         t       priority pick of one source, source handshake, request registered
+Read         t + 1   every RAM read at the registered entry, the message table as a
+                     whole row of 8 slots
+Decide       t + 2   bypass merge, head slot selected, decision, RAM and flop writes,
+                     queue pushes, gather answered
+Answer       t + 3   registered answers to ``qh_tx``, pin, dirty mark, block and unblock
+============ ======= ==================================================================
+
+The pick order is gather, fill, local error, acknowledgment, answer, completion, resend pass,
+wheel entry, response progress, chain, admission and message start. ``qh_tx`` gets its message,
+admission and chain answers three cycles after the handshake. A gather is answered straight from
+the decide stage, without the answer register, because every owner of a context group returns it
+exactly two cycles after the request.
+
+The message table is eight RAMs of 256 words, one per slot, read together at the entry number. The
+decide stage takes the slot at the head pointer for a completion, a wheel entry or an
+acknowledgment, and the stored slot for a resend pass. Messages take consecutive PSNs, so the first
+PSN of a slot is the last PSN of the slot before it plus one, and that of the head slot is
+``head_first`` in the state word. The lookups compare against the last PSNs directly (a PSN is at or
+after the first PSN of a slot exactly when it is after the last PSN of the slot before), so no
+adder sits in front of the compares. A flushed message takes no PSN but records ``next_psn`` as
+its last PSN. The first PSN worked out for the message after it is then one too high, which is
+harmless because every message after a flushed one is flushed too and lookups only run below the
+failed PSN.
+
+The head pointer, the message count, the open read count, the fence flag, the hold flag and the
+chain valid bit of the request's path are flops per entry. The read stage selects them at the
+registered entry number into registers, next to the RAM read, so the 256-way selects are out of the
+decide stage. When the decide stage changes the same entry in that cycle, its new values are
+registered instead. The pending and progress bits sit in the pick stage and are only set and
+cleared there and from the decide stage.
+
+Operations of one entry can follow each other in every cycle. An operation in the read stage reads
+its RAM words in the same cycle as the decide stage writes the operation just ahead. The RAMs
+return the old word in that case, so every write is also kept for one cycle in a bypass register
+(the state word, the chain word, the answer word and one message slot), and the decide stage takes
+the bypassed word or slot when its entry number matches. A write made two cycles ahead is already
+in the RAM when the read happens. The cases are these:
+
+=========================================== ============================================
+Same entry, back to back                    How the second operation sees the first
+=========================================== ============================================
+any write, then any read of that RAM        bypass register of the RAM
+message start, then completion or resend    message slot bypass, ``next_psn`` in the
+                                            state bypass
+completion, then completion                 head and count flops, state bypass
+                                            (``head_first``)
+completion, then message start              count flop, the new slot is written at
+                                            ``head + count``
+acknowledgment, then completion             state bypass (``una``)
+answer, then answer or completion           answer word bypass
+fill, then anything                         state bypass, flops cleared by the fill
+anything, then gather                       state bypass, answered from the decide stage
+=========================================== ============================================
+
+The lowest pending entry is picked by a registered tree of pairs (``qh_rel_lowest``), one cycle
+behind the pending bits, and the pick clears the bit. The tree therefore still shows an entry in
+the cycle after its pick, and the pick skips the entry that is in the read stage as a completion.
+Completions of different entries can go one per cycle, and those of one entry one per two cycles.
+A bit set by the decide stage wins over the clear of the same cycle.
+
+Local errors, acknowledgments and answers go ahead of completions, resend passes, wheel entries,
+progress passes and the requests of ``qh_tx``, except in the cycle after one of them was taken
+while a later source waited. Under an acknowledgment in every cycle the later sources therefore get
+every other cycle. Gathers and fills always go first, because a gather has no ready and a fill
+comes before everything else of its entry.
+
+Every queue that the decide stage pushes keeps room for the two operations in the read and decide
+stages. A pick that may push into a queue therefore needs the queue's level at most its depth less
+three. The levels are registers of the FIFOs, and the pick result is registered, so the compares
+stay out of the RAM address.
+
+================================= ===============================================
+Queue (4 entries each)            Operations that may push
+================================= ===============================================
+completions to ``qh_cq``          completion
+resend passes                     lost NAK, wheel entry
+resends to ``qh_tx``              resend pass
+timer inserts of the wheel        retry-later NAK, wheel entry, chain
+================================= ===============================================
+
+Work queued for an entry can outlive an eviction and refill of that entry. A resend pass carries
+its connection and is dropped in the decide stage when the state word names another one, or when
+its slot has left the table. The table holds the long pin until it is empty, and an empty table
+means ``una`` has reached ``next_psn``, so a refill of the same connection leaves no PSN open for
+an old pass. A wheel entry or a completion that meets a refilled entry sees an empty table and
+does nothing.
+
+Response progress events from ``qh_reseq`` have no ready. Each one sets a progress bit of its
+entry, which a second ``qh_rel_lowest`` tree picks like the pending bits, so events for one entry
+coalesce and none is dropped. An event only renews the timer of a waiting read, so one pass after
+any number of events does the same as one pass per event. An event wins over the pick's clear of
+the same cycle, and a fill clears the bit of its entry.
+
 Resends take two passes. A lost NAK, a timer expiry (for ``una``) or a refused PSN whose backoff
-has run out is matched against the eight first PSNs in stage 1. The message is the slot whose first
+has run out is matched against the eight first PSNs in the decide stage. The message is the slot whose first
 PSN is at or below the PSN and whose successor's is above it, or else the newest message. The head
 message is not used for ``una``, because it may be acknowledged and still waiting for room to
 complete. The PSN, that first PSN and the slot wait in a 4-entry resend queue. Their second pass
 reads the WQE index from the message table, checks that the PSN is still open and queues the
-resend to ``qh_tx``. A pass that may queue a resend, link a timer or push a completion enters
-stage 0 only while its queue has room for it and for the operation already in stage 1.
+resend to ``qh_tx``.
+
+A resend for a lost NAK also starts the retransmission timer again. Without that, a timer started
+at the last acknowledgment before the loss expires while the resend is still on its way and sends
+``una`` once more, and every later expiry before the acknowledgment adds another copy.
 
 The timers are a wheel of 32 slots of 256 bits, one bit per cache entry, in a 1R1W RAM
 (``qh_rel_wheel``). Every 64 cycles one slot is read and cleared, and its entries are handed to
@@ -791,11 +892,12 @@ are decided by the error before any acknowledgment is looked at.
 
 The chain PSNs sit in the chain RAM, but whether a path has a chain at all is a bit per entry and
 path held in flops (256 x 4). A ``regroup`` pulse from ``qh_link`` clears all of these bits in one
-cycle, and the clear wins over the bit that stage 1 sets in the same cycle. A chain request
-accepted in the pulse cycle or later therefore answers without a chain, and one accepted in the
+cycle, and the clear wins over the bit that the decide stage sets in the same cycle. The pulse is
+registered once more in ``qh_rel`` and clears the bits in the read stage of a chain request, so a
+request accepted in the pulse cycle or later answers without a chain, and one accepted in the
 cycle before keeps its answer but leaves no chain behind. We clear the flops instead of keeping a
 generation number in each RAM word, because the old PSNs are never read behind a clear bit, the
-chain answer stays at two cycles and no sweep is needed. The pulse is registered in ``qh_link``,
+chain answer keeps its fixed latency and no sweep is needed. The pulse is registered in ``qh_link``,
 so the clear only has to fan out from one flop.
 
 Send completions do not carry ``wr_id`` and ``length`` out of ``qh_rel``. Keeping them in the
@@ -820,6 +922,32 @@ sets the closed bit of its entry in ``qh_reseq``. Chain requests for response pa
 VC 1 chain state and leave the request sequence alone. The chain RAM word holds both VCs
 (256 x 192), because a chain is kept as a whole PSN. Storing only the low 9 bits would mistake a
 predecessor more than 256 PSNs back for a near one.
+
+Three properties are checked twice, as concurrent assertions in ``qh_rel_chk`` during simulation
+and by a SymbiYosys run in ``formal/rel`` on the decide stage of one entry fed back its own writes,
+with a window of 8 and two paths. An admission is never answered beyond ``una`` plus the window,
+a reserved PSN belongs to exactly one message of the table, and a chain answer names the last
+packet granted on its path and VC. The formal run is a bounded check to depth 6 from a filled
+entry, not a full proof, and the table has not yet wrapped its eight slots at that depth.
+
+The arrays of ``qh_rel`` over 4,096 bits are below. The plan gave the unit 88,064 bits for message
+tables of 30 bits a slot, 9-bit chains and the wheel. The first-PSN RAM (256 x 192, 49,152 bits) is
+gone, because first PSNs are worked out from the last PSNs of the row. The rest of the excess is
+the state word, which the plan did not count against ``qh_rel``, the opcode and WQE index of each
+message, and the whole-PSN chains of both VCs.
+
+=================== ============= =========== ===========================================
+Array               Words x bits  Bits        Contents
+=================== ============= =========== ===========================================
+state word          256 x 328     83,968      sender group, timer starts, error and
+                                              pacing state, window bookkeeping
+message table       8 x 256 x 49  100,352     last PSN, opcode, WQE index, flushed bit,
+                                              one RAM per slot
+chain word          256 x 192     49,152      last PSN per VC and path
+answer word         256 x 32      8,192       open, answered and two error bits per slot
+timer wheel         32 x 256      8,192       one bit per entry and wheel slot
+Total                             249,856
+=================== ============= =========== ===========================================
 
 qh_cq
 -----
