@@ -400,8 +400,19 @@ the buffer. The read goes through qh_place, which issues it in a cycle without a
 and the header comes back two cycles later. The frame then enters the slot table as a whole, with
 its header and end at once, and from there it is handled like any other. A VC may take the last
 free slot only while the other VC holds one, so acknowledgments on VC 1 never wait behind a burst
-of writes. A frame that arrives with 15 frames queued gets a dropped entry, which absorbs further
-frames while the queue is full and is freed as DROP_BUSY.
+of writes.
+
+The order queue needs no more than 16 entries because of the credit floor. Every frame costs at
+least 35 credits of its 512-flit buffer, so a buffer holds at most 14 frames, and a credited frame
+always finds an entry. We considered sizing the queue for the 170 smallest frames a buffer can
+hold instead, but that takes 8 x 171 entries of 28 bits with four read pointers each, and the
+floor costs nothing for frames of 512 bytes or more. On the sending side ``qh_link`` keeps a flit
+count per path and charges 35 at the start of frame and one for every flit past the 35th, and a
+start of frame waits for 35 credits. On the receiving side ``qh_link_frame`` returns
+``max(n, 35)`` when ``qh_rx`` frees a frame of ``n`` flits, and keeps the credits of the frames
+still held for the count it advertises after an init. A frame that nevertheless arrives with 15
+frames queued (a peer that ignores the floor) gets a dropped entry, which absorbs further frames
+while the queue is full and is freed as DROP_BUSY.
 
 Dispatch serves the eight buffer heads, one action per cycle: a settled head is dropped, handed
 to ``qh_rel`` as an acknowledgment, sent to ``qh_reseq`` for its sequence check, or placed. A

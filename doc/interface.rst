@@ -956,6 +956,15 @@ is not zero, where ``limit_v`` is the last count it received and ``sent_v`` coun
 on that VC since its count restart. It may stop between any two flits of a frame. A credit flit
 received in cycle ``c`` can release data from cycle ``c + 2``.
 
+A frame shorter than 35 flits is charged 35 credits, the length of a frame with 512 bytes of
+payload. The sender charges 35 for the start of frame, nothing for flits 2 to 35 and one for each
+flit after the 35th, so a frame of ``n`` flits costs ``max(n, 35)``. It sends a start of frame only
+while ``limit_v - sent_v`` is at least 35. The receiver counts a frame the same way and adds
+``max(n, 35)`` to ``avail`` when it frees the frame, so a buffer never holds more than 14 frames
+(``14 * 35 = 490``, ``15 * 35 = 525``) and its 16-frame order queue never fills. For example, a
+write of 16 bytes is a 3-flit frame and costs 35 credits, and a write of 4 KB is a 259-flit frame
+and costs 259.
+
 On a path of several links every data flit is charged to the credit of the path's first link,
 whichever link carries it, because the receiver writes the whole frame into that link's buffer.
 Credit flits still run on every link, each carrying the counts of its own link's buffers.
@@ -965,7 +974,9 @@ last one, when 256 cycles have passed since the last one, and right after the ha
 Control flits go ahead of data in the order init acknowledge, init, marker, credit.
 
 Whole-frame credit would not do, because two 259-flit frames do not fit in 512 flits and every
-frame would then wait a credit round trip.
+frame would then wait a credit round trip. The 35-credit floor only limits frames with less than
+512 bytes of payload, and it is the rule that lets a frame sent with credit always find receive
+state.
 
 Initialisation
 ~~~~~~~~~~~~~~
@@ -978,7 +989,7 @@ Event                           Action
 reset                           pending, not up, ``sent`` zero. An init flit is sent at once and
                                 every 64 cycles while pending.
 init received (any state)       The receive side restarts: open frames are cut, and ``avail``
-                                becomes 512 minus the flits still held. ``sent`` becomes zero and
+                                becomes 512 minus the credits of the frames still held. ``sent`` becomes zero and
                                 the link is not up. A frame being transmitted is swallowed up to
                                 its end. Then an init acknowledge is sent, and a credit flit once
                                 the link is not pending.
@@ -1376,10 +1387,11 @@ acts on the frame before its CRC has passed.
 
 A frame that finds no slot stays in its buffer, and its credit is held. Once it has ended and a
 slot of its VC is free, its header is read back from the buffer and it is checked like any other
-frame. Each buffer keeps the order of 16 frames. A frame that arrives with 15 already queued in
-its buffer is freed without any check and counts DROP_BUSY, and so is every further frame that
-arrives while the queue is full. With the smallest frames of 3 flits a peer can have up to 170 of
-them in one buffer, so a flood of tiny frames can still be dropped this way.
+frame. Each buffer keeps the order of 16 frames. A frame sent with credit is never dropped for
+want of receive state, because the 35-credit floor (see Credits) leaves at most 14 frames in a
+buffer. Only a peer that breaks the credit rule can bring a frame that finds 15 already queued.
+Such a frame is freed without any check and counts DROP_BUSY, and so is every further frame that
+arrives while the queue is full.
 
 Every other frame is checked in this order, and the first failing check decides the outcome.
 Nothing of a dropped or refused packet reaches host memory.
