@@ -949,12 +949,12 @@ Credits
 ~~~~~~~
 
 One credit is one flit of receive-buffer space on one link and VC. Each receive buffer holds 512
-flits. For each VC the receiver keeps ``avail``, the cumulative count mod 2^16 of flits it has
-made available: 512 at reset, plus every flit freed since. A credit flit carries ``avail`` of
-both VCs. A sender may send a data flit on VC ``v`` only while ``limit_v - sent_v`` (mod 2^16)
-is not zero, where ``limit_v`` is the last count it received and ``sent_v`` counts its data flits
-on that VC since its count restart. It may stop between any two flits of a frame. A credit flit
-received in cycle ``c`` can release data from cycle ``c + 2``.
+flits. For each VC the receiver keeps ``avail``, the cumulative count mod 2^16 of credits it has
+made available: 512 at reset, plus the charge of every frame freed since. A credit flit carries
+``avail`` of both VCs. ``limit_v`` is the last count a sender received, and ``sent_v`` counts the
+credits it has charged on that VC since its count restart. A flit that is charged must find
+``limit_v - sent_v`` (mod 2^16) at least its charge. A sender may stop between any two flits of a
+frame. A credit flit received in cycle ``c`` can release data from cycle ``c + 2``.
 
 A frame shorter than 35 flits is charged 35 credits, the length of a frame with 512 bytes of
 payload. The sender charges 35 for the start of frame, nothing for flits 2 to 35 and one for each
@@ -965,7 +965,17 @@ while ``limit_v - sent_v`` is at least 35. The receiver counts a frame the same 
 write of 16 bytes is a 3-flit frame and costs 35 credits, and a write of 4 KB is a 259-flit frame
 and costs 259.
 
+The receiver counts each frame's charge as its flits arrive and gives back exactly that count when
+it frees the frame, whether the frame ended normally, was cut by the next start of frame, broken
+by the other VC or cut by an init. A frame cut at 260 flits has passed the floor, so its dropped
+flits go back one each like orphans, as the sender charged them. After an init the receiver
+advertises 512 minus the charges counted for the frames it still holds, a frame still arriving
+included with the charge of the flits it has so far. The floor limits small frames to 14 per
+buffer, so a link carries at most 14 frames of under 512 bytes per VC in the time the receiver
+takes to free one frame.
+
 On a path of several links every data flit is charged to the credit of the path's first link,
+the floor included,
 whichever link carries it, because the receiver writes the whole frame into that link's buffer.
 Credit flits still run on every link, each carrying the counts of its own link's buffers.
 
