@@ -24,6 +24,7 @@ module qh_ctx_chk
     input logic                 do_alloc,
     input logic [CTX_IDX_W-1:0] alloc_idx,
     input logic                 do_hit,
+    input logic                 join_blocked,
     input logic                 s1_long,
     input logic                 push_valid,
     input logic                 queue_ready,
@@ -98,6 +99,11 @@ module qh_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    do_alloc |-> (short_pins[alloc_idx] == '0) && (long_pins[alloc_idx] == '0) &&
                    (entry_state[alloc_idx] != ENTRY_FILL));
+
+  // A lookup of a line being filled always finds its waiter free, because a requester never has
+  // two lookups out on one tag
+  a_join_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !join_blocked);
 
   // Long pins hold at most CTX_LONG_PIN_WAYS ways of a set, and a set holds a tag once
   logic long_ways_over;
@@ -244,6 +250,7 @@ bind qh_ctx qh_ctx_chk #(
     .do_alloc        (do_alloc),
     .alloc_idx       (alloc_idx),
     .do_hit          (do_hit),
+    .join_blocked    (is_lookup && !hit_any && fill_match && !join_room),
     .s1_long         (s1_long),
     .push_valid      (do_alloc && victim_dirty),
     .queue_ready     (u_wb.queue_ready),

@@ -32,8 +32,6 @@ module qh_ctx
 );
 
   localparam int unsigned SLOT_W = $clog2(CTX_MISS_SLOTS);
-  localparam int unsigned WAITERS = 4;
-  localparam int unsigned WAITER_W = $clog2(WAITERS);
   localparam int unsigned TAG_W = CONN_W - CTX_SET_W;
   localparam int unsigned RO_W = $bits(qh_ctx_ro_t);
   localparam int unsigned SHORT_PIN_W = 10;
@@ -41,6 +39,10 @@ module qh_ctx
   localparam int unsigned DIRTY_PORTS = 4;
   localparam int unsigned LRU_W = 6;
   localparam int unsigned REQ_TAG_W = 4;
+
+  // One waiter per port and request tag, so that every lookup of a line being filled can join it
+  localparam int unsigned WAITER_W = REQ_TAG_W + 1;
+  localparam int unsigned WAITERS = 1 << WAITER_W;
   localparam int unsigned LONG_WAYS_W = 3;
 
   typedef enum logic [1:0] {
@@ -104,9 +106,7 @@ module qh_ctx
   logic [CTX_MISS_SLOTS-1:0][CTX_IDX_W-1:0] slot_idx;
   qh_ctx_status_e [CTX_MISS_SLOTS-1:0] slot_status;
   logic [CTX_MISS_SLOTS-1:0][WAITERS-1:0] waiter_valid;
-  logic [CTX_MISS_SLOTS-1:0][WAITERS-1:0] waiter_port;
   logic [CTX_MISS_SLOTS-1:0][WAITERS-1:0] waiter_long;
-  logic [CTX_MISS_SLOTS-1:0][WAITERS-1:0][REQ_TAG_W-1:0] waiter_tag;
 
   // Pipeline registers
   logic active;
@@ -170,19 +170,26 @@ module qh_ctx
   logic grant_sq;
   logic grant_rx;
 
-  // Waiter to answer
+  // Waiter to answer: the lowest filled slot with a waiter, then its lowest waiter
+  logic [WAITERS-1:0] answer_waiting;
+
   always_comb begin
-    answer_req = 1'b0;
+    answer_req  = 1'b0;
     answer_slot = '0;
-    answer_waiter = '0;
     for (int s = CTX_MISS_SLOTS - 1; s >= 0; s--) begin
-      for (int w = WAITERS - 1; w >= 0; w--) begin
-        if (slot_busy[s] && slot_filled[s] && waiter_valid[s][w]) begin
-          answer_req = 1'b1;
-          answer_slot = SLOT_W'(s);
-          answer_waiter = WAITER_W'(w);
-        end
+      if (slot_busy[s] && slot_filled[s] && (waiter_valid[s] != '0)) begin
+        answer_req  = 1'b1;
+        answer_slot = SLOT_W'(s);
       end
+    end
+  end
+
+  assign answer_waiting = waiter_valid[answer_slot];
+
+  always_comb begin
+    answer_waiter = '0;
+    for (int w = WAITERS - 1; w >= 0; w--) begin
+      if (answer_waiting[w]) answer_waiter = WAITER_W'(w);
     end
   end
 
@@ -223,8 +230,8 @@ module qh_ctx
         s1_step <= STEP_ANSWER;
         s1_idx <= slot_idx[answer_slot];
         s1_status <= slot_status[answer_slot];
-        s1_port <= waiter_port[answer_slot][answer_waiter];
-        s1_tag <= waiter_tag[answer_slot][answer_waiter];
+        s1_port <= answer_waiter[REQ_TAG_W];
+        s1_tag <= answer_waiter[REQ_TAG_W-1:0];
         s1_long <= waiter_long[answer_slot][answer_waiter];
       end else if (grant_inval) begin
         s1_step <= STEP_INVAL;
@@ -357,16 +364,9 @@ module qh_ctx
     end
   end
 
-  always_comb begin
-    join_room   = 1'b0;
-    join_waiter = '0;
-    for (int w = WAITERS - 1; w >= 0; w--) begin
-      if (!waiter_valid[join_slot][w]) begin
-        join_room   = 1'b1;
-        join_waiter = WAITER_W'(w);
-      end
-    end
-  end
+  // A requester never has two lookups out on one tag, so the room is there
+  assign join_waiter = {s1_port, s1_tag};
+  assign join_room = !waiter_valid[join_slot][join_waiter];
 
   assign join_way = slot_idx[join_slot][CTX_WAY_W-1:0];
 
@@ -535,9 +535,7 @@ module qh_ctx
       slot_idx <= '0;
       slot_status <= {CTX_MISS_SLOTS{CTX_HIT}};
       waiter_valid <= '0;
-      waiter_port <= '0;
       waiter_long <= '0;
-      waiter_tag <= '0;
     end else begin
       // Allocation
       if (do_alloc) begin
@@ -551,17 +549,13 @@ module qh_ctx
         slot_conn[free_slot] <= s1_conn;
         slot_victim_conn[free_slot] <= {entry_tag[alloc_idx], s1_set};
         slot_idx[free_slot] <= alloc_idx;
-        waiter_valid[free_slot][0] <= 1'b1;
-        waiter_port[free_slot][0] <= s1_port;
-        waiter_long[free_slot][0] <= s1_long;
-        waiter_tag[free_slot][0] <= s1_tag;
+        waiter_valid[free_slot] <= WAITERS'(1) << join_waiter;
+        waiter_long[free_slot][join_waiter] <= s1_long;
       end
 
       if (do_join) begin
         waiter_valid[join_slot][join_waiter] <= 1'b1;
-        waiter_port[join_slot][join_waiter]  <= s1_port;
         waiter_long[join_slot][join_waiter]  <= s1_long;
-        waiter_tag[join_slot][join_waiter]   <= s1_tag;
       end
 
       if (grant_answer) waiter_valid[answer_slot][answer_waiter] <= 1'b0;

@@ -994,7 +994,7 @@ module tb_qh_ctx;
     int ar_before = n_ar;
     int fill_before = n_fill;
     int first = -1;
-    $display("-- joins and the waiter bound");
+    $display("-- joins, one waiter per port and tag");
     rd_lat_min = 100;
     rd_lat_max = 100;
     @(negedge clk);
@@ -1010,7 +1010,7 @@ module tb_qh_ctx;
         busy++;
       end
     end
-    if (hits != 4 || busy != 2) fail($sformatf("waiter bound: %0d hits, %0d busy", hits, busy));
+    if (hits != 6 || busy != 0) fail($sformatf("waiters: %0d hits, %0d busy", hits, busy));
     if (n_ar != ar_before + 1 || n_fill != fill_before + 1)
       fail("joined lookups fetched more than once");
     rd_lat_min = 4;
