@@ -133,8 +133,11 @@ answer, then an invalidate command, then the two lookup ports in turn. LRU is ex
 
 A miss takes one of 8 miss slots. Each slot fetches its record as one 2-beat burst, and beat 0
 waits in a small RAM until beat 1 arrives because beats of different slots may interleave. The
-record is broadcast to every owner two cycles after its last beat. A dirty victim is gathered
-first: each owner returns its group exactly ``CTX_GATHER_LAT`` (2) cycles after the gather
+record is broadcast to every owner two cycles after its last beat. Each slot has a waiting bit for
+every port and request tag (32 in all), and a requester never has two lookups out on one tag, so
+every lookup of a line being filled joins it. With only four places, a burst of packets of a
+connection whose context was being fetched was refused as busy although its set was free. A dirty
+victim is gathered first: each owner returns its group exactly ``CTX_GATHER_LAT`` (2) cycles after the gather
 request, and one engine writes the 128 bytes as a 2-beat burst while the slot goes on to fetch.
 The slot itself waits for the writeback's B response when a later lookup asks for the evicted
 connection.
@@ -577,9 +580,32 @@ applied, because clearing the reported bit would otherwise clear it too. Busy NA
 own 4-entry queue and take turns with the built acknowledgments.
 
 A send refused by its ring comes back from ``qh_place`` as a placed report with its refuse bit set.
-That report clears the received bit instead of setting the placed bit, gives back the record it
-reserved, raises the NAK it carries unless one already waits, and releases the short pin like any
-placed report.
+That report clears the received bit and sets the placed bit, gives back the record it reserved,
+raises the NAK it carries unless one already waits, and releases the short pin like any placed
+report.
+
+A refused PSN is marked with placed set and received clear, which no other state uses. A check
+refused for the pool, a clear and a ring refusal all leave this mark, a check that takes the PSN
+again replaces it with received, and the chain check counts it as present, so the refusal's own
+NAK is its only resend. The advance looks at placed and received together and stops at the mark.
+Busy refusals have no entry, so ``qh_reseq_refused`` keeps up to eight of them by connection, PSN
+and sequence. The chain check of stage 1 compares its predecessor with all eight, a check found
+new in stage 2 drops a match, and an entry ages out after three to four ticks of a 4,096-cycle
+counter. The busy NAK room that ``qh_rx`` sees includes two free entries of this table.
+
+An entry given up with an acknowledgment due still owes it to the sender. A gather reads the
+entry like any operation, and when it reaches stage 2 with the entry's flag up or its timer
+running, the state it read goes into an 8-entry queue and the flag and timer are cleared. The
+builder sends these ahead of busy NAKs and built acknowledgments, with ``rack`` set and no ack-sent
+update, because the entry is about to be refilled. A re-acknowledgment marks the entry dirty, so
+an entry that owes only a duplicate's acknowledgment is gathered too.
+
+The file ``qh_reseq.sv`` holds the side queues, stage 0, the RAMs and the gather answer.
+``qh_reseq_apply`` holds stages 1 and 2, ``qh_reseq_ack`` stage 3 and the acknowledgment builder,
+and ``qh_reseq_pool`` the parked records. The pool keeps the connection, PSN, kind and last flag of
+each record in flops, because every advance compares all 64, and the record bodies (64 x 152 bits)
+in a RAM wrapper. A release reads the body in the cycle it picks the record and pushes it to its
+output FIFO a cycle later, so the pick counts that push against the FIFO's room.
 
 Reads and atomics add a second window per entry, for the response sequence. Its received and
 placed bitmaps of 32 PSNs sit in a 256 x 64 RAM beside the request window, and ``resp_epsn``, the

@@ -1217,7 +1217,8 @@ In detail, the receiver looks at the predecessor of a write that its sequence ch
 the window and not received) and that has ``chain_valid`` set. The predecessor is
 ``p = psn - chain`` modulo 2^24, with ``chain`` taken as a signed 9-bit number. It is lost when
 ``p`` differs from ``psn``, is not below ``epsn``, and is either at or beyond ``epsn + 256`` or
-not marked received. The packet itself is marked and placed as usual. Duplicates, packets out of
+neither marked received nor refused by this receiver (see below). The packet itself is marked and
+placed as usual. Duplicates, packets out of
 the window, refused packets and packets without ``chain_valid`` never NAK a predecessor. With
 ``epsn`` 100 and PSN 101 received, for example, PSN 103 with chain 1 NAKs 102, PSN 102 with chain 1
 NAKs nothing, and a resend of 100 with chain -5 NAKs 105 unless 105 has arrived.
@@ -1233,6 +1234,17 @@ for a busy lookup or for the pool is dropped before it is marked and counts DROP
 refused by its ring has been marked, so its mark is cleared again, and it counts RING_FULL. Each
 NAK names the refused packet's own PSN.
 
+Every refusal gives the sender exactly one resend, from its NAK, and never a second one from a
+lost NAK of its chained successor. A PSN refused for the pool, for its ring or for an access
+fault keeps a refused mark in the window (placed set, received clear) until a copy of it is taken,
+and a chain check treats a refused predecessor as present. The cumulative point never passes a
+refused mark. A PSN refused for a busy lookup has no window to mark, so ``qh_reseq`` keeps it with
+its connection in an 8-entry table until a copy is taken or for 12,288 to 16,384 cycles, and the
+chain check looks there too. A busy NAK is sent only while that table has two free places, and a
+busy refusal without a NAK is left to the lost NAK of its successor or to the timer. For example,
+with PSN 102 refused for the pool and PSN 103 arriving with chain 1, nothing is NAKed, and the
+retry-later resend of 102 is taken as new.
+
 A busy lookup leaves no context, so that NAK is built from the packet header alone. It goes from
 ``dst_conn`` to ``src_node`` and ``src_conn`` on the packet's path, and its cumulative PSN is
 ``nak_psn + 2^23`` (modulo 2^24). That value lies after the sender's ``next_psn``, so the sender
@@ -1242,6 +1254,10 @@ free is not sent, which leaves its packet to the timer.
 A connection holds one NAK at a time. A NAK raised while another waits, from the moment that one
 is raised until its acknowledgment has been sent and taken back into the window state, is dropped
 and its packet is left to the timer.
+
+An acknowledgment that is due when the receiver's context is evicted (its flag raised or its
+timer running) is sent before the entry is refilled, built from the state that the gather returned.
+It reports that state like any other and needs nothing back from the entry.
 
 A retransmission carries ``retrans`` and is chained like a new packet, which is why the distance
 is signed.
@@ -1590,8 +1606,8 @@ Where requests meet on one address or resource, the outcome is as follows.
      - the lookup waits for the writeback, fetches the record again and takes the doorbell.
        Nothing is lost.
    * - Lookup of a line being filled
-     - joins the fill and is answered with it. A line has room for 4 waiting lookups, and a
-       fifth is answered busy.
+     - joins the fill and is answered with it. A line keeps one waiting place for every port and
+       request tag, so every lookup of it joins.
    * - Lookup of a line being written back
      - waits for the write response, then fetches the record again.
    * - Every way of a set pinned, or no miss slot free

@@ -33,6 +33,7 @@ module qh_link_chk
     // Port internals
     input logic [N_LINKS-1:0]                            send_data,
     input logic [N_LINKS-1:0]                            lane_vc,
+    input logic [N_LINKS-1:0][             CHARGE_W-1:0] charge_amount,
     input logic [N_LINKS-1:0][N_VCS-1:0][  CREDIT_W-1:0] credit_left,
     input logic [N_LINKS-1:0][N_VCS-1:0][RXBUF_ADDR_W:0] occupancy,
     input logic [        1:0]                            tx_mode,
@@ -144,13 +145,15 @@ module qh_link_chk
     a_data_when_up :
     assert property (@(posedge clk) disable iff (!rst_n) send_data[l] |-> link_up[l]);
 
-    // Every lane of a striped path spends the credit of its first lane's buffer
+    // Every lane of a striped path spends the credit of its first lane's buffer, and a flit goes
+    // only with the credit it is charged (35 at a start of frame, none up to the 35th flit)
     logic [1:0] first;
     assign first = 2'(l) & ~2'((1 << tx_mode) - 1);
 
     a_data_has_credit :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     send_data[l] |-> credit_left[first][lane_vc[l]] != '0);
+                     send_data[l] |->
+                     credit_left[first][lane_vc[l]] >= CREDIT_W'(charge_amount[first]));
 
     a_deskew_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) !overflow[l]);
@@ -219,6 +222,7 @@ bind qh_link qh_link_chk u_link_chk (
     .s_vc(path.s_vc),
     .send_data(send_data),
     .lane_vc(lane_vc),
+    .charge_amount(charge_amount),
     .tx_mode(tx_mode),
     .mode_state(mode_state),
     .marker_sent(marker_sent),

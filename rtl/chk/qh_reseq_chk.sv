@@ -39,7 +39,9 @@ module qh_reseq_chk
     input logic [CTX_IDX_W+PSN_W+5-1:0] rec,
     input logic pin_valid,
     input logic due_clear,
-    input logic due_release_pending
+    input logic due_release_pending,
+    input logic final_push,
+    input logic final_room
 );
 
   qh_hs_chk #(
@@ -92,6 +94,10 @@ module qh_reseq_chk
 
   a_advance_room :
   assert property (@(posedge clk) disable iff (!rst_n) adv_push |-> adv_room);
+
+  // Gathers come no faster than misses, and the last acknowledgments go ahead of every other
+  a_final_room :
+  assert property (@(posedge clk) disable iff (!rst_n) final_push |-> final_room);
 
   a_busy_nak_room :
   assert property (@(posedge clk) disable iff (!rst_n) busy_nak_valid |-> busy_nak_ready);
@@ -146,16 +152,16 @@ bind qh_reseq qh_reseq_chk u_reseq_chk (
     .cqe_ready  (cqe.ready),
     .cqe_entry  (cqe.cqe),
     .busy_nak_valid(chk.busy_nak_valid),
-    .busy_nak_ready(busy_in_ready),
+    .busy_nak_ready(u_ack.busy_in_ready),
     .pool_held  (pool_held),
     .pool_valid (pool_valid),
-    .ack_direct (build_direct),
+    .ack_direct (u_ack.build_busy),
     .ack_nak    (ackreq.nak),
     .ack_nak_reason(ackreq.nak_reason),
     .ack_nak_psn(ackreq.nak_psn),
     .ack_marks  (ackreq.marks),
     .late_marks (late_marks),
-    .pending_apply(pending_apply),
+    .pending_apply(u_ack.pending_apply),
     .start_valid(rstart.start_valid),
     .start_ready(rstart.start_ready),
     .start_entry(rstart.start_entry),
@@ -163,6 +169,8 @@ bind qh_reseq qh_reseq_chk u_reseq_chk (
     .rec_ready  (rdone.rec_ready),
     .rec        ({rdone.rec_idx, rdone.rec_req_psn, rdone.rec_status, rdone.rec_last}),
     .pin_valid  (pin.valid),
-    .due_clear  (due_clear),
-    .due_release_pending(due_release_pending)
+    .due_clear  (u_ack.due_clear),
+    .due_release_pending(due_release_pending),
+    .final_push (u_ack.final_push),
+    .final_room (u_ack.final_room)
 );

@@ -46,6 +46,10 @@ package qh_pkg;
   localparam int unsigned MAX_FRAME_FLITS = HDR_FLITS + MAX_PAYLOAD / FLIT_BYTES + 1;
   localparam int unsigned FRAME_FLITS_W = 9;
 
+  // Credit floor: every frame is charged at least a 512-byte frame
+  localparam int unsigned FRAME_CREDIT_MIN = HDR_FLITS + 512 / FLIT_BYTES + 1;
+  localparam int unsigned CHARGE_W = $clog2(FRAME_CREDIT_MIN + 1);
+
   // Context cache
   localparam int unsigned CTX_SETS = 64;
   localparam int unsigned CTX_SET_W = 6;

@@ -63,7 +63,10 @@ module qh_link
   logic [N_LINKS-1:0] send_data;
   logic [N_LINKS-1:0] charge_valid;
   logic [N_LINKS-1:0] charge_vc;
+  logic [N_LINKS-1:0][CHARGE_W-1:0] charge_amount;
   logic [N_LINKS-1:0][N_VCS-1:0] has_credit;
+  logic [N_LINKS-1:0][N_VCS-1:0] has_frame_credit;
+  logic [N_PATHS-1:0][CHARGE_W-1:0] tx_pos;
   logic [N_LINKS-1:0][N_VCS-1:0][SCORE_W-1:0] credit_score;
   logic [N_LINKS-1:0][FLIT_W-1:0] lane_data;
   logic [N_LINKS-1:0] lane_sop;
@@ -133,11 +136,20 @@ module qh_link
       lane_sop[l] = path.s_sop[p];
       lane_eop[l] = path.s_eop[p];
       lane_vc[l] = path.s_vc[p];
-      lane_credit_ok[l] = has_credit[first][path.s_vc[p]];
+
+      // Credit floor: a start of frame takes the whole floor, and only flits past it need more
+      if (path.s_sop[p]) begin
+        lane_credit_ok[l] = has_frame_credit[first][path.s_vc[p]];
+      end else if (tx_pos[p] == CHARGE_W'(FRAME_CREDIT_MIN)) begin
+        lane_credit_ok[l] = has_credit[first][path.s_vc[p]];
+      end else begin
+        lane_credit_ok[l] = 1'b1;
+      end
     end
 
     charge_valid = '0;
     charge_vc = '0;
+    charge_amount = '0;
     for (int l = 0; l < N_LINKS; l++) begin
       logic [1:0] p;
       logic [1:0] first;
@@ -146,6 +158,8 @@ module qh_link
       if (send_data[l]) begin
         charge_valid[first] = 1'b1;
         charge_vc[first] = path.s_vc[p];
+        if (path.s_sop[p]) charge_amount[first] = CHARGE_W'(FRAME_CREDIT_MIN);
+        else if (tx_pos[p] == CHARGE_W'(FRAME_CREDIT_MIN)) charge_amount[first] = CHARGE_W'(1);
       end
     end
 
@@ -164,10 +178,15 @@ module qh_link
       next_lane <= '0;
       in_frame  <= '0;
       discard   <= '0;
+      tx_pos    <= '0;
     end else begin
       for (int p = 0; p < N_PATHS; p++) begin
         logic cut;
         cut = (tx_mode != '0) ? any_restart : restart[p];
+        if (take[p] && !discard[p]) begin
+          if (path.s_sop[p]) tx_pos[p] <= CHARGE_W'(1);
+          else if (tx_pos[p] != CHARGE_W'(FRAME_CREDIT_MIN)) tx_pos[p] <= tx_pos[p] + 1'b1;
+        end
         if (take[p]) begin
           in_frame[p]  <= !path.s_eop[p];
           next_lane[p] <= path.s_eop[p] ? '0 : (next_lane[p] + 1'b1) & tx_mask;
@@ -261,7 +280,9 @@ module qh_link
         .send_data    (send_data[l]),
         .charge_valid (charge_valid[l]),
         .charge_vc    (charge_vc[l]),
+        .charge_amount(charge_amount[l]),
         .has_credit   (has_credit[l]),
+        .has_frame_credit(has_frame_credit[l]),
         .credit_score (credit_score[l]),
         .marker_req   (marker_req[l]),
         .marker_cancel(any_restart),

@@ -35,6 +35,9 @@ module qh_link_frame
   localparam int unsigned OCC_W = RXBUF_ADDR_W + 1;
   localparam int unsigned COUNT_W = FRAME_FLITS_W;
 
+  // Wide enough for a peer that ignores the floor and fills the buffer with 3-flit frames
+  localparam int unsigned HELD_W = $clog2(RXBUF_FLITS / 3 * FRAME_CREDIT_MIN + 1);
+
   // Frames longer than the widest path's maximum frame are cut here
   localparam int unsigned FRAME_LIMIT = (MAX_FRAME_FLITS + N_LINKS - 1) / N_LINKS * N_LINKS;
 
@@ -47,6 +50,17 @@ module qh_link_frame
   logic [N_VCS-1:0] discard;
   logic [N_VCS-1:0] overrun;
   logic [N_VCS-1:0] freed;
+  logic [N_VCS-1:0][HELD_W-1:0] held;
+  logic [N_VCS-1:0][HELD_W-1:0] held_next;
+  logic [CHARGE_W-1:0] accept_charge;
+  logic [FRAME_FLITS_W-1:0] free_charge;
+
+  // Credit floor. A frame of n flits costs max(n, FRAME_CREDIT_MIN), counted as it arrives and
+  // given back when it is freed, so the count after an init matches what the peer will get back.
+  assign free_charge = (free_flits < FRAME_FLITS_W'(FRAME_CREDIT_MIN)) ?
+      FRAME_FLITS_W'(FRAME_CREDIT_MIN) : free_flits;
+  assign accept_charge = in_sop ? CHARGE_W'(FRAME_CREDIT_MIN) :
+      (count[in_vc] >= COUNT_W'(FRAME_CREDIT_MIN)) ? CHARGE_W'(1) : '0;
 
   always_comb begin
     for (int v = 0; v < N_VCS; v++) begin
@@ -59,19 +73,23 @@ module qh_link_frame
       overrun[v] = mine && full;
       freed[v] = free_valid && (free_vc == 1'(v));
       occ_next[v] = occ[v] + OCC_W'(accept[v]) - (freed[v] ? OCC_W'(free_flits) : '0);
+      held_next[v] = held[v] + (accept[v] ? HELD_W'(accept_charge) : '0) -
+          (freed[v] ? HELD_W'(free_charge) : '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       occ <= '0;
+      held <= '0;
       wr_ptr <= '0;
       open <= '0;
       skipping <= '0;
       count <= '0;
       for (int v = 0; v < N_VCS; v++) avail[v] <= CREDIT_W'(RXBUF_FLITS);
     end else begin
-      occ <= occ_next;
+      occ  <= occ_next;
+      held <= held_next;
       for (int v = 0; v < N_VCS; v++) begin
         if (accept[v]) begin
           wr_ptr[v] <= wr_ptr[v] + 1'b1;
@@ -86,12 +104,12 @@ module qh_link_frame
 
         // The peer restarts from zero, so we advertise only the space not yet freed
         if (restart) begin
-          avail[v] <= CREDIT_W'(RXBUF_FLITS) - CREDIT_W'(occ_next[v]);
+          avail[v] <= CREDIT_W'(RXBUF_FLITS) - CREDIT_W'(held_next[v]);
           open[v] <= 1'b0;
           skipping[v] <= 1'b0;
         end else begin
           // A flit we drop still took a credit, so it goes straight back to the peer
-          avail[v] <= avail[v] + (freed[v] ? CREDIT_W'(free_flits) : '0) + CREDIT_W'(discard[v]);
+          avail[v] <= avail[v] + (freed[v] ? CREDIT_W'(free_charge) : '0) + CREDIT_W'(discard[v]);
         end
       end
     end

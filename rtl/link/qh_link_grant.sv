@@ -66,7 +66,7 @@ module qh_link_grant
       logic [SCORE_W-1:0] credit;
       logic enough;
       credit = credit_score[p][req_vc];
-      enough = (credit >= SCORE_W'(req_flits));
+      enough = (credit >= SCORE_W'(req_flits)) && (credit >= SCORE_W'(FRAME_CREDIT_MIN));
       key[p] = {enough, ~congestion[p], credit};
     end
   end

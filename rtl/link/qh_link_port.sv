@@ -37,10 +37,12 @@ module qh_link_port
     output logic              send_data,
 
     // Credit counters of this link's buffer at the peer
-    input  logic                          charge_valid,
-    input  logic                          charge_vc,
-    output logic [N_VCS-1:0]              has_credit,
-    output logic [N_VCS-1:0][SCORE_W-1:0] credit_score,
+    input  logic                             charge_valid,
+    input  logic                             charge_vc,
+    input  logic [CHARGE_W-1:0]              charge_amount,
+    output logic [   N_VCS-1:0]              has_credit,
+    output logic [   N_VCS-1:0]              has_frame_credit,
+    output logic [   N_VCS-1:0][SCORE_W-1:0] credit_score,
 
     // Bundling marker to send
     input  logic       marker_req,
@@ -161,7 +163,8 @@ module qh_link_port
   always_comb begin
     for (int v = 0; v < N_VCS; v++) begin
       credit_left[v] = limit[v] - sent[v];
-      has_credit[v]  = (credit_left[v] != '0);
+      has_credit[v] = (credit_left[v] != '0);
+      has_frame_credit[v] = (credit_left[v] >= CREDIT_W'(FRAME_CREDIT_MIN));
     end
   end
 
@@ -262,7 +265,7 @@ module qh_link_port
         marker_wait <= 1'b0;
       end
 
-      if (charge_valid) sent[charge_vc] <= sent[charge_vc] + 1'b1;
+      if (charge_valid) sent[charge_vc] <= sent[charge_vc] + CREDIT_W'(charge_amount);
 
       if (got_credit && !pending) begin
         limit[VC_REQ] <= ctrl_flit.credit_req;

@@ -1,8 +1,9 @@
-// Record pool of qh_reseq. Records wait in flops until the cumulative point of their sequence
-// passes them, and every advance of a connection with records parked queues up to release them,
-// lowest PSN first. Completion entries go to qh_cq, start records to qh_resp and response records
-// to qh_rel. A start record also leaves when the point lands exactly on its PSN, because the
-// responder may run it once every earlier PSN is placed.
+// Record pool of qh_reseq. Records wait until the cumulative point of their sequence passes them,
+// and every advance of a connection with records parked queues up to release them, lowest PSN
+// first. Completion entries go to qh_cq, start records to qh_resp and response records to qh_rel.
+// A start record also leaves when the point lands exactly on its PSN, because the responder may
+// run it once every earlier PSN is placed. The fields that every search reads sit in flops and the
+// record bodies in a RAM, read one cycle before the record is pushed to its output.
 module qh_reseq_pool
   import qh_pkg::*;
 #(
@@ -57,11 +58,15 @@ module qh_reseq_pool
 );
 
   localparam int unsigned ADV_CW = $clog2(ADV_DEPTH + 1);
+  localparam int unsigned OUT_DEPTH_CQE = 4;
+  localparam int unsigned OUT_DEPTH_SMALL = 2;
 
+  // Searched fields, held in flops
   typedef struct packed {
     logic [CONN_W-1:0] conn;
     logic [PSN_W-1:0]  psn;
-    qh_rcv_record_t    record;
+    qh_rec_kind_e      kind;
+    logic              rsp_last;
   } park_t;
 
   typedef struct packed {
@@ -79,10 +84,11 @@ module qh_reseq_pool
     logic                 last;
   } answer_t;
 
-  park_t              pool       [POOL];
-  logic  [  POOL-1:0] pool_valid;
-  logic               free_found;
-  logic  [POOL_W-1:0] free_pick;
+  park_t                       pool       [POOL];
+  logic           [  POOL-1:0] pool_valid;
+  qh_rcv_record_t              body_rd;
+  logic                        free_found;
+  logic           [POOL_W-1:0] free_pick;
 
   // Free place
   always_comb begin
@@ -112,7 +118,7 @@ module qh_reseq_pool
     last_found = 1'b0;
     for (int i = 0; i < POOL; i++) begin
       offset = pool[i].psn[5:0] - last_from;
-      if (pool_valid[i] && pool[i].record.kind == REC_RESP && pool[i].record.rsp_last &&
+      if (pool_valid[i] && pool[i].kind == REC_RESP && pool[i].rsp_last &&
           pool[i].conn == last_conn && offset < last_span)
         last_found = 1'b1;
     end
@@ -142,51 +148,98 @@ module qh_reseq_pool
   // Stages 1 and 2 of the pipeline may each push one
   assign adv_room_ahead = (adv_count <= ADV_CW'(ADV_DEPTH - 3));
 
-  // Records inside the head advance, lowest PSN first
-  logic [  POOL-1:0] cand;
-  logic              cand_found;
-  logic [POOL_W-1:0] cand_pick;
+  // Records inside the head advance, lowest PSN first. The lowest offset is found by a tree of
+  // pairwise compares, six levels deep, with the lower place winning a tie.
+  logic [  POOL-1:0]      cand;
+  logic [  POOL-1:0][8:0] cand_offset;
+  logic                   cand_found;
+  logic [POOL_W-1:0]      cand_pick;
 
   always_comb begin
     logic [PSN_W-1:0] offset;
     logic             in_range;
-    logic [      8:0] best;
-    cand_found = 1'b0;
-    cand_pick  = '0;
-    best       = '1;
     for (int i = 0; i < POOL; i++) begin
       offset = pool[i].psn - adv.from;
       in_range = (offset < PSN_W'(adv.span)) ||
-          (pool[i].record.kind == REC_START && offset == PSN_W'(adv.span));
+          (pool[i].kind == REC_START && offset == PSN_W'(adv.span));
       cand[i] = pool_valid[i] && pool[i].conn == adv.conn &&
-          ((pool[i].record.kind == REC_RESP) == adv.rsp) && in_range;
-      if (cand[i] && (!cand_found || offset[8:0] < best)) begin
-        cand_found = 1'b1;
-        cand_pick  = POOL_W'(i);
-        best       = offset[8:0];
-      end
+          ((pool[i].kind == REC_RESP) == adv.rsp) && in_range;
+      cand_offset[i] = offset[8:0];
     end
   end
 
-  qh_rcv_record_t out_record;
-  logic           cqe_room;
-  logic           start_room;
-  logic           rec_room;
-  logic           dest_room;
-  logic           release_push;
+  always_comb begin
+    logic [2*POOL-1:0]             node_valid;
+    logic [2*POOL-1:0][       8:0] node_offset;
+    logic [2*POOL-1:0][POOL_W-1:0] node_pick;
+    logic                          right;
+    node_valid  = '0;
+    node_offset = '0;
+    node_pick   = '0;
+    for (int i = 0; i < POOL; i++) begin
+      node_valid[POOL+i]  = cand[i];
+      node_offset[POOL+i] = cand_offset[i];
+      node_pick[POOL+i]   = POOL_W'(i);
+    end
+    for (int n = POOL - 1; n >= 1; n--) begin
+      right = node_valid[2*n+1] && (!node_valid[2*n] || (node_offset[2*n+1] < node_offset[2*n]));
+      node_valid[n] = node_valid[2*n] || node_valid[2*n+1];
+      node_offset[n] = right ? node_offset[2*n+1] : node_offset[2*n];
+      node_pick[n] = right ? node_pick[2*n+1] : node_pick[2*n];
+    end
+    cand_found = node_valid[1];
+    cand_pick  = node_pick[1];
+  end
 
-  assign out_record = pool[cand_pick].record;
+  // A record leaves in two steps: the pick reads its body, and the next cycle pushes it. The output
+  // FIFO of the pick must therefore have room for the push still on its way too.
+  qh_rec_kind_e                   pick_kind;
+  // The kind travels in out_kind, from the flops
+  /* verilator lint_off UNUSEDSIGNAL */
+  qh_rcv_record_t                 out_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           dest_room;
+  logic                           release_push;
+  logic                           out_valid;
+  qh_rec_kind_e                   out_kind;
+  logic           [CTX_IDX_W-1:0] out_idx;
+  logic           [          2:0] cqe_level;
+  logic           [          1:0] start_level;
+  logic           [          1:0] rec_level;
+  logic           [          2:0] cqe_due;
+  logic           [          1:0] start_due;
+  logic           [          1:0] rec_due;
+
+  assign pick_kind = pool[cand_pick].kind;
+  assign cqe_due   = cqe_level + 3'(out_valid && out_kind == REC_CQE);
+  assign start_due = start_level + 2'(out_valid && out_kind == REC_START);
+  assign rec_due   = rec_level + 2'(out_valid && out_kind == REC_RESP);
 
   always_comb begin
-    unique case (out_record.kind)
-      REC_START: dest_room = start_room;
-      REC_RESP:  dest_room = rec_room;
-      default:   dest_room = cqe_room;
+    unique case (pick_kind)
+      REC_START: dest_room = (start_due < 2'(OUT_DEPTH_SMALL));
+      REC_RESP:  dest_room = (rec_due < 2'(OUT_DEPTH_SMALL));
+      default:   dest_room = (cqe_due < 3'(OUT_DEPTH_CQE));
     endcase
   end
 
   assign release_push = adv_valid && cand_found && dest_room;
   assign adv_pop = adv_valid && !cand_found;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= release_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_kind <= pick_kind;
+    out_idx  <= adv.idx;
+  end
+
+  assign out_record = body_rd;
 
   // Count of records parked plus record packets marked and not yet placed or cleared
   always_ff @(posedge clk) begin
@@ -208,20 +261,37 @@ module qh_reseq_pool
 
   always_ff @(posedge clk) begin
     if (park_valid && free_found) begin
-      pool[free_pick].conn   <= park_conn;
-      pool[free_pick].psn    <= park_psn;
-      pool[free_pick].record <= park_record;
+      pool[free_pick].conn     <= park_conn;
+      pool[free_pick].psn      <= park_psn;
+      pool[free_pick].kind     <= park_record.kind;
+      pool[free_pick].rsp_last <= park_record.rsp_last;
     end
   end
+
+  // Record bodies. A place given back by a pick is written no earlier than the cycle after, when
+  // the read of the pick is done.
+  qh_ram_1r1w #(
+      .WIDTH($bits(qh_rcv_record_t)),
+      .DEPTH(POOL)
+  ) u_body_ram (
+      .clk    (clk),
+      .rd_en  (release_push),
+      .rd_addr(cand_pick),
+      .rd_data(body_rd),
+      .wr_en  (park_valid && free_found),
+      .wr_addr(free_pick),
+      .wr_data(park_record)
+  );
 
   // Completion entries
   qh_cqe_t            cqe_in;
   qh_cqe_t            cqe_out_entry;
   logic    [CQ_W-1:0] cqe_out_cq;
+  // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [     2:0] cqe_level;
-  logic    [     1:0] start_level;
-  logic    [     1:0] rec_level;
+  logic               cqe_room;
+  logic               start_room;
+  logic               rec_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -239,11 +309,11 @@ module qh_reseq_pool
 
   qh_fifo #(
       .WIDTH(CQ_W + $bits(qh_cqe_t)),
-      .DEPTH(4)
+      .DEPTH(OUT_DEPTH_CQE)
   ) u_cqe_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (release_push && out_record.kind == REC_CQE),
+      .in_valid (out_valid && out_kind == REC_CQE),
       .in_ready (cqe_room),
       .in_data  ({out_record.cq, cqe_in}),
       .out_valid(cqe.valid),
@@ -259,11 +329,11 @@ module qh_reseq_pool
   // Start records
   qh_fifo #(
       .WIDTH(RSP_ENTRY_W),
-      .DEPTH(2)
+      .DEPTH(OUT_DEPTH_SMALL)
   ) u_start_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (release_push && out_record.kind == REC_START),
+      .in_valid (out_valid && out_kind == REC_START),
       .in_ready (start_room),
       .in_data  (out_record.rsp_entry),
       .out_valid(start_valid),
@@ -277,7 +347,7 @@ module qh_reseq_pool
   answer_t answer_out;
 
   assign answer_in = '{
-          idx: adv.idx,
+          idx: out_idx,
           req_psn: out_record.imm[PSN_W-1:0],
           status: out_record.imm[27:24],
           last: out_record.rsp_last
@@ -285,11 +355,11 @@ module qh_reseq_pool
 
   qh_fifo #(
       .WIDTH($bits(answer_t)),
-      .DEPTH(2)
+      .DEPTH(OUT_DEPTH_SMALL)
   ) u_answer_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (release_push && out_record.kind == REC_RESP),
+      .in_valid (out_valid && out_kind == REC_RESP),
       .in_ready (rec_room),
       .in_data  (answer_in),
       .out_valid(rec_valid),

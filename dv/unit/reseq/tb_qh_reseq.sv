@@ -71,6 +71,7 @@ module tb_qh_reseq;
   logic [PSN_W-1:0] c_resp_epsn[N_CONNS];
   logic [WINDOW-1:0] c_rcv[N_CONNS];
   logic [WINDOW-1:0] c_plc[N_CONNS];
+  logic [WINDOW-1:0] c_ref[N_CONNS];
   qh_ctx_ro_t c_ro[N_CONNS];
   int c_slot[N_CONNS];
   logic [PSN_W-1:0] rec_psn[N_CONNS][$];
@@ -100,6 +101,9 @@ module tb_qh_reseq;
   int s_fill_edge[N_SLOTS];
   int ack_offer = 0;
   int stale_seen = 0;
+  logic [PSN_W-1:0] s_final_epsn[N_SLOTS];
+  int evicted_seen = 0;
+  logic [PSN_W-1:0] evicted_cum;
   int cfg_time = 0;
 
   // Busy NAKs, expected in the order given
@@ -311,6 +315,7 @@ module tb_qh_reseq;
       c_resp_epsn[c] = PSN_W'($urandom);
       c_rcv[c] = '0;
       c_plc[c] = '0;
+      c_ref[c] = '0;
       c_ro[c] = '0;
       c_ro[c].valid = 1'b1;
       c_ro[c].sprayed = 1'($urandom);
@@ -361,6 +366,7 @@ module tb_qh_reseq;
     for (int s = 0; s < N_SLOTS; s++) begin
       clear_slot(s);
       s_last_evicted[s] = -1;
+      s_final_epsn[s] = PSN_W'(0);
     end
     x_slot.delete();
     x_psn.delete();
@@ -461,6 +467,7 @@ module tb_qh_reseq;
     chk.clr_psn = psn;
     chk.clr_rsp_seq = 1'b0;
     c_rcv[s_conn[s]][psn[WINDOW_W-1:0]] = 1'b0;
+    c_ref[s_conn[s]][psn[WINDOW_W-1:0]] = 1'b1;
     s_change[s] = cycle + 1;
     s_clr[s] = cycle + 1;
   endfunction
@@ -532,7 +539,7 @@ module tb_qh_reseq;
     rec.rcv.epsn = c_epsn[c];
     rec.rcv.resp_epsn = c_resp_epsn[c];
     rec.win.received = c_rcv[c];
-    rec.win.placed = c_plc[c];
+    rec.win.placed = c_plc[c] | c_ref[c];
     fill.fill_valid = 1'b1;
     fill.fill_idx = slot_idx[s];
     fill.fill_conn = conn_num[c];
@@ -561,7 +568,7 @@ module tb_qh_reseq;
     g_epsn.push_back(c_epsn[c]);
     g_resp.push_back(c_resp_epsn[c]);
     g_rcv.push_back(c_rcv[c]);
-    g_plc.push_back(c_plc[c]);
+    g_plc.push_back(c_plc[c] | c_ref[c]);
     s_mode[s] = MODE_GATHER;
   endfunction
 
@@ -623,16 +630,19 @@ module tb_qh_reseq;
       else pool = POOL_EITHER;
     end
 
-    // Chain predecessor, lost unless received or below the cumulative point
+    // Chain predecessor, lost unless received, refused or below the cumulative point
     pred = psn - PSN_W'(int'($signed(chk.chk_chain)));
     lost = 0;
     if (chk.chk_chain_valid && pred != psn && !psn_lt(pred, c_epsn[c])) begin
-      if (PSN_W'(pred - c_epsn[c]) >= PSN_W'(WINDOW) || !c_rcv[c][pred[WINDOW_W-1:0]]) lost = 1;
+      if (PSN_W'(pred - c_epsn[c]) >= PSN_W'(WINDOW) ||
+          !(c_rcv[c][pred[WINDOW_W-1:0]] || c_ref[c][pred[WINDOW_W-1:0]]))
+        lost = 1;
       if (in_flight(s, pred)) lost = 2;
     end
 
     if (expect_result == EXPECT_NEW && !either && pool == POOL_ACCEPT) begin
       c_rcv[c][psn[WINDOW_W-1:0]] = 1'b1;
+      c_ref[c][psn[WINDOW_W-1:0]] = 1'b0;
       s_change[s] = cycle;
     end
     x_slot.push_back(s);
@@ -695,6 +705,7 @@ module tb_qh_reseq;
     if (seen == EXPECT_NEW) begin
       if (either || pool != POOL_ACCEPT) begin
         c_rcv[c][psn[WINDOW_W-1:0]] = 1'b1;
+        c_ref[c][psn[WINDOW_W-1:0]] = 1'b0;
         s_change[s] = cycle;
       end
       s_new_psn[s].push_back(psn);
@@ -706,6 +717,8 @@ module tb_qh_reseq;
         lost_seen++;
       end
     end else if (seen == EXPECT_RETRY) begin
+      c_ref[c][psn[WINDOW_W-1:0]] = 1'b1;
+      s_change[s] = cycle;
       design_nak(s, NAK_RETRY_LATER, psn, 1'b1);
       retry_seen++;
     end
@@ -779,7 +792,10 @@ module tb_qh_reseq;
     if (s < 0) begin
       for (int i = 0; i < N_SLOTS; i++) begin
         c = s_last_evicted[i];
-        if (c >= 0 && conn_num[c] == ackreq.conn && (s_conn[i] < 0 || ack_offer <= s_fill_edge[i] + 2))
+        // The last acknowledgment of a gathered entry reports the state the gather returned and
+        // may come after the refill
+        if (c >= 0 && conn_num[c] == ackreq.conn &&
+            (s_conn[i] < 0 || ack_offer <= s_fill_edge[i] + 2 || ackreq.cum_psn == s_final_epsn[i]))
         begin
           if (ackreq.peer_node != c_ro[c].peer_node || ackreq.peer_conn != c_ro[c].peer_conn ||
               !ackreq.rack || ackreq.resp_epsn != c_resp_epsn[c])
@@ -787,6 +803,8 @@ module tb_qh_reseq;
                            ackreq.conn));
           if (trace) $display("%0d stale ack conn %04h offered %0d", cycle, ackreq.conn, ack_offer);
           stale_seen++;
+          evicted_seen++;
+          evicted_cum = ackreq.cum_psn;
           return;
         end
       end
@@ -872,12 +890,14 @@ module tb_qh_reseq;
     end
 
     // Cause
+    // A mark explains the acknowledgment first, so that a reack raised after the read keeps its
+    // credit for the acknowledgment it raises
     if (same) begin
-      if (a_credit[s] > 0) a_credit[s]--;
-      else if (!mark_cause)
+      if (mark_cause) mark_only_seen++;
+      else if (a_credit[s] > 0) a_credit[s]--;
+      else
         fail($sformatf("acknowledgment for conn %04h without new progress, reack, NAK or mark",
                        ackreq.conn));
-      else mark_only_seen++;
     end
     if (a_force_budget[s] >= 0 && cycle > a_force_time[s]) a_force_budget[s] = -1;
 
@@ -945,6 +965,7 @@ module tb_qh_reseq;
     void'(g_plc.pop_front());
     c_slot[c] = -1;
     s_last_evicted[s] = c;
+    s_final_epsn[s] = c_epsn[c];
     s_conn[s] = -1;
     s_mode[s] = MODE_EMPTY;
   endfunction
@@ -1478,6 +1499,29 @@ module tb_qh_reseq;
     for (int k = 0; k < 12; k++) place_from_new(s, epsn + PSN_W'(k));
     repeat (50) step();
 
+    // A cleared PSN stays refused: its chained successor NAKs nothing and its resend is new
+    epsn = c_epsn[c];
+    seen = a_seen[s];
+    check_one(s, epsn, 1'b0, 1'b0, 0, EXPECT_NEW);
+    check_one(s, epsn + 1, 1'b0, 1'b0, 0, EXPECT_NEW);
+    for (int k = 0; k < s_new_psn[s].size(); k++)
+      if (s_new_psn[s][k] == epsn + 1) begin
+        give_clr(s, k);
+        break;
+      end
+    step();
+    repeat (10) step();
+    check_one(s, epsn + 2, 1'b0, 1'b1, 1, EXPECT_NEW);
+    check_one(s, epsn + 3, 1'b0, 1'b1, 2, EXPECT_NEW);
+    place_from_new(s, epsn);
+    place_from_new(s, epsn + 2);
+    place_from_new(s, epsn + 3);
+    repeat (40) step();
+    if (a_seen[s] != seen) fail("directed refused: a refused predecessor was NAKed");
+    check_one(s, epsn + 1, 1'b0, 1'b1, 3, EXPECT_NEW);
+    place_from_new(s, epsn + 1);
+    repeat (50) step();
+
     // With the records held back, out-of-order record packets are taken until one place is left,
     // and that place still goes to the packet at the cumulative point
     cqe.ready = 1'b0;
@@ -1559,6 +1603,28 @@ module tb_qh_reseq;
     end
     if (stale_seen < seen + 10) fail("directed refill: held acknowledgments of the leaving connection lost");
     repeat (50) step();
+
+    // Eviction while an acknowledgment waits for its timer: it leaves before the refill
+    cfg.ack_count = 8'd200;
+    cfg.ack_timer = 16'd5000;
+    c = s_conn[s];
+    epsn = c_epsn[c];
+    check_one(s, epsn, 1'b0, 1'b0, 0, EXPECT_NEW);
+    place_from_new(s, epsn);
+    repeat (20) step();
+    if (a_cum[s] != epsn) fail("directed eviction: acknowledged before the timer");
+    seen = evicted_seen;
+    give_gather(s);
+    repeat (60) step();
+    if (evicted_seen == seen || evicted_cum != epsn + 1)
+      fail("directed eviction: the acknowledgment due was not sent");
+    begin
+      int next;
+      next = -1;
+      for (int k = 0; k < N_CONNS; k += 2) if (c_slot[k] < 0 && k != s_last_evicted[s]) next = k;
+      give_fill(s, next);
+    end
+    repeat (50) step();
   endtask
 
   // Response sequence steps on the entry rsp_slot
@@ -1577,6 +1643,10 @@ module tb_qh_reseq;
     if (last_result != expect_result || last_at_epsn != expect_at_epsn)
       fail($sformatf("directed %s: psn %06h answered %0d at_epsn %0d, expected %0d at_epsn %0d",
                      what, psn, last_result, last_at_epsn, expect_result, expect_at_epsn));
+
+    // A refused request keeps its refused mark until it is taken again
+    if (!rsp && last_result == EXPECT_RETRY) c_ref[s_conn[rsp_slot]][psn[WINDOW_W-1:0]] = 1'b1;
+    if (!rsp && last_result == EXPECT_NEW) c_ref[s_conn[rsp_slot]][psn[WINDOW_W-1:0]] = 1'b0;
   endtask
 
   task automatic rsp_place(input logic [PSN_W-1:0] psn, input logic rsp, input logic has_record,
@@ -1593,6 +1663,7 @@ module tb_qh_reseq;
     chk.clr_psn = psn;
     chk.clr_record = record;
     chk.clr_rsp_seq = rsp;
+    if (!rsp) c_ref[s_conn[rsp_slot]][psn[WINDOW_W-1:0]] = 1'b1;
     step();
   endtask
 

@@ -1,0 +1,154 @@
+// Types and sizes shared by the qh_reseq modules
+package qh_reseq_pkg;
+  import qh_pkg::*;
+
+  localparam int unsigned POOL = 64;
+  localparam int unsigned SIDE_DEPTH = 8;
+  localparam int unsigned RSP_WINDOW_W = 5;
+  localparam int unsigned RSP_SPAN_W = 6;
+  localparam int unsigned RSP_UNACKED_W = 6;
+  localparam int unsigned RSP_ACK_COUNT_MAX = 16;
+  localparam int unsigned HELD_W = 7;
+  localparam int unsigned BUSY_NAK_DEPTH = 4;
+  localparam int unsigned FINAL_DEPTH = 8;
+
+  typedef enum logic [3:0] {
+    STEP_NONE,
+    STEP_GATHER,
+    STEP_FILL,
+    STEP_CLEAR,
+    STEP_REACK,
+    STEP_NAK,
+    STEP_MARK,
+    STEP_ACKSENT,
+    STEP_PLACED,
+    STEP_CHECK
+  } reseq_step_e;
+
+  // Per-entry state, kept twice: once for the pipeline and once for the acknowledgment builder
+  typedef struct packed {
+    logic [CONN_W-1:0]        conn;
+    logic [NODE_W-1:0]        peer_node;
+    logic [CONN_W-1:0]        peer_conn;
+    logic                     sprayed;
+    logic [PATH_W-1:0]        path;
+    logic [PSN_W-1:0]         epsn;
+    logic [7:0]               unacked;
+    logic [PSN_W-1:0]         resp_epsn;
+    logic [RSP_UNACKED_W-1:0] rsp_unacked;
+    logic [N_PATHS-1:0]       marks;
+    logic                     nak;
+    logic                     nak_rsp;
+    qh_nak_e                  nak_reason;
+    logic [PSN_W-1:0]         nak_psn;
+  } rcv_state_t;
+
+  // Response window, never written to the context record
+  typedef struct packed {
+    logic [RSP_WINDOW-1:0] placed;
+    logic [RSP_WINDOW-1:0] received;
+  } rsp_win_t;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [CONN_W-1:0]    conn;
+    qh_ctx_rec_t          rec;
+  } fill_entry_t;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [PSN_W-1:0]     psn;
+    qh_nak_e              reason;
+    logic [PATH_W-1:0]    path;
+    logic                 record;
+    logic                 rsp_seq;
+  } side_t;
+
+  // What an acknowledgment reported, so that only that is cleared once it has gone
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0] idx;
+    logic [CONN_W-1:0]    conn;
+    logic [PSN_W-1:0]     psn;
+    logic [PSN_W-1:0]     resp_psn;
+    logic                 nak;
+    logic [N_PATHS-1:0]   marks;
+  } sent_t;
+
+  typedef struct packed {
+    logic [CONN_W-1:0] conn;
+    logic [NODE_W-1:0] peer_node;
+    logic [CONN_W-1:0] peer_conn;
+    logic [PATH_W-1:0] path;
+    logic [PSN_W-1:0]  psn;
+    logic              rsp;
+  } busy_nak_t;
+
+  // An operation as stage 0 hands it to stage 1
+  typedef struct packed {
+    logic [PSN_W-1:0]   psn;
+    logic [PSN_W-1:0]   pred;
+    logic               chain_valid;
+    logic               needs_record;
+    qh_nak_e            reason;
+    logic [PATH_W-1:0]  path;
+    logic               has_record;
+    logic               refuse;
+    qh_nak_e            refuse_reason;
+    logic               sent_nak;
+    logic [N_PATHS-1:0] sent_marks;
+    logic [CONN_W-1:0]  sent_conn;
+    logic [PSN_W-1:0]   sent_resp_psn;
+    qh_rcv_record_t     record;
+    fill_entry_t        fill;
+    logic               rsp;
+    logic               hold;
+    logic               from_resp;
+    logic               closed;
+  } op_req_t;
+
+  // What stage 2 shows the acknowledgment builder and the record pool
+  typedef struct packed {
+    reseq_step_e              op;
+    logic [CTX_IDX_W-1:0]     idx;
+    rcv_state_t               state;
+    logic [PSN_W-1:0]         psn;
+    qh_chk_result_e           result;
+    logic                     nak_set;
+    logic                     needs_record;
+    logic                     sent_match;
+    logic [PATH_W-1:0]        path;
+    logic                     has_record;
+    logic                     refuse;
+    logic                     rsp;
+    logic                     hold;
+    logic                     from_resp;
+    qh_rcv_record_t           record;
+    logic [8:0]               span;
+    logic [RSP_SPAN_W-1:0]    rsp_span;
+    logic [7:0]               unacked;
+    logic [RSP_UNACKED_W-1:0] rsp_unacked;
+  } stage2_t;
+
+  // First set bit of 256 in two levels of 16, so that synthesis sees two short priority chains
+  // and not one of 256. All zero gives 256.
+  function automatic logic [8:0] first_one_256(input logic [255:0] bits);
+    logic [15:0] group_any;
+    logic [ 3:0] group_pick;
+    logic [15:0] chosen;
+    logic [ 3:0] member;
+    for (int g = 0; g < 16; g++) begin
+      group_any[g] = |bits[16*g+:16];
+    end
+    group_pick = '0;
+    for (int g = 15; g >= 0; g--) begin
+      if (group_any[g]) group_pick = 4'(g);
+    end
+    chosen = bits[16*group_pick+:16];
+    member = '0;
+    for (int i = 15; i >= 0; i--) begin
+      if (chosen[i]) member = 4'(i);
+    end
+    return (group_any == '0) ? 9'd256 : {1'b0, group_pick, member};
+  endfunction
+
+endpackage
