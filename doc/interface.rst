@@ -949,14 +949,33 @@ Credits
 ~~~~~~~
 
 One credit is one flit of receive-buffer space on one link and VC. Each receive buffer holds 512
-flits. For each VC the receiver keeps ``avail``, the cumulative count mod 2^16 of flits it has
-made available: 512 at reset, plus every flit freed since. A credit flit carries ``avail`` of
-both VCs. A sender may send a data flit on VC ``v`` only while ``limit_v - sent_v`` (mod 2^16)
-is not zero, where ``limit_v`` is the last count it received and ``sent_v`` counts its data flits
-on that VC since its count restart. It may stop between any two flits of a frame. A credit flit
-received in cycle ``c`` can release data from cycle ``c + 2``.
+flits. For each VC the receiver keeps ``avail``, the cumulative count mod 2^16 of credits it has
+made available: 512 at reset, plus the charge of every frame freed since. A credit flit carries
+``avail`` of both VCs. ``limit_v`` is the last count a sender received, and ``sent_v`` counts the
+credits it has charged on that VC since its count restart. A flit that is charged must find
+``limit_v - sent_v`` (mod 2^16) at least its charge. A sender may stop between any two flits of a
+frame. A credit flit received in cycle ``c`` can release data from cycle ``c + 2``.
+
+A frame shorter than 35 flits is charged 35 credits, the length of a frame with 512 bytes of
+payload. The sender charges 35 for the start of frame, nothing for flits 2 to 35 and one for each
+flit after the 35th, so a frame of ``n`` flits costs ``max(n, 35)``. It sends a start of frame only
+while ``limit_v - sent_v`` is at least 35. The receiver counts a frame the same way and adds
+``max(n, 35)`` to ``avail`` when it frees the frame, so a buffer never holds more than 14 frames
+(``14 * 35 = 490``, ``15 * 35 = 525``) and its 16-frame order queue never fills. For example, a
+write of 16 bytes is a 3-flit frame and costs 35 credits, and a write of 4 KB is a 259-flit frame
+and costs 259.
+
+The receiver counts each frame's charge as its flits arrive and gives back exactly that count when
+it frees the frame, whether the frame ended normally, was cut by the next start of frame, broken
+by the other VC or cut by an init. A frame cut at 260 flits has passed the floor, so its dropped
+flits go back one each like orphans, as the sender charged them. After an init the receiver
+advertises 512 minus the charges counted for the frames it still holds, a frame still arriving
+included with the charge of the flits it has so far. The floor limits small frames to 14 per
+buffer, so a link carries at most 14 frames of under 512 bytes per VC in the time the receiver
+takes to free one frame.
 
 On a path of several links every data flit is charged to the credit of the path's first link,
+the floor included,
 whichever link carries it, because the receiver writes the whole frame into that link's buffer.
 Credit flits still run on every link, each carrying the counts of its own link's buffers.
 
@@ -965,7 +984,9 @@ last one, when 256 cycles have passed since the last one, and right after the ha
 Control flits go ahead of data in the order init acknowledge, init, marker, credit.
 
 Whole-frame credit would not do, because two 259-flit frames do not fit in 512 flits and every
-frame would then wait a credit round trip.
+frame would then wait a credit round trip. The 35-credit floor only limits frames with less than
+512 bytes of payload, and it is the rule that lets a frame sent with credit always find receive
+state.
 
 Initialisation
 ~~~~~~~~~~~~~~
@@ -978,7 +999,7 @@ Event                           Action
 reset                           pending, not up, ``sent`` zero. An init flit is sent at once and
                                 every 64 cycles while pending.
 init received (any state)       The receive side restarts: open frames are cut, and ``avail``
-                                becomes 512 minus the flits still held. ``sent`` becomes zero and
+                                becomes 512 minus the credits of the frames still held. ``sent`` becomes zero and
                                 the link is not up. A frame being transmitted is swallowed up to
                                 its end. Then an init acknowledge is sent, and a credit flit once
                                 the link is not pending.
@@ -1195,7 +1216,8 @@ In detail, the receiver looks at the predecessor of a write that its sequence ch
 the window and not received) and that has ``chain_valid`` set. The predecessor is
 ``p = psn - chain`` modulo 2^24, with ``chain`` taken as a signed 9-bit number. It is lost when
 ``p`` differs from ``psn``, is not below ``epsn``, and is either at or beyond ``epsn + 256`` or
-not marked received. The packet itself is marked and placed as usual. Duplicates, packets out of
+neither marked received nor refused by this receiver (see below). The packet itself is marked and
+placed as usual. Duplicates, packets out of
 the window, refused packets and packets without ``chain_valid`` never NAK a predecessor. With
 ``epsn`` 100 and PSN 101 received, for example, PSN 103 with chain 1 NAKs 102, PSN 102 with chain 1
 NAKs nothing, and a resend of 100 with chain -5 NAKs 105 unless 105 has arrived.
@@ -1211,6 +1233,17 @@ for a busy lookup or for the pool is dropped before it is marked and counts DROP
 refused by its ring has been marked, so its mark is cleared again, and it counts RING_FULL. Each
 NAK names the refused packet's own PSN.
 
+Every refusal gives the sender exactly one resend, from its NAK, and never a second one from a
+lost NAK of its chained successor. A PSN refused for the pool, for its ring or for an access
+fault keeps a refused mark in the window (placed set, received clear) until a copy of it is taken,
+and a chain check treats a refused predecessor as present. The cumulative point never passes a
+refused mark. A PSN refused for a busy lookup has no window to mark, so ``qh_reseq`` keeps it with
+its connection in an 8-entry table until a copy is taken or for 12,288 to 16,384 cycles, and the
+chain check looks there too. A busy NAK is sent only while that table has two free places, and a
+busy refusal without a NAK is left to the lost NAK of its successor or to the timer. For example,
+with PSN 102 refused for the pool and PSN 103 arriving with chain 1, nothing is NAKed, and the
+retry-later resend of 102 is taken as new.
+
 A busy lookup leaves no context, so that NAK is built from the packet header alone. It goes from
 ``dst_conn`` to ``src_node`` and ``src_conn`` on the packet's path, and its cumulative PSN is
 ``nak_psn + 2^23`` (modulo 2^24). That value lies after the sender's ``next_psn``, so the sender
@@ -1220,6 +1253,10 @@ free is not sent, which leaves its packet to the timer.
 A connection holds one NAK at a time. A NAK raised while another waits, from the moment that one
 is raised until its acknowledgment has been sent and taken back into the window state, is dropped
 and its packet is left to the timer.
+
+An acknowledgment that is due when the receiver's context is evicted (its flag raised or its
+timer running) is sent before the entry is refilled, built from the state that the gather returned.
+It reports that state like any other and needs nothing back from the entry.
 
 A retransmission carries ``retrans`` and is chained like a new packet, which is why the distance
 is signed.
@@ -1375,10 +1412,11 @@ acts on the frame before its CRC has passed.
 
 A frame that finds no slot stays in its buffer, and its credit is held. Once it has ended and a
 slot of its VC is free, its header is read back from the buffer and it is checked like any other
-frame. Each buffer keeps the order of 16 frames. A frame that arrives with 15 already queued in
-its buffer is freed without any check and counts DROP_BUSY, and so is every further frame that
-arrives while the queue is full. With the smallest frames of 3 flits a peer can have up to 170 of
-them in one buffer, so a flood of tiny frames can still be dropped this way.
+frame. Each buffer keeps the order of 16 frames. A frame sent with credit is never dropped for
+want of receive state, because the 35-credit floor (see Credits) leaves at most 14 frames in a
+buffer. Only a peer that breaks the credit rule can bring a frame that finds 15 already queued.
+Such a frame is freed without any check and counts DROP_BUSY, and so is every further frame that
+arrives while the queue is full.
 
 Every other frame is checked in this order, and the first failing check decides the outcome.
 Nothing of a dropped or refused packet reaches host memory.
@@ -1567,8 +1605,8 @@ Where requests meet on one address or resource, the outcome is as follows.
      - the lookup waits for the writeback, fetches the record again and takes the doorbell.
        Nothing is lost.
    * - Lookup of a line being filled
-     - joins the fill and is answered with it. A line has room for 4 waiting lookups, and a
-       fifth is answered busy.
+     - joins the fill and is answered with it. A line keeps one waiting place for every port and
+       request tag, so every lookup of it joins.
    * - Lookup of a line being written back
      - waits for the write response, then fetches the record again.
    * - Every way of a set pinned, or no miss slot free

@@ -33,6 +33,7 @@ module qh_link_chk
     // Port internals
     input logic [N_LINKS-1:0]                            send_data,
     input logic [N_LINKS-1:0]                            lane_vc,
+    input logic [N_LINKS-1:0][             CHARGE_W-1:0] charge_amount,
     input logic [N_LINKS-1:0][N_VCS-1:0][  CREDIT_W-1:0] credit_left,
     input logic [N_LINKS-1:0][N_VCS-1:0][RXBUF_ADDR_W:0] occupancy,
     input logic [        1:0]                            tx_mode,
@@ -45,6 +46,7 @@ module qh_link_chk
     // Deskewed flits into the framing stage, and the space advertised back
     input logic [N_LINKS-1:0]                          frame_in_valid,
     input logic [N_LINKS-1:0]                          frame_in_vc,
+    input logic [N_LINKS-1:0]                          frame_in_sop,
     input logic [N_LINKS-1:0][N_VCS-1:0][CREDIT_W-1:0] avail,
 
     // Buffer writes and frees
@@ -149,13 +151,15 @@ module qh_link_chk
     a_data_when_up :
     assert property (@(posedge clk) disable iff (!rst_n) send_data[l] |-> link_up[l]);
 
-    // Every lane of a striped path spends the credit of its first lane's buffer
+    // Every lane of a striped path spends the credit of its first lane's buffer, and a flit goes
+    // only with the credit it is charged (35 at a start of frame, none up to the 35th flit)
     logic [1:0] first;
     assign first = 2'(l) & ~2'((1 << tx_mode) - 1);
 
     a_data_has_credit :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     send_data[l] |-> credit_left[first][lane_vc[l]] != '0);
+                     send_data[l] |->
+                     credit_left[first][lane_vc[l]] >= CREDIT_W'(charge_amount[first]));
 
     a_deskew_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) !overflow[l]);
@@ -183,14 +187,24 @@ module qh_link_chk
     assert property (@(posedge clk) disable iff (!rst_n)
                      wr_valid[l] && !seen[wr_vc[l]] |-> wr_sop[l]);
 
-    // Flits received since the last restart of the link, as the peer counts them against credit
+    // Credit the peer has spent since the last restart, a frame costing FRAME_CREDIT_MIN at its
+    // start and one for every flit past that many
     logic [N_VCS-1:0][CREDIT_W-1:0] received;
+    logic [N_VCS-1:0][CHARGE_W:0] frame_pos;
 
     always_ff @(posedge clk) begin
       if (!rst_n || restart[l]) begin
-        received <= '0;
+        received  <= '0;
+        frame_pos <= '0;
       end else if (frame_in_valid[l]) begin
-        received[frame_in_vc[l]] <= received[frame_in_vc[l]] + 1'b1;
+        if (frame_in_sop[l]) begin
+          received[frame_in_vc[l]]  <= received[frame_in_vc[l]] + CREDIT_W'(FRAME_CREDIT_MIN);
+          frame_pos[frame_in_vc[l]] <= (CHARGE_W + 1)'(1);
+        end else if (frame_pos[frame_in_vc[l]] >= (CHARGE_W + 1)'(FRAME_CREDIT_MIN)) begin
+          received[frame_in_vc[l]] <= received[frame_in_vc[l]] + 1'b1;
+        end else begin
+          frame_pos[frame_in_vc[l]] <= frame_pos[frame_in_vc[l]] + 1'b1;
+        end
       end
     end
 
@@ -200,7 +214,8 @@ module qh_link_chk
                        frame_in_valid[l] && frame_in_vc[l] == 1'(v) |->
                        occupancy[l][v] < (RXBUF_ADDR_W + 1)'(RXBUF_FLITS));
 
-      // The peer may still send avail - received flits, and they must fit in the free space
+      // What the peer may still spend is never more than the free space, because no flit costs
+      // less than nothing and a start of frame costs more than one flit
       a_credit_within_space :
       assert property (@(posedge clk) disable iff (!rst_n)
                        CREDIT_W'(avail[l][v] - received[v]) <=
@@ -246,6 +261,7 @@ bind qh_link qh_link_chk u_link_chk (
     .s_vc(path.s_vc),
     .send_data(send_data),
     .lane_vc(lane_vc),
+    .charge_amount(charge_amount),
     .tx_mode(tx_mode),
     .mode_state(mode_state),
     .marker_sent(marker_sent),
@@ -261,6 +277,7 @@ bind qh_link qh_link_chk u_link_chk (
     .occupancy(occ),
     .frame_in_valid(ds_valid),
     .frame_in_vc(ds_vc),
+    .frame_in_sop(ds_sop),
     .avail(avail),
     .wr_valid(rxs.valid),
     .wr_sop(rxs.sop),
