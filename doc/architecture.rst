@@ -157,12 +157,22 @@ qh_sq
 
 Doorbells, promotions of pending connections and DRR visits each look up their context with a
 long pin and then pass one group stage. That stage alone updates the send-queue group and decides
-activation, descriptor fetches and list changes, so it needs no forwarding.
+activation, descriptor fetches and list changes.
+
+The send-queue groups of the 256 cache entries are split by how they are read. The producer,
+fetch and skip indices sit in RAMs, one copy for the group stage, one for the writeback gather
+and one (skip index only) for emission, and each reader reads its copy in the cycle it loads an
+entry. A forward register per reader catches writes to that entry from then on. The state and
+the skip flag are 3 bits per entry in flops, because every reader needs them in the cycle it
+asks. The RAMs take one write a cycle, so the group stage and emission wait while a fill is
+written, and emission waits while the group stage writes.
 
 Active connections sit in 1,024 slots linked into circular lists per destination. Only the tail
 of each of the 4,096 destination lists is stored (the head is the tail's successor), and every
 slot also keeps its successor's connection, so a visit learns the head connection from the tail
-alone. Destinations with a non-empty list wait in the 1,024-entry DRR ring with their deficits.
+alone. Which destinations have a list is kept in a 64 x 64 bitmap RAM, read alongside the tail,
+and a word never written since reset reads as zero. No RAM is cleared after reset, so the lists
+take inserts from the first cycle. Destinations with a non-empty list wait in the 1,024-entry DRR ring with their deficits.
 List operations share the tail, slot and ring RAMs and run one at a time, the slowest taking four
 cycles, and up to four visits are in flight. Connections that find every slot taken wait in the
 64K-bit pending bitmap. A two-level summary finds the next non-empty 64-bit word from a rotating
@@ -190,7 +200,6 @@ doorbell handshake to lookup request             1
 lookup answer to AR valid, one-WQE fetch         4, plus one per extra WQE of the fetch
 last R beat of a WQE to work item valid          3
 emission from the prefetch buffer                2 work items every 3 cycles
-destination table clear after reset              4,096
 ================================================ ============================================
 
 A WQE with ``fence`` set is fetched like any other. The fence is enforced by ``qh_rel``
@@ -250,6 +259,17 @@ the frame on the granted path. Up to four packets wait for their chain answers, 
 in request order. There is one frame stream per path. Each sends the header, the payload zero
 padded to 16 bytes, pad flits and the CRC trailer, and fetches staging words into a three-word
 queue because the shared read port visits each stream every fourth cycle.
+
+Pacing is applied at launch. A paced connection takes one of 8 pace entries when one of its
+packets is picked, the entry counts ``pace_gap`` cycles from that packet's path grant, and until
+then the later packets of the connection are not picked while the other ready packets go ahead.
+The intake admits the next packet of a paced connection only once the previous one has launched,
+so a paced connection holds at most one slot while it waits and leaves the others to unpaced
+traffic.
+
+A message started on a connection in error is answered with a flush by ``qh_rel`` and takes no
+PSN. Its entry asks for no admission and leaves like an invalid work item, giving back its pin and
+inline window, but without a local error, because ``qh_rel`` completes it as flushed.
 
 Reads and atomics change ``qh_tx`` in three places. A read or atomic request is a one-packet
 message whose 16 or 32 operand bytes are written into its staging chunk from the WQE instead of

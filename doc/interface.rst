@@ -166,8 +166,8 @@ Register access
 * A write to a read-only register is ignored and answered OKAY.
 * Every address outside the ranges below answers DECERR, on reads and writes alike. The mapped
   ranges are 0x0000 to 0x0014, 0x0020 to 0x0064, 0x0080, 0x0084, 0x0400 to 0x047F, offsets 0x00
-  to 0x44 of each inline window, 0x2000 to 0x27FF, 0x3000 to 0x37FF and 0x4000 to 0x47FF. For
-  example 0x0018, 0x0068, 0x0100, 0x1048, 0x2800 and 0x5000 answer DECERR.
+  to 0x48 of each inline window, 0x2000 to 0x27FF, 0x3000 to 0x37FF and 0x4000 to 0x47FF. For
+  example 0x0018, 0x0068, 0x0100, 0x104C, 0x2800 and 0x5000 answer DECERR.
 * A read and a write that reach the slave in the same cycle may be carried out in either order.
   Software that must read a value it has just written waits for the write response first.
 
@@ -339,6 +339,11 @@ Register map
      - WO
      - 
      - bits 31:16 connection, bits 15:0 producer index
+   * - +0x48
+     - INLINE_IMM[w]
+     - WO
+     - 0
+     - immediate of the inline send
    * - 0x2000 + 0x20q
      - CQ[q]
      - RW
@@ -598,13 +603,14 @@ WQE that last used it has completed, because the block measures the ring against
 and a retransmission reads the WQE again.
 
 An inline send writes up to 64 data bytes into one of the 8 inline windows, its length into
-``INLINE_LEN`` and then its doorbell into ``INLINE_DB``. The doorbell write completes the
+``INLINE_LEN``, its immediate into ``INLINE_IMM`` and then its doorbell into ``INLINE_DB``. The
+length and the immediate keep their values from one send to the next. The doorbell write completes the
 sequence, and inline latency is counted from its W handshake. An inline doorbell posts a send
 (WQE opcode 3) of ``INLINE_LEN`` bytes whose data is the window. An inline WQE takes two slots:
 the descriptor, with ``inline`` set, at index ``i`` and the data at ``i + 1`` (mod ring size), and
 its producer index counts both, so the doorbell carries ``i + 2``. Software writes both slots
-before the doorbell, with opcode 3 and the same length as ``INLINE_LEN``, because a
-retransmission is rebuilt from there. The data slot is never taken for a WQE.
+before the doorbell, with opcode 3, the same length as ``INLINE_LEN`` and the same ``imm`` as
+``INLINE_IMM``, because a retransmission is rebuilt from there. The data slot is never taken for a WQE.
 
 The doorbell takes the fast path when the context lookup of its connection returns the record (a
 hit, or a miss once the record has been fetched), no earlier WQE is left to fetch (``sq_fetch``
@@ -615,8 +621,8 @@ host memory and no translation. The first transmission never looks at the send q
 takes whatever the two slots before the doorbell's producer index hold as this send. Neither slot
 is fetched later, so a descriptor that does not match is never sent as a WQE of its own. It is read
 only if a packet of the send is retransmitted, and the retransmission then follows what the slots
-hold. An inline send carries no notification value, because the fast path has none to send, so
-``aux`` is zero in all of its packets and the descriptor's ``imm`` is ignored.
+hold. The fast path takes the immediate from ``INLINE_IMM``, so an inline send carries its
+``imm`` in ``aux`` on either path.
 
 Otherwise the doorbell acts as a plain doorbell: the window is released as soon as the doorbell is
 applied, and the descriptor and its data are read from the send queue like any other WQE. A
@@ -624,13 +630,15 @@ doorbell whose context is busy keeps its window while it waits to be tried again
 context record is not valid releases it.
 
 A window is busy from its doorbell until the block has copied it into the packet or released it
-as above. ``DB_STATUS`` bits 15:8 show the busy windows. A data or length write to a busy window
-is dropped. A doorbell written to a busy window is still pushed, as a plain doorbell, because the
-WQE is in the send queue too. All three cases count DB_OVERFLOW and set ``INT_STATUS`` bit 4.
+as above. ``DB_STATUS`` bits 15:8 show the busy windows. A data, length or immediate write to a
+busy window is dropped. A doorbell written to a busy window is still pushed, as a plain doorbell,
+because the WQE is in the send queue too. Every such write counts DB_OVERFLOW and sets
+``INT_STATUS`` bit 4.
 
 For example, a send of 20 bytes on a connection whose ``sq_fetch`` is 6 writes the descriptor at
 slot 6 and the data at slot 7, then the five words 0x00 to 0x10 of window 2, 20 into
-``INLINE_LEN[2]`` and ``conn << 16 | 8`` into ``INLINE_DB[2]``.
+``INLINE_LEN[2]``, the descriptor's ``imm`` into ``INLINE_IMM[2]`` and ``conn << 16 | 8`` into
+``INLINE_DB[2]``.
 
 Send scheduling
 ~~~~~~~~~~~~~~~
@@ -1277,9 +1285,12 @@ and only counts 1. An acknowledgment of 12 counts 10 more, so ``cwnd`` becomes 9
 acknowledgment of 18 then gives 5.
 
 A connection whose ``pace_gap`` is not zero is paced. Each of its packets on VC 0, resends
-included, holds it at the send scheduler from the packet's path grant until ``pace_gap`` cycles
-later. Packets of a message already handed to the transmitter are not held, so pacing spaces
-messages rather than the packets of one message.
+included, holds it from the packet's path grant until ``pace_gap`` cycles later, both at the send
+scheduler and in the transmitter, so no two of its packets are granted a path less than
+``pace_gap`` cycles apart, whether they belong to one message or to two. The transmitter keeps at
+most one packet of a paced connection between admission and launch, so that packets waiting out
+their gap leave the slot table to the other connections. It tracks 8 paced connections at once,
+and a ninth waits until one of them has been idle for its gap.
 
 Protocol models
 ~~~~~~~~~~~~~~~
@@ -1941,12 +1952,3 @@ On-chip SRAM                      1.5 Mbit     ``make synth`` memory table
 Inline send latency               30 cycles    from the W handshake of the inline doorbell
                                                to the first flit valid on a link, context hit
 ================================= ============ =============================================
-
-Not built in this release
--------------------------
-
-The following are specified by this document or by the requirements and are not built yet:
-
-* Pacing between the packets of one message. Pacing holds a connection at the scheduler, so it
-  spaces messages.
-

@@ -67,20 +67,20 @@ module qh_host_chk
     input logic [ AXI_IDW:0]               wr_free,
 
     // Register side
-    input logic                                 inline_claim,
-    input logic [                 N_INLINE-1:0] inline_busy,
-    input logic [                 INLINE_W-1:0] inline_window,
-    input logic                                 inl_release,
-    input logic [                 INLINE_W-1:0] inl_rel_window,
-    input logic                                 inl_drop,
-    input logic [                 INLINE_W-1:0] inl_drop_window,
-    input logic                                 db_inline,
-    input logic [                 INLINE_W-1:0] db_window,
-    input logic                                 db_valid,
-    input logic                                 db_ready,
-    input logic [CONN_W+WQE_IDX_W+INLINE_W+7:0] db_payload,
-    input logic [                          2:0] regbus_wr,
-    input logic [                          2:0] regbus_rd
+    input logic                                  inline_claim,
+    input logic [                  N_INLINE-1:0] inline_busy,
+    input logic [                  INLINE_W-1:0] inline_window,
+    input logic                                  inl_release,
+    input logic [                  INLINE_W-1:0] inl_rel_window,
+    input logic                                  inl_drop,
+    input logic [                  INLINE_W-1:0] inl_drop_window,
+    input logic                                  db_inline,
+    input logic [                  INLINE_W-1:0] db_window,
+    input logic                                  db_valid,
+    input logic                                  db_ready,
+    input logic [CONN_W+WQE_IDX_W+INLINE_W+39:0] db_payload,
+    input logic [                           2:0] regbus_wr,
+    input logic [                           2:0] regbus_rd
 );
 
   // AXI4-Lite handshakes
@@ -223,7 +223,7 @@ module qh_host_chk
 
   // Doorbells and inline windows
   qh_hs_chk #(
-      .WIDTH(CONN_W + WQE_IDX_W + INLINE_W + 8)
+      .WIDTH(CONN_W + WQE_IDX_W + INLINE_W + 40)
   ) u_db_hs (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -323,7 +323,7 @@ bind qh_host qh_host_chk u_host_chk (
     .db_window      (db.window),
     .db_valid       (db.valid),
     .db_ready       (db.ready),
-    .db_payload     ({db.conn, db.pi, db.is_inline, db.window, db.inline_len}),
+    .db_payload     ({db.conn, db.pi, db.is_inline, db.window, db.inline_len, db.inline_imm}),
     .regbus_wr      ({regs_cq.wr_valid, regs_place.wr_valid, regs_ctx.wr_valid}),
     .regbus_rd      ({regs_cq.rd_valid, regs_place.rd_valid, regs_ctx.rd_valid})
 );

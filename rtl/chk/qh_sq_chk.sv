@@ -130,10 +130,12 @@ module qh_sq_chk
   a_ring_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ring_count <= (SLOT_W + 1)'(N_SLOTS));
 
-  // Owners write only pinned entries, so a fill never meets a group write
+  // The group RAMs take one write a cycle
   a_fill_vs_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(fill_valid && group_write && fill_idx == group_idx));
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_valid && group_write));
+
+  a_fill_vs_skip :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_valid && emit_group_write));
 
   a_one_dirty :
   assert property (@(posedge clk) disable iff (!rst_n) !(group_write && emit_group_write));
@@ -177,7 +179,7 @@ bind qh_sq qh_sq_chk u_sq_chk (
     .lk_req_tag      (lk.req_tag),
     .lk_resp_valid   (lk.resp_valid),
     .lk_resp_tag     (lk.resp_tag),
-    .tag_busy        (tag_busy),
+    .tag_busy        (u_lookup.tag_busy),
     .ar_valid        (rd.ar_valid),
     .ar_ready        (rd.ar_ready),
     .ar_addr         (rd.ar_addr),
@@ -187,9 +189,9 @@ bind qh_sq qh_sq_chk u_sq_chk (
     .work_item       (work.item),
     .pin_valid       (pin.valid),
     .pin_is_long     (pin.is_long),
-    .ready_in_ready  (ready_in_ready),
-    .retry_push      (retry_push),
-    .retry_in_ready  (retry_in_ready),
+    .ready_in_ready  (u_lookup.ready_in_ready),
+    .retry_push      (u_lookup.retry_push),
+    .retry_in_ready  (u_lookup.retry_in_ready),
     .fetch_valid     (fetch_valid),
     .fetch_count     (fetch_count),
     .places_used     (places_used),
@@ -200,7 +202,7 @@ bind qh_sq qh_sq_chk u_sq_chk (
     .fill_idx        (fill.fill_idx),
     .group_write     (group_write),
     .group_idx       (g1_idx),
-    .emit_group_write(emit_group_write),
+    .emit_group_write(skip_set || skip_clear),
     .g2_go           (g2_go),
     .do_alloc        (do_alloc),
     .take_start      (take_start),

@@ -15,6 +15,8 @@ module qh_tx_chk
     input logic     [CTX_IDX_W-1:0] msg_idx,
     input logic     [         15:0] msg_npkts,
     input logic                     msg_resp_valid,
+    input logic                     msg_resp_ok,
+    input logic                     msg_resp_flush,
     input logic                     adm_valid,
     input logic                     adm_ready,
     input logic     [    PSN_W-1:0] adm_psn,
@@ -26,6 +28,7 @@ module qh_tx_chk
     input logic                     chain_resp_valid,
     input logic                     lerr_valid,
     input logic                     pin_valid,
+    input logic     [CTX_IDX_W-1:0] pin_idx,
     input logic                     pin_acquire,
     input logic                     pin_is_long,
 
@@ -97,6 +100,20 @@ module qh_tx_chk
     input logic [FENCE_DEPTH-1:0][CTX_IDX_W-1:0] fence_held_idx,
     input logic [       MSGS-1:0]                probe_flag,
     input logic [      MSG_W-1:0]                msg_entry,
+
+    // Flushed message starts
+    input logic                 entry_fill,
+    input logic [    MSG_W-1:0] fill_entry,
+    input logic                 walk_load,
+    input logic [    MSG_W-1:0] walk_entry,
+    input logic                 inv_fire,
+    input logic                 inv_flush,
+    input logic [    MSG_W-1:0] inv_entry,
+    input logic [CTX_IDX_W-1:0] inv_idx,
+    input logic                 inv_from_window,
+    input logic [ INLINE_W-1:0] inv_window,
+    input logic                 win_release_valid,
+    input logic [ INLINE_W-1:0] win_release_window,
 
     // Response jobs
     input logic        job_valid,
@@ -383,6 +400,40 @@ module qh_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    msg_valid && msg_fenced |-> probe_flag[msg_entry]);
 
+  // A message started on a connection in error takes no PSN, so its entry must ask for no
+  // admission, and it leaves with its pin and window released and no local error
+  logic [MSGS-1:0] flushed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushed <= '0;
+    end else begin
+      if (msg_resp_valid && msg_resp_ok && msg_resp_flush) flushed[msg_entry] <= 1'b1;
+      if (inv_fire && inv_flush) flushed[inv_entry] <= 1'b0;
+      if (entry_fill) flushed[fill_entry] <= 1'b0;
+    end
+  end
+
+  a_flush_no_admission :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_load |-> !flushed[walk_entry]);
+
+  a_flush_release_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_fire && inv_flush |-> flushed[inv_entry]);
+
+  a_flush_fill_free :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_fill |-> !flushed[fill_entry]);
+
+  a_flush_pin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   inv_fire && inv_flush |=> pin_valid && (pin_idx == $past(
+      inv_idx
+  )) && !lerr_valid);
+
+  a_flush_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   inv_fire && inv_from_window |-> win_release_valid &&
+                   (win_release_window == inv_window));
+
   // Every response job ends exactly once
   logic [SLOT_W+1:0] jobs_open;
 
@@ -401,88 +452,103 @@ module qh_tx_chk
 endmodule
 
 bind qh_tx qh_tx_chk u_tx_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .work_valid      (work.valid),
-    .work_ready      (work.ready),
-    .work_item       (work.item),
-    .msg_valid       (rel.msg_valid),
-    .msg_ready       (rel.msg_ready),
-    .msg_idx         (rel.msg_idx),
-    .msg_npkts       (rel.msg_npkts),
-    .msg_resp_valid  (rel.msg_resp_valid),
-    .adm_valid       (rel.adm_valid),
-    .adm_ready       (rel.adm_ready),
-    .adm_psn         (rel.adm_psn),
-    .adm_resp_valid  (rel.adm_resp_valid),
-    .chain_valid     (rel.chain_valid),
-    .chain_ready     (rel.chain_ready),
-    .chain_psn       (rel.chain_psn),
-    .chain_path      (rel.chain_path),
-    .chain_resp_valid(rel.chain_resp_valid),
-    .lerr_valid      (rel.lerr_valid),
-    .pin_valid       (pin.valid),
-    .pin_acquire     (pin.acquire),
-    .pin_is_long     (pin.is_long),
-    .tpt_req_valid   (tpt.req_valid),
-    .tpt_req_ready   (tpt.req_ready),
-    .tpt_req_tag     (tpt.req_tag),
-    .tpt_req_len     (tpt.req_len),
-    .tpt_resp_valid  (tpt.resp_valid),
-    .tpt_resp_tag    (tpt.resp_tag),
-    .tpt_resp_seg_len(tpt.resp_seg_len),
-    .tpt_resp_status (tpt.resp_status),
-    .ar_valid        (rd.ar_valid),
-    .ar_ready        (rd.ar_ready),
-    .ar_addr         (rd.ar_addr),
-    .ar_len          (rd.ar_len),
-    .ar_tag          (rd.ar_tag),
-    .r_valid         (rd.r_valid),
-    .r_tag           (rd.r_tag),
-    .ackreq_valid    (ackreq.valid),
-    .ackreq_ready    (ackreq.ready),
-    .ackreq_cum_psn  (ackreq.cum_psn),
-    .req_valid       (path.req_valid),
-    .req_ready       (path.req_ready),
-    .req_paths       (path.req_paths),
-    .req_flits       (path.req_flits),
-    .width_log2      (path.width_log2),
-    .gnt_path        (path.gnt_path),
-    .s_valid         (path.s_valid),
-    .s_ready         (path.s_ready),
-    .s_data          (path.s_data),
-    .s_sop           (path.s_sop),
-    .s_eop           (path.s_eop),
-    .s_vc            (path.s_vc),
-    .xlate_busy      (xlate_busy),
-    .burst_busy      (burst_busy),
-    .free_count      (free_count),
-    .seg_valid       (seg_valid),
-    .seg_in_ready    (seg_in_ready),
-    .chain_fifo_ready(chain_fifo_ready),
-    .start_valid     (start_valid),
-    .stream_active   (stream_active),
-    .seg_emit_valid  (seg_emit_valid),
-    .rtx_emit_valid  (rtx_emit_valid),
-    .slot_free_count (slot_free_count),
-    .slots_promised  (slots_promised),
-    .open_count      (open_count),
-    .win_go          (win_go),
-    .host_beat       (u_fetch.r0_valid),
-    .win_pending     (u_slots.win_pending),
-    .killed          (u_slots.killed),
-    .copy_busy       (copy_busy),
-    .stage_rd_valid  (stage_rd_valid),
-    .stage_rd_slot   (rd_slot[stage_rd_tag]),
-    .fence_push      (u_seg.fence_push),
-    .fence_pop       (u_seg.fence_pop),
-    .fence_count     (u_seg.fence_count),
-    .fence_held_valid(u_seg.fence_held_valid),
-    .fence_held_idx  (u_seg.fence_held_idx),
-    .probe_flag      (u_seg.probe_flag),
-    .msg_entry       (u_seg.msg_entry),
-    .job_valid       (rsp.job_valid),
-    .job_ready       (rsp.job_ready),
-    .job             (rsp.job),
-    .end_valid       (rsp.end_valid)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .work_valid        (work.valid),
+    .work_ready        (work.ready),
+    .work_item         (work.item),
+    .msg_valid         (rel.msg_valid),
+    .msg_ready         (rel.msg_ready),
+    .msg_idx           (rel.msg_idx),
+    .msg_npkts         (rel.msg_npkts),
+    .msg_resp_valid    (rel.msg_resp_valid),
+    .msg_resp_ok       (rel.msg_resp_ok),
+    .msg_resp_flush    (rel.msg_resp_flush),
+    .adm_valid         (rel.adm_valid),
+    .adm_ready         (rel.adm_ready),
+    .adm_psn           (rel.adm_psn),
+    .adm_resp_valid    (rel.adm_resp_valid),
+    .chain_valid       (rel.chain_valid),
+    .chain_ready       (rel.chain_ready),
+    .chain_psn         (rel.chain_psn),
+    .chain_path        (rel.chain_path),
+    .chain_resp_valid  (rel.chain_resp_valid),
+    .lerr_valid        (rel.lerr_valid),
+    .pin_valid         (pin.valid),
+    .pin_idx           (pin.idx),
+    .pin_acquire       (pin.acquire),
+    .pin_is_long       (pin.is_long),
+    .tpt_req_valid     (tpt.req_valid),
+    .tpt_req_ready     (tpt.req_ready),
+    .tpt_req_tag       (tpt.req_tag),
+    .tpt_req_len       (tpt.req_len),
+    .tpt_resp_valid    (tpt.resp_valid),
+    .tpt_resp_tag      (tpt.resp_tag),
+    .tpt_resp_seg_len  (tpt.resp_seg_len),
+    .tpt_resp_status   (tpt.resp_status),
+    .ar_valid          (rd.ar_valid),
+    .ar_ready          (rd.ar_ready),
+    .ar_addr           (rd.ar_addr),
+    .ar_len            (rd.ar_len),
+    .ar_tag            (rd.ar_tag),
+    .r_valid           (rd.r_valid),
+    .r_tag             (rd.r_tag),
+    .ackreq_valid      (ackreq.valid),
+    .ackreq_ready      (ackreq.ready),
+    .ackreq_cum_psn    (ackreq.cum_psn),
+    .req_valid         (path.req_valid),
+    .req_ready         (path.req_ready),
+    .req_paths         (path.req_paths),
+    .req_flits         (path.req_flits),
+    .width_log2        (path.width_log2),
+    .gnt_path          (path.gnt_path),
+    .s_valid           (path.s_valid),
+    .s_ready           (path.s_ready),
+    .s_data            (path.s_data),
+    .s_sop             (path.s_sop),
+    .s_eop             (path.s_eop),
+    .s_vc              (path.s_vc),
+    .xlate_busy        (xlate_busy),
+    .burst_busy        (burst_busy),
+    .free_count        (free_count),
+    .seg_valid         (seg_valid),
+    .seg_in_ready      (seg_in_ready),
+    .chain_fifo_ready  (chain_fifo_ready),
+    .start_valid       (start_valid),
+    .stream_active     (stream_active),
+    .seg_emit_valid    (seg_emit_valid),
+    .rtx_emit_valid    (rtx_emit_valid),
+    .slot_free_count   (slot_free_count),
+    .slots_promised    (slots_promised),
+    .open_count        (open_count),
+    .win_go            (win_go),
+    .host_beat         (u_fetch.r0_valid),
+    .win_pending       (u_slots.win_pending),
+    .killed            (u_slots.killed),
+    .copy_busy         (copy_busy),
+    .stage_rd_valid    (stage_rd_valid),
+    .stage_rd_slot     (rd_slot[stage_rd_tag]),
+    .fence_push        (u_seg.fence_push),
+    .fence_pop         (u_seg.fence_pop),
+    .fence_count       (u_seg.fence_count),
+    .fence_held_valid  (u_seg.fence_held_valid),
+    .fence_held_idx    (u_seg.fence_held_idx),
+    .probe_flag        (u_seg.probe_flag),
+    .msg_entry         (u_seg.msg_entry),
+    .entry_fill        (u_seg.fill || u_seg.probe_load),
+    .fill_entry        (u_seg.fill_entry),
+    .walk_load         (u_seg.adm_load),
+    .walk_entry        (u_seg.walk_entry),
+    .inv_fire          (inv_fire),
+    .inv_flush         (inv_flush),
+    .inv_entry         (u_seg.inv_entry),
+    .inv_idx           (inv_idx),
+    .inv_from_window   (inv_from_window),
+    .inv_window        (inv_window),
+    .win_release_valid (inl.release_valid),
+    .win_release_window(inl.release_window),
+    .job_valid         (rsp.job_valid),
+    .job_ready         (rsp.job_ready),
+    .job               (rsp.job),
+    .end_valid         (rsp.end_valid)
 );

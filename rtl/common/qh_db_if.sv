@@ -9,7 +9,8 @@ interface qh_db_if;
   logic                 is_inline;
   logic [INLINE_W-1:0]  window;
   logic [6:0]           inline_len;
+  logic [31:0]          inline_imm;
 
-  modport host(output valid, conn, pi, is_inline, window, inline_len, input ready);
-  modport sq(input valid, conn, pi, is_inline, window, inline_len, output ready);
+  modport host(output valid, conn, pi, is_inline, window, inline_len, inline_imm, input ready);
+  modport sq(input valid, conn, pi, is_inline, window, inline_len, inline_imm, output ready);
 endinterface

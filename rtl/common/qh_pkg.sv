@@ -403,6 +403,7 @@ package qh_pkg;
   localparam int unsigned INLINE_STRIDE = 'h80;
   localparam int unsigned INLINE_LEN_OFF = 'h40;
   localparam int unsigned INLINE_DB_OFF = 'h44;
+  localparam int unsigned INLINE_IMM_OFF = 'h48;
 
   // Completion queues, 64 of 32 bytes
   localparam logic [AXIL_AW-1:0] REG_CQ_BASE       = 16'h2000;

@@ -130,6 +130,8 @@ module qh_host
   logic inline_claim;
   logic [N_INLINE-1:0] inline_busy;
   logic [N_INLINE-1:0][6:0] inline_len;
+  logic inline_imm_valid;
+  logic [N_INLINE-1:0][31:0] inline_imm;
   logic error_request;
   logic [AXI_AW-1:0] int_addr;
   logic [31:0] int_data;
@@ -248,6 +250,8 @@ module qh_host
       .inline_claim     (inline_claim),
       .inline_busy      (inline_busy),
       .inline_len       (inline_len),
+      .inline_imm_valid (inline_imm_valid),
+      .inline_imm       (inline_imm),
       .db               (db),
       .db_event         (db_event),
       .db_overflow_event(db_overflow_event),
@@ -283,6 +287,8 @@ module qh_host
       .claim_window(inline_window),
       .busy        (inline_busy),
       .len         (inline_len),
+      .imm_valid   (inline_imm_valid),
+      .imm         (inline_imm),
       .inl         (inl)
   );
 

@@ -20,6 +20,10 @@ module qh_host_inline
     output logic [N_INLINE-1:0]      busy,
     output logic [N_INLINE-1:0][6:0] len,
 
+    // Immediate of the send, kept like the length
+    input  logic                      imm_valid,
+    output logic [N_INLINE-1:0][31:0] imm,
+
     qh_inline_if.host inl
 );
 
@@ -39,6 +43,14 @@ module qh_host_inline
       len <= '0;
     end else if (len_valid) begin
       len[wr_window] <= len_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      imm <= '0;
+    end else if (imm_valid) begin
+      imm[wr_window] <= wr_data;
     end
   end
 

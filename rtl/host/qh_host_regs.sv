@@ -40,16 +40,18 @@ module qh_host_regs
     input  logic [                31:0] stat_data,
 
     // Inline windows
-    output logic                     inline_wr_valid,
-    output logic [INLINE_W-1:0]      inline_window,
-    output logic [         3:0]      inline_word,
-    output logic [         3:0]      inline_strb,
-    output logic [        31:0]      inline_data,
-    output logic                     inline_len_valid,
-    output logic [         6:0]      inline_len_data,
-    output logic                     inline_claim,
-    input  logic [N_INLINE-1:0]      inline_busy,
-    input  logic [N_INLINE-1:0][6:0] inline_len,
+    output logic                      inline_wr_valid,
+    output logic [INLINE_W-1:0]       inline_window,
+    output logic [         3:0]       inline_word,
+    output logic [         3:0]       inline_strb,
+    output logic [        31:0]       inline_data,
+    output logic                      inline_len_valid,
+    output logic [         6:0]       inline_len_data,
+    output logic                      inline_imm_valid,
+    output logic                      inline_claim,
+    input  logic [N_INLINE-1:0]       inline_busy,
+    input  logic [N_INLINE-1:0][ 6:0] inline_len,
+    input  logic [N_INLINE-1:0][31:0] inline_imm,
 
     // Doorbells and interrupts
     qh_db_if.host db,
@@ -77,7 +79,7 @@ module qh_host_regs
 
   localparam int unsigned DB_DEPTH = 16;
   localparam int unsigned DB_CW = $clog2(DB_DEPTH + 1);
-  localparam int unsigned DB_W = CONN_W + WQE_IDX_W + 1 + INLINE_W + 7;
+  localparam int unsigned DB_W = CONN_W + WQE_IDX_W + 1 + INLINE_W + 7 + 32;
   localparam int unsigned R_DEPTH = 4;
   localparam int unsigned R_CW = $clog2(R_DEPTH + 1);
   localparam int unsigned INT_BITS = 5;
@@ -95,7 +97,7 @@ module qh_host_regs
     if (addr == REG_CTX_CMD || addr == REG_CTX_CMD_STATUS) return TARGET_CTX;
     if (addr >= REG_STAT_BASE && addr < REG_STAT_BASE + AXIL_AW'(4 * N_EVENTS)) return TARGET_STAT;
     if (addr >= REG_INLINE_BASE && addr < REG_INLINE_BASE + AXIL_AW'(N_INLINE * INLINE_STRIDE) &&
-        addr[6:0] <= 7'(INLINE_DB_OFF)) begin
+        addr[6:0] <= 7'(INLINE_IMM_OFF)) begin
       return TARGET_INLINE;
     end
     if (addr >= REG_CQ_BASE && addr < REG_CQ_BASE + AXIL_AW'(N_CQS * CQ_STRIDE)) return TARGET_CQ;
@@ -260,15 +262,17 @@ module qh_host_regs
       .WIDTH(DB_W),
       .DEPTH(DB_DEPTH)
   ) u_doorbell (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (act && is_doorbell),
-      .in_ready (db_room),
-      .in_data  ({wdata, inline_doorbell && !window_busy, window, inline_len[window]}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(act && is_doorbell),
+      .in_ready(db_room),
+      .in_data({
+        wdata, inline_doorbell && !window_busy, window, inline_len[window], inline_imm[window]
+      }),
       .out_valid(db.valid),
       .out_ready(db.ready),
-      .out_data ({db.conn, db.pi, db.is_inline, db.window, db.inline_len}),
-      .count    (db_count)
+      .out_data({db.conn, db.pi, db.is_inline, db.window, db.inline_len, db.inline_imm}),
+      .count(db_count)
   );
 
   assign db_event = act && is_doorbell;
@@ -286,6 +290,8 @@ module qh_host_regs
   assign inline_len_valid = act && (w_target == TARGET_INLINE) && !window_busy &&
       (window_offset == 7'(INLINE_LEN_OFF));
   assign inline_len_data = (wdata > 32'(INLINE_BYTES)) ? 7'(INLINE_BYTES) : wdata[6:0];
+  assign inline_imm_valid = act && (w_target == TARGET_INLINE) && !window_busy &&
+      (window_offset == 7'(INLINE_IMM_OFF));
 
   // Local registers
   always_ff @(posedge clk) begin

@@ -25,33 +25,12 @@ module qh_sq
 );
 
   localparam int unsigned MAX_VISITS = 4;
-  localparam int unsigned RETRY_DELAY = 64;
   localparam int unsigned TIME_W = 16;
   localparam int unsigned RELEASE_DEPTH = 4;
   localparam int unsigned SLOT_GROUP_W = 32;
   localparam int unsigned N_SLOT_GROUPS = N_SLOTS / SLOT_GROUP_W;
   localparam int unsigned SLOT_GROUP_IDX_W = $clog2(N_SLOT_GROUPS);
   localparam int unsigned SLOT_IN_GROUP_W = $clog2(SLOT_GROUP_W);
-  localparam int signed DEFICIT_MIN = -(2 ** (DEFICIT_W - 1));
-  localparam int unsigned DRR_W = 16;
-
-  typedef enum logic [1:0] {
-    REQ_DOORBELL,
-    REQ_PROMOTE,
-    REQ_VISIT
-  } req_kind_e;
-
-  typedef struct packed {
-    req_kind_e            kind;
-    logic [CONN_W-1:0]    conn;
-    logic [WQE_IDX_W-1:0] pi;
-    logic [SLOT_W-1:0]    slot;
-    logic [DEST_W-1:0]    dest;
-    deficit_t             deficit;
-    logic                 is_inline;
-    logic [INLINE_W-1:0]  window;
-    logic [6:0]           inline_len;
-  } lookup_req_t;
 
   function automatic logic [SLOT_IN_GROUP_W-1:0] lowest32(input logic [SLOT_GROUP_W-1:0] vec);
     logic [SLOT_IN_GROUP_W-1:0] pos;
@@ -60,15 +39,6 @@ module qh_sq
       if (vec[i]) pos = SLOT_IN_GROUP_W'(i);
     end
     return pos;
-  endfunction
-
-  function automatic logic [BURST_W-1:0] cap_burst(input logic [16:0] value);
-    return (value >= 17'(MAX_BURST)) ? BURST_W'(MAX_BURST) : BURST_W'(value);
-  endfunction
-
-  function automatic logic [BURST_W-1:0] min_burst(input logic [BURST_W-1:0] a,
-                                                   input logic [BURST_W-1:0] b);
-    return (a < b) ? a : b;
   endfunction
 
   logic [TIME_W-1:0] now;
@@ -82,9 +52,6 @@ module qh_sq
   // Send-queue groups, tags and per-entry flags, one per cache entry
   // ---------------------------------------------------------------------------
 
-  // The groups are flops rather than RAM because the group stage, emission and gather read them,
-  // and fill, the group stage and emission write them, all in the same cycle.
-  qh_ctx_sq_t group[CTX_ENTRIES];
   logic [CTX_ENTRIES-1:0][CONN_W-1:0] entry_conn;
   logic [CTX_ENTRIES-1:0] entry_valid;
   logic [CTX_ENTRIES-1:0] entry_blocked;
@@ -111,122 +78,12 @@ module qh_sq
   assign unblock_ways = rel.unblock_valid ? ways_of(rel.unblock_conn, entry_valid, entry_conn) : '0;
   assign error_ways = rel.error_valid ? ways_of(rel.error_conn, entry_valid, entry_conn) : '0;
 
-  // ---------------------------------------------------------------------------
-  // Lookup requests and their tags
-  // ---------------------------------------------------------------------------
-
-  lookup_req_t req_table[N_TAGS];
-  qh_ctx_status_e resp_status[N_TAGS];
-  logic [CTX_IDX_W-1:0] resp_idx[N_TAGS];
-  qh_ctx_ro_t resp_ro[N_TAGS];
-  logic [N_TAGS-1:0] tag_busy;
-  logic [TAG_W-1:0] free_tag;
-  logic tag_free_any;
-
-  always_comb begin
-    free_tag = '0;
-    for (int i = N_TAGS - 1; i >= 0; i--) begin
-      if (!tag_busy[i]) free_tag = TAG_W'(i);
-    end
-  end
-
-  assign tag_free_any = !(&tag_busy);
-
-  // Sources waiting for a lookup
-  logic visit_q_valid;
-  lookup_req_t visit_q;
-  logic promote_q_valid;
-  lookup_req_t promote_q;
-  logic retry_valid;
-  logic retry_due;
-  logic [TIME_W-1:0] retry_wait;
-  logic [TAG_W-1:0] retry_tag;
-  logic [TIME_W-1:0] retry_time;
-  logic retry_pop;
-
-  logic lk_valid_q;
-  logic [TAG_W-1:0] lk_tag_q;
-  logic can_load;
-  logic load_visit;
-  logic load_promote;
-  logic load_retry;
-  logic load_db;
-  logic load_new;
-  lookup_req_t new_req;
-
-  assign retry_wait = now - retry_time;
-  assign retry_due = retry_valid && !retry_wait[TIME_W-1];
-  assign can_load = !lk_valid_q || lk.req_ready;
-  assign load_visit = can_load && tag_free_any && visit_q_valid;
-  assign load_promote = can_load && tag_free_any && !visit_q_valid && promote_q_valid;
-  assign load_retry = can_load && !visit_q_valid && !promote_q_valid && retry_due;
-  assign db.ready = can_load && tag_free_any && !visit_q_valid && !promote_q_valid && !retry_due;
-  assign load_db = db.valid && db.ready;
-  assign load_new = load_visit || load_promote || load_db;
-  assign retry_pop = load_retry;
-
-  always_comb begin
-    if (load_visit) begin
-      new_req = visit_q;
-    end else if (load_promote) begin
-      new_req = promote_q;
-    end else begin
-      new_req = '0;
-      new_req.kind = REQ_DOORBELL;
-      new_req.conn = db.conn;
-      new_req.pi = db.pi;
-      new_req.is_inline = db.is_inline;
-      new_req.window = db.window;
-      new_req.inline_len = db.inline_len;
-    end
-  end
-
-  assign lk.req_valid = lk_valid_q;
-  assign lk.req_tag   = lk_tag_q;
-  assign lk.req_conn  = req_table[lk_tag_q].conn;
-  assign lk.req_long  = 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (load_new) req_table[free_tag] <= new_req;
-    if (lk.resp_valid) begin
-      resp_status[lk.resp_tag] <= lk.resp_status;
-      resp_idx[lk.resp_tag] <= lk.resp_idx;
-      resp_ro[lk.resp_tag] <= lk.resp_ro;
-    end
-  end
-
-  // Responses wait here for the group stage; there are never more than N_TAGS of them
-  logic ready_valid;
-  logic ready_pop;
-  logic [TAG_W-1:0] ready_tag;
-  logic ready_bypass;
-  // Queue levels and in_ready of queues that cannot overflow are read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic ready_in_ready;
-  logic [TAG_W:0] ready_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  qh_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(N_TAGS)
-  ) u_ready_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (lk.resp_valid && !ready_bypass),
-      .in_ready (ready_in_ready),
-      .in_data  (lk.resp_tag),
-      .out_valid(ready_valid),
-      .out_ready(ready_pop),
-      .out_data (ready_tag),
-      .count    (ready_count)
-  );
 
   // ---------------------------------------------------------------------------
-  // Group stage
+  // Lookups and the group stage register
   // ---------------------------------------------------------------------------
 
   logic g1_valid;
-  logic [TAG_W-1:0] g1_tag;
   lookup_req_t g1_req;
   qh_ctx_status_e g1_status;
   logic [CTX_IDX_W-1:0] g1_idx;
@@ -234,47 +91,44 @@ module qh_sq
   logic [4:0] g1_log2;
   logic [5:0] g1_page;
   logic [8:0] g1_quantum;
+  qh_ctx_ro_t g1_ro;
+  logic g1_load;
+  logic [CTX_IDX_W-1:0] g1_load_idx;
   logic g2_go;
+  logic visit_q_valid;
+  logic promote_q_valid;
+  logic visit_push;
+  lookup_req_t visit_req;
+  logic promote_push;
+  lookup_req_t promote_req;
+  logic do_retry;
 
-  // An answer that finds the queue empty and the group stage free goes straight in
-  assign ready_pop = ready_valid && (!g1_valid || g2_go);
-  assign ready_bypass = lk.resp_valid && !ready_valid && (!g1_valid || g2_go);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      g1_valid <= 1'b0;
-      g1_tag <= '0;
-      g1_req <= '0;
-      g1_status <= CTX_HIT;
-      g1_idx <= '0;
-      g1_peer <= '0;
-      g1_log2 <= '0;
-      g1_page <= '0;
-      g1_quantum <= '0;
-    end else if (!g1_valid || g2_go) begin
-      g1_valid <= ready_valid || ready_bypass;
-      if (ready_bypass) begin
-        g1_tag <= lk.resp_tag;
-        g1_req <= req_table[lk.resp_tag];
-        g1_status <= lk.resp_status;
-        g1_idx <= lk.resp_idx;
-        g1_peer <= lk.resp_ro.peer_node;
-        g1_log2 <= (lk.resp_ro.sq_log2 > 5'd16) ? 5'd16 : lk.resp_ro.sq_log2;
-        g1_page <= lk.resp_ro.sq_base[11:6];
-        g1_quantum <= (lk.resp_ro.quantum == '0) ? 9'd64 : {1'b0, lk.resp_ro.quantum};
-      end else begin
-        g1_tag <= ready_tag;
-        g1_req <= req_table[ready_tag];
-        g1_status <= resp_status[ready_tag];
-        g1_idx <= resp_idx[ready_tag];
-        g1_peer <= resp_ro[ready_tag].peer_node;
-        g1_log2 <= (resp_ro[ready_tag].sq_log2 > 5'd16) ? 5'd16 : resp_ro[ready_tag].sq_log2;
-        g1_page <= resp_ro[ready_tag].sq_base[11:6];
-        g1_quantum <= (resp_ro[ready_tag].quantum == '0) ? 9'd64 :
-            {1'b0, resp_ro[ready_tag].quantum};
-      end
-    end
-  end
+  qh_sq_lookup u_lookup (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .db             (db),
+      .lk             (lk),
+      .visit_push     (visit_push),
+      .visit_req      (visit_req),
+      .visit_waiting  (visit_q_valid),
+      .promote_push   (promote_push),
+      .promote_req    (promote_req),
+      .promote_waiting(promote_q_valid),
+      .g2_go          (g2_go),
+      .g2_retry       (do_retry),
+      .g1_valid       (g1_valid),
+      .g1_req         (g1_req),
+      .g1_status      (g1_status),
+      .g1_idx         (g1_idx),
+      .g1_peer        (g1_peer),
+      .g1_log2        (g1_log2),
+      .g1_page        (g1_page),
+      .g1_quantum     (g1_quantum),
+      .g1_ro          (g1_ro),
+      .g1_load        (g1_load),
+      .g1_load_idx    (g1_load_idx)
+  );
 
   // Room in the prefetch buffer, less what started visits hold
   logic [PF_W:0] places_used;
@@ -306,95 +160,24 @@ module qh_sq
   assign slot_cand = {slot_group, lowest32(slot_free_map[slot_group*SLOT_GROUP_W+:SLOT_GROUP_W])};
   assign slot_ok = slot_cand_valid_q && !slot_alloc_prev;
 
-  // Pending state seen by the group stage. The lists are unusable while their tails are cleared
-  // after reset, and activations meanwhile wait in the pending bitmap.
+  // Pending state seen by the group stage
   logic pending_any;
-  logic lists_ready;
 
   // Group stage decision
   qh_ctx_sq_t g_old;
   qh_ctx_sq_t g_new;
+  qh_ctx_sq_t stage_sq;
   logic g_blocked;
   logic g_error;
   logic [DEBT_W-1:0] g_debt;
   logic is_hit;
   logic is_db;
-  logic is_promote;
-  logic is_visit;
-  logic old_idle;
-  logic [WQE_IDX_W-1:0] dist_new;
-  logic [WQE_IDX_W-1:0] dist_old;
-  logic [16:0] ring_size;
-  logic pi_ok;
-  logic [WQE_IDX_W-1:0] pi_next;
-  logic [WQE_IDX_W-1:0] fetch_flushed;
-  logic consume_skip;
   logic [WQE_IDX_W-1:0] fetch_base;
-  logic [WQE_IDX_W-1:0] avail;
-  logic has_work;
-  logic [WQE_IDX_W-1:0] ring_pos;
-  logic [16:0] ring_room;
-  logic [6:0] page_room;
-  logic [BURST_W-1:0] burst_limit;
-  logic [BURST_W-1:0] fast_count;
-  logic signed [DRR_W-1:0] credit;
-  deficit_t credit_kept;
-  deficit_t credit_carried;
-
-  assign g_old = group[g1_idx];
-  assign g_blocked = entry_blocked[g1_idx];
-  assign g_error = entry_error[g1_idx];
-  assign g_debt = entry_debt[g1_idx];
-  assign is_hit = (g1_status == CTX_HIT);
-  assign is_db = (g1_req.kind == REQ_DOORBELL);
-  assign is_promote = (g1_req.kind == REQ_PROMOTE);
-  assign is_visit = (g1_req.kind == REQ_VISIT);
-  assign old_idle = (g_old.state != SQ_PENDING) && (g_old.state != SQ_LISTED);
-
-  // Producer index: a value behind the current one is dropped, because the cache may answer two
-  // doorbells of one connection out of order
-  assign ring_size = 17'd1 << g1_log2;
-  assign dist_new = g1_req.pi - g_old.sq_fetch;
-  assign dist_old = g_old.sq_pi - g_old.sq_fetch;
-  assign pi_ok = (dist_new >= dist_old) && ({1'b0, dist_new} <= ring_size);
-  assign pi_next = (is_db && pi_ok) ? g1_req.pi : g_old.sq_pi;
-
-  // Error flush and data slot of an inline WQE
-  assign fetch_flushed = g_error ? pi_next : g_old.sq_fetch;
-  assign consume_skip = !g_error && g_old.skip_valid && (fetch_flushed == g_old.skip_index) &&
-      (fetch_flushed != pi_next);
-  assign fetch_base = consume_skip ? fetch_flushed + 1'b1 : fetch_flushed;
-  assign avail = pi_next - fetch_base;
-  assign has_work = (avail != '0) && !g_error && !g_blocked;
-
-  // Burst limits: four WQEs, the ring end and the 4 KB page
-  assign ring_pos = fetch_base & WQE_IDX_W'(ring_size - 17'd1);
-  assign ring_room = ring_size - {1'b0, ring_pos};
-  assign page_room = 7'd64 - {1'b0, g1_page + ring_pos[5:0]};
-  assign burst_limit = min_burst(
-      min_burst(cap_burst({1'b0, avail}), cap_burst(ring_room)), cap_burst({10'd0, page_room})
-  );
-  assign fast_count = fast_ok ? min_burst(burst_limit, cap_burst(17'(places_free))) : '0;
-
-  // DRR credit in 64-byte units
-  assign credit = DRR_W'(g1_req.deficit) + DRR_W'(g1_quantum) - DRR_W'(g_debt);
-  assign credit_kept = (credit > DRR_W'(g1_quantum)) ? deficit_t'(g1_quantum) : deficit_t'(credit);
-  assign credit_carried = (credit < DRR_W'(DEFICIT_MIN)) ? deficit_t'(DEFICIT_MIN) :
-      deficit_t'(credit);
-
-  // Inline fast path: the doorbell's WQE is the only one left to fetch, so the two slots before pi
-  // are taken without a read and the work item names the window
   logic fast_room;
   logic fetch_clear;
   logic fast_take;
   logic [WQE_IDX_W-1:0] fast_index;
   logic [DEBT_W-1:0] fast_units;
-
-  assign fast_index = g1_req.pi - WQE_IDX_W'(2);
-  assign fast_take = is_hit && is_db && g1_req.is_inline && cfg.enable && pi_ok && !g_error &&
-      !g_blocked && (fetch_base == fast_index) && fetch_clear && fast_room;
-  assign fast_units = (g1_req.inline_len == '0) ? '0 : DEBT_W'(1);
-
   logic g_write;
   logic [BURST_W-1:0] fetch_count;
   logic do_insert;
@@ -406,97 +189,54 @@ module qh_sq
   deficit_t finish_deficit;
   logic do_free_slot;
   logic do_release;
-  logic do_retry;
   logic debt_clear;
   logic visit_done;
 
-  always_comb begin
-    g_new = g_old;
-    g_write = 1'b0;
-    fetch_count = '0;
-    do_insert = 1'b0;
-    insert_slot = g1_req.slot;
-    do_alloc = 1'b0;
-    do_set_pending = 1'b0;
-    do_finish = 1'b0;
-    finish_remove = 1'b0;
-    finish_deficit = g1_req.deficit;
-    do_free_slot = 1'b0;
-    do_release = 1'b0;
-    do_retry = 1'b0;
-    debt_clear = 1'b0;
-    visit_done = is_visit;
+  assign g_old = stage_sq;
+  assign g_blocked = entry_blocked[g1_idx];
+  assign g_error = entry_error[g1_idx];
+  assign g_debt = entry_debt[g1_idx];
 
-    if (is_hit) begin
-      g_new.sq_pi = pi_next;
-      g_new.sq_fetch = fetch_base;
-      g_new.skip_valid = g_old.skip_valid && !g_error && !consume_skip;
-      g_write = 1'b1;
-
-      if (fast_take) begin
-        g_new.skip_valid = 1'b0;
-      end else if (is_db || is_promote) begin
-        if (has_work && (is_db ? old_idle : (g_old.state != SQ_LISTED))) begin
-          // Activation fetches at once when there is room and then finds a place for the rest
-          fetch_count = fast_count;
-          if (avail == WQE_IDX_W'(fast_count)) begin
-            g_new.state  = SQ_IDLE;
-            do_free_slot = is_promote;
-          end else if (is_promote) begin
-            do_insert   = 1'b1;
-            g_new.state = SQ_LISTED;
-          end else if (slot_ok && lists_ready && !pending_any) begin
-            do_alloc = 1'b1;
-            do_insert = 1'b1;
-            insert_slot = slot_cand_q;
-            g_new.state = SQ_LISTED;
-          end else begin
-            do_set_pending = 1'b1;
-            g_new.state = SQ_PENDING;
-          end
-        end else if (is_promote) begin
-          do_free_slot = 1'b1;
-          if (g_old.state != SQ_LISTED) g_new.state = SQ_IDLE;
-        end
-      end else begin
-        do_finish = 1'b1;
-        if (g_old.state != SQ_LISTED) begin
-          // A record rewritten by software while its connection was listed loses its slot and is
-          // left as it is
-          finish_remove = 1'b1;
-          g_new = g_old;
-          g_write = 1'b0;
-        end else if (!has_work) begin
-          finish_remove = 1'b1;
-          g_new.state   = SQ_IDLE;
-        end else begin
-          debt_clear = 1'b1;
-          if (credit <= 0) begin
-            finish_deficit = credit_carried;
-          end else begin
-            fetch_count = burst_limit;
-            finish_deficit = credit_kept;
-            if (avail == WQE_IDX_W'(burst_limit)) begin
-              finish_remove = 1'b1;
-              g_new.state   = SQ_IDLE;
-            end
-          end
-        end
-      end
-
-      g_new.sq_fetch = fetch_base + WQE_IDX_W'(fetch_count) + (fast_take ? WQE_IDX_W'(2) : '0);
-      do_release = (fetch_count == '0) && !fast_take;
-    end else if (is_visit) begin
-      do_finish = 1'b1;
-      finish_remove = (g1_status == CTX_INVALID);
-    end else if (g1_status == CTX_INVALID) begin
-      do_free_slot = is_promote;
-    end else begin
-      do_retry = 1'b1;
-    end
-
-    if (g_new == g_old) g_write = 1'b0;
-  end
+  qh_sq_decide u_decide (
+      .enable        (cfg.enable),
+      .g1_req        (g1_req),
+      .g1_status     (g1_status),
+      .g1_log2       (g1_log2),
+      .g1_page       (g1_page),
+      .g1_quantum    (g1_quantum),
+      .g_old         (g_old),
+      .g_blocked     (g_blocked),
+      .g_error       (g_error),
+      .g_debt        (g_debt),
+      .fast_ok       (fast_ok),
+      .places_free   (places_free),
+      .slot_ok       (slot_ok),
+      .slot_cand     (slot_cand_q),
+      .pending_any   (pending_any),
+      .fetch_clear   (fetch_clear),
+      .fast_room     (fast_room),
+      .is_hit        (is_hit),
+      .is_db         (is_db),
+      .g_new         (g_new),
+      .g_write       (g_write),
+      .fetch_base    (fetch_base),
+      .fetch_count   (fetch_count),
+      .do_insert     (do_insert),
+      .insert_slot   (insert_slot),
+      .do_alloc      (do_alloc),
+      .do_set_pending(do_set_pending),
+      .do_finish     (do_finish),
+      .finish_remove (finish_remove),
+      .finish_deficit(finish_deficit),
+      .do_free_slot  (do_free_slot),
+      .do_release    (do_release),
+      .do_retry      (do_retry),
+      .debt_clear    (debt_clear),
+      .visit_done    (visit_done),
+      .fast_take     (fast_take),
+      .fast_index    (fast_index),
+      .fast_units    (fast_units)
+  );
 
   // Stage outputs
   logic insert_ready;
@@ -511,7 +251,9 @@ module qh_sq
   logic [$clog2(RELEASE_DEPTH+1)-1:0] g2_release_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign g2_go = g1_valid && insert_ready && finish_ready && set_ready && g2_release_ready;
+  // A fill takes the group RAMs' write port, so the stage waits for it
+  assign g2_go = g1_valid && insert_ready && finish_ready && set_ready && g2_release_ready &&
+      !fill.fill_valid;
 
   qh_fifo #(
       .WIDTH(CTX_IDX_W),
@@ -528,29 +270,6 @@ module qh_sq
       .count    (g2_release_count)
   );
 
-  logic retry_push;
-  // Queue levels and in_ready of queues that cannot overflow are read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic retry_in_ready;
-  logic [TAG_W:0] retry_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign retry_push = g2_go && do_retry;
-
-  qh_fifo #(
-      .WIDTH(TAG_W + TIME_W),
-      .DEPTH(N_TAGS)
-  ) u_retry_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (retry_push),
-      .in_ready (retry_in_ready),
-      .in_data  ({g1_tag, TIME_W'(now + TIME_W'(RETRY_DELAY))}),
-      .out_valid(retry_valid),
-      .out_ready(retry_pop),
-      .out_data ({retry_tag, retry_time}),
-      .count    (retry_count)
-  );
 
   // ---------------------------------------------------------------------------
   // Lists, pending bitmap and prefetch
@@ -576,30 +295,29 @@ module qh_sq
   )'(MAX_VISITS)) && (places_free >= 8'(2 * MAX_BURST)) && (fetches_free >= 5'd2);
 
   qh_sq_lists u_lists (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .insert_valid     (g2_go && do_insert),
-      .insert_ready     (insert_ready),
-      .insert_slot      (insert_slot),
-      .insert_conn      (g1_req.conn),
-      .insert_dest      (g1_peer),
-      .finish_valid     (g2_go && do_finish),
-      .finish_ready     (finish_ready),
-      .finish_remove    (finish_remove),
-      .finish_dest      (g1_req.dest),
-      .finish_head      (g1_req.slot),
-      .finish_deficit   (finish_deficit),
-      .visit_allowed    (visit_allowed),
-      .visit_start      (visit_start),
-      .visit_valid      (visit_valid),
-      .visit_dest       (visit_dest),
-      .visit_deficit    (visit_deficit),
-      .visit_head       (visit_head),
-      .visit_conn       (visit_conn),
-      .slot_free_valid  (list_slot_free_valid),
-      .slot_free        (list_slot_free),
-      .ready_after_reset(lists_ready),
-      .ring_count       (ring_count)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .insert_valid   (g2_go && do_insert),
+      .insert_ready   (insert_ready),
+      .insert_slot    (insert_slot),
+      .insert_conn    (g1_req.conn),
+      .insert_dest    (g1_peer),
+      .finish_valid   (g2_go && do_finish),
+      .finish_ready   (finish_ready),
+      .finish_remove  (finish_remove),
+      .finish_dest    (g1_req.dest),
+      .finish_head    (g1_req.slot),
+      .finish_deficit (finish_deficit),
+      .visit_allowed  (visit_allowed),
+      .visit_start    (visit_start),
+      .visit_valid    (visit_valid),
+      .visit_dest     (visit_dest),
+      .visit_deficit  (visit_deficit),
+      .visit_head     (visit_head),
+      .visit_conn     (visit_conn),
+      .slot_free_valid(list_slot_free_valid),
+      .slot_free      (list_slot_free),
+      .ring_count     (ring_count)
   );
 
   logic take_allowed;
@@ -610,7 +328,7 @@ module qh_sq
   logic [SLOT_W-1:0] take_slot;
 
   // The group stage allocates only for doorbells, so a take waits while one is there
-  assign take_allowed = slot_ok && lists_ready && !promote_q_valid && !(g1_valid && is_db);
+  assign take_allowed = slot_ok && !promote_q_valid && !(g1_valid && is_db);
 
   qh_sq_pending u_pending (
       .clk          (clk),
@@ -627,6 +345,34 @@ module qh_sq
       .result_conn  (take_conn),
       .pending_any  (pending_any)
   );
+
+  // Visits and promotions wait for a lookup
+  assign visit_push = visit_valid;
+  assign visit_req = '{
+          kind: REQ_VISIT,
+          conn: visit_conn,
+          pi: '0,
+          slot: visit_head,
+          dest: visit_dest,
+          deficit: visit_deficit,
+          is_inline: 1'b0,
+          window: '0,
+          inline_len: '0,
+          inline_imm: '0
+      };
+  assign promote_push = take_result_valid && take_found;
+  assign promote_req = '{
+          kind: REQ_PROMOTE,
+          conn: take_conn,
+          pi: '0,
+          slot: take_slot,
+          dest: '0,
+          deficit: '0,
+          is_inline: 1'b0,
+          window: '0,
+          inline_len: '0,
+          inline_imm: '0
+      };
 
   fetch_req_t fetch_req;
   logic fetch_valid;
@@ -649,12 +395,16 @@ module qh_sq
   logic e1_release_valid;
   logic [CTX_IDX_W-1:0] e1_release_idx;
   logic e1_release_pop;
+  logic emit_load;
+  logic [CTX_IDX_W-1:0] emit_load_idx;
+  logic emit_skip_valid;
+  logic [WQE_IDX_W-1:0] emit_skip_index;
 
   assign fetch_valid = g2_go && is_hit && (fetch_count != '0);
   assign fetch_req = '{
           conn: g1_req.conn,
           idx: g1_idx,
-          ro: resp_ro[g1_tag],
+          ro: g1_ro,
           start: fetch_base,
           count: fetch_count
       };
@@ -669,10 +419,11 @@ module qh_sq
     fast_item.idx = g1_idx;
     fast_item.conn = g1_req.conn;
     fast_item.wqe_index = fast_index;
-    fast_item.ro = resp_ro[g1_tag];
+    fast_item.ro = g1_ro;
     fast_item.wqe.opcode = WQE_SEND;
     fast_item.wqe.inline_data = 1'b1;
     fast_item.wqe.length = MSG_LEN_W'(g1_req.inline_len);
+    fast_item.wqe.imm = g1_req.inline_imm;
   end
 
   // A window whose doorbell leaves the fast path is given back here, and its data is read from the
@@ -689,8 +440,8 @@ module qh_sq
     inl.drop_window <= g1_req.window;
   end
 
-  // The group write and the emission's skip update each need the single dirty port
-  assign emit_hold = g2_go && g_write && emit_writes_group;
+  // The group write, a fill and the emission's skip update each need the group RAMs' write port
+  assign emit_hold = ((g2_go && g_write) || fill.fill_valid) && emit_writes_group;
 
   qh_sq_fetch u_fetch (
       .clk              (clk),
@@ -706,8 +457,10 @@ module qh_sq
       .emit_valid       (emit_valid),
       .emit_idx         (emit_idx),
       .emit_index       (emit_index),
-      .emit_skip_valid  (group[emit_idx].skip_valid),
-      .emit_skip_index  (group[emit_idx].skip_index),
+      .emit_load        (emit_load),
+      .emit_load_idx    (emit_load_idx),
+      .emit_skip_valid  (emit_skip_valid),
+      .emit_skip_index  (emit_skip_index),
       .emit_conn_error  (entry_error[emit_idx]),
       .emit_writes_group(emit_writes_group),
       .emit_hold        (emit_hold),
@@ -761,22 +514,40 @@ module qh_sq
   // ---------------------------------------------------------------------------
 
   logic group_write;
-  logic emit_group_write;
   logic [DEBT_W:0] debt_sum;
 
   assign debt_sum = {1'b0, entry_debt[emit_idx]} + {1'b0, debt_units};
 
   assign group_write = g2_go && g_write;
-  assign emit_group_write = skip_set || skip_clear;
+
+  qh_sq_groups u_groups (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fill_valid     (fill.fill_valid),
+      .fill_idx       (fill.fill_idx),
+      .fill_sq        (fill.fill_rec.sq),
+      .stage_load     (g1_load),
+      .stage_load_idx (g1_load_idx),
+      .stage_idx      (g1_idx),
+      .stage_sq       (stage_sq),
+      .group_write    (group_write),
+      .group_sq       (g_new),
+      .emit_load      (emit_load),
+      .emit_load_idx  (emit_load_idx),
+      .emit_idx       (emit_idx),
+      .emit_skip_valid(emit_skip_valid),
+      .emit_skip_index(emit_skip_index),
+      .skip_set       (skip_set),
+      .skip_clear     (skip_clear),
+      .skip_index     (skip_index),
+      .gather_valid   (fill.gather_valid),
+      .gather_idx     (fill.gather_idx),
+      .gather_sq      (fill.gather_sq),
+      .dirty          (fill.sq_dirty),
+      .dirty_idx      (fill.sq_dirty_idx)
+  );
 
   always_ff @(posedge clk) begin
-    if (fill.fill_valid) group[fill.fill_idx] <= fill.fill_rec.sq;
-    if (group_write) group[g1_idx] <= g_new;
-    if (skip_set) begin
-      group[emit_idx].skip_valid <= 1'b1;
-      group[emit_idx].skip_index <= skip_index;
-    end
-    if (skip_clear) group[emit_idx].skip_valid <= 1'b0;
     if (fill.fill_valid) entry_conn[fill.fill_idx] <= fill.fill_conn;
   end
 
@@ -816,32 +587,6 @@ module qh_sq
     end
   end
 
-  // Dirty marks follow the write by one cycle, when the new value is visible to a gather
-  logic dirty_q;
-  logic [CTX_IDX_W-1:0] dirty_idx_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dirty_q <= 1'b0;
-      dirty_idx_q <= '0;
-    end else begin
-      dirty_q <= group_write || emit_group_write;
-      dirty_idx_q <= group_write ? g1_idx : emit_idx;
-    end
-  end
-
-  assign fill.sq_dirty = dirty_q;
-  assign fill.sq_dirty_idx = dirty_idx_q;
-
-  // Gather
-  qh_ctx_sq_t gather_pipe[CTX_GATHER_LAT];
-
-  always_ff @(posedge clk) begin
-    gather_pipe[0] <= group[fill.gather_idx];
-    for (int i = 1; i < CTX_GATHER_LAT; i++) gather_pipe[i] <= gather_pipe[i-1];
-  end
-
-  assign fill.gather_sq = gather_pipe[CTX_GATHER_LAT-1];
 
   // Slots, tags, visits and promotions
   always_ff @(posedge clk) begin
@@ -851,13 +596,6 @@ module qh_sq
       slot_cand_valid_q <= 1'b0;
       slot_alloc_prev <= 1'b0;
       take_slot <= '0;
-      tag_busy <= '0;
-      lk_valid_q <= 1'b0;
-      lk_tag_q <= '0;
-      visit_q_valid <= 1'b0;
-      visit_q <= '0;
-      promote_q_valid <= 1'b0;
-      promote_q <= '0;
       visits <= '0;
     end else begin
       slot_cand_q <= slot_cand;
@@ -876,48 +614,6 @@ module qh_sq
       end
       if (take_result_valid && !take_found) begin
         slot_free_map[take_slot] <= 1'b1;
-      end
-
-      if (load_new) tag_busy[free_tag] <= 1'b1;
-      if (g2_go && !do_retry) tag_busy[g1_tag] <= 1'b0;
-
-      if (can_load) begin
-        lk_valid_q <= load_new || load_retry;
-        lk_tag_q   <= load_retry ? retry_tag : free_tag;
-      end
-
-      if (visit_valid) begin
-        visit_q_valid <= 1'b1;
-        visit_q <= '{
-            kind: REQ_VISIT,
-            conn: visit_conn,
-            pi: '0,
-            slot: visit_head,
-            dest: visit_dest,
-            deficit: visit_deficit,
-            is_inline: 1'b0,
-            window: '0,
-            inline_len: '0
-        };
-      end else if (load_visit) begin
-        visit_q_valid <= 1'b0;
-      end
-
-      if (take_result_valid && take_found) begin
-        promote_q_valid <= 1'b1;
-        promote_q <= '{
-            kind: REQ_PROMOTE,
-            conn: take_conn,
-            pi: '0,
-            slot: take_slot,
-            dest: '0,
-            deficit: '0,
-            is_inline: 1'b0,
-            window: '0,
-            inline_len: '0
-        };
-      end else if (load_promote) begin
-        promote_q_valid <= 1'b0;
       end
 
       visits <= visits + $bits(visits)'(visit_start) - $bits(visits)'(g2_go && visit_done);

@@ -27,6 +27,8 @@ module qh_sq_fetch
     output logic                 emit_valid,
     output logic [CTX_IDX_W-1:0] emit_idx,
     output logic [WQE_IDX_W-1:0] emit_index,
+    output logic                 emit_load,
+    output logic [CTX_IDX_W-1:0] emit_load_idx,
     input  logic                 emit_skip_valid,
     input  logic [WQE_IDX_W-1:0] emit_skip_index,
     input  logic                 emit_conn_error,
@@ -194,6 +196,8 @@ module qh_sq_fetch
   end
 
   assign wqe = p_error[e1_place] ? error_wqe : qh_wqe_t'(wqe_data);
+  assign emit_load = e0_go;
+  assign emit_load_idx = f_idx[p_fid[head]];
   assign emit_valid = e1_valid;
   assign emit_idx = f_idx[e1_fid];
   assign emit_index = p_index[e1_place];

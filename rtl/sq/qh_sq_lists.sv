@@ -1,8 +1,9 @@
 // Per-destination connection lists and the DRR ring of qh_sq. Each destination's list is circular
 // and only its tail is stored, so the head is the tail's successor. Every slot also keeps the
 // connection of its successor, which lets a visit learn the head connection from the tail alone.
-// Operations run one at a time because they share the three RAMs, and the slowest takes four
-// cycles.
+// Operations run one at a time because they share the RAMs, and the slowest takes four cycles.
+// Which destinations hold a list is kept in a bitmap RAM rather than in the tails, so that no
+// RAM needs clearing after reset and the lists take inserts from the first cycle.
 module qh_sq_lists
   import qh_pkg::*;
   import qh_sq_pkg::*;
@@ -38,7 +39,6 @@ module qh_sq_lists
     output logic              slot_free_valid,
     output logic [SLOT_W-1:0] slot_free,
 
-    output logic            ready_after_reset,
     output logic [SLOT_W:0] ring_count
 );
 
@@ -47,9 +47,12 @@ module qh_sq_lists
   localparam int unsigned RING_PTR_W = $clog2(RING_DEPTH);
   localparam int unsigned INSERT_W = SLOT_W + CONN_W + DEST_W;
   localparam int unsigned FINISH_W = 1 + DEST_W + SLOT_W + DEFICIT_W;
+  localparam int unsigned USED_W = 64;
+  localparam int unsigned USED_BIT_W = $clog2(USED_W);
+  localparam int unsigned USED_WORDS = N_DESTS / USED_W;
+  localparam int unsigned USED_WORD_W = DEST_W - USED_BIT_W;
 
   typedef enum logic [3:0] {
-    ST_SCRUB,
     ST_IDLE,
     ST_VISIT_TAIL,
     ST_VISIT_SLOT,
@@ -109,6 +112,8 @@ module qh_sq_lists
       .out_data ({fin_remove, fin_dest, fin_head, fin_deficit}),
       .count    (fin_count)
   );
+
+  logic [DEST_W-1:0] op_dest;
 
   // RAM ports
   logic tail_rd_en;
@@ -171,14 +176,50 @@ module qh_sq_lists
       .wr_data(ring_wr_data)
   );
 
+  // Destinations holding a list, 64 to a word. A word never written since reset reads as zero,
+  // because the RAM itself is not cleared.
+  logic used_rd_en;
+  logic [USED_WORD_W-1:0] used_rd_addr;
+  logic [USED_W-1:0] used_rd_data;
+  logic used_wr_en;
+  logic used_set;
+  logic [USED_W-1:0] used_wr_data;
+  logic [USED_WORDS-1:0] used_written;
+  logic [USED_W-1:0] used_word;
+  logic tail_valid;
+
+  qh_ram_1r1w #(
+      .WIDTH(USED_W),
+      .DEPTH(USED_WORDS)
+  ) u_used_ram (
+      .clk    (clk),
+      .rd_en  (used_rd_en),
+      .rd_addr(used_rd_addr),
+      .rd_data(used_rd_data),
+      .wr_en  (used_wr_en),
+      .wr_addr(op_dest[DEST_W-1:USED_BIT_W]),
+      .wr_data(used_wr_data)
+  );
+
+  assign used_word  = used_written[op_dest[DEST_W-1:USED_BIT_W]] ? used_rd_data : '0;
+  assign tail_valid = used_word[op_dest[USED_BIT_W-1:0]];
+
+  always_comb begin
+    used_wr_data = used_word;
+    used_wr_data[op_dest[USED_BIT_W-1:0]] = used_set;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) used_written <= '0;
+    else if (used_wr_en) used_written[op_dest[DEST_W-1:USED_BIT_W]] <= 1'b1;
+  end
+
   // Operation registers
-  logic [DEST_W-1:0] op_dest;
   logic [SLOT_W-1:0] op_slot;
   logic [CONN_W-1:0] op_conn;
   deficit_t op_deficit;
   logic [SLOT_W-1:0] op_tail;
   slot_entry_t op_link;
-  logic [DEST_W-1:0] scrub_addr;
 
   logic start_finish;
   logic start_insert;
@@ -192,7 +233,6 @@ module qh_sq_lists
   assign ins_pop = start_insert;
   assign visit_start = start_visit;
   assign ring_rd_en = start_visit;
-  assign ready_after_reset = (state != ST_SCRUB);
 
   // RAM access per state
   always_comb begin
@@ -200,7 +240,7 @@ module qh_sq_lists
     tail_rd_addr = op_dest;
     tail_wr_en = 1'b0;
     tail_wr_addr = op_dest;
-    tail_wr_data = '{valid: 1'b1, slot: op_slot};
+    tail_wr_data = '{slot: op_slot};
     slot_rd_en = 1'b0;
     slot_rd_addr = op_slot;
     slot_wr_en = 1'b0;
@@ -211,20 +251,18 @@ module qh_sq_lists
     slot_free_valid = 1'b0;
     slot_free = op_slot;
     visit_valid = 1'b0;
+    used_rd_en = 1'b0;
+    used_rd_addr = fin_dest[DEST_W-1:USED_BIT_W];
+    used_wr_en = 1'b0;
+    used_set = 1'b0;
 
     unique case (state)
-      ST_SCRUB: begin
-        tail_wr_en   = 1'b1;
-        tail_wr_addr = scrub_addr;
-        tail_wr_data = '0;
-      end
-
       ST_IDLE: begin
         if (start_finish && !fin_remove) begin
           // Rotation: the head becomes the tail, the list itself is unchanged
           tail_wr_en = 1'b1;
           tail_wr_addr = fin_dest;
-          tail_wr_data = '{valid: 1'b1, slot: fin_head};
+          tail_wr_data = '{slot: fin_head};
           ring_push = 1'b1;
           ring_wr_data = '{dest: fin_dest, deficit: fin_deficit};
         end else if (start_finish) begin
@@ -232,9 +270,12 @@ module qh_sq_lists
           tail_rd_addr = fin_dest;
           slot_rd_en   = 1'b1;
           slot_rd_addr = fin_head;
+          used_rd_en   = 1'b1;
         end else if (start_insert) begin
           tail_rd_en   = 1'b1;
           tail_rd_addr = ins_dest;
+          used_rd_en   = 1'b1;
+          used_rd_addr = ins_dest[DEST_W-1:USED_BIT_W];
         end
       end
 
@@ -253,9 +294,11 @@ module qh_sq_lists
       end
 
       ST_INSERT_TAIL: begin
-        if (!tail_rd_data.valid) begin
+        if (!tail_valid) begin
           // First connection of the destination: a list of one, and the destination joins the ring
           tail_wr_en = 1'b1;
+          used_wr_en = 1'b1;
+          used_set = 1'b1;
           slot_wr_en = 1'b1;
           slot_wr_data = '{next: op_slot, next_conn: op_conn};
           ring_push = 1'b1;
@@ -280,8 +323,7 @@ module qh_sq_lists
       ST_REMOVE_LINK: begin
         slot_free_valid = 1'b1;
         if (slot_rd_data.next == op_slot) begin
-          tail_wr_en   = 1'b1;
-          tail_wr_data = '0;
+          used_wr_en = 1'b1;
         end else begin
           slot_wr_en = 1'b1;
           slot_wr_addr = tail_rd_data.slot;
@@ -302,8 +344,7 @@ module qh_sq_lists
   // Sequencer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= ST_SCRUB;
-      scrub_addr <= '0;
+      state <= ST_IDLE;
       op_dest <= '0;
       op_slot <= '0;
       op_conn <= '0;
@@ -312,11 +353,6 @@ module qh_sq_lists
       op_link <= '0;
     end else begin
       unique case (state)
-        ST_SCRUB: begin
-          scrub_addr <= scrub_addr + 1'b1;
-          if (scrub_addr == DEST_W'(N_DESTS - 1)) state <= ST_IDLE;
-        end
-
         ST_IDLE: begin
           if (start_finish && fin_remove) begin
             op_dest <= fin_dest;
@@ -349,7 +385,7 @@ module qh_sq_lists
 
         ST_INSERT_TAIL: begin
           op_tail <= tail_rd_data.slot;
-          state   <= tail_rd_data.valid ? ST_INSERT_SLOT : ST_IDLE;
+          state   <= tail_valid ? ST_INSERT_SLOT : ST_IDLE;
         end
 
         ST_INSERT_SLOT: begin

@@ -38,10 +38,7 @@ package qh_sq_pkg;
     logic [CONN_W-1:0] next_conn;
   } slot_entry_t;
 
-  typedef struct packed {
-    logic              valid;
-    logic [SLOT_W-1:0] slot;
-  } tail_entry_t;
+  typedef struct packed {logic [SLOT_W-1:0] slot;} tail_entry_t;
 
   // Descriptor fetch handed from the group stage to the prefetcher
   typedef struct packed {
@@ -51,5 +48,25 @@ package qh_sq_pkg;
     logic [WQE_IDX_W-1:0] start;
     logic [BURST_W-1:0]   count;
   } fetch_req_t;
+
+  // Lookup of a doorbell, a promotion or a DRR visit
+  typedef enum logic [1:0] {
+    REQ_DOORBELL,
+    REQ_PROMOTE,
+    REQ_VISIT
+  } req_kind_e;
+
+  typedef struct packed {
+    req_kind_e            kind;
+    logic [CONN_W-1:0]    conn;
+    logic [WQE_IDX_W-1:0] pi;
+    logic [SLOT_W-1:0]    slot;
+    logic [DEST_W-1:0]    dest;
+    deficit_t             deficit;
+    logic                 is_inline;
+    logic [INLINE_W-1:0]  window;
+    logic [6:0]           inline_len;
+    logic [31:0]          inline_imm;
+  } lookup_req_t;
 
 endpackage

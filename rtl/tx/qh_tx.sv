@@ -39,10 +39,13 @@ module qh_tx
   logic win_from_window;
   logic [AXI_DW/2-1:0] win_operands;
 
-  assign inl.rd_valid = win_go && win_from_window;
+  assign inl.rd_valid  = win_go && win_from_window;
   assign inl.rd_window = win_window;
-  assign inl.release_valid = win_go && win_from_window;
-  assign inl.release_window = win_window;
+  logic inv_release;
+  logic [INLINE_W-1:0] inv_window;
+
+  assign inl.release_valid  = (win_go && win_from_window) || inv_release;
+  assign inl.release_window = inv_release ? inv_window : win_window;
 
   // Observed only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -74,6 +77,8 @@ module qh_tx
   logic inv_gnt;
   logic [CTX_IDX_W-1:0] inv_idx;
   logic [PSN_W-1:0] inv_psn;
+  logic inv_flush;
+  logic inv_from_window;
   logic walk_wait;
   logic walk_load;
 
@@ -111,6 +116,7 @@ module qh_tx
   assign note_in.peer_conn = work.item.ro.peer_conn;
   assign note_in.sprayed = work.item.ro.sprayed;
   assign note_in.path = work.item.ro.path;
+  assign note_in.pace_gap = work.item.ro.pace_gap;
 
   // Slot table
   logic fill_valid;
@@ -140,6 +146,10 @@ module qh_tx
   logic [SLOT_W-1:0] take_slot;
   logic [SLOTS-1:0] free_mask;
   qh_tx_pkt_t pkt_table[SLOTS];
+  logic [SLOTS-1:0] slot_live;
+  logic [SLOTS-1:0] pace_hold;
+  logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx;
+  logic [SLOTS-1:0][PACE_W-1:0] slot_gap;
   logic release_valid;
   logic [SLOT_W-1:0] release_slot;
   logic kill_gnt;
@@ -193,6 +203,8 @@ module qh_tx
   logic [SLOT_W-1:0] launch_free_slot;
   logic pin_push;
   logic [CTX_IDX_W-1:0] pin_idx;
+  logic grant_valid;
+  logic [SLOT_W-1:0] grant_slot;
   logic ev_pkt;
   logic ev_ack;
   qh_tx_ack_t ack_fields;
@@ -220,6 +232,7 @@ module qh_tx
       .msg_resp_ok     (rel.msg_resp_ok),
       .msg_resp_psn    (rel.msg_resp_psn),
       .msg_resp_fence  (rel.msg_resp_fence),
+      .msg_resp_flush  (rel.msg_resp_flush),
       .adm_valid       (rel.adm_valid),
       .adm_ready       (rel.adm_ready),
       .adm_idx         (rel.adm_idx),
@@ -233,6 +246,8 @@ module qh_tx
       .slots_promised  (slots_promised),
       .walk_wait       (walk_wait),
       .walk_load       (walk_load),
+      .slot_live       (slot_live),
+      .slot_idx        (slot_idx),
       .kill_valid      (kill_valid),
       .kill_idx        (kill_idx),
       .kill_first_psn  (kill_first_psn),
@@ -241,6 +256,9 @@ module qh_tx
       .inv_gnt         (inv_gnt),
       .inv_idx         (inv_idx),
       .inv_psn         (inv_psn),
+      .inv_flush       (inv_flush),
+      .inv_from_window (inv_from_window),
+      .inv_window      (inv_window),
       .open_count      (open_count)
   );
 
@@ -350,6 +368,7 @@ module qh_tx
       .done_slot       (done_slot),
       .done_err        (done_err),
       .usable_paths    (usable_paths),
+      .pace_hold       (pace_hold),
       .cand_valid      (cand_valid),
       .cand_slot       (cand_slot),
       .take_valid      (take_valid),
@@ -368,7 +387,28 @@ module qh_tx
       .seg_open        (seg_open),
       .xlate_busy      (xlate_busy),
       .slot_ready      (slot_ready),
-      .copy_busy       (copy_busy)
+      .copy_busy       (copy_busy),
+      .slot_live       (slot_live)
+  );
+
+  // Pacing
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_idx[s] = pkt_table[s].idx;
+      slot_gap[s] = pkt_table[s].pace_gap;
+    end
+  end
+
+  qh_tx_pace u_pace (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .slot_idx   (slot_idx),
+      .slot_gap   (slot_gap),
+      .take_valid (take_valid),
+      .take_slot  (take_slot),
+      .grant_valid(grant_valid),
+      .grant_slot (grant_slot),
+      .hold       (pace_hold)
   );
 
   qh_tx_stage u_stage (
@@ -571,6 +611,8 @@ module qh_tx
       .req_paths       (path.req_paths),
       .req_flits       (path.req_flits),
       .gnt_path        (path.gnt_path),
+      .grant_valid     (grant_valid),
+      .grant_slot      (grant_slot),
       .chain_valid     (rel.chain_valid),
       .chain_ready     (rel.chain_ready),
       .chain_idx       (rel.chain_idx),
@@ -608,8 +650,9 @@ module qh_tx
   assign kill_gnt = !pin_push;
   assign rtx_err_gnt = !kill_valid;
   assign rtx_err_fire = rtx_err_req && rtx_err_gnt;
-  assign inv_gnt = !pin_push && !kill_valid && !rtx_err_fire;
+  assign inv_gnt = !pin_push && !kill_valid && !rtx_err_fire && !(inv_from_window && win_go);
   assign inv_fire = inv_req && inv_gnt;
+  assign inv_release = inv_fire && inv_from_window;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -618,7 +661,7 @@ module qh_tx
       ev <= '0;
     end else begin
       pin.valid <= pin_push || (kill_valid && kill_pin) || inv_fire;
-      rel.lerr_valid <= kill_valid || rtx_err_fire || inv_fire;
+      rel.lerr_valid <= kill_valid || rtx_err_fire || (inv_fire && !inv_flush);
       ev <= '0;
       ev[EV_TX_PKT] <= ev_pkt;
       ev[EV_TX_ACK] <= ev_ack;

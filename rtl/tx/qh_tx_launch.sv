@@ -34,6 +34,8 @@ module qh_tx_launch
     output logic [      N_PATHS-1:0] req_paths,
     output logic [FRAME_FLITS_W-1:0] req_flits,
     input  logic [       PATH_W-1:0] gnt_path,
+    output logic                     grant_valid,
+    output logic [       SLOT_W-1:0] grant_slot,
 
     // Chain
     output logic                 chain_valid,
@@ -107,6 +109,8 @@ module qh_tx_launch
   assign take_valid = l0_open && running && !ack_valid && cand_valid;
   assign take_slot = cand_slot;
 
+  assign grant_valid = req_done && !l0.is_ack;
+  assign grant_slot = l0.slot;
   assign req_vc = l0.vc;
   assign req_flits = l0.flits;
   assign pad_mask = FRAME_FLITS_W'((1 << path_width_log2) - 1);
@@ -257,10 +261,8 @@ module qh_tx_launch
       start_hdr.dst_conn = pkt_table[head.slot].peer_conn;
       start_hdr.psn = pkt_table[head.slot].psn;
       start_hdr.len = pkt_table[head.slot].len;
-      // An inline send has no notification value, because the fast path never reads its WQE
       start_hdr.aux = (pkt_table[head.slot].notify || pkt_table[head.slot].operands ||
-                       pkt_table[head.slot].response ||
-                       (pkt_table[head.slot].send && !pkt_table[head.slot].is_inline)) ?
+                       pkt_table[head.slot].response || pkt_table[head.slot].send) ?
           pkt_table[head.slot].imm : '0;
       start_hdr.rkey = pkt_table[head.slot].send ? '0 : pkt_table[head.slot].rkey;
       start_hdr.roffset = pkt_table[head.slot].send ? '0 : pkt_table[head.slot].roffset;

@@ -31,6 +31,9 @@ package qh_tx_pkg;
   // Gap before a refused message start or admission is asked again
   localparam int unsigned RETRY_GAP = 32;
 
+  // Pacing gap in cycles
+  localparam int unsigned PACE_W = 16;
+
   // Messages open in the intake, and admission requests between load and answer
   localparam int unsigned MSGS = 8;
   localparam int unsigned MSG_W = 3;
@@ -82,6 +85,7 @@ package qh_tx_pkg;
     logic [AXI_AW-1:0]      inline_addr;
     logic                   from_window;
     logic [INLINE_W-1:0]    window;
+    logic [PACE_W-1:0]      pace_gap;
   } qh_tx_pkt_t;
 
   // One work item as the intake keeps it
@@ -114,6 +118,7 @@ package qh_tx_pkg;
     logic                 send;
     logic                 from_window;
     logic [INLINE_W-1:0]  window;
+    logic [PACE_W-1:0]    pace_gap;
   } qh_tx_msg_t;
 
   // Context fields a resend needs, kept per cache entry
@@ -126,6 +131,7 @@ package qh_tx_pkg;
     logic [CONN_W-1:0] peer_conn;
     logic              sprayed;
     logic [PATH_W-1:0] path;
+    logic [PACE_W-1:0] pace_gap;
   } qh_tx_note_t;
 
   // A translated piece of one packet, contiguous in host memory

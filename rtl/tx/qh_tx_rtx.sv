@@ -152,6 +152,7 @@ module qh_tx_rtx
     rebuilt.peer_conn = note.peer_conn;
     rebuilt.sprayed = note.sprayed;
     rebuilt.path = note.path;
+    rebuilt.pace_gap = note.pace_gap;
     rebuilt.lkey = wqe_lkey;
     rebuilt.pd = note.pd;
     rebuilt.loffset = wqe_loffset + ROFF_W'(offset);

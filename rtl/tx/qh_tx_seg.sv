@@ -33,6 +33,7 @@ module qh_tx_seg
     input  logic                 msg_resp_ok,
     input  logic [    PSN_W-1:0] msg_resp_psn,
     input  logic                 msg_resp_fence,
+    input  logic                 msg_resp_flush,
 
     // Admission
     output logic                 adm_valid,
@@ -51,17 +52,24 @@ module qh_tx_seg
     output logic                       walk_wait,
     output logic                       walk_load,
 
+    // Slots not yet launched, for pacing
+    input logic [SLOTS-1:0]                slot_live,
+    input logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx,
+
     // Message kill from the error path
     input  logic                 kill_valid,
     input  logic [CTX_IDX_W-1:0] kill_idx,
     input  logic [    PSN_W-1:0] kill_first_psn,
     output logic                 kill_open,
 
-    // Invalid work item: lerr and pin release together
+    // Invalid or flushed work item: pin and window release, and lerr unless flushed
     output logic                 inv_req,
     input  logic                 inv_gnt,
     output logic [CTX_IDX_W-1:0] inv_idx,
     output logic [    PSN_W-1:0] inv_psn,
+    output logic                 inv_flush,
+    output logic                 inv_from_window,
+    output logic [ INLINE_W-1:0] inv_window,
 
     // For the checker
     output logic [MSG_W:0] open_count
@@ -73,7 +81,8 @@ module qh_tx_seg
     M_STARTING,
     M_WAIT,
     M_WALK,
-    M_INVALID
+    M_INVALID,
+    M_FLUSH
   } msg_state_e;
 
   typedef struct packed {
@@ -100,19 +109,20 @@ module qh_tx_seg
   logic [MSGS-1:0][MSGS-1:0] older;
   logic [MSGS-1:0][MSGS-1:0] same_conn;
 
+  // The slot table's pick, on the low corner of its age matrix
   function automatic logic [MSGS-1:0] oldest_msg(input logic [MSGS-1:0] req,
                                                  input logic [MSGS-1:0][MSGS-1:0] age);
-    logic [MSGS-1:0] pick;
-    for (int i = 0; i < MSGS; i++) begin
-      logic blocked;
-      blocked = 1'b0;
-      for (int j = 0; j < MSGS; j++) begin
-        if (j != i && req[j] && age[j][i]) blocked = 1'b1;
-      end
-      pick[i] = req[i] && !blocked;
-    end
-    return pick;
+    logic [SLOTS-1:0] req_wide;
+    logic [SLOTS-1:0][SLOTS-1:0] age_wide;
+    req_wide = SLOTS'(req);
+    age_wide = '0;
+    for (int j = 0; j < MSGS; j++) age_wide[j] = SLOTS'(age[j]);
+    return MSGS'(oldest(req_wide, age_wide));
   endfunction
+
+  if (MSGS > SLOTS) begin : g_msgs_fit
+    $error("qh_tx_seg: the age pick needs MSGS <= SLOTS");
+  end
 
   function automatic logic [MSG_W-1:0] msg_index(input logic [MSGS-1:0] onehot);
     logic [MSG_W-1:0] index;
@@ -163,7 +173,7 @@ module qh_tx_seg
       unstarted_vec[e] = (state[e] == M_START) || (state[e] == M_STARTING) || (state[e] == M_WAIT);
       open_vec[e] = (state[e] == M_WALK) && !abort[e];
       loading_vec[e] = unstarted_vec[e] || (open_vec[e] && (next_left[e] != '0));
-      invalid_vec[e] = (state[e] == M_INVALID);
+      invalid_vec[e] = (state[e] == M_INVALID) || (state[e] == M_FLUSH);
       kill_hit[e] = open_vec[e] && (msg[e].idx == kill_idx) && (first_psn[e] == kill_first_psn);
       in_fence[e] = 1'b0;
       for (int k = 0; k < FENCE_DEPTH; k++) begin
@@ -173,13 +183,33 @@ module qh_tx_seg
     end
   end
 
+  // A paced connection has one packet between admission and launch at a time, so that its packets
+  // waiting out the gap never fill the slot table
+  logic [MSGS-1:0] asking_vec;
+  logic [MSGS-1:0] paced_wait;
+
+  always_comb begin
+    for (int e = 0; e < MSGS; e++) begin
+      asking_vec[e] = (inflight[e] != '0);
+    end
+    for (int e = 0; e < MSGS; e++) begin
+      paced_wait[e] = 1'b0;
+      if (msg[e].pace_gap != '0) begin
+        paced_wait[e] = asking_vec[e] || ((same_conn[e] & asking_vec) != '0);
+        for (int s = 0; s < SLOTS; s++) begin
+          if (slot_live[s] && (slot_idx[s] == msg[e].idx)) paced_wait[e] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Messages of one connection start and load their packets in work order
   always_comb begin
     for (int e = 0; e < MSGS; e++) begin
       start_vec[e] = (state[e] == M_START) && ((same_conn[e] & unstarted_vec) == '0) &&
           (!in_fence[e] || probe_flag[e]);
       walk_vec[e] = open_vec[e] && (next_left[e] != '0) && (gap[e] == '0) &&
-          ((same_conn[e] & loading_vec) == '0);
+          ((same_conn[e] & loading_vec) == '0) && !paced_wait[e];
     end
   end
 
@@ -281,6 +311,7 @@ module qh_tx_seg
     item.send = item_send;
     item.from_window = work_item.from_window;
     item.window = work_item.window;
+    item.pace_gap = work_item.ro.pace_gap;
   end
 
   // Message start, one in flight
@@ -435,6 +466,7 @@ module qh_tx_seg
     adm_next.pkt.inline_addr = msg[walk_entry].inline_addr;
     adm_next.pkt.from_window = msg[walk_entry].from_window;
     adm_next.pkt.window = msg[walk_entry].window;
+    adm_next.pkt.pace_gap = msg[walk_entry].pace_gap;
   end
 
   assign adm_idx = adm_req.pkt.idx;
@@ -487,7 +519,7 @@ module qh_tx_seg
     else adm_count <= adm_count + ADM_CNT_W'(adm_load) - ADM_CNT_W'(adm_resp_valid);
   end
 
-  // Invalid work items leave one at a time
+  // Invalid and flushed work items leave one at a time
   logic [MSG_W-1:0] inv_entry;
 
   always_comb begin
@@ -500,6 +532,9 @@ module qh_tx_seg
   assign inv_req = |invalid_vec;
   assign inv_idx = msg[inv_entry].idx;
   assign inv_psn = first_psn[inv_entry];
+  assign inv_flush = (state[inv_entry] == M_FLUSH);
+  assign inv_from_window = msg[inv_entry].from_window;
+  assign inv_window = msg[inv_entry].window;
 
   // Age and connection matrices. A lent fence item goes ahead of the unstarted items of its
   // connection and behind the started ones.
@@ -598,11 +633,14 @@ module qh_tx_seg
             if (is_msg_resp) begin
               if (msg_resp_ok) begin
                 first_psn[e] <= msg_resp_psn;
-                next_psn[e] <= msg_resp_psn;
+                next_psn[e]  <= msg_resp_psn;
                 next_left[e] <= msg[e].npkts;
-                next_off[e] <= '0;
+                next_off[e]  <= '0;
                 emit_left[e] <= msg[e].npkts;
-                state[e] <= msg[e].invalid ? M_INVALID : M_WALK;
+                // A flushed message takes no PSN, so it must send nothing
+                if (msg_resp_flush) state[e] <= M_FLUSH;
+                else if (msg[e].invalid) state[e] <= M_INVALID;
+                else state[e] <= M_WALK;
               end else if (probe_flag[e] || refuse_push) begin
                 state[e] <= M_FREE;
               end else begin
@@ -623,7 +661,7 @@ module qh_tx_seg
               state[e] <= M_FREE;
             end
           end
-          M_INVALID: begin
+          M_INVALID, M_FLUSH: begin
             if (inv_gnt && (32'(inv_entry) == e)) state[e] <= M_FREE;
           end
           default: state[e] <= M_FREE;

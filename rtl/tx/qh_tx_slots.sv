@@ -65,6 +65,7 @@ module qh_tx_slots
 
     // Launch
     input  logic       [N_PATHS-1:0] usable_paths,
+    input  logic       [  SLOTS-1:0] pace_hold,
     output logic                     cand_valid,
     output logic       [ SLOT_W-1:0] cand_slot,
     input  logic                     take_valid,
@@ -89,7 +90,8 @@ module qh_tx_slots
     // For the checker
     output logic [SLOTS-1:0] xlate_busy,
     output logic [SLOTS-1:0] slot_ready,
-    output logic [SLOTS-1:0] copy_busy
+    output logic [SLOTS-1:0] copy_busy,
+    output logic [SLOTS-1:0] slot_live
 );
 
   typedef enum logic [2:0] {
@@ -282,8 +284,11 @@ module qh_tx_slots
   // Launch candidate
   logic [SLOTS-1:0] launch_pick;
   logic [SLOTS-1:0] launch_vec;
-  assign launch_vec = (|(ready_vec & usable_vec & rtx_vec)) ? (ready_vec & usable_vec & rtx_vec) :
-      (ready_vec & usable_vec & ~behind_vec);
+  logic [SLOTS-1:0] go_vec;
+
+  assign go_vec = ready_vec & usable_vec & ~pace_hold;
+  assign launch_vec = (|(go_vec & rtx_vec)) ? (go_vec & rtx_vec) : (go_vec & ~behind_vec);
+  assign slot_live = live_vec;
   assign launch_pick = oldest(launch_vec, older);
   assign cand_valid = (|launch_vec) && !kill_valid;
   assign cand_slot = slot_index(launch_pick);

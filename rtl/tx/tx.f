@@ -8,5 +8,6 @@ rtl/tx/qh_tx_stage.sv
 rtl/tx/qh_tx_fetch.sv
 rtl/tx/qh_tx_realign.sv
 rtl/tx/qh_tx_frame.sv
+rtl/tx/qh_tx_pace.sv
 rtl/tx/qh_tx_launch.sv
 rtl/tx/qh_tx.sv

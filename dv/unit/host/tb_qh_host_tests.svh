@@ -128,7 +128,7 @@
     expect_decerr(16'h0068);
     expect_decerr(16'h0100);
     expect_decerr(REG_STAT_BASE + 16'h80);
-    expect_decerr(REG_INLINE_BASE + 16'h48);
+    expect_decerr(REG_INLINE_BASE + 16'h4C);
     expect_decerr(REG_INLINE_BASE + 16'h37C);
     expect_decerr(REG_CQ_BASE + 16'h800);
     expect_decerr(REG_NQ_BASE + 16'h800);
