@@ -61,7 +61,7 @@ module qh_sq_groups
   localparam logic [WORD_BYTES-1:0] BE_SKIP = BE_PI << (2 * INDEX_BYTES);
 
   // Flags in flops
-  qh_sq_state_e state[CTX_ENTRIES];
+  qh_sq_state_e [CTX_ENTRIES-1:0] state;
   logic [CTX_ENTRIES-1:0] skip_valid;
 
   always_ff @(posedge clk) begin

@@ -95,16 +95,16 @@ module qh_tx_seg
 
   localparam int unsigned GAP_W = $clog2(RETRY_GAP + 1);
 
-  msg_state_e state[MSGS];
-  qh_tx_msg_t msg[MSGS];
-  logic [PSN_W-1:0] first_psn[MSGS];
-  logic [PSN_W-1:0] next_psn[MSGS];
-  logic [15:0] next_left[MSGS];
-  logic [MSG_LEN_W-1:0] next_off[MSGS];
-  logic [15:0] emit_left[MSGS];
-  logic [GAP_W-1:0] gap[MSGS];
-  logic [1:0] gen[MSGS];
-  logic [ADM_CNT_W-1:0] inflight[MSGS];
+  msg_state_e [MSGS-1:0] state;
+  qh_tx_msg_t [MSGS-1:0] msg;
+  logic [MSGS-1:0][PSN_W-1:0] first_psn;
+  logic [MSGS-1:0][PSN_W-1:0] next_psn;
+  logic [MSGS-1:0][15:0] next_left;
+  logic [MSGS-1:0][MSG_LEN_W-1:0] next_off;
+  logic [MSGS-1:0][15:0] emit_left;
+  logic [MSGS-1:0][GAP_W-1:0] gap;
+  logic [MSGS-1:0][1:0] gen;
+  logic [MSGS-1:0][ADM_CNT_W-1:0] inflight;
   logic [MSGS-1:0] abort;
   logic [MSGS-1:0][MSGS-1:0] older;
   logic [MSGS-1:0][MSGS-1:0] same_conn;

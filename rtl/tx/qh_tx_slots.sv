@@ -105,8 +105,8 @@ module qh_tx_slots
 
   localparam int unsigned PIECE_W = 6;
 
-  slot_state_e state[SLOTS];
-  qh_tx_pkt_t pkt[SLOTS];
+  slot_state_e [SLOTS-1:0] state;
+  qh_tx_pkt_t [SLOTS-1:0] pkt;
   logic [SLOTS-1:0][SLOTS-1:0] older;
   logic [SLOTS-1:0][SLOTS-1:0] same_msg;
   logic [SLOTS-1:0] killed;
@@ -114,14 +114,14 @@ module qh_tx_slots
   logic [SLOTS-1:0] err;
   logic [SLOTS-1:0] err_host;
   logic [SLOTS-1:0] win_pending;
-  logic [PLEN_W-1:0] xoff[SLOTS];
-  logic [PIECE_W-1:0] pieces[SLOTS];
+  logic [SLOTS-1:0][PLEN_W-1:0] xoff;
+  logic [SLOTS-1:0][PIECE_W-1:0] pieces;
 
   // Translated piece waiting for the slot's chunks
   logic [SLOTS-1:0] held;
-  logic [AXI_AW-1:0] held_paddr[SLOTS];
-  logic [PLEN_W-1:0] held_off[SLOTS];
-  logic [PLEN_W-1:0] held_len[SLOTS];
+  logic [SLOTS-1:0][AXI_AW-1:0] held_paddr;
+  logic [SLOTS-1:0][PLEN_W-1:0] held_off;
+  logic [SLOTS-1:0][PLEN_W-1:0] held_len;
 
   logic [SLOTS-1:0] xlate_busy_q;
   logic [SLOTS-1:0] failed;
