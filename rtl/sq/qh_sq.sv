@@ -49,7 +49,7 @@ module qh_sq
   end
 
   // ---------------------------------------------------------------------------
-  // Send-queue groups, tags and per-entry flags, one per cache entry
+  // Connection, flags and DRR debt of each cache entry
   // ---------------------------------------------------------------------------
 
   logic [CTX_ENTRIES-1:0][CONN_W-1:0] entry_conn;

@@ -124,7 +124,6 @@ module qh_sq_decide
 
   // Inline fast path: the doorbell's WQE is the only one left to fetch, so the two slots before pi
   // are taken without a read and the work item names the window
-
   assign fast_index = g1_req.pi - WQE_IDX_W'(2);
   assign fast_take = is_hit && is_db && g1_req.is_inline && enable && pi_ok && !g_error &&
       !g_blocked && (fetch_base == fast_index) && fetch_clear && fast_room;
