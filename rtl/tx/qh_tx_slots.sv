@@ -65,6 +65,7 @@ module qh_tx_slots
 
     // Launch
     input  logic       [N_PATHS-1:0] usable_paths,
+    input  logic       [  SLOTS-1:0] pace_hold,
     output logic                     cand_valid,
     output logic       [ SLOT_W-1:0] cand_slot,
     input  logic                     take_valid,
@@ -89,7 +90,8 @@ module qh_tx_slots
     // For the checker
     output logic [SLOTS-1:0] xlate_busy,
     output logic [SLOTS-1:0] slot_ready,
-    output logic [SLOTS-1:0] copy_busy
+    output logic [SLOTS-1:0] copy_busy,
+    output logic [SLOTS-1:0] slot_live
 );
 
   typedef enum logic [2:0] {
@@ -103,8 +105,8 @@ module qh_tx_slots
 
   localparam int unsigned PIECE_W = 6;
 
-  slot_state_e state[SLOTS];
-  qh_tx_pkt_t pkt[SLOTS];
+  slot_state_e [SLOTS-1:0] state;
+  qh_tx_pkt_t [SLOTS-1:0] pkt;
   logic [SLOTS-1:0][SLOTS-1:0] older;
   logic [SLOTS-1:0][SLOTS-1:0] same_msg;
   logic [SLOTS-1:0] killed;
@@ -112,14 +114,14 @@ module qh_tx_slots
   logic [SLOTS-1:0] err;
   logic [SLOTS-1:0] err_host;
   logic [SLOTS-1:0] win_pending;
-  logic [PLEN_W-1:0] xoff[SLOTS];
-  logic [PIECE_W-1:0] pieces[SLOTS];
+  logic [SLOTS-1:0][PLEN_W-1:0] xoff;
+  logic [SLOTS-1:0][PIECE_W-1:0] pieces;
 
   // Translated piece waiting for the slot's chunks
   logic [SLOTS-1:0] held;
-  logic [AXI_AW-1:0] held_paddr[SLOTS];
-  logic [PLEN_W-1:0] held_off[SLOTS];
-  logic [PLEN_W-1:0] held_len[SLOTS];
+  logic [SLOTS-1:0][AXI_AW-1:0] held_paddr;
+  logic [SLOTS-1:0][PLEN_W-1:0] held_off;
+  logic [SLOTS-1:0][PLEN_W-1:0] held_len;
 
   logic [SLOTS-1:0] xlate_busy_q;
   logic [SLOTS-1:0] failed;
@@ -282,8 +284,11 @@ module qh_tx_slots
   // Launch candidate
   logic [SLOTS-1:0] launch_pick;
   logic [SLOTS-1:0] launch_vec;
-  assign launch_vec = (|(ready_vec & usable_vec & rtx_vec)) ? (ready_vec & usable_vec & rtx_vec) :
-      (ready_vec & usable_vec & ~behind_vec);
+  logic [SLOTS-1:0] go_vec;
+
+  assign go_vec = ready_vec & usable_vec & ~pace_hold;
+  assign launch_vec = (|(go_vec & rtx_vec)) ? (go_vec & rtx_vec) : (go_vec & ~behind_vec);
+  assign slot_live = live_vec;
   assign launch_pick = oldest(launch_vec, older);
   assign cand_valid = (|launch_vec) && !kill_valid;
   assign cand_slot = slot_index(launch_pick);
