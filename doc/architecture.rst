@@ -510,22 +510,39 @@ engine, AW and W are valid 7 cycles after the command, and a one-read segment is
 With the AXI channels always ready, 4 KB packets at random alignment keep the W channel about
 98 % busy.
 
-Sends take their slot in a stage ahead of the decode, so every command now spends one more cycle
-there, and AW and W are valid 8 cycles after the command. The ring unit ``qh_place_ring`` keeps each
+Sends take their slot in two stages ahead of the decode, so every command spends two more cycles
+there, and AW and W are valid 9 cycles after the command. The ring unit ``qh_place_ring`` keeps each
 ring's base, sizes, CQ, enable, PI and CI in flops, with up to four slot numbers read ahead from the
-free list and a count of the entries fetched or in flight past CI. A send at the head of the command
-queue is decided from these flops in one cycle. It either takes the slot held at CI, advancing CI, or
-is turned into a free of its frame and a refusal. Refusals wait in a 4-entry queue and go to
-``qh_reseq`` on ``qh_placed_if`` ahead of placed reports, where they clear the mark and raise the
-NAK as a clear and a NAK from ``qh_rx`` would. The slot is given out whatever the ring's CQ holds,
-because the completion entry is only written once the cumulative point passes the send.
+free list and a count of the entries fetched or in flight past CI. In the lookup stage the send at
+the head of the command queue copies its ring's state and the slot number held for CI, and in the
+next stage it is decided from that copy. It either takes the slot, advancing CI, or is turned into
+a free of its frame and a refusal. A send to the ring that is being decided waits one cycle in the
+lookup stage so that it sees CI after the commit, which caps one ring at a send every two cycles. A
+CFG write to the ring of a send that waits for its decision turns the decision into a refusal.
+Refusals wait in a 4-entry queue and go to ``qh_reseq`` on ``qh_placed_if`` ahead of placed
+reports, where they clear the mark and raise the NAK as a clear and a NAK from ``qh_rx`` would. The
+slot is given out whatever the ring's CQ holds, because the completion entry is only written once
+the cumulative point passes the send.
 
 The read-ahead scan visits one ring per cycle and issues a one-beat read of the next free list
 entry while the ring has fewer than four entries ahead and ``PI - CI`` covers one more. Four reads
 are in flight at most, each in a table entry that keeps its ring, position and word. A CFG write
-cancels the reads of its ring still in flight, so a stale slot number never lands. The reads share
-the read port of ``qh_tpt`` through ``qh_place_rd_share``, which tells the data apart by tag bit 7,
-so ``qh_host`` keeps its four read clients.
+cancels the reads of its ring still in flight, so a stale slot number never lands.
+
+The scan alone gives a ring at most one slot number every 64 cycles, far short of a ring that takes
+a small send every few cycles. One ring at a time therefore also has a stream, which reads the free
+list a line at a time into a buffer of 4 rows of 32 entries (2,048 bits of flops). Entry ``e`` sits
+in row ``(e / 32) mod 4`` at word ``e mod 32``, so a line drops into its row without a shift. A ring
+of fewer than 32 entries repeats within the line, and word ``w`` then takes line word
+``w mod 2^SIZE``. The stream issues a read whenever one of its four line reads is free, covering
+entries from its next entry up to the end of the line, PI, or 128 entries past CI, whichever comes
+first. The scan skips the stream's ring, and the ring's own four entries are used up first. The
+stream moves to a ring whose send was refused for want of a slot number while ``PI - CI`` was at
+least 2, once its line reads are back, and the numbers it held for the old ring are dropped. With
+host latency of 100 to 400 cycles, four line reads of 32 entries keep one ring at a send every
+4 cycles or better. The stream and the scan take turns at the read port, which they share with
+``qh_tpt`` through ``qh_place_rd_share``. That block tells the data apart by tag bit 7, so
+``qh_host`` keeps its four read clients.
 
 For reads and atomics every command carries ``rsp_seq`` and ``hold``, and ``qh_place`` passes both
 to ``qh_reseq`` with the placed report. A response packet is placed like a write and reported with
@@ -686,7 +703,9 @@ so the clear only has to fan out from one flop.
 Send completions do not carry ``wr_id`` and ``length`` out of ``qh_rel``. Keeping them in the
 message table would take 96 bits for each of the 2,048 messages (196,608 bits), more than twice
 the unit's budget, so ``qh_cq`` reads them back from the WQE instead (see qh_cq). ``qh_rel``
-only adds the cache entry number of the connection to each completion record.
+only adds the cache entry number of the connection to each completion record, and marks the
+cycle in which it pushes a completion into its output queue (``queued`` and ``queued_idx`` of
+the completion interface).
 
 Reads and atomics add three things. Each message-table entry gains an answered bit and an error
 status from the response records, and a read or atomic completes only once it is both
@@ -715,20 +734,30 @@ keeps issue order, so ``PI`` moves over an entry only when its own B response an
 earlier entry are back. The 64 queues keep base, size, indices, arm bit and overflow count in
 flops.
 
+The in-flight tables of ``qh_cq`` and ``qh_cq_nq`` and the WQE read slots of ``qh_cq_wqe`` are all
+one module, ``qh_cq_retire``, with the depth and payload width as parameters. A slot is issued at
+the tail with its payload, marked done by slot number in any order, and retired from the head
+once it and every earlier slot are done. Its checker ``qh_cq_retire_chk`` is bound once into the
+module and holds the count bound, issue only with room, and done only for an open slot and only
+once.
+
 Send-queue entries first pass ``qh_cq_wqe``, which fills in ``wr_id`` and ``length`` from the
 WQE. Each work item that ``qh_sq`` hands to ``qh_tx`` also writes the connection number, send
-queue line address and size into a 256 x 79 table at its cache entry. A completion from
-``qh_rel`` takes one of 16 slots of an in-order buffer, reads the table at its cache entry, adds
-its slot offset in the next stage and issues a one-beat read on the fifth read client of
-``qh_host``, tagged with the slot. R data fills the slot, and slots leave in order once filled,
-so up to 16 WQE reads overlap host latency while the entries of every CQ keep their order.
+queue line address and size into a 256 x 79 table at its cache entry. The table is only right
+while the cache entry still holds the connection, so we read it when ``qh_rel`` pushes the
+completion into its 4-entry output queue. At that point ``qh_rel`` still holds its pin on the
+entry, and it releases the pin a cycle later at the earliest. We register the push mark, read the
+table the cycle after and put the result into a 4-entry note queue, which stays in step with the
+queue of ``qh_rel`` because every push there is followed by exactly one note. A new connection
+needs a writeback, a context read and a descriptor read before its first work item can overwrite
+the row, far more than the two cycles we take. The checker compares the connection of every note
+with that of its completion.
 
-The table is only right while the cache entry still holds the connection, and nothing stops the
-entry from being evicted and refilled between the completion and its table read. We compare the
-stored connection number with the completion's and skip the read on a mismatch, writing
-``wr_id`` and ``length`` as zero. A refill needs a context read and a descriptor read before its
-first work item, so this takes a completion that waits for at least two host latencies in front
-of ``qh_cq``. None of the tests has been seen to hit it, but nothing counts it either.
+A completion from ``qh_rel`` is taken with the note at the head of the note queue, takes one of 16
+slots of an in-order buffer, adds its slot offset in the next stage and issues a one-beat read on
+the fifth read client of ``qh_host``, tagged with the slot. R data fills the slot, and slots leave
+in order once filled, so up to 16 WQE reads overlap host latency while the entries of every CQ
+keep their order. An error response leaves ``wr_id`` and ``length`` zero and turns status 0 into 5.
 
 When an entry retires and its CQ is armed, the CQ disarms and its number goes into a 4-entry
 queue to ``qh_cq_nq``, the notification side. Retiring waits while that queue is full, whatever
@@ -1135,8 +1164,8 @@ qh_tpt      region cache 64 x 256, TLB 256 x 96                        40,960
 qh_cq       64 CQs of 133 bits and 32 NQs of 294 bits in flops, the    40,576
             send queue table 256 x 79 and 16 WQE read slots of 152
             bits
-qh_place    64 receive rings of 170 bits in flops, with four slot      10,880
-            numbers read ahead
+qh_place    64 receive rings of 170 bits in flops, with four slot      12,928
+            numbers read ahead, and a 128-entry free list stream
 qh_host,    inline buffers, ID tables, counters, responder table       18,432
 qh_resp
 Total                                                                  1,536,768

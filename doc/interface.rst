@@ -129,7 +129,7 @@ context record writebacks            context cache            16 writes
 completion and notification entry     completion queues        16 writes
 writes
 payload writes                       placement                40 writes
-free list reads                      placement                4 reads, counted in
+free list reads                      placement                8 reads, counted in
                                                               the 16 of translation
 interrupt writes                     interrupt writer         4 writes
 ==================================== ======================== ===========
@@ -455,8 +455,8 @@ enable set, then the numbers of the free slots into entries 0 to ``n - 1`` and `
 example, a ring with ``SIZE`` 4 and ``SLOT`` 8 at base 0x10_0000 has 16 slots of 256 bytes at
 0x10_0000 to 0x10_0FFF, and its free list is the 32 bytes at 0x10_1000.
 
-The block reads each entry as one 64-byte beat, only between CI and PI, and ahead of use (see
-Sends and receive rings). An entry that software has handed over must not change until CI has
+The block reads entries in 64-byte beats, only between CI and PI, and ahead of use (see Sends
+and receive rings). An entry that software has handed over must not change until CI has
 passed it. CFG may be written only while no send to the ring is in flight, as for a CQ. A ring
 whose enable is clear takes no slot and reads no entry.
 
@@ -803,11 +803,10 @@ Bits      Field        Meaning
 The block reads ``wr_id`` and ``length`` back from the WQE in the send queue, with one 64-byte
 read at the WQE's slot, before it writes the send-queue entry. Software must therefore leave a
 WQE in its slot until the completion entry for it has been written. If that read gets an error
-response, the entry is written with ``wr_id`` and ``length`` zero, and status 0 becomes 5. If the
-connection's context cache entry has been given to another connection by the time the completion
-reaches the completion queues, the WQE is not read and the entry carries ``wr_id`` and ``length``
-zero with its status unchanged. Entries of one send queue keep their order, and at most 16
-completions wait for their WQE reads at once.
+response, the entry is written with ``wr_id`` and ``length`` zero, and status 0 becomes 5. Every
+other status is kept. The WQE is read for every send-queue entry, whatever has become of the
+connection's context cache entry since its messages were sent. Entries of one send queue keep their
+order, and at most 16 completions wait for their WQE reads at once.
 
 The entry of a received send (opcode 0x83) says where its payload lies. Fields not listed are
 zero, apart from ``phase``.
@@ -1507,9 +1506,15 @@ connection, the slots named by successive entries of a CQ need not ascend.
 The block keeps up to 4 entries of each enabled ring read ahead. It scans the rings, one per
 cycle, and reads entry ``CI + k`` once ``PI - CI`` exceeds ``k`` and fewer than 4 entries are
 held or in flight. With the master idle, the read of an entry is presented on AR within 70
-cycles of the PI write or of the slot take that makes room for it. A send that arrives before its
-entry is back is refused with retry later even though ``PI - CI`` shows a free slot, so software
-should hand slots back well ahead of need. An AXI error on a free list read clears the ring's
+cycles of the PI write or of the slot take that makes room for it. One ring at a time is also
+streamed. Its entries are read a 64-byte line at a time, up to 128 entries past CI and never past
+PI, with four line reads in flight at most. The stream moves to a ring when a send to it is
+refused for want of an entry read ahead while ``PI - CI`` is at least 2, once the stream's line
+reads in flight are back. A streamed ring can take a send every 2 cycles, and one every 4 cycles
+on average with host latency of up to 400 cycles, as long as software hands slots back at least
+128 entries ahead of CI. A
+send that arrives before its entry is back is refused with retry later even though ``PI - CI``
+shows a free slot, so software should hand slots back well ahead of need. An AXI error on a free list read clears the ring's
 enable, and later sends to the ring get access NAKs until software writes CFG again.
 
 A send that took a slot keeps it even if its completion entry is dropped on a full CQ, and software then finds the slot

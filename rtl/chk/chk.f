@@ -2,6 +2,7 @@ rtl/chk/qh_hs_chk.sv
 rtl/chk/qh_fifo_chk.sv
 rtl/chk/qh_tx_chk.sv
 rtl/chk/qh_host_chk.sv
+rtl/chk/qh_cq_retire_chk.sv
 rtl/chk/qh_cq_chk.sv
 rtl/chk/qh_cq_nq_chk.sv
 rtl/chk/qh_cq_wqe_chk.sv

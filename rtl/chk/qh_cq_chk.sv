@@ -1,10 +1,7 @@
 // Checker bound into every qh_cq
 module qh_cq_chk
   import qh_pkg::*;
-#(
-    parameter  int unsigned N_FLIGHT = 16,
-    localparam int unsigned FLIGHT_W = $clog2(N_FLIGHT)
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -18,16 +15,11 @@ module qh_cq_chk
     input logic                aw_valid,
     input logic [         5:0] aw_offset,
     input logic [AXI_LENW-1:0] aw_len,
-    input logic                b_valid,
-    input logic [FLIGHT_W-1:0] b_tag,
 
-    input logic                a_issue,
-    input logic                a_full,
-    input logic                b_stage_valid,
-    input logic                b_stage_ready,
-    input logic [  FLIGHT_W:0] flight_count,
-    input logic [FLIGHT_W-1:0] flight_head,
-    input logic [N_FLIGHT-1:0] flight_done,
+    input logic a_issue,
+    input logic a_full,
+    input logic b_stage_valid,
+    input logic b_stage_ready,
 
     input logic               irq_valid,
     input logic               irq_ready,
@@ -35,10 +27,6 @@ module qh_cq_chk
     input logic               w_valid,
     input logic [ AXI_SW-1:0] w_strb
 );
-
-  logic [FLIGHT_W-1:0] tag_age;
-
-  assign tag_age = b_tag - flight_head;
 
   // Producers hold an entry until it is taken
   qh_hs_chk #(
@@ -71,17 +59,8 @@ module qh_cq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    aw_valid |-> aw_len == '0 && aw_offset == '0);
 
-  // In-flight table
-  a_flight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) flight_count <= (FLIGHT_W + 1)'(N_FLIGHT));
-
   a_issue_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   a_issue |-> !a_full && flight_count < (FLIGHT_W + 1)'(N_FLIGHT));
-
-  a_response_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   b_valid |-> (FLIGHT_W + 1)'(tag_age) < flight_count && !flight_done[b_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) a_issue |-> !a_full);
 
   a_stage_not_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -118,15 +97,10 @@ bind qh_cq qh_cq_chk u_cq_chk (
     .aw_valid     (wr.aw_valid),
     .aw_offset    (wr.aw_addr[5:0]),
     .aw_len       (wr.aw_len),
-    .b_valid      (wr.b_valid && !wr.b_tag[CLIENT_TAG_W-1]),
-    .b_tag        (wr.b_tag[3:0]),
     .a_issue      (a_issue),
     .a_full       (a_full),
     .b_stage_valid(b_valid),
     .b_stage_ready(b_ready),
-    .flight_count (flight_count),
-    .flight_head  (flight_head),
-    .flight_done  (flight_done),
     .irq_valid    (irq.valid),
     .irq_ready    (irq.ready),
     .irq_payload  ({irq.addr, irq.data}),

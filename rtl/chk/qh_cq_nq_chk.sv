@@ -14,15 +14,9 @@ module qh_cq_nq_chk
     input logic                            out_valid,
     input logic                            out_ready,
     input logic [AXI_AW-6+3+FLIGHT_W+63:0] out_payload,
-    input logic                            b_valid,
-    input logic [            FLIGHT_W-1:0] b_tag,
 
-    input logic                a_issue,
-    input logic                a_full,
-    input logic [  FLIGHT_W:0] flight_count,
-    input logic [FLIGHT_W-1:0] flight_head,
-    input logic [N_FLIGHT-1:0] flight_done,
-    input logic                retire,
+    input logic a_issue,
+    input logic a_full,
 
     input logic             fire,
     input logic             r_fire,
@@ -31,10 +25,6 @@ module qh_cq_nq_chk
     input logic [N_NQS-1:0] queued,
     input logic [N_NQS-1:0] armed
 );
-
-  logic [FLIGHT_W-1:0] tag_age;
-
-  assign tag_age = b_tag - flight_head;
 
   // A notification is dropped only when qh_cq cannot take it
   a_notify_taken :
@@ -50,21 +40,8 @@ module qh_cq_nq_chk
       .payload(out_payload)
   );
 
-  // In-flight table
-  a_flight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) flight_count <= (FLIGHT_W + 1)'(N_FLIGHT));
-
   a_issue_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   a_issue |-> !a_full && flight_count < (FLIGHT_W + 1)'(N_FLIGHT));
-
-  a_response_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   b_valid |-> (FLIGHT_W + 1)'(tag_age) < flight_count && !flight_done[b_tag]);
-
-  a_retire_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   retire |-> flight_count != '0 && flight_done[flight_head]);
+  assert property (@(posedge clk) disable iff (!rst_n) a_issue |-> !a_full);
 
   // One NQ queued per cycle and each NQ at most once, so the interrupt queue never overflows
   a_one_fire :
@@ -89,14 +66,8 @@ bind qh_cq_nq qh_cq_nq_chk #(
     .out_valid     (out_valid),
     .out_ready     (out_ready),
     .out_payload   ({out_line, out_lane, out_tag, out_nqe}),
-    .b_valid       (b_valid),
-    .b_tag         (b_tag),
     .a_issue       (a_issue),
     .a_full        (a_full),
-    .flight_count  (flight_count),
-    .flight_head   (flight_head),
-    .flight_done   (flight_done),
-    .retire        (retire),
     .fire          (fire),
     .r_fire        (r_fire),
     .s_fire        (s_fire),

@@ -1,11 +1,7 @@
 // Checker bound into qh_cq_wqe
 module qh_cq_wqe_chk
   import qh_pkg::*;
-#(
-    parameter  int unsigned DEPTH   = 16,
-    localparam int unsigned SLOT_W  = $clog2(DEPTH),
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -20,10 +16,10 @@ module qh_cq_wqe_chk
     input logic [     AXI_AW+AXI_LENW+7:0] ar_payload,
     input logic                            r_valid,
     input logic                            r_last,
-    input logic [              SLOT_W-1:0] r_slot,
-    input logic [              SLOT_W-1:0] head,
-    input logic [             COUNT_W-1:0] count,
-    input logic [               DEPTH-1:0] done
+    input logic                            note_read,
+    input logic                            note_room,
+    input logic [              CONN_W-1:0] note_conn,
+    input logic [              CONN_W-1:0] in_conn
 );
 
   qh_hs_chk #(
@@ -56,29 +52,20 @@ module qh_cq_wqe_chk
       .payload(ar_payload)
   );
 
-  // Slots
-  logic [SLOT_W-1:0] r_age;
-
-  assign r_age = r_slot - head;
-
-  a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
-
   a_read_one_beat :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> r_last);
 
-  a_read_for_open_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   r_valid |-> COUNT_W'(r_age) < count && !done[r_slot]);
+  // The note queue is sized to qh_rel's completion queue, and a note must belong to its completion
+  a_note_room :
+  assert property (@(posedge clk) disable iff (!rst_n) note_read |-> note_room);
 
-  a_out_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0 && done[head]);
+  a_note_same_conn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid && in_ready |-> note_conn == in_conn);
 
 endmodule
 
-bind qh_cq_wqe qh_cq_wqe_chk #(
-    .DEPTH(DEPTH)
-) u_wqe_chk (
+bind qh_cq_wqe qh_cq_wqe_chk u_wqe_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .in_valid   (in.valid),
@@ -92,8 +79,8 @@ bind qh_cq_wqe qh_cq_wqe_chk #(
     .ar_payload ({rd.ar_addr, rd.ar_len, rd.ar_tag}),
     .r_valid    (rd.r_valid),
     .r_last     (rd.r_last),
-    .r_slot     (r_slot),
-    .head       (head),
-    .count      (count),
-    .done       (done)
+    .note_read  (note_read),
+    .note_room  (note_room),
+    .note_conn  (note.conn),
+    .in_conn    (in.cqe.conn)
 );

@@ -46,14 +46,21 @@ module qh_place_chk
     input logic           [   CLIENT_TAG_W-1:0] ar_tag,
     input logic                                 r_valid,
     input logic           [   CLIENT_TAG_W-1:0] r_tag,
-    input logic           [                3:0] reads_busy,
+    input logic           [                7:0] reads_busy,
     input logic                                 refuse_push,
     input logic                                 refuse_room,
     input logic                                 alloc_valid,
     input logic                                 alloc_ok,
     input logic                                 alloc_fault,
     input logic           [               15:0] alloc_free,
-    input logic           [                2:0] scan_ahead
+    input logic           [                2:0] scan_ahead,
+    input logic                                 stream_on,
+    input logic           [               15:0] stream_span,
+    input logic                                 stream_issue,
+    input logic           [                4:0] stream_first,
+    input logic           [                5:0] stream_count,
+    input logic                                 slot_held,
+    input logic                                 slot_streamed
 );
 
   // A header read-back of qh_rx goes out whole in a cycle without a read of our own
@@ -171,11 +178,11 @@ module qh_place_chk
 
   a_free_read_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ar_valid |-> ar_len == '0 && ar_addr[5:0] == '0 && ar_tag[7:2] == '0);
+                   ar_valid |-> ar_len == '0 && ar_addr[5:0] == '0 && ar_tag[7:3] == '0);
 
   a_free_read_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   r_valid |-> r_tag[7:2] == '0 && reads_busy[r_tag[1:0]]);
+                   r_valid |-> r_tag[7:3] == '0 && reads_busy[r_tag[2:0]]);
 
   // Slot rule
   a_refusal_room :
@@ -189,6 +196,19 @@ module qh_place_chk
 
   a_read_ahead_bound :
   assert property (@(posedge clk) disable iff (!rst_n) scan_ahead <= 3'd4);
+
+  // Stream of the busy ring: lines never reach past their row, and the buffer keeps 128 entries
+  a_stream_span :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_on |-> stream_span <= 16'd128);
+
+  a_stream_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stream_issue |-> stream_count != '0 && 6'(stream_first) + stream_count <= 6'd32);
+
+  // Entries up to CI + ahead come from the ring's own four, later ones from the stream
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_valid |-> !(slot_held && slot_streamed));
 
   a_no_accept_in_reset :
   assert property (@(posedge clk) !rst_n |-> !plc_ready && !aw_valid && !w_valid);
@@ -239,12 +259,19 @@ bind qh_place qh_place_chk u_place_chk (
     .ar_tag           (rd.ar_tag),
     .r_valid          (rd.r_valid),
     .r_tag            (rd.r_tag),
-    .reads_busy       (u_ring.read_busy),
+    .reads_busy       ({u_ring.line_busy, u_ring.read_busy}),
     .refuse_push      (refuse_push),
     .refuse_room      (refuse_room),
-    .alloc_valid      (cmd_valid && cmd.send),
+    .alloc_valid      (dcmd_valid && dcmd.send),
     .alloc_ok         (alloc_ok),
     .alloc_fault      (alloc_fault),
-    .alloc_free       (u_ring.alloc_free),
-    .scan_ahead       (u_ring.ahead[u_ring.scan])
+    .alloc_free       (u_ring.snap_free),
+    .scan_ahead       (u_ring.ahead[u_ring.scan]),
+    .stream_on        (u_ring.stream_on),
+    .stream_span      (u_ring.stream_next - u_ring.ci[u_ring.stream_ring]),
+    .stream_issue     (u_ring.stream_issue),
+    .stream_first     (u_ring.stream_next[4:0]),
+    .stream_count     (u_ring.stream_count),
+    .slot_held        (u_ring.snap_held),
+    .slot_streamed    (u_ring.snap_streamed)
 );

@@ -108,14 +108,12 @@ module qh_cq
   qh_nqe_t w_nqe;
 
   // In-flight table
-  logic [CQ_W-1:0] flight_cq[N_FLIGHT];
-  logic [N_FLIGHT-1:0] flight_done;
-  logic [FLIGHT_W-1:0] flight_head;
+  logic flight_room;
   logic [FLIGHT_W-1:0] flight_tail;
-  logic [FLIGHT_W:0] flight_count;
+  logic [FLIGHT_W-1:0] done_tag;
+  logic retire_valid;
   logic retire;
   logic [CQ_W-1:0] retire_cq;
-  logic [FLIGHT_W-1:0] done_tag;
 
   // Register access
   logic cq_space;
@@ -183,8 +181,7 @@ module qh_cq
   assign a_used = a_alloc - ci[a_cq];
   assign a_entries = (IDX_W + 1)'(1) << a_size;
   assign a_full = (a_size == '0) || ({1'b0, a_used} >= a_entries);
-  assign a_go = a_valid && (a_full || ((flight_count != (FLIGHT_W + 1)'(N_FLIGHT)) &&
-                                       (!b_valid || b_ready)));
+  assign a_go = a_valid && (a_full || (flight_room && (!b_valid || b_ready)));
   assign a_issue = a_go && !a_full;
 
   // Phase is 1 on the first pass and flips on every wrap
@@ -272,29 +269,27 @@ module qh_cq
   // full, whether or not its CQ is armed, to keep the arm lookup off the ready path.
   assign done_tag = wr.b_tag[FLIGHT_W-1:0];
   assign nq_b_valid = wr.b_valid && wr.b_tag[TAG_NQ];
-  assign retire = (flight_count != '0) && flight_done[flight_head] && notify_ready;
-  assign retire_cq = flight_cq[flight_head];
+  assign retire = retire_valid && notify_ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flight_done  <= '0;
-      flight_head  <= '0;
-      flight_tail  <= '0;
-      flight_count <= '0;
-    end else begin
-      if (retire) begin
-        flight_done[flight_head] <= 1'b0;
-        flight_head <= flight_head + 1'b1;
-      end
-      if (wr.b_valid && !wr.b_tag[TAG_NQ]) flight_done[done_tag] <= 1'b1;
-      if (a_issue) flight_tail <= flight_tail + 1'b1;
-      flight_count <= flight_count + (FLIGHT_W + 1)'(a_issue) - (FLIGHT_W + 1)'(retire);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (a_issue) flight_cq[flight_tail] <= a_cq;
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  qh_cq_retire #(
+      .DEPTH(N_FLIGHT),
+      .WIDTH(CQ_W)
+  ) u_flight (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .issue       (a_issue),
+      .issue_room  (flight_room),
+      .issue_slot  (flight_tail),
+      .issue_data  (a_cq),
+      .done_valid  (wr.b_valid && !wr.b_tag[TAG_NQ]),
+      .done_slot   (done_tag),
+      .retire_valid(retire_valid),
+      .retire_ready(notify_ready),
+      .retire_slot (),
+      .retire_data (retire_cq)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Register decode
   assign cq_space = (regs.addr[AXIL_AW-1:11] == REG_CQ_BASE[AXIL_AW-1:11]);

@@ -91,11 +91,8 @@ module qh_cq_nq
   logic [BASE_W-1:0] o_addr;
 
   // In-flight table
-  logic [NQ_W-1:0] flight_nq[N_FLIGHT];
-  logic [N_FLIGHT-1:0] flight_done;
-  logic [FLIGHT_W-1:0] flight_head;
+  logic flight_room;
   logic [FLIGHT_W-1:0] flight_tail;
-  logic [FLIGHT_W:0] flight_count;
   logic retire;
   logic [NQ_W-1:0] retire_nq;
 
@@ -150,8 +147,7 @@ module qh_cq_nq
   assign a_used = a_alloc - ci[a_nq];
   assign a_entries = (IDX_W + 1)'(1) << a_size;
   assign a_full = (a_size == '0) || ({1'b0, a_used} >= a_entries);
-  assign a_go = a_valid && (a_full || ((flight_count != (FLIGHT_W + 1)'(N_FLIGHT)) &&
-                                       (!o_valid || out_ready)));
+  assign a_go = a_valid && (a_full || (flight_room && (!o_valid || out_ready)));
   assign a_issue = a_go && !a_full;
   assign a_drop = a_go && a_full;
   assign overflow = a_drop;
@@ -179,29 +175,25 @@ module qh_cq_nq
   assign out_lane = o_addr[2:0];
 
   // In-flight table, retired in issue order
-  assign retire = (flight_count != '0) && flight_done[flight_head];
-  assign retire_nq = flight_nq[flight_head];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flight_done  <= '0;
-      flight_head  <= '0;
-      flight_tail  <= '0;
-      flight_count <= '0;
-    end else begin
-      if (retire) begin
-        flight_done[flight_head] <= 1'b0;
-        flight_head <= flight_head + 1'b1;
-      end
-      if (b_valid) flight_done[b_tag] <= 1'b1;
-      if (a_issue) flight_tail <= flight_tail + 1'b1;
-      flight_count <= flight_count + (FLIGHT_W + 1)'(a_issue) - (FLIGHT_W + 1)'(retire);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (a_issue) flight_nq[flight_tail] <= a_nq;
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  qh_cq_retire #(
+      .DEPTH(N_FLIGHT),
+      .WIDTH(NQ_W)
+  ) u_flight (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .issue       (a_issue),
+      .issue_room  (flight_room),
+      .issue_slot  (flight_tail),
+      .issue_data  (a_nq),
+      .done_valid  (b_valid),
+      .done_slot   (b_tag),
+      .retire_valid(retire),
+      .retire_ready(1'b1),
+      .retire_slot (),
+      .retire_data (retire_nq)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Cycle count for the timers
   always_ff @(posedge clk) begin

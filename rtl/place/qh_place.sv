@@ -34,7 +34,7 @@ module qh_place
   localparam int unsigned BEAT_ADDR_W = AXI_AW - LANE_W;
   localparam int unsigned CHUNK_W = 4 * FLIT_W;
   localparam int unsigned PAGE_BEATS = 64;
-  localparam int unsigned W_FIFO_W = AXI_DW + AXI_SW + 1;
+  localparam int unsigned HALF_W = (AXI_DW + AXI_SW) / 2;
   localparam int unsigned AW_FIFO_W = AXI_AW + AXI_LENW + CLIENT_TAG_W;
   localparam int unsigned REFUSE_DEPTH = 4;
 
@@ -111,7 +111,11 @@ module qh_place
   logic cmd_needs_trk;
   logic trk_ok;
 
-  // Slot stage
+  // Lookup and slot stages
+  logic look_go;
+  logic look_hold;
+  logic dcmd_valid;
+  qh_place_cmd_t dcmd;
   logic acmd_valid;
   // The send fields are spent in the slot stage
   /* verilator lint_off UNUSEDSIGNAL */
@@ -215,23 +219,37 @@ module qh_place
       .in_ready (cmd_ready),
       .in_data  (plc.cmd),
       .out_valid(cmd_valid),
-      .out_ready(alloc_take),
+      .out_ready(look_go),
       .out_data (cmd),
       .count    (cmd_count)
   );
 
   assign plc.ready = cmd_ready && rst_n && running;
 
-  // Slot stage: a send takes its slot or is turned into a free
+  // A send looks its ring up in one stage and takes its slot or is turned into a free in the next
+  assign look_go   = cmd_valid && (!dcmd_valid || alloc_take) && !(cmd.send && look_hold);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dcmd_valid <= 1'b0;
+    else if (look_go) dcmd_valid <= 1'b1;
+    else if (alloc_take) dcmd_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (look_go) dcmd <= cmd;
+  end
+
   qh_place_ring u_ring (
       .clk          (clk),
       .rst_n        (rst_n),
       .regs         (regs),
       .rd           (rd),
-      .alloc_valid  (cmd_valid && cmd.send),
-      .alloc_ring   (cmd.record.ring),
-      .alloc_len    (cmd.len),
-      .alloc_at_epsn(cmd.at_epsn),
+      .look_ring    (cmd.record.ring),
+      .look_go      (look_go && cmd.send),
+      .look_hold    (look_hold),
+      .alloc_valid  (dcmd_valid && dcmd.send),
+      .alloc_len    (dcmd.len),
+      .alloc_at_epsn(dcmd.at_epsn),
       .alloc_take   (alloc_take),
       .alloc_fault  (alloc_fault),
       .alloc_ok     (alloc_ok),
@@ -240,11 +258,11 @@ module qh_place
       .alloc_cq     (alloc_cq)
   );
 
-  assign alloc_take = cmd_valid && (!acmd_valid || cmd_take) && (!cmd.send || refuse_room);
+  assign alloc_take = dcmd_valid && (!acmd_valid || cmd_take) && (!dcmd.send || refuse_room);
 
   always_comb begin
-    acmd_next = cmd;
-    if (cmd.send) begin
+    acmd_next = dcmd;
+    if (dcmd.send) begin
       acmd_next.paddr = alloc_addr;
       acmd_next.record.slot = alloc_slot;
       acmd_next.record.cq = alloc_cq;
@@ -266,10 +284,10 @@ module qh_place
   end
 
   // Refused sends go back to qh_reseq ahead of placed reports
-  assign refuse_push = alloc_take && cmd.send && !alloc_ok;
+  assign refuse_push = alloc_take && dcmd.send && !alloc_ok;
   assign refuse_in = '{
-          idx: cmd.idx,
-          psn: cmd.psn,
+          idx: dcmd.idx,
+          psn: dcmd.psn,
           reason: alloc_fault ? NAK_ACCESS : NAK_RETRY_LATER
       };
 
@@ -290,7 +308,7 @@ module qh_place
 
   always_comb begin
     ev_next = '0;
-    if (alloc_take && cmd.send) begin
+    if (alloc_take && dcmd.send) begin
       ev_next[EV_RX_PKT] = alloc_ok;
       ev_next[EV_RX_SEND] = alloc_ok;
       ev_next[EV_PROT_FAULT] = alloc_fault;
@@ -474,20 +492,39 @@ module qh_place
   assign w_push = c_valid && c.beat;
   assign aw_push = c_valid && c.burst_first;
 
+  // The beat FIFO is split by lane halves to keep each flop array under 4,096 bits. Eight entries
+  // are too shallow for a RAM macro, and a macro read would add a cycle in front of W.
   qh_fifo #(
-      .WIDTH(W_FIFO_W),
+      .WIDTH(HALF_W + 1),
       .DEPTH(BEAT_FIFO)
-  ) u_beats (
+  ) u_beats_low (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (w_push),
       .in_ready (w_in_ready),
-      .in_data  ({rotated, strobe, c.last}),
+      .in_data  ({rotated[AXI_DW/2-1:0], strobe[AXI_SW/2-1:0], c.last}),
       .out_valid(w_out_valid),
       .out_ready(wr.w_ready),
-      .out_data ({wr.w_data, wr.w_strb, wr.w_last}),
+      .out_data ({wr.w_data[AXI_DW/2-1:0], wr.w_strb[AXI_SW/2-1:0], wr.w_last}),
       .count    (w_count)
   );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  qh_fifo #(
+      .WIDTH(HALF_W),
+      .DEPTH(BEAT_FIFO)
+  ) u_beats_high (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w_push),
+      .in_ready (),
+      .in_data  ({rotated[AXI_DW-1:AXI_DW/2], strobe[AXI_SW-1:AXI_SW/2]}),
+      .out_valid(),
+      .out_ready(wr.w_ready),
+      .out_data ({wr.w_data[AXI_DW-1:AXI_DW/2], wr.w_strb[AXI_SW-1:AXI_SW/2]}),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   qh_fifo #(
       .WIDTH(AW_FIFO_W),

@@ -764,6 +764,8 @@ module qh_rel
   assign cqe.cq = cqe_out.cq;
   assign cqe.cqe = cqe_out.cqe;
   assign cqe.ctx_idx = cqe_out.idx;
+  assign cqe.queued = cqe_push && cqe_room;
+  assign cqe.queued_idx = cqe_in.idx;
 
   // ---------------------------------------------------------------------------
   // Timers and resends

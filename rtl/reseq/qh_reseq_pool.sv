@@ -252,9 +252,11 @@ module qh_reseq_pool
       .count    (cqe_level)
   );
 
-  assign cqe.cq      = cqe_out_cq;
-  assign cqe.cqe     = cqe_out_entry;
-  assign cqe.ctx_idx = '0;
+  assign cqe.cq         = cqe_out_cq;
+  assign cqe.cqe        = cqe_out_entry;
+  assign cqe.ctx_idx    = '0;
+  assign cqe.queued     = 1'b0;
+  assign cqe.queued_idx = '0;
 
   // Start records
   qh_fifo #(

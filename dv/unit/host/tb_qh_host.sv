@@ -377,9 +377,9 @@ module tb_qh_host;
   taken_t cqe_taken[$];
   taken_t rel_waiting[$];
 
-  // Cache entry 0 holds connection 0xFFFF, which no entry of these tests names, so qh_cq reads no
-  // WQE and writes send-queue entries with wr_id and length zero. Their imm is zero as well,
-  // because only the fields of a send-queue completion are carried.
+  // Cache entry 0 holds a send queue of one WQE at address 0, which these tests never write, so
+  // every send-queue entry reads wr_id and length zero from the memory pattern of line 0. Its imm
+  // is zero as well, because only the fields of a send-queue completion are carried.
   initial begin
     work.valid = 1'b0;
     work.ready = 1'b1;
@@ -401,6 +401,10 @@ module tb_qh_host;
     cqe_reseq.cqe = '0;
     cqe_rel.ctx_idx = '0;
     cqe_reseq.ctx_idx = '0;
+    cqe_rel.queued = 1'b0;
+    cqe_reseq.queued = 1'b0;
+    cqe_rel.queued_idx = '0;
+    cqe_reseq.queued_idx = '0;
   end
 
   always @(posedge clk) begin
@@ -445,8 +449,12 @@ module tb_qh_host;
     return c;
   endfunction
 
+  // qh_rel marks the push into its completion queue before it offers the entry
   task automatic push_rel(input logic [CQ_W-1:0] cq, input qh_cqe_t cqe);
     @(negedge clk);
+    cqe_rel.queued = 1'b1;
+    @(negedge clk);
+    cqe_rel.queued = 1'b0;
     cqe_rel.valid = 1'b1;
     cqe_rel.cq = cq;
     cqe_rel.cqe = cqe;
@@ -704,9 +712,8 @@ module tb_qh_host;
   int unsigned nq_flight_full = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_cq.flight_count != 0 && u_cq.flight_done[u_cq.flight_head] && !u_cq.notify_ready)
-      retire_held++;
-    if (rst_n && u_cq.u_nq.flight_count == 8) nq_flight_full++;
+    if (rst_n && u_cq.retire_valid && !u_cq.notify_ready) retire_held++;
+    if (rst_n && !u_cq.u_nq.flight_room) nq_flight_full++;
   end
 
   // The first cycle in which any part of a write was presented
