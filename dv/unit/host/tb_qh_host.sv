@@ -378,8 +378,9 @@ module tb_qh_host;
   taken_t rel_waiting[$];
 
   // Cache entry 0 holds a send queue of one WQE at address 0, which these tests never write, so
-  // every send-queue entry reads wr_id and length zero from the memory pattern of line 0. Its imm
-  // is zero as well, because only the fields of a send-queue completion are carried.
+  // every send-queue entry reads wr_id and length zero from the memory pattern of line 0. The imm
+  // of such an entry is zero as well, because only the fields of a send-queue completion are
+  // carried. Each entry from qh_rel is preceded by a work item naming its connection.
   initial begin
     work.valid = 1'b0;
     work.ready = 1'b1;
@@ -449,9 +450,15 @@ module tb_qh_host;
     return c;
   endfunction
 
-  // qh_rel marks the push into its completion queue before it offers the entry
+  // A work item of the entry's connection passes first, as in the design, and qh_rel marks the
+  // push into its completion queue before it offers the entry. Returns once qh_cq_wqe has passed
+  // the entry on.
   task automatic push_rel(input logic [CQ_W-1:0] cq, input qh_cqe_t cqe);
     @(negedge clk);
+    work.item.conn = cqe.conn;
+    work.valid = 1'b1;
+    @(negedge clk);
+    work.valid = 1'b0;
     cqe_rel.queued = 1'b1;
     @(negedge clk);
     cqe_rel.queued = 1'b0;
@@ -465,6 +472,8 @@ module tb_qh_host;
     end
     @(negedge clk);
     cqe_rel.valid = 1'b0;
+    // The entry reaches the round robin only once its WQE read is back
+    while (rel_waiting.size() != 0) @(negedge clk);
   endtask
 
   task automatic push_reseq(input logic [CQ_W-1:0] cq, input qh_cqe_t cqe);

@@ -352,9 +352,9 @@
       check(mem_entry(base5 + 64'(32 * i)) == e, $sformatf("entry %0d, second pass", i));
     end
 
-    // A disabled CQ drops
+    // A disabled CQ drops, once its WQE read is back
     push_rel(6'd6, random_cqe());
-    wait_cycles(20);
+    wait_cycles(300);
     expect_reg(REG_CQ_BASE + 16'(6 * CQ_STRIDE + CQ_OVF_OFF), 32'd1);
     write_reg(REG_CQ_BASE + 16'(6 * CQ_STRIDE + CQ_OVF_OFF), 32'd0);
     expect_reg(REG_CQ_BASE + 16'(6 * CQ_STRIDE + CQ_OVF_OFF), 32'd0);
