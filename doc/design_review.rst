@@ -30,7 +30,7 @@ First review
      - A read followed by a write on one connection. The write is acknowledged first and the read's completion, sent by qh_reseq to qh_cq, is never seen by qh_rel, so completions leave send-queue order.
      - critical
      - Responses carry the request PSN. qh_reseq reports each completed response message to qh_rel, which alone writes send-queue completions.
-     - not covered, reads are not built
+     - top-level test read_then_write (64 KB reads followed by short writes on one connection, whose completions the scoreboard checks in WQE order)
    * - 3
      - A send finds its ring full after its PSN was marked. The resend is dropped as a duplicate and the connection stalls until its retry limit.
      - critical
@@ -98,7 +98,7 @@ Second review
      - Reads in both directions on 32 shared connections, two reads each. The second reads are refused with retry later. Responses in the same PSN space cannot be acknowledged past the refused request, so neither responder frees an entry and every read fails at the retry limit.
      - critical
      - Responses take PSNs from a sequence of their own with its own window and cumulative acknowledgment.
-     - rule in the specification, reads are not built
+     - top-level test read_both_ways (two reads each way on 32 connections, 64 requests against 32 responder entries at each end)
    * - R2
      - A receive ring fills with sends that cannot complete because an earlier send of each connection was lost. The lost sends are then refused for ever.
      - critical
@@ -108,7 +108,7 @@ Second review
      - A fetch-add overtakes an earlier write to the same location that was lost, so the location ends with the wrong value.
      - critical
      - A read or atomic runs only when every earlier PSN of its connection is placed.
-     - rule in the specification, atomics are not built
+     - top-level test atomic_after_lost_write (an 8-byte write dropped once, then a fetch-add to it on a sprayed connection, and the result and the location checked)
    * - R4
      - A context with a parked completion record is evicted while its window has a hole, and the record is lost or reported for the entry's new connection.
      - critical
@@ -118,7 +118,7 @@ Second review
      - Six connections of one set with reads outstanding from both ends. Three long pins per node fill the limit and no response can take a pin, so all reads fail.
      - critical
      - A response may take the fourth way, and new work on that connection waits until the response is acknowledged.
-     - rule in the specification, responses are not built
+     - top-level test read_shared_set (six connections of one set with reads and writes outstanding from both ends)
    * - R6
      - An rst_n pulse in mid-burst leaves an AXI write burst open at the interconnect, and the next write's data lands at the old address.
      - critical

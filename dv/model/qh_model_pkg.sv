@@ -8,10 +8,14 @@ package qh_model_pkg;
   // Sparse host memory
   class qh_host_mem;
     bit [511:0] lines[longint unsigned];
+    // Unit testbenches read lines never written as their address pattern
+    bit patterned;
 
     function bit [511:0] read_line(longint unsigned line_no);
+      bit [AXI_AW-7:0] line;
       if (lines.exists(line_no)) return lines[line_no];
-      return '0;
+      line = line_no[AXI_AW-7:0];
+      return patterned ? 512'({8{line, 6'd0}}) : '0;
     endfunction
 
     function void write_line(longint unsigned line_no, bit [511:0] data, bit [63:0] strb);
@@ -98,6 +102,9 @@ package qh_model_pkg;
     bit [7:0] slot_data[int][int];
     bit slot_landed[int][int];
     int to_return[$];
+    // Slot takes seen on AW, and the free slots software had handed over at each
+    longint unsigned take_cycle[$];
+    int free_at_take[$];
 
     function bit holds(longint unsigned addr);
       return addr >= base && addr < base + (longint'(1) << (size_log2 + slot_log2));
@@ -157,6 +164,8 @@ package qh_model_pkg;
     bit retired;
     bit peer_reset;
     bit cqe_dropped;
+    // The completion's WQE read gets an error response, so wr_id and length come back zero
+    bit fields_lost;
     int seen_status = -1;
     // Sends: the payload, and the slot its receive entry named
     bit [7:0] send_data[$];
@@ -231,6 +240,13 @@ package qh_model_pkg;
     qh_ring_state rings[int];
     int err_irqs;
     longint unsigned err_irq_cycle;
+    // Host addresses that answer SLVERR, as the testbench sets them for this node
+    longint unsigned err_lo;
+    longint unsigned err_hi;
+
+    function bit in_error(longint unsigned addr);
+      return err_hi > err_lo && addr >= (err_lo & ~64'd63) && addr < err_hi;
+    endfunction
 
     function new(int index);
       this.index = index;
@@ -302,6 +318,7 @@ package qh_model_pkg;
       int packets;
       bit local_fault;
       bit remote_fault;
+      bit host_error;
       s = nodes[m.src];
       d = nodes[m.dst];
       c = s.conns[m.conn];
@@ -312,12 +329,19 @@ package qh_model_pkg;
       local_fault = 0;
       // An invalid read sends nothing
       if (m.length > 24'hFF_FFFF) packets = 0;
+      host_error = 0;
       for (int k = 0; k < packets && !remote_fault; k++) begin
         int first;
         int plen;
         bit bad;
         first = k * payload;
         plen = (m.length - first < payload) ? m.length - first : payload;
+        // A packet whose source read gets an error response is an error packet, and so is every
+        // later packet of the response
+        if (d.err_hi > d.err_lo)
+          for (int i = first; i < first + plen; i++)
+            if (d.in_error(translate(d, m.rkey, m.roffset + i))) host_error = 1;
+        if (host_error) break;
         bad = check_region(s, m.lkey, c.pd, ACC_LOCAL_WRITE, m.loffset + first, plen) != TPT_OK;
         if (bad) local_fault = 1;
         for (int i = first; i < first + plen; i++) begin
@@ -329,11 +353,12 @@ package qh_model_pkg;
       end
       if (c.errored) m.exp_status = CQE_FLUSHED;
       else if (m.length > 24'hFF_FFFF) m.exp_status = CQE_INVALID;
-      else if (remote_fault) m.exp_status = CQE_REMOTE_ACCESS;
+      else if (remote_fault || host_error) m.exp_status = CQE_REMOTE_ACCESS;
       else if (local_fault) m.exp_status = CQE_LOCAL_ACCESS;
       else m.exp_status = CQE_OK;
+      // The packets before an error packet are placed before the answer can complete the read
       if (!(m.exp_status inside {CQE_OK, CQE_FLUSHED})) begin
-        foreach (kind[i]) kind[i] = 1;
+        if (!host_error || local_fault) foreach (kind[i]) kind[i] = 1;
         c.errored = 1;
       end
     endfunction
@@ -467,9 +492,9 @@ package qh_model_pkg;
       this.model = model;
     endfunction
 
-    // Context reads per node, cache set and connection, by cycle. A send-queue entry carries
-    // wr_id and length zero when its connection's cache entry went to another connection before
-    // the entry was written, which only a read of another connection of its set can cause.
+    // Context reads per node, cache set and connection, by cycle. A send completion that comes
+    // back with wr_id and length zero is an error, and its message says whether another
+    // connection of the set was read since the post, which would have taken the cache entry.
     longint unsigned ctx_read_at[int][int][int];
     int fields_zeroed;
 
@@ -536,6 +561,23 @@ package qh_model_pkg;
         end
       end
       $display("  the data written is not found in the message source");
+    endfunction
+
+    // Lines no write may reach once their owner is gone, by the cycle from which AW counts
+    longint unsigned barred_from[int][longint unsigned];
+    int barred_writes;
+
+    function void bar_line(int node, longint unsigned line_no, longint unsigned from_cycle);
+      barred_from[node][line_no] = from_cycle;
+    endfunction
+
+    function void check_barred(int node, longint unsigned line_no, bit [63:0] strb,
+                               longint unsigned aw_cycle);
+      if (strb == 0 || !barred_from.exists(node) || !barred_from[node].exists(line_no)) return;
+      if (aw_cycle < barred_from[node][line_no]) return;
+      barred_writes++;
+      error_kind("barred", $sformatf("node %0d: write to line %h, barred since cycle %0d, by an AW of cycle %0d",
+                                     node, line_no * 64, barred_from[node][line_no], aw_cycle));
     endfunction
 
     function void allow(int node, longint unsigned lo, longint unsigned hi);
@@ -664,6 +706,17 @@ package qh_model_pkg;
       return (value == m.compare_add) ? m.swap : value;
     endfunction
 
+    // A fenced write waits for every earlier atomic of its connection, so bytes it has yet to
+    // place belong to such an atomic first
+    function bit fenced_behind(qh_msg w, qh_atomic_target t);
+      if (!w.fence) return 0;
+      foreach (t.waiting[i])
+        if (t.waiting[i].src == w.src && t.waiting[i].conn == w.conn && t.waiting[i].id < w.id &&
+            !t.waiting[i].executed)
+          return 1;
+      return 0;
+    endfunction
+
     // An atomic's write at its target: the only one of the waiting atomics whose operation
     // takes the current value to the one written, and never one of its connection out of order
     function bit on_atomic_beat(int node, longint unsigned line_no, bit [511:0] data,
@@ -687,7 +740,9 @@ package qh_model_pkg;
           l = expect_lines[node][line_no];
           pending = 0;
           for (int k = 0; k < 64; k++)
-            if (mask[k] && strb[k] && (l.required[k] || l.optional[k]) && !l.written[k]) pending = 1;
+            if (mask[k] && strb[k] && (l.required[k] || l.optional[k]) && !l.written[k] &&
+                !fenced_behind(model.msgs[l.msg[k]], t))
+              pending = 1;
           if (pending) continue;
         end
         if (strb != mask) begin
@@ -1026,13 +1081,18 @@ package qh_model_pkg;
       if (e.wqe_index != WQE_IDX_W'(m.wqe_index))
         error($sformatf("node %0d conn %0d: completion for wqe %0d, expected wqe %0d", node, e.conn,
                         e.wqe_index, m.wqe_index));
-      if (e.wr_id == 0 && e.length == 0 && (m.wr_id != 0 || m.length != 0) &&
-          set_refilled(node, int'(e.conn), m.post_cycle))
-        fields_zeroed++;
-      else if (e.wr_id != m.wr_id || e.length != 32'(m.length))
-        error_kind("wr_id", $sformatf("node %0d conn %0d wqe %0d: wr_id %h length %0d, expected %h and %0d",
+      if (m.fields_lost) begin
+        if (e.wr_id != 0 || e.length != 0)
+          error_kind("wr_id", $sformatf("node %0d conn %0d wqe %0d: wr_id %h length %0d after a failed WQE read, expected both zero",
+                                        node, e.conn, m.wqe_index, e.wr_id, e.length));
+      end else if (e.wr_id != m.wr_id || e.length != 32'(m.length)) begin
+        bit refilled;
+        refilled = set_refilled(node, int'(e.conn), m.post_cycle);
+        if (e.wr_id == 0 && e.length == 0 && refilled) fields_zeroed++;
+        error_kind("wr_id", $sformatf("node %0d conn %0d wqe %0d: wr_id %h length %0d, expected %h and %0d%s",
                                       node, e.conn, m.wqe_index, e.wr_id, e.length, m.wr_id,
-                                      m.length));
+                                      m.length, refilled ? ", another connection of its set was read since the post" : ""));
+      end
       m.seen_status = int'(e.status);
       if (m.peer_reset) begin
         // Its peer was reset: OK, then at most one retry-limit failure, then flushed
@@ -1315,6 +1375,13 @@ package qh_model_pkg;
 
     // Address handshakes of interrupt writes
     function void on_aw(int node, longint unsigned addr);
+      foreach (model.nodes[node].rings[r]) begin
+        qh_ring_state g;
+        g = model.nodes[node].rings[r];
+        if (!g.holds(addr)) continue;
+        g.free_at_take.push_back(g.handed - g.take_cycle.size());
+        g.take_cycle.push_back(cycle);
+      end
       foreach (model.nodes[node].nqs[q])
         if ((addr >> 6) == (model.nodes[node].nqs[q].int_addr >> 6))
           model.nodes[node].nqs[q].irq_aw_cycle.push_back(cycle);
@@ -1441,7 +1508,7 @@ package qh_model_pkg;
         qh_msg m;
         m = model.msgs[i];
         if (!(m.opcode inside {WQE_FETCH_ADD, WQE_CMP_SWAP}) || m.exp_status != CQE_OK || m.aborted ||
-            m.flushed_early)
+            m.flushed_early || m.peer_reset && m.seen_status != CQE_OK)
           continue;
         if (m.result_bytes != 8)
           error($sformatf("node %0d conn %0d wqe %0d: %0d of 8 result bytes of the atomic placed",

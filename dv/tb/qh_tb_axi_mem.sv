@@ -4,7 +4,8 @@ module qh_tb_axi_mem
   import qh_model_pkg::*;
   import qh_tb_pkg::*;
 #(
-    parameter int NODE = 0
+    parameter int NODE = 0,
+    parameter bit UNIQUE_IDS = 0
 ) (
     input logic clk,
     input logic por_n,
@@ -47,6 +48,7 @@ module qh_tb_axi_mem
     int beat;
     bit error;
     longint unsigned due;
+    longint unsigned aw_cycle;
     longint unsigned line_no[$];
     bit [63:0] mask[$];
   endclass
@@ -67,6 +69,30 @@ module qh_tb_axi_mem
   longint unsigned r_last_due[1<<AXI_IDW];
   int reads;
   int writes;
+  int w_bursts;
+  int zero_strobe_beats;
+  int rd_open[1<<AXI_IDW];
+  int wr_open[1<<AXI_IDW];
+  int max_rd_open;
+  int max_wr_open;
+
+  function automatic int open_ids(int open[1<<AXI_IDW]);
+    int count;
+    count = 0;
+    foreach (open[i]) if (open[i] != 0) count++;
+    return count;
+  endfunction
+
+  function automatic bit [AXI_DW-1:0] read_line(longint unsigned line_no);
+    return model.nodes[NODE].mem.read_line(line_no);
+  endfunction
+
+  // Every burst closed and every response given
+  function automatic bit quiet();
+    return aw_q.size() == 0 && w_q.size() == 0 && b_pend.size() == 0 && r_pend.size() == 0 &&
+        b_cur == null && r_cur == null && !bvalid && !rvalid && open_ids(rd_open) == 0 &&
+        open_ids(wr_open) == 0;
+  endfunction
 
   function automatic bit pct(int percent);
     return $urandom_range(99, 0) < percent;
@@ -145,6 +171,8 @@ module qh_tb_axi_mem
       arready <= 0;
       foreach (b_last_due[i]) b_last_due[i] = 0;
       foreach (r_last_due[i]) r_last_due[i] = 0;
+      foreach (rd_open[i]) rd_open[i] = 0;
+      foreach (wr_open[i]) wr_open[i] = 0;
     end else begin
       // Address channels
       if (awvalid && awready) begin
@@ -154,7 +182,11 @@ module qh_tb_axi_mem
         t.addr = awaddr;
         t.beats = int'(awlen) + 1;
         t.error = in_error(awaddr, t.beats);
+        t.aw_cycle = cycle;
         check_burst("write", awaddr, int'(awlen), int'(awsize), int'(awburst));
+        if (UNIQUE_IDS && wr_open[t.id] != 0)
+          sb.error($sformatf("node %0d: write ID %0d reused while open", NODE, t.id));
+        wr_open[t.id]++;
         aw_q.push_back(t);
         writes++;
         counts.aw_count++;
@@ -167,8 +199,10 @@ module qh_tb_axi_mem
         t.id = int'(arid);
         t.addr = araddr;
         t.beats = int'(arlen) + 1;
-        t.error = in_error(araddr, t.beats);
         check_burst("read", araddr, int'(arlen), int'(arsize), int'(arburst));
+        if (UNIQUE_IDS && rd_open[t.id] != 0)
+          sb.error($sformatf("node %0d: read ID %0d reused while open", NODE, t.id));
+        rd_open[t.id]++;
         counts.ar_count++;
         if (araddr >= CTX_BASE && araddr < RGN_BASE) begin
           counts.ctx_reads++;
@@ -199,6 +233,8 @@ module qh_tb_axi_mem
         line_no = (t.addr >> 6) + t.beat;
         if (t.beat == 0 && b.strb != 0 && (b.strb & ~(64'hFFFF_FFFF_FFFF_FFFF << t.addr[5:0])) != 0)
           sb.error($sformatf("node %0d: strobes below the start address %h", NODE, t.addr));
+        sb.check_barred(NODE, line_no, b.strb, t.aw_cycle);
+        if (b.strb == 0) zero_strobe_beats++;
         if (!t.error) begin
           node_state.mem.write_line(line_no, b.data, b.strb);
           sb.on_write_beat(NODE, line_no, b.data, b.strb);
@@ -211,6 +247,7 @@ module qh_tb_axi_mem
                              t.beats, t.addr));
         if (b.last || t.beat == t.beats) begin
           void'(aw_q.pop_front());
+          w_bursts++;
           t.due = cycle + latency();
           if (t.due <= b_last_due[t.id]) t.due = b_last_due[t.id] + 1;
           b_last_due[t.id] = t.due;
@@ -222,6 +259,7 @@ module qh_tb_axi_mem
       if (bvalid && bready) begin
         if (bresp != AXI_OKAY) counts.wr_error_resps++;
         foreach (b_cur.line_no[i]) sb.on_write_landed(NODE, b_cur.line_no[i], b_cur.mask[i]);
+        wr_open[b_cur.id]--;
         b_cur = null;
       end
       if (b_cur == null && !pct(knobs.b_bubble_pct[NODE])) begin
@@ -242,7 +280,10 @@ module qh_tb_axi_mem
       if (rvalid && rready) begin
         if (rresp != AXI_OKAY) counts.rd_error_beats++;
         r_cur.beat++;
-        if (r_cur.beat == r_cur.beats) r_cur = null;
+        if (r_cur.beat == r_cur.beats) begin
+          rd_open[r_cur.id]--;
+          r_cur = null;
+        end
       end
       if (r_cur == null) begin
         int i;
@@ -257,9 +298,12 @@ module qh_tb_axi_mem
         rvalid <= 1;
         rid <= AXI_IDW'(r_cur.id);
         rdata <= node_state.mem.read_line((r_cur.addr >> 6) + r_cur.beat);
-        rresp <= r_cur.error ? AXI_SLVERR : AXI_OKAY;
+        rresp <= in_error(((r_cur.addr >> 6) + r_cur.beat) << 6, 1) ? AXI_SLVERR : AXI_OKAY;
         rlast <= r_cur.beat + 1 == r_cur.beats;
       end else rvalid <= 0;
+
+      if (open_ids(rd_open) > max_rd_open) max_rd_open = open_ids(rd_open);
+      if (open_ids(wr_open) > max_wr_open) max_wr_open = open_ids(wr_open);
 
       // Ready stalls
       awready <= !pct(knobs.aw_stall_pct[NODE]);

@@ -600,6 +600,9 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_inline_dbg.svh"
 `include "dv/tb/qh_tb_sq_tests.svh"
 `include "dv/tb/qh_tb_read_tests.svh"
+`include "dv/tb/qh_tb_resp_tests.svh"
+`include "dv/tb/qh_tb_ring_tests.svh"
+`include "dv/tb/qh_tb_rogue_read_tests.svh"
 
   task automatic run();
     int value;
@@ -678,6 +681,19 @@ class qh_tb_tests;
       "read_loss": test_read_loss();
       "read_prot": test_read_prot();
       "read_model_check": test_read_model_check();
+      "resp_reset_responder": test_resp_reset_responder();
+      "resp_reset_requester": test_resp_reset_requester();
+      "resp_long_read": test_resp_long_read();
+      "resp_reads_under_writes": test_resp_reads_under_writes();
+      "resp_fence": test_resp_fence();
+      "resp_error_packet": test_resp_error_packet();
+      "resp_record_pool": test_resp_record_pool();
+      "resp_local_fault_pool": test_resp_local_fault_pool();
+      "ring_registers": test_ring_registers();
+      "ring_send_rate": test_ring_send_rate();
+      "ctx_set_completions": test_ctx_set_completions();
+      "wqe_read_error": test_wqe_read_error();
+      "rogue_reads": test_rogue_reads();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();

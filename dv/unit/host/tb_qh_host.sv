@@ -186,7 +186,32 @@ module tb_qh_host;
       .ev       (ev_cq)
   );
 
-  tb_axi_mem u_mem (
+  // Node 0 of the reference model is the host memory, open to every write. Address bit 47
+  // answers SLVERR.
+  initial begin
+    qh_model_pkg::qh_node_state node;
+    qh_tb_pkg::make_globals();
+    node = new(0);
+    node.mem.patterned = 1;
+    qh_tb_pkg::model.nodes[0] = node;
+    qh_tb_pkg::sb.allow(0, 0, 64'hFFFF_FFFF_FFFF_FFFF);
+    qh_tb_pkg::knobs.lat_min[0] = 20;
+    qh_tb_pkg::knobs.lat_max[0] = 120;
+    qh_tb_pkg::knobs.aw_stall_pct[0] = 20;
+    qh_tb_pkg::knobs.w_stall_pct[0] = 20;
+    qh_tb_pkg::knobs.ar_stall_pct[0] = 20;
+    qh_tb_pkg::knobs.r_bubble_pct[0] = 20;
+    qh_tb_pkg::knobs.b_bubble_pct[0] = 20;
+    qh_tb_pkg::knobs.err_lo[0] = 64'h8000_0000_0000;
+    qh_tb_pkg::knobs.err_hi[0] = 64'h1_0000_0000_0000;
+  end
+
+  always @(posedge clk) qh_model_pkg::cycle <= qh_model_pkg::cycle + 1;
+
+  qh_tb_axi_mem #(
+      .NODE(0),
+      .UNIQUE_IDS(1)
+  ) u_mem (
       .clk    (clk),
       .por_n  (por_n),
       .awid   (m_awid),

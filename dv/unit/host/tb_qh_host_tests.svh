@@ -30,7 +30,7 @@
           u_rd_resp.errors == 0, "read clients saw no bad response");
     check(u_wr_ctx.errors + u_wr_place.errors + u_wr_resp.errors == 0,
           "write clients saw no bad response");
-    check(u_mem.errors == 0, "memory model saw legal bursts");
+    check(qh_tb_pkg::sb.errors == 0, "memory model saw legal bursts");
   endtask
 
   task automatic test_reset_values();
@@ -409,14 +409,14 @@
     wait_quiet();
     client_errors();
     check_written();
-    check(u_rd_tpt.error_beats == u_mem.rd_error_beats && u_mem.rd_error_beats > 0,
+    check(u_rd_tpt.error_beats == qh_tb_pkg::mem_counts[0].rd_error_beats && qh_tb_pkg::mem_counts[0].rd_error_beats > 0,
           "read errors reach the client");
     lite_read(stat_addr(EV_AXI_RD_ERROR), value, resp);
-    check(value == u_mem.rd_error_beats, $sformatf("read error count %0d, memory gave %0d",
-                                                   value, u_mem.rd_error_beats));
+    check(value == qh_tb_pkg::mem_counts[0].rd_error_beats, $sformatf("read error count %0d, memory gave %0d",
+                                                   value, qh_tb_pkg::mem_counts[0].rd_error_beats));
     lite_read(stat_addr(EV_AXI_WR_ERROR), value, resp);
-    check(value == u_mem.wr_error_resps && value > 0,
-          $sformatf("write error count %0d, memory gave %0d", value, u_mem.wr_error_resps));
+    check(value == qh_tb_pkg::mem_counts[0].wr_error_resps && value > 0,
+          $sformatf("write error count %0d, memory gave %0d", value, qh_tb_pkg::mem_counts[0].wr_error_resps));
     expect_reg(REG_INT_STATUS, 32'h1 << INT_AXI_ERROR);
     write_reg(REG_INT_STATUS, 32'h1F);
     $display("  reads %0d %0d %0d %0d %0d, writes %0d %0d %0d, open at most %0d reads %0d writes",
@@ -438,8 +438,8 @@
     $display("rst_n in mid-burst");
     u_rd_tpt.error_pct = 0;
     u_wr_place.error_pct = 0;
-    u_mem.lat_min = 100;
-    u_mem.lat_max = 400;
+    qh_tb_pkg::knobs.lat_min[0] = 100;
+    qh_tb_pkg::knobs.lat_max[0] = 400;
     zero_before = u_mem.zero_strobe_beats;
     write_reg(REG_RRING_BASE + 16'hA8, 32'h0000_0077);
     write_reg(nq_reg(30, NQ_THRESH_OFF), 32'd9);
@@ -484,7 +484,7 @@
     check(u_mem.zero_strobe_beats > zero_before, "the open burst was closed with zero strobes");
     $display("  %0d zero-strobe beats, %0d bursts before the reset, %0d after",
              u_mem.zero_strobe_beats - zero_before, bursts_before, u_mem.w_bursts - bursts_before);
-    check(u_mem.aw_count == u_mem.w_bursts, "every address has its full burst");
+    check(qh_tb_pkg::mem_counts[0].aw_count == u_mem.w_bursts, "every address has its full burst");
   endtask
 
   // ---------------------------------------------------------------------------

@@ -1,0 +1,218 @@
+// Receive ring and completion tests, included in the qh_tb_tests class
+
+  // Reset values of every register of the 64 rings
+  task automatic expect_ring_resets(int n);
+    for (int r = 0; r < 64; r++) begin
+      expect_reg(n, ring_reg(r, RRING_BASE_LO_OFF), 0);
+      expect_reg(n, ring_reg(r, RRING_BASE_HI_OFF), 0);
+      expect_reg(n, ring_reg(r, RRING_CFG_OFF), 32'h600);
+      expect_reg(n, ring_reg(r, RRING_PI_OFF), 0);
+      expect_reg(n, ring_reg(r, RRING_CI_OFF), 0);
+      for (int offset = 'h14; offset < 'h20; offset += 4) expect_reg(n, ring_reg(r, offset), 0);
+    end
+  endtask
+
+  function automatic bit [31:0] clamped_cfg(bit [31:0] value);
+    int slot;
+    slot = int'(value[11:8]);
+    if (slot < 6) slot = 6;
+    if (slot > 12) slot = 12;
+    return {value[31], 9'd0, value[21:16], 4'd0, 4'(slot), 4'd0, value[3:0]};
+  endfunction
+
+  // All 64 rings after power-up, written with other values, and again after an rst_n pulse
+  task automatic test_ring_registers();
+    bit [31:0] base_lo[MAX_NODES][64];
+    bit [31:0] base_hi[MAX_NODES][64];
+    bit [31:0] cfg[MAX_NODES][64];
+    bit [31:0] pi[MAX_NODES][64];
+    env.power_on();
+    for (int n = 0; n < num_nodes; n++) expect_ring_resets(n);
+
+    // Enable stays clear, so the block reads no free list from these bases
+    for (int n = 0; n < num_nodes; n++)
+      for (int r = 0; r < 64; r++) begin
+        base_lo[n][r] = $urandom | 32'h1000;
+        base_hi[n][r] = $urandom | 32'h1;
+        cfg[n][r] = $urandom & 32'h7FFF_FFFF;
+        pi[n][r] = $urandom_range(32'hFFFF, 1);
+        drv[n].write_ok(ring_reg(r, RRING_BASE_LO_OFF), base_lo[n][r]);
+        drv[n].write_ok(ring_reg(r, RRING_BASE_HI_OFF), base_hi[n][r]);
+        drv[n].write_ok(ring_reg(r, RRING_PI_OFF), 32'h1234);
+        drv[n].write_ok(ring_reg(r, RRING_CFG_OFF), cfg[n][r]);
+        expect_reg(n, ring_reg(r, RRING_PI_OFF), 0);
+        drv[n].write_ok(ring_reg(r, RRING_PI_OFF), pi[n][r]);
+      end
+    for (int n = 0; n < num_nodes; n++)
+      for (int r = 0; r < 64; r++) begin
+        expect_reg(n, ring_reg(r, RRING_BASE_LO_OFF), base_lo[n][r] & 32'hFFFF_F000);
+        expect_reg(n, ring_reg(r, RRING_BASE_HI_OFF), base_hi[n][r]);
+        expect_reg(n, ring_reg(r, RRING_CFG_OFF), clamped_cfg(cfg[n][r]));
+        expect_reg(n, ring_reg(r, RRING_PI_OFF), pi[n][r] & 32'hFFFF);
+        expect_reg(n, ring_reg(r, RRING_CI_OFF), 0);
+      end
+
+    // rst_n alone, por_n stays high
+    for (int n = 0; n < num_nodes; n++) begin
+      drv[n].lock.get(1);
+      @(negedge ctl.clk);
+      ctl.rst_n[n] = 1'b0;
+      env.cycles(16);
+      @(negedge ctl.clk);
+      ctl.rst_n[n] = 1'b1;
+      drv[n].lock.put(1);
+    end
+    for (int n = 0; n < num_nodes; n++) expect_ring_resets(n);
+    for (int n = 0; n < num_nodes; n++) env.configure(n, 12);
+    for (int n = 0; n < num_nodes; n++) env.wait_links(n);
+  endtask
+
+  // Three senders, two connections each, stream sends of 1 to 64 bytes into one ring of node 0.
+  // While software keeps free slots handed over, the ring takes a send every 4 cycles on average.
+  task automatic test_ring_send_rate();
+    int conn_s[$];
+    int node_s[$];
+    bit used[MAX_NODES][int];
+    qh_ring_state g;
+    longint unsigned gaps;
+    int counted;
+    int sends;
+    real average;
+    bit [31:0] ring_full;
+    if (num_nodes != 4) begin
+      sb.error($sformatf("ring_send_rate runs with +nodes=4, not with %0d instances", num_nodes));
+      return;
+    end
+    start(12);
+    check_rx_stats = 0;
+    add_ring(0, 9, 8, 6, 3, 256);
+    g = model.nodes[0].rings[9];
+    for (int i = 0; i < 6; i++) begin
+      int conn;
+      node_s.push_back(1 + i % 3);
+      conn_s.push_back(free_conn(used, node_s[i]));
+      conn = free_conn(used, 0);
+      env.connect(node_s[i], conn_s[i], 0, conn, 1);
+      set_rring(0, conn, 9);
+    end
+    fork
+      ring_software(0, 9, 40);
+    join_none
+
+    // Every send is posted before one doorbell per connection, so the senders are never short
+    sends = 0;
+    for (int k = 0; k < 40; k++)
+      foreach (conn_s[i]) begin
+        longint unsigned loff;
+        int length;
+        length = $urandom_range(64, 1);
+        loff = $urandom_range(int'(env.src_region[node_s[i]].length) - 256, 0);
+        env.post(node_s[i], conn_s[i], WQE_SEND, length, loff, 0, env.src_region[node_s[i]].key(),
+                 0, 0);
+        sends++;
+      end
+    foreach (conn_s[i]) env.doorbell(node_s[i], model.nodes[node_s[i]].conns[conn_s[i]], env.epoch);
+    wait_sends(2000000);
+    env.cycles(2000);
+    check_ring(0, 9);
+    read_stat(0, EV_RING_FULL, ring_full);
+
+    // Gaps after a take that left at least two handed-over slots, the kept one aside
+    gaps = 0;
+    counted = 0;
+    for (int i = 1; i < g.take_cycle.size(); i++)
+      if (g.free_at_take[i-1] >= 3) begin
+        gaps += g.take_cycle[i] - g.take_cycle[i-1];
+        counted++;
+      end
+    if (g.take_cycle.size() != sends)
+      sb.error($sformatf("%0d slot writes seen for %0d sends", g.take_cycle.size(), sends));
+    if (counted < sends / 2) begin
+      sb.error($sformatf("test setup: only %0d of %0d takes found free slots behind them", counted,
+                         sends));
+      return;
+    end
+    average = real'(gaps) / real'(counted);
+    $display("ring 9: %0d sends in %0d cycles, %.1f cycles apart on average over %0d takes with free slots, RING_FULL %0d",
+             sends, g.take_cycle[$] - g.take_cycle[0], average, counted, ring_full);
+    if (average > 4.0)
+      sb.error($sformatf("one ring took a send every %.1f cycles with free slots handed over, expected at most 4",
+                         average));
+  endtask
+
+  // Twelve connections of one context set send at once, so entries are evicted while their
+  // completions are pending, and every completion must still carry its wr_id and length
+  task automatic test_ctx_set_completions();
+    int a[$];
+    int b[$];
+    start(12);
+    for (int n = 0; n < num_nodes; n++) begin
+      knobs.lat_min[n] = 200;
+      knobs.lat_max[n] = 600;
+    end
+    for (int i = 0; i < 12; i++) begin
+      a.push_back(17 + CTX_SETS * (i + 3));
+      b.push_back(900 + 7 * i);
+      env.connect(0, a[i], 1, b[i], 1);
+    end
+    fork
+      begin
+        foreach (a[i]) begin
+          automatic int conn = a[i];
+          fork
+            for (int k = 0; k < 8; k++) begin
+              env.post_std(0, conn, $urandom_range(6000, 1));
+              env.cycles($urandom_range(100, 0));
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+    env.wait_done(3000000);
+    $display("%0d completions on %0d connections of set %0d, %0d came back with wr_id and length zero",
+             sb.completions, a.size(), a[0] % CTX_SETS, sb.fields_zeroed);
+  endtask
+
+  // The WQE read of a completion gets an error response: the entry has status 5 and wr_id and
+  // length zero, and the other connection goes on
+  task automatic test_wqe_read_error();
+    qh_conn_state c;
+    qh_msg m;
+    longint unsigned line;
+    int sent;
+    bit [31:0] errors;
+    start(12);
+    check_stats = 0;
+    env.connect(0, 30, 1, 130);
+    env.connect(0, 31, 1, 131);
+    env.post_std(0, 30, 3000);
+    env.wait_done(200000);
+
+    // The descriptor read is over once the first packet is out, and the completion's read
+    // comes after the acknowledgment, which takes a host write at the receiver
+    c = model.nodes[0].conns[30];
+    sent = fabric.data_from[0];
+    env.post_std(0, 30, 2000);
+    m = last_msg();
+    line = c.sq_base + longint'(m.wqe_index % (1 << c.sq_log2)) * 64;
+    while (fabric.data_from[0] == sent) env.cycles(1);
+    model.nodes[0].err_lo = line;
+    model.nodes[0].err_hi = line + 64;
+    knobs.err_lo[0] = line;
+    knobs.err_hi[0] = line + 64;
+    m.exp_status = CQE_HOST_ERROR;
+    m.fields_lost = 1;
+    env.wait_done(200000);
+    knobs.err_lo[0] = 0;
+    knobs.err_hi[0] = 0;
+    model.nodes[0].err_lo = 0;
+    model.nodes[0].err_hi = 0;
+
+    for (int k = 0; k < 3; k++) env.post_std(0, 31, $urandom_range(5000, 1));
+    env.wait_done(200000);
+    read_stat(0, EV_AXI_RD_ERROR, errors);
+    $display("completion with a failed WQE read: status %0d, AXI_RD_ERROR %0d", m.seen_status,
+             errors);
+    if (errors == 0) sb.error("node 0 counted no read error, so the WQE read never failed");
+  endtask
