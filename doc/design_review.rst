@@ -144,7 +144,7 @@ in. The tests named "planned" do not exist yet.
    * - The record pool holds 63 notification records above holes when a read arrives that is not at its connection's ``epsn``. The check does not count it as a record packet, the read takes an entry, its start record finds no free record and is dropped, and the entry never starts. The read fails at the requester's retry limit and the entry is never freed.
      - critical
      - Reads and atomics are record packets at the sequence check, so the pool limit refuses them with retry later before they take an entry.
-     - planned: resp_record_pool
+     - top-level test resp_record_pool
    * - A one-packet read completes at the responder, the requester acknowledges the response at once and the responder frees its entry and pin. A retried read of another connection of that set evicts the context before the coalesced acknowledgment of the request PSN is built, so the requester waits ``RETRY_TIMEOUT`` and resends the read to learn that it was received.
      - major
      - An answered read or atomic acknowledges its request PSN and every earlier one, because the responder runs it only after they are placed.
@@ -156,15 +156,15 @@ in. The tests named "planned" do not exist yet.
    * - The responder is reset after running a fetch-add at PSN 10 of a connection created at PSN 0. The requester's timer resends the request, the responder fetches the record from host memory with ``epsn`` 0 and takes PSN 10 as new. It holds an entry and a pin for ever waiting for PSNs 0 to 9, and with the atomic at PSN 0 it would add a second time.
      - critical
      - Read and atomic requests are dropped while ``CTRL.enable`` is clear, which it is after ``rst_n`` until software has rewritten the records on both ends.
-     - planned: resp_reset_responder
+     - top-level test resp_reset_responder
    * - The requester is reset with a read outstanding. The responder resends response packets, the requester refetches a stale record whose ``resp_epsn`` puts them in the window, and they are placed through the old ``lkey`` into a buffer that software may have reused.
      - critical
      - Read and atomic responses are dropped too while ``CTRL.enable`` is clear.
-     - planned: resp_reset_requester
+     - top-level test resp_reset_requester
    * - ``ACK_COUNT`` is 64 and a read of 1 MB is outstanding. The requester acknowledges responses by count only after 64 PSNs, so the 32-PSN response window closes and the read moves 32 packets per timed acknowledgment, 256 to 512 cycles each.
      - major
      - The response window counts its advance against ``min(ACK_COUNT, 16)``.
-     - reseq unit testbench (the 16-PSN count); planned: resp_long_read
+     - reseq unit testbench (the 16-PSN count), top-level test resp_long_read
    * - Six connections of one set, three with long pins on the responder's side. A 1 MB read on a fourth connection holds the remaining way for about 17,700 cycles, so writes and reads of the other two connections are refused with retry later for that time and, with a few such reads queued, reach their retry limit with no packet lost.
      - major
      - None in the design. A response needs its cache entry for its chain state and acknowledgments. The specification states the limit and how to set ``RETRY_TIMEOUT`` for it.
@@ -172,7 +172,7 @@ in. The tests named "planned" do not exist yet.
    * - Write traffic at full rate keeps the intake of ``qh_tx`` busy. With no rule for sharing packet slots, response jobs may wait behind it indefinitely, and a read fails at the requester's retry limit.
      - major
      - Response jobs and the intake take free packet slots in turn.
-     - planned: resp_reads_under_writes
+     - top-level test resp_reads_under_writes
    * - Fetch-adds to one counter from two connections. The first finishes its write and waits for its response to be acknowledged, still holding ``line_tail``. The second becomes ready, chooses the first as the atomic to wait on, and is never released, because the first's write response has already come back.
      - critical
      - An atomic gives up ``line_tail`` in the cycle its write (or its read, if it writes nothing) completes.
@@ -204,7 +204,7 @@ in. The tests named "planned" do not exist yet.
    * - The requester's record pool holds 64 records, 63 above holes and one at ``epsn``. A sprayed 4-packet read lands in a region of 8 KB. Response packet 2 arrives before packet 1, is not the last and has no ``nak``, so the check does not count it as a record packet. After the mark its local check fails on bounds, and its record of status 4 has no room. The record is lost and the read completes with status 0 over bytes that were never placed, or the placed reports stall.
      - critical
      - Every response packet is a record packet at the check, and one placed without a record gives its count back.
-     - planned: resp_local_fault_pool
+     - top-level test resp_local_fault_pool
    * - The acknowledgment of a one-packet read response is lost, and the responder's timer hands a resend job to ``qh_tx``, which waits on the payload read. An acknowledgment for a write in the other direction then carries the response point and frees the entry, its pin is released, and a new read takes the entry. The resend's payload read fails, and its failure report sets ``error`` in the new read, which completes with status 1. Had the context been evicted, the resend's chain request would have changed another connection's VC 1 chain.
      - major
      - ``qh_tx`` reports the end of every response job, each entry counts its jobs not yet ended, and an entry is freed only when the count is zero.
@@ -236,7 +236,7 @@ in. The tests named "planned" do not exist yet.
    * - The collision tables say nothing about a read into local bytes followed on one connection by a write whose source is those bytes, nor about a read and a write or atomic of another connection on the same remote bytes.
      - minor
      - Rows added. The write may send old or new data byte by byte unless it has ``fence``, and across connections the order is free.
-     - planned: resp_fence
+     - top-level test resp_fence
    * - The requester's record pool stands at 63. Response packet j is lost, and j + 1, the last of its response, is refused with retry later, so its retry-later resend takes the entry's one waiting place for ``BACKOFF`` and is refused again each time it is sent. The timer then expires for j while that place is taken, and the plan does not say which resend wins. If the timer's resend is dropped while its retry is counted, the entry reaches the retry limit without j being resent, though j alone would have been taken at ``resp_epsn``.
      - minor
      - A timer resend of ``una`` takes the waiting place unless ``una`` already waits there, and the later packet is left to its next NAK or the timer.

@@ -256,6 +256,18 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   refused 3 packets as busy (DROP_BUSY), and their retry-later resends count with the loss
   resends. The check does not allow for refusals, and why the receiver's context set is busy in
   this run is not known. It passed before sends, inline sends and completion reads were merged.
+- `resp_error_packet` seed 319: the read with the error packet completes with status 1 and its
+  first packet placed, as specified, but the scoreboard reports 17 lines of the earlier read on
+  the same connection as written outside every expected destination. The reference model's
+  expectation for that read looks lost once the later read is predicted to fail. Not diagnosed.
+- `resp_reset_requester` seed 315: 1,400 cycles after `rst_n` of the requester, node 0 writes to
+  lines of a sink of a read issued before the reset, and NAKs PSNs of a connection whose record
+  was written invalid. A context write-back held in the AXI shim across the reset and landing
+  after the rewrite would explain it. Not diagnosed.
+- `resp_reset_responder`, `resp_long_read`, `resp_reads_under_writes`, `resp_record_pool`,
+  `resp_local_fault_pool`, `ring_send_rate` and `ctx_set_completions` (seeds 314, 316, 317, 320,
+  321, 324 and 325) were built at `-O0` on a loaded machine and had not run to their end when
+  they were listed, so they are listed until a full run passes them.
 
 Other weaknesses:
 
@@ -267,9 +279,10 @@ Other weaknesses:
   `top.list` reaches it now.
 - A send-queue completion carries `wr_id` and `length` zero when the connection's cache entry has
   been given to another connection before the completion reaches qh_cq. Nothing counts it, no test
-  has been seen to hit it, and the scoreboard accepts both fields zero only after another
-  connection of the same context set was read. The error path of the WQE read (status 5) is not
-  tested.
+  has been seen to hit it, and the scoreboard reports both fields zero as an error. Test
+  `ctx_set_completions` sends on twelve connections of one context set to reach it, and test
+  `wqe_read_error` makes the completion's WQE read fail, which must give status 5 with both
+  fields zero.
 - qh_rx keeps the order of 16 frames per receive buffer. A frame that arrives with 15 queued is
   dropped as DROP_BUSY without a NAK and recovered by the timer. Small frames can fill the queue:
   `cwnd_marks` (256-byte payloads on one link, host write latency up to 400 cycles) shows 6 to 9
@@ -285,11 +298,12 @@ Other weaknesses:
 - An inline send carries no immediate value (`aux` is zero), because the fast path does not read
   the descriptor.
 - The slot decision of qh_place picks the ring's fields from 64 and adds the slot offset in one
-  cycle, and has not been timed. The reset values of the ring registers are checked for one ring.
+  cycle, and has not been timed.
 - The free-list read-ahead visits one ring per cycle and reads one slot number per visit, so a
   single ring is given at most one new slot number every 64 cycles. Sends of many connections
-  into one ring are limited to that rate once its four read-ahead numbers are used up. No target
-  covers it and it has not been measured.
+  into one ring are limited to that rate once its four read-ahead numbers are used up. Test
+  `ring_send_rate` measures it against one send every 4 cycles, the rate of every per-packet
+  pipeline.
 - The fence buffer of qh_tx runs in test `tx_fence_path`, where the testbench takes every start
   refused for a full message table as a fence refusal. Test `tx_responses` forces its response
   jobs onto the job input of qh_tx in place of those of qh_resp.
@@ -299,16 +313,15 @@ Other weaknesses:
 - qh_rel takes response progress events through a 4-entry queue and drops them when it is full.
   A dropped event only leaves the timer of a waiting read to run from the previous progress.
 - qh_place and qh_rx have no unit testbench and are covered by the top-level tests only.
-- The in-order retire table is written three times (qh_cq, qh_cq_nq and qh_cq_wqe), and the two
-  AXI host memory models of the testbenches are two copies of one idea. qh_sq.sv has about 930
+- The in-order retire table is written three times (qh_cq, qh_cq_nq and qh_cq_wqe). qh_sq.sv has about 930
   lines and qh_reseq.sv about 1,310, both past the split point.
 
 Not built yet: pacing between the packets of one message, and the `coverage`, `formal` and `pnr`
-targets. Of the planned responder tests in the test plan, `resp_reset_responder`,
-`resp_reset_requester`, `resp_long_read`, `resp_reads_under_writes`, `resp_fence`,
-`resp_error_packet`, `resp_record_pool` and `resp_local_fault_pool` are not written, so resets
-with reads in flight, long reads, reads under full write traffic, the fence rules of the collision
-table and the requester's record pool with reads are not run at the top level.
+targets. The planned responder tests `resp_reset_responder`, `resp_reset_requester`,
+`resp_long_read`, `resp_reads_under_writes`, `resp_fence`, `resp_error_packet`,
+`resp_record_pool` and `resp_local_fault_pool` are written and listed in `top.list`, and so is
+`rogue_reads` (malformed, out-of-window, unauthorized, duplicate and misaligned requests and
+unasked responses from a rogue peer).
 
 Mutants:
 
