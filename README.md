@@ -264,10 +264,16 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   lines of a sink of a read issued before the reset, and NAKs PSNs of a connection whose record
   was written invalid. A context write-back held in the AXI shim across the reset and landing
   after the rewrite would explain it. Not diagnosed.
-- `resp_reset_responder`, `resp_long_read`, `resp_reads_under_writes`, `resp_record_pool`,
-  `resp_local_fault_pool`, `ring_send_rate` and `ctx_set_completions` (seeds 314, 316, 317, 320,
-  321, 324 and 325) were built at `-O0` on a loaded machine and had not run to their end when
-  they were listed, so they are listed until a full run passes them.
+- `ring_send_rate` seed 324 (`+nodes=4`): one ring takes a send every 161.1 cycles on average
+  while free slots are handed over, against one every 4 cycles, with 123 RING_FULL refusals. The
+  free-list read-ahead described below is the likely limit.
+- `ctx_set_completions` seed 325: no completion came back with `wr_id` and `length` zero, but
+  a doorbell write to node 0 was not accepted at cycle 35,173, so the run fails in the testbench
+  driver. Not diagnosed.
+- `resp_reset_responder` seed 314: 4 of 16 fetch-adds ran and 16 failed at the retry limit as
+  expected, but after the pairs are built again the scoreboard reports request operands and
+  atomic writes it cannot match (26 errors). The test's second round looks at fault, because the
+  reconnect restarts the WQE indices the model expects. Not diagnosed.
 
 Other weaknesses:
 
