@@ -4,7 +4,10 @@ Test plan
 Every test runs from ``make test`` with assertions on, from random initial state, and with the
 four invariant checkers of the testbench active: each payload byte placed exactly once at its
 translated address and nowhere else, completions in order and only after their bytes (a send
-completion carrying the ``wr_id`` and length that were posted), no flit without a credit, and every request resolved before the cycle watchdog. Expected values come from
+completion carrying the ``wr_id`` and length that were posted), no flit without a credit, and every request resolved before the cycle watchdog. A fifth check keeps every data packet a sender puts on
+the wire, and a PSN sent again on the same connection and sequence must carry the same header
+and payload. Only ``retrans``, ``cmark``, ``chain_valid``, ``chain`` and ``path`` may differ, and a
+response packet may turn into an error packet on a resend. Expected values come from
 the reference model in ``dv/model`` and from zlib for CRCs.
 
 Top-level tests
@@ -24,6 +27,9 @@ Top-level tests
    * - random_stream
      - Twelve connection pairs in both directions, writes of 1 byte to 64 KB at random source and
        destination alignments across pages of multi-page regions, a quarter with notification.
+       Seeds 11 to 20 run it with and without random loss and marks. Every lost packet must be
+       resent, at most two packets may be resent per packet lost (none without loss), and
+       TX_RETRANS of each instance must equal the resent frames the fabric took from it.
    * - axi_backpressure
      - The random stream with stalls on every AXI channel of both host memories.
    * - prot_fault
@@ -46,7 +52,8 @@ Top-level tests
      - Eight sprayed connection pairs in both directions while ``LINK_MODE`` steps through path
        widths 1, 2, 1, 0 and 2 and back to 0 on both instances, each write a little after the
        other. The fabric ports skew each lane by up to 16 cycles and withhold credit for random
-       spans, and the test fails unless markers and striped frames reached the fabric.
+       spans, and the test fails unless markers and striped frames reached the fabric. It runs on
+       seeds 91 to 95.
    * - throughput, loss_throughput
      - The throughput measurement of the specification, over 8 MB without loss and over 1.5 MB
        with it. ``make perf`` (test ``loss_perf``) measures the loss target over about 124 MB.
@@ -92,11 +99,14 @@ Top-level tests
        sender). Every sample must stay within WINDOW. The peak must be at least 24 in packets 60 to
        199, before the marks. Every packet from 200 to 279 is marked, and the peak in packets 250
        to 279 must be at most half the first. The peak in packets 420 to 479 must be at least
-       twice that and above it.
+       twice that and above it. Marks are no loss, so DROP_BUSY must stay zero and nothing may be
+       resent.
    * - pacing
-     - A pinned connection with ``pace_gap`` 600 and an unpaced one, both sending 1 KB packets.
-       Frame ends of the paced connection must be at least 584 cycles apart (16 cycles allow for
-       control flits inside a frame), and the unpaced one must show shorter gaps.
+     - A sprayed connection with ``pace_gap`` 600 and an unpaced one pinned to path 2, both
+       sending 4 KB messages of 1 KB packets. Frame ends of the paced connection must be at least
+       584 cycles apart both inside a message and between messages (16 cycles allow for control
+       flits inside a frame). The unpaced connection sends 24 packets alone and then 24 beside the
+       paced one, and the second batch may take at most 5 % and 64 cycles longer than the first.
    * - loss_ratio
      - 16 sprayed connections write 1,024 packets of 4 KB at 3 % drops and 0.3 % corruption. At
        least 20 packets must be lost, and the packets resent at most twice the packets lost.
@@ -156,9 +166,11 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        faults (no right, wrong domain, invalid region, out of bounds, missing entry) on links 1
        and 3 while honest writes run on paths 0 and 2. Each counter must move by exactly its
        frames, every access fault must bring one access NAK and no other NAK may be sent.
-   * - throughput_striped
-     - The throughput measurement with ``LINK_MODE`` set to one path of four links (0x12) and 16
-       connections pinned to it. The figure is printed, and only the placed bytes are checked.
+   * - throughput_striped, throughput_2x2
+     - 16 x 16 writes of 4 KB on 16 sprayed connections on four one-link paths, then the same
+       traffic after ``LINK_MODE`` is set to one path of four links (``throughput_striped``) or
+       two paths of two (``throughput_2x2``). The second figure must be at least 95 % of the
+       first.
    * - four_node
      - Four instances (``+nodes=4``) joined by the fabric, which routes every frame by its
        ``dst_node`` with each link's own credit. Sixteen connections cover every pair of
@@ -227,9 +239,8 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        context a plain write has cached. A probe bound into each instance notes the cycle of the
        ``INLINE_DB`` W handshake and the first cycle in which a data flit is valid on a link, and
        a send above 30 cycles fails. The frame's opcode, ``first`` and ``last``, connections, PSN,
-       ``len`` and payload must match the window, and with ``+inline_trace`` the probe prints the
-       cycle of every stage on the way. It was written before sends were received and does not
-       register its sends with the reference model, so it fails on their completions (README).
+       ``len`` and payload must match the window. The sends are registered with the model, so
+       each must also be reported once in the peer's ring with its data.
    * - pending
      - 24 connection pairs, each given six writes of up to 3,000 bytes behind a single doorbell,
        twice. Every activation then needs a send-queue slot, so the doorbells that arrive while a
@@ -286,29 +297,26 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        with status 0, or with status 3 when the failure moves the connection to error before its
        answer arrives.
    * - tx_requests
-     - One connection posts a read of 16,777,215 bytes, a fetch-add, a fenced compare-swap and a
-       short read, and a second connection a read of 16,777,216 bytes. Every request frame is
-       compared with the Packets table of "Reads and atomics" (opcode, ``first`` and ``last``,
-       ``len`` 16 or 32, read length or zero in ``aux``, ``rkey``, ``roffset``, VC 0 and the
-       operand bytes), and each must leave once without ``retrans``. The peer drops these frames,
-       so the timer must resend the oldest, and every resend must carry the same packet. The
-       overlong read must complete with status 6 and send nothing.
+     - One pinned connection whose PSNs wrap posts long and short reads, fetch-adds and fenced
+       compare-swaps to its peer, which answers them, and a second connection posts a read of
+       16,777,216 bytes. Every request frame is compared with the Packets table of "Reads and
+       atomics" (opcode, ``first`` and ``last``, ``len`` 16 or 32, read length or zero in ``aux``,
+       ``rkey``, ``roffset``, VC 0 and the operand bytes), and each must leave once without
+       ``retrans``. The first request is dropped once, and its resend is checked the same way.
+       The overlong read must complete with status 6 and send nothing.
    * - tx_responses
-     - Eight response jobs are forced onto the job input of node 0's ``qh_tx``, which is tied off
-       while ``qh_resp`` is not connected: a read packet within the source region, a 4,096-byte
-       resend that is not first, a zero-length packet, an atomic result, a job marked as an
-       error, a source key with the wrong tag, a source region without the remote-read right and
-       a packet that is not last. Each must leave once on VC 1 with the opcode, flags, PSN,
-       ``len``, ``aux`` (request PSN and status), ``rkey`` and ``roffset`` of the Packets table and
-       the payload read from the source region. The error job and the two bad sources must leave
-       as error packets, and every job must be reported ended once, failed only for the two bad
-       sources.
+     - Node 1 posts reads of 0 bytes to 9,000 bytes, fetch-adds and compare-swaps to node 0, which
+       sends 1 KB response packets. Each response frame of node 0 must carry the opcode, flags,
+       ``len``, ``aux`` (request PSN), ``rkey`` and ``roffset`` of the Packets table for its
+       position in the read, and a read packet the bytes of node 0's source. One response packet is
+       dropped once and must be resent. Reads with a wrong key and into a region without the read
+       right go on two more connections and must send no response packet.
    * - tx_fence_path
-     - Four connection pairs stream 40 writes of up to 2,000 bytes each way with short gaps, and
-       node 0 takes every message start refused for a full message table as refused for a fence.
-       Those work items and the later ones of their connections pass through the fence buffer of
-       ``qh_tx``, and the scoreboard checks every write and completion as usual. At least one work
-       item must have entered the buffer.
+     - Node 0 posts eight reads and fetch-adds on one connection, two more than its message table
+       takes, then a fenced write, send or read and three plain writes, six times over, while two
+       more pairs stream writes both ways. The first packet of each fenced WQE must leave after the
+       last response packet of every earlier read and atomic of its connection has left the
+       responder.
    * - read_model_check
      - A check of the scoreboard itself, with no doorbell rung. Placements of reads and atomics
        are fed to it by hand: right ones must be taken, and a wrong read byte, a byte written
@@ -412,6 +420,25 @@ AW, first W beat and B response. Its notification and statistics cases are below
    :header-rows: 1
    :widths: 25 75
 
+   * - retry_mixed
+     - A pinned connection whose path is dropped by the fabric, with a write at its head and
+       writes, sends, inline sends, reads, a fetch-add and a zero-byte write with notification
+       queued behind, and more posted after the failure. The head must complete with status 2,
+       every later WQE with status 3, RETRY_EXCEEDED and CONN_ERROR must count one, ``DB_STATUS``
+       must show no busy window afterwards, and ``CTX_CMD`` must drop the connection's cached copy.
+   * - inline_imm
+     - One fast-path inline send on each window with a notification value written to
+       ``INLINE_IMM``, every other one losing its first copy. ``aux`` must hold the value on the
+       first copy and on the resend, and the receive entry must report it.
+   * - flood
+     - ``LINK_MODE`` 0x10 leaves one link. Eight connection pairs, half sprayed, send zero-byte
+       writes, 1-byte sends and 1-byte reads both ways while both hosts stall half their AW and W
+       cycles and delay B. DROP_BUSY and every other drop counter must stay zero, nothing may be
+       resent and no lost NAK may be sent.
+   * - mode_cycle
+     - Eight sprayed and eight pinned connection pairs stream both ways while ``LINK_MODE`` goes
+       through widths 1, 2, 1, 0 twice. No frame may be dropped by any receive check, nothing may be
+       resent, no lost NAK may be sent, and every change must send its markers.
    * - Case
      - What it checks
    * - unit register reset values

@@ -5,6 +5,12 @@ package qh_model_pkg;
 
   longint unsigned cycle;
 
+  import "DPI-C" function int unsigned qh_crc32_flit(
+    input int unsigned crc,
+    input bit [127:0] flit,
+    input int unsigned nbytes
+  );
+
   // Sparse host memory
   class qh_host_mem;
     bit [511:0] lines[longint unsigned];
@@ -783,11 +789,106 @@ package qh_model_pkg;
       return flits[HDR_FLITS+index/16][(index%16)*8+:8];
     endfunction
 
+    // Every copy of a PSN on the wire, by sending connection and sequence: the header less the
+    // fields a resend may change, and a CRC of the payload
+    typedef struct {
+      qh_hdr_t hdr;
+      bit [31:0] crc;
+      longint unsigned at;
+      int copies;
+    } qh_wire_copy_t;
+
+    qh_wire_copy_t wire_seen[longint unsigned][int];
+    int wire_copies;
+    int wire_unflagged;
+
+    function longint unsigned wire_conn(int node, int conn, bit response);
+      return (longint'(response) << 32) | (longint'(node) << 16) | longint'(conn);
+    endfunction
+
+    // A connection built again starts a new PSN space
+    function void forget_wire(int node, int conn);
+      wire_seen.delete(wire_conn(node, conn, 0));
+      wire_seen.delete(wire_conn(node, conn, 1));
+    endfunction
+
+    // Path, chain and the congestion mark may differ between copies, and so does retrans. A
+    // response may turn into an error packet on a resend, and stays one from then on.
+    function qh_hdr_t wire_fields(qh_hdr_t hdr);
+      qh_hdr_t h;
+      h = hdr;
+      h.flags.retrans = 0;
+      h.flags.cmark = 0;
+      h.flags.chain_valid = 0;
+      h.chain = '0;
+      h.path = '0;
+      return h;
+    endfunction
+
+    function bit [31:0] wire_crc(qh_hdr_t hdr, bit [127:0] flits[$]);
+      bit [31:0] crc;
+      int len;
+      crc = 0;
+      len = int'(hdr.len);
+      for (int f = 0; f * 16 < len && HDR_FLITS + f < flits.size(); f++)
+        crc = qh_crc32_flit(crc, flits[HDR_FLITS+f], (len - f * 16 < 16) ? len - f * 16 : 16);
+      return crc;
+    endfunction
+
+    function void check_wire_copy(int src, qh_hdr_t hdr, bit [127:0] flits[$]);
+      longint unsigned key;
+      int psn;
+      qh_wire_copy_t now;
+      qh_wire_copy_t was;
+      bit response;
+      bit became_error;
+      response = hdr.opcode inside {OP_READ_RESP, OP_ATOMIC_RESP};
+      key = wire_conn(src, int'(hdr.src_conn), response);
+      psn = int'(hdr.psn);
+      now.hdr = wire_fields(hdr);
+      now.crc = wire_crc(hdr, flits);
+      now.at = cycle;
+      now.copies = 1;
+      if (!wire_seen.exists(key) || !wire_seen[key].exists(psn)) begin
+        wire_seen[key][psn] = now;
+        return;
+      end
+      was = wire_seen[key][psn];
+      wire_copies++;
+      if (!hdr.flags.retrans) begin
+        wire_unflagged++;
+        error_kind("wire_retrans", $sformatf("wire: node %0d conn %0d %s psn %h sent again at @%0d without retrans (first @%0d)",
+                                             src, hdr.src_conn, response ? "response" : "request",
+                                             hdr.psn, cycle, was.at));
+      end
+      became_error = response && hdr.flags.nak && !was.hdr.flags.nak;
+      if (became_error) begin
+        now.copies = was.copies + 1;
+        now.at = was.at;
+        wire_seen[key][psn] = now;
+        return;
+      end
+      if (now.hdr != was.hdr || now.crc != was.crc)
+        error_kind("wire_copy", $sformatf({"wire: node %0d conn %0d %s psn %h carries two contents: ",
+                                           "@%0d opcode %h len %0d aux %h first %0d last %0d rkey %h roffset %h crc %h, ",
+                                           "@%0d opcode %h len %0d aux %h first %0d last %0d rkey %h roffset %h crc %h%s"},
+                                          src, hdr.src_conn, response ? "response" : "request", hdr.psn,
+                                          was.at, was.hdr.opcode, was.hdr.len, was.hdr.aux,
+                                          was.hdr.flags.first, was.hdr.flags.last, was.hdr.rkey,
+                                          was.hdr.roffset, was.crc, cycle, now.hdr.opcode,
+                                          now.hdr.len, now.hdr.aux, now.hdr.flags.first,
+                                          now.hdr.flags.last, now.hdr.rkey, now.hdr.roffset, now.crc,
+                                          hdr.flags.retrans ? "" : " (no retrans)"));
+      was.copies++;
+      wire_seen[key][psn] = was;
+    endfunction
+
     // Requests and responses as the fabric takes them from a sender, against the packet table
     // of the specification
     function void on_data_frame(int src, bit [127:0] flits[$]);
       qh_hdr_t hdr;
       hdr = qh_hdr_t'({flits[1], flits[0]});
+      check_wire_copy(src, hdr, flits);
       if (hdr.opcode inside {OP_READ_REQ, OP_FETCH_ADD, OP_CMP_SWAP}) on_request_frame(src, hdr, flits);
       if (hdr.opcode inside {OP_READ_RESP, OP_ATOMIC_RESP}) on_response_frame(src, hdr);
     endfunction

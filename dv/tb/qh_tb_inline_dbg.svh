@@ -64,42 +64,44 @@
     end
   endfunction
 
+  // One connection per window, each cached by a completed write, then one inline send on each.
+  // The sends are registered with the model, so their receive entries are checked too, and the
+  // second write on the first connection is a plain doorbell of 64 bytes read from host memory.
   task automatic test_inline_fast_path();
     int lengths[$];
     start(12);
-
-    // One connection per window, because the peer cannot acknowledge a send yet and a connection
-    // is held at the scheduler once it has four messages open. One write on each caches its
-    // context, and a second write on the first is measured as a plain doorbell of 64 bytes read
-    // from host memory.
-    for (int k = 0; k < N_INLINE; k++) env.connect(0, 20 + k, 1, 300 + k, 0, k % N_PATHS);
+    inline_start();
+    for (int k = 0; k < N_INLINE; k++) begin
+      env.connect(0, 20 + k, 1, 300 + k, 0, k % N_PATHS);
+      set_rring(1, 300 + k, 0);
+    end
     for (int k = 0; k < N_INLINE; k++) env.post_std(0, 20 + k, 64);
     env.wait_done(200000);
     env.post_std(0, 20, 64);
     env.wait_done(100000);
+    env.cycles(200);
 
     lengths = '{1, 64, 17, 32, 48, 5, 63, 16};
     foreach (lengths[k]) begin
-      bit [7:0] data[];
-      qh_conn_state c;
-      c = model.nodes[0].conns[20 + k];
-      data = new[lengths[k]];
-      foreach (data[b]) data[b] = 8'($urandom);
-      fast_inline_send(0, 20 + k, k, lengths[k], data);
-      if (qh_tb_inline_pkg::samples.size() != 0)
+      int latency;
+      bit [7:0] data[INLINE_BYTES];
+      bit [7:0] sent[];
+      int seen_samples;
+      random_inline_data(data);
+      sent = new[lengths[k]];
+      foreach (sent[b]) sent[b] = data[b];
+      seen_samples = qh_tb_inline_pkg::samples.size();
+      inline_one(0, 20 + k, k, lengths[k], latency);
+      if (latency > INLINE_LATENCY_TARGET)
+        sb.error($sformatf("inline send of %0d bytes took %0d cycles on the links, target %0d",
+                           lengths[k], latency, INLINE_LATENCY_TARGET));
+      if (qh_tb_inline_pkg::samples.size() != seen_samples)
         check_fast_frame(qh_tb_inline_pkg::samples[$], 20 + k, 300 + k,
-                           c.psn0 + ((k == 0) ? 2 : 1), lengths[k], data);
+                         next_psn_of(0, 20 + k) - 1, lengths[k], sent);
+      else sb.error($sformatf("inline send on window %0d: the probe saw no frame", k));
       env.cycles(20);
     end
-
-    // The run stops here, because the peer drops every send and the statistics comparison of
-    // finish() would count those drops as errors
-    sb.final_check();
-    if (sb.errors == 0) begin
-      $display("PASS %s", name);
-      $finish;
-    end else begin
-      $display("FAIL %s: %0d errors", name, sb.errors);
-      $fatal(1, "test failed");
-    end
+    wait_sends(400000);
+    inline_final();
+    inline_stats(0);
   endtask

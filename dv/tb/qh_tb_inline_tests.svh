@@ -24,6 +24,8 @@
 
   inline_exp_t inline_exp[int][int];
   int inline_sends;
+  // Connections that carry only inline sends, so any other frame on them is an error
+  bit inline_only = 1;
   int inline_doorbells[MAX_NODES];
 
   localparam int INLINE_LATENCY_LIMIT = 30;
@@ -116,14 +118,16 @@
       qh_msg m;
       m = model.msgs[i];
       if (m.src != n || m.conn != conn) continue;
-      psn += PSN_W'(m.length == 0 ? 1 : (m.length + payload - 1) / payload);
+      if (model.is_read_or_atomic(m.opcode)) psn += 1;
+      else psn += PSN_W'(m.length == 0 ? 1 : (m.length + payload - 1) / payload);
     end
     return psn;
   endfunction
 
   // Software's half of an inline send: the WQE and its data slot in the send queue, and the
   // expectation of its frame. Returns the index into inline_exp[key].
-  function automatic int inline_wqe(int n, int conn, int length, bit [7:0] data[INLINE_BYTES]);
+  function automatic int inline_wqe(int n, int conn, int length, bit [7:0] data[INLINE_BYTES],
+                                    bit [31:0] imm = 0);
     qh_node_state s;
     qh_conn_state c;
     qh_msg m;
@@ -149,7 +153,7 @@
     m.wr_id = {$urandom, $urandom};
     m.opcode = WQE_SEND;
     m.length = length > INLINE_BYTES ? INLINE_BYTES : length;
-    m.imm = 0;
+    m.imm = imm;
     m.post_cycle = cycle;
     m.local_status = -1;
     m.inline_send = 1;
@@ -160,7 +164,7 @@
     w.opcode = WQE_SEND;
     w.inline_data = 1'b1;
     w.length = MSG_LEN_W'(length);
-    w.imm = m.imm;
+    w.imm = imm;
     w.wr_id = m.wr_id;
     s.mem.write_vec(c.sq_base + longint'(c.posted % size) * 64, 1024'(w), 64);
     slot = '0;
@@ -179,12 +183,17 @@
     return int'(e.psn);
   endfunction
 
+  // INLINE_IMM keeps its value, so it is written only when a send needs another one
+  localparam bit [AXIL_AW-1:0] InlineImmOff = 'h48;
+  bit [31:0] window_imm[MAX_NODES][N_INLINE];
+
   // Window writes of an inline send: data words (all 16, or only those that hold the message,
-  // the last one with partial strobes), then the length and the doorbell
+  // the last one with partial strobes), then the notification value, the length and the doorbell
   function automatic void inline_writes(ref axil_write_t writes[$], input int window,
                                         input int conn, input int length,
                                         input bit [7:0] data[INLINE_BYTES],
-                                        input bit [15:0] pi);
+                                        input bit [15:0] pi, input int n = 0,
+                                        input bit [31:0] imm = 0);
     int words;
     bit all_words;
     all_words = $urandom_range(3, 0) == 0;
@@ -198,6 +207,10 @@
         if (!all_words && 4 * k + b >= length) strb[b] = 1'b0;
       end
       push_write(writes, window_reg(window, 4 * k), value, strb);
+    end
+    if (imm != window_imm[n][window]) begin
+      push_write(writes, window_reg(window, InlineImmOff), imm);
+      window_imm[n][window] = imm;
     end
     push_write(writes, window_reg(window, INLINE_LEN_OFF), 32'(length));
     push_write(writes, window_reg(window, INLINE_DB_OFF), {16'(conn), pi});
@@ -219,6 +232,7 @@
     if (!inline_exp.exists(key)) return;
     psn = int'(hdr.psn);
     if (!inline_exp[key].exists(psn)) begin
+      if (!inline_only) return;
       sb.error($sformatf("node %0d conn %0d: frame with opcode %h psn %h, which no inline send took",
                          f.src, hdr.src_conn, hdr.opcode, hdr.psn));
       return;
@@ -299,6 +313,8 @@
       foreach (inline_exp[key][psn]) begin
         inline_exp_t e;
         e = inline_exp[key][psn];
+        // A flushed send may have left before the failure, or never
+        if (model.msgs[e.msg].exp_status == CQE_FLUSHED && e.originals <= 1) continue;
         if (e.originals != 1)
           sb.error($sformatf("node %0d conn %0d psn %h: inline send seen %0d times on the links",
                              e.node, e.conn, e.psn, e.originals));
@@ -334,7 +350,7 @@
   // One inline send on an idle link, returning the cycles from its doorbell's W handshake to its
   // first flit, or -1 if no frame starts within limit cycles
   task automatic inline_one(int n, int conn, int window, int length, output int latency,
-                            input int limit = 2000);
+                            input int limit = 2000, input bit [31:0] imm = 0);
     axil_write_t writes[$];
     longint unsigned w_at[$];
     bit [1:0] resp[$];
@@ -345,8 +361,8 @@
     c = model.nodes[n].conns[conn];
     random_inline_data(data);
     key = inline_key(n, conn);
-    psn = inline_wqe(n, conn, length, data);
-    inline_writes(writes, window, conn, length, data, 16'(c.posted));
+    psn = inline_wqe(n, conn, length, data, imm);
+    inline_writes(writes, window, conn, length, data, 16'(c.posted), n, imm);
     axil_burst(n, writes, w_at, resp);
     inline_doorbells[n]++;
     inline_exp[key][psn].db_at = w_at[w_at.size()-1];

@@ -83,6 +83,17 @@
                          qh_tb_pkg::fabric.naks_unexplained, busy_total));
   endtask
 
+  // TX_RETRANS of every node counts exactly the resent frames the fabric took from it
+  task automatic check_resend_counts();
+    bit [31:0] value;
+    for (int n = 0; n < num_nodes; n++) begin
+      read_stat(n, EV_TX_RETRANS, value);
+      if (value != 32'(qh_tb_pkg::fabric.retrans_from[n]))
+        sb.error($sformatf("node %0d: STAT TX_RETRANS %0d, the fabric took %0d resent frames", n,
+                           value, qh_tb_pkg::fabric.retrans_from[n]));
+    end
+  endtask
+
   // A lost packet of a message that completed must have been sent again
   function automatic void check_lost_resent();
     foreach (qh_tb_pkg::fabric.lost_at[key]) begin
@@ -473,6 +484,13 @@
     if (recovered_peak <= marked_peak || recovered_peak < 2 * marked_peak)
       sb.error($sformatf("%0d packets in flight after the marks, no recovery from %0d",
                          recovered_peak, marked_peak));
+    begin
+      bit [31:0] busy;
+      read_stat(1, EV_DROP_BUSY, busy);
+      if (busy != 0) sb.error($sformatf("node 1: STAT DROP_BUSY %0d with marks only", busy));
+      if (qh_tb_pkg::fabric.retrans_frames != 0)
+        sb.error($sformatf("%0d packets resent with marks only", qh_tb_pkg::fabric.retrans_frames));
+    end
     check_faults(0);
   endtask
 
@@ -493,32 +511,73 @@
     mean = (count > 1) ? int'(sum / (count - 1)) : 0;
   endfunction
 
+  // Least gap between frames of one connection that belong to one message (inner) and that
+  // start a new message (outer), with 1 KB packets and 4 KB messages
+  function automatic void message_gaps(int key, int first, int last, output int inner,
+                                       output int outer);
+    inner = 1 << 30;
+    outer = 1 << 30;
+    for (int i = first + 1; i <= last && i < qh_tb_pkg::fabric.frame_ends[key].size(); i++) begin
+      int gap;
+      gap = int'(qh_tb_pkg::fabric.frame_ends[key][i] - qh_tb_pkg::fabric.frame_ends[key][i-1]);
+      if ((i - first) % 4 != 0) inner = (gap < inner) ? gap : inner;
+      else outer = (gap < outer) ? gap : outer;
+    end
+  endfunction
+
+  // The paced connection is sprayed over every link, and the unpaced one is pinned to path 2.
+  // The unpaced one first runs alone and then beside the paced one, and must take as long.
   task automatic test_pacing();
-    int paced_least;
-    int paced_mean;
+    int paced_inner;
+    int paced_outer;
     int free_least;
     int free_mean;
     int pace_gap = 600;
+    int free_key;
+    longint unsigned alone;
+    longint unsigned beside;
+    int count;
     start(10);
     check_stats = 0;
-    env.connect_at(0, 13, 1, 113, PSN_W'($urandom), PSN_W'($urandom), 0, 1, pace_gap);
+    env.connect_at(0, 13, 1, 113, PSN_W'($urandom), PSN_W'($urandom), 1, 0, pace_gap);
     env.connect(0, 14, 1, 114, 0, 2);
     qh_tb_pkg::fabric.watch(0, 13, first_psn(0, 13));
     qh_tb_pkg::fabric.watch(0, 14, first_psn(0, 14));
-    for (int i = 0; i < 6; i++) begin
-      env.post_std(0, 13, 4096);
-      env.post_std(0, 14, 4096);
-    end
+    free_key = conn_key(0, 14);
+
+    // Unpaced alone
+    for (int i = 0; i < 6; i++) env.post_std(0, 14, 4096);
     env.wait_done(400000);
-    gaps(conn_key(0, 13), paced_least, paced_mean);
-    gaps(conn_key(0, 14), free_least, free_mean);
-    $display("pacing: gap %0d cycles, paced connection at least %0d (mean %0d), unpaced at least %0d (mean %0d)",
-             pace_gap, paced_least, paced_mean, free_least, free_mean);
-    if (paced_least < pace_gap - 16)
-      sb.error($sformatf("packets of the paced connection %0d cycles apart, pace_gap is %0d",
-                         paced_least, pace_gap));
+    count = qh_tb_pkg::fabric.frame_ends[free_key].size();
+    alone = qh_tb_pkg::fabric.frame_ends[free_key][count-1] -
+        qh_tb_pkg::fabric.frame_ends[free_key][0];
+
+    // Both, the paced one started first
+    for (int i = 0; i < 6; i++) env.post_std(0, 13, 4096);
+    env.cycles(400);
+    for (int i = 0; i < 6; i++) env.post_std(0, 14, 4096);
+    env.wait_done(400000);
+    beside = qh_tb_pkg::fabric.frame_ends[free_key][qh_tb_pkg::fabric.frame_ends[free_key].size()-1] -
+        qh_tb_pkg::fabric.frame_ends[free_key][count];
+
+    message_gaps(conn_key(0, 13), 0, qh_tb_pkg::fabric.frame_ends[conn_key(0, 13)].size() - 1,
+                 paced_inner, paced_outer);
+    gaps(free_key, free_least, free_mean);
+    $display("pacing: gap %0d cycles, paced packets at least %0d apart inside a message and %0d between messages, unpaced at least %0d (mean %0d)",
+             pace_gap, paced_inner, paced_outer, free_least, free_mean);
+    $display("pacing: 24 unpaced packets take %0d cycles alone and %0d beside the paced connection",
+             alone, beside);
+    if (paced_inner < pace_gap - 16)
+      sb.error($sformatf("packets of one paced message %0d cycles apart, pace_gap is %0d",
+                         paced_inner, pace_gap));
+    if (paced_outer < pace_gap - 16)
+      sb.error($sformatf("paced messages %0d cycles apart, pace_gap is %0d", paced_outer,
+                         pace_gap));
     if (free_least >= pace_gap - 16)
       sb.error($sformatf("test setup: the unpaced connection is spaced %0d cycles too", free_least));
+    if (real'(beside) > 1.05 * real'(alone) + 64.0)
+      sb.error($sformatf("the paced connection slows the unpaced one from %0d to %0d cycles",
+                         alone, beside));
   endtask
 
   // Lossy stream of 4,096-byte writes on 16 sprayed connections. Sources cycle through the source
@@ -574,6 +633,7 @@
       sb.error($sformatf("only %0d packets lost, the run needs at least %0d", lost, min_lost));
     check_faults(max_resent_per_lost);
     check_lost_resent();
+    check_resend_counts();
   endtask
 
   task automatic test_loss_ratio();

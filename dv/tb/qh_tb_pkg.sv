@@ -975,6 +975,7 @@ package qh_tb_pkg;
       rec.rcv.epsn = epsn0;
       s.mem.write_vec(s.ctx_base + longint'(conn) * CTX_REC_BYTES, 1024'(rec), CTX_REC_BYTES);
       s.conns[conn] = c;
+      sb.forget_wire(n, conn);
       sb.allow(n, s.ctx_base + longint'(conn) * CTX_REC_BYTES,
                s.ctx_base + longint'(conn + 1) * CTX_REC_BYTES);
       return c;

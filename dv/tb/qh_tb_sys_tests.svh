@@ -1016,29 +1016,7 @@
                          fabric.nak_reason_from[1][NAK_ACCESS] - access_naks_before, prot_faults));
   endtask
 
-  // One path of four links: the figure is printed, the target applies to sprayed paths
+  // One path of four links against four one-link paths
   task automatic test_throughput_striped();
-    real gbps;
-    longint unsigned span;
-    longint unsigned bytes;
-    start(12);
-    for (int n = 0; n < 2; n++) drv[n].write_ok(REG_LINK_MODE, 32'h12);
-    for (int n = 0; n < 2; n++) expect_reg(n, REG_LINK_MODE, 32'h12);
-    env.cycles(2000);
-    for (int i = 0; i < 16; i++) env.connect(0, 100 + i, 1, 200 + 3 * i, 0, 0);
-    for (int k = 0; k < 16; k++)
-      for (int i = 0; i < 16; i++) begin
-        longint unsigned page;
-        page = longint'(i * 16 + k + 1) * 4096;
-        env.post(0, 100 + i, WQE_WRITE, 4096, page - env.src_region[0].fbo,
-                 page - env.dst_region[1].fbo, env.src_region[0].key(), env.dst_region[1].key());
-      end
-    env.wait_done(3000000);
-    bytes = sb.node_bytes.exists(1) ? sb.node_bytes[1] : 0;
-    span = bytes != 0 ? sb.last_landed[1] - sb.first_landed[1] + 1 : 1;
-    gbps = real'(bytes) * 8.0 / (real'(span) * 2.5);
-    $display("throughput on one path of four links: %0d bytes placed in %0d cycles, %.1f Gb/s",
-             bytes, span, gbps);
-    if (bytes != 16 * 16 * 4096)
-      sb.error($sformatf("%0d of %0d bytes placed on the striped path", bytes, 16 * 16 * 4096));
+    test_throughput_grouped(2);
   endtask

@@ -152,6 +152,8 @@ class qh_tb_tests;
     if (sb.errors != 0) env.dump_stats();
     $display("%0d completions, %0d payload bytes placed, %0d cycles", sb.completions,
              sb.bytes_landed, qh_model_pkg::cycle);
+    $display("wire: %0d data packets sent again, %0d of them without retrans", sb.wire_copies,
+             sb.wire_unflagged);
     if (sb.fields_zeroed != 0)
       $display("%0d send completions with wr_id and length zero after their cache set was refilled",
                sb.fields_zeroed);
@@ -232,6 +234,9 @@ class qh_tb_tests;
     pairs(12, a, b, 2);
     streams(a, b, 5, 400);
     env.wait_done(3000000);
+    check_faults(2);
+    check_lost_resent();
+    check_resend_counts();
   endtask
 
   task automatic test_axi_backpressure();
@@ -600,6 +605,8 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_inline_dbg.svh"
 `include "dv/tb/qh_tb_sq_tests.svh"
 `include "dv/tb/qh_tb_read_tests.svh"
+`include "dv/tb/qh_tb_flush_tests.svh"
+`include "dv/tb/qh_tb_link_tests.svh"
 
   task automatic run();
     int value;
@@ -678,6 +685,11 @@ class qh_tb_tests;
       "read_loss": test_read_loss();
       "read_prot": test_read_prot();
       "read_model_check": test_read_model_check();
+      "retry_mixed": test_retry_mixed();
+      "inline_imm": test_inline_imm();
+      "flood": test_flood();
+      "mode_cycle": test_mode_cycle();
+      "throughput_2x2": test_throughput_grouped(1);
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();

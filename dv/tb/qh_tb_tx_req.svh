@@ -1,7 +1,4 @@
-  // Read and atomic request packets as node 0 sends them, checked against the Packets table.
-  // The peer drops every such frame, so the requester's timer resends the oldest of them, and the
-  // resend must carry the same packet. The completion queue is unknown to the scoreboard.
-  localparam int ReqScq = 11;
+  // Read and atomic packets on the wire against the Packets table, between two instances
 
   typedef struct {
     bit [7:0] opcode;
@@ -14,39 +11,6 @@
     bit [63:0] swap;
     bit fence;
   } tx_req_t;
-
-  function automatic tx_req_t tx_req_random(bit [7:0] opcode, int length, bit fence);
-    tx_req_t r;
-    r.opcode = opcode;
-    r.length = length;
-    r.lkey = $urandom;
-    r.rkey = $urandom;
-    r.loffset = {16'h0, 16'($urandom), 32'($urandom)};
-    r.roffset = {16'h0, 16'($urandom), 32'($urandom)};
-    r.compare_add = {$urandom, $urandom};
-    r.swap = {$urandom, $urandom};
-    r.fence = fence;
-    return r;
-  endfunction
-
-  task automatic tx_req_post(int n, qh_conn_state c, tx_req_t r);
-    qh_wqe_t w;
-    w = '0;
-    w.opcode = r.opcode;
-    w.flags_reserved[0] = r.fence;
-    w.length = MSG_LEN_W'(r.length);
-    w.lkey = r.lkey;
-    w.rkey = r.rkey;
-    w.loffset = r.loffset;
-    w.roffset = r.roffset;
-    w.compare_add = r.compare_add;
-    w.swap = r.swap;
-    w.wr_id = {$urandom, $urandom};
-    model.nodes[n].mem.write_vec(c.sq_base + longint'(c.posted % (1 << c.sq_log2)) * 64,
-                                 1024'(w), 64);
-    c.posted++;
-    env.doorbell(n, c, env.epoch);
-  endtask
 
   // Operand bytes of the request, from the Packets table
   function automatic void tx_req_payload(tx_req_t r, output bit [7:0] bytes[32], output int len);
@@ -92,265 +56,367 @@
     end
   endfunction
 
+  // A read or atomic posted through the model, with the operands it was given
+  task automatic tx_req_issue(int n, int conn, bit [7:0] opcode, int length, bit fence,
+                              ref tx_req_t reqs[$]);
+    tx_req_t r;
+    qh_conn_state c;
+    c = model.nodes[n].conns[conn];
+    r.opcode = opcode;
+    r.fence = fence;
+    r.lkey = env.sink_region[n].key();
+    r.compare_add = {$urandom, $urandom};
+    r.swap = {$urandom, $urandom};
+    if (opcode == WQE_READ) begin
+      r.length = length;
+      r.rkey = env.read_region[c.peer_node].key();
+      r.roffset = $urandom_range(int'(env.read_region[c.peer_node].length) - length - 128, 0);
+      r.loffset = env.alloc_sink(n, length);
+    end else begin
+      bit [63:0] value;
+      value = {$urandom, $urandom};
+      if (opcode == WQE_CMP_SWAP && $urandom_range(1, 0)) r.compare_add = value;
+      r.length = 8;
+      r.rkey = env.atomic_region[c.peer_node].key();
+      r.roffset = env.alloc_target(c.peer_node, value);
+      r.loffset = env.alloc_sink(n, 8);
+    end
+    reqs.push_back(r);
+    env.post(n, conn, opcode, r.length, r.loffset, r.roffset, r.lkey, r.rkey, 1, -1,
+             r.compare_add, r.swap, fence);
+  endtask
+
+  // Requests of node 0, the first of them lost once, so that its resend is checked as well
   task automatic test_tx_requests();
-    qh_conn_state a;
-    qh_conn_state bad;
     tx_req_t reqs[$];
     bit [PSN_W-1:0] psn0;
     int originals[int];
     int resends[int];
-    int found;
-    qh_cqe_t e;
+    bit [7:0] ops[4] = '{WQE_READ, WQE_FETCH_ADD, WQE_CMP_SWAP, WQE_READ};
+    bit stop;
 
-    start(12);
+    start_reads(12);
     check_rx_stats = 0;
     check_stats = 0;
-    for (int n = 0; n < 2; n++) send_dbg_cq(n, ReqScq);
     psn0 = 24'hFF_FFFE;
-    a = env.add_conn(0, 31, 1, 901, psn0, 24'h10, ReqScq, 0, 1);
-    void'(env.add_conn(1, 901, 0, 31, 24'h10, psn0, ReqScq, 0, 1));
-    bad = env.add_conn(0, 32, 1, 902, 24'h100, 24'h20, ReqScq, 0, 2);
-    void'(env.add_conn(1, 902, 0, 32, 24'h20, 24'h100, ReqScq, 0, 2));
-    env.invalidate(0, 31);
-    env.invalidate(1, 901);
-    env.invalidate(0, 32);
-    env.invalidate(1, 902);
+    env.connect_at(0, 31, 1, 901, psn0, 24'h10, 0, 1);
+    env.connect(0, 32, 1, 902, 0, 2);
     fabric.keep_frames = 1;
+    void'(data_rule(FAULT_DROP, 0, 31, psn0));
 
-    // The longest valid read, both atomics, a fenced compare-swap and a short read
-    reqs.push_back(tx_req_random(WQE_READ, 16_777_215, 0));
-    reqs.push_back(tx_req_random(WQE_FETCH_ADD, $urandom, 0));
-    reqs.push_back(tx_req_random(WQE_CMP_SWAP, 0, 1));
-    reqs.push_back(tx_req_random(WQE_READ, $urandom_range(4096, 0), 0));
-    foreach (reqs[i]) tx_req_post(0, a, reqs[i]);
+    // A long read across pages, both atomics, a fenced compare-swap and a short read, each twice
+    // so that the PSNs wrap in the middle
+    for (int round = 0; round < 2; round++)
+      foreach (ops[i])
+        tx_req_issue(0, 31, ops[i], (i == 0) ? $urandom_range(20000, 4097) :
+                     $urandom_range(4096, 0), ops[i] == WQE_CMP_SWAP, reqs);
+    tx_req_issue(0, 31, WQE_READ, 0, 0, reqs);
 
-    // One byte too long: invalid, status 6
-    tx_req_post(0, bad, tx_req_random(WQE_READ, 16_777_216, 0));
+    // One byte too long is invalid and never sent
+    env.post(0, 32, WQE_READ, 16_777_216, 0, 0, env.sink_region[0].key(),
+             env.read_region[1].key());
 
-    // The timer resends the oldest request once the peer has dropped them all
-    for (int t = 0; t < 30000; t += 64) begin
-      env.cycles(64);
-      while (fabric.kept.size() != 0) begin
-        qh_frame f;
-        qh_hdr_t hdr;
-        int index;
-        f = fabric.kept.pop_front();
-        hdr = qh_hdr_t'({f.flit[1], f.flit[0]});
-        if (f.src != 0) continue;
-        if (int'(hdr.src_conn) == 32)
-          sb.error($sformatf("invalid read went out with opcode %h psn %h", hdr.opcode, hdr.psn));
-        if (int'(hdr.src_conn) != 31) continue;
-        index = int'(PSN_W'(hdr.psn - psn0));
-        if (index >= reqs.size()) begin
-          sb.error($sformatf("request with psn %h, beyond the %0d posted", hdr.psn, reqs.size()));
-          continue;
+    fork
+      env.wait_done(400000);
+      while (!stop) begin
+        env.cycles(16);
+        while (fabric.kept.size() != 0) begin
+          qh_frame f;
+          qh_hdr_t hdr;
+          int index;
+          f = fabric.kept.pop_front();
+          hdr = qh_hdr_t'({f.flit[1], f.flit[0]});
+          if (f.src != 0 || f.vc != VC_REQ) continue;
+          if (int'(hdr.src_conn) == 32)
+            sb.error($sformatf("invalid read went out with opcode %h psn %h", hdr.opcode, hdr.psn));
+          if (int'(hdr.src_conn) != 31) continue;
+          index = int'(PSN_W'(hdr.psn - psn0));
+          if (index >= reqs.size()) begin
+            sb.error($sformatf("request with psn %h, beyond the %0d posted", hdr.psn, reqs.size()));
+            continue;
+          end
+          tx_req_check(f, reqs[index], 901);
+          if (hdr.flags.retrans) resends[index] = resends.exists(index) ? resends[index] + 1 : 1;
+          else originals[index] = originals.exists(index) ? originals[index] + 1 : 1;
         end
-        tx_req_check(f, reqs[index], 901);
-        if (hdr.flags.retrans) resends[index]++;
-        else originals[index]++;
       end
-    end
+    join_any
+    stop = 1;
+    env.cycles(32);
+    fabric.keep_frames = 0;
 
     foreach (reqs[i]) begin
       if (!originals.exists(i) || originals[i] != 1)
         sb.error($sformatf("request %0d (opcode %h) sent %0d times without retrans", i,
                            reqs[i].opcode, originals.exists(i) ? originals[i] : 0));
-      $display("tx_requests: request %0d opcode %h, %0d resends", i, reqs[i].opcode,
-               resends.exists(i) ? resends[i] : 0);
     end
-    if (!resends.exists(0)) sb.error("the oldest request was never resent");
-
-    found = 0;
-    for (int k = 0; k < send_dbg_count(0, ReqScq); k++) begin
-      e = send_dbg_entry(0, ReqScq, k);
-      if (e.conn != CONN_W'(32)) continue;
-      found++;
-      if (e.status != CQE_INVALID || e.opcode != WQE_READ)
-        sb.error($sformatf("overlong read: opcode %h status %0d, expected status %0d", e.opcode,
-                           e.status, CQE_INVALID));
-    end
-    if (found != 1) sb.error($sformatf("%0d completions for the overlong read", found));
-    fabric.keep_frames = 0;
+    $display("tx_requests: %0d requests, the first resent %0d times", reqs.size(),
+             resends.exists(0) ? resends[0] : 0);
+    if (!resends.exists(0)) sb.error("the lost request was never resent");
+    if (model.msgs[model.msgs.size()-1].seen_status != CQE_INVALID)
+      sb.error($sformatf("overlong read completed with status %0d, expected %0d",
+                         model.msgs[model.msgs.size()-1].seen_status, CQE_INVALID));
   endtask
 
-  // Response packet jobs forced onto qh_tx of node 0, as qh_resp would hand them over, checked
-  // against the Packets table. The peer drops the responses, which only the frames show.
-  typedef struct {
-    qh_rsp_job_t job;
-    bit fails;
-  } tx_rsp_t;
-
-  function automatic void tx_rsp_check(qh_frame f, tx_rsp_t r, qh_region src);
+  // Responses of node 0 to reads and atomics of node 1, checked against the Packets table. Node 0
+  // sends 1 KB packets, one response packet is lost once, and two more connections carry reads
+  // that node 0 refuses with access NAKs (a wrong key and a region without the read right).
+  task automatic tx_rsp_check(qh_frame f, qh_msg m, bit [PSN_W-1:0] req_psn, ref int packets);
     qh_hdr_t hdr;
-    bit error;
+    int payload;
+    int count;
+    longint unsigned k;
     int len;
+    qh_node_state s;
     hdr = qh_hdr_t'({f.flit[1], f.flit[0]});
-    error = r.job.error || r.fails;
-    len = error ? 0 : int'(r.job.len);
-    if (hdr.opcode != r.job.opcode || hdr.flags.first != r.job.first ||
-        hdr.flags.last != r.job.last || hdr.flags.retrans != r.job.retrans ||
-        hdr.flags.nak != error || int'(hdr.len) != len || f.vc != VC_RSP ||
-        hdr.dst_conn != r.job.peer_conn || hdr.src_conn != r.job.conn)
-      sb.error($sformatf("response psn %h: opcode %h flags %b len %0d vc %0d conn %0d->%0d, expected opcode %h len %0d nak %0d on VC 1",
-                         hdr.psn, hdr.opcode, hdr.flags, hdr.len, f.vc, hdr.src_conn,
-                         hdr.dst_conn, r.job.opcode, len, error));
-    if (hdr.aux != {4'd0, error ? 4'd1 : 4'd0, r.job.req_psn} || hdr.rkey != r.job.lkey ||
-        hdr.roffset != r.job.loffset)
-      sb.error($sformatf("response psn %h: aux %h rkey %h roffset %h, expected %h %h %h", hdr.psn,
-                         hdr.aux, hdr.rkey, hdr.roffset,
-                         {4'd0, error ? 4'd1 : 4'd0, r.job.req_psn}, r.job.lkey, r.job.loffset));
+    s = model.nodes[0];
+    payload = 1 << s.max_payload_log2;
+    count = (m.length == 0) ? 1 : (m.length + payload - 1) / payload;
+    k = (hdr.roffset - ROFF_W'(m.loffset)) / payload;
+    if (hdr.flags.nak || f.vc != VC_RSP || hdr.src_conn != CONN_W'(m.peer_conn) ||
+        hdr.dst_conn != CONN_W'(m.conn) || hdr.rkey != m.lkey ||
+        hdr.aux != {8'h00, req_psn}) begin
+      sb.error($sformatf("response psn %h: flags %b vc %0d conn %0d->%0d rkey %h aux %h, expected conn %0d->%0d rkey %h aux %h on VC 1",
+                         hdr.psn, hdr.flags, f.vc, hdr.src_conn, hdr.dst_conn, hdr.rkey, hdr.aux,
+                         m.peer_conn, m.conn, m.lkey, {8'h00, req_psn}));
+      return;
+    end
+    if (m.opcode != WQE_READ) begin
+      if (hdr.opcode != OP_ATOMIC_RESP || hdr.len != 13'd8 || !hdr.flags.first ||
+          !hdr.flags.last || hdr.roffset != ROFF_W'(m.loffset))
+        sb.error($sformatf("atomic response psn %h: opcode %h flags %b len %0d roffset %h",
+                           hdr.psn, hdr.opcode, hdr.flags, hdr.len, hdr.roffset));
+      if (!hdr.flags.retrans) packets++;
+      return;
+    end
+    len = (m.length - int'(k) * payload < payload) ? m.length - int'(k) * payload : payload;
+    if (hdr.opcode != OP_READ_RESP || hdr.roffset < ROFF_W'(m.loffset) ||
+        (hdr.roffset - ROFF_W'(m.loffset)) % payload != 0 || int'(k) >= count ||
+        hdr.flags.first != (k == 0) || hdr.flags.last != (int'(k) == count - 1) ||
+        int'(hdr.len) != len) begin
+      sb.error($sformatf("read response psn %h: opcode %h flags %b len %0d roffset %h, for a read of %0d bytes into %h",
+                         hdr.psn, hdr.opcode, hdr.flags, hdr.len, hdr.roffset, m.length,
+                         m.loffset));
+      return;
+    end
     for (int b = 0; b < len; b++) begin
-      bit [7:0] seen;
       bit [7:0] expected;
+      bit [7:0] seen;
+      expected = s.mem.read_byte(model.translate(s, m.rkey, m.roffset + k * payload + b));
       seen = f.flit[HDR_FLITS+b/FLIT_BYTES][(b%FLIT_BYTES)*8+:8];
-      if (r.job.opcode == OP_ATOMIC_RESP) expected = r.job.result[b*8+:8];
-      else
-        expected = model.nodes[0].mem.read_byte(
-            model.translate(model.nodes[0], src.key(), r.job.src_offset + longint'(b)));
       if (seen != expected) begin
-        sb.error($sformatf("response psn %h: payload byte %0d is %h, expected %h", hdr.psn, b,
-                           seen, expected));
+        sb.error($sformatf("read response psn %h: payload byte %0d is %h, expected %h", hdr.psn,
+                           b, seen, expected));
         break;
       end
     end
-  endfunction
-
-  task automatic test_tx_responses();
-    qh_region src;
-    qh_region plain;
-    tx_rsp_t rsps[$];
-    qh_rsp_job_t base;
-    int seen[int];
-    int ended[int];
-    int idx;
-
-    start(12);
-    check_rx_stats = 0;
-    check_stats = 0;
-    src = env.add_region(0, 65536, ACC_REMOTE_READ);
-    env.fill_random(0, src);
-    plain = env.add_region(0, 65536, ACC_LOCAL_READ);
-
-    // A write caches the connection, whose entry the jobs then name
-    env.connect(0, 41, 1, 941, 0, 1);
-    env.post_std(0, 41, 3000);
-    env.cycles(20000);
-    if (!qh_tb_rsp_pkg::idx_of[0].exists(41)) begin
-      sb.error("connection 41 handed qh_tx no work item");
-      return;
-    end
-    idx = qh_tb_rsp_pkg::idx_of[0][41];
-    fabric.keep_frames = 1;
-
-    base = '0;
-    base.idx = CTX_IDX_W'(idx);
-    base.conn = 16'd41;
-    base.peer_node = NODE_W'(node_id_of(1));
-    base.peer_conn = 16'd941;
-    base.path = 2'd1;
-    base.pd = env.pd[0];
-    base.opcode = OP_READ_RESP;
-    base.src_key = src.key();
-    base.first = 1'b1;
-    base.last = 1'b1;
-
-    // Reads within a page and across pages, a resend, a zero-length packet, an atomic result,
-    // an error job, a bad key and a region without the remote-read right
-    for (int i = 0; i < 8; i++) begin
-      tx_rsp_t r;
-      r.job = base;
-      r.fails = 0;
-      r.job.entry = RSP_ENTRY_W'(i + 1);
-      r.job.psn = PSN_W'(24'h30 + i);
-      r.job.req_psn = PSN_W'($urandom);
-      r.job.lkey = $urandom;
-      r.job.loffset = {16'h0, 16'($urandom), 32'($urandom)};
-      r.job.src_offset = ROFF_W'($urandom_range(65536 - 4096, 0));
-      r.job.len = PLEN_W'($urandom_range(4096, 1));
-      case (i)
-        1: begin
-          r.job.len = 13'd4096;
-          r.job.first = 1'b0;
-          r.job.retrans = 1'b1;
-        end
-        2: r.job.len = '0;
-        3: begin
-          r.job.opcode = OP_ATOMIC_RESP;
-          r.job.len = 13'd8;
-          r.job.result = {$urandom, $urandom};
-        end
-        4: r.job.error = 1'b1;
-        5: begin
-          r.job.src_key = src.key() ^ {KEY_TAG_W'(1), REGION_IDX_W'(0)};
-          r.fails = 1;
-        end
-        6: begin
-          r.job.src_key = plain.key();
-          r.fails = 1;
-        end
-        7: r.job.last = 1'b0;
-        default: ;
-      endcase
-      rsps.push_back(r);
-      qh_tb_rsp_pkg::jobs[0].push_back(r.job);
-    end
-    qh_tb_rsp_pkg::enable = 1;
-
-    for (int t = 0; t < 20000 && qh_tb_rsp_pkg::ends.size() < rsps.size(); t += 64) env.cycles(64);
-    env.cycles(500);
-
-    while (fabric.kept.size() != 0) begin
-      qh_frame f;
-      qh_hdr_t hdr;
-      int index;
-      f = fabric.kept.pop_front();
-      hdr = qh_hdr_t'({f.flit[1], f.flit[0]});
-      if (f.src != 0 || f.vc != VC_RSP) continue;
-      index = int'(hdr.psn) - 'h30;
-      if (index < 0 || index >= rsps.size()) begin
-        sb.error($sformatf("response frame with psn %h, which no job named", hdr.psn));
-        continue;
-      end
-      tx_rsp_check(f, rsps[index], src);
-      seen[index] = seen.exists(index) ? seen[index] + 1 : 1;
-    end
-    foreach (qh_tb_rsp_pkg::ends[k]) begin
-      qh_tb_rsp_pkg::qh_rsp_end_t e;
-      int index;
-      e = qh_tb_rsp_pkg::ends[k];
-      index = int'(e.entry) - 1;
-      if (e.node != 0 || index < 0 || index >= rsps.size()) begin
-        sb.error($sformatf("end report from node %0d for entry %0d", e.node, e.entry));
-        continue;
-      end
-      ended[index] = ended.exists(index) ? ended[index] + 1 : 1;
-      if (e.failed != rsps[index].fails)
-        sb.error($sformatf("job %0d ended with failed %0d, expected %0d", index, e.failed,
-                           rsps[index].fails));
-    end
-    foreach (rsps[i]) begin
-      if (!seen.exists(i) || seen[i] != 1)
-        sb.error($sformatf("job %0d: %0d frames", i, seen.exists(i) ? seen[i] : 0));
-      if (!ended.exists(i) || ended[i] != 1)
-        sb.error($sformatf("job %0d: %0d end reports", i, ended.exists(i) ? ended[i] : 0));
-    end
-    $display("tx_responses: %0d jobs taken, %0d frames, %0d end reports",
-             qh_tb_rsp_pkg::taken[0], seen.size(), qh_tb_rsp_pkg::ends.size());
-    fabric.keep_frames = 0;
-    qh_tb_rsp_pkg::enable = 0;
+    if (!hdr.flags.retrans) packets++;
   endtask
 
-  // Every refused message start of node 0 is taken as a fence refusal, so each start refused for
-  // a full message table goes through the fence buffer, and the writes behind it follow it there
+  task automatic test_tx_responses();
+    tx_req_t reqs[$];
+    qh_msg msgs[$];
+    bit [PSN_W-1:0] psn0;
+    qh_region plain;
+    qh_fault_rule lost;
+    int packets;
+    int expected_packets;
+    int resent;
+    bit stop;
+    bit [7:0] ops[5] = '{WQE_READ, WQE_FETCH_ADD, WQE_READ, WQE_CMP_SWAP, WQE_READ};
+
+    start_reads(10);
+    check_rx_stats = 0;
+    check_stats = 0;
+    plain = env.add_region(0, 65536, ACC_LOCAL_READ);
+    psn0 = PSN_W'($urandom);
+    env.connect_at(1, 901, 0, 31, psn0, PSN_W'($urandom), 1, 0);
+    env.connect(1, 903, 0, 33, 0, 1);
+    env.connect(1, 904, 0, 34, 0, 2);
+    fabric.keep_frames = 1;
+    lost = qh_tb_pkg::fabric.add_rule(FAULT_DROP);
+    lost.kind = FRAME_DATA;
+    lost.node = 0;
+    lost.opcode = OP_READ_RESP;
+    lost.retrans = 0;
+    lost.skip = 2;
+
+    // Within a page and across pages, zero bytes, and results of both atomics
+    for (int round = 0; round < 3; round++)
+      foreach (ops[i]) begin
+        int length;
+        length = (i == 0) ? $urandom_range(9000, 3000) : (i == 2 && round == 0) ? 0 :
+            $urandom_range(1024, 1);
+        tx_req_issue(1, 901, ops[i], length, 0, reqs);
+        msgs.push_back(last_msg());
+        env.cycles($urandom_range(200, 0));
+      end
+    foreach (msgs[i])
+      expected_packets += (msgs[i].opcode != WQE_READ || msgs[i].length == 0) ? 1 :
+          (msgs[i].length + 1023) / 1024;
+
+    // Remote faults, answered with access NAKs and no response packet
+    begin
+      bit [KEY_W-1:0] bad_key;
+      bad_key = env.read_region[0].key();
+      bad_key[KEY_W-1:REGION_IDX_W] += 1;
+      env.post(1, 903, WQE_READ, 100, env.alloc_sink(1, 100), 0, env.sink_region[1].key(), bad_key);
+      env.post(1, 904, WQE_READ, 100, env.alloc_sink(1, 100), 0, env.sink_region[1].key(),
+               plain.key());
+    end
+
+    fork
+      env.wait_done(600000);
+      while (!stop) begin
+        env.cycles(16);
+        while (fabric.kept.size() != 0) begin
+          qh_frame f;
+          qh_hdr_t hdr;
+          int index;
+          f = fabric.kept.pop_front();
+          hdr = qh_hdr_t'({f.flit[1], f.flit[0]});
+          if (f.src != 0 || !(hdr.opcode inside {OP_READ_RESP, OP_ATOMIC_RESP})) continue;
+          if (int'(hdr.src_conn) != 31) begin
+            sb.error($sformatf("response frame from conn %0d, whose requests were refused",
+                               hdr.src_conn));
+            continue;
+          end
+          index = int'(PSN_W'(hdr.aux[PSN_W-1:0] - psn0));
+          if (index >= msgs.size()) begin
+            sb.error($sformatf("response names request psn %h, which node 1 never sent",
+                               hdr.aux[PSN_W-1:0]));
+            continue;
+          end
+          if (hdr.flags.retrans) resent++;
+          tx_rsp_check(f, msgs[index], hdr.aux[PSN_W-1:0], packets);
+        end
+      end
+    join_any
+    stop = 1;
+    env.cycles(32);
+    fabric.keep_frames = 0;
+    $display("tx_responses: %0d response packets for %0d expected, %0d resent", packets,
+             expected_packets, resent);
+    if (packets != expected_packets)
+      sb.error($sformatf("%0d response packets sent once, expected %0d", packets,
+                         expected_packets));
+    if (lost.hits != 1 || resent == 0) sb.error("the lost response packet was never resent");
+  endtask
+
+  // Fenced WQEs behind reads and atomics, with more reads than the message table takes. A fenced
+  // WQE may not start before the last response of every earlier read or atomic of its connection
+  // has left the responder.
   task automatic test_tx_fence_path();
     int a[$];
     int b[$];
-    start(10);
-    qh_tb_rsp_pkg::fence_refuse[0] = 1;
-    pairs(4, a, b);
-    streams(a, b, 40, 20, 2000);
-    env.wait_done(3000000);
-    $display("tx_fence_path: %0d work items moved into the fence buffer",
-             qh_tb_rsp_pkg::fence_pushes[0]);
-    if (qh_tb_rsp_pkg::fence_pushes[0] == 0) sb.error("no work item went through the fence buffer");
+    int fenced;
+    longint unsigned answered[int];
+    longint unsigned fence_sent[int];
+    qh_msg fence_msgs[$];
+    tx_req_t reqs[$];
+    bit stop;
+    start_reads(10);
+    check_stats = 0;
+    pairs(3, a, b);
+    add_ring(1, 0, 8, 6, 1, 256);
+    set_rring(1, b[0], 0);
+    fabric.keep_frames = 1;
+    fork
+      begin
+        fork
+          streams(a[1:2], b[1:2], 10, 400, 8000);
+          for (int round = 0; round < 6; round++) begin
+            // Eight reads and atomics, two more than the table holds, then a fenced WQE
+            for (int i = 0; i < 8; i++)
+              tx_req_issue(0, a[0], (i % 3 == 1) ? WQE_FETCH_ADD : WQE_READ,
+                           $urandom_range(6000, 1), 0, reqs);
+            case (round % 3)
+              0: post_fenced(0, a[0], WQE_WRITE, $urandom_range(3000, 1));
+              1: post_fenced(0, a[0], WQE_SEND, $urandom_range(64, 0));
+              default: tx_req_issue(0, a[0], WQE_READ, 64, 1, reqs);
+            endcase
+            fence_msgs.push_back(last_msg());
+            for (int i = 0; i < 3; i++) env.post_std(0, a[0], $urandom_range(2000, 0));
+            env.cycles($urandom_range(2000, 0));
+          end
+        join
+        wait_sends(3000000);
+      end
+      while (!stop) begin
+        env.cycles(4);
+        while (fabric.kept.size() != 0) begin
+          qh_frame f;
+          qh_hdr_t hdr;
+          f = fabric.kept.pop_front();
+          hdr = qh_hdr_t'({f.flit[1], f.flit[0]});
+          if (f.src == 1 && int'(hdr.src_conn) == b[0] &&
+              hdr.opcode inside {OP_READ_RESP, OP_ATOMIC_RESP} && hdr.flags.last)
+            answered[int'(hdr.aux[PSN_W-1:0])] = f.due;
+          if (f.src == 0 && int'(hdr.src_conn) == a[0] && !hdr.flags.retrans &&
+              !fence_sent.exists(int'(hdr.psn)))
+            fence_sent[int'(hdr.psn)] = f.due;
+        end
+      end
+    join_any
+    stop = 1;
+    fabric.keep_frames = 0;
+
+    // Every read and atomic posted before a fenced WQE was answered before the WQE's first packet
+    foreach (fence_msgs[k]) begin
+      bit [PSN_W-1:0] psn;
+      qh_msg m;
+      m = fence_msgs[k];
+      psn = psn_of(m);
+      if (!fence_sent.exists(int'(psn))) begin
+        sb.error($sformatf("fenced wqe %0d never sent its first packet (psn %h)", m.wqe_index, psn));
+        continue;
+      end
+      foreach (model.msgs[i]) begin
+        qh_msg r;
+        bit [PSN_W-1:0] rpsn;
+        r = model.msgs[i];
+        if (r.id >= m.id || r.src != 0 || r.conn != a[0] || !model.is_read_or_atomic(r.opcode))
+          continue;
+        rpsn = psn_of(r);
+        if (!answered.exists(int'(rpsn)) || answered[int'(rpsn)] > fence_sent[int'(psn)]) begin
+          sb.error($sformatf("fenced wqe %0d left at cycle %0d before read or atomic wqe %0d was answered (%s)",
+                             m.wqe_index, fence_sent[int'(psn)], r.wqe_index,
+                             answered.exists(int'(rpsn)) ?
+                             $sformatf("at cycle %0d", answered[int'(rpsn)]) : "never"));
+          break;
+        end
+      end
+      fenced++;
+    end
+    $display("tx_fence_path: %0d fenced WQEs checked behind %0d reads and atomics", fenced,
+             reqs.size());
   endtask
+
+  task automatic post_fenced(int n, int conn, bit [7:0] opcode, int length);
+    qh_conn_state c;
+    longint unsigned loff;
+    c = model.nodes[n].conns[conn];
+    loff = $urandom_range(int'(env.src_region[n].length) - length - 128, 0);
+    if (opcode == WQE_SEND)
+      env.post(n, conn, opcode, length, loff, 0, env.src_region[n].key(), 0, 1, -1, '0, '0, 1);
+    else
+      env.post(n, conn, opcode, length, loff, env.alloc_dst(c.peer_node, length),
+               env.src_region[n].key(), env.dst_region[c.peer_node].key(), 1, -1, '0, '0, 1);
+  endtask
+
+  // First PSN of a message, counted over the messages before it on its connection
+  function automatic bit [PSN_W-1:0] psn_of(qh_msg m);
+    bit [PSN_W-1:0] psn;
+    int payload;
+    psn = model.nodes[m.src].conns[m.conn].psn0;
+    payload = 1 << model.nodes[m.src].max_payload_log2;
+    foreach (model.msgs[i]) begin
+      qh_msg p;
+      p = model.msgs[i];
+      if (p.id >= m.id) break;
+      if (p.src != m.src || p.conn != m.conn) continue;
+      if (model.is_read_or_atomic(p.opcode)) psn += 1;
+      else psn += PSN_W'(p.length == 0 ? 1 : (p.length + payload - 1) / payload);
+    end
+    return psn;
+  endfunction

@@ -5,7 +5,6 @@ dv/tb/qh_tb_ctl_if.sv
 dv/tb/qh_tb_pkg.sv
 dv/tb/qh_tb_lane_pkg.sv
 dv/tb/qh_tb_inline_probe.sv
-dv/tb/qh_tb_rsp_drive.sv
 dv/tb/qh_tb_tests.sv
 dv/tb/qh_tb_axi_mem.sv
 dv/tb/qh_tb_link_port.sv
