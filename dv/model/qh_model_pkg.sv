@@ -835,6 +835,24 @@ package qh_model_pkg;
       return crc;
     endfunction
 
+    // A resent read response reads host memory again, so its payload may differ from the first
+    // copy where the source was written in between. It must then hold what the source holds now.
+    function bit reread_matches(int src, qh_hdr_t hdr, bit [127:0] flits[$]);
+      qh_msg m;
+      longint unsigned key;
+      longint unsigned offset;
+      qh_node_state d;
+      key = request_key(model.node_of_id(int'(hdr.dst_node)), int'(hdr.dst_conn), hdr.aux[23:0]);
+      if (!request_at.exists(key)) return 0;
+      m = request_at[key];
+      d = model.nodes[src];
+      offset = longint'(hdr.roffset) - m.loffset;
+      for (int b = 0; b < int'(hdr.len); b++)
+        if (payload_byte(flits, b) != d.mem.read_byte(model.translate(d, m.rkey, m.roffset + offset + b)))
+          return 0;
+      return 1;
+    endfunction
+
     function void check_wire_copy(int src, qh_hdr_t hdr, bit [127:0] flits[$]);
       longint unsigned key;
       int psn;
@@ -866,6 +884,13 @@ package qh_model_pkg;
         now.copies = was.copies + 1;
         now.at = was.at;
         wire_seen[key][psn] = now;
+        return;
+      end
+      if (now.hdr == was.hdr && now.crc != was.crc && hdr.opcode == OP_READ_RESP &&
+          reread_matches(src, hdr, flits)) begin
+        was.copies++;
+        was.crc = now.crc;
+        wire_seen[key][psn] = was;
         return;
       end
       if (now.hdr != was.hdr || now.crc != was.crc)
