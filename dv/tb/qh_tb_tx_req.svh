@@ -86,12 +86,29 @@
              r.compare_add, r.swap, fence);
   endtask
 
+  // Written from inside forks, where the simulator takes task locals as read only
+  int tx_originals[int];
+  int tx_resends[int];
+  longint unsigned answered[int];
+  longint unsigned fence_sent[int];
+
+  function automatic void tx_count(bit retrans, int index);
+    if (retrans) tx_resends[index] = tx_resends.exists(index) ? tx_resends[index] + 1 : 1;
+    else tx_originals[index] = tx_originals.exists(index) ? tx_originals[index] + 1 : 1;
+  endfunction
+
+  function automatic void note_answered(int psn, longint unsigned at);
+    answered[psn] = at;
+  endfunction
+
+  function automatic void note_fence_sent(int psn, longint unsigned at);
+    fence_sent[psn] = at;
+  endfunction
+
   // Requests of node 0, the first of them lost once, so that its resend is checked as well
   task automatic test_tx_requests();
     tx_req_t reqs[$];
     bit [PSN_W-1:0] psn0;
-    int originals[int];
-    int resends[int];
     bit [7:0] ops[4] = '{WQE_READ, WQE_FETCH_ADD, WQE_CMP_SWAP, WQE_READ};
     bit stop;
 
@@ -102,6 +119,8 @@
     env.connect_at(0, 31, 1, 901, psn0, 24'h10, 0, 1);
     env.connect(0, 32, 1, 902, 0, 2);
     fabric.keep_frames = 1;
+    tx_originals.delete();
+    tx_resends.delete();
     void'(data_rule(FAULT_DROP, 0, 31, psn0));
 
     // A long read across pages, both atomics, a fenced compare-swap and a short read, each twice
@@ -136,8 +155,7 @@
             continue;
           end
           tx_req_check(f, reqs[index], 901);
-          if (hdr.flags.retrans) resends[index] = resends.exists(index) ? resends[index] + 1 : 1;
-          else originals[index] = originals.exists(index) ? originals[index] + 1 : 1;
+          tx_count(hdr.flags.retrans, index);
         end
       end
     join_any
@@ -146,13 +164,13 @@
     fabric.keep_frames = 0;
 
     foreach (reqs[i]) begin
-      if (!originals.exists(i) || originals[i] != 1)
+      if (!tx_originals.exists(i) || tx_originals[i] != 1)
         sb.error($sformatf("request %0d (opcode %h) sent %0d times without retrans", i,
-                           reqs[i].opcode, originals.exists(i) ? originals[i] : 0));
+                           reqs[i].opcode, tx_originals.exists(i) ? tx_originals[i] : 0));
     end
     $display("tx_requests: %0d requests, the first resent %0d times", reqs.size(),
-             resends.exists(0) ? resends[0] : 0);
-    if (!resends.exists(0)) sb.error("the lost request was never resent");
+             tx_resends.exists(0) ? tx_resends[0] : 0);
+    if (!tx_resends.exists(0)) sb.error("the lost request was never resent");
     if (model.msgs[model.msgs.size()-1].seen_status != CQE_INVALID)
       sb.error($sformatf("overlong read completed with status %0d, expected %0d",
                          model.msgs[model.msgs.size()-1].seen_status, CQE_INVALID));
@@ -310,8 +328,6 @@
     int a[$];
     int b[$];
     int fenced;
-    longint unsigned answered[int];
-    longint unsigned fence_sent[int];
     qh_msg fence_msgs[$];
     tx_req_t reqs[$];
     bit stop;
@@ -351,10 +367,10 @@
           hdr = qh_hdr_t'({f.flit[1], f.flit[0]});
           if (f.src == 1 && int'(hdr.src_conn) == b[0] &&
               hdr.opcode inside {OP_READ_RESP, OP_ATOMIC_RESP} && hdr.flags.last)
-            answered[int'(hdr.aux[PSN_W-1:0])] = f.due;
+            note_answered(int'(hdr.aux[PSN_W-1:0]), f.due);
           if (f.src == 0 && int'(hdr.src_conn) == a[0] && !hdr.flags.retrans &&
               !fence_sent.exists(int'(hdr.psn)))
-            fence_sent[int'(hdr.psn)] = f.due;
+            note_fence_sent(int'(hdr.psn), f.due);
         end
       end
     join_any
