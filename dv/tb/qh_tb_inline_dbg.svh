@@ -92,6 +92,10 @@
       foreach (sent[b]) sent[b] = data[b];
       seen_samples = qh_tb_inline_pkg::samples.size();
       inline_one(0, 20 + k, k, lengths[k], latency);
+
+      // The probe closes its sample at the frame's last flit, after the first one was seen
+      for (int i = 0; i < 400 && qh_tb_inline_pkg::samples.size() == seen_samples; i++)
+        env.cycles(1);
       if (latency > INLINE_LATENCY_TARGET)
         sb.error($sformatf("inline send of %0d bytes took %0d cycles on the links, target %0d",
                            lengths[k], latency, INLINE_LATENCY_TARGET));

@@ -351,7 +351,7 @@
               1: post_fenced(0, a[0], WQE_SEND, $urandom_range(64, 0));
               default: tx_req_issue(0, a[0], WQE_READ, 64, 1, reqs);
             endcase
-            fence_msgs.push_back(last_msg());
+            fence_msgs.push_back(model.nodes[0].conns[a[0]].pending[$]);
             for (int i = 0; i < 3; i++) env.post_std(0, a[0], $urandom_range(2000, 0));
             env.cycles($urandom_range(2000, 0));
           end
