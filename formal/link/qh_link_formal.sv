@@ -86,6 +86,7 @@ module qh_link_formal
       .send_data    (send_data),
       .charge_valid (send_data),
       .charge_vc    (s_vc),
+      .charge_amount(CHARGE_W'(1)),
       .has_credit   (near_has_credit),
       .credit_score (near_score),
       .marker_req   (1'b0),
@@ -165,8 +166,10 @@ module qh_link_formal
       .up           (far_up)
   );
 
+  // The sender side of this model has no credit floor, so the buffer charges one credit a flit
   qh_link_frame #(
-      .BUF_FLITS(BUF_FLITS)
+      .BUF_FLITS (BUF_FLITS),
+      .CREDIT_MIN(1)
   ) u_frame (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -193,9 +196,9 @@ module qh_link_formal
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // The consumer frees only what the buffer holds
+  // The consumer frees only what the buffer holds, and a frame has at least one flit
   always_comb begin
-    if (rst_n && free_valid) assume (OCC_W'(free_flits) <= occ[free_vc]);
+    if (rst_n && free_valid) assume (OCC_W'(free_flits) <= occ[free_vc] && free_flits != '0);
   end
 
   // Flits on the wires, counted from the restart that zeroes both ends' counts

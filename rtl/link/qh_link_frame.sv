@@ -5,7 +5,8 @@ module qh_link_frame
   import qh_pkg::*;
 #(
     // Smaller only in the formal proofs
-    parameter int unsigned BUF_FLITS = RXBUF_FLITS
+    parameter int unsigned BUF_FLITS = RXBUF_FLITS,
+    parameter int unsigned CREDIT_MIN = FRAME_CREDIT_MIN
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,7 +40,7 @@ module qh_link_frame
   localparam int unsigned COUNT_W = FRAME_FLITS_W;
 
   // Wide enough for a peer that ignores the floor and fills the buffer with 3-flit frames
-  localparam int unsigned HELD_W = $clog2(BUF_FLITS / 3 * FRAME_CREDIT_MIN + 1);
+  localparam int unsigned HELD_W = $clog2((BUF_FLITS / 3 + 1) * CREDIT_MIN + BUF_FLITS + 1);
 
   // Frames longer than the widest path's maximum frame are cut here
   localparam int unsigned FRAME_LIMIT = (MAX_FRAME_FLITS + N_LINKS - 1) / N_LINKS * N_LINKS;
@@ -58,12 +59,12 @@ module qh_link_frame
   logic [CHARGE_W-1:0] accept_charge;
   logic [FRAME_FLITS_W-1:0] free_charge;
 
-  // Credit floor. A frame of n flits costs max(n, FRAME_CREDIT_MIN), counted as it arrives and
+  // Credit floor. A frame of n flits costs max(n, CREDIT_MIN), counted as it arrives and
   // given back when it is freed, so the count after an init matches what the peer will get back.
-  assign free_charge = (free_flits < FRAME_FLITS_W'(FRAME_CREDIT_MIN)) ?
-      FRAME_FLITS_W'(FRAME_CREDIT_MIN) : free_flits;
-  assign accept_charge = in_sop ? CHARGE_W'(FRAME_CREDIT_MIN) :
-      (count[in_vc] >= COUNT_W'(FRAME_CREDIT_MIN)) ? CHARGE_W'(1) : '0;
+  assign free_charge = (free_flits < FRAME_FLITS_W'(CREDIT_MIN)) ?
+      FRAME_FLITS_W'(CREDIT_MIN) : free_flits;
+  assign accept_charge = in_sop ? CHARGE_W'(CREDIT_MIN) :
+      (count[in_vc] >= COUNT_W'(CREDIT_MIN)) ? CHARGE_W'(1) : '0;
 
   always_comb begin
     for (int v = 0; v < N_VCS; v++) begin
