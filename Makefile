@@ -48,14 +48,14 @@ dv-build: $(DV_BUILD)/top/sim $(foreach u,$(UNITS),$(DV_BUILD)/unit/$(u)/sim)
 $(DV_BUILD)/top/sim: $(DV_SRC)
 	rm -f $@
 	mkdir -p $(DV_BUILD)/top
-	$(VERILATOR) $(DV_FLAGS) -f $(RTL_F) -f $(CHK_F) -f dv/tb/tb.f --top-module qh_tb_top \
+	MAKEFLAGS= $(VERILATOR) $(DV_FLAGS) -f $(RTL_F) -f $(CHK_F) -f dv/tb/tb.f --top-module qh_tb_top \
 	  --Mdir $(DV_BUILD)/top -o sim > $(DV_BUILD)/top.build.log 2>&1 || \
 	  { tail -30 $(DV_BUILD)/top.build.log; exit 1; }
 
 $(DV_BUILD)/unit/%/sim: $(DV_SRC)
 	rm -f $@
 	mkdir -p $(DV_BUILD)/unit/$*
-	$(VERILATOR) $(DV_FLAGS) -f dv/unit/$*/files.f --top-module tb_qh_$* \
+	MAKEFLAGS= $(VERILATOR) $(DV_FLAGS) -f dv/unit/$*/files.f --top-module tb_qh_$* \
 	  --Mdir $(DV_BUILD)/unit/$* -o sim > $(DV_BUILD)/unit/$*.build.log 2>&1 || \
 	  { tail -30 $(DV_BUILD)/unit/$*.build.log; exit 1; }
 

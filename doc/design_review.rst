@@ -241,3 +241,74 @@ in. The tests named "planned" do not exist yet.
      - minor
      - A timer resend of ``una`` takes the waiting place unless ``una`` already waits there, and the later packet is left to its next NAK or the timer.
      - planned: resp_pool_full_requester
+
+Review of the pipelined reliability stage, the wide striped path and the credit floor
+-------------------------------------------------------------------------------------
+
+These three changes to the architecture were reviewed before their RTL by a reviewer who had no
+part in them, working concrete cases through the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Entry E is gathered and refilled with connection B while a resend pass for connection A's PSN still waits in the resend-pass queue of ``qh_rel``. The pass reads B's state, and if A's PSN falls in B's open range, B's packet at that PSN is resent without a loss behind it.
+     - minor
+     - The decide stage drops a resend pass whose connection differs from the entry's or whose slot has left the table. An empty table means ``una`` has reached ``next_psn``, so no old PSN is open after a refill.
+     - rel unit testbench (random phase); no directed case
+   * - P2
+     - The lowest-pending tree is one cycle behind its bits, so every completion pick of an entry is followed by a wasted pick of the same entry, which also reserves a completion-queue place. Completions run at half rate.
+     - minor
+     - The pick skips the entry that sits in the read stage as a completion. Different entries complete one per cycle, one entry one per two cycles.
+     - rel unit testbench (random phase)
+   * - P3
+     - The head pointer, count, open reads, fence, hold and chain bits are 256-way muxes at the decide stage's entry register, followed by the slot select, the compares and the write data. That is most of the old worst path, moved behind the RAM.
+     - major
+     - These flops are selected in the read stage into registers, with the decide stage's values forwarded for the same entry.
+     - ``make synth`` of ``qh_rel``
+   * - P4
+     - Acknowledgments come ahead of completions and resend passes in the pick order. Under an acknowledgment every cycle, completions and resends never run and the message table fills.
+     - major
+     - Acknowledgments, answers and local errors give up the next cycle when a later source waited, so the others get every other cycle under a flood.
+     - rel unit testbench (random phase); top-level test flood
+   * - P5
+     - Answers from ``qh_rel`` move from two to three cycles after the handshake, and the wide stream adds two cycles from frame start to first flit. Against 27 cycles measured, the inline send budget of 30 cycles is used up.
+     - minor
+     - The latency of each change is stated and the inline fast path takes no other stage.
+     - top-level test inline_latency seed 121
+   * - S1
+     - A 1 x 4 path of 4 KB writes charges every flit to link 0's 512-flit buffer of its VC. Two 260-flit frames never fit, so the second waits for the first to be placed and its credit to return, about 3 flits a cycle at best against the 3.8 needed, and much less behind host latency.
+     - major
+     - Per-lane buffers and credits on a striped path: flit j of a word is charged to and stored in link pW + j, and ``qh_rx`` takes the W flits of a word in lane order.
+     - planned: throughput_striped seed 99, throughput_2x2 seed 146 (the wide path is not built)
+   * - S2
+     - A path is busy from its grant until the trailer word is taken, and the next frame then needs its grant, the staging read and three stream stages. On a 1 x 4 path a frame is 65 words, so a 5-cycle gap costs 7 %, more than the 5 % allowed.
+     - major
+     - One waiting start per stream, and the path's busy clears at the last staging read, so back-to-back frames leave no gap.
+     - planned: throughput_striped seed 99
+   * - S3
+     - With one stream active the staging port must return a word every cycle. Three queue words and a two-cycle read give full rate only if the room test counts words in flight and the same cycle's pop.
+     - minor
+     - The room test counts both.
+     - planned: throughput_striped seed 99
+   * - S4
+     - A credit flit every 16 cycles on the first lane holds the whole wide path for a cycle, 6.25 % of a 1 x 4 path under traffic in both directions.
+     - minor
+     - The credit flits of a wide path go together on all its lanes at most every 64 cycles.
+     - planned: throughput_striped seed 99
+   * - C1
+     - A frame the receiver frees before its end (an orphan, a frame cut by an init, a frame that meets a full buffer) was charged 35 credits at its start. Returning only its flits leaks credit until the next init.
+     - major
+     - The receiver counts each frame's charge as its flits arrive (35 at the start, one past the 35th) and returns exactly that count on every kind of free. After an init it advertises 512 minus the counted charges of held frames.
+     - link unit testbench; top-level test flood
+   * - C2
+     - Behind slow host writes a buffer now holds at most 14 small frames for the whole placement time, which bounds the rate of small sends per link and VC.
+     - minor
+     - The specification states the small-frame rate under the floor.
+     - top-level test send_three_to_one
