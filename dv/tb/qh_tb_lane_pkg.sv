@@ -265,6 +265,7 @@ package qh_tb_lane_pkg;
       begin
         int f;
         f = first_of(l, lane_mode_in[l]);
+        // Counted in flits, which never pass the charges the design must keep within our count
         if (!in_announced_valid[f] || in_announced[f][t.vc] == in_recv[f][t.vc])
           sb.error($sformatf("node %0d link %0d: data flit on vc %0d without credit of link %0d",
                              node, l, t.vc, f));
@@ -339,8 +340,16 @@ package qh_tb_lane_pkg;
       end while (progress);
     endfunction
 
-    function automatic bit out_credit(int f, int vc);
-      return dut_valid[f] && dut_count[f][vc] != out_sent[f][vc];
+    // Credit a flit costs under the frame floor: the whole floor at the start of frame, nothing
+    // up to the floor's length and one flit each after it
+    function automatic int unsigned charge_of(int pos);
+      if (pos == 0) return FRAME_CREDIT_MIN;
+      return pos >= FRAME_CREDIT_MIN ? 1 : 0;
+    endfunction
+
+    function automatic bit out_credit(int f, int vc, int pos);
+      return dut_valid[f] &&
+          CREDIT_W'(dut_count[f][vc] - out_sent[f][vc]) >= CREDIT_W'(charge_of(pos));
     endfunction
 
     function automatic bit credit_due(int l);
@@ -395,7 +404,9 @@ package qh_tb_lane_pkg;
       while (free_q.size() != 0 && free_q[0].due <= cycle) begin
         free_t fr;
         fr = free_q.pop_front();
-        if (fr.epoch == epoch[fr.lane]) in_count[fr.lane][fr.vc] += CREDIT_W'(fr.flits);
+        // The design charged the frame floor, so a short frame gives the whole floor back
+        if (fr.epoch == epoch[fr.lane])
+          in_count[fr.lane][fr.vc] += CREDIT_W'(fr.flits < FRAME_CREDIT_MIN ? FRAME_CREDIT_MIN : fr.flits);
       end
 
       // Control flits, one per lane
@@ -456,7 +467,7 @@ package qh_tb_lane_pkg;
           for (int v = 0; v < N_VCS; v++) begin
             int p;
             p = fabric.port(node, k, v);
-            if (fabric.port_q[p].size() == 0 || fabric.port_q[p][0].due > cycle || !out_credit(f, v))
+            if (fabric.port_q[p].size() == 0 || fabric.port_q[p][0].due > cycle || !out_credit(f, v, 0))
               continue;
             if (best_link < 0 || fabric.port_q[p][0].due <
                                  fabric.port_q[fabric.port(node, best_link, best_vc)][0].due) begin
@@ -471,7 +482,7 @@ package qh_tb_lane_pkg;
         end
         if (cur[f] == null) continue;
         l = f + cur_pos[f] % width;
-        if (!used[l] && out_credit(f, cur[f].vc) &&
+        if (!used[l] && out_credit(f, cur[f].vc, cur_pos[f]) &&
             (force_flit[l] || !($urandom_range(99, 0) < knobs.rx_bubble_pct))) begin
           lane_flit_t t;
           t.data = cur[f].flit[cur_pos[f]];
@@ -481,7 +492,7 @@ package qh_tb_lane_pkg;
           t.ctrl = 0;
           push_line(l, t, 0);
           used[l] = 1;
-          out_sent[f][cur[f].vc]++;
+          out_sent[f][cur[f].vc] += CREDIT_W'(charge_of(cur_pos[f]));
           cur_pos[f]++;
           if (cur_pos[f] == cur[f].flit.size()) cur[f] = null;
           force_flit[l] = 0;
