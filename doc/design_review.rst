@@ -281,7 +281,7 @@ part in them, working concrete cases through the plan.
      - Answers from ``qh_rel`` move from two to three cycles after the handshake, and the wide stream adds two cycles from frame start to first flit. Against 27 cycles measured, the inline send budget of 30 cycles is used up.
      - minor
      - The latency of each change is stated and the inline fast path takes no other stage.
-     - top-level test inline_latency seed 121
+     - top-level test inline_latency seed 121, which measures 31 cycles and is a known failure
    * - S1
      - A 1 x 4 path of 4 KB writes charges every flit to link 0's 512-flit buffer of its VC. Two 260-flit frames never fit, so the second waits for the first to be placed and its credit to return, about 3 flits a cycle at best against the 3.8 needed, and much less behind host latency.
      - major
@@ -306,7 +306,7 @@ part in them, working concrete cases through the plan.
      - A frame the receiver frees before its end (an orphan, a frame cut by an init, a frame that meets a full buffer) was charged 35 credits at its start. Returning only its flits leaks credit until the next init.
      - major
      - The receiver counts each frame's charge as its flits arrive (35 at the start, one past the 35th) and returns exactly that count on every kind of free. After an init it advertises 512 minus the counted charges of held frames.
-     - link unit testbench; top-level test flood
+     - top-level test flood; test stats seed 91 still fails on flits that qh_link discards, which give back one credit each
    * - C2
      - Behind slow host writes a buffer now holds at most 14 small frames for the whole placement time, which bounds the rate of small sends per link and VC.
      - minor
