@@ -797,13 +797,51 @@ package qh_pkg;
     return diff[PSN_W-1];
   endfunction
 
-  // One step of CRC-32 (zlib polynomial, reflected) over 16 bytes, byte 0 first
-  function automatic logic [31:0] crc32_step128(input logic [31:0] crc_in, input logic [127:0] data);
+  // CRC-32 (zlib polynomial, reflected) one bit at a time, byte 0 first. Used only to build the
+  // masks below, because a 128-step chain does not synthesize to a balanced tree.
+  function automatic logic [31:0] crc32_serial128(input logic [31:0] crc_in,
+                                                  input logic [127:0] data);
     logic [31:0] crc;
     crc = crc_in;
     for (int unsigned b = 0; b < 128; b++) begin
       if (crc[0] ^ data[b]) crc = (crc >> 1) ^ 32'hEDB8_8320;
       else crc = crc >> 1;
+    end
+    return crc;
+  endfunction
+
+  // Row i holds the state bits that feed bit i of the next state
+  function automatic logic [31:0][31:0] crc32_state_masks();
+    logic [31:0][31:0] masks;
+    logic [31:0] column;
+    masks = '0;
+    for (int unsigned j = 0; j < 32; j++) begin
+      column = crc32_serial128(32'(1) << j, '0);
+      for (int unsigned i = 0; i < 32; i++) masks[i][j] = column[i];
+    end
+    return masks;
+  endfunction
+
+  // Row i holds the data bits that feed bit i of the next state
+  function automatic logic [31:0][127:0] crc32_data_masks();
+    logic [31:0][127:0] masks;
+    logic [31:0] column;
+    masks = '0;
+    for (int unsigned k = 0; k < 128; k++) begin
+      column = crc32_serial128('0, 128'(1) << k);
+      for (int unsigned i = 0; i < 32; i++) masks[i][k] = column[i];
+    end
+    return masks;
+  endfunction
+
+  localparam logic [31:0][31:0] CRC32_STATE_MASK = crc32_state_masks();
+  localparam logic [31:0][127:0] CRC32_DATA_MASK = crc32_data_masks();
+
+  // One step of CRC-32 over 16 bytes as one XOR tree per state bit
+  function automatic logic [31:0] crc32_step128(input logic [31:0] crc_in, input logic [127:0] data);
+    logic [31:0] crc;
+    for (int unsigned i = 0; i < 32; i++) begin
+      crc[i] = ^(crc_in & CRC32_STATE_MASK[i]) ^ ^(data & CRC32_DATA_MASK[i]);
     end
     return crc;
   endfunction
