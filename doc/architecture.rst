@@ -470,7 +470,11 @@ popped, but ``qh_rx`` no longer checks the length against that tag. A switch reg
 ports after the markers of the block on that port, so the grouping a frame arrives in is the
 receiver's own, while its padding is the sender's. The two differ for as long as the two ends of
 a pair are set to different widths, and a check against the tag would drop every frame whose
-length does not fit both. ``qh_rx`` therefore accepts the frame length of any of the three widths.
+length does not fit both. ``qh_rx`` instead checks the length against the link of the slot. A
+path of ``W`` links starts on a link numbered a multiple of ``W``, and a switch keeps link
+numbers, so the padding for two links is taken in the buffers of links 0 and 2 and the padding
+for four links only in that of link 0. We do not take every width everywhere, because then a
+frame with one zero flit too many and a CRC over it would pass on links 1 and 3 and be placed.
 
 With wide streams the sequence is the same. DRAIN sees a path idle only once its last word has
 left the ``qh_tx`` pipeline and been taken into the lane FIFOs, and every marker enters its lane's

@@ -1139,18 +1139,27 @@ path 1 (now links 2 and 3) carries no chain, and the one after that names it.
 The change holds the grants for as long as the longest frame in progress takes to leave, plus
 a few cycles for the markers. A frame is padded for the width of the grouping in which it is
 granted a path, and grants are made only while no change is under way, so every frame is padded
-for the path it leaves on. The receiver accepts the length of any path width (see Receive
-checks), because the grouping a frame arrives in need not be the one it was padded for. A switch
-groups each of its ports after the markers of the block on that port, so while the two ends of a
-connection change at different times, a frame padded for two links can reach a receiver whose
-links are still single. Frames sent across a change are therefore neither dropped nor resent.
-For example, a 32-byte write is 5 flits, and the receiver takes it as 5, 6 or 8 flits.
+for the path it leaves on. The grouping a frame arrives in need not be the one it was padded for.
+A switch groups each of its ports after the markers of the block on that port, so while the two
+ends of a connection change at different times, a frame padded for two links can reach a
+receiver whose links are still single.
+
+A switch keeps link numbers. A frame that left on a path whose first link is link ``l`` arrives
+on link ``l`` of the receiver, or on the first link of the receiver's path that contains link
+``l``. A frame padded for ``W`` links therefore always lands in the buffer of a link whose number
+is a multiple of ``W``, and the receiver accepts the padding of ``W`` links only in such a buffer
+(see Receive checks). Frames sent across a change are neither dropped nor resent, while a frame
+with surplus flits on another link is a framing drop even when its CRC is good. For example, a
+32-byte write is 5 flits. The receiver takes it as 5, 6 or 8 flits in the buffer of link 0, as 5
+or 6 flits in the buffer of link 2, and only as 5 flits in the buffers of links 1 and 3.
 
 An init received on any link sends both directions back to four one-link paths at once. The
 frames in progress on a path of several links are swallowed, every deskew FIFO is emptied, and
 the configured width is reached again through markers. A frame that was granted on a path of
 several links but had not sent its first flit when the init arrived leaves on the one-link path
-padded for the old width, which the receiver accepts.
+of the same number, padded for the old width. The receiver accepts it in every case but one. A
+frame granted on path 1 of a two-link grouping leaves on link 1, and a receiver with one-link
+paths drops it as DROP_FRAMING, so it is resent like the frames the init swallowed.
 
 Transmit order
 ~~~~~~~~~~~~~~
@@ -1438,8 +1447,9 @@ No. Drop when                                         Outcome
     has at least 3 flits and the CRC differs
 2   the frame was cut or broken, has fewer than 2     drop, DROP_FRAMING, no reply
     flits, or its length is not the frame length
-    for ``len`` on a path of one, two or four
-    links
+    for ``len`` on a path of one link, nor on a
+    path of ``W`` = 2 or 4 links while the number
+    of its buffer's link is a multiple of ``W``
 3   the opcode is not write, write with               drop, DROP_FIELD, no reply
     notification or send on VC 0 and not
     acknowledgment on VC 1, an acknowledgment has

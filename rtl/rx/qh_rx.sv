@@ -614,18 +614,24 @@ module qh_rx
   slot_view_t [N_SLOTS-1:0] view;
 
   // A frame is padded for the sender's path, which a switch may group differently from the
-  // links it arrives on, so the padding of every path width is accepted
+  // links it arrives on. A path of W links starts on a multiple of W and the fabric keeps link
+  // numbers, so we take W-link padding only in the buffer of such a link. Anywhere else it
+  // would let a frame with one flit too many and a good CRC through.
   function automatic logic padded_length(input logic [FRAME_FLITS_W-1:0] flits,
-                                         input logic [FRAME_FLITS_W-1:0] unpadded);
-    return (flits == unpadded) || (flits == ((unpadded + 1'b1) & ~FRAME_FLITS_W'(1))) ||
-        (flits == ((unpadded + FRAME_FLITS_W'(3)) & ~FRAME_FLITS_W'(3)));
+                                         input logic [FRAME_FLITS_W-1:0] unpadded,
+                                         input logic [LINK_W-1:0] link);
+    logic two_ok;
+    logic four_ok;
+    two_ok = !link[0] && (flits == ((unpadded + 1'b1) & ~FRAME_FLITS_W'(1)));
+    four_ok = (link == '0) && (flits == ((unpadded + FRAME_FLITS_W'(3)) & ~FRAME_FLITS_W'(3)));
+    return (flits == unpadded) || two_ok || four_ok;
   endfunction
 
   always_comb begin
     for (int s = 0; s < N_SLOTS; s++) begin
       logic crc_checked;
       logic length_ok;
-      length_ok = padded_length(slot_flits[s], slot_expected[s]);
+      length_ok = padded_length(slot_flits[s], slot_expected[s], LINK_W'(s >> LOCAL_W));
       crc_checked = slot_ended[s] && !slot_broken[s] &&
           (slot_flits[s] >= FRAME_FLITS_W'(HDR_FLITS + 1));
       if (crc_checked && !slot_crc_ok[s]) view[s].cause = CAUSE_CRC;
