@@ -1,42 +1,7 @@
   // Inline sends on a cached context, measured from the W handshake of INLINE_DB to the first flit
-  // on a link. The peer cannot take sends yet, so only the first frame is checked: its header
-  // against the posted send and its payload against the window bytes. The run ends before the
-  // sender's retry timer expires.
+  // on a link. The probe's copy of each frame is checked against the posted send and the bytes
+  // written into the window.
   localparam int INLINE_LATENCY_TARGET = 30;
-
-  task automatic fast_inline_send(int n, int conn, int window, int length, bit [7:0] data[],
-                             int max_wait = 2000);
-    qh_conn_state c;
-    qh_wqe_t w;
-    bit [511:0] slot;
-    bit [AXIL_AW-1:0] base;
-    int seen_samples;
-    c = model.nodes[n].conns[conn];
-    w = '0;
-    w.opcode = WQE_SEND;
-    w.inline_data = 1'b1;
-    w.length = MSG_LEN_W'(length);
-    w.wr_id = {$urandom, $urandom};
-    slot = '0;
-    for (int b = 0; b < length; b++) slot[b*8+:8] = data[b];
-    model.nodes[n].mem.write_vec(c.sq_base + longint'(c.posted % (1 << c.sq_log2)) * 64,
-                                 1024'(w), 64);
-    model.nodes[n].mem.write_vec(c.sq_base + longint'((c.posted + 1) % (1 << c.sq_log2)) * 64,
-                                 1024'(slot), 64);
-    c.posted += 2;
-    base = REG_INLINE_BASE + AXIL_AW'(window * INLINE_STRIDE);
-    for (int word = 0; word < (length + 3) / 4; word++) begin
-      bit [31:0] value;
-      for (int b = 0; b < 4; b++) value[b*8+:8] = (4 * word + b < length) ? data[4*word+b] : 8'h00;
-      drv[n].write_ok(base + AXIL_AW'(4 * word), value);
-    end
-    drv[n].write_ok(base + AXIL_AW'(INLINE_LEN_OFF), 32'(length));
-    seen_samples = qh_tb_inline_pkg::samples.size();
-    drv[n].write_ok(base + AXIL_AW'(INLINE_DB_OFF), {16'(conn), 16'(c.posted)});
-    for (int i = 0; i < max_wait && qh_tb_inline_pkg::samples.size() == seen_samples; i++) env.cycles(1);
-    if (qh_tb_inline_pkg::samples.size() == seen_samples)
-      sb.error($sformatf("inline send on window %0d: no frame within %0d cycles", window, max_wait));
-  endtask
 
   function automatic void check_fast_frame(qh_tb_inline_pkg::qh_inline_sample_t s, int conn,
                                              int peer_conn, bit [PSN_W-1:0] psn, int length,
@@ -84,14 +49,16 @@
     lengths = '{1, 64, 17, 32, 48, 5, 63, 16};
     foreach (lengths[k]) begin
       int latency;
-      bit [7:0] data[INLINE_BYTES];
+      int psn;
       bit [7:0] sent[];
       int seen_samples;
-      random_inline_data(data);
-      sent = new[lengths[k]];
-      foreach (sent[b]) sent[b] = data[b];
       seen_samples = qh_tb_inline_pkg::samples.size();
+      psn = int'(next_psn_of(0, 20 + k));
       inline_one(0, 20 + k, k, lengths[k], latency);
+
+      // inline_one draws the window bytes itself, and its expectation holds them
+      sent = new[lengths[k]];
+      foreach (sent[b]) sent[b] = inline_exp[inline_key(0, 20 + k)][psn].data[b];
 
       // The probe closes its sample at the frame's last flit, after the first one was seen
       for (int i = 0; i < 400 && qh_tb_inline_pkg::samples.size() == seen_samples; i++)
@@ -100,8 +67,8 @@
         sb.error($sformatf("inline send of %0d bytes took %0d cycles on the links, target %0d",
                            lengths[k], latency, INLINE_LATENCY_TARGET));
       if (qh_tb_inline_pkg::samples.size() != seen_samples)
-        check_fast_frame(qh_tb_inline_pkg::samples[$], 20 + k, 300 + k,
-                         next_psn_of(0, 20 + k) - 1, lengths[k], sent);
+        check_fast_frame(qh_tb_inline_pkg::samples[$], 20 + k, 300 + k, PSN_W'(psn),
+                         lengths[k], sent);
       else sb.error($sformatf("inline send on window %0d: the probe saw no frame", k));
       env.cycles(20);
     end
