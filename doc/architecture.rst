@@ -211,22 +211,25 @@ at message start.
 qh_tx
 -----
 
-The intake holds up to eight work items at once, each in a message entry with its own packet
-walk. Message starts go to ``qh_rel`` one at a time, oldest entry first, and a start that
-``qh_rel`` refuses because the connection's message table is full is asked again 32 cycles later
-while younger entries of other connections go ahead. Admission requests are pipelined, one per
-cycle, taken from the oldest started entry that still has packets to admit. An admission answer
-comes back two cycles after its request, and an admitted packet is written into one of 16 packet
-slots in that cycle. A slot is promised to every admission request when it is loaded, so an answer
-never waits for room. Admission is only a query in ``qh_rel``, so we do not wait for one answer
-before asking the next. When a packet is refused, its entry rewinds to that PSN, drops the answers
-of its message that are still in flight and asks again 32 cycles later. Entries of one connection
-start, and load their packets, in work order. A resend rebuilt from its WQE takes a free slot that
-no admission request has been promised, in a cycle with no admitted packet to write. A resend
-names its cache entry, and ``qh_rel`` can queue one just before the last message of its connection
-completes and the entry passes to another connection. We drop a resend whose connection is not the
-one that last handed a work item to that entry, because the error of a failed rebuild is reported
-by entry and would otherwise fail the new connection.
+The intake holds up to eight work items at once, each in a message entry with its own packet walk.
+Message starts go to ``qh_rel`` one at a time, oldest entry first, and a start that ``qh_rel``
+refuses because the connection's message table is full is asked again 32 cycles later while younger
+entries of other connections go ahead. Admission requests are pipelined, one per cycle, taken from
+the oldest started entry that still has packets to admit. When no entry is walking, a message
+answered ok asks for its first admission in the cycle of the answer, with the request built from
+the answer's PSN beside the walk pick. An admission answer comes back three cycles after its
+request, and an admitted packet is written into one of 16 packet slots in that cycle. A packet
+copied from the WQE or a window needs no translation, so it asks for its staging chunks in the same
+cycle when no other slot is waiting to claim. A slot is promised to every admission request when it
+is loaded, so an answer never waits for room. Admission is only a query in ``qh_rel``, so we do not
+wait for one answer before asking the next. When a packet is refused, its entry rewinds to that
+PSN, drops the answers of its message that are still in flight and asks again 32 cycles later.
+Entries of one connection start, and load their packets, in work order. A resend rebuilt from its
+WQE takes a free slot that no admission request has been promised, in a cycle with no admitted
+packet to write. A resend names its cache entry, and ``qh_rel`` can queue one just before the last
+message of its connection completes and the entry passes to another connection. We drop a resend
+whose connection is not the one that last handed a work item to that entry, because the error of a
+failed rebuild is reported by entry and would otherwise fail the new connection.
 
 Each packet is translated by ``qh_tpt`` as soon as it is filled, and the slot number is the
 translation tag. A translated piece waits in its slot until the slot claims its chunks, so a
@@ -317,7 +320,7 @@ takes one flit per cycle per path, and a striped path still charges and fills it
 buffer.
 
 Compared with the one-flit stream this adds two cycles from the frame start to its first flit on
-the link, which the inline send budget absorbs (27 to 29 cycles).
+the link, which the inline send budget absorbs (28 to 30 cycles).
 
 Back-to-back frames on one path must not leave a gap, because a 4 KB frame on a four-link path is
 only 65 words and a gap of four cycles would already cost 6 %. Each stream therefore holds one
@@ -385,7 +388,7 @@ host beat, and new payload bursts wait while a copy is pending, so the copy cann
 The table accounts for the cycles from the W handshake of ``INLINE_DB`` to the first flit valid
 on a link, on a cached context with the block otherwise idle. The budget splits the 30-cycle
 target. The fast path figures were measured by the probe of the top-level testbench in test
-``inline_fast_path`` (all eight windows, 1 to 64 bytes, each 27 cycles). The plain path is a
+``inline_fast_path`` (all eight windows, 1 to 64 bytes, each 28 cycles). The plain path is a
 64-byte write posted with ``DOORBELL`` on a cached context in the same run, which is what an
 inline doorbell off the fast path costs. Host memory in that testbench answers in 100 to 400
 cycles.
@@ -395,25 +398,29 @@ Stage                               Budget Fast path Plain path (one measured ru
 =================================== ====== ========= ===========================================
 ``qh_host``, W handshake to          3      2         2
 ``db.valid``
-``qh_sq`` lookup and pick, to work   7      6         327, of which 317 wait for the descriptor
+``qh_sq`` lookup and pick, to work   7      6         147, of which 137 wait for the descriptor
 item valid                                            read
-``qh_tx`` and ``qh_rel`` issue, to   6      12        605, of which 591 wait for translation
+``qh_tx`` and ``qh_rel`` issue, to   6      12        538, of which 523 wait for translation
 path request                                          and the payload read
-path grant and chain answer          3      3         3
+path grant and chain answer          3      4         4
 header, to frame start on the path   2      3         3
 stream
 link, to first flit valid            2      1         1
-total                                23     27        941
+total                                23     28        695
 =================================== ====== ========= ===========================================
 
 In the fast path the lookup request leaves one cycle after ``db.valid`` and is answered three
 cycles later, and the work item is valid two cycles after the answer. In ``qh_tx`` the message
-start goes to ``qh_rel`` one cycle after the work item and is answered two cycles later, the
-admission request follows two cycles after that and is answered in two more, and the window is
-read three cycles after the admission answer (slot write, claim request, chunk claim). The
-packet asks for a path two cycles after the read. ``qh_tx`` is over its budget by six cycles,
-which the other stages make up. The message start and the admission could be merged for a
-one-packet message, which would save about four cycles, but that changes ``qh_rel``.
+start goes to ``qh_rel`` one cycle after the work item and is answered three cycles later. The
+admission request leaves in the cycle after that answer and is answered three cycles later. The
+admitted packet asks for its chunk in the cycle after the admission answer and claims it in the
+next, and the window is read in the cycle of the claim. The packet asks for a path two cycles
+after the read, and the chain answer comes three cycles after the chain request. ``qh_tx`` is over
+its budget by six cycles, which the other stages make up. A message start or admission request
+that finds ``qh_rel`` busy waits a cycle, so a send can take 29 cycles (``inline_latency`` seed
+121 measures a mean of 28.0 and a worst case of 29 over 32 sends). The message start and the
+admission could be merged for a one-packet message, which would save about four cycles, but that
+changes ``qh_rel``.
 
 qh_link
 -------

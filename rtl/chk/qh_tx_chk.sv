@@ -538,7 +538,7 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .entry_fill        (u_seg.fill || u_seg.probe_load),
     .fill_entry        (u_seg.fill_entry),
     .walk_load         (u_seg.adm_load),
-    .walk_entry        (u_seg.walk_entry),
+    .walk_entry        (u_seg.load_entry),
     .inv_fire          (inv_fire),
     .inv_flush         (inv_flush),
     .inv_entry         (u_seg.inv_entry),

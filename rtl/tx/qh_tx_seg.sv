@@ -415,58 +415,118 @@ module qh_tx_seg
   logic adm_accept;
   adm_req_t adm_req;
   adm_req_t adm_next;
+  adm_req_t adm_walk;
+  adm_req_t adm_direct;
+
+  // A message answered ok asks for its first admission in the same cycle when it could walk in
+  // the next one and no other entry is walking. The request is built from the answer in parallel
+  // with the walk pick, which saves the cycle the entry would spend in M_WALK before its pick.
+  logic direct_ok;
+  logic direct_load;
+  logic [MSG_W-1:0] load_entry;
+
+  assign direct_ok = msg_resp_valid && msg_resp_ok && !msg_resp_flush &&
+      !msg[msg_entry].invalid && (msg[msg_entry].pace_gap == '0) && (gap[msg_entry] == '0) &&
+      ((same_conn[msg_entry] & loading_vec) == '0) && !(|walk_vec);
 
   assign walk_pick = oldest_msg(walk_vec, older);
   assign walk_entry = msg_index(walk_pick);
   assign adm_accept = adm_valid && adm_ready;
-  assign adm_load = (|walk_vec) && (!adm_valid || adm_ready) && running &&
+  assign adm_load = ((|walk_vec) || direct_ok) && (!adm_valid || adm_ready) && running &&
       (adm_count < ADM_CNT_W'(ADM_DEPTH)) &&
       ((SLOT_W + 1)'(adm_count) + (SLOT_W + 1)'(slot_taken) < slot_free_count);
+  assign direct_load = adm_load && direct_ok;
+  assign load_entry = direct_ok ? msg_entry : walk_entry;
+  assign adm_next = direct_ok ? adm_direct : adm_walk;
   assign slots_promised = adm_count;
-  assign walk_wait = |walk_vec;
+  assign walk_wait = (|walk_vec) || direct_ok;
   assign walk_load = adm_load;
 
+  // Next packet of the picked walking entry
   always_comb begin
     logic [MSG_LEN_W-1:0] remaining;
     logic [MSG_LEN_W-1:0] payload;
     remaining = msg[walk_entry].length - next_off[walk_entry];
     payload = MSG_LEN_W'(1) << msg[walk_entry].payload_log2;
-    adm_next = '0;
-    adm_next.entry = walk_entry;
-    adm_next.gen = gen[walk_entry];
-    adm_next.left = next_left[walk_entry];
-    adm_next.offset = next_off[walk_entry];
-    adm_next.pkt.opcode = msg[walk_entry].opcode;
-    adm_next.pkt.operands = msg[walk_entry].operands;
-    adm_next.pkt.operand = msg[walk_entry].operand;
-    adm_next.pkt.notify = (msg[walk_entry].opcode == WQE_WRITE_NOTIFY);
-    adm_next.pkt.send = msg[walk_entry].send;
-    adm_next.pkt.first = (next_psn[walk_entry] == first_psn[walk_entry]);
-    adm_next.pkt.last = (next_left[walk_entry] == 16'd1);
-    adm_next.pkt.psn = next_psn[walk_entry];
-    adm_next.pkt.first_psn = first_psn[walk_entry];
-    adm_next.pkt.len = (remaining > payload) ? PLEN_W'(payload) : PLEN_W'(remaining);
+    adm_walk = '0;
+    adm_walk.entry = walk_entry;
+    adm_walk.gen = gen[walk_entry];
+    adm_walk.left = next_left[walk_entry];
+    adm_walk.offset = next_off[walk_entry];
+    adm_walk.pkt.opcode = msg[walk_entry].opcode;
+    adm_walk.pkt.operands = msg[walk_entry].operands;
+    adm_walk.pkt.operand = msg[walk_entry].operand;
+    adm_walk.pkt.notify = (msg[walk_entry].opcode == WQE_WRITE_NOTIFY);
+    adm_walk.pkt.send = msg[walk_entry].send;
+    adm_walk.pkt.first = (next_psn[walk_entry] == first_psn[walk_entry]);
+    adm_walk.pkt.last = (next_left[walk_entry] == 16'd1);
+    adm_walk.pkt.psn = next_psn[walk_entry];
+    adm_walk.pkt.first_psn = first_psn[walk_entry];
+    adm_walk.pkt.len = (remaining > payload) ? PLEN_W'(payload) : PLEN_W'(remaining);
     if (msg[walk_entry].operands) begin
-      adm_next.pkt.len = (msg[walk_entry].opcode == WQE_READ) ? PLEN_W'(READ_REQ_BYTES) :
+      adm_walk.pkt.len = (msg[walk_entry].opcode == WQE_READ) ? PLEN_W'(READ_REQ_BYTES) :
           PLEN_W'(ATOMIC_REQ_BYTES);
     end
-    adm_next.pkt.rkey = msg[walk_entry].rkey;
-    adm_next.pkt.roffset = msg[walk_entry].roffset + ROFF_W'(next_off[walk_entry]);
-    adm_next.pkt.imm = msg[walk_entry].imm;
-    adm_next.pkt.idx = msg[walk_entry].idx;
-    adm_next.pkt.conn = msg[walk_entry].conn;
-    adm_next.pkt.peer_node = msg[walk_entry].peer_node;
-    adm_next.pkt.peer_conn = msg[walk_entry].peer_conn;
-    adm_next.pkt.sprayed = msg[walk_entry].sprayed;
-    adm_next.pkt.path = msg[walk_entry].path;
-    adm_next.pkt.lkey = msg[walk_entry].lkey;
-    adm_next.pkt.pd = msg[walk_entry].pd;
-    adm_next.pkt.loffset = msg[walk_entry].loffset + ROFF_W'(next_off[walk_entry]);
-    adm_next.pkt.is_inline = msg[walk_entry].is_inline;
-    adm_next.pkt.inline_addr = msg[walk_entry].inline_addr;
-    adm_next.pkt.from_window = msg[walk_entry].from_window;
-    adm_next.pkt.window = msg[walk_entry].window;
-    adm_next.pkt.pace_gap = msg[walk_entry].pace_gap;
+    adm_walk.pkt.rkey = msg[walk_entry].rkey;
+    adm_walk.pkt.roffset = msg[walk_entry].roffset + ROFF_W'(next_off[walk_entry]);
+    adm_walk.pkt.imm = msg[walk_entry].imm;
+    adm_walk.pkt.idx = msg[walk_entry].idx;
+    adm_walk.pkt.conn = msg[walk_entry].conn;
+    adm_walk.pkt.peer_node = msg[walk_entry].peer_node;
+    adm_walk.pkt.peer_conn = msg[walk_entry].peer_conn;
+    adm_walk.pkt.sprayed = msg[walk_entry].sprayed;
+    adm_walk.pkt.path = msg[walk_entry].path;
+    adm_walk.pkt.lkey = msg[walk_entry].lkey;
+    adm_walk.pkt.pd = msg[walk_entry].pd;
+    adm_walk.pkt.loffset = msg[walk_entry].loffset + ROFF_W'(next_off[walk_entry]);
+    adm_walk.pkt.is_inline = msg[walk_entry].is_inline;
+    adm_walk.pkt.inline_addr = msg[walk_entry].inline_addr;
+    adm_walk.pkt.from_window = msg[walk_entry].from_window;
+    adm_walk.pkt.window = msg[walk_entry].window;
+    adm_walk.pkt.pace_gap = msg[walk_entry].pace_gap;
+  end
+
+  // First packet of the message just answered
+  always_comb begin
+    logic [MSG_LEN_W-1:0] payload;
+    payload = MSG_LEN_W'(1) << msg[msg_entry].payload_log2;
+    adm_direct = '0;
+    adm_direct.entry = msg_entry;
+    adm_direct.gen = gen[msg_entry];
+    adm_direct.left = msg[msg_entry].npkts;
+    adm_direct.offset = '0;
+    adm_direct.pkt.opcode = msg[msg_entry].opcode;
+    adm_direct.pkt.operands = msg[msg_entry].operands;
+    adm_direct.pkt.operand = msg[msg_entry].operand;
+    adm_direct.pkt.notify = (msg[msg_entry].opcode == WQE_WRITE_NOTIFY);
+    adm_direct.pkt.send = msg[msg_entry].send;
+    adm_direct.pkt.first = 1'b1;
+    adm_direct.pkt.last = (msg[msg_entry].npkts == 16'd1);
+    adm_direct.pkt.psn = msg_resp_psn;
+    adm_direct.pkt.first_psn = msg_resp_psn;
+    adm_direct.pkt.len = (msg[msg_entry].length > payload) ? PLEN_W'(payload) :
+        PLEN_W'(msg[msg_entry].length);
+    if (msg[msg_entry].operands) begin
+      adm_direct.pkt.len = (msg[msg_entry].opcode == WQE_READ) ? PLEN_W'(READ_REQ_BYTES) :
+          PLEN_W'(ATOMIC_REQ_BYTES);
+    end
+    adm_direct.pkt.rkey = msg[msg_entry].rkey;
+    adm_direct.pkt.roffset = msg[msg_entry].roffset;
+    adm_direct.pkt.imm = msg[msg_entry].imm;
+    adm_direct.pkt.idx = msg[msg_entry].idx;
+    adm_direct.pkt.conn = msg[msg_entry].conn;
+    adm_direct.pkt.peer_node = msg[msg_entry].peer_node;
+    adm_direct.pkt.peer_conn = msg[msg_entry].peer_conn;
+    adm_direct.pkt.sprayed = msg[msg_entry].sprayed;
+    adm_direct.pkt.path = msg[msg_entry].path;
+    adm_direct.pkt.lkey = msg[msg_entry].lkey;
+    adm_direct.pkt.pd = msg[msg_entry].pd;
+    adm_direct.pkt.loffset = msg[msg_entry].loffset;
+    adm_direct.pkt.is_inline = msg[msg_entry].is_inline;
+    adm_direct.pkt.inline_addr = msg[msg_entry].inline_addr;
+    adm_direct.pkt.from_window = msg[msg_entry].from_window;
+    adm_direct.pkt.window = msg[msg_entry].window;
+    adm_direct.pkt.pace_gap = msg[msg_entry].pace_gap;
   end
 
   assign adm_idx = adm_req.pkt.idx;
@@ -589,7 +649,7 @@ module qh_tx_seg
         logic is_answer;
         logic [ADM_CNT_W-1:0] inflight_next;
         is_msg_resp = msg_resp_valid && (32'(msg_entry) == e);
-        is_load = adm_load && (32'(walk_entry) == e);
+        is_load = adm_load && (32'(load_entry) == e);
         is_answer = adm_resp_valid && (32'(answer_entry) == e);
         inflight_next = inflight[e] + ADM_CNT_W'(is_load) - ADM_CNT_W'(is_answer);
         inflight[e] <= inflight_next;
@@ -633,10 +693,16 @@ module qh_tx_seg
             if (is_msg_resp) begin
               if (msg_resp_ok) begin
                 first_psn[e] <= msg_resp_psn;
-                next_psn[e]  <= msg_resp_psn;
-                next_left[e] <= msg[e].npkts;
-                next_off[e]  <= '0;
                 emit_left[e] <= msg[e].npkts;
+                if (direct_load) begin
+                  next_psn[e]  <= msg_resp_psn + 1'b1;
+                  next_left[e] <= msg[e].npkts - 1'b1;
+                  next_off[e]  <= MSG_LEN_W'(1) << msg[e].payload_log2;
+                end else begin
+                  next_psn[e]  <= msg_resp_psn;
+                  next_left[e] <= msg[e].npkts;
+                  next_off[e]  <= '0;
+                end
                 // A flushed message takes no PSN, so it must send nothing
                 if (msg_resp_flush) state[e] <= M_FLUSH;
                 else if (msg[e].invalid) state[e] <= M_INVALID;

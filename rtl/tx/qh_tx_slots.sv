@@ -218,6 +218,15 @@ module qh_tx_slots
   assign alloc_pick = oldest((|(alloc_vec & rtx_vec)) ? (alloc_vec & rtx_vec) : alloc_vec, older);
   assign alloc_load = (|alloc_vec) && (!alloc_valid || alloc_ready);
 
+  // A copy packet needs no translation, so when no other slot waits to claim it asks for its
+  // chunks in the cycle it is filled instead of one cycle later from SL_ALLOC
+  logic fill_claim;
+  logic fill_copy;
+
+  assign fill_copy = emit_pkt.from_window || emit_pkt.operands;
+  assign fill_claim = emit_valid && fill_copy && !(|alloc_vec) && !(|(fill_same & unclaimed_vec)) &&
+      (!alloc_valid || alloc_ready);
+
   // Translation request, oldest first. Packets are translated before they claim chunks, so a
   // page-list walk holds no staging.
   logic treq_free;
@@ -325,7 +334,7 @@ module qh_tx_slots
       alloc_valid   <= 1'b0;
       tpt_req_valid <= 1'b0;
     end else begin
-      if (alloc_load) alloc_valid <= 1'b1;
+      if (alloc_load || fill_claim) alloc_valid <= 1'b1;
       else if (alloc_ready) alloc_valid <= 1'b0;
 
       if (xlate_load && !pkt[xlate_slot].is_inline) tpt_req_valid <= 1'b1;
@@ -339,6 +348,10 @@ module qh_tx_slots
       alloc_slot <= slot_index(alloc_pick);
       alloc_chunks <= NCHUNK_W'((32'(pkt[slot_index(alloc_pick)].len) + 255) >> 8);
       alloc_rtx <= pkt[slot_index(alloc_pick)].retrans;
+    end else if (fill_claim) begin
+      alloc_slot <= fill_slot;
+      alloc_chunks <= NCHUNK_W'((32'(emit_pkt.len) + 255) >> 8);
+      alloc_rtx <= emit_pkt.retrans;
     end
     if (xlate_load && !pkt[xlate_slot].is_inline) begin
       tpt_req_tag <= xlate_slot;
@@ -438,6 +451,7 @@ module qh_tx_slots
 
         // Waiting in the claim request register
         if (alloc_load && alloc_pick[i]) queued[i] <= 1'b1;
+        if (fill_claim && (32'(fill_slot) == i)) queued[i] <= 1'b1;
         if (alloc_valid && alloc_ready && (32'(alloc_slot) == i)) queued[i] <= 1'b0;
 
         // Life cycle
