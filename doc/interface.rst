@@ -1746,6 +1746,9 @@ A response packet with ``nak`` set is an error packet. It has ``len`` zero, plac
 its ``aux`` bits 27:24 hold status 1. The responder sends one when it cannot read the payload of
 that packet, or when an atomic's read or write on its own host gets an error response, and once a
 response has sent one error packet every later packet of it, and every resend, is an error packet.
+Later is meant in packet order. The packets before the one that failed carry their payload
+whenever they leave, every packet after it is an error packet even if it leaves first, and any
+packet resent after the error packet is an error packet.
 
 Response sequence
 ~~~~~~~~~~~~~~~~~

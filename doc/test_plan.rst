@@ -7,7 +7,7 @@ translated address and nowhere else, completions in order and only after their b
 completion carrying the ``wr_id`` and length that were posted), no flit without a credit, and every request resolved before the cycle watchdog. A fifth check keeps every data packet a sender puts on
 the wire, and a PSN sent again on the same connection and sequence must carry the same header
 and payload. Only ``retrans``, ``cmark``, ``chain_valid``, ``chain`` and ``path`` may differ, and a
-response packet may turn into an error packet on a resend. A resent read response reads its
+response packet may turn into an error packet on a resend, keeping its other fields. A resent read response reads its
 source again, so its payload may differ where it matches what the source holds at the resend. Expected values come from
 the reference model in ``dv/model`` and from zlib for CRCs.
 

@@ -151,6 +151,8 @@ package qh_model_pkg;
     int dst;
     int conn;
     int peer_conn;
+    // The connection as built when the WQE was posted; a rebuilt connection starts afresh
+    int conn_serial;
     int wqe_index;
     bit [63:0] wr_id;
     bit [7:0] opcode;
@@ -208,6 +210,8 @@ package qh_model_pkg;
   endclass
 
   class qh_conn_state;
+    static int built;
+    int serial;
     int node;
     int conn;
     int peer_node;
@@ -229,6 +233,10 @@ package qh_model_pkg;
     qh_msg notify_pending[$];
     int rring;
     qh_msg recv_pending[$];
+
+    function new();
+      serial = ++built;
+    endfunction
   endclass
 
   class qh_node_state;
@@ -625,6 +633,7 @@ package qh_model_pkg;
       qh_node_state s;
       int sink;
       sink = m.dst;
+      m.conn_serial = model.nodes[m.src].conns[m.conn].serial;
       if (m.opcode == WQE_SEND) model.predict_send(m);
       else if (m.opcode == WQE_READ) begin
         model.predict_read(m, data, addr, kind);
@@ -717,7 +726,7 @@ package qh_model_pkg;
     function bit fenced_behind(qh_msg w, qh_atomic_target t);
       if (!w.fence) return 0;
       foreach (t.waiting[i])
-        if (t.waiting[i].src == w.src && t.waiting[i].conn == w.conn && t.waiting[i].id < w.id &&
+        if (t.waiting[i].conn_serial == w.conn_serial && t.waiting[i].id < w.id &&
             !t.waiting[i].executed)
           return 1;
       return 0;
@@ -763,11 +772,13 @@ package qh_model_pkg;
           bit earlier_open;
           m = t.waiting[i];
           if (m.executed || m.result_checked && m.opcode == WQE_CMP_SWAP) continue;
+          // Both ends of a rebuilt connection were rewritten, so its old requests never run
+          if (model.nodes[m.src].conns[m.conn].serial != m.conn_serial) continue;
           if (m.opcode == WQE_CMP_SWAP && t.value != m.compare_add) continue;
           if (apply_atomic(m, t.value) != written) continue;
           earlier_open = 0;
           for (int k = 0; k < i; k++)
-            if (t.waiting[k].conn == m.conn && t.waiting[k].src == m.src &&
+            if (t.waiting[k].conn_serial == m.conn_serial &&
                 !t.waiting[k].executed && t.waiting[k].opcode == WQE_FETCH_ADD &&
                 t.waiting[k].exp_status inside {CQE_OK, CQE_LOCAL_ACCESS})
               earlier_open = 1;
@@ -880,6 +891,16 @@ package qh_model_pkg;
       return h;
     endfunction
 
+    // An error packet keeps every field of the packet it replaces but nak, len and the status
+    function qh_hdr_t error_fields(qh_hdr_t hdr);
+      qh_hdr_t h;
+      h = hdr;
+      h.flags.nak = 0;
+      h.len = '0;
+      h.aux[27:24] = '0;
+      return h;
+    endfunction
+
     function bit [31:0] wire_crc(qh_hdr_t hdr, bit [127:0] flits[$]);
       bit [31:0] crc;
       int len;
@@ -935,6 +956,14 @@ package qh_model_pkg;
                                              hdr.psn, cycle, was.at));
       end
       became_error = response && hdr.flags.nak && !was.hdr.flags.nak;
+      if (became_error && error_fields(now.hdr) != error_fields(was.hdr))
+        error_kind("wire_copy", $sformatf({"wire: node %0d conn %0d response psn %h turned into an error packet ",
+                                           "with other fields: @%0d aux %h first %0d last %0d rkey %h roffset %h, ",
+                                           "@%0d aux %h first %0d last %0d rkey %h roffset %h"},
+                                          src, hdr.src_conn, hdr.psn, was.at, was.hdr.aux,
+                                          was.hdr.flags.first, was.hdr.flags.last, was.hdr.rkey,
+                                          was.hdr.roffset, cycle, now.hdr.aux, now.hdr.flags.first,
+                                          now.hdr.flags.last, now.hdr.rkey, now.hdr.roffset));
       if (became_error) begin
         now.copies = was.copies + 1;
         now.at = was.at;

@@ -629,7 +629,125 @@
     feed_result(add, 64'h5555);
     expect_flagged("a wrong atomic result", errors_before);
 
+    wire_model_check();
+
     // Nothing was rung, so the design completes none of them
     foreach (model.msgs[i]) model.msgs[i].aborted = 1;
     model.nodes[0].conns[31].pending.delete();
+  endtask
+
+  function automatic void wire_frame(qh_hdr_t hdr, bit [7:0] payload[$], ref bit [127:0] flits[$]);
+    bit [255:0] h;
+    h = hdr;
+    flits.delete();
+    flits.push_back(h[127:0]);
+    flits.push_back(h[255:128]);
+    for (int f = 0; f * 16 < payload.size(); f++) begin
+      bit [127:0] v;
+      v = '0;
+      for (int b = 0; b < 16 && f * 16 + b < payload.size(); b++) v[b*8+:8] = payload[f*16+b];
+      flits.push_back(v);
+    end
+  endfunction
+
+  // Copies of one PSN handed to the wire check by hand, on a connection that sends nothing
+  task automatic wire_model_check();
+    qh_hdr_t request;
+    qh_hdr_t response;
+    qh_hdr_t h;
+    bit [7:0] payload[$];
+    bit [127:0] flits[$];
+    int errors_before;
+    int copies_before;
+    int unflagged_before;
+    copies_before = sb.wire_copies;
+    unflagged_before = sb.wire_unflagged;
+    request = '0;
+    request.opcode = OP_READ_REQ;
+    request.flags.first = 1;
+    request.flags.last = 1;
+    request.src_conn = 31;
+    request.dst_conn = 131;
+    request.psn = 24'h00_0500;
+    request.len = 16;
+    request.aux = 300;
+    request.rkey = 32'h1234_5678;
+    request.roffset = 48'h1000;
+    for (int i = 0; i < 16; i++) payload.push_back(8'($urandom));
+
+    // A resend on another path with its own chain is the same packet
+    errors_before = sb.errors;
+    wire_frame(request, payload, flits);
+    sb.check_wire_copy(0, request, flits);
+    h = request;
+    h.flags.retrans = 1;
+    h.flags.chain_valid = 1;
+    h.chain = 9'h1FD;
+    h.path = 2;
+    wire_frame(h, payload, flits);
+    sb.check_wire_copy(0, h, flits);
+    if (sb.errors != errors_before) sb.error("model check: a faithful resend was flagged");
+
+    // A payload byte, a header field or a missing retrans differs
+    payload[9] = ~payload[9];
+    wire_frame(h, payload, flits);
+    sb.check_wire_copy(0, h, flits);
+    expect_flagged("a resent request with another payload", errors_before);
+    payload[9] = ~payload[9];
+    h.roffset = 48'h1040;
+    wire_frame(h, payload, flits);
+    sb.check_wire_copy(0, h, flits);
+    expect_flagged("a resent request with another roffset", errors_before);
+    h = request;
+    wire_frame(h, payload, flits);
+    sb.check_wire_copy(0, h, flits);
+    expect_flagged("a copy without retrans", errors_before);
+
+    // Responses have their own sequence, so the same PSN as a request is a first copy
+    response = '0;
+    response.opcode = OP_READ_RESP;
+    response.flags.first = 1;
+    response.src_conn = 31;
+    response.dst_conn = 131;
+    response.psn = 24'h00_0500;
+    response.len = 16;
+    response.aux = 24'h00_0777;
+    response.rkey = 32'h0BAD_CAFE;
+    response.roffset = 48'h2000;
+    wire_frame(response, payload, flits);
+    sb.check_wire_copy(0, response, flits);
+    if (sb.errors != errors_before) sb.error("model check: a response took the request's PSN space");
+
+    // A response resent as an error packet keeps its other fields, and stays an error packet
+    h = response;
+    h.flags.retrans = 1;
+    h.flags.nak = 1;
+    h.len = 0;
+    h.aux[27:24] = 4'd1;
+    h.aux[23:0] = 24'h00_0778;
+    payload.delete();
+    wire_frame(h, payload, flits);
+    sb.check_wire_copy(0, h, flits);
+    expect_flagged("an error packet naming another request", errors_before);
+    h.aux[23:0] = 24'h00_0777;
+    h.psn = 24'h00_0501;
+    response.psn = 24'h00_0501;
+    for (int i = 0; i < 16; i++) payload.push_back(8'($urandom));
+    wire_frame(response, payload, flits);
+    sb.check_wire_copy(0, response, flits);
+    payload.delete();
+    wire_frame(h, payload, flits);
+    sb.check_wire_copy(0, h, flits);
+    if (sb.errors != errors_before) sb.error("model check: a response resent as an error packet was flagged");
+    h = response;
+    h.flags.retrans = 1;
+    for (int i = 0; i < 16; i++) payload.push_back(8'($urandom));
+    wire_frame(h, payload, flits);
+    sb.check_wire_copy(0, h, flits);
+    expect_flagged("a response resent without its error", errors_before);
+    sb.forget_wire(0, 31);
+    sb.kind_count.delete("wire_copy");
+    sb.kind_count.delete("wire_retrans");
+    sb.wire_copies = copies_before;
+    sb.wire_unflagged = unflagged_before;
   endtask

@@ -46,6 +46,7 @@
     int b[$];
     longint unsigned target[4];
     bit [63:0] init[4];
+    bit [63:0] after_reset[4];
     qh_msg adds[$];
     qh_fault_rule lose;
     longint unsigned started;
@@ -111,20 +112,30 @@
       sum = init[t];
       foreach (adds[i]) if (i % 4 == t && adds[i].executed) sum += adds[i].compare_add;
       expect_target(1, target[t], sum);
+      after_reset[t] = sum;
     end
     $display("%0d of %0d fetch-adds ran, %0d failed at the retry limit", executed, adds.size(),
              failed);
     if (failed == 0) sb.error("no fetch-add reached the retry limit, so no request met the reset responder");
 
-    // Both sides build the connections again and add once more
+    // Both sides build the connections again and add once more. The adds of one target differ,
+    // so the scoreboard can tell which connection wrote it.
     foreach (fabric.rules[i]) fabric.rules[i].count = 0;
     foreach (a[i]) reconnect(0, a[i], 1, b[i]);
-    foreach (a[i]) env.post_atomic(0, a[i], WQE_FETCH_ADD, target[i % 4], 64'd1);
+    adds.delete();
+    foreach (a[i]) begin
+      env.post_atomic(0, a[i], WQE_FETCH_ADD, target[i % 4], 64'($urandom) + 1);
+      adds.push_back(last_msg());
+    end
     env.wait_done(600000);
+    foreach (adds[i])
+      if (adds[i].seen_status != CQE_OK || !adds[i].executed)
+        sb.error($sformatf("conn %0d: fetch-add on the rebuilt connection completed with status %0d, executed %0d",
+                           adds[i].conn, adds[i].seen_status, adds[i].executed));
     for (int t = 0; t < 4; t++) begin
-      sum = init[t];
-      foreach (adds[i]) if (i % 4 == t && adds[i].executed) sum += adds[i].compare_add;
-      expect_target(1, target[t], sum + 4);
+      sum = after_reset[t];
+      foreach (adds[i]) if (i % 4 == t) sum += adds[i].compare_add;
+      expect_target(1, target[t], sum);
     end
   endtask
 
