@@ -927,9 +927,10 @@ Acknowledgment
 
 An acknowledgment has ``len`` zero and no PSN of its own. Its ``psn`` field is the cumulative PSN:
 every PSN before it has been placed. When ``nak`` is set, ``aux`` holds ``nak_psn`` in bits 23:0
-and the reason in bits 27:24 (1 lost, 2 retry later, 3 access error, 4 invalid request). Bits
-31:28 hold one bit per path on which a congestion-marked packet of the connection arrived since
-the last acknowledgment. Without ``nak``, bits 27:0 are zero. An acknowledgment goes out on
+and the reason in bits 27:24 (1 lost, 2 retry later, 3 access error, 4 invalid request). No
+receive check of this block calls for reason 4, so it never sends one. Bits 31:28 hold one bit
+per path on which a congestion-marked packet of the connection arrived since the last
+acknowledgment. Without ``nak``, bits 27:0 are zero. An acknowledgment goes out on
 the connection's own path, or on any enabled path if the connection is sprayed.
 
 Control flits

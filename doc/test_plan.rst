@@ -114,6 +114,36 @@ Top-level tests
    * - loss_perf (``make perf``)
      - The loss target: about 30,000 packets of 4 KB at 1 in 1,000 dropped and 1 in 10,000
        corrupted, at least 20 lost, at least 150 Gb/s and at most 2 resent per lost packet.
+   * - drop_framing, drop_node
+     - Frames with a good CRC injected on link 1 of node 1 for the connection's next PSN: one with
+       three flits more and one with eight flits fewer than any path width allows for its
+       ``len``, and two addressed to another node ID (node 0's own and an unused one). Each must
+       raise its own counter by one and no other, draw no acknowledgment and place nothing, and
+       the next honest packet of the connection must be taken at that PSN.
+   * - one_path
+     - Both instances switch to one path of four links before any traffic. Sprayed connections and
+       one pinned to path 0 write in both directions, and frames must reach the fabric striped.
+       Writes pinned to path 2 must wait without a frame sent until the grouping returns to four
+       paths, and then complete. Markers must cross in both directions for both changes, and
+       nothing may be dropped or resent.
+   * - peer_restart
+     - The fabric port of link 0 of node 0 restarts on its own, sends an init and withholds its
+       credit for 2,000 cycles after the acknowledgment. STATUS bit 0 must clear while the other
+       links stay up, a connection pinned to path 1 must complete while link 0 is down, no flit may
+       leave on link 0 in that time, and exactly one init acknowledgment must come back. Afterwards
+       every write completes with nothing dropped or resent.
+   * - evict_holes
+     - The middle one of three packets on a connection is lost and its NAK dropped, with
+       RETRY_TIMEOUT at 20,000. Five newer connections of the receiver's context set then push
+       the record out, and the record in host memory must hold ``epsn`` at the lost PSN, the
+       received bit of the next PSN and not that of the lost one. The timer resend must be the
+       only resend and complete the message.
+   * - two_rings
+     - Rings 1 and 2 of node 1 take sends at once, so one of them is fed by the read-ahead. The
+       free lists of rings 3 and 4 answer SLVERR, ring 4 read first by the stream and ring 3 by
+       the scan. Both must read back with enable clear, and one send to each must complete with
+       status 1 after an access NAK. Ring 3 is then written again with the error gone and takes
+       its sends.
 
 Every loss test also checks that each fault rule of the fabric acted as often as asked, that
 every held frame was released by its retransmission, and that every lost packet of a message

@@ -85,6 +85,12 @@ package qh_tb_lane_pkg;
     bit marker_seen;
     int inits;
     int markers_in;
+
+    // Our own restarts of a switch port: pending until the design's init acknowledge
+    bit peer_pending[N_LINKS];
+    longint unsigned next_init[N_LINKS];
+    int inits_out;
+    int init_acks_in;
     int markers_out;
 
     // Transmit side, towards the design
@@ -145,6 +151,18 @@ package qh_tb_lane_pkg;
       need_init_ack[l] = 1;
       need_credit[l] = 1;
       inits++;
+    endfunction
+
+    // The switch port restarts on its own, as after a reset of the far end. It sends inits
+    // every 64 cycles until the design acknowledges one, and its first credit follows hold
+    // cycles after that acknowledgment, so that the link stays down long enough to be seen.
+    function automatic void peer_restart(int l, int hold);
+      restart(l);
+      inits--;
+      need_init_ack[l] = 0;
+      peer_pending[l] = 1;
+      next_init[l] = cycle;
+      hold_until[l] = cycle + hold;
     endfunction
 
     function automatic void frame_done(int f);
@@ -236,6 +254,7 @@ package qh_tb_lane_pkg;
         case (c.kind)
           CTRL_IDLE: ;
           CTRL_CREDIT: begin
+            if (peer_pending[l]) return;
             dut_count[l][VC_REQ] = c.credit_req;
             dut_count[l][VC_RSP] = c.credit_rsp;
             dut_valid[l] = 1;
@@ -246,6 +265,13 @@ package qh_tb_lane_pkg;
                                    CREDIT_W'(dut_count[l][v] - out_sent[l][v]), v));
           end
           CTRL_INIT: restart(l);
+          CTRL_INIT_ACK: begin
+            if (!peer_pending[l])
+              sb.error($sformatf("node %0d link %0d: init acknowledge without an init", node, l));
+            peer_pending[l] = 0;
+            need_credit[l] = 1;
+            init_acks_in++;
+          end
           CTRL_MARKER: begin
             if (c.mode > 2) sb.error($sformatf("node %0d link %0d: marker mode %0d", node, l, c.mode));
             e.marker = 1;
@@ -261,6 +287,9 @@ package qh_tb_lane_pkg;
         endcase
         return;
       end
+
+      // Data flits reaching a pending port are dropped without credit
+      if (peer_pending[l]) return;
 
       begin
         int f;
@@ -353,7 +382,7 @@ package qh_tb_lane_pkg;
     endfunction
 
     function automatic bit credit_due(int l);
-      if (cycle < hold_until[l]) return 0;
+      if (peer_pending[l] || cycle < hold_until[l]) return 0;
       return need_credit[l] || (in_count[l] != in_generated[l] &&
                                 cycle - last_credit[l] >= knobs.credit_gap) ||
           cycle - last_credit[l] >= 200 || (force_flit[l] && cur[first_of(l, tx_mode)] == null);
@@ -418,6 +447,10 @@ package qh_tb_lane_pkg;
         if (need_init_ack[l]) begin
           push_line(l, ctrl_flit(CTRL_INIT_ACK, l), 0);
           need_init_ack[l] = 0;
+        end else if (peer_pending[l] && cycle >= next_init[l]) begin
+          push_line(l, ctrl_flit(CTRL_INIT, l), 0);
+          next_init[l] = cycle + 64;
+          inits_out++;
         end else if (tx_state == TX_MARK && !marker_done[l]) begin
           push_line(l, ctrl_flit(CTRL_MARKER, l, tx_next), 0);
           marker_done[l] = 1;

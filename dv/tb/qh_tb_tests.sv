@@ -610,6 +610,7 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_rogue_read_tests.svh"
 `include "dv/tb/qh_tb_flush_tests.svh"
 `include "dv/tb/qh_tb_link_tests.svh"
+`include "dv/tb/qh_tb_corner_tests.svh"
 
   task automatic run();
     int value;
@@ -706,6 +707,12 @@ class qh_tb_tests;
       "flood": test_flood();
       "mode_cycle": test_mode_cycle();
       "throughput_2x2": test_throughput_grouped(1);
+      "drop_framing": test_drop_framing();
+      "drop_node": test_drop_node();
+      "one_path": test_one_path();
+      "peer_restart": test_peer_restart();
+      "evict_holes": test_evict_holes();
+      "two_rings": test_two_rings();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();

@@ -121,8 +121,9 @@ module qh_rnic_chk
   cover property (@(posedge clk) disable iff (!rst_n) nak_out && ackreq_reason == NAK_RETRY_LATER);
   c_nak_access :
   cover property (@(posedge clk) disable iff (!rst_n) nak_out && ackreq_reason == NAK_ACCESS);
-  c_nak_invalid :
-  cover property (@(posedge clk) disable iff (!rst_n) nak_out && ackreq_reason == NAK_INVALID);
+  // No receive check calls for reason 4 (invalid request), so the block never sends it
+  a_no_nak_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) !(nak_out && ackreq_reason == NAK_INVALID));
 
   // Drop causes, any unit
   qh_events_t ev_any;
