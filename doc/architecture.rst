@@ -162,6 +162,13 @@ Doorbells, promotions of pending connections and DRR visits each look up their c
 long pin and then pass one group stage. That stage alone updates the send-queue group and decides
 activation, descriptor fetches and list changes.
 
+Each lookup holds one of 16 tags until the group stage is done with it. A lookup answered busy
+keeps its tag and is asked again 64 cycles later. Visits go first, then promotions, then due
+retries, then doorbells, except that a due retry goes ahead of a waiting visit or promotion while
+no tag is free. A retry is the only thing that can free a tag then, and without this rule a set
+with three long-pinned ways stops every lookup of ``qh_sq`` and, once the doorbell FIFO fills,
+every register write.
+
 The send-queue groups of the 256 cache entries are split by how they are read. The producer,
 fetch and skip indices sit in RAMs, one copy for the group stage, one for the writeback gather
 and one (skip index only) for emission, and each reader reads its copy in the cycle it loads an

@@ -27,6 +27,9 @@ module qh_sq_chk
     input logic                 ready_in_ready,
     input logic                 retry_push,
     input logic                 retry_in_ready,
+    input logic                 retry_due,
+    input logic                 retry_load,
+    input logic                 lookup_can_load,
     input logic                 fetch_valid,
     input logic [  BURST_W-1:0] fetch_count,
     input logic [       PF_W:0] places_used,
@@ -105,6 +108,11 @@ module qh_sq_chk
 
   a_retry_room :
   assert property (@(posedge clk) disable iff (!rst_n) retry_push |-> retry_in_ready);
+
+  // With every tag taken only a retry can free one
+  a_retry_when_tags_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retry_due && lookup_can_load && (&tag_busy) |-> retry_load);
 
   a_pins_long :
   assert property (@(posedge clk) disable iff (!rst_n) pin_valid |-> pin_is_long);
@@ -192,6 +200,9 @@ bind qh_sq qh_sq_chk u_sq_chk (
     .ready_in_ready  (u_lookup.ready_in_ready),
     .retry_push      (u_lookup.retry_push),
     .retry_in_ready  (u_lookup.retry_in_ready),
+    .retry_due       (u_lookup.retry_due),
+    .retry_load      (u_lookup.load_retry),
+    .lookup_can_load (u_lookup.can_load),
     .fetch_valid     (fetch_valid),
     .fetch_count     (fetch_count),
     .places_used     (places_used),

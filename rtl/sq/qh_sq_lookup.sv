@@ -85,7 +85,9 @@ module qh_sq_lookup
   assign can_load = !lk_valid_q || lk.req_ready;
   assign load_visit = can_load && tag_free_any && visit_q_valid;
   assign load_promote = can_load && tag_free_any && !visit_q_valid && promote_q_valid;
-  assign load_retry = can_load && !visit_q_valid && !promote_q_valid && retry_due;
+  // A waiting visit or promotion needs a free tag, but a retry brings its own. When every tag
+  // waits for a retry, the retry must go ahead of them, or nothing ever frees a tag.
+  assign load_retry = can_load && retry_due && !load_visit && !load_promote;
   assign db.ready = can_load && tag_free_any && !visit_q_valid && !promote_q_valid && !retry_due;
   assign load_db = db.valid && db.ready;
   assign load_new = load_visit || load_promote || load_db;
