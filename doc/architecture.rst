@@ -548,7 +548,9 @@ floor costs nothing for frames of 512 bytes or more. On the sending side ``qh_li
 count per path and charges 35 at the start of frame and one for every flit past the 35th, and a
 start of frame waits for 35 credits. On the receiving side ``qh_link_frame`` returns
 ``max(n, 35)`` when ``qh_rx`` frees a frame of ``n`` flits, and keeps the credits of the frames
-still held for the count it advertises after an init. A frame that nevertheless arrives with 15
+still held for the count it advertises after an init. A flit it drops goes back at once with the
+charge of its place after the last start of frame on its VC, so the flits a cut frame drops past
+its 35th go back one each and orphans within the floor go back with nothing. A frame that nevertheless arrives with 15
 frames queued (a peer that ignores the floor) gets a dropped entry, which absorbs further frames
 while the queue is full and is freed as DROP_BUSY.
 

@@ -306,7 +306,7 @@ part in them, working concrete cases through the plan.
      - A frame the receiver frees before its end (an orphan, a frame cut by an init, a frame that meets a full buffer) was charged 35 credits at its start. Returning only its flits leaks credit until the next init.
      - major
      - The receiver counts each frame's charge as its flits arrive (35 at the start, one past the 35th) and returns exactly that count on every kind of free. After an init it advertises 512 minus the counted charges of held frames.
-     - top-level test flood; test stats seed 91 still fails on flits that qh_link discards, which give back one credit each
+     - top-level tests flood and stats seed 91
    * - C2
      - Behind slow host writes a buffer now holds at most 14 small frames for the whole placement time, which bounds the rate of small sends per link and VC.
      - minor

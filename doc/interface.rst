@@ -974,8 +974,12 @@ and costs 259.
 
 The receiver counts each frame's charge as its flits arrive and gives back exactly that count when
 it frees the frame, whether the frame ended normally, was cut by the next start of frame, broken
-by the other VC or cut by an init. A frame cut at 260 flits has passed the floor, so its dropped
-flits go back one each like orphans, as the sender charged them. After an init the receiver
+by the other VC or cut by an init. A dropped flit keeps its place after the last start of frame
+on its VC (counted from zero after an init) and is given back at once with the charge of that
+place. The flits a frame cut at 260 flits drops have passed the floor and go back one each, and
+orphans within 35 flits of the last start of frame go back with nothing. A frame whose start of
+frame is lost on the wire therefore keeps its floor charged until the next init, because the
+receiver cannot tell its flits from those of the frame before it. After an init the receiver
 advertises 512 minus the charges counted for the frames it still holds, a frame still arriving
 included with the charge of the flits it has so far. The floor limits small frames to 14 per
 buffer, so a link carries at most 14 frames of under 512 bytes per VC in the time the receiver
@@ -1039,7 +1043,8 @@ FIFO is full is dropped and counts DROP_FRAMING. A peer that keeps to the skew b
 it.
 
 * A data flit that is not a start of frame, with no frame open on its VC, is an orphan. It is
-  dropped and its credit is returned at once. A run of orphans counts DROP_FRAMING once.
+  dropped and its charge (see Credits) is returned at once. A run of orphans counts DROP_FRAMING
+  once.
 * A frame that reaches 260 flits is cut. Its remaining flits are dropped like orphans until the
   next start of frame, and the cut frame counts as a framing drop.
 * A start of frame while a frame is open ends the open frame, which becomes a framing drop.

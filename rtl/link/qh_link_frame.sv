@@ -52,6 +52,7 @@ module qh_link_frame
   logic [N_VCS-1:0][COUNT_W-1:0] count;
   logic [N_VCS-1:0] accept;
   logic [N_VCS-1:0] discard;
+  logic [N_VCS-1:0] past_floor;
   logic [N_VCS-1:0] overrun;
   logic [N_VCS-1:0] freed;
   logic [N_VCS-1:0][HELD_W-1:0] held;
@@ -63,8 +64,7 @@ module qh_link_frame
   // given back when it is freed, so the count after an init matches what the peer will get back.
   assign free_charge = (free_flits < FRAME_FLITS_W'(CREDIT_MIN)) ?
       FRAME_FLITS_W'(CREDIT_MIN) : free_flits;
-  assign accept_charge = in_sop ? CHARGE_W'(CREDIT_MIN) :
-      (count[in_vc] >= COUNT_W'(CREDIT_MIN)) ? CHARGE_W'(1) : '0;
+  assign accept_charge = in_sop ? CHARGE_W'(CREDIT_MIN) : CHARGE_W'(past_floor[in_vc]);
 
   always_comb begin
     for (int v = 0; v < N_VCS; v++) begin
@@ -76,6 +76,7 @@ module qh_link_frame
       discard[v] = mine && !full && !accept[v];
       overrun[v] = mine && full;
       freed[v] = free_valid && (free_vc == 1'(v));
+      past_floor[v] = (count[v] >= COUNT_W'(CREDIT_MIN));
       occ_next[v] = occ[v] + OCC_W'(accept[v]) - (freed[v] ? OCC_W'(free_flits) : '0);
       held_next[v] = held[v] + (accept[v] ? HELD_W'(accept_charge) : '0) -
           (freed[v] ? HELD_W'(free_charge) : '0);
@@ -101,9 +102,11 @@ module qh_link_frame
           count[v]  <= in_sop ? COUNT_W'(1) : count[v] + 1'b1;
           if (in_sop) skipping[v] <= 1'b0;
         end
+        // Dropped flits keep their place in the frame, so those inside the floor stay free
         if (discard[v]) begin
           open[v] <= 1'b0;
           skipping[v] <= 1'b1;
+          if (!past_floor[v]) count[v] <= count[v] + 1'b1;
         end
 
         // The peer restarts from zero, so we advertise only the space not yet freed
@@ -111,9 +114,11 @@ module qh_link_frame
           avail[v] <= CREDIT_W'(BUF_FLITS) - CREDIT_W'(held_next[v]);
           open[v] <= 1'b0;
           skipping[v] <= 1'b0;
+          count[v] <= '0;
         end else begin
-          // A flit we drop still took a credit, so it goes straight back to the peer
-          avail[v] <= avail[v] + (freed[v] ? CREDIT_W'(free_charge) : '0) + CREDIT_W'(discard[v]);
+          // A dropped flit goes straight back to the peer with exactly the credit it was charged
+          avail[v] <= avail[v] + (freed[v] ? CREDIT_W'(free_charge) : '0) +
+              CREDIT_W'(discard[v] && past_floor[v]);
         end
       end
     end
