@@ -228,7 +228,7 @@
     end
     wait_conns_idle(0, conns, 2000, "path 1 with link 0 down");
     drv[0].read_ok(REG_STATUS, status);
-    if (status[0]) sb.error("test setup: link 0 came back start_values path 1 had finished");
+    if (status[0]) sb.error("test setup: link 0 came back ahead of path 1 had finished");
     if (fabric.link_flits[0][0] != flits)
       sb.error($sformatf("node 0 sent %0d flits on link 0 while it was down",
                          fabric.link_flits[0][0] - flits));
@@ -281,7 +281,7 @@
     env.cycles(500);
 
     if (resends(0, 11) != 0)
-      sb.error("test setup: the lost packet was resent start_values the record was evicted");
+      sb.error("test setup: the lost packet was resent ahead of the eviction");
     rec = model.nodes[1].mem.read_vec(CTX_BASE + 17 * CTX_REC_BYTES, CTX_REC_BYTES);
     if (rec[407:384] != lost || !rec[512+int'(after[7:0])] || rec[512+int'(lost[7:0])])
       sb.error($sformatf({"node 1 conn 17: record holds epsn %h and received bits %0d, %0d for ",
