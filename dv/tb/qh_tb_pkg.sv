@@ -5,6 +5,9 @@ package qh_tb_pkg;
 
   localparam int MAX_NODES = 4;
 
+  // Triggered once at the end of a test, before it passes or fails
+  event account_report;
+
   // Host memory map of every node
   localparam longint unsigned CTX_BASE = 64'h0000_0001_0000_0000;
   localparam longint unsigned RGN_BASE = 64'h0000_0002_0000_0000;

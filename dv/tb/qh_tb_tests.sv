@@ -154,6 +154,8 @@ class qh_tb_tests;
              sb.bytes_landed, qh_model_pkg::cycle);
     $display("wire: %0d data packets sent again, %0d of them without retrans", sb.wire_copies,
              sb.wire_unflagged);
+    ->qh_tb_pkg::account_report;
+    env.cycles(1);
     if (sb.fields_zeroed != 0)
       $display("%0d send completions with wr_id and length zero after their cache set was refilled",
                sb.fields_zeroed);
