@@ -320,13 +320,18 @@ Compared with the one-flit stream this adds two cycles from the frame start to i
 the link, which the inline send budget absorbs (27 to 29 cycles).
 
 Back-to-back frames on one path must not leave a gap, because a 4 KB frame on a four-link path is
-only 65 words and a gap of four cycles would already cost 6 %. Each stream therefore holds one
-waiting start. ``qh_link`` clears a path's ``busy`` when the stream issues the staging read of the
-frame's last word, so the next grant of that path can be made while the tail is still in stages
-A, C and O. The waiting frame starts its reads in the cycle after, and its first word follows
-the previous trailer with no idle cycle when its data is there. The stream reports ``active``
-from a start until its trailer is taken, and a grouping change waits for every stream to be
-inactive as well as every path to be idle.
+only 65 words and a gap of four cycles would already cost 6 %. This part is built for the
+one-flit streams. ``qh_link`` grants a path a second frame while the first is going out, and each
+stream holds one waiting start. A busy path is offered its next frame only in the last 12 flits
+of the frame going out, which covers the grant, the chain answer and the start. ``qh_tx`` shows
+these open paths to ``qh_link`` on ``path_open``, and the grant takes only open paths. Without that
+rule a ready packet was tied to a path that had just started a 4 KB frame while another path ran
+dry, and ``throughput`` seed 71 fell from 188.9 to 179.9 Gb/s. The waiting frame starts its
+staging reads once the frame ahead has issued its last one, and its words queue behind that
+frame's in the three-word queue. Its header is loaded in the cycle after the trailer ahead, and
+its first payload word is already there. A stream shows ``active`` from a start until its trailer is loaded and ``waiting`` while it
+holds a second start, and the launch pipeline starts a frame only on a stream that is not
+``waiting``. A grouping change waits for every path to be idle, which counts waiting frames too.
 
 Pacing is applied at launch. A paced connection takes one of 8 pace entries when one of its
 packets is picked, the entry counts ``pace_gap`` cycles from that packet's path grant, and until
@@ -483,8 +488,9 @@ happens when MARK switches, and when an init drops a grouping wider than one lin
 was already sending markers. ``qh_rel`` uses the pulse to start new path chains.
 
 The grant logic keeps an 8-bit congestion score per path and orders the eligible paths by
-{enough credit, inverted score, credit}, so a two-level compare tree over four 19-bit keys picks
-the winner within the cycle.
+{idle, enough credit, inverted score, credit}, so a two-level compare tree over four 20-bit keys
+picks the winner within the cycle. Each path counts its frames from grant to the ``eop`` handshake,
+and a path with two is not eligible. ``busy`` (one frame or more) is what DRAIN waits on.
 
 ========================================================= =====================================
 Step                                                      Cycle

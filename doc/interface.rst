@@ -1099,13 +1099,17 @@ Path choice
 
 Each path keeps an 8-bit congestion score. It rises by 64, saturating at 255, for every
 acknowledgment handed to the sender (the ``valid`` and ``ready`` handshake of ``qh_ack_if``) whose
-``marks`` bit for that path is set, and falls by 1 every 16 cycles down to 0. A frame may go to an
-idle, enabled, up path of its request, and among those the grant takes, in this order:
+``marks`` bit for that path is set, and falls by 1 every 16 cycles down to 0. A path holds at
+most two granted frames, the one going out and the one that follows it with no idle cycle between
+them, and a busy path takes its second frame only in the last 12 flits of the first. A frame may
+go to an enabled, up path of its request that is idle or in those last flits, and among those the
+grant takes, in this order:
 
-1. a path whose credit on the frame's VC is at least the frame's length in flits,
-2. the lowest congestion score,
-3. the most credit on the frame's VC, counted up to 1,023 flits,
-4. the lower path number.
+1. an idle path,
+2. a path whose credit on the frame's VC is at least the frame's length in flits,
+3. the lowest congestion score,
+4. the most credit on the frame's VC, counted up to 1,023 flits,
+5. the lower path number.
 
 A pinned connection names one path, so only that path can be granted. The scores and credits
 are registered, and the grant is decided in the cycle of the request.

@@ -23,6 +23,7 @@ module qh_link_chk
     input logic [       PATH_W-1:0]             gnt_path,
     input logic [      N_PATHS-1:0]             path_up,
     input logic [      N_PATHS-1:0]             busy,
+    input logic [      N_PATHS-1:0]             full,
     input logic [      N_PATHS-1:0]             s_valid,
     input logic [      N_PATHS-1:0]             s_ready,
     input logic [      N_PATHS-1:0][FLIT_W-1:0] s_data,
@@ -81,7 +82,7 @@ module qh_link_chk
   a_grant_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
                    req_valid && req_ready |->
-                   req_paths[gnt_path] && path_up[gnt_path] && !busy[gnt_path]);
+                   req_paths[gnt_path] && path_up[gnt_path] && !full[gnt_path]);
 
   a_grant_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(req_ready));
@@ -253,6 +254,7 @@ bind qh_link qh_link_chk u_link_chk (
     .gnt_path(path.gnt_path),
     .path_up(path.path_up),
     .busy(u_grant.busy),
+    .full(u_grant.full),
     .s_valid(path.s_valid),
     .s_ready(path.s_ready),
     .s_data(path.s_data),

@@ -75,6 +75,7 @@ module qh_tx_chk
     input logic               chain_fifo_ready,
     input logic [N_PATHS-1:0] start_valid,
     input logic [N_PATHS-1:0] stream_active,
+    input logic [N_PATHS-1:0] stream_waiting,
 
     // Intake
     input logic                 seg_emit_valid,
@@ -311,12 +312,15 @@ module qh_tx_chk
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) free_count <= CHUNK_W'(STAGE_CHUNKS));
 
-  // Frames start one at a time, on an idle stream
+  // Frames start one at a time, on a stream with no frame waiting
   a_start_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(start_valid));
 
-  a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) (start_valid & stream_active) == '0);
+  a_start_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) (start_valid & stream_waiting) == '0);
+
+  a_wait_behind_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (stream_waiting & ~stream_active) == '0);
 
   // Pins released here are the long pins of work items
   a_pin_kind :
@@ -325,30 +329,51 @@ module qh_tx_chk
   a_lerr_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(lerr_valid));
 
-  // Frame shape per path: sop opens, eop closes, length as granted
+  // Frame shape per path: sop opens, eop closes, length as granted. A path holds up to two
+  // granted frames, so the granted lengths queue two deep.
   logic [N_PATHS-1:0] in_frame;
-  logic [N_PATHS-1:0][FRAME_FLITS_W-1:0] granted;
+  logic [N_PATHS-1:0][1:0][FRAME_FLITS_W-1:0] granted;
+  logic [N_PATHS-1:0][1:0] grants_held;
   logic [N_PATHS-1:0][FRAME_FLITS_W-1:0] sent;
+  logic [FRAME_FLITS_W-1:0] padded;
+
+  assign padded = (req_flits + FRAME_FLITS_W'((1 << width_log2) - 1)) &
+      ~FRAME_FLITS_W'((1 << width_log2) - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_frame <= '0;
       sent <= '0;
+      grants_held <= '0;
     end else begin
       for (int p = 0; p < N_PATHS; p++) begin
+        logic add;
+        logic done;
+        add  = req_valid && req_ready && (gnt_path == PATH_W'(p));
+        done = s_valid[p] && s_ready[p] && s_eop[p];
         if (s_valid[p] && s_ready[p]) begin
           sent[p] <= s_eop[p] ? '0 : sent[p] + 1'b1;
           in_frame[p] <= !s_eop[p];
         end
+        grants_held[p] <= grants_held[p] + 2'(add) - 2'(done);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (req_valid && req_ready) begin
-      granted[gnt_path] <= (req_flits + FRAME_FLITS_W'((1 << width_log2) - 1)) &
-          ~FRAME_FLITS_W'((1 << width_log2) - 1);
+    for (int p = 0; p < N_PATHS; p++) begin
+      logic add;
+      logic done;
+      add  = req_valid && req_ready && (gnt_path == PATH_W'(p));
+      done = s_valid[p] && s_ready[p] && s_eop[p];
+      if (done) granted[p][0] <= granted[p][1];
+      if (add) granted[p][2'(grants_held[p])-2'(done)] <= padded;
     end
+  end
+
+  for (genvar p = 0; p < N_PATHS; p++) begin : g_held
+    a_grants_held :
+    assert property (@(posedge clk) disable iff (!rst_n) grants_held[p] <= 2'd2);
   end
 
   for (genvar p = 0; p < N_PATHS; p++) begin : g_shape
@@ -357,7 +382,7 @@ module qh_tx_chk
 
     a_length :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     s_valid[p] && s_eop[p] |-> sent[p] + 1'b1 == granted[p]);
+                     s_valid[p] && s_eop[p] |-> sent[p] + 1'b1 == granted[p][0]);
 
     a_grant_in_set :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -516,6 +541,7 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .chain_fifo_ready  (chain_fifo_ready),
     .start_valid       (start_valid),
     .stream_active     (stream_active),
+    .stream_waiting    (stream_waiting),
     .seg_emit_valid    (seg_emit_valid),
     .rtx_emit_valid    (rtx_emit_valid),
     .slot_free_count   (slot_free_count),

@@ -2,14 +2,16 @@
 interface qh_txpath_if;
   import qh_pkg::*;
 
-  // Grant: qh_link picks one path of req_paths whose stream is idle; gnt_path is valid with req_ready.
-  // req_flits is the frame length before padding for the path width.
+  // Grant: qh_link picks one path of req_paths that holds fewer than two frames and is open;
+  // gnt_path is valid with req_ready. req_flits is the frame length before padding for the path
+  // width. A path is open while its stream is idle or in the last flits of its frame.
   logic                     req_valid;
   logic                     req_ready;
   logic                     req_vc;
   logic [N_PATHS-1:0]       req_paths;
   logic [FRAME_FLITS_W-1:0] req_flits;
   logic [PATH_W-1:0]        gnt_path;
+  logic [N_PATHS-1:0]       path_open;
 
   // Frame streams, header first and CRC trailer last
   logic [N_PATHS-1:0]              s_valid;
@@ -25,8 +27,8 @@ interface qh_txpath_if;
   // Path width log2 of the grouping that grants are made in
   logic [1:0]                      width_log2;
 
-  modport tx(output req_valid, req_vc, req_paths, req_flits, s_valid, s_data, s_sop, s_eop, s_vc,
-             input req_ready, gnt_path, s_ready, path_up, width_log2);
-  modport link(input req_valid, req_vc, req_paths, req_flits, s_valid, s_data, s_sop, s_eop, s_vc,
-               output req_ready, gnt_path, s_ready, path_up, width_log2);
+  modport tx(output req_valid, req_vc, req_paths, req_flits, path_open, s_valid, s_data, s_sop,
+             s_eop, s_vc, input req_ready, gnt_path, s_ready, path_up, width_log2);
+  modport link(input req_valid, req_vc, req_paths, req_flits, path_open, s_valid, s_data, s_sop,
+               s_eop, s_vc, output req_ready, gnt_path, s_ready, path_up, width_log2);
 endinterface

@@ -417,6 +417,7 @@ module qh_link
       .req_flits   (grant_flits),
       .gnt_path    (path.gnt_path),
       .path_up     (grant_up),
+      .path_open   (path.path_open),
       .frame_done  (frame_done),
       .credit_score(path_credit),
       .marks_valid (ack_marks_valid),

@@ -1,6 +1,9 @@
 // Path grants. Each path keeps a congestion score that rises with every acknowledgment mark for
-// it and decays with time. A request goes to an idle, up path of its set, preferring paths whose
-// credit covers the whole frame, then the lowest score, then the most credit, then the lower index.
+// it and decays with time. A path takes a second grant while its first frame is still going out,
+// so that the next frame is chained and waiting when the first ends. qh_tx keeps a path closed
+// until the last flits of that frame. A request goes to an up, open path of its set with fewer
+// than two frames, preferring idle paths, then paths whose credit covers the
+// whole frame, then the lowest score, then the most credit, then the lower index.
 module qh_link_grant
   import qh_pkg::*;
 #(
@@ -19,6 +22,7 @@ module qh_link_grant
     input  logic [FRAME_FLITS_W-1:0]                         req_flits,
     output logic [       PATH_W-1:0]                         gnt_path,
     input  logic [      N_PATHS-1:0]                         path_up,
+    input  logic [      N_PATHS-1:0]                         path_open,
     input  logic [      N_PATHS-1:0]                         frame_done,
     input  logic [      N_PATHS-1:0][N_VCS-1:0][SCORE_W-1:0] credit_score,
 
@@ -29,7 +33,8 @@ module qh_link_grant
 );
 
   localparam int unsigned DECAY_W = $clog2(DECAY_PERIOD);
-  localparam int unsigned ORDER_W = 1 + CONG_W + SCORE_W;
+  localparam int unsigned ORDER_W = 2 + CONG_W + SCORE_W;
+  localparam int unsigned FRAMES_MAX = 2;
 
   // Congestion scores
   logic [N_PATHS-1:0][CONG_W-1:0] congestion;
@@ -59,7 +64,18 @@ module qh_link_grant
   logic [N_PATHS-1:0] eligible;
   logic [N_PATHS-1:0][ORDER_W-1:0] key;
 
-  assign eligible = req_paths & path_up & ~busy;
+  // Frames granted and not yet through, at most two per path
+  logic [N_PATHS-1:0][1:0] frames;
+  logic [N_PATHS-1:0] full;
+
+  always_comb begin
+    for (int p = 0; p < N_PATHS; p++) begin
+      full[p] = (frames[p] == 2'(FRAMES_MAX));
+      busy[p] = (frames[p] != '0);
+    end
+  end
+
+  assign eligible = req_paths & path_up & path_open & ~full;
 
   always_comb begin
     for (int p = 0; p < N_PATHS; p++) begin
@@ -67,7 +83,7 @@ module qh_link_grant
       logic enough;
       credit = credit_score[p][req_vc];
       enough = (credit >= SCORE_W'(req_flits)) && (credit >= SCORE_W'(FRAME_CREDIT_MIN));
-      key[p] = {enough, ~congestion[p], credit};
+      key[p] = {!busy[p], enough, ~congestion[p], credit};
     end
   end
 
@@ -98,11 +114,12 @@ module qh_link_grant
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy <= '0;
+      frames <= '0;
     end else begin
       for (int p = 0; p < N_PATHS; p++) begin
-        if (req_valid && req_ready && (gnt_path == PATH_W'(p))) busy[p] <= 1'b1;
-        else if (frame_done[p]) busy[p] <= 1'b0;
+        logic granted;
+        granted = req_valid && req_ready && (gnt_path == PATH_W'(p));
+        frames[p] <= frames[p] + 2'(granted) - 2'(frame_done[p]);
       end
     end
   end

@@ -193,6 +193,8 @@ module qh_tx
 
   // Launch
   logic [N_PATHS-1:0] stream_active;
+  logic [N_PATHS-1:0] stream_waiting;
+  logic [N_PATHS-1:0] stream_ending;
   logic [N_PATHS-1:0] start_valid;
   qh_hdr_t start_hdr;
   logic [SLOT_W-1:0] start_slot;
@@ -547,6 +549,8 @@ module qh_tx
         .start_flits(start_flits),
         .start_vc   (start_vc),
         .active     (stream_active[p]),
+        .waiting    (stream_waiting[p]),
+        .ending     (stream_ending[p]),
         .rd_req     (rd_req[p]),
         .rd_gnt     (rd_gnt[p]),
         .rd_slot    (rd_slot[p]),
@@ -565,7 +569,7 @@ module qh_tx
     );
   end
 
-  assign usable_paths = ~stream_active & path.path_up;
+  assign path.path_open = usable_paths;
 
   always_comb begin
     free_mask = '0;
@@ -625,7 +629,11 @@ module qh_tx
       .chain_resp_dist (rel.chain_resp_dist),
       .pin_push        (pin_push),
       .pin_idx         (pin_idx),
+      .path_up         (path.path_up),
       .stream_active   (stream_active),
+      .stream_waiting  (stream_waiting),
+      .stream_ending   (stream_ending),
+      .usable_paths    (usable_paths),
       .start_valid     (start_valid),
       .start_hdr       (start_hdr),
       .start_slot      (start_slot),

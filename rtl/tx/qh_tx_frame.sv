@@ -1,7 +1,9 @@
 // One frame stream of qh_tx, one per path. After a start it sends the two header flits, the
 // payload from staging zero padded to 16 bytes, pad flits up to the frame length that was
-// granted, and the CRC trailer. Staging words are fetched into a three-word queue so that the
-// shared read port, which visits each stream every fourth cycle, keeps a busy link fed.
+// granted, and the CRC trailer. A second start waits in a register while a frame is going out,
+// and its staging reads begin once the reads of the frame ahead are issued, so that its header
+// follows the trailer ahead in the next cycle. Staging words are fetched into a three-word queue
+// so that the shared read port, which visits each stream every fourth cycle, keeps a busy link fed.
 module qh_tx_frame
   import qh_pkg::*;
   import qh_tx_pkg::*;
@@ -17,6 +19,8 @@ module qh_tx_frame
     input  logic    [FRAME_FLITS_W-1:0] start_flits,
     input  logic                        start_vc,
     output logic                        active,
+    output logic                        waiting,
+    output logic                        ending,
 
     // Staging reads
     output logic              rd_req,
@@ -39,16 +43,32 @@ module qh_tx_frame
 );
 
   localparam int unsigned QW = 2;
+  // Flits left in the frame when the next one may be granted, which covers the grant, the chain
+  // answer and the start. A longer lead ties a packet to this path while another may free first.
+  localparam int unsigned LEAD_FLITS = 12;
 
+  // Frame going out
   qh_hdr_t hdr;
   logic [3:0] tail_bytes;
   logic [FRAME_FLITS_W-1:0] flits;
   logic [FRAME_FLITS_W-1:0] pos;
+  logic [FRAME_FLITS_W-1:0] left;
   logic [FRAME_FLITS_W-1:0] pay_flits;
-  logic [WORD_W:0] pay_words;
-  logic [WORD_W:0] rd_next;
   logic [31:0] crc;
   logic vc;
+
+  // Waiting frame
+  qh_hdr_t next_hdr;
+  logic [SLOT_W-1:0] next_slot;
+  logic [PLEN_W-1:0] next_len;
+  logic [FRAME_FLITS_W-1:0] next_flits;
+  logic next_vc;
+  logic next_read;
+
+  // Frame being read
+  logic [WORD_W:0] rd_words;
+  logic [WORD_W:0] rd_next;
+  logic rd_done;
 
   // Word queue
   logic [AXI_DW-1:0] queue[STREAM_WORDS];
@@ -57,11 +77,15 @@ module qh_tx_frame
   logic [QW-1:0] q_count;
   logic [QW-1:0] inflight;
 
+  function automatic logic [WORD_W:0] words_of(logic [PLEN_W-1:0] len);
+    return (WORD_W + 1)'((32'(len) + 63) >> 6);
+  endfunction
+
   // Reads
-  assign rd_req = active && (rd_next < pay_words) &&
-      ((32'(q_count) + 32'(inflight)) < STREAM_WORDS);
+  assign rd_done = (rd_next == rd_words);
+  assign rd_req = !rd_done && ((32'(q_count) + 32'(inflight)) < STREAM_WORDS);
   assign rd_word = WORD_W'(rd_next);
-  assign rd_last = (rd_next == pay_words - 1'b1);
+  assign rd_last = (rd_next == rd_words - 1'b1);
   assign rd_free = (rd_next[1:0] == 2'd3) || rd_last;
   assign slot_done = rd_req && rd_gnt && rd_last;
 
@@ -107,12 +131,33 @@ module qh_tx_frame
     if (pos == '0) crc_input[HDR_CMARK_BIT] = 1'b0;
   end
 
+  // Hand-overs: the waiting frame goes out once the trailer ahead is loaded, a start goes
+  // straight out on an idle stream, and reads move on once the frame ahead has issued its last.
+  logic out_free;
+  logic load_next;
+  logic load_start;
+  logic hold_start;
+  logic read_next;
+  logic read_start;
+
+  assign out_free = !active || (flit_load && is_trailer);
+  assign ending = active && (left <= FRAME_FLITS_W'(LEAD_FLITS));
+  assign load_next = out_free && waiting;
+  assign load_start = out_free && !waiting && start_valid;
+  assign hold_start = start_valid && !load_start;
+  assign read_next = rd_done && waiting && !next_read;
+  assign read_start = rd_done && start_valid && !waiting;
+
   // Frame state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active <= 1'b0;
+      waiting <= 1'b0;
+      next_read <= 1'b0;
       pos <= '0;
+      left <= '0;
       rd_next <= '0;
+      rd_words <= '0;
       crc <= '1;
       s_valid <= 1'b0;
       q_wr <= '0;
@@ -120,18 +165,37 @@ module qh_tx_frame
       q_count <= '0;
       inflight <= '0;
     end else begin
-      if (start_valid && !active) begin
+      if (load_next || load_start) begin
         active <= 1'b1;
         pos <= '0;
-        rd_next <= '0;
+        left <= load_next ? next_flits : start_flits;
         crc <= '1;
       end else if (flit_load) begin
         pos <= pos + 1'b1;
+        left <= left - 1'b1;
         if (!is_trailer) crc <= crc32_step128(crc, crc_input);
         if (is_trailer) active <= 1'b0;
       end
 
-      if (rd_req && rd_gnt) rd_next <= rd_next + 1'b1;
+      if (hold_start) begin
+        waiting <= 1'b1;
+        next_read <= read_start;
+      end else if (load_next) begin
+        waiting <= 1'b0;
+        next_read <= 1'b0;
+      end else if (read_next) begin
+        next_read <= 1'b1;
+      end
+
+      if (read_next) begin
+        rd_next  <= '0;
+        rd_words <= words_of(next_len);
+      end else if (read_start) begin
+        rd_next  <= '0;
+        rd_words <= words_of(start_len);
+      end else if (rd_req && rd_gnt) begin
+        rd_next <= rd_next + 1'b1;
+      end
 
       if (flit_load) s_valid <= 1'b1;
       else if (s_ready) s_valid <= 1'b0;
@@ -144,15 +208,28 @@ module qh_tx_frame
   end
 
   always_ff @(posedge clk) begin
-    if (start_valid && !active) begin
+    if (load_next) begin
+      hdr <= next_hdr;
+      tail_bytes <= next_len[3:0];
+      flits <= next_flits;
+      vc <= next_vc;
+      pay_flits <= FRAME_FLITS_W'((32'(next_len) + 15) >> 4);
+    end else if (load_start) begin
       hdr <= start_hdr;
-      rd_slot <= start_slot;
       tail_bytes <= start_len[3:0];
       flits <= start_flits;
       vc <= start_vc;
       pay_flits <= FRAME_FLITS_W'((32'(start_len) + 15) >> 4);
-      pay_words <= (WORD_W + 1)'((32'(start_len) + 63) >> 6);
     end
+    if (hold_start) begin
+      next_hdr <= start_hdr;
+      next_slot <= start_slot;
+      next_len <= start_len;
+      next_flits <= start_flits;
+      next_vc <= start_vc;
+    end
+    if (read_next) rd_slot <= next_slot;
+    else if (read_start) rd_slot <= start_slot;
     if (rdata_valid) queue[q_wr] <= rdata;
     if (flit_load) begin
       s_data <= flit;

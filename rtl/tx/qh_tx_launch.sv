@@ -1,7 +1,9 @@
 // Launch pipeline of qh_tx. A frame is chosen (acknowledgments first, then resends, then the
 // oldest ready packet), granted a path by qh_link, recorded as sent by qh_rel through its chain
 // request, and started on the granted path's stream with its header. Up to four packets wait for
-// their chain answers, which come back in request order.
+// their chain answers, which come back in request order. A path takes the next frame only in the
+// last flits of the one going out, so that a packet goes to a path that frees soon, and holds at
+// most two frames between grant and trailer.
 module qh_tx_launch
   import qh_pkg::*;
   import qh_tx_pkg::*;
@@ -54,7 +56,11 @@ module qh_tx_launch
     output logic [CTX_IDX_W-1:0] pin_idx,
 
     // Frame starts
+    input  logic    [      N_PATHS-1:0] path_up,
     input  logic    [      N_PATHS-1:0] stream_active,
+    input  logic    [      N_PATHS-1:0] stream_waiting,
+    input  logic    [      N_PATHS-1:0] stream_ending,
+    output logic    [      N_PATHS-1:0] usable_paths,
     output logic    [      N_PATHS-1:0] start_valid,
     output qh_hdr_t                     start_hdr,
     output logic    [       SLOT_W-1:0] start_slot,
@@ -226,7 +232,30 @@ module qh_tx_launch
       .count    (chain_count)
   );
 
-  assign go = head_valid && (head.is_ack || chain_head_valid) && !stream_active[head.path];
+  assign go = head_valid && (head.is_ack || chain_head_valid) && !stream_waiting[head.path];
+
+  // Frames granted and not yet started, per path
+  logic [N_PATHS-1:0][1:0] granted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      granted <= '0;
+    end else begin
+      for (int p = 0; p < N_PATHS; p++) begin
+        logic add;
+        add = req_done && (gnt_path == PATH_W'(p));
+        granted[p] <= granted[p] + 2'(add) - 2'(start_valid[p]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < N_PATHS; p++) begin
+      logic [2:0] held;
+      held = 3'(stream_active[p]) + 3'(stream_waiting[p]) + 3'(granted[p]);
+      usable_paths[p] = path_up[p] && (held < 3'd2) && (!stream_active[p] || stream_ending[p]);
+    end
+  end
 
   // Header
 

@@ -139,6 +139,9 @@ module tb_qh_link;
   int unsigned lost_frames;
   int unsigned epoch[SIDES];
   int unsigned next_seq[SIDES];
+  // A path takes a second grant while its first frame is streamed, so frames take turns per path
+  int unsigned path_ticket[SIDES][N_PATHS];
+  int unsigned path_turn[SIDES][N_PATHS];
   int unsigned risk_until;
 
   task automatic mark_all_at_risk();
@@ -297,8 +300,12 @@ module tb_qh_link;
   int unsigned prev_mode[SIDES];
 
   task automatic stream_frame(int unsigned s, int unsigned p, int unsigned seq, int unsigned vc,
-                              int unsigned flits, int unsigned my_epoch);
+                              int unsigned flits, int unsigned my_epoch, int unsigned ticket);
     int unsigned index = 0;
+    while (path_turn[s][p] != ticket) begin
+      @(posedge clk);
+      if (epoch[s] != my_epoch) return;
+    end
     while (index < flits) begin
       @(negedge clk);
       if (epoch[s] != my_epoch) return;
@@ -325,7 +332,10 @@ module tb_qh_link;
       index++;
     end
     @(negedge clk);
-    if (epoch[s] == my_epoch) vpath[s].s_valid[p] = 1'b0;
+    if (epoch[s] == my_epoch) begin
+      vpath[s].s_valid[p] = 1'b0;
+      path_turn[s][p]++;
+    end
   endtask
 
   task automatic source(int unsigned s);
@@ -339,6 +349,7 @@ module tb_qh_link;
       logic [N_PATHS-1:0] paths;
       int unsigned seq;
       int unsigned granted;
+      int unsigned ticket;
 
       @(negedge clk);
       if (epoch[s] != my_epoch) return;
@@ -360,9 +371,10 @@ module tb_qh_link;
       end
       if (paths == '1) grants[s][granted]++;
       seq = next_seq[s]++;
+      ticket = path_ticket[s][granted]++;
       sent_frames[s]++;
       fork
-        stream_frame(s, granted, seq, vc, flits, my_epoch);
+        stream_frame(s, granted, seq, vc, flits, my_epoch, ticket);
       join_none
       @(negedge clk);
       vpath[s].req_valid = 1'b0;
@@ -371,6 +383,7 @@ module tb_qh_link;
   endtask
 
   task automatic quiet_source(int unsigned s);
+    vpath[s].path_open = '1;
     vpath[s].req_valid = 1'b0;
     vpath[s].req_vc = 1'b0;
     vpath[s].req_paths = '0;
@@ -536,6 +549,10 @@ module tb_qh_link;
   task automatic reset_side(int unsigned s, int unsigned cycles);
     $display("cycle %0d: reset side %0d for %0d cycles", cycle, s, cycles);
     epoch[s]++;
+    for (int p = 0; p < N_PATHS; p++) begin
+      path_ticket[s][p] = 0;
+      path_turn[s][p] = 0;
+    end
     mark_all_at_risk();
     rst_n[s] <= 1'b0;
     @(posedge clk);
