@@ -176,7 +176,11 @@
     reset_and_restart(0, 1500, 3);
     env.wait_done(600000);
 
-    // The responder's entries drain at its retry limit, then the pairs are built again and read
+    // The responder's entries drain at its retry limit, then the pairs are built again and read.
+    // The reads issued before the reset are aborted and not waited for, so we wait for the
+    // responder's CTX_CMD to succeed instead. A requester record made valid before that would take
+    // the old responses of PSNs below 32.
+    foreach (b[i]) invalidate_retry(1, b[i]);
     foreach (a[i]) reconnect(0, a[i], 1, b[i]);
     foreach (a[i]) env.post_read(0, a[i], 65536);
     env.wait_done(600000);
