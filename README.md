@@ -42,13 +42,14 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   byte striping and lane deskew on paths of several links. A grouping change takes effect through
   markers while traffic drains, and senders start new path chains after it. Sprayed connections pick a path per packet by credit and by a
   congestion score kept from echoed marks. Frames are padded for the grouping they are granted
-  in, and the receiver takes the padding of any path width, so the two ends may change at
+  in, and the receiver takes the padding of a two-link path in the buffers of links 0 and 2 and of
+  a four-link path in link 0's, so the two ends may change at
   different times.
 - Per-link, per-VC flit credits, control flits and the initialisation handshake after reset.
   Every frame costs at least 35 credits, so a receive buffer never holds more frames than its
   16-entry order queue keeps.
 - Inline sends from the eight inline windows. On a cached context with nothing else to fetch, the
-  doorbell skips the descriptor read and the window is copied straight into staging, 27 cycles
+  doorbell skips the descriptor read and the window is copied straight into staging, 28 cycles
   from the `INLINE_DB` write to the first flit, and carry the immediate of the window's
   `INLINE_IMM` register. Other inline doorbells read the send queue, and every window is released
   once it is copied or its doorbell is applied.
@@ -133,11 +134,11 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 188.9, 190.6 and 189.0 Gb/s on three seeds | `make test`, test `throughput` seeds 71, 72 and 73 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.2, 190.7 and 190.2 Gb/s on three seeds | `make test`, test `throughput` seeds 71, 72 and 73 |
 | The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 48.9 Gb/s against 179.8 Gb/s (27.2 %), and 91.5 Gb/s against 196.1 Gb/s (46.7 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
-| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 179.6 Gb/s over 1.5 MB with 1 packet lost. The long `make perf` run was not repeated on this design | `make test`, test `loss_throughput` seed 81 |
+| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.4 Gb/s over 1.5 MB with no packet lost on this seed. The long `make perf` run was not repeated on this design | `make test`, test `loss_throughput` seed 81 |
 | Packets resent over packets lost | at most 2 | 35 resent for 33 lost (32 dropped, 1 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
-| Inline send, doorbell to first flit, context hit | 30 cycles | worst 31 cycles, mean 30.1, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
+| Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 28.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 37.1 cycles | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.5 % of lines and 97.4 % of branches for the design, every unit over 90 % but the branches of qh_place (87.8 %). 52 of 58 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | not measured on this design (see Synthesis) | `make synth` |
@@ -159,7 +160,10 @@ A one-read one-write RAM over 4,096 bits maps through `qh_ram_tiled` to up to th
 `make synth` was not run whole on this design. The figures below come from the unit targets of
 `make synth` (`build/synth/<unit>/status`), one unit at a time on a machine shared with other
 builds. qh_rel was run on this tree. qh_link, qh_place and qh_cq were run on their own units' RTL
-just before they were merged, and qh_link's run predates the credit floor.
+just before they were merged, and qh_link's run predates the credit floor. qh_rx and qh_tx were
+run after the CRC-32 step was rewritten as one XOR tree per state bit, on the tree before the
+latest qh_tx and qh_rx changes. Before that rewrite qh_rx missed by 467 ps in its CRC and qh_tx
+did not finish.
 
 | Unit | Run | Worst setup slack after `repair_design` | Failing endpoints | Worst path |
 |---|---|---:|---:|---|
@@ -167,8 +171,9 @@ just before they were merged, and qh_link's run predates the credit floor.
 | qh_link | finished in 689 s | +1,451 ps | 0 | `path.width_log2` to `u_grant.busy` |
 | qh_place | finished in 1,210 s | +1,023 ps | 0 | |
 | qh_cq | finished in 601 s | +1,044 ps | 0 | |
-| qh_sq, qh_tx, qh_reseq, qh_ctx, qh_resp | stopped at the 1,800 s limit in ABC technology mapping | not measured | | |
-| qh_rx | not run | not measured | | |
+| qh_tx | finished in 651 s, 337,920 macro bits (224 of 32 x 46, 2 of 64 x 64) | -3,318 ps | 392 | `g_path[2].u_frame.rd_next[1]` to `u_stage.free_map[117]` |
+| qh_rx | finished in 284 s | +1,122 ps | 0 | `u_dispatch.u_head_rr.last[1]` to `slot_phase[14][2]` |
+| qh_sq, qh_reseq, qh_ctx, qh_resp | stopped at the 1,800 s limit in ABC technology mapping | not measured | | |
 | qh_host, qh_tpt | finished in an earlier run, before `repair_design` was added | +1,646 ps and +1,002 ps | 0 | |
 
 The first netlist of qh_rel missed the clock by 6,920 ps through its issue stage. Its pick now
@@ -179,28 +184,29 @@ path moved into the decide stage.
 
 Targets and timing:
 
-- Write throughput is 188.9 and 189.0 Gb/s against 190 Gb/s on `throughput` seeds 71 and 73
-  (seed 72 reaches 190.6 Gb/s). The start-up stall of qh_sq came from clearing 4,096 list tails
-  after reset, and qh_sq now keeps a bitmap of the lists instead.
+- Write throughput clears 190 Gb/s by 0.2 to 2.2 Gb/s on `throughput` seeds 71 to 73. The cycle
+  account that these runs print shows each link idle 3.4 to 4.3 % of the time with a packet in a
+  slot but its payload not yet in staging, because the 36 KB staging buffer is small for host
+  latencies of 100 to 400 cycles at 64 bytes a cycle.
 - Striped paths still take one flit a cycle from qh_tx, so a path of W links carries about one
   link's worth (`throughput_striped` seed 99 and `throughput_2x2` seed 146). The wide stream,
   with per-lane buffers and credits, word deskew and a CRC over up to 512 bits a cycle, is planned
   and reviewed in the microarchitecture but not built. Second attempt at this target.
-- An inline send takes up to 31 cycles against 30 (`inline_latency` seed 121). qh_rel answers
-  three cycles after the handshake instead of two since its pipeline change, and the other stages
-  were not looked at again.
 - One ring takes a send every 37.1 cycles against 4 (`ring_send_rate` seed 324), with the line
   stream of the free list in place.
-- Synthesis (second attempt): qh_rel misses 2.5 ns by 4,058 ps, and five units (qh_sq, qh_tx,
-  qh_reseq, qh_ctx, qh_resp) still stop in ABC at 30 minutes, with 120,000 to 204,000 gates
-  going into it. qh_rx has not been run, no hierarchical run of the whole design was made, and the
-  SRAM total was not measured on this design. qh_rel holds 249,856 data bits against its
-  88,064-bit plan (microarchitecture, qh_rel). `SYNTH_MEMORY_MAX_BITS` is still raised to 16,384,
-  although the three flop arrays it was raised for are now behind wrappers or split below
-  4,096 bits, because no run has been made at the default.
-- Coverage: the branches of qh_place are at 87.8 %, and six cover points are never hit
-  (`c_evict_with_holes`, `c_nak_invalid`, `c_drop_framing`, `c_drop_node`, `c_group_one_path`,
-  `c_peer_restart`). `make coverage` therefore fails, and CI reports it without failing.
+- Synthesis (second attempt): qh_rel misses 2.5 ns by 4,058 ps and qh_tx by 3,318 ps, and four
+  units (qh_sq, qh_reseq, qh_ctx, qh_resp) still stop in ABC at 30 minutes. No hierarchical run of
+  the whole design was made, so the SRAM total is not measured. qh_tx alone maps 337,920 macro
+  bits. qh_rel holds 249,856 data bits against its 88,064-bit plan (microarchitecture, qh_rel).
+  `SYNTH_MEMORY_MAX_BITS` is still raised to 16,384, although the three flop arrays it was raised
+  for are now behind wrappers or split below 4,096 bits, because no run has been made at the
+  default. The qh_tx figure predates the latest changes of its admission, claim and path-start
+  logic, whose timing is therefore not measured.
+- Coverage: the branches of qh_place were at 87.8 % on the last full measurement, and
+  `c_peer_restart` stays unhit while `peer_restart` fails. `make coverage` merges the top-level and
+  unit runs of qh_place as separate hierarchies, so a line run in only one of them counts as a
+  missed branch. NAK reason 4 is never sent, because no receive check calls for it, so its cover
+  point is an assertion (`a_no_nak_invalid`). CI reports coverage without failing on its miss.
 - Formal: the qh_resp proof does not get through the Yosys front end in 45 minutes and is left
   out of `make formal`. The qh_link proof is bounded to 20 cycles and runs its buffer at one
   credit a flit, because its sender model has no credit floor. The qh_rel proof is bounded to 6
@@ -211,37 +217,51 @@ Targets and timing:
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
-- `throughput` seeds 71 and 73, `throughput_striped` seed 99, `throughput_2x2` seed 146,
-  `inline_latency` seed 121 and `ring_send_rate` seed 324: the targets above.
-- `rogue` seed 55, `rogue_full` seed 98 and `rogue_peer` seed 202: node 1 writes two lines outside
-  every expected destination, and DROP_FRAMING does not rise for one of the malformed frames. This
-  is data reaching host memory from a malformed frame. The three passed before the receive length
-  check was widened to the padding of every path width and the credit floor was added, and one of
-  those is the likely cause. Not diagnosed.
-- `stats` seed 91: the link checker's `a_credit_within_space` stops the run. A flit that qh_link
-  discards gives back one credit, but under the floor a flit inside the first 35 of its frame cost
-  the sender nothing, so discards can make the receiver advertise more than its free space. That
-  is the likely cause. Not fixed.
-- `mode_cycle` seeds 144 and 145: grouping changes cycling 4 x 1, 2 x 2, 1 x 4 and back under
-  traffic in both directions lose frames, and 5 to 6 packets are resent after 7 to 9 timer
-  expiries with 5 to 10 duplicates dropped. `mode_change` seeds 91 to 95 pass. Not diagnosed.
-- `read_prot` seed 312: node 1 counts 22 packets sent where the fabric saw 21. Not diagnosed.
-- `inline_fast_path` seed 1: the probe's payload comparison fails (payload byte 0 differs from
-  the window) while the frame checked at the fabric matches the window. Not diagnosed.
-- `resp_error_packet` seed 319: the read with the error packet completes with status 1 and its
-  first packet placed, as specified, but the scoreboard reports lines of the earlier read on the
-  same connection as written outside every expected destination. The reference model's
-  expectation is the suspect. Not diagnosed.
-- `resp_reset_requester` seed 315: after `rst_n` of the requester, node 0 writes to lines of a
-  sink of a read issued before the reset, and NAKs PSNs of a connection whose record was written
-  invalid. Not diagnosed.
-- `resp_reset_responder` seed 314: after the pairs are built again the scoreboard reports request
-  operands and atomic writes it cannot match. The test's reconnect restarts the WQE indices the
-  model expects, which looks like a test fault. Not diagnosed.
-- `ctx_set_completions` seed 325: a register write to node 0 is not accepted at cycle 25,060, so
-  the run stops in the testbench driver. Not diagnosed.
+- `throughput_striped` seed 99, `throughput_2x2` seed 146 and `ring_send_rate` seed 324: the
+  targets above.
+- `mode_cycle` seeds 144 and 145: no frame is lost, but while the grouping is 2 x 2 or 1 x 4 a
+  node's whole transmit side stops, acknowledgments included, until 4 x 1 returns. The timers of
+  the waiting connections then resend frames that had arrived (seed 144: 7 and 8 expiries and 5
+  duplicates dropped on each node). qh_tx takes a pinned acknowledgment, or a pinned packet caught
+  by the switch, into its single path-request stage, and qh_link never grants a path that does not
+  exist in the grouping in use, so everything behind it waits. This is a hang of the transmit side
+  for as long as the grouping lasts. Not fixed.
+- `peer_restart` seed 404: after the fabric port of link 0 restarts with an init, a write on a
+  connection pinned to path 1 does not complete while link 0 is down and finishes only once link 0
+  is back. Not diagnosed.
+- `resp_error_packet` seed 319: the responder sends the third packet of a failing read (response
+  PSN 3) as a data packet after the error packet of its second packet, and the requester places
+  its 1,000 bytes. qh_resp copies the entry's error bit into a job only when the job is built, and
+  that bit is set only after the error packet has left, while qh_tx neither orders nor cancels the
+  packets of one response the way it does for requests. This is data placed that the
+  specification forbids. Not fixed.
+- `resp_reset_responder` seed 314: after the pairs are rebuilt, node 0 resends an old request PSN
+  of a WQE that had already completed with status 2 at the retry limit. The resend reads the slot
+  back, so it carries the operands of the new WQE in that slot under the old PSN. Not fixed.
+- `resp_reset_requester` seed 315: both ends start the response sequence at zero, so responses of
+  reads issued before the requester's reset that are still in flight or waiting in its receive
+  buffers fall in the new window and are placed through the `lkey` of the old read. The test now
+  waits for the responder's CTX_CMD before it rebuilds the pairs, which cuts the errors from
+  24,841 to 142. A rebuilt pair needs a new initial response PSN, which the specification does
+  not provide yet.
+- `read_prot` seed 312: the statistics are compared while node 1 still resends responses to
+  requesters in error, which drop them as specified. One resend is on the wire, counted in TX_PKT
+  at its start but not yet by the fabric, which counts at frame end. Testbench fault, not fixed.
 
 Other weaknesses:
+
+- After an init, a frame granted on path 1 of a two-link grouping leaves on link 1 padded for two
+  links. A receiver with one-link paths drops it as DROP_FRAMING and it is resent. No test covers
+  it, because the testbench fabric sends an init to the design only in `peer_restart`.
+- A frame whose start-of-frame mark is lost on the wire keeps its 35-credit floor charged until
+  the next init, because the receiver cannot tell its flits from those of the frame before it.
+- While every qh_sq lookup tag waits on a busy set, DRR visits wait too, so cached connections
+  with queued work make no progress until a retried lookup frees a tag.
+- The two bypasses in qh_tx (admission straight from the message answer, chunk claim at fill)
+  each add a 2:1 mux at a register input after an age pick, and qh_tx_seg.sv is 739 lines, past
+  the split guideline.
+- The reference model expects every packet before a failed response packet to be placed. Under
+  loss their resends become error packets, so the model would be wrong in a lossy run.
 
 - A refused PSN keeps a refused mark, so a lost resend of it is recovered only by the timer. A
   record of a busy refusal expires after 12,288 to 16,384 cycles.
