@@ -160,9 +160,9 @@ A one-read one-write RAM over 4,096 bits maps through `qh_ram_tiled` to up to th
 `make synth` was not run whole on this design. The figures below come from the unit targets of
 `make synth` (`build/synth/<unit>/status`), one unit at a time on a machine shared with other
 builds. qh_rel was run on this tree. qh_link, qh_place and qh_cq were run on their own units' RTL
-just before they were merged, and qh_link's run predates the credit floor. qh_rx and qh_tx were
+just before they were merged, and qh_link's run predates the credit floor. qh_rx, qh_tx and qh_sq were
 run after the CRC-32 step was rewritten as one XOR tree per state bit, on the tree before the
-latest qh_tx and qh_rx changes. Before that rewrite qh_rx missed by 467 ps in its CRC and qh_tx
+latest qh_tx, qh_rx and qh_sq changes. Before that rewrite qh_rx missed by 467 ps in its CRC and qh_tx
 did not finish.
 
 | Unit | Run | Worst setup slack after `repair_design` | Failing endpoints | Worst path |
@@ -173,7 +173,8 @@ did not finish.
 | qh_cq | finished in 601 s | +1,044 ps | 0 | |
 | qh_tx | finished in 651 s, 337,920 macro bits (224 of 32 x 46, 2 of 64 x 64) | -3,318 ps | 392 | `g_path[2].u_frame.rd_next[1]` to `u_stage.free_map[117]` |
 | qh_rx | finished in 284 s | +1,122 ps | 0 | `u_dispatch.u_head_rr.last[1]` to `slot_phase[14][2]` |
-| qh_sq, qh_reseq, qh_ctx, qh_resp | stopped at the 1,800 s limit in ABC technology mapping | not measured | | |
+| qh_sq | finished in 913 s, 204,032 macro bits (15 of 128 x 64, 44 of 32 x 46, 4 of 64 x 64) | -6,486 ps | 14,219 | `u_lists.ring_wr_ptr[0]` to the write mask of a list RAM macro |
+| qh_reseq, qh_ctx, qh_resp | stopped at the 1,800 s limit in ABC technology mapping | not measured | | |
 | qh_host, qh_tpt | finished in an earlier run, before `repair_design` was added | +1,646 ps and +1,002 ps | 0 | |
 
 The first netlist of qh_rel missed the clock by 6,920 ps through its issue stage. Its pick now
@@ -194,10 +195,10 @@ Targets and timing:
   and reviewed in the microarchitecture but not built. Second attempt at this target.
 - One ring takes a send every 37.1 cycles against 4 (`ring_send_rate` seed 324), with the line
   stream of the free list in place.
-- Synthesis (second attempt): qh_rel misses 2.5 ns by 4,058 ps and qh_tx by 3,318 ps, and four
-  units (qh_sq, qh_reseq, qh_ctx, qh_resp) still stop in ABC at 30 minutes. No hierarchical run of
-  the whole design was made, so the SRAM total is not measured. qh_tx alone maps 337,920 macro
-  bits. qh_rel holds 249,856 data bits against its 88,064-bit plan (microarchitecture, qh_rel).
+- Synthesis (second attempt): qh_sq misses 2.5 ns by 6,486 ps, qh_rel by 4,058 ps and qh_tx by
+  3,318 ps, and three units (qh_reseq, qh_ctx, qh_resp) still stop in ABC at 30 minutes. No hierarchical run of
+  the whole design was made, so the SRAM total is not measured. qh_tx and qh_sq alone map 541,952
+  macro bits. qh_rel holds 249,856 data bits against its 88,064-bit plan (microarchitecture, qh_rel).
   `SYNTH_MEMORY_MAX_BITS` is still raised to 16,384, although the three flop arrays it was raised
   for are now behind wrappers or split below 4,096 bits, because no run has been made at the
   default. The qh_tx figure predates the latest changes of its admission, claim and path-start
