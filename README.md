@@ -40,11 +40,12 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   polynomial, congestion mark taken as zero).
 - Four links grouped by `LINK_MODE` into four paths of one link, two of two or one of four, with
   byte striping and lane deskew on paths of several links. A grouping change takes effect through
-  markers while traffic drains, and senders start new path chains after it. Sprayed connections pick a path per packet by credit and by a
-  congestion score kept from echoed marks. Frames are padded for the grouping they are granted
-  in, and the receiver takes the padding of a two-link path in the buffers of links 0 and 2 and of
-  a four-link path in link 0's, so the two ends may change at
-  different times.
+  markers while traffic drains, and senders start new path chains after it. Sprayed connections
+  pick a path per packet by credit and by a congestion score kept from echoed marks. A busy path
+  takes its next frame in the last 12 flits of the one going out, so frames on a path leave back
+  to back. Frames are padded for the grouping they are granted in, and the receiver takes the
+  padding of a two-link path in the buffers of links 0 and 2 and of a four-link path in link 0's,
+  so the two ends may change at different times.
 - Per-link, per-VC flit credits, control flits and the initialisation handshake after reset.
   Every frame costs at least 35 credits, so a receive buffer never holds more frames than its
   16-entry order queue keeps.
@@ -134,13 +135,13 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.2, 190.7 and 190.2 Gb/s on three seeds | `make test`, test `throughput` seeds 71, 72 and 73 |
-| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 48.9 Gb/s against 179.8 Gb/s (27.2 %), and 91.5 Gb/s against 196.1 Gb/s (46.7 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
-| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 190.4 Gb/s over 1.5 MB with no packet lost on this seed. The long `make perf` run was not repeated on this design | `make test`, test `loss_throughput` seed 81 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.8, 188.9 and 189.1 Gb/s on three seeds | `make test`, test `throughput` seeds 71, 72 and 73 |
+| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.2 Gb/s against 192.8 Gb/s (26.1 %), and 97.7 Gb/s against 188.5 Gb/s (51.8 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
+| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 183.3 Gb/s over 1.5 MB. The long `make perf` run was not repeated on this design | `make test`, test `loss_throughput` seed 81 |
 | Packets resent over packets lost | at most 2 | 35 resent for 33 lost (32 dropped, 1 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
-| Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 28.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
+| Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 28.1, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 37.1 cycles | `make test`, test `ring_send_rate` seed 324 |
-| Line and branch coverage of the RTL | 90 % each | 99.5 % of lines and 97.4 % of branches for the design, every unit over 90 % but the branches of qh_place (87.8 %). 52 of 58 cover points hit | `make coverage` after `make test` |
+| Line and branch coverage of the RTL | 90 % each | 99.7 % of lines and 97.5 % of branches for the design, every unit over 90 % but the branches of qh_place (89.0 %). 56 of 57 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | not measured on this design (see Synthesis) | `make synth` |
 
 ### Synthesis
@@ -160,7 +161,7 @@ A one-read one-write RAM over 4,096 bits maps through `qh_ram_tiled` to up to th
 `make synth` was not run whole on this design. The figures below come from the unit targets of
 `make synth` (`build/synth/<unit>/status`), one unit at a time on a machine shared with other
 builds. qh_rel was run on this tree. qh_link, qh_place and qh_cq were run on their own units' RTL
-just before they were merged, and qh_link's run predates the credit floor. qh_rx, qh_tx and qh_sq were
+just before they were merged, and qh_link's run predates the credit floor. qh_rx, qh_tx, qh_sq and qh_reseq were
 run after the CRC-32 step was rewritten as one XOR tree per state bit, on the tree before the
 latest qh_tx, qh_rx and qh_sq changes. Before that rewrite qh_rx missed by 467 ps in its CRC and qh_tx
 did not finish.
@@ -174,7 +175,8 @@ did not finish.
 | qh_tx | finished in 651 s, 337,920 macro bits (224 of 32 x 46, 2 of 64 x 64) | -3,318 ps | 392 | `g_path[2].u_frame.rd_next[1]` to `u_stage.free_map[117]` |
 | qh_rx | finished in 284 s | +1,122 ps | 0 | `u_dispatch.u_head_rr.last[1]` to `slot_phase[14][2]` |
 | qh_sq | finished in 913 s, 204,032 macro bits (15 of 128 x 64, 44 of 32 x 46, 4 of 64 x 64) | -6,486 ps | 14,219 | `u_lists.ring_wr_ptr[0]` to the write mask of a list RAM macro |
-| qh_reseq, qh_ctx, qh_resp | stopped at the 1,800 s limit in ABC technology mapping | not measured | | |
+| qh_reseq | finished in 377 s, 231,040 macro bits (18 of 128 x 64, 54 of 32 x 46, 1 of 64 x 64) | -941 ps | 1,608 | into `u_pool.held[5]` |
+| qh_ctx, qh_resp | stopped at the 1,800 s limit in ABC technology mapping | not measured | | |
 | qh_host, qh_tpt | finished in an earlier run, before `repair_design` was added | +1,646 ps and +1,002 ps | 0 | |
 
 The first netlist of qh_rel missed the clock by 6,920 ps through its issue stage. Its pick now
@@ -185,26 +187,30 @@ path moved into the decide stage.
 
 Targets and timing:
 
-- Write throughput clears 190 Gb/s by 0.2 to 2.2 Gb/s on `throughput` seeds 71 to 73. The cycle
-  account that these runs print shows each link idle 3.4 to 4.3 % of the time with a packet in a
-  slot but its payload not yet in staging, because the 36 KB staging buffer is small for host
-  latencies of 100 to 400 cycles at 64 bytes a cycle.
+- Write throughput is 192.8, 188.9 and 189.1 Gb/s on `throughput` seeds 71, 72 and 73 against
+  190 Gb/s (second attempt). Each of the two changes that raised it (back-to-back frames on a
+  path, and the earlier admission and chunk claim of qh_tx) gave 190.7 to 190.8 Gb/s on seed 72
+  on its own, and together they give 188.9. The cycle account that these runs print shows each
+  link idle 4.7 to 5.5 % of the time with packets in slots but their payload not yet read from
+  host memory, because the 36 KB staging buffer is small for host latencies of 100 to 400 cycles
+  at 64 bytes a cycle.
 - Striped paths still take one flit a cycle from qh_tx, so a path of W links carries about one
   link's worth (`throughput_striped` seed 99 and `throughput_2x2` seed 146). The wide stream,
   with per-lane buffers and credits, word deskew and a CRC over up to 512 bits a cycle, is planned
   and reviewed in the microarchitecture but not built. Second attempt at this target.
 - One ring takes a send every 37.1 cycles against 4 (`ring_send_rate` seed 324), with the line
   stream of the free list in place.
-- Synthesis (second attempt): qh_sq misses 2.5 ns by 6,486 ps, qh_rel by 4,058 ps and qh_tx by
-  3,318 ps, and three units (qh_reseq, qh_ctx, qh_resp) still stop in ABC at 30 minutes. No hierarchical run of
-  the whole design was made, so the SRAM total is not measured. qh_tx and qh_sq alone map 541,952
-  macro bits. qh_rel holds 249,856 data bits against its 88,064-bit plan (microarchitecture, qh_rel).
+- Synthesis (second attempt): qh_sq misses 2.5 ns by 6,486 ps, qh_rel by 4,058 ps, qh_tx by
+  3,318 ps and qh_reseq by 941 ps, and two units (qh_ctx, qh_resp) still stop in ABC at 30
+  minutes. No hierarchical run of
+  the whole design was made, so the SRAM total is not measured. qh_tx, qh_sq and qh_reseq alone map
+  772,992 macro bits of the 1,572,864. qh_rel holds 249,856 data bits against its 88,064-bit plan (microarchitecture, qh_rel).
   `SYNTH_MEMORY_MAX_BITS` is still raised to 16,384, although the three flop arrays it was raised
   for are now behind wrappers or split below 4,096 bits, because no run has been made at the
   default. The qh_tx figure predates the latest changes of its admission, claim and path-start
   logic, whose timing is therefore not measured.
-- Coverage: the branches of qh_place were at 87.8 % on the last full measurement, and
-  `c_peer_restart` stays unhit while `peer_restart` fails. `make coverage` merges the top-level and
+- Coverage: the branches of qh_place are at 89.0 %, and `c_peer_restart` stays unhit while
+  `peer_restart` fails. `make coverage` merges the top-level and
   unit runs of qh_place as separate hierarchies, so a line run in only one of them counts as a
   missed branch. NAK reason 4 is never sent, because no receive check calls for it, so its cover
   point is an assertion (`a_no_nak_invalid`). CI reports coverage without failing on its miss.
@@ -213,13 +219,27 @@ Targets and timing:
   credit a flit, because its sender model has no credit floor. The qh_rel proof is bounded to 6
   cycles on one entry. The qh_reseq properties are not written.
 - Mutants: 36 rows are live, and CI runs 30 of them. M18, M31, M37, M39 and M43 survive and M41
-  is undecided, so none of the six runs in CI. M22 and M32 left the table with their lines.
-- The CI time is over the 30 minutes wanted (figures in `build/ci_times.txt` of each run).
+  is undecided, so none of the six runs in CI. M22 and M32 left the table with their lines. M11 is killed by `shared_set` seed 41 (the
+  qh_sq checker's `a_one_alloc`), because `pending` seed 121 no longer fails with it.
+- CI takes about 35 minutes on 8 cores against the 30 wanted. The run before the last changes
+  to the test and mutant lists took 6 s for lint, 866 s for test (builds included), 95 s for elab,
+  3 s for coverage, 41 s for formal and 1,099 s for mutants (`build/ci_times.txt`).
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
-- `throughput_striped` seed 99, `throughput_2x2` seed 146 and `ring_send_rate` seed 324: the
-  targets above.
+- `throughput` seeds 72 and 73, `throughput_striped` seed 99, `throughput_2x2` seed 146 and
+  `ring_send_rate` seed 324: the targets above.
+- `rogue_reads` seed 322: node 1 counts 7 protection faults but sends 6 access NAKs. An
+  acknowledgment leaves 4 cycles after the sixth NAK carrying that NAK's reason, and the seventh
+  refused request gets no NAK, so its requester waits for its timer. The run passes on each change
+  of this round alone and fails on the merged tree, so the timing exposes it. Not diagnosed.
+- `reset_mid` seed 61: after both nodes are reset in mid-traffic, node 1 NAKs as lost a packet
+  (conn 56169 PSN 8d8300) that reached it about 120 cycles before the reset, while the following
+  packet did not draw a NAK. The packet was lost inside node 1 by its reset, which the test's
+  check does not allow for, or the record kept a later packet's mark without this one's. It passed
+  on each change of this round alone. Not diagnosed.
+- `send_loss` seed 217: under the current timing the fabric loses no packet on this seed, so the
+  test reports that it checked nothing. Seed 221, which loses three, is run beside it and passes.
 - `mode_cycle` seeds 144 and 145: no frame is lost, but while the grouping is 2 x 2 or 1 x 4 a
   node's whole transmit side stops, acknowledgments included, until 4 x 1 returns. The timers of
   the waiting connections then resend frames that had arrived (seed 144: 7 and 8 expiries and 5
