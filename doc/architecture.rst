@@ -367,6 +367,17 @@ gives its chunks back, waits for its outstanding bursts, and leaves as an error 
 zero, ``nak`` set, status 1 in ``aux``). Every job's end is reported to ``qh_resp`` when its packet
 starts on a path, with the failure flag of that packet.
 
+The failure also reaches the other packets of the response that are already in ``qh_tx``. Slots of
+one response (the same ``qh_resp`` entry) claim their chunks in order, and a slot does not launch
+while an older slot of its response is still fetching. When a response slot fails, every younger
+live slot of that response with an equal or later PSN becomes an error packet one cycle later, and
+gives back its chunks first if it holds any. Jobs that were already built in ``qh_resp`` reach
+``qh_tx`` without the entry's ``error`` bit, because that bit is set only when the error packet
+launches. To catch them we keep a per-entry mark with the lowest failed PSN in ``qh_tx``, written
+before the failed slot may launch. A job that arrives later for a marked entry becomes an error
+packet if it is a resend or its PSN is not below the mark. The first new (not resent) packet of an
+entry clears the mark, because ``qh_resp`` reuses an entry only after every job of it has launched.
+
 A work item whose message start is refused for a fence cannot simply be retried in the intake,
 because the intake takes one work item at a time and every other connection would wait behind it
 for as long as the read runs. It moves with its pin into a 4-entry fence buffer, and ``qh_rel``

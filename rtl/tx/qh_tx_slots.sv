@@ -109,6 +109,7 @@ module qh_tx_slots
   qh_tx_pkt_t [SLOTS-1:0] pkt;
   logic [SLOTS-1:0][SLOTS-1:0] older;
   logic [SLOTS-1:0][SLOTS-1:0] same_msg;
+  logic [SLOTS-1:0][SLOTS-1:0] same_rsp;
   logic [SLOTS-1:0] killed;
   logic [SLOTS-1:0] queued;
   logic [SLOTS-1:0] err;
@@ -125,6 +126,12 @@ module qh_tx_slots
 
   logic [SLOTS-1:0] xlate_busy_q;
   logic [SLOTS-1:0] failed;
+  logic [SLOTS-1:0] stocked;
+  logic [SLOTS-1:0] noted;
+
+  // Response entries with a failed packet, and the lowest failed PSN
+  logic [RSP_ENTRIES-1:0] rsp_bad;
+  logic [RSP_ENTRIES-1:0][PSN_W-1:0] rsp_bad_psn;
 
   assign xlate_busy = xlate_busy_q;
 
@@ -159,6 +166,9 @@ module qh_tx_slots
   logic [SLOTS-1:0] fill_same;
   logic [SLOTS-1:0] claimed_vec;
   logic [SLOTS-1:0] copy_vec;
+  logic [SLOTS-1:0] fill_rsp;
+  logic [SLOTS-1:0] rsp_behind;
+  logic [SLOTS-1:0] rsp_fail;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
@@ -171,13 +181,15 @@ module qh_tx_slots
           (held[i] || (xoff[i] == pkt[i].len) || copy_vec[i]) && !claim_behind[i];
       unclaimed_vec[i] = (state[i] == SL_ALLOC) && !queued[i];
       claimed_vec[i] = (state[i] == SL_CLAIM) || (state[i] == SL_FETCH);
-      ready_vec[i] = (state[i] == SL_READY) && !killed[i];
+      ready_vec[i] = (state[i] == SL_READY) && !killed[i] &&
+          !(failed[i] && (stocked[i] || !noted[i]));
       last_vec[i] = pkt[i].last;
       need_vec[i] = ((state[i] == SL_ALLOC) || claimed_vec[i]) && !killed[i] && !err[i] &&
           !xlate_busy_q[i] && !held[i] && (xoff[i] != pkt[i].len) && !copy_vec[i];
       usable_vec[i] = |(paths & usable_paths);
       drain_vec[i] = ((killed[i] && ((state[i] == SL_FETCH) || (state[i] == SL_READY))) ||
-                      (failed[i] && (state[i] == SL_FETCH))) &&
+                      (failed[i] && stocked[i] &&
+                       ((state[i] == SL_FETCH) || (state[i] == SL_READY)))) &&
           !xlate_busy_q[i] && (pieces[i] == '0);
       err_vec[i] = err[i] && !pkt[i].response && !killed[i] &&
           ((state[i] == SL_ALLOC) || claimed_vec[i]);
@@ -187,6 +199,8 @@ module qh_tx_slots
       fill_same[i] = (state[i] != SL_FREE) && !pkt[i].retrans && !emit_pkt.retrans &&
           !pkt[i].response && !emit_pkt.response &&
           (pkt[i].idx == emit_pkt.idx) && (pkt[i].first_psn == emit_pkt.first_psn);
+      fill_rsp[i] = (state[i] != SL_FREE) && pkt[i].response && emit_pkt.response &&
+          (pkt[i].entry == emit_pkt.entry);
     end
   end
 
@@ -197,9 +211,52 @@ module qh_tx_slots
     for (int i = 0; i < SLOTS; i++) begin
       behind_vec[i]   = 1'b0;
       claim_behind[i] = 1'b0;
+      rsp_behind[i]   = 1'b0;
+      rsp_fail[i]     = 1'b0;
       for (int j = 0; j < SLOTS; j++) begin
         if (same_msg[i][j] && older[j][i] && fetching_vec[j]) behind_vec[i] = 1'b1;
-        if (same_msg[i][j] && older[j][i] && unclaimed_vec[j]) claim_behind[i] = 1'b1;
+        if ((same_msg[i][j] || same_rsp[i][j]) && older[j][i] && unclaimed_vec[j]) begin
+          claim_behind[i] = 1'b1;
+        end
+        if (same_rsp[i][j] && older[j][i] && fetching_vec[j]) rsp_behind[i] = 1'b1;
+        if (same_rsp[i][j] && older[j][i] && err[j] && live_vec[j] &&
+            !psn_lt(pkt[i].psn, pkt[j].psn)) begin
+          rsp_fail[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Once a response packet fails, every later packet of its response is an error packet. A
+  // younger slot of the response waits at launch while an older one is still fetching, and takes
+  // the failure one cycle after it is seen, giving back its chunks first if it holds any. Each
+  // failure is also noted against its entry before it may launch, so a job that arrives after
+  // the failed slot has left is failed at fill. The first new packet of an entry clears the mark,
+  // because qh_resp reuses an entry only once every job of it has launched.
+  logic fill_bad;
+  logic fill_fresh;
+  logic [SLOTS-1:0] note_vec;
+  logic [SLOT_W-1:0] note_slot;
+
+  assign note_vec = failed & ~noted & live_vec;
+  assign note_slot = first_set(note_vec);
+
+  assign fill_bad = emit_pkt.response && !fill_fresh && rsp_bad[emit_pkt.entry] &&
+      (emit_pkt.retrans || !psn_lt(emit_pkt.psn, rsp_bad_psn[emit_pkt.entry]));
+  assign fill_fresh = emit_pkt.response && emit_pkt.first && !emit_pkt.retrans;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_bad <= '0;
+      rsp_bad_psn <= '0;
+    end else begin
+      if (emit_valid && fill_fresh) rsp_bad[emit_pkt.entry] <= 1'b0;
+      if (|note_vec) begin
+        if (!rsp_bad[pkt[note_slot].entry] ||
+            psn_lt(pkt[note_slot].psn, rsp_bad_psn[pkt[note_slot].entry])) begin
+          rsp_bad_psn[pkt[note_slot].entry] <= pkt[note_slot].psn;
+        end
+        rsp_bad[pkt[note_slot].entry] <= 1'b1;
       end
     end
   end
@@ -224,8 +281,8 @@ module qh_tx_slots
   logic fill_copy;
 
   assign fill_copy = emit_pkt.from_window || emit_pkt.operands;
-  assign fill_claim = emit_valid && fill_copy && !(|alloc_vec) && !(|(fill_same & unclaimed_vec)) &&
-      (!alloc_valid || alloc_ready);
+  assign fill_claim = emit_valid && fill_copy && !(|alloc_vec) &&
+      !(|((fill_same | fill_rsp) & unclaimed_vec)) && !fill_bad && (!alloc_valid || alloc_ready);
 
   // Translation request, oldest first. Packets are translated before they claim chunks, so a
   // page-list walk holds no staging.
@@ -295,7 +352,7 @@ module qh_tx_slots
   logic [SLOTS-1:0] launch_vec;
   logic [SLOTS-1:0] go_vec;
 
-  assign go_vec = ready_vec & usable_vec & ~pace_hold;
+  assign go_vec = ready_vec & usable_vec & ~pace_hold & ~rsp_behind;
   assign launch_vec = (|(go_vec & rtx_vec)) ? (go_vec & rtx_vec) : (go_vec & ~behind_vec);
   assign slot_live = live_vec;
   assign launch_pick = oldest(launch_vec, older);
@@ -385,12 +442,15 @@ module qh_tx_slots
     if (!rst_n) begin
       older <= '0;
       same_msg <= '0;
+      same_rsp <= '0;
     end else if (emit_valid) begin
       for (int j = 0; j < SLOTS; j++) begin
         older[fill_slot][j] <= 1'b0;
         if (j != 32'(fill_slot)) older[j][fill_slot] <= 1'b1;
         same_msg[fill_slot][j] <= fill_same[j] && (j != 32'(fill_slot));
         same_msg[j][fill_slot] <= fill_same[j] && (j != 32'(fill_slot));
+        same_rsp[fill_slot][j] <= fill_rsp[j] && (j != 32'(fill_slot));
+        same_rsp[j][fill_slot] <= fill_rsp[j] && (j != 32'(fill_slot));
       end
     end
   end
@@ -407,6 +467,8 @@ module qh_tx_slots
       queued <= '0;
       err <= '0;
       err_host <= '0;
+      stocked <= '0;
+      noted <= '0;
       xlate_busy_q <= '0;
       held <= '0;
       win_pending <= '0;
@@ -447,7 +509,13 @@ module qh_tx_slots
           err[i] <= 1'b1;
           err_host[i] <= 1'b1;
         end
+        if (rsp_fail[i] && live_vec[i]) err[i] <= 1'b1;
         if (kill_valid && kill_mask[i]) killed[i] <= 1'b1;
+
+        // Chunks held, for the drain of a failed response
+        if (alloc_valid && alloc_ready && (32'(alloc_slot) == i)) stocked[i] <= 1'b1;
+        if (drain_vec[i] && (32'(release_slot) == i)) stocked[i] <= 1'b0;
+        if ((|note_vec) && (32'(note_slot) == i)) noted[i] <= 1'b1;
 
         // Waiting in the claim request register
         if (alloc_load && alloc_pick[i]) queued[i] <= 1'b1;
@@ -460,8 +528,10 @@ module qh_tx_slots
             if (emit_valid && (32'(fill_slot) == i)) begin
               state[i] <= SL_ALLOC;
               killed[i] <= 1'b0;
-              err[i] <= 1'b0;
+              err[i] <= fill_bad;
               err_host[i] <= 1'b0;
+              stocked[i] <= 1'b0;
+              noted[i] <= 1'b0;
               xoff[i] <= '0;
               pieces[i] <= '0;
               xlate_busy_q[i] <= 1'b0;
@@ -491,7 +561,7 @@ module qh_tx_slots
             end
           end
           SL_READY: begin
-            if (drain_vec[i] && (32'(release_slot) == i)) state[i] <= SL_FREE;
+            if (drain_vec[i] && (32'(release_slot) == i)) state[i] <= killed[i] ? SL_FREE : SL_READY;
             else if (take_valid && (32'(take_slot) == i)) state[i] <= SL_LAUNCH;
           end
           SL_LAUNCH: begin
