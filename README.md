@@ -229,15 +229,17 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 - `throughput` seeds 72 and 73, `throughput_striped` seed 99, `throughput_2x2` seed 146 and
   `ring_send_rate` seed 324: the targets above.
-- `rogue_reads` seed 322: node 1 counts 7 protection faults but sends 6 access NAKs. An
-  acknowledgment leaves 4 cycles after the sixth NAK carrying that NAK's reason, and the seventh
-  refused request gets no NAK, so its requester waits for its timer. The run passes on each change
-  of this round alone and fails on the merged tree, so the timing exposes it. Not diagnosed.
+- `rogue_reads` seed 322: node 1 counts 7 protection faults but sends 6 access NAKs. qh_reseq sets
+  a connection's NAK only while none is held, so the seventh refusal, which falls due while the
+  sixth NAK is still held, is dropped (below). The run passes on each change of this round alone
+  and fails on the merged tree, because the timing exposes it.
 - `reset_mid` seed 61: after both nodes are reset in mid-traffic, node 1 NAKs as lost a packet
-  (conn 56169 PSN 8d8300) that reached it about 120 cycles before the reset, while the following
-  packet did not draw a NAK. The packet was lost inside node 1 by its reset, which the test's
-  check does not allow for, or the record kept a later packet's mark without this one's. It passed
-  on each change of this round alone. Not diagnosed.
+  (conn 56169 PSN 8d8300) that reached it about 120 cycles before the reset. Contexts cached
+  before a reset are lost without writeback, so the likely cause is a frame still in the fabric
+  that met the pre-reset record in host memory before software rewrote it, in which case the NAK
+  is allowed and the test's rule that a lost NAK names a packet the fabric lost or the receiver
+  refused does not hold across a reset. This was read from the specification and not confirmed
+  from a trace. It passed on each change of this round alone.
 - `send_loss` seed 217: under the current timing the fabric loses no packet on this seed, so the
   test reports that it checked nothing. Seed 221, which loses three, is run beside it and passes.
 - `mode_cycle` seeds 144 and 145: no frame is lost, but while the grouping is 2 x 2 or 1 x 4 a
@@ -246,16 +248,13 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   duplicates dropped on each node). qh_tx takes a pinned acknowledgment, or a pinned packet caught
   by the switch, into its single path-request stage, and qh_link never grants a path that does not
   exist in the grouping in use, so everything behind it waits. This is a hang of the transmit side
-  for as long as the grouping lasts. Not fixed.
+  for as long as the grouping lasts. Letting acknowledgments use any enabled path, raising a
+  request only while one of its paths is up and returning a packet to its slot when its path is
+  missing removed the hang in a trial, but seed 144 then sent one request packet twice without
+  the retrans flag, so that change was not kept. Not fixed.
 - `peer_restart` seed 404: after the fabric port of link 0 restarts with an init, a write on a
   connection pinned to path 1 does not complete while link 0 is down and finishes only once link 0
   is back. Not diagnosed.
-- `resp_error_packet` seed 319: the responder sends the third packet of a failing read (response
-  PSN 3) as a data packet after the error packet of its second packet, and the requester places
-  its 1,000 bytes. qh_resp copies the entry's error bit into a job only when the job is built, and
-  that bit is set only after the error packet has left, while qh_tx neither orders nor cancels the
-  packets of one response the way it does for requests. This is data placed that the
-  specification forbids. Not fixed.
 - `resp_reset_responder` seed 314: after the pairs are rebuilt, node 0 resends an old request PSN
   of a WQE that had already completed with status 2 at the retry limit. The resend reads the slot
   back, so it carries the operands of the new WQE in that slot under the old PSN. Not fixed.
@@ -270,6 +269,17 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   at its start but not yet by the fabric, which counts at frame end. Testbench fault, not fixed.
 
 Other weaknesses:
+
+- When a response packet fails its payload read, qh_tx fails the younger slots of the same
+  response and turns later jobs of it into error packets. If a resend of an earlier packet fails
+  while an older slot holds a later packet of the same response, that later packet can still leave
+  with data, and a resend that reaches qh_tx after the failure is recorded can leave as an error
+  packet ahead of the first one. No test covers either, and no bound-checker assertion covers the
+  order of response packets after a failure.
+- A refusal NAK (access fault, ring refusal) that falls due while its connection still holds an
+  unreported NAK is dropped in qh_reseq, so its requester waits for its timer (`rogue_reads` seed
+  322). A fix that holds such a NAK in its queue was written but not run at the top level, and is
+  not in this tree.
 
 - After an init, a frame granted on path 1 of a two-link grouping leaves on link 1 padded for two
   links. A receiver with one-link paths drops it as DROP_FRAMING and it is resent. No test covers
