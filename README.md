@@ -137,8 +137,8 @@ a reason given below, are still run and reported, and do not fail `make test`.
 |---|---|---|---|
 | Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.8, 188.9 and 189.1 Gb/s on three seeds | `make test`, test `throughput` seeds 71, 72 and 73 |
 | The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.2 Gb/s against 192.8 Gb/s (26.1 %), and 97.7 Gb/s against 188.5 Gb/s (51.8 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
-| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 183.3 Gb/s over 1.5 MB. The long `make perf` run was not repeated on this design | `make test`, test `loss_throughput` seed 81 |
-| Packets resent over packets lost | at most 2 | 35 resent for 33 lost (32 dropped, 1 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
+| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 192.8 Gb/s over 124.5 MB (30,400 writes of 4 KB) with 33 packets lost and 35 resent and no data error, but the run fails on four credit errors (known issues). 183.3 Gb/s over 1.5 MB with no packet lost in the short run | `make perf`, and `make test`, test `loss_throughput` seed 81 |
+| Packets resent over packets lost | at most 2 | 35 resent for 30 lost (28 dropped, 2 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 28.1, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 37.1 cycles | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.7 % of lines and 97.5 % of branches for the design, every unit over 90 % but the branches of qh_place (89.0 %). 56 of 57 cover points hit | `make coverage` after `make test` |
@@ -187,52 +187,49 @@ path moved into the decide stage.
 
 Targets and timing:
 
-- Write throughput is 192.8, 188.9 and 189.1 Gb/s on `throughput` seeds 71, 72 and 73 against
-  190 Gb/s (second attempt). Each of the two changes that raised it (back-to-back frames on a
-  path, and the earlier admission and chunk claim of qh_tx) gave 190.7 to 190.8 Gb/s on seed 72
-  on its own, and together they give 188.9. The cycle account that these runs print shows each
-  link idle 4.7 to 5.5 % of the time with packets in slots but their payload not yet read from
-  host memory, because the 36 KB staging buffer is small for host latencies of 100 to 400 cycles
-  at 64 bytes a cycle.
+- Write throughput is 192.8, 188.9 and 189.1 Gb/s on `throughput` seeds 71, 72 and 73 against 190
+  Gb/s (second attempt). Each of the two changes that raised it (back-to-back frames on a path,
+  and the earlier admission and chunk claim of qh_tx) gave 190.7 to 190.8 Gb/s on seed 72 on its
+  own, and together they give 188.9. The cycle account that these runs print shows each link idle
+  4.7 to 5.5 % of the time with packets in slots but their payload not yet read from host memory,
+  because the 36 KB staging buffer is small for host latencies of 100 to 400 cycles at 64 bytes a
+  cycle.
 - Striped paths still take one flit a cycle from qh_tx, so a path of W links carries about one
-  link's worth (`throughput_striped` seed 99 and `throughput_2x2` seed 146). The wide stream,
-  with per-lane buffers and credits, word deskew and a CRC over up to 512 bits a cycle, is planned
-  and reviewed in the microarchitecture but not built. Second attempt at this target.
+  link's worth (`throughput_striped` seed 99 and `throughput_2x2` seed 146). The wide stream, with
+  per-lane buffers and credits, word deskew and a CRC over up to 512 bits a cycle, is planned and
+  reviewed in the microarchitecture but not built. Second attempt at this target.
 - One ring takes a send every 37.1 cycles against 4 (`ring_send_rate` seed 324), with the line
   stream of the free list in place.
-- Synthesis (second attempt): qh_sq misses 2.5 ns by 6,486 ps, qh_rel by 4,058 ps, qh_tx by
-  3,318 ps and qh_reseq by 941 ps, and two units (qh_ctx, qh_resp) still stop in ABC at 30
-  minutes. No hierarchical run of
-  the whole design was made, so the SRAM total is not measured. qh_tx, qh_sq and qh_reseq alone map
-  772,992 macro bits of the 1,572,864. qh_rel holds 249,856 data bits against its 88,064-bit plan (microarchitecture, qh_rel).
-  `SYNTH_MEMORY_MAX_BITS` is still raised to 16,384, although the three flop arrays it was raised
-  for are now behind wrappers or split below 4,096 bits, because no run has been made at the
-  default. The qh_tx figure predates the latest changes of its admission, claim and path-start
-  logic, whose timing is therefore not measured.
+- Synthesis (second attempt): qh_sq misses 2.5 ns by 6,486 ps, qh_rel by 4,058 ps, qh_tx by 3,318
+  ps and qh_reseq by 941 ps, and two units (qh_ctx, qh_resp) still stop in ABC at 30 minutes. No
+  hierarchical run of the whole design was made, so the SRAM total is not measured. qh_tx, qh_sq
+  and qh_reseq alone map 772,992 macro bits of the 1,572,864. qh_rel holds 249,856 data bits
+  against its 88,064-bit plan (microarchitecture, qh_rel). `SYNTH_MEMORY_MAX_BITS` is still raised
+  to 16,384, although the three flop arrays it was raised for are now behind wrappers or split
+  below 4,096 bits, because no run has been made at the default. The qh_tx figure predates the
+  latest changes of its admission, claim, path-start and response-failure logic, whose timing is
+  therefore not measured.
 - Coverage: the branches of qh_place are at 89.0 %, and `c_peer_restart` stays unhit while
-  `peer_restart` fails. `make coverage` merges the top-level and
-  unit runs of qh_place as separate hierarchies, so a line run in only one of them counts as a
-  missed branch. NAK reason 4 is never sent, because no receive check calls for it, so its cover
-  point is an assertion (`a_no_nak_invalid`). CI reports coverage without failing on its miss.
-- Formal: the qh_resp proof does not get through the Yosys front end in 45 minutes and is left
-  out of `make formal`. The qh_link proof is bounded to 20 cycles and runs its buffer at one
-  credit a flit, because its sender model has no credit floor. The qh_rel proof is bounded to 6
-  cycles on one entry. The qh_reseq properties are not written.
-- Mutants: 36 rows are live, and CI runs 30 of them. M18, M31, M37, M39 and M43 survive and M41
-  is undecided, so none of the six runs in CI. M22 and M32 left the table with their lines. M11 is killed by `shared_set` seed 41 (the
-  qh_sq checker's `a_one_alloc`), because `pending` seed 121 no longer fails with it.
-- CI takes about 35 minutes on 8 cores against the 30 wanted. The run before the last changes
-  to the test and mutant lists took 6 s for lint, 866 s for test (builds included), 95 s for elab,
-  3 s for coverage, 41 s for formal and 1,099 s for mutants (`build/ci_times.txt`).
+  `peer_restart` fails. `make coverage` merges the top-level and unit runs of qh_place as separate
+  hierarchies, so a line run in only one of them counts as a missed branch. NAK reason 4 is never
+  sent, because no receive check calls for it, so its cover point is an assertion
+  (`a_no_nak_invalid`). CI reports coverage without failing on its miss.
+- Formal: the qh_resp proof does not get through the Yosys front end in 45 minutes and is left out
+  of `make formal`. The qh_link proof is bounded to 20 cycles and runs its buffer at one credit a
+  flit, because its sender model has no credit floor. The qh_rel proof is bounded to 6 cycles on
+  one entry. The qh_reseq properties are not written.
+- Mutants: 36 rows are live, and CI runs 30 of them. M18, M31, M37, M39 and M43 survive and M41 is
+  undecided, so none of the six runs in CI. M22 and M32 left the table with their lines. M11 is
+  killed by `shared_set` seed 41 (the qh_sq checker's `a_one_alloc`), because `pending` seed 121
+  no longer fails with it.
+- CI takes about 35 minutes on 8 cores against the 30 wanted. The run before the last changes to
+  the test and mutant lists took 6 s for lint, 866 s for test (builds included), 95 s for elab, 3
+  s for coverage, 41 s for formal and 1,099 s for mutants (`build/ci_times.txt`).
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 - `throughput` seeds 72 and 73, `throughput_striped` seed 99, `throughput_2x2` seed 146 and
   `ring_send_rate` seed 324: the targets above.
-- `rogue_reads` seed 322: node 1 counts 7 protection faults but sends 6 access NAKs. qh_reseq sets
-  a connection's NAK only while none is held, so the seventh refusal, which falls due while the
-  sixth NAK is still held, is dropped (below). The run passes on each change of this round alone
-  and fails on the merged tree, because the timing exposes it.
 - `reset_mid` seed 61: after both nodes are reset in mid-traffic, node 1 NAKs as lost a packet
   (conn 56169 PSN 8d8300) that reached it about 120 cycles before the reset. Contexts cached
   before a reset are lost without writeback, so the likely cause is a frame still in the fabric
@@ -250,8 +247,8 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   exist in the grouping in use, so everything behind it waits. This is a hang of the transmit side
   for as long as the grouping lasts. Letting acknowledgments use any enabled path, raising a
   request only while one of its paths is up and returning a packet to its slot when its path is
-  missing removed the hang in a trial, but seed 144 then sent one request packet twice without
-  the retrans flag, so that change was not kept. Not fixed.
+  missing removed the hang in a trial, but seed 144 then sent one request packet twice without the
+  retrans flag, so that change was not kept. Not fixed.
 - `peer_restart` seed 404: after the fabric port of link 0 restarts with an init, a write on a
   connection pinned to path 1 does not complete while link 0 is down and finishes only once link 0
   is back. Not diagnosed.
@@ -262,13 +259,19 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   reads issued before the requester's reset that are still in flight or waiting in its receive
   buffers fall in the new window and are placed through the `lkey` of the old read. The test now
   waits for the responder's CTX_CMD before it rebuilds the pairs, which cuts the errors from
-  24,841 to 142. A rebuilt pair needs a new initial response PSN, which the specification does
-  not provide yet.
+  24,841 to 142. A rebuilt pair needs a new initial response PSN, which the specification does not
+  provide yet.
 - `read_prot` seed 312: the statistics are compared while node 1 still resends responses to
   requesters in error, which drop them as specified. One resend is on the wire, counted in TX_PKT
   at its start but not yet by the fabric, which counts at frame end. Testbench fault, not fixed.
 
 Other weaknesses:
+
+- The long loss run (`make perf`, test `loss_perf` seed 87) fails on four errors of the testbench
+  fabric, at cycles 470,688, 938,728, 1,408,880 and 1,880,052: node 1 sends a data flit on VC 1 of
+  link 0 without credit. The errors recur about every 470,000 cycles, which points at a credit
+  count that wraps, in the design or in the fabric model. Not diagnosed, and the short runs in
+  `make test` are too short to reach it.
 
 - When a response packet fails its payload read, qh_tx fails the younger slots of the same
   response and turns later jobs of it into error packets. If a resend of an earlier packet fails
@@ -277,10 +280,10 @@ Other weaknesses:
   packet ahead of the first one. No test covers either, and no bound-checker assertion covers the
   order of response packets after a failure.
 - A refusal NAK (access fault, ring refusal) that falls due while its connection still holds an
-  unreported NAK is dropped in qh_reseq, so its requester waits for its timer (`rogue_reads` seed
-  322). A fix that holds such a NAK in its queue was written but not run at the top level, and is
-  not in this tree.
-
+  unreported NAK is dropped in qh_reseq, so its requester waits for its timer. `rogue_reads` seed
+  322 showed it on an earlier merge of this tree (6 access NAKs for 7 protection faults) and
+  passes on this one by timing. A fix that holds such a NAK in its queue was written but not run
+  at the top level, and is not in this tree.
 - After an init, a frame granted on path 1 of a two-link grouping leaves on link 1 padded for two
   links. A receiver with one-link paths drops it as DROP_FRAMING and it is resent. No test covers
   it, because the testbench fabric sends an init to the design only in `peer_restart`.
@@ -288,9 +291,9 @@ Other weaknesses:
   the next init, because the receiver cannot tell its flits from those of the frame before it.
 - While every qh_sq lookup tag waits on a busy set, DRR visits wait too, so cached connections
   with queued work make no progress until a retried lookup frees a tag.
-- The two bypasses in qh_tx (admission straight from the message answer, chunk claim at fill)
-  each add a 2:1 mux at a register input after an age pick, and qh_tx_seg.sv is 739 lines, past
-  the split guideline.
+- The two bypasses in qh_tx (admission straight from the message answer, chunk claim at fill) each
+  add a 2:1 mux at a register input after an age pick, and qh_tx_seg.sv is 739 lines, past the
+  split guideline.
 - The reference model expects every packet before a failed response packet to be placed. Under
   loss their resends become error packets, so the model would be wrong in a lossy run.
 
