@@ -222,9 +222,9 @@ Targets and timing:
   undecided, so none of the six runs in CI. M22 and M32 left the table with their lines. M11 is
   killed by `shared_set` seed 41 (the qh_sq checker's `a_one_alloc`), because `pending` seed 121
   no longer fails with it.
-- CI takes about 35 minutes on 8 cores against the 30 wanted. The run before the last changes to
-  the test and mutant lists took 6 s for lint, 866 s for test (builds included), 95 s for elab, 3
-  s for coverage, 41 s for formal and 1,099 s for mutants (`build/ci_times.txt`).
+- CI takes about 40 minutes on 8 cores against the 30 wanted. The last clean-clone run took 7 s for
+  lint, 1,062 s for test (builds included), 106 s for elab, 3 s for coverage, 50 s for formal and
+  1,217 s for mutants (`build/ci_times.txt`), on a machine running other builds beside it.
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
