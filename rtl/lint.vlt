@@ -8,3 +8,5 @@ lint_off -rule UNDRIVEN -file "*qh_*_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Bits of signal are not used: 'cfg'*"
 // Interface members are always reached through the interface port, never by a bare name
 lint_off -rule VARHIDDEN -file "*qh_*_if.sv"
+// The admission builder takes a whole message entry and copies only the packet fields
+lint_off -rule UNUSEDSIGNAL -file "*qh_tx_seg.sv" -match "*function variable are not used: 'm'*"

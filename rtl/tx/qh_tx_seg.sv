@@ -442,92 +442,59 @@ module qh_tx_seg
   assign walk_wait = (|walk_vec) || direct_ok;
   assign walk_load = adm_load;
 
-  // Next packet of the picked walking entry
-  always_comb begin
+  // Admission request for the packet of an entry at the given PSN, packet count and offset
+  function automatic adm_req_t admission(input qh_tx_msg_t m, input logic [MSG_W-1:0] entry,
+                                         input logic [1:0] entry_gen, input logic [PSN_W-1:0] psn,
+                                         input logic [PSN_W-1:0] first, input logic [15:0] left,
+                                         input logic [MSG_LEN_W-1:0] offset);
+    adm_req_t req;
     logic [MSG_LEN_W-1:0] remaining;
     logic [MSG_LEN_W-1:0] payload;
-    remaining = msg[walk_entry].length - next_off[walk_entry];
-    payload = MSG_LEN_W'(1) << msg[walk_entry].payload_log2;
-    adm_walk = '0;
-    adm_walk.entry = walk_entry;
-    adm_walk.gen = gen[walk_entry];
-    adm_walk.left = next_left[walk_entry];
-    adm_walk.offset = next_off[walk_entry];
-    adm_walk.pkt.opcode = msg[walk_entry].opcode;
-    adm_walk.pkt.operands = msg[walk_entry].operands;
-    adm_walk.pkt.operand = msg[walk_entry].operand;
-    adm_walk.pkt.notify = (msg[walk_entry].opcode == WQE_WRITE_NOTIFY);
-    adm_walk.pkt.send = msg[walk_entry].send;
-    adm_walk.pkt.first = (next_psn[walk_entry] == first_psn[walk_entry]);
-    adm_walk.pkt.last = (next_left[walk_entry] == 16'd1);
-    adm_walk.pkt.psn = next_psn[walk_entry];
-    adm_walk.pkt.first_psn = first_psn[walk_entry];
-    adm_walk.pkt.len = (remaining > payload) ? PLEN_W'(payload) : PLEN_W'(remaining);
-    if (msg[walk_entry].operands) begin
-      adm_walk.pkt.len = (msg[walk_entry].opcode == WQE_READ) ? PLEN_W'(READ_REQ_BYTES) :
-          PLEN_W'(ATOMIC_REQ_BYTES);
+    remaining = m.length - offset;
+    payload = MSG_LEN_W'(1) << m.payload_log2;
+    req = '0;
+    req.entry = entry;
+    req.gen = entry_gen;
+    req.left = left;
+    req.offset = offset;
+    req.pkt.opcode = m.opcode;
+    req.pkt.operands = m.operands;
+    req.pkt.operand = m.operand;
+    req.pkt.notify = (m.opcode == WQE_WRITE_NOTIFY);
+    req.pkt.send = m.send;
+    req.pkt.first = (psn == first);
+    req.pkt.last = (left == 16'd1);
+    req.pkt.psn = psn;
+    req.pkt.first_psn = first;
+    req.pkt.len = (remaining > payload) ? PLEN_W'(payload) : PLEN_W'(remaining);
+    if (m.operands) begin
+      req.pkt.len = (m.opcode == WQE_READ) ? PLEN_W'(READ_REQ_BYTES) : PLEN_W'(ATOMIC_REQ_BYTES);
     end
-    adm_walk.pkt.rkey = msg[walk_entry].rkey;
-    adm_walk.pkt.roffset = msg[walk_entry].roffset + ROFF_W'(next_off[walk_entry]);
-    adm_walk.pkt.imm = msg[walk_entry].imm;
-    adm_walk.pkt.idx = msg[walk_entry].idx;
-    adm_walk.pkt.conn = msg[walk_entry].conn;
-    adm_walk.pkt.peer_node = msg[walk_entry].peer_node;
-    adm_walk.pkt.peer_conn = msg[walk_entry].peer_conn;
-    adm_walk.pkt.sprayed = msg[walk_entry].sprayed;
-    adm_walk.pkt.path = msg[walk_entry].path;
-    adm_walk.pkt.lkey = msg[walk_entry].lkey;
-    adm_walk.pkt.pd = msg[walk_entry].pd;
-    adm_walk.pkt.loffset = msg[walk_entry].loffset + ROFF_W'(next_off[walk_entry]);
-    adm_walk.pkt.is_inline = msg[walk_entry].is_inline;
-    adm_walk.pkt.inline_addr = msg[walk_entry].inline_addr;
-    adm_walk.pkt.from_window = msg[walk_entry].from_window;
-    adm_walk.pkt.window = msg[walk_entry].window;
-    adm_walk.pkt.pace_gap = msg[walk_entry].pace_gap;
-  end
+    req.pkt.rkey = m.rkey;
+    req.pkt.roffset = m.roffset + ROFF_W'(offset);
+    req.pkt.imm = m.imm;
+    req.pkt.idx = m.idx;
+    req.pkt.conn = m.conn;
+    req.pkt.peer_node = m.peer_node;
+    req.pkt.peer_conn = m.peer_conn;
+    req.pkt.sprayed = m.sprayed;
+    req.pkt.path = m.path;
+    req.pkt.lkey = m.lkey;
+    req.pkt.pd = m.pd;
+    req.pkt.loffset = m.loffset + ROFF_W'(offset);
+    req.pkt.is_inline = m.is_inline;
+    req.pkt.inline_addr = m.inline_addr;
+    req.pkt.from_window = m.from_window;
+    req.pkt.window = m.window;
+    req.pkt.pace_gap = m.pace_gap;
+    return req;
+  endfunction
 
-  // First packet of the message just answered
-  always_comb begin
-    logic [MSG_LEN_W-1:0] payload;
-    payload = MSG_LEN_W'(1) << msg[msg_entry].payload_log2;
-    adm_direct = '0;
-    adm_direct.entry = msg_entry;
-    adm_direct.gen = gen[msg_entry];
-    adm_direct.left = msg[msg_entry].npkts;
-    adm_direct.offset = '0;
-    adm_direct.pkt.opcode = msg[msg_entry].opcode;
-    adm_direct.pkt.operands = msg[msg_entry].operands;
-    adm_direct.pkt.operand = msg[msg_entry].operand;
-    adm_direct.pkt.notify = (msg[msg_entry].opcode == WQE_WRITE_NOTIFY);
-    adm_direct.pkt.send = msg[msg_entry].send;
-    adm_direct.pkt.first = 1'b1;
-    adm_direct.pkt.last = (msg[msg_entry].npkts == 16'd1);
-    adm_direct.pkt.psn = msg_resp_psn;
-    adm_direct.pkt.first_psn = msg_resp_psn;
-    adm_direct.pkt.len = (msg[msg_entry].length > payload) ? PLEN_W'(payload) :
-        PLEN_W'(msg[msg_entry].length);
-    if (msg[msg_entry].operands) begin
-      adm_direct.pkt.len = (msg[msg_entry].opcode == WQE_READ) ? PLEN_W'(READ_REQ_BYTES) :
-          PLEN_W'(ATOMIC_REQ_BYTES);
-    end
-    adm_direct.pkt.rkey = msg[msg_entry].rkey;
-    adm_direct.pkt.roffset = msg[msg_entry].roffset;
-    adm_direct.pkt.imm = msg[msg_entry].imm;
-    adm_direct.pkt.idx = msg[msg_entry].idx;
-    adm_direct.pkt.conn = msg[msg_entry].conn;
-    adm_direct.pkt.peer_node = msg[msg_entry].peer_node;
-    adm_direct.pkt.peer_conn = msg[msg_entry].peer_conn;
-    adm_direct.pkt.sprayed = msg[msg_entry].sprayed;
-    adm_direct.pkt.path = msg[msg_entry].path;
-    adm_direct.pkt.lkey = msg[msg_entry].lkey;
-    adm_direct.pkt.pd = msg[msg_entry].pd;
-    adm_direct.pkt.loffset = msg[msg_entry].loffset;
-    adm_direct.pkt.is_inline = msg[msg_entry].is_inline;
-    adm_direct.pkt.inline_addr = msg[msg_entry].inline_addr;
-    adm_direct.pkt.from_window = msg[msg_entry].from_window;
-    adm_direct.pkt.window = msg[msg_entry].window;
-    adm_direct.pkt.pace_gap = msg[msg_entry].pace_gap;
-  end
+  // Next packet of the picked walking entry, and first packet of the message just answered
+  assign adm_walk = admission(msg[walk_entry], walk_entry, gen[walk_entry], next_psn[walk_entry],
+                              first_psn[walk_entry], next_left[walk_entry], next_off[walk_entry]);
+  assign adm_direct = admission(msg[msg_entry], msg_entry, gen[msg_entry], msg_resp_psn,
+                                msg_resp_psn, msg[msg_entry].npkts, '0);
 
   assign adm_idx = adm_req.pkt.idx;
   assign adm_psn = adm_req.pkt.psn;
