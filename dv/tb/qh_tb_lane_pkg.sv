@@ -67,7 +67,8 @@ package qh_tb_lane_pkg;
     bit [CREDIT_W-1:0] in_announced[N_LINKS][N_VCS];
     bit in_wire_valid[N_LINKS];
     bit in_announced_valid[N_LINKS];
-    bit [CREDIT_W-1:0] in_recv[N_LINKS][N_VCS];
+    bit [CREDIT_W-1:0] in_charged[N_LINKS][N_VCS];
+    int in_pos[N_LINKS];
     int lane_mode_in[N_LINKS];
     rx_entry_t rx_q[N_LINKS][$];
     int rx_mode;
@@ -142,7 +143,7 @@ package qh_tb_lane_pkg;
       epoch[l]++;
       for (int v = 0; v < N_VCS; v++) begin
         in_count[l][v] = CREDIT_W'(RXBUF_FLITS);
-        in_recv[l][v] = '0;
+        in_charged[l][v] = '0;
         out_sent[l][v] = '0;
       end
       in_announced_valid[l] = 0;
@@ -293,12 +294,19 @@ package qh_tb_lane_pkg;
 
       begin
         int f;
+        int unsigned charge;
         f = first_of(l, lane_mode_in[l]);
-        // Counted in flits, which never pass the charges the design must keep within our count
-        if (!in_announced_valid[f] || in_announced[f][t.vc] == in_recv[f][t.vc])
+        // Charged as the design must charge it, the frame floor at its first flit. A count of
+        // bare flits would fall behind the announced count by the floor's surplus on every short
+        // frame and meet it again once that surplus wraps the counter.
+        if (t.sop) in_pos[f] = 0;
+        charge = charge_of(in_pos[f]);
+        in_pos[f]++;
+        if (!in_announced_valid[f] ||
+            CREDIT_W'(in_announced[f][t.vc] - in_charged[f][t.vc]) < CREDIT_W'(charge))
           sb.error($sformatf("node %0d link %0d: data flit on vc %0d without credit of link %0d",
                              node, l, t.vc, f));
-        in_recv[f][t.vc]++;
+        in_charged[f][t.vc] += CREDIT_W'(charge);
       end
       e.marker = 0;
       e.flit = t;
