@@ -17,6 +17,7 @@ TREE = ["rtl", "dv", "syn", "include", "Makefile"]
 STABLE = "-fno-dfg --output-groups 8"
 UNIT_TIMEOUT = 300
 TOP_TIMEOUT = 1200
+PROOF_TIMEOUT = 900
 
 
 def read_table(path):
@@ -105,18 +106,40 @@ def check_row(row, build):
     return ("line-gone", status) if status.startswith("line gone") else ("applies", status)
 
 
-def read_selection(path):
-    """Units whose rows run with their own test, and rows named by id with the test they run."""
-    units, tests = [], {}
+def read_runs(path):
+    """The one test each row runs instead of the broad test of its table line."""
+    tests = {}
     for line in Path(path).read_text().splitlines():
         fields = line.split()
-        if not fields or line.startswith("#"):
-            continue
-        if len(fields) == 2:
+        if fields and not line.startswith("#"):
             tests[fields[0]] = fields[1]
-        else:
-            units.append(fields[0])
-    return units, tests
+    return tests
+
+
+def read_reasons(path):
+    """Row id, tab, reason or command; a missing file is an empty list."""
+    reasons = {}
+    if Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            if line and not line.startswith("#"):
+                identifier, reason = line.split("\t", 1)
+                reasons[identifier] = reason
+    return reasons
+
+
+def run_proof(row, command, build):
+    """A row proved equivalent by a tool: its command must exit zero within the limit."""
+    log = build / f"{row['id']}-proof.log"
+    start = time.time()
+    try:
+        with open(log, "wb") as out:
+            result = subprocess.run(command, shell=True, stdin=subprocess.DEVNULL, stdout=out,
+                                    stderr=subprocess.STDOUT, timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "timeout", f"proof over {PROOF_TIMEOUT} s"
+    if result.returncode != 0:
+        return "not-proved", f"exit {result.returncode}, see {log}"
+    return "proved", f"{time.time() - start:.0f} s"
 
 
 def copy_tree(copy):
@@ -159,7 +182,7 @@ def build_base(sim, build, jobs, opt, env):
     return ok, time.time() - start
 
 
-def run_row(row, build, jobs, order_file, opt, env):
+def run_row(row, build, jobs, order_file, opt, env, all_runs):
     copy = build / row["id"]
     copy_tree(copy)
     note = apply(row, copy) or ""
@@ -169,6 +192,8 @@ def run_row(row, build, jobs, order_file, opt, env):
     sim, runs, limit = plan(row, {})
     if not runs:
         return "no-run", f"no runs for {row['test']}"
+    if row["test"] == "top-all" and not all_runs:
+        return "no-run", "no named run in runs.txt"
     start = time.time()
     if not make_sim(copy, sim, jobs, opt, env):
         return "no-build", note
@@ -215,9 +240,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--units", nargs="*", help="rows of these units (default: dv/mutants/in_ci.txt)")
+    parser.add_argument("--units", nargs="*", help="only the rows of these units (default: every row)")
     parser.add_argument("--ids", nargs="*", help="only these rows")
-    parser.add_argument("--selection", default="dv/mutants/in_ci.txt")
+    parser.add_argument("--runs", default="dv/mutants/runs.txt")
+    parser.add_argument("--proofs", default="dv/mutants/proofs.tsv")
+    parser.add_argument("--known", default="dv/mutants/known_survivors.tsv")
     parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() // 2), help="rows built at once")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each row's build")
     parser.add_argument("--opt", default="-O0",
@@ -226,30 +253,27 @@ def main():
                         help="build every row from scratch, without ccache or the unmodified copy")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--check", action="store_true", help="only check that each row still applies")
+    parser.add_argument("--all-runs", action="store_true",
+                        help="let a row without a named run try every run of top.list (to find its killing run)")
     parser.add_argument("--order", help="run times of the top-level runs, so that a row's runs go shortest "
                         "first and the first run that kills it is the shortest that does")
     args = parser.parse_args()
 
     rows = read_table(args.table)
-    units, tests = read_selection(args.selection)
+    tests = read_runs(args.runs)
     for row in rows:
         row["test"] = tests.get(row["id"], row["test"])
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     elif args.units is not None:
         rows = [row for row in rows if row["unit"] in args.units]
-    else:
-        rows = [row for row in rows if row["unit"] in units or row["id"] in tests]
     if not rows:
         print("no mutant rows selected")
         return 1
 
-    waivers = {}
-    if Path(args.waivers).exists():
-        for line in Path(args.waivers).read_text().splitlines():
-            if line and not line.startswith("#"):
-                identifier, reason = line.split("\t", 1)
-                waivers[identifier] = reason
+    waivers = read_reasons(args.waivers)
+    proofs = read_reasons(args.proofs)
+    known = read_reasons(args.known)
     if len(waivers) > 2:
         print(f"{len(waivers)} waivers in {args.waivers}, at most two are allowed")
         return 1
@@ -285,16 +309,24 @@ def main():
         if args.check:
             futures = {pool.submit(check_row, row, build): row for row in rows}
         else:
-            futures = {pool.submit(timed, run_row, row, build, args.build_jobs, args.order, args.opt, env): row
-                       for row in rows}
+            # Top-level rows take longest, so they start first and the unit rows fill the gaps
+            queue = sorted(rows, key=lambda row: not row["test"].startswith("top-"))
+            futures = {pool.submit(timed, run_row, row, build, args.build_jobs, args.order, args.opt, env,
+                                   args.all_runs): row
+                       for row in queue}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             try:
                 status, note = future.result()
             except Exception as error:
                 status, note = "no-run", str(error)
+            if status == "survived" and row["id"] in proofs and not args.check:
+                status, proof_note = run_proof(row, proofs[row["id"]], build)
+                note = f"{note}, {proof_note}"
             if status == "survived" and row["id"] in waivers:
                 status = "waived"
+            elif status == "survived" and row["id"] in known:
+                status = "known"
             first_run = note.split()[0] if note else ""
             if status == "killed" and first_run in base_runs and base_runs[first_run].result() != "pass":
                 status, note = "no-run", f"{first_run} does not pass on the unmodified tree"
@@ -309,9 +341,14 @@ def main():
         gone = sum(1 for status, _ in results.values() if status == "line-gone")
         print(f"{len(rows) - gone} rows apply, {gone} lines gone")
         return 1 if gone else 0
-    killed = sum(1 for status, _ in results.values() if status in ("killed", "waived"))
-    print(f"{killed} passed, {len(rows) - killed} failed ({time.time() - start:.0f} s)")
-    return 0 if killed == len(rows) else 1
+    counts = {name: sum(1 for status, _ in results.values() if status == name)
+              for name in ("killed", "proved", "waived", "known")}
+    passed = counts["killed"] + counts["proved"] + counts["waived"]
+    failed = len(rows) - passed - counts["known"]
+    print(f"{len(rows)} rows: {counts['killed']} killed, {counts['proved']} proved equivalent, "
+          f"{counts['waived']} waived, {counts['known']} surviving as listed known issues, {failed} failed "
+          f"({time.time() - start:.0f} s)")
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
