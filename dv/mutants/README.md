@@ -55,6 +55,10 @@ python3 dv/mutants/draw.py --units resp --count 4 --seed qinghai-rnic-mutants-5
 
 M42 (`ar_len` of the atomic line read made all ones) and M44 (every atomic slot load into slot 0) are killed by the resp testbench on seed 1 and run in CI. M43 makes an expired waiter of qh_resp_intake remove the oldest waiter instead, and survives seed 1, because the testbench never lets a younger waiter expire while an older one still waits. M41 turns the backoff test of a refused response into one that never comes due. Its seed-1 run hit the 300 s wall-clock limit on a machine loaded to 40 runnable jobs, so it is undecided rather than killed, and neither row runs in CI yet.
 
+Four rows that had left the table come back with their original faults from the first draw, each on the line that does the original job today. M46 (M06) inverts the read condition of the acknowledgment builder in qh_reseq_ack, and the reseq testbench finds acknowledgments that are never sent. M49 (M22) forces the waiter of a lookup that joins or allocates a miss slot of qh_ctx to all ones, and the ctx testbench sees an answer for an idle tag. M50 (M25) makes every plain write a notifying one and every notifying write plain, and `single_write` seed 1 reports unexpected notifications. M51 (M26) sends inline packets of the intake with address zero, so a send that reads its data from the send queue carries the wrong bytes, which `inline_busy` seed 124 finds. All four run in CI.
+
+M21 does not come back. Its fault filled the candidate vector of the record pick with ones before a loop that set every bit, and that vector has had no default since. On the tree just before the default was removed, `equiv.py M21` proved the fault equivalent to the original in all 263 partitions of qh_reseq, in 26.6 minutes of wall time on two cores of a machine loaded to about 18 runnable jobs. The record pick and the acknowledgment pick were the slowest partitions, so the proof is too slow for CI.
+
 ## Running
 
 `make mutants` runs the rows selected by `in_ci.txt`. A line holding a unit name selects every row of that unit with the test in its row, and is added in the landing where the unit's own tests first pass. A line holding a row id and a test selects that row with that test instead, which is how rows of units without a unit testbench run against one top-level test and seed rather than `top-all`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
