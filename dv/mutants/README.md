@@ -55,6 +55,10 @@ python3 dv/mutants/draw.py --units resp --count 4 --seed qinghai-rnic-mutants-5
 
 M42 (`ar_len` of the atomic line read made all ones) and M44 (every atomic slot load into slot 0) are killed by the resp testbench on seed 1 and run in CI. M43 makes an expired waiter of qh_resp_intake remove the oldest waiter instead, and survives seed 1, because the testbench never lets a younger waiter expire while an older one still waits. M41 turns the backoff test of a refused response into one that never comes due. Its seed-1 run hit the 300 s wall-clock limit on a machine loaded to 40 runnable jobs, so it is undecided rather than killed, and neither row runs in CI yet.
 
+Five qh_rel rows that had left the table came back with new ids, each with its old fault on the line that does the old line's job today. M45 is M03, the pending mark of a connection that reaches the retry limit, which now sits in the wheel visit of qh_rel_decide. M47 is M08, the test of an expired entry, which became the lowest-bit pick over the word of the visited wheel slot. M52, M53 and M54 are the rows once placed by hand on the lost-NAK resend, the insert skip of the wheel and the window growth, whose ids M31 to M33 the second draw took again. The rel testbench kills all five on seed 1, and they run in CI through the `rel` line. M45 leaves the messages of a connection that failed at the retry limit without their completions, M47 and M53 stop timer resends, M52 drops the resend of a lost NAK, and M54 grows the window one acknowledgment late, which the gathered window shows.
+
+The second draw's M32 did not come back. It cleared the first PSN written for each new message, and that write left qh_rel in c574212, when first PSNs came to be taken from the last PSN of the slot before. The `head_first` write the row was later moved to is a different line that stood beside it, so nothing does the faulted job any more.
+
 ## Running
 
 `make mutants` runs the rows selected by `in_ci.txt`. A line holding a unit name selects every row of that unit with the test in its row, and is added in the landing where the unit's own tests first pass. A line holding a row id and a test selects that row with that test instead, which is how rows of units without a unit testbench run against one top-level test and seed rather than `top-all`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
