@@ -58,6 +58,9 @@ M42 (`ar_len` of the atomic line read made all ones) and M44 (every atomic slot 
 Four rows that had left the table come back with their original faults from the first draw, each on the line that does the original job today. M46 (M06) inverts the read condition of the acknowledgment builder in qh_reseq_ack, and the reseq testbench finds acknowledgments that are never sent. M49 (M22) forces the waiter of a lookup that joins or allocates a miss slot of qh_ctx to all ones, and the ctx testbench sees an answer for an idle tag. M50 (M25) makes every plain write a notifying one and every notifying write plain, and `single_write` seed 1 reports unexpected notifications. M51 (M26) sends inline packets of the intake with address zero, so a send that reads its data from the send queue carries the wrong bytes, which `inline_busy` seed 124 finds. All four run in CI.
 
 M21 does not come back. Its fault filled the candidate vector of the record pick with ones before a loop that set every bit, and that vector has had no default since. On the tree just before the default was removed, `equiv.py M21` proved the fault equivalent to the original in all 263 partitions of qh_reseq, in 26.6 minutes of wall time on two cores of a machine loaded to about 18 runnable jobs. The record pick and the acknowledgment pick were the slowest partitions, so the proof is too slow for CI.
+Five qh_rel rows that had left the table came back with new ids, each with its old fault on the line that does the old line's job today. M45 is M03, the pending mark of a connection that reaches the retry limit, which now sits in the wheel visit of qh_rel_decide. M47 is M08, the test of an expired entry, which became the lowest-bit pick over the word of the visited wheel slot. M52, M53 and M54 are the rows once placed by hand on the lost-NAK resend, the insert skip of the wheel and the window growth, whose ids M31 to M33 the second draw took again. The rel testbench kills all five on seed 1, and they run in CI through the `rel` line. M45 leaves the messages of a connection that failed at the retry limit without their completions, M47 and M53 stop timer resends, M52 drops the resend of a lost NAK, and M54 grows the window one acknowledgment late, which the gathered window shows.
+
+The second draw's M32 did not come back. It cleared the first PSN written for each new message, and that write left qh_rel in c574212, when first PSNs came to be taken from the last PSN of the slot before. The `head_first` write the row was later moved to is a different line that stood beside it, so nothing does the faulted job any more.
 
 ## Running
 
