@@ -276,6 +276,13 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
      - 24 connection pairs, each given six writes of up to 3,000 bytes behind a single doorbell,
        twice. Every activation then needs a send-queue slot, so the doorbells that arrive while a
        slot is being taken wait in the pending bitmap and must be promoted from there.
+   * - pending_word
+     - 32 connection pairs numbered past 1,024, whose node 0 ends share bitmap word 20 and whose
+       node 1 ends share word 40. In three rounds, both sides give each connection 6 to 16 writes
+       of up to 1,024 bytes behind a single doorbell. Once qh_rel holds a connection at four
+       messages, it can go on only through its unblock and a promotion from the bitmap, so sets
+       and takes of one word follow each other in consecutive cycles, and a lost bit leaves its
+       connection stuck until the 20,000-cycle watchdog.
    * - read_sizes
      - Reads of 1 byte to 64 KB on two connections, at random alignments of the remote source and
        the local sink across pages, with a random ``MAX_PAYLOAD`` of 10 to 12 on both instances.

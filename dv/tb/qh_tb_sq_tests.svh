@@ -31,3 +31,37 @@
     end
     env.wait_done(400000);
   endtask
+
+  // Connections numbered past 1,024 fill bitmap word 20 on node 0 and word 40 on node 1. Each
+  // posts its writes behind a single doorbell, so once qh_rel holds it at four messages it goes
+  // on only through its unblock, which sets its pending bit, and a promotion from the bitmap. With
+  // 32 connections of one word cycling this way, sets and takes of that word come in consecutive
+  // cycles, and a bit lost there leaves its connection with work and nothing to wake it.
+  task automatic test_pending_word();
+    int a[$];
+    int b[$];
+    start(12);
+    qh_tb_pkg::knobs.stall_limit = 20000;
+    for (int i = 0; i < 32; i++) begin
+      a.push_back(20 * 64 + 2 * i);
+      b.push_back(40 * 64 + 63 - i);
+      env.connect(0, a[i], 1, b[i]);
+    end
+    for (int round = 0; round < 3; round++) begin
+      fork
+        foreach (a[i]) begin
+          int count;
+          count = $urandom_range(16, 6);
+          for (int k = 0; k < count; k++)
+            post_held(0, a[i], $urandom_range(1024, 1), k == count - 1);
+        end
+        foreach (b[i]) begin
+          int count;
+          count = $urandom_range(16, 6);
+          for (int k = 0; k < count; k++)
+            post_held(1, b[i], $urandom_range(1024, 1), k == count - 1);
+        end
+      join
+    end
+    env.wait_done(1000000);
+  endtask
