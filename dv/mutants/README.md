@@ -99,7 +99,11 @@ A build error or a wall-clock timeout is never counted as a kill. The runner pri
 
 A survivor either gets a new check in its unit's testbench or checker, or is proved equivalent to the original. `equiv.py <id> --nomatch <net>` runs eqy on the row's unit against the unmodified RTL. The `--nomatch` nets are the one the mutant changes and the conditions that guard its readers, so that each guard is compared together with what it guards rather than as a free input. `equiv.py <id> --method induct` instead flattens both copies of the unit, pairs their registers and nets by name except the `--nomatch` nets, and has Yosys prove by induction that one step keeps every pair equal. It needs no partitions but is a single long run, and it cannot prove a row that changes a reset value, because the two copies then start from different states. A waiver names the method that proved the row, or says plainly that no proof has finished. At most two survivors may be waived, each with a written reason in `waivers.tsv` (id, tab, reason). The runner refuses a longer list.
 
-Five rows survive today. M22 is waived without a finished proof, for the reason given in `waivers.tsv`. M31 survives the `pending` test. It forces `last_wr_word` of qh_sq_pending to zero, so an operation on a bitmap word that was written in the cycle before reads the stale RAM word and loses the earlier bit. Connections past 1,024 sit in words 16 and above, and `pending` seed 121 never sets two connections of one word in consecutive cycles, so a top-level run that does is needed. M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read response for a fetch that was never issued could tell the two apart, and a correct AXI slave never sends one. M18 survived single_write seed 1 and reset_mid seed 61. The induction above cannot prove it because the reset states differ, and no other proof was run, so M18 is neither waived nor run in CI.
+Three rows survive today. M22 is waived without a finished proof, for the reason given in `waivers.tsv`, and M37 and M39 are described below.
+
+M31 forces `last_wr_word` of qh_sq_pending to zero, so an operation on a bitmap word that was written in the cycle before reads the stale RAM word and loses the earlier bit. Word 0 still forwards, because the forced word is its own, and `pending` seed 121 never puts two operations on its word 7 in consecutive cycles. The `pending_word` test reaches it. Its 32 connections on node 0 share bitmap word 20 and their peers on node 1 share word 40, and each posts its writes behind one doorbell, so after its first fetch a connection moves on only through the unblocks of qh_rel and promotions from the bitmap. Under M31, seed 125 leaves two connections of word 20 with their writes never completed, and the run ends at its 20,000-cycle watchdog.
+
+M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read beat for a fetch that was never issued could tell the two apart. A reset in mid-traffic does not make one, because the master shim of qh_host drops the read data of transactions issued before the reset. `formal/mutants/m18.sby` proves M18 equivalent by k-induction. Its miter runs qh_sq_fetch beside a copy that `mutant_copy.py` makes from the row of this table, on shared inputs and one reset, from the same power-up state, and asserts that every output is equal. The assumptions are the rules of the environment: a read beat comes only for an issued read with beats still to come, a reset closes every open read, and a request carries 1 to 4 WQEs and comes only while a fetch is free. The step is made inductive by three invariants. Every register but `f_beat` is equal in the two copies, an entry given a fetch since reset holds the same `f_beat` in both, and an entry not given one has no read queued, issued or open. With bitwuzla the proof took 155 to 270 s of wall time and 120 to 175 s of CPU, on two cores (one for the base case, one for the step) of a machine shared with other builds. `make formal` runs it with the other proofs, and `sby -f m18.sby` in `formal/mutants` runs it alone. The runner has no result for a proved row, so M18 is not listed in `in_ci.txt`.
 
 Two of the four qh_resp rows survive the resp testbench on seeds 1, 2 and 3 and are not run in CI. M37 resets the responder's time counter `now` to all ones instead of zero. Every reader of `now` takes a difference or a wrapping comparison against a time stamped from `now` itself (entry stamps, `resend_due` and the waiter stamps of qh_resp_intake), and each of those is written before it is read, so the mutant's `now` and every stamp taken from it stay exactly one below the original's, and the two behave the same at every port. Each run matched the unmodified one count for count (78,864 cycles and 6,361 jobs on seed 1 of the current testbench, and seeds 2 and 3 before its third drain case was added). Like M18 it changes a reset value, so the induction method cannot prove it, and no other proof was run. M39 fills the job defaults with ones instead of zeros in qh_resp_jobs. The only fields left at the default are the result of a read response and `src_key` and `src_offset` of an atomic response, which `qh_tx` ignores for that kind of job. The two versions do differ at the `tx.job` port, so M39 is not equivalent, but no check can see it unless the specification requires unused job fields to be zero, which it does not.
 
