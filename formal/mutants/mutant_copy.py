@@ -22,7 +22,7 @@ def main():
     if row is None:
         sys.exit(f"no row {args.id}")
 
-    # The same rule as the mutant runner: the one line whose text is the row's old text
+    # Like the mutant runner, the fault goes on the one line that holds the old text
     text = Path(args.source).read_text().split("\n")
     matches = [i for i, line in enumerate(text) if line.strip() == row["old"]]
     if len(matches) != 1:
