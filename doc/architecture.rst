@@ -233,10 +233,13 @@ wait for one answer before asking the next. When a packet is refused, its entry 
 PSN, drops the answers of its message that are still in flight and asks again 32 cycles later.
 Entries of one connection start, and load their packets, in work order. A resend rebuilt from its
 WQE takes a free slot that no admission request has been promised, in a cycle with no admitted
-packet to write. A resend names its cache entry, and ``qh_rel`` can queue one just before the last
-message of its connection completes and the entry passes to another connection. We drop a resend
-whose connection is not the one that last handed a work item to that entry, because the error of a
-failed rebuild is reported by entry and would otherwise fail the new connection.
+packet to write. A resend names its cache entry, and ``qh_rel`` holds every completion of that
+entry until we report the end of the resend on ``rtx_done``. That is once the packet sits in a slot,
+or, for an inline send whose payload comes from the data slot of the send queue, once that payload
+is in staging. Software reuses the slots of a completed WQE, so a resend read later could carry
+the operands of a newer WQE under an old PSN. We still drop a resend whose connection is not the
+one that last handed a work item to that entry, because the error of a failed rebuild is reported
+by entry and would otherwise fail the new connection.
 
 Each packet is translated by ``qh_tpt`` as soon as it is filled, and the slot number is the
 translation tag. A translated piece waits in its slot until the slot claims its chunks, so a
@@ -951,10 +954,14 @@ timer inserts of the wheel        retry-later NAK, wheel entry, chain
 
 Work queued for an entry can outlive an eviction and refill of that entry. A resend pass carries
 its connection and is dropped in the decide stage when the state word names another one, or when
-its slot has left the table. The table holds the long pin until it is empty, and an empty table
-means ``una`` has reached ``next_psn``, so a refill of the same connection leaves no PSN open for
-an old pass. A wheel entry or a completion that meets a refilled entry sees an empty table and
-does nothing.
+its slot has left the table or no longer holds the PSN. The table holds the long pin until it is
+empty. Outside an error an empty table means ``una`` has reached ``next_psn``, so a refill of the
+same connection leaves no PSN open for an old pass. A connection in error empties its table with
+``una`` still behind, for example at the retry limit, so we also count the resends of each entry
+from the second pass until ``qh_tx`` reports their end, and nothing of the entry completes while
+that count is not zero. The pin therefore outlasts every resend, and software cannot rebuild the
+connection under one. A wheel entry or a completion that meets a refilled entry sees an empty table
+and does nothing.
 
 Response progress events from ``qh_reseq`` have no ready. Each one sets a progress bit of its
 entry, which a second ``qh_rel_lowest`` tree picks like the pending bits, so events for one entry

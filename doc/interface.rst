@@ -600,7 +600,11 @@ the context is being written back                   the doorbell waits for the w
 Two doorbells of one connection may reach the send-queue state in either order, which is why a
 backward producer index is ignored rather than applied. Software must not post a slot before the
 WQE that last used it has completed, because the block measures the ring against ``sq_fetch``
-and a retransmission reads the WQE again.
+and a retransmission reads the WQE again. In return, no WQE of a connection completes while a
+resend of that connection is still on its way to read its WQE (and its data slot for an inline
+send), so a completion, with any status, frees the slot at once. This also covers a WQE that fails
+at the retry limit while a timer resend of it is queued, and it keeps the connection pinned, so a
+``CTX_CMD`` that rebuilds the connection fails until that resend has been built.
 
 An inline send writes up to 64 data bytes into one of the 8 inline windows, its length into
 ``INLINE_LEN``, its immediate into ``INLINE_IMM`` and then its doorbell into ``INLINE_DB``. The
@@ -1291,7 +1295,8 @@ A NAK names an open packet when its ``nak_psn`` is at or after ``una`` (as moved
 acknowledgment's cumulative PSN) and before the first PSN not yet sent, and the connection is not
 in error. A lost NAK for an open packet makes the sender resend exactly that packet once, rebuilt
 from its WQE in host memory. Two NAKs for one PSN give two resends. A lost NAK for any other PSN
-is ignored.
+is ignored. A resend still waiting to be built is dropped if its PSN has been acknowledged
+meanwhile, or if the connection has moved to error at or before that PSN.
 
 A retry-later NAK for an open packet makes the sender resend that PSN ``BACKOFF`` cycles later,
 provided it is still open then. One refused PSN per connection waits at a time, and a retry-later

@@ -56,7 +56,22 @@ module qh_rel_chk
     input logic [PSN_W-1:0] lookup_psn,
     input logic chain_has_now,
     input logic chain_fits,
-    input logic [PSN_W-1:0] chain_diff
+    input logic [PSN_W-1:0] chain_diff,
+
+    // Resends and the messages they read
+    input logic msg_we,
+    input logic [SLOT_W-1:0] msg_wslot,
+    input rel_msg_t msg_wr,
+    input logic complete_go,
+    input logic rtx_valid,
+    input logic rtx_ready,
+    input logic [CTX_IDX_W-1:0] rtx_idx,
+    input logic [PSN_W-1:0] rtx_psn,
+    input logic [PSN_W-1:0] rtx_first_psn,
+    input logic [WQE_IDX_W-1:0] rtx_wqe_index,
+    input logic rtx_done,
+    input logic [CTX_IDX_W-1:0] rtx_done_idx,
+    input logic [CTX_ENTRIES-1:0][RESENDS_W-1:0] resends
 );
 
   a_fill_room :
@@ -176,7 +191,133 @@ module qh_rel_chk
                    sent_valid[d_req.idx][d_req.vc][d_req.path] &&
                    chain_diff == d_req.psn - sent_psn[d_req.idx][d_req.vc][d_req.path]);
 
+  // A resend pushed towards qh_tx names a PSN of the message in the slot whose WQE index it
+  // carries, and that message's first PSN
+  logic [MSG_TABLE-1:0] resend_owner;
+  logic [PSN_W-1:0] resend_first;
+
+  always_comb begin
+    logic [ PSN_W-1:0] first;
+    logic [SLOT_W-1:0] slot;
+    first = head_first;
+    resend_owner = '0;
+    resend_first = '0;
+    for (int k = 0; k < MSG_TABLE; k++) begin
+      slot = hd + SLOT_W'(k);
+      if (COUNT_W'(k) < cnt && !msgs[slot].flushed &&
+          (d_req.psn - first) <= (msgs[slot].last_psn - first)) begin
+        resend_owner[slot] = 1'b1;
+        resend_first = first;
+      end
+      if (COUNT_W'(k) < cnt && !msgs[slot].flushed) first = msgs[slot].last_psn + 1'b1;
+    end
+  end
+
+  a_resend_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   d_req.op == STEP_RESEND && rtx_push |->
+                   resend_owner == (MSG_TABLE'(1) << d_req.slot) && resend_first == d_req.psn2);
+
+  // Messages as the decide stage writes and completes them, kept per entry and slot
+  logic [CTX_ENTRIES-1:0][MSG_TABLE-1:0] shadow_live;
+  logic [CTX_ENTRIES-1:0][MSG_TABLE-1:0] shadow_flushed;
+  logic [CTX_ENTRIES-1:0][MSG_TABLE-1:0][WQE_IDX_W-1:0] shadow_wqe;
+  logic [CTX_ENTRIES-1:0][MSG_TABLE-1:0][PSN_W-1:0] shadow_first;
+  logic [CTX_ENTRIES-1:0][MSG_TABLE-1:0][PSN_W-1:0] shadow_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_live <= '0;
+    end else begin
+      if (d_req.op == STEP_FILL) shadow_live[d_req.idx] <= '0;
+      if (d_req.op == STEP_COMPLETE && complete_go) shadow_live[d_req.idx][hd] <= 1'b0;
+      if (msg_we) begin
+        shadow_live[d_req.idx][msg_wslot] <= 1'b1;
+        shadow_flushed[d_req.idx][msg_wslot] <= msg_wr.flushed;
+        shadow_wqe[d_req.idx][msg_wslot] <= msg_wr.wqe_index;
+        shadow_first[d_req.idx][msg_wslot] <= next_psn;
+        shadow_last[d_req.idx][msg_wslot] <= msg_wr.last_psn;
+      end
+    end
+  end
+
+  // qh_tx reports the end of each resend it took, in the order taken. Until then the message it
+  // read must still be in the table, so the PSN belongs to the WQE the resend read.
+  localparam int unsigned TAKEN_DEPTH = 8;
+  localparam int unsigned TAKEN_W = $clog2(TAKEN_DEPTH);
+
+  logic [TAKEN_W:0] taken_count;
+  logic [TAKEN_W-1:0] taken_head;
+  logic [TAKEN_W-1:0] taken_tail;
+  logic [TAKEN_DEPTH-1:0][CTX_IDX_W-1:0] taken_idx;
+  logic [TAKEN_DEPTH-1:0][PSN_W-1:0] taken_psn;
+  logic [TAKEN_DEPTH-1:0][PSN_W-1:0] taken_first;
+  logic [TAKEN_DEPTH-1:0][WQE_IDX_W-1:0] taken_wqe;
+  logic taken_live;
+  logic take;
+
+  assign take = rtx_valid && rtx_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_count <= '0;
+      taken_head <= '0;
+      taken_tail <= '0;
+    end else begin
+      taken_count <= taken_count + (TAKEN_W + 1)'(take) - (TAKEN_W + 1)'(rtx_done);
+      if (take) taken_tail <= taken_tail + 1'b1;
+      if (rtx_done) taken_head <= taken_head + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      taken_idx[taken_tail] <= rtx_idx;
+      taken_psn[taken_tail] <= rtx_psn;
+      taken_first[taken_tail] <= rtx_first_psn;
+      taken_wqe[taken_tail] <= rtx_wqe_index;
+    end
+  end
+
+  always_comb begin
+    logic [CTX_IDX_W-1:0] e;
+    e = taken_idx[taken_head];
+    taken_live = 1'b0;
+    for (int k = 0; k < MSG_TABLE; k++) begin
+      if (shadow_live[e][k] && !shadow_flushed[e][k] &&
+          shadow_wqe[e][k] == taken_wqe[taken_head] &&
+          shadow_first[e][k] == taken_first[taken_head] &&
+          (taken_psn[taken_head] - taken_first[taken_head]) <=
+          (shadow_last[e][k] - taken_first[taken_head])) begin
+        taken_live = 1'b1;
+      end
+    end
+  end
+
+  a_resend_taken_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take |-> taken_count < (TAKEN_W + 1)'(TAKEN_DEPTH) || rtx_done);
+
+  a_resend_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rtx_done |-> taken_count != '0 && rtx_done_idx == taken_idx[taken_head]);
+
+  a_resend_reads_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) rtx_done |-> taken_live);
+
+  a_resend_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rtx_done |-> resends[rtx_done_idx] != '0);
+
+  a_resend_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) rtx_push |-> resends[d_req.idx] != '1);
+
+  a_resend_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   d_req.op == STEP_FILL |-> resends[d_req.idx] == '0);
+
   for (genvar i = 0; i < CTX_ENTRIES; i++) begin : g_count
+
     a_table_bound :
     assert property (@(posedge clk) disable iff (!rst_n) count[i] <= 4'(MSG_TABLE));
 
@@ -239,5 +380,18 @@ bind qh_rel qh_rel_chk u_rel_chk (
     .lookup_psn      (u_decide.lookup_psn),
     .chain_has_now   (chain_has_now),
     .chain_fits      (chain_fits),
-    .chain_diff      (chain_diff)
+    .chain_diff      (chain_diff),
+    .msg_we          (msg_we),
+    .msg_wslot       (msg_wslot),
+    .msg_wr          (msg_wr),
+    .complete_go     (complete_go),
+    .rtx_valid       (tx.rtx_valid),
+    .rtx_ready       (tx.rtx_ready),
+    .rtx_idx         (tx.rtx_idx),
+    .rtx_psn         (tx.rtx_psn),
+    .rtx_first_psn   (tx.rtx_first_psn),
+    .rtx_wqe_index   (tx.rtx_wqe_index),
+    .rtx_done        (tx.rtx_done),
+    .rtx_done_idx    (tx.rtx_done_idx),
+    .resends         (resends)
 );

@@ -59,6 +59,12 @@ module qh_rel
   logic [READS_W-1:0] reads_next;
   logic fence_wait_next;
 
+  // Resends handed towards qh_tx that have not left it yet. Each one reads its WQE back from the
+  // send queue, so the messages of the entry do not complete meanwhile.
+  logic [CTX_ENTRIES-1:0][RESENDS_W-1:0] resends;
+  logic [RESENDS_W-1:0] resends_after;
+  logic resending_now;
+
   // Reasons to hold a connection at qh_sq, and what qh_sq was last told
   logic [CTX_ENTRIES-1:0] blocked;
   logic block_d;
@@ -308,6 +314,29 @@ module qh_rel
     end
   end
 
+  // Resend count of the entry in the read stage, with this cycle's changes
+  assign resends_after = resends[r_req.idx] + RESENDS_W'(rtx_push && same_entry) -
+      RESENDS_W'(tx.rtx_done && tx.rtx_done_idx == r_req.idx);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resending_now <= 1'b0;
+    end else begin
+      resending_now <= (resends_after != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resends <= '0;
+    end else begin
+      for (int i = 0; i < CTX_ENTRIES; i++) begin
+        resends[i] <= resends[i] + RESENDS_W'(rtx_push && d_req.idx == CTX_IDX_W'(i)) -
+            RESENDS_W'(tx.rtx_done && tx.rtx_done_idx == CTX_IDX_W'(i));
+      end
+    end
+  end
+
   // Decide stage
 
   qh_rel_decide u_decide (
@@ -323,6 +352,7 @@ module qh_rel
       .reads          (reads_now),
       .fence_wait     (fence_wait_now),
       .blocked        (blocked_now),
+      .resending      (resending_now),
       .state_we       (state_we),
       .state_wr       (state_wr),
       .chain_we       (chain_we),

@@ -20,6 +20,7 @@ module qh_rel_decide
     input logic [READS_W-1:0] reads,
     input logic fence_wait,
     input logic blocked,
+    input logic resending,
 
     // Writes back
     output logic state_we,
@@ -153,10 +154,12 @@ module qh_rel_decide
   assign head_answer = answers[hd];
   assign head_answer_status = answer_status(head_answer.remote_error, head_answer.local_error);
 
+  // Nothing completes while a resend of the entry may still read its WQE, because software
+  // reuses the slot of a completed WQE
   always_comb begin
     complete_go = 1'b0;
     complete_status = CQE_OK;
-    if (cnt != '0) begin
+    if (cnt != '0 && !resending) begin
       if (msg_rd.flushed || (st.snd.error && st.err_done)) begin
         complete_go = 1'b1;
         complete_status = CQE_FLUSHED;
@@ -243,8 +246,12 @@ module qh_rel_decide
   // The slot must still be in the table, or its WQE index may be that of an older message
   logic resend_held;
 
+  // The PSN must also still lie in that slot's message
+  logic resend_owned;
+
   assign resend_offset = req.slot - hd;
-  assign resend_held = (COUNT_W'(resend_offset) < cnt);
+  assign resend_held = (COUNT_W'(resend_offset) < cnt) && resend_owned;
+  assign resend_owned = (first_of(req.slot) == req.psn2) && !psn_lt(msg_rd.last_psn, req.psn);
   assign resend_waiting = answers[req.slot].open &&
       !answers[req.slot].answered && (msg_rd.last_psn == req.psn);
 

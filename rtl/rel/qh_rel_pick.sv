@@ -181,7 +181,8 @@ module qh_rel_pick
   assign tx.msg_ready = (op == STEP_MSG);
 
   // Bits. A set from the decide stage or a new event wins over the pick's clear, and a fill
-  // clears what is left of the previous connection.
+  // clears what is left of the previous connection. The end of a resend looks for completions
+  // again, because they were held while it was out.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending  <= '0;
@@ -190,6 +191,7 @@ module qh_rel_pick
       if (op == STEP_COMPLETE) pending[idx] <= 1'b0;
       if (clear_entry) pending[decide_idx] <= 1'b0;
       if (set_pending) pending[decide_idx] <= 1'b1;
+      if (tx.rtx_done) pending[tx.rtx_done_idx] <= 1'b1;
 
       if (op == STEP_PROGRESS) progress[idx] <= 1'b0;
       if (clear_entry) progress[decide_idx] <= 1'b0;

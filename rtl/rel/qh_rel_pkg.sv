@@ -6,6 +6,7 @@ package qh_rel_pkg;
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned TIME_W = 24;
   localparam int unsigned READS_W = 3;
+  localparam int unsigned RESENDS_W = 3;
 
   typedef enum logic [3:0] {
     STEP_NONE,

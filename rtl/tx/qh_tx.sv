@@ -123,6 +123,7 @@ module qh_tx
   qh_tx_pkt_t fill_pkt;
   logic alloc_rtx;
   logic [SLOT_W:0] slot_free_count;
+  logic [SLOT_W-1:0] fill_slot;
   logic alloc_valid;
   logic alloc_ready;
   logic [SLOT_W-1:0] alloc_slot;
@@ -279,6 +280,8 @@ module qh_tx
       .rtx_psn         (rel.rtx_psn),
       .rtx_first_psn   (rel.rtx_first_psn),
       .rtx_wqe_index   (rel.rtx_wqe_index),
+      .rtx_done        (rel.rtx_done),
+      .rtx_done_idx    (rel.rtx_done_idx),
       .wqe_ar_valid    (wqe_ar_valid),
       .wqe_ar_ready    (wqe_ar_ready),
       .wqe_ar_addr     (wqe_ar_addr),
@@ -288,6 +291,8 @@ module qh_tx
       .slot_ok         (rtx_slot_ok),
       .emit_valid      (rtx_emit_valid),
       .emit_pkt        (rtx_emit_pkt),
+      .emit_slot       (fill_slot),
+      .slot_fetching   (slot_live & ~slot_ready),
       .err_req         (rtx_err_req),
       .err_gnt         (rtx_err_gnt),
       .err_idx         (rtx_err_idx),
@@ -333,6 +338,7 @@ module qh_tx
       .emit_valid      (fill_valid),
       .emit_pkt        (fill_pkt),
       .slot_free_count (slot_free_count),
+      .fill_slot       (fill_slot),
       .alloc_valid     (alloc_valid),
       .alloc_ready     (alloc_ready),
       .alloc_slot      (alloc_slot),

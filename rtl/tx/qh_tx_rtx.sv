@@ -24,6 +24,8 @@ module qh_tx_rtx
     input  logic [    PSN_W-1:0] rtx_psn,
     input  logic [    PSN_W-1:0] rtx_first_psn,
     input  logic [WQE_IDX_W-1:0] rtx_wqe_index,
+    output logic                 rtx_done,
+    output logic [CTX_IDX_W-1:0] rtx_done_idx,
 
     // WQE read
     output logic              wqe_ar_valid,
@@ -37,6 +39,10 @@ module qh_tx_rtx
     input  logic       slot_ok,
     output logic       emit_valid,
     output qh_tx_pkt_t emit_pkt,
+
+    // Slot taken by the emit, and the slots whose payload is not all in staging yet
+    input logic [SLOT_W-1:0] emit_slot,
+    input logic [ SLOTS-1:0] slot_fetching,
 
     // A resend that cannot be rebuilt completes its message with an error
     output logic                           err_req,
@@ -53,6 +59,7 @@ module qh_tx_rtx
     RTX_WAIT,
     RTX_BUILD,
     RTX_EMIT,
+    RTX_HOLD,
     RTX_ERROR
   } rtx_state_e;
 
@@ -79,6 +86,7 @@ module qh_tx_rtx
   logic [63:0] wqe_compare_add;
   logic [63:0] wqe_swap;
   qh_cqe_status_e status;
+  logic [SLOT_W-1:0] hold_slot;
 
   assign wqe_beat = qh_wqe_t'(wqe_r_data);
 
@@ -201,11 +209,33 @@ module qh_tx_rtx
         RTX_READ: if (wqe_ar_ready) state <= RTX_WAIT;
         RTX_WAIT: if (wqe_r_valid) state <= wqe_r_err ? RTX_ERROR : RTX_BUILD;
         RTX_BUILD: state <= rebuild_ok ? RTX_EMIT : RTX_ERROR;
-        RTX_EMIT: if (slot_ok) state <= RTX_IDLE;
+        RTX_EMIT: if (slot_ok) state <= emit_pkt.is_inline ? RTX_HOLD : RTX_IDLE;
+        RTX_HOLD: if (!slot_fetching[hold_slot]) state <= RTX_IDLE;
         RTX_ERROR: if (err_gnt) state <= RTX_IDLE;
         default: state <= RTX_IDLE;
       endcase
     end
+  end
+
+  // End of each resend. qh_rel holds the completions of the entry until then, so software cannot
+  // post a new WQE into the slots we read. An inline send reads its data slot only once it sits
+  // in the slot table, so we wait there until its payload is in staging.
+  logic leaving;
+
+  assign leaving = ((state == RTX_LOOKUP) && (note.conn != conn)) ||
+      ((state == RTX_EMIT) && slot_ok && !emit_pkt.is_inline) ||
+      ((state == RTX_HOLD) && !slot_fetching[hold_slot]) || ((state == RTX_ERROR) && err_gnt);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rtx_done <= 1'b0;
+    end else begin
+      rtx_done <= leaving;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rtx_done_idx <= idx;
   end
 
   always_ff @(posedge clk) begin
@@ -230,6 +260,7 @@ module qh_tx_rtx
       wqe_swap <= wqe_beat.swap;
       status <= CQE_HOST_ERROR;
     end
+    if ((state == RTX_EMIT) && slot_ok) hold_slot <= emit_slot;
     if (state == RTX_BUILD) begin
       emit_pkt <= rebuilt;
       status   <= CQE_INVALID;

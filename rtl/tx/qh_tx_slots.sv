@@ -16,6 +16,7 @@ module qh_tx_slots
     input  logic                  emit_valid,
     input  qh_tx_pkt_t            emit_pkt,
     output logic       [SLOT_W:0] slot_free_count,
+    output logic     [SLOT_W-1:0] fill_slot,
 
     // Chunk claim in staging
     output logic                alloc_valid,
@@ -265,7 +266,6 @@ module qh_tx_slots
   assign slot_ready = ready_vec;
 
   // Fill
-  logic [SLOT_W-1:0] fill_slot;
   assign fill_slot = first_set(free_vec);
 
   // Chunk claim, oldest first

@@ -328,6 +328,24 @@ module tb_qh_rel;
     regroup <= rst_n && ($urandom_range(0, 399) == 0) && !regroup && !regroup_off;
   end
 
+  // An owed resend is excused once its PSN is acknowledged, or once the connection has moved to
+  // error at or before that PSN, because a connection in error resends only the packets before the
+  // failed one
+  function automatic bit owed_excused(int e, logic [PSN_W-1:0] psn);
+    return psn_lt(psn, ent[e].una) || (ent[e].error && !psn_lt(psn, ent[e].err_psn));
+  endfunction
+
+  // Each resend taken ends three cycles later, in the order taken
+  logic [1:0] rtx_taken_q;
+  logic [1:0][CTX_IDX_W-1:0] rtx_taken_idx_q;
+
+  always @(posedge clk) begin
+    rtx_taken_q <= {rtx_taken_q[0], rst_n && tx.rtx_valid && tx.rtx_ready};
+    rtx_taken_idx_q <= {rtx_taken_idx_q[0], tx.rtx_idx};
+    tx.rtx_done <= rtx_taken_q[1];
+    tx.rtx_done_idx <= rtx_taken_idx_q[1];
+  end
+
   // Handshake monitor: applies each accepted operation to the model in acceptance order
   always @(posedge clk) begin
     cycle++;
@@ -588,7 +606,7 @@ module tb_qh_rel;
             if (k < 0) fail($sformatf("resend of %h owed to no NAK", tx.rtx_psn));
             else begin
               for (int i = 0; i < k; i++) begin
-                if (!psn_lt(owed_q[e][0].psn, ent[e].una))
+                if (!owed_excused(e, owed_q[e][0].psn))
                   fail($sformatf("NAK resend of %h skipped", owed_q[e][0].psn));
                 else naks_excused++;
                 void'(owed_q[e].pop_front());
@@ -1020,6 +1038,7 @@ module tb_qh_rel;
     tx.lerr_valid = 1'b0;
     tx.msg_fence = 1'b0;
     tx.rtx_ready = 1'b1;
+    tx.rtx_done = 1'b0;
     rdone.prog_valid = 1'b0;
     ack.valid = 1'b0;
     fill.fill_valid = 1'b0;
@@ -1103,7 +1122,7 @@ module tb_qh_rel;
     // Owed resends left after the drain must all have been acknowledged meanwhile
     for (int e = 0; e < N_IDX; e++) begin
       foreach (owed_q[e][i]) begin
-        if (!psn_lt(owed_q[e][i].psn, ent[e].una))
+        if (!owed_excused(e, owed_q[e][i].psn))
           fail($sformatf("NAK resend of %h never sent", owed_q[e][i].psn));
         else naks_excused++;
       end
@@ -1237,8 +1256,9 @@ module tb_qh_rel;
     for (int m = 0; m < 3; m++) send_msg(1, 2);
     send_chains(1);
 
-    // First resend, then progress on one packet restarts the count
-    repeat (700) @(posedge clk);
+    // First resend, then progress on one packet restarts the count. The acknowledgment follows
+    // the first resend at once, so that it cannot meet the second timeout on its way.
+    for (int i = 0; i < 700 && ent[1].resends == 0; i++) @(posedge clk);
     if (ent[1].resends == 0) fail("no resend after the timeout");
     send_ack(1, ent[1].una + 1'b1);
     repeat (3000) @(posedge clk);
