@@ -1083,6 +1083,80 @@ module tb_qh_resp;
     cfg.retry_timeout = 24'd100000;
   endtask
 
+  // A younger waiter expires while an older one, refused again since, keeps its place
+  task automatic waiter_order();
+    int ids[NC];
+    int holes[NC];
+    int first_refused;
+    int second_refused;
+    int hold;
+    $display("younger waiter expires first");
+    cfg.backoff = 16'd1500;
+    hold = 4 * int'(cfg.backoff);
+    for (int c = 36; c <= 39; c++) c_hold_ack[c] = 1'b1;
+    ask_gap_max = 1;
+    for (int c = 0; c < 31; c++) begin
+      holes[c] = add_hole(c, -1);
+      ids[c] = add_read(c, 64, cycle + 2 + c);
+      r[ids[c]].expect_answer = 1;
+    end
+    run(40);
+    ids[36] = add_read(36, 64, cycle);
+    r[ids[36]].expect_answer = 1;
+    run(4);
+    if (live_entries() != 32) fail($sformatf("%0d entries live, 32 expected", live_entries()));
+
+    // 37 joins the queue, then 38
+    ids[37] = add_read(37, 64, cycle);
+    r[ids[37]].expect_answer = 0;
+    r[ids[37]].retry = 1'b0;
+    run(4);
+    ids[38] = add_read(38, 64, cycle);
+    r[ids[38]].expect_answer = 0;
+    r[ids[38]].retry = 1'b0;
+    second_refused = cycle;
+    run(4);
+
+    // 37 is refused again halfway, so 38 expires first
+    while (cycle < second_refused + hold / 2) step();
+    r[ids[37]].state = S_NEW;
+    r[ids[37]].send_time = cycle;
+    first_refused = cycle;
+    run(4);
+
+    // One entry free, kept for the queue
+    r[holes[0]].place_time = cycle;
+    while (c_pins[c_idx[0]] != 0 || r[ids[0]].state != S_DONE) step();
+    run(4);
+    if (cycle > second_refused + hold - 100) fail("waiter order test ran too long");
+    while (cycle < second_refused + hold + 8) step();
+
+    // 37 still waits, so the free entry is not for 39 or 38
+    ids[39] = add_read(39, 64, cycle);
+    r[ids[39]].expect_answer = 0;
+    r[ids[39]].retry = 1'b0;
+    run(4);
+    r[ids[38]].state = S_NEW;
+    r[ids[38]].send_time = cycle;
+    run(4);
+    r[ids[37]].state = S_NEW;
+    r[ids[37]].send_time = cycle;
+    r[ids[37]].expect_answer = 1;
+    run(6);
+    if (cycle > first_refused + hold - 100) fail("waiter order test ran too long");
+
+    for (int c = 1; c < 31; c++) r[holes[c]].place_time = cycle;
+    for (int c = 36; c <= 39; c++) c_hold_ack[c] = 1'b0;
+    for (int c = 38; c <= 39; c++) begin
+      r[ids[c]].retry = 1'b1;
+      r[ids[c]].expect_answer = -1;
+      r[ids[c]].state = S_NEW;
+      r[ids[c]].send_time = cycle + 10;
+    end
+    settle("waiter order", 40000);
+    cfg.backoff = 16'(urand(30, 90));
+  endtask
+
   // Random traffic: reads of many sizes, atomics on hot and cold lines, holes, arrival order mixed
   task automatic traffic(input string phase, input int n_conns, input int per_conn, input int atomic_pct,
                          input int long_read_pct);
@@ -1228,6 +1302,7 @@ module tb_qh_resp;
 
     admission();
     waiter_expiry();
+    waiter_order();
 
     // Atomics on shared lines, compare-swap races, from many connections
     noise_fill_permille = 20;
