@@ -7,7 +7,7 @@ module tb_qh_resp;
   localparam int NC = 40;
   localparam int MAXR = 4096;
   localparam int MAX_PRINTS = 200;
-  // Seeds 1 to 6 finish within 80,000 cycles
+  // Seeds 1 to 6 finish within 100,000 cycles
   localparam int WATCHDOG = 200000;
   localparam longint LINE_BASE = 64'h0000_0012_3400_0000;
   localparam int N_LINES = 24;
@@ -140,6 +140,7 @@ module tb_qh_resp;
   int ask_gap_max = 3;
   int loss_permille = 0;
   int later_permille = 0;
+  int later_next = 0;
   bit nak_enable = 1'b1;
   bit timer_possible = 1'b0;
   int job_ready_pct = 100;
@@ -453,7 +454,8 @@ module tb_qh_resp;
       end
       return;
     end
-    if (nak_enable && chance(later_permille)) begin
+    if (nak_enable && (later_next > 0 || chance(later_permille))) begin
+      if (later_next > 0) later_next--;
       nq_time.push_back(cycle + urand(1, 4));
       nq_conn.push_back(conn);
       nq_psn.push_back(psn);
@@ -1157,6 +1159,33 @@ module tb_qh_resp;
     cfg.backoff = 16'(urand(30, 90));
   endtask
 
+  // A refused response packet is resent between BACKOFF and BACKOFF + 32 cycles after its NAK
+  task automatic retry_later_resend();
+    int id;
+    int conn = 6;
+    int nak_time;
+    logic [PSN_W-1:0] psn;
+    $display("retry-later resend");
+    cfg.backoff = 16'd200;
+    job_ready_pct = 100;
+    run(20);
+    id = add_read(conn, 3 << cfg.max_payload_log2, cycle);
+    later_next = 1;
+    while (c_later_time[conn].size() == 0 && cycle < r[id].send_time + 2000) step();
+    if (c_later_time[conn].size() == 0) begin
+      fail("no retry-later NAK reached the responder");
+    end else begin
+      void'(c_later_time[conn].first(psn));
+      nak_time = c_later_time[conn][psn];
+      while (c_later_time[conn].exists(psn) && cycle <= nak_time + int'(cfg.backoff) + 32) step();
+      if (c_later_time[conn].exists(psn))
+        fail($sformatf("psn %0h not resent %0d cycles after its retry-later NAK", psn, cycle - nak_time));
+    end
+    later_next = 0;
+    settle("retry-later resend", 40000);
+    cfg.backoff = 16'(urand(30, 90));
+  endtask
+
   // Random traffic: reads of many sizes, atomics on hot and cold lines, holes, arrival order mixed
   task automatic traffic(input string phase, input int n_conns, input int per_conn, input int atomic_pct,
                          input int long_read_pct);
@@ -1303,6 +1332,7 @@ module tb_qh_resp;
     admission();
     waiter_expiry();
     waiter_order();
+    retry_later_resend();
 
     // Atomics on shared lines, compare-swap races, from many connections
     noise_fill_permille = 20;
