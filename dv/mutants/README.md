@@ -53,7 +53,7 @@ Because two of the four qh_resp rows survive, qh_resp got four more rows, M41 to
 python3 dv/mutants/draw.py --units resp --count 4 --seed qinghai-rnic-mutants-5
 ```
 
-M42 (`ar_len` of the atomic line read made all ones) and M44 (every atomic slot load into slot 0) are killed by the resp testbench on seed 1 and run in CI. M43 makes an expired waiter of qh_resp_intake remove the oldest waiter instead, and survives seed 1, because the testbench never lets a younger waiter expire while an older one still waits. M41 turns the backoff test of a refused response into one that never comes due. Its seed-1 run hit the 300 s wall-clock limit on a machine loaded to 40 runnable jobs, so it is undecided rather than killed, and neither row runs in CI yet.
+M42 (`ar_len` of the atomic line read made all ones) and M44 (every atomic slot load into slot 0) are killed by the resp testbench on seed 1 and run in CI. M43 makes an expired waiter of qh_resp_intake remove the oldest waiter instead. It survived seed 1 until the testbench got a case in which a younger waiter expires while an older one, refused again since, still waits. With one entry free, a request at `epsn` from a connection outside the queue must then be refused and the older waiter must take the entry, and M43 accepts the first and refuses the second. M41 turns the backoff test of a refused response into one that never comes due. Its first seed-1 run hit the 300 s wall-clock limit on a machine loaded to 40 runnable jobs. A later run ended at the testbench's 200,000-cycle watchdog after 95 s, and the testbench now also sends one retry-later NAK and expects the resend within `BACKOFF + 32` cycles, which fails M41 at about cycle 27,000. Both rows run in CI.
 
 ## Running
 
@@ -101,6 +101,6 @@ A survivor either gets a new check in its unit's testbench or checker, or is pro
 
 Five rows survive today. M22 is waived without a finished proof, for the reason given in `waivers.tsv`. M31 survives the `pending` test. It forces `last_wr_word` of qh_sq_pending to zero, so an operation on a bitmap word that was written in the cycle before reads the stale RAM word and loses the earlier bit. Connections past 1,024 sit in words 16 and above, and `pending` seed 121 never sets two connections of one word in consecutive cycles, so a top-level run that does is needed. M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read response for a fetch that was never issued could tell the two apart, and a correct AXI slave never sends one. M18 survived single_write seed 1 and reset_mid seed 61. The induction above cannot prove it because the reset states differ, and no other proof was run, so M18 is neither waived nor run in CI.
 
-Two of the four qh_resp rows survive the resp testbench on seeds 1, 2 and 3 and are not run in CI. M37 resets the responder's time counter `now` to all ones instead of zero. Every reader of `now` takes a difference or a wrapping comparison against a time stamped from `now` itself (entry stamps, `resend_due` and the waiter stamps of qh_resp_intake), and each of those is written before it is read, so the mutant's `now` and every stamp taken from it stay exactly one below the original's, and the two behave the same at every port. Each run matched the unmodified one count for count (78,864 cycles and 6,361 jobs on seed 1 of the current testbench, and seeds 2 and 3 before its third drain case was added). Like M18 it changes a reset value, so the induction method cannot prove it, and no other proof was run. M39 fills the job defaults with ones instead of zeros in qh_resp_jobs. The only fields left at the default are the result of a read response and `src_key` and `src_offset` of an atomic response, which `qh_tx` ignores for that kind of job. The two versions do differ at the `tx.job` port, so M39 is not equivalent, but no check can see it unless the specification requires unused job fields to be zero, which it does not.
+Two of the eight qh_resp rows survive the resp testbench and are not run in CI. M37 resets the responder's time counter `now` to all ones instead of zero. Every reader of `now` takes a difference or a wrapping comparison against a time stamped from `now` itself, and each stamp is written before it is read. An entry's `stamp` is read only by the retry timer, for a started entry with `head` set, no drain and `una` before `next`, and every event that makes that true also writes the stamp. Its `resend_due` is read only while `resend_later` is set, and the NAK that sets it writes both. A waiter's stamp is read only while the waiter is valid. So the mutant's `now` and every stamp taken from it stay exactly one below the original's, and the two behave the same at every port. Runs on seeds 1, 2 and 3 of the current testbench matched the unmodified ones count for count (97,388 cycles and 12,427 jobs on seed 1). Like M18 it changes a reset value, so the induction method of `equiv.py` cannot prove it as it stands. We tried an induction over keys that add one to the mutant's counter and stamps, with the three submodules cut into shared inputs (a Yosys check after `techmap` showed that none of them reads `stamp` or `resend_due`). Both `equiv_induct` and yosys-smtbmc with yices ran out of memory, at limits of 6 to 12 GB and within three minutes, so no proof has finished. M39 fills the job defaults with ones instead of zeros in qh_resp_jobs. The only fields left at the default are the result of a read response and `src_key` and `src_offset` of an atomic response. `qh_tx` translates and reads only for a job without operands and copies the result only for an atomic response, so it ignores them. The two versions do differ at the `tx.job` port, so M39 is not equivalent, but neither doc/interface.rst nor doc/architecture.rst says what those fields hold, so no check of specified behaviour can see it.
 
 M36 (round-robin candidates) and M38 (the request PSN of an atomic slot) are killed by the resp testbench and run in CI. M36 stops every new packet, and the run ends at the testbench's 200,000-cycle watchdog. M38 sends placed reports with PSN zero, and the testbench finds no atomic with that PSN.
