@@ -269,7 +269,17 @@ message once to ``qh_rel``. Chunks return to the free map as soon as their last 
 The launch pipeline picks a frame (acknowledgments first, then the oldest ready packet), asks
 ``qh_link`` for a path, records the packet as sent through ``qh_rel``'s chain request and starts
 the frame on the granted path. Up to four packets wait for their chain answers, which come back
-in request order. There is one frame stream per path, and it is as wide as the widest path of
+in request order.
+
+The path request is a single stage, so a frame waiting there for a path that has gone holds up
+every frame behind it. A ready packet is picked only while one of its paths is up, but a
+grouping switch or a link going down can still remove the path while the packet waits for its
+grant. We therefore raise the request only while one of its paths is up. A packet whose paths
+have all gone is given back to its slot, which returns to ready, and its pace entry is freed. It
+has not been recorded as sent, so it leaves once, with its own retrans flag, when it is picked
+again. An acknowledgment cannot go back to ``qh_reseq``, so it widens its request to every
+enabled path instead, and a pinned acknowledgment whose path is not up takes the wide set when
+it is picked. There is one frame stream per path, and it is as wide as the widest path of
 that number can be: path 0 has four lanes, path 1 two, and paths 2 and 3 one each.
 
 Frame streams

@@ -1070,9 +1070,14 @@ Path width log2  W     Paths  Links of path ``p``   Buffer of path ``p``
 
 Path ``p`` is enabled by bit ``p`` of the path enables, and enable bits of paths that do not
 exist are ignored. A path is up while every one of its links is up. A connection whose context
-has ``sprayed`` clear sends every packet, and every acknowledgment, on its ``path``, and waits
-while that path does not exist in the grouping in use. Paths keep order, and packets of one
-connection on different paths may arrive in any order.
+has ``sprayed`` clear sends every packet on its ``path``. Its packets wait while that path does
+not exist in the grouping in use or is down, and packets of other connections go ahead of them.
+Its acknowledgments go on its path while that path is up, and on any enabled path that is up
+otherwise. They must not wait, because the peer's retry timer would then run out on packets that
+have arrived whenever a grouping without the path lasts longer than ``RETRY_TIMEOUT``. For
+example, while the links form two paths of two links, a connection pinned to path 3 sends no
+packets, and the acknowledgments it owes leave on path 0 or 1. Paths keep order, and packets of
+one connection on different paths may arrive in any order.
 
 Striping
 ^^^^^^^^
@@ -1117,7 +1122,7 @@ grant takes, in this order:
 4. the most credit on the frame's VC, counted up to 1,023 flits,
 5. the lower path number.
 
-A pinned connection names one path, so only that path can be granted. The scores and credits
+A packet of a pinned connection names one path, so only that path can be granted. The scores and credits
 are registered, and the grant is decided in the cycle of the request.
 
 Grouping changes

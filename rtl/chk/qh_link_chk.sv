@@ -87,15 +87,30 @@ module qh_link_chk
   a_grant_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(req_ready));
 
-  qh_hs_chk #(
-      .WIDTH(1 + N_PATHS + FRAME_FLITS_W)
-  ) u_req_hs (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (req_valid),
-      .ready  (req_ready),
-      .payload({req_vc, req_paths, req_flits})
-  );
+  // A request is raised only while a path of its set is up, so it never waits for a path that
+  // the grouping in use lacks. It holds with its payload until granted, unless every path of its
+  // set goes down, and is then withdrawn.
+  a_req_reachable :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> |(req_paths & path_up));
+
+  logic last_vc;
+  logic [N_PATHS-1:0] last_paths;
+  logic [FRAME_FLITS_W-1:0] last_flits;
+
+  always_ff @(posedge clk) begin
+    last_vc <= req_vc;
+    last_paths <= req_paths;
+    last_flits <= req_flits;
+  end
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_valid && !req_ready |=>
+                   (req_valid && (req_vc == last_vc) && (req_paths == last_paths) &&
+                    (req_flits == last_flits)) || !(|(last_paths & path_up)));
+
+  a_req_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(req_valid));
 
   for (genvar p = 0; p < N_PATHS; p++) begin : g_path
     a_stream_granted :

@@ -57,6 +57,7 @@ module qh_tx_chk
     input logic                                 req_ready,
     input logic [      N_PATHS-1:0]             req_paths,
     input logic [FRAME_FLITS_W-1:0]             req_flits,
+    input logic [      N_PATHS-1:0]             path_up,
     input logic [              1:0]             width_log2,
     input logic [       PATH_W-1:0]             gnt_path,
     input logic [      N_PATHS-1:0]             s_valid,
@@ -76,6 +77,16 @@ module qh_tx_chk
     input logic [N_PATHS-1:0] start_valid,
     input logic [N_PATHS-1:0] stream_active,
     input logic [N_PATHS-1:0] stream_waiting,
+
+    // Launch of packet slots
+    input logic              take_valid,
+    input logic [SLOT_W-1:0] take_slot,
+    input logic              grant_valid,
+    input logic [SLOT_W-1:0] grant_slot,
+    input logic              return_valid,
+    input logic [SLOT_W-1:0] return_slot,
+    input logic              pkt_start,
+    input logic [SLOT_W-1:0] start_slot,
 
     // Intake
     input logic                 seg_emit_valid,
@@ -204,15 +215,24 @@ module qh_tx_chk
       .payload(ackreq_cum_psn)
   );
 
-  qh_hs_chk #(
-      .WIDTH(N_PATHS + FRAME_FLITS_W)
-  ) u_path_req (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (req_valid),
-      .ready  (req_ready),
-      .payload({req_paths, req_flits})
-  );
+  // Path requests hold with their payload until granted, except that a request is dropped once
+  // no path of its set is up
+  logic [N_PATHS-1:0] last_paths;
+  logic [FRAME_FLITS_W-1:0] last_flits;
+
+  always_ff @(posedge clk) begin
+    last_paths <= req_paths;
+    last_flits <= req_flits;
+  end
+
+  a_path_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_valid && !req_ready |=>
+                   (req_valid && (req_paths == last_paths) && (req_flits == last_flits)) ||
+                   !(|(last_paths & path_up)));
+
+  a_path_req_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(req_valid));
 
   for (genvar p = 0; p < N_PATHS; p++) begin : g_stream
     qh_hs_chk #(
@@ -389,6 +409,47 @@ module qh_tx_chk
                      req_valid && req_ready && (gnt_path == PATH_W'(p)) |-> req_paths[p]);
   end
 
+  // Every packet taken for launch is either granted or given back, and a granted packet starts
+  // exactly once. A slot is taken again only after that, so no packet leaves twice.
+  logic [SLOTS-1:0] in_launch;
+  logic [SLOTS-1:0] to_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_launch <= '0;
+      to_start  <= '0;
+    end else begin
+      if (take_valid) in_launch[take_slot] <= 1'b1;
+      if (grant_valid) begin
+        in_launch[grant_slot] <= 1'b0;
+        to_start[grant_slot]  <= 1'b1;
+      end
+      if (return_valid) in_launch[return_slot] <= 1'b0;
+      if (pkt_start) to_start[start_slot] <= 1'b0;
+    end
+  end
+
+  a_take_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take_valid |-> !in_launch[take_slot] && !to_start[take_slot]);
+
+  a_grant_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> in_launch[grant_slot]);
+
+  a_return_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   return_valid |-> in_launch[return_slot] && !grant_valid);
+
+  a_return_unreachable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   return_valid |-> !req_valid && !(|(req_paths & path_up)));
+
+  a_start_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_start |-> to_start[start_slot]);
+
+  c_return :
+  cover property (@(posedge clk) disable iff (!rst_n) return_valid);
+
   // Inline window copies: the window beat takes a cycle with no host beat, and a slot that still
   // holds a window is never killed, because its window would stay busy
   a_window_beat_alone :
@@ -525,6 +586,7 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .req_ready         (path.req_ready),
     .req_paths         (path.req_paths),
     .req_flits         (path.req_flits),
+    .path_up           (path.path_up),
     .width_log2        (path.width_log2),
     .gnt_path          (path.gnt_path),
     .s_valid           (path.s_valid),
@@ -542,6 +604,14 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .start_valid       (start_valid),
     .stream_active     (stream_active),
     .stream_waiting    (stream_waiting),
+    .take_valid        (take_valid),
+    .take_slot         (take_slot),
+    .grant_valid       (grant_valid),
+    .grant_slot        (grant_slot),
+    .return_valid      (return_valid),
+    .return_slot       (return_slot),
+    .pkt_start         (ev_pkt),
+    .start_slot        (start_slot),
     .seg_emit_valid    (seg_emit_valid),
     .rtx_emit_valid    (rtx_emit_valid),
     .slot_free_count   (slot_free_count),

@@ -14,6 +14,8 @@ module qh_tx_pace_chk
     input logic [ SLOT_W-1:0]                take_slot,
     input logic                              grant_valid,
     input logic [ SLOT_W-1:0]                grant_slot,
+    input logic                              return_valid,
+    input logic [ SLOT_W-1:0]                return_slot,
     input logic [  SLOTS-1:0]                hold,
     input logic [ENTRIES-1:0]                valid,
     input logic [ENTRIES-1:0]                busy,
@@ -45,6 +47,21 @@ module qh_tx_pace_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    grant_valid && (slot_gap[grant_slot] != '0) |-> $onehot(
       grant_busy
+  ));
+
+  // A paced packet given back ends the busy entry of its connection
+  logic [ENTRIES-1:0] return_busy;
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      return_busy[k] = valid[k] && busy[k] && (idx[k] == slot_idx[return_slot]);
+    end
+  end
+
+  a_return_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   return_valid && (slot_gap[return_slot] != '0) |-> $onehot(
+      return_busy
   ));
 
   // Two paced packets of one connection are granted at least pace_gap cycles apart
@@ -80,16 +97,18 @@ endmodule
 bind qh_tx_pace qh_tx_pace_chk #(
     .ENTRIES(ENTRIES)
 ) u_pace_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .slot_idx   (slot_idx),
-    .slot_gap   (slot_gap),
-    .take_valid (take_valid),
-    .take_slot  (take_slot),
-    .grant_valid(grant_valid),
-    .grant_slot (grant_slot),
-    .hold       (hold),
-    .valid      (valid),
-    .busy       (busy),
-    .idx        (idx)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .slot_idx    (slot_idx),
+    .slot_gap    (slot_gap),
+    .take_valid  (take_valid),
+    .take_slot   (take_slot),
+    .grant_valid (grant_valid),
+    .grant_slot  (grant_slot),
+    .return_valid(return_valid),
+    .return_slot (return_slot),
+    .hold        (hold),
+    .valid       (valid),
+    .busy        (busy),
+    .idx         (idx)
 );

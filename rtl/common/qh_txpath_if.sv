@@ -4,7 +4,9 @@ interface qh_txpath_if;
 
   // Grant: qh_link picks one path of req_paths that holds fewer than two frames and is open;
   // gnt_path is valid with req_ready. req_flits is the frame length before padding for the path
-  // width. A path is open while its stream is idle or in the last flits of its frame.
+  // width. A path is open while its stream is idle or in the last flits of its frame. A request
+  // is raised only while a path of req_paths is up and then holds until granted, unless none of
+  // its paths is up any more. qh_tx then withdraws it, or raises it again with a wider set.
   logic                     req_valid;
   logic                     req_ready;
   logic                     req_vc;

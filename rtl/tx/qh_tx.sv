@@ -207,6 +207,8 @@ module qh_tx
   logic [CTX_IDX_W-1:0] pin_idx;
   logic grant_valid;
   logic [SLOT_W-1:0] grant_slot;
+  logic return_valid;
+  logic [SLOT_W-1:0] return_slot;
   logic ev_pkt;
   logic ev_ack;
   qh_tx_ack_t ack_fields;
@@ -250,6 +252,7 @@ module qh_tx
       .walk_load       (walk_load),
       .slot_live       (slot_live),
       .slot_idx        (slot_idx),
+      .path_up         (path.path_up),
       .kill_valid      (kill_valid),
       .kill_idx        (kill_idx),
       .kill_first_psn  (kill_first_psn),
@@ -375,6 +378,8 @@ module qh_tx
       .cand_slot       (cand_slot),
       .take_valid      (take_valid),
       .take_slot       (take_slot),
+      .return_valid    (return_valid),
+      .return_slot     (return_slot),
       .free_mask       (free_mask),
       .pkt_table       (pkt_table),
       .release_valid   (release_valid),
@@ -402,15 +407,17 @@ module qh_tx
   end
 
   qh_tx_pace u_pace (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .slot_idx   (slot_idx),
-      .slot_gap   (slot_gap),
-      .take_valid (take_valid),
-      .take_slot  (take_slot),
-      .grant_valid(grant_valid),
-      .grant_slot (grant_slot),
-      .hold       (pace_hold)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot_idx    (slot_idx),
+      .slot_gap    (slot_gap),
+      .take_valid  (take_valid),
+      .take_slot   (take_slot),
+      .grant_valid (grant_valid),
+      .grant_slot  (grant_slot),
+      .return_valid(return_valid),
+      .return_slot (return_slot),
+      .hold        (pace_hold)
   );
 
   qh_tx_stage u_stage (
@@ -617,6 +624,8 @@ module qh_tx
       .gnt_path        (path.gnt_path),
       .grant_valid     (grant_valid),
       .grant_slot      (grant_slot),
+      .return_valid    (return_valid),
+      .return_slot     (return_slot),
       .chain_valid     (rel.chain_valid),
       .chain_ready     (rel.chain_ready),
       .chain_idx       (rel.chain_idx),

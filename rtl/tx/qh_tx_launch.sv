@@ -3,7 +3,9 @@
 // request, and started on the granted path's stream with its header. Up to four packets wait for
 // their chain answers, which come back in request order. A path takes the next frame only in the
 // last flits of the one going out, so that a packet goes to a path that frees soon, and holds at
-// most two frames between grant and trailer.
+// most two frames between grant and trailer. A frame none of whose paths is up leaves the
+// request stage. A packet goes back to its slot, and an acknowledgment widens its request to
+// every enabled path.
 module qh_tx_launch
   import qh_pkg::*;
   import qh_tx_pkg::*;
@@ -38,6 +40,10 @@ module qh_tx_launch
     input  logic [       PATH_W-1:0] gnt_path,
     output logic                     grant_valid,
     output logic [       SLOT_W-1:0] grant_slot,
+
+    // Packet given back to its slot, as no path of its request is up
+    output logic              return_valid,
+    output logic [SLOT_W-1:0] return_slot,
 
     // Chain
     output logic                 chain_valid,
@@ -106,11 +112,19 @@ module qh_tx_launch
   launch_t l1;
   logic req_done;
   logic l0_open;
+  logic l0_reachable;
+  logic ack_path_up;
   logic [FRAME_FLITS_W-1:0] pad_mask;
 
-  assign req_valid = l0_valid && !l1_valid;
+  // A path of the request can vanish while it waits, at a grouping switch or when a link goes
+  // down. The request is then dropped instead of held, because nothing behind it could launch
+  // until that path came back.
+  assign l0_reachable = |(req_paths & path_up);
+  assign req_valid = l0_valid && !l1_valid && l0_reachable;
   assign req_done = req_valid && req_ready;
-  assign l0_open = !l0_valid || req_done;
+  assign return_valid = l0_valid && !l0.is_ack && !l0_reachable;
+  assign return_slot = l0.slot;
+  assign l0_open = !l0_valid || req_done || return_valid;
   assign ack_ready = l0_open && running && rst_n;
   assign take_valid = l0_open && running && !ack_valid && cand_valid;
   assign take_slot = cand_slot;
@@ -129,6 +143,9 @@ module qh_tx_launch
     end
   end
 
+  // Acknowledgments of a pinned connection whose path is not up go on any enabled path
+  assign ack_path_up = path_up[ack_path];
+
   always_ff @(posedge clk) begin
     if (ack_valid && ack_ready) begin
       l0.is_ack <= 1'b1;
@@ -137,7 +154,7 @@ module qh_tx_launch
       l0.path <= '0;
       l0.flits <= frame_flits('0, 2'd0);
       l0.vc <= 1'b1;
-      req_paths <= ack_sprayed ? path_enable : N_PATHS'(1) << ack_path;
+      req_paths <= (ack_sprayed || !ack_path_up) ? path_enable : N_PATHS'(1) << ack_path;
     end else if (take_valid) begin
       l0.is_ack <= 1'b0;
       l0.slot <= cand_slot;
@@ -146,6 +163,8 @@ module qh_tx_launch
       l0.flits <= frame_flits(pkt_table[cand_slot].len, 2'd0);
       l0.vc <= pkt_table[cand_slot].response;
       req_paths <= pkt_table[cand_slot].sprayed ? path_enable : N_PATHS'(1) << pkt_table[cand_slot].path;
+    end else if (l0_valid && l0.is_ack && !l0_reachable) begin
+      req_paths <= path_enable;
     end
   end
 

@@ -1,7 +1,8 @@
 // Packet pacing of qh_tx. A paced connection holds an entry from the launch of one of its packets
 // until pace_gap cycles after that packet's path grant, and while it holds one its later packets
-// are kept off the launch. The entries are few, so a paced connection that finds none free waits
-// for one to expire, while unpaced packets launch as usual.
+// are kept off the launch. A packet given back to its slot before its grant frees the entry at
+// once. The entries are few, so a paced connection that finds none free waits for one to expire,
+// while unpaced packets launch as usual.
 module qh_tx_pace
   import qh_pkg::*;
   import qh_tx_pkg::*;
@@ -18,6 +19,8 @@ module qh_tx_pace
     input logic [SLOT_W-1:0] take_slot,
     input logic              grant_valid,
     input logic [SLOT_W-1:0] grant_slot,
+    input logic              return_valid,
+    input logic [SLOT_W-1:0] return_slot,
 
     output logic [SLOTS-1:0] hold
 );
@@ -64,11 +67,15 @@ module qh_tx_pace
   logic [ENTRIES-1:0] take_set;
   logic [ENTRIES-1:0] grant_hit;
   logic grant_paced;
+  logic [ENTRIES-1:0] return_hit;
+  logic return_paced;
 
   assign take_paced = take_valid && (slot_gap[take_slot] != '0);
   assign take_hit = hit[take_slot];
   assign grant_paced = grant_valid && (slot_gap[grant_slot] != '0);
   assign grant_hit = hit[grant_slot] & busy;
+  assign return_paced = return_valid && (slot_gap[return_slot] != '0);
+  assign return_hit = hit[return_slot] & busy;
 
   always_comb begin
     take_set = '0;
@@ -92,6 +99,9 @@ module qh_tx_pace
           busy[k] <= 1'b0;
           left[k] <= slot_gap[grant_slot];
         end
+
+        // The entry was taken with no gap left, so it frees as soon as busy clears
+        if (return_paced && return_hit[k]) busy[k] <= 1'b0;
 
         if (take_set[k]) begin
           valid[k] <= 1'b1;

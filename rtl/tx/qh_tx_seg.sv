@@ -56,6 +56,9 @@ module qh_tx_seg
     input logic [SLOTS-1:0]                slot_live,
     input logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx,
 
+    // Paths that can be granted
+    input logic [N_PATHS-1:0] path_up,
+
     // Message kill from the error path
     input  logic                 kill_valid,
     input  logic [CTX_IDX_W-1:0] kill_idx,
@@ -203,13 +206,23 @@ module qh_tx_seg
     end
   end
 
+  // A pinned connection whose path is not up asks for no admission, so that its packets do not
+  // sit in slots and staging that other connections could use
+  logic [MSGS-1:0] path_wait;
+
+  always_comb begin
+    for (int e = 0; e < MSGS; e++) begin
+      path_wait[e] = !msg[e].sprayed && !path_up[msg[e].path];
+    end
+  end
+
   // Messages of one connection start and load their packets in work order
   always_comb begin
     for (int e = 0; e < MSGS; e++) begin
       start_vec[e] = (state[e] == M_START) && ((same_conn[e] & unstarted_vec) == '0) &&
           (!in_fence[e] || probe_flag[e]);
       walk_vec[e] = open_vec[e] && (next_left[e] != '0) && (gap[e] == '0) &&
-          ((same_conn[e] & loading_vec) == '0) && !paced_wait[e];
+          ((same_conn[e] & loading_vec) == '0) && !paced_wait[e] && !path_wait[e];
     end
   end
 
@@ -427,7 +440,7 @@ module qh_tx_seg
 
   assign direct_ok = msg_resp_valid && msg_resp_ok && !msg_resp_flush &&
       !msg[msg_entry].invalid && (msg[msg_entry].pace_gap == '0) && (gap[msg_entry] == '0) &&
-      ((same_conn[msg_entry] & loading_vec) == '0) && !(|walk_vec);
+      !path_wait[msg_entry] && ((same_conn[msg_entry] & loading_vec) == '0) && !(|walk_vec);
 
   assign walk_pick = oldest_msg(walk_vec, older);
   assign walk_entry = msg_index(walk_pick);

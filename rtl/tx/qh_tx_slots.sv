@@ -70,6 +70,8 @@ module qh_tx_slots
     output logic       [ SLOT_W-1:0] cand_slot,
     input  logic                     take_valid,
     input  logic       [ SLOT_W-1:0] take_slot,
+    input  logic                     return_valid,
+    input  logic       [ SLOT_W-1:0] return_slot,
     input  logic       [  SLOTS-1:0] free_mask,
     output qh_tx_pkt_t               pkt_table   [SLOTS],
 
@@ -566,6 +568,7 @@ module qh_tx_slots
           end
           SL_LAUNCH: begin
             if (free_mask[i]) state[i] <= SL_FREE;
+            else if (return_valid && (32'(return_slot) == i)) state[i] <= SL_READY;
           end
           default: state[i] <= SL_FREE;
         endcase

@@ -356,14 +356,18 @@ module tb_qh_link;
       // A pinned frame names a path that exists in the old and the new grouping alike
       common = N_PATHS >> ((width_log2 > prev_mode[s]) ? width_log2 : prev_mode[s]);
       paths = ($urandom_range(3) == 0) ? N_PATHS'(1 << $urandom_range(common - 1)) : '1;
-      vpath[s].req_valid = 1'b1;
       vpath[s].req_vc = 1'(vc);
       vpath[s].req_paths = paths;
       vpath[s].req_flits = FRAME_FLITS_W'(flits);
-      do begin
+      // The request is raised only while a path of its set is up, as qh_tx raises it
+      forever begin
+        vpath[s].req_valid = |(paths & vpath[s].path_up);
         @(posedge clk);
         if (epoch[s] != my_epoch) return;
-      end while (!vpath[s].req_ready);
+        if (vpath[s].req_valid && vpath[s].req_ready) break;
+        @(negedge clk);
+        if (epoch[s] != my_epoch) return;
+      end
       granted = vpath[s].gnt_path;
       if (!paths[granted]) begin
         $display("ERROR: side %0d granted path %0d outside %b", s, granted, paths);
