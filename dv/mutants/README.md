@@ -6,9 +6,9 @@ The mutants are deliberate test bugs. Each row of `mutants.tsv` changes one line
 
 | Column | Meaning |
 |--------|---------|
-| id | Row name (M01, M02 and so on), never reused |
+| id | Row name (M01, M02 and so on) |
 | unit | Folder under `rtl/` |
-| file, line | Where the fault is placed |
+| file, line | Where the fault is placed. The line number is updated when the row's text moves and also sits on other lines of the file (M45) |
 | kind | `control` or `data` |
 | old, new | The line before and after the fault, without its indentation |
 | test | `unit-<name>` for the testbench in `dv/unit/<name>/`, or `top-<test>` for a test of `dv/tests/cases/top.list` (`top-all` runs the whole list) |
@@ -45,32 +45,48 @@ A unit that joins the design later gets its rows from a draw of its own, sized t
 python3 dv/mutants/draw.py --units resp --count 4 --seed qinghai-rnic-mutants-3
 ```
 
-M06 left the table when its line of qh_reseq appeared twice, and its place was taken by one row drawn from qh_reseq alone with seed `qinghai-rnic-mutants-4` (M40, killed by the reseq testbench).
+When M06 left the table because its line of qh_reseq appeared twice, one row was drawn from qh_reseq alone in its place with seed `qinghai-rnic-mutants-4` (M40, killed by the reseq testbench). M06 has since come back as M46.
 
-Because two of the four qh_resp rows survive, qh_resp got four more rows, M41 to M44, drawn after the table reached 34 rows:
+Because two of the four qh_resp rows survived, qh_resp got four more rows, M41 to M44, drawn after the table reached 34 rows:
 
 ```
 python3 dv/mutants/draw.py --units resp --count 4 --seed qinghai-rnic-mutants-5
 ```
 
-M42 (`ar_len` of the atomic line read made all ones) and M44 (every atomic slot load into slot 0) are killed by the resp testbench on seed 1 and run in CI. M43 makes an expired waiter of qh_resp_intake remove the oldest waiter instead. It survived seed 1 until the testbench got a case in which a younger waiter expires while an older one, refused again since, still waits. With one entry free, a request at `epsn` from a connection outside the queue must then be refused and the older waiter must take the entry, and M43 accepts the first and refuses the second. M41 turns the backoff test of a refused response into one that never comes due. Its first seed-1 run hit the 300 s wall-clock limit on a machine loaded to 40 runnable jobs. A later run ended at the testbench's 200,000-cycle watchdog after 95 s, and the testbench now also sends one retry-later NAK and expects the resend within `BACKOFF + 32` cycles, which fails M41 at about cycle 27,000. Both rows run in CI.
 
-Four rows that had left the table come back with their original faults from the first draw, each on the line that does the original job today. M46 (M06) inverts the read condition of the acknowledgment builder in qh_reseq_ack, and the reseq testbench finds acknowledgments that are never sent. M49 (M22) forces the waiter of a lookup that joins or allocates a miss slot of qh_ctx to all ones, and the ctx testbench sees an answer for an idle tag. M50 (M25) makes every plain write a notifying one and every notifying write plain, and `single_write` seed 1 reports unexpected notifications. M51 (M26) sends inline packets of the intake with address zero, so a send that reads its data from the send queue carries the wrong bytes, which `inline_busy` seed 124 finds. All four run in CI.
+## Rows that left the table and came back
 
-M21 does not come back. Its fault filled the candidate vector of the record pick with ones before a loop that set every bit, and that vector has had no default since. On the tree just before the default was removed, `equiv.py M21` proved the fault equivalent to the original in all 263 partitions of qh_reseq, in 26.6 minutes of wall time on two cores of a machine loaded to about 18 runnable jobs. The record pick and the acknowledgment pick were the slowest partitions, so the proof is too slow for CI.
-Five qh_rel rows that had left the table came back with new ids, each with its old fault on the line that does the old line's job today. M45 is M03, the pending mark of a connection that reaches the retry limit, which now sits in the wheel visit of qh_rel_decide. M47 is M08, the test of an expired entry, which became the lowest-bit pick over the word of the visited wheel slot. M52, M53 and M54 are the rows once placed by hand on the lost-NAK resend, the insert skip of the wheel and the window growth, whose ids M31 to M33 the second draw took again. The rel testbench kills all five on seed 1, and they run in CI through the `rel` line. M45 leaves the messages of a connection that failed at the retry limit without their completions, M47 and M53 stop timer resends, M52 drops the resend of a lost NAK, and M54 grows the window one acknowledgment late, which the gathered window shows.
+Eleven rows left the table over time, eight when their line was rewritten, deleted or came to sit beside a copy of its text, and three when their ids were given to new rows. One fault (the second M32) was also moved to another line before its row left. Every row that left has been looked at again. Where a line of today's RTL does the job of the row's original line, the row comes back under a new id with its original fault on that line, and a comment in `mutants.tsv` names the row it restores, the commit its fault was taken from and why the line is the successor. No present row was removed.
 
-The second draw's M32 did not come back. It cleared the first PSN written for each new message, and that write left qh_rel in c574212, when first PSNs came to be taken from the last PSN of the slot before. The `head_first` write the row was later moved to is a different line that stood beside it, so nothing does the faulted job any more.
+| Left | Fault | Why it left | Survived then? | Now |
+|------|-------|-------------|----------------|-----|
+| M03 | pending mark at the retry limit of qh_rel cleared | its recorded line had moved, and it was taken as line gone | no result recorded; killed on seeds 2 and 3 of its own tree | M45, killed by the rel testbench |
+| M06 | read condition of the acknowledgment builder of qh_reseq inverted | its text came to sit on two lines | no, it ran in CI and was killed | M46, killed by the reseq testbench |
+| M08 | expiry test of qh_rel inverted | the scan over expiry flags became the timer wheel | no, killed on its own tree | M47, on the wheel's due-bit pick, killed by the rel testbench |
+| M21 | default of the record-pick candidates of qh_reseq filled with ones | the default was deleted as redundant in the change that put the reseq rows in CI | no result recorded | not back, see below |
+| M22 | default of the waiter pick of qh_ctx filled with ones | the waiter code was rewritten | yes, waived without a finished proof | M49, the waiter forced to all ones, killed by the ctx testbench |
+| M25 | notify flag of a qh_tx packet taken from the wrong opcode test | the qh_tx intake was rewritten | not tried | M50, killed by `single_write` seed 1 |
+| M26 | inline address of a qh_tx packet forced to zero | the qh_tx intake was rewritten | not tried | M51, killed by `inline_busy` seed 124 |
+| first M31 | lost-NAK resend test of qh_rel inverted, placed by hand | its id was given again by the second draw | never recorded; killed on its own tree | M52, killed by the rel testbench |
+| first M32 | insert skip of the qh_rel wheel, `&&` made `\|\|`, placed by hand | as above | never recorded; killed on its own tree | M53, killed by the rel testbench |
+| first M33 | window growth test of qh_rel, `>=` made `>`, placed by hand | as above | never recorded; killed on its own tree | M54, killed by the rel testbench |
+| second M32 | first PSN written for a new message of qh_rel forced to zero | the write was removed, after the row had been moved onto the `head_first` write beside it | no, killed in both forms | not back, see below |
+
+The "Survived then?" column comes from the table's history and the README of the time, and where nothing was recorded, from a rerun of the old fault on its own tree with that tree's unit testbench. Two rows cannot come back. M21's default was overwritten by a loop that set every bit of the vector, and the vector has had no default since. On the tree just before the line was deleted, `equiv.py M21` proved the fault equivalent in all 263 partitions of qh_reseq, which took 26.6 minutes on two cores, so that proof is not rerun in CI. The second M32 faulted the first-PSN RAM write of qh_rel, which went when first PSNs came to be taken from the last PSN of the slot before. The `head_first` write it was moved onto in the qh_rel split was a different line beside it, so that move rewrote the fault. Nothing does the original job today.
+
+Other changes to rows since they were drawn. M11, M13, M33 and M40 kept their text but followed it into the files their units were split into, and M45 follows its line of qh_rel_decide by number, because its text sits on three lines. M40 and M41 to M44 were drawn because rows of their units had left or survived, and they stay in the table with the rows they were drawn beside.
 
 ## Running
 
-`make mutants` runs the rows selected by `in_ci.txt`. A line holding a unit name selects every row of that unit with the test in its row, and is added in the landing where the unit's own tests first pass. A line holding a row id and a test selects that row with that test instead, which is how rows of units without a unit testbench run against one top-level test and seed rather than `top-all`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, and `--check` only confirms that every row still applies.
+`make mutants` runs every row of the table. A row of a unit with its own testbench runs that testbench on seed 1. A row of a unit without one (qh_sq, qh_tx, qh_rx, qh_place) runs the one top-level run named for it in `runs.txt`, the shortest found that kills it, and a row whose table test is still `top-all` with no named run fails as `no-run`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, `--all-runs` to let a `top-all` row try the whole list when its killing run is being looked for, and `--check` only confirms that every row still applies.
 
-For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile to `build/mutants/<id>/`, puts the new text on the row's line, builds the row's simulator there with the Makefile's own rule and runs the test. `--jobs` rows are built at once, each with `--build-jobs` compiler jobs (4 and 2 by default, which fills 8 cores). Every row is compiled at the same `-O0` (`--opt`), because the chosen runs are short and compile time dominates. When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone and should be deleted from the table.
+For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile to `build/mutants/<id>/`, puts the new text on the row's line, builds the row's simulator there with the Makefile's own rule and runs the test. `--jobs` rows are built at once, each with `--build-jobs` compiler jobs (4 and 2 by default, which fills 8 cores), top-level rows first because they take longest. Every row is compiled at the same `-O0` (`--opt`), because the chosen runs are short and compile time dominates. When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone, and its line number must be brought up to date.
 
 Before the rows, the runner builds the unmodified tree in `build/mutants/base/` in the same way, the top-level simulator with every core. Each row's named run is also run there, and a row whose run fails on the unmodified tree is reported as `no-run` rather than killed.
 
-### Build cache
+A row that survives its test and is listed in `proofs.tsv` then runs the command given there, which must prove the row equivalent to the original without a bound. A row that survives and is listed in `waivers.tsv` is waived, and at most two rows may be listed there. A row that survives and is listed in `known_survivors.tsv` is counted apart as a known issue, which the README's known-issues list must name. That list is empty today.
+
+## Build cache
 
 The compiler runs through ccache (`OBJCACHE=ccache`), and its store is `build/mutants/ccache`, so nothing depends on the home directory. Every copy sits at the same depth under `build/mutants` and is built with the same flags, so a C++ file that a row's fault leaves alone is found in the cache that the unmodified build filled. Two Verilator settings are needed for that, passed through `DV_EXTRA`:
 
@@ -86,32 +102,41 @@ With both, a fault that keeps every signal alive (an operator swapped, a conditi
 | Row that recompiles everything (M19) | 227 s | 677 s |
 | Unmodified copy, 8 compile jobs | 241 s | 652 s |
 
-CPU times include about 20 s of Verilator itself. The wall times were taken on a machine shared with other builds (load average 20 to 28 on 8 cores), while the row before ran at a load of about 8, so compare the CPU times. Compiling one C++ file per compile (`--output-groups 0`) cut a hit row to about 30 s but made a full build cost about 400 s, which is why the runner uses eight groups. `--no-cache` builds every row from scratch without the unmodified copy. A clean `make mutants` with 29 rows (the 28 of `in_ci.txt` and M31) took 3,880 s at the load above, 652 s of it for the unmodified copy.
+CPU times include about 20 s of Verilator itself. The wall times were taken on a machine shared with other builds (load average 20 to 28 on 8 cores), while the row before ran at a load of about 8, so compare the CPU times. Compiling one C++ file per compile (`--output-groups 0`) cut a hit row to about 30 s but made a full build cost about 400 s, which is why the runner uses eight groups. `--no-cache` builds every row from scratch without the unmodified copy. A clean `make mutants` with 29 rows took 3,880 s at the load above, 652 s of it for the unmodified copy.
 
-Runs listed in `dv/tests/cases/known_fail.list` are never used, because they would kill every row. With `--order <file>` (run name, tab, seconds on the unmodified tree) the runs of a `top-all` row go shortest first and stop at the first that kills it, so the run named in the result is the shortest killing test. The first seven top-level rows in `in_ci.txt` were chosen that way. The later ones were found by trying, shortest first, the runs that reach the faulted logic, such as a lost packet for the resend path.
+Runs listed in `dv/tests/cases/known_fail.list` are never used, because they would kill every row. With `--order <file>` (run name, tab, seconds on the unmodified tree) the runs of a `top-all` row go shortest first and stop at the first that kills it, so the run named in the result is the shortest killing test. The first seven top-level rows of `runs.txt` were chosen that way. The later ones were found by trying, shortest first, the runs that reach the faulted logic, such as a lost packet for the resend path.
 
 | Result | Meaning | Counts as |
 |--------|---------|-----------|
 | killed | the test printed FAIL, gave no PASS or exited non-zero (cycle watchdogs and assertions included) | passed |
+| proved | survived its test, and its command in `proofs.tsv` proved it equivalent | passed |
+| waived | survived, and is listed in `waivers.tsv` | passed |
+| known | survived, and is listed in `known_survivors.tsv` | counted apart, does not fail the run |
 | survived | the test passed | failed |
-| no-build | the copy did not build | failed, the row leaves the table |
-| line-gone | the old text is on no line, or on several, of the file | failed, the row leaves the table |
-| timeout | wall-clock limit (300 s for a unit test, 1200 s for a top test) | failed |
+| not-proved | survived, and its proof failed or was left undecided | failed |
+| no-build | the copy did not build | failed |
+| line-gone | the old text is on no line, or on several, of the file | failed |
+| timeout | wall-clock limit (300 s for a unit test, 1,200 s for a top test, 900 s for a proof) | failed |
 | no-run | the row's run fails on the unmodified tree, or the row has no run | failed |
-| waived | survived, but listed in `waivers.tsv` | passed |
 
-A build error or a wall-clock timeout is never counted as a kill. The runner prints one line per row and then `N passed, N failed`, and exits non-zero unless every selected row was killed. Results also go to `build/mutants/results.tsv`.
+A build error or a wall-clock timeout is never counted as a kill. The runner prints one line per row and then the number of rows killed, proved, waived, known and failed, and exits non-zero if any row failed. Results also go to `build/mutants/results.tsv`.
 
 ## Survivors
 
-A survivor either gets a new check in its unit's testbench or checker, or is proved equivalent to the original. `equiv.py <id> --nomatch <net>` runs eqy on the row's unit against the unmodified RTL. The `--nomatch` nets are the one the mutant changes and the conditions that guard its readers, so that each guard is compared together with what it guards rather than as a free input. `equiv.py <id> --method induct` instead flattens both copies of the unit, pairs their registers and nets by name except the `--nomatch` nets, and has Yosys prove by induction that one step keeps every pair equal. It needs no partitions but is a single long run, and it cannot prove a row that changes a reset value, because the two copies then start from different states. A waiver names the method that proved the row, or says plainly that no proof has finished. At most two survivors may be waived, each with a written reason in `waivers.tsv` (id, tab, reason). The runner refuses a longer list.
+A survivor either gets a new test or a new check in its unit's checker, or is proved equivalent to the original by a tool. `equiv.py <id> --nomatch <net>` runs eqy on the row's unit against the unmodified RTL. The `--nomatch` nets are the one the mutant changes and the conditions that guard its readers, so that each guard is compared together with what it guards rather than as a free input. `equiv.py <id> --method induct` instead flattens both copies of the unit, pairs their registers and nets by name except the `--nomatch` nets, and has Yosys prove by induction that one step keeps every pair equal. It cannot prove a row that changes a reset value, because the two copies then start from different states. For such a row, a SymbiYosys miter with invariants of its own is written under `formal/mutants/`, and `formal/mutants/mutant_copy.py` makes its mutant copy from the row of this table.
 
-Three rows survive today. M22 is waived without a finished proof, for the reason given in `waivers.tsv`, and M37 and M39 are described below.
+Every row of the table is killed today except three. M18 is proved, M37 and M39 are waived, and no row is a known survivor.
 
-M31 forces `last_wr_word` of qh_sq_pending to zero, so an operation on a bitmap word that was written in the cycle before reads the stale RAM word and loses the earlier bit. Word 0 still forwards, because the forced word is its own, and `pending` seed 121 never puts two operations on its word 7 in consecutive cycles. The `pending_word` test reaches it. Its 32 connections on node 0 share bitmap word 20 and their peers on node 1 share word 40, and each posts its writes behind one doorbell, so after its first fetch a connection moves on only through the unblocks of qh_rel and promotions from the bitmap. Under M31, seed 125 leaves two connections of word 20 with their writes never completed, and the run ends at its 20,000-cycle watchdog.
+M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read beat for a fetch that was never issued could tell the two apart. A reset in mid-traffic does not make one, because the master shim of qh_host drops the read data of transactions issued before the reset. `formal/mutants/m18.sby` proves M18 equivalent by k-induction. Its miter runs qh_sq_fetch beside the mutant copy, on shared inputs and one reset, from the same power-up state, and asserts that every output is equal. The assumptions are the rules of the environment: a read beat comes only for an issued read with beats still to come, a reset closes every open read, and a request carries 1 to 4 WQEs and comes only while a fetch is free. The step is made inductive by three invariants. Every register but `f_beat` is equal in the two copies, an entry given a fetch since reset holds the same `f_beat` in both, and an entry not given one has no read queued, issued or open. With the beat assumption removed the miter fails at step 2, and a cover run reaches a fetched WQE leaving at step 6. With bitwuzla the proof took 155 to 270 s of wall time on two cores of a machine shared with other builds.
 
-M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read beat for a fetch that was never issued could tell the two apart. A reset in mid-traffic does not make one, because the master shim of qh_host drops the read data of transactions issued before the reset. `formal/mutants/m18.sby` proves M18 equivalent by k-induction. Its miter runs qh_sq_fetch beside a copy that `mutant_copy.py` makes from the row of this table, on shared inputs and one reset, from the same power-up state, and asserts that every output is equal. The assumptions are the rules of the environment: a read beat comes only for an issued read with beats still to come, a reset closes every open read, and a request carries 1 to 4 WQEs and comes only while a fetch is free. The step is made inductive by three invariants. Every register but `f_beat` is equal in the two copies, an entry given a fetch since reset holds the same `f_beat` in both, and an entry not given one has no read queued, issued or open. With bitwuzla the proof took 155 to 270 s of wall time and 120 to 175 s of CPU, on two cores (one for the base case, one for the step) of a machine shared with other builds. `make formal` runs it with the other proofs, and `sby -f m18.sby` in `formal/mutants` runs it alone. The runner has no result for a proved row, so M18 is not listed in `in_ci.txt`.
+M37 resets the time counter `now` of qh_resp to all ones instead of zero. Every reader of `now` compares it with a stamp taken from `now` itself, and each stamp is written before it is read: an entry's stamp only once the entry has started with its head set (a dropped atomic starts without one but drains), `resend_due` only while `resend_later` is set, and a waiter stamp only while the waiter is valid. The mutant therefore runs exactly one count behind the original at every stamp. Seeds 1 to 3 of the resp testbench match the unmodified run count for count (97,388 cycles and 12,427 jobs on seed 1). A Yosys induction that paired the mutant's counter and stamps with the original's at an offset of one, with the job, start and atomic blocks cut off, ran out of memory at 12 GB, and yosys-smtbmc with yices at 8 GB, so M37 is waived without a finished proof.
 
-Two of the eight qh_resp rows survive the resp testbench and are not run in CI. M37 resets the responder's time counter `now` to all ones instead of zero. Every reader of `now` takes a difference or a wrapping comparison against a time stamped from `now` itself, and each stamp is written before it is read. An entry's `stamp` is read only by the retry timer, for a started entry with `head` set, no drain and `una` before `next`, and every event that makes that true also writes the stamp. Its `resend_due` is read only while `resend_later` is set, and the NAK that sets it writes both. A waiter's stamp is read only while the waiter is valid. So the mutant's `now` and every stamp taken from it stay exactly one below the original's, and the two behave the same at every port. Runs on seeds 1, 2 and 3 of the current testbench matched the unmodified ones count for count (97,388 cycles and 12,427 jobs on seed 1). Like M18 it changes a reset value, so the induction method of `equiv.py` cannot prove it as it stands. We tried an induction over keys that add one to the mutant's counter and stamps, with the three submodules cut into shared inputs (a Yosys check after `techmap` showed that none of them reads `stamp` or `resend_due`). Both `equiv_induct` and yosys-smtbmc with yices ran out of memory, at limits of 6 to 12 GB and within three minutes, so no proof has finished. M39 fills the job defaults with ones instead of zeros in qh_resp_jobs. The only fields left at the default are the result of a read response and `src_key` and `src_offset` of an atomic response. `qh_tx` translates and reads only for a job without operands and copies the result only for an atomic response, so it ignores them. The two versions do differ at the `tx.job` port, so M39 is not equivalent, but neither doc/interface.rst nor doc/architecture.rst says what those fields hold, so no check of specified behaviour can see it.
+M39 fills the job defaults of qh_resp_jobs with ones instead of zeros. The only fields left at the default are the result of a read-response job and `src_key` and `src_offset` of an atomic-response job, which qh_tx does not read for those kinds, and which neither the specification nor the microarchitecture defines. The two versions differ at the `tx.job` port, so M39 is not equivalent, but nothing specified can see it, and it is the second waiver.
 
-M36 (round-robin candidates) and M38 (the request PSN of an atomic slot) are killed by the resp testbench and run in CI. M36 stops every new packet, and the run ends at the testbench's 200,000-cycle watchdog. M38 sends placed reports with PSN zero, and the testbench finds no atomic with that PSN.
+The other survivors of earlier landings are killed now:
+
+- M31 forces `last_wr_word` of qh_sq_pending to zero, so an operation on a bitmap word written in the cycle before reads the stale RAM word and loses the earlier bit. The `pending_word` test puts 32 connections on one bitmap word of each node past connection 1,024, each posting its writes behind one doorbell, so a connection moves on through the unblocks of qh_rel and promotions from the bitmap, which come in consecutive cycles. Under M31, seed 125 leaves two connections with their writes never completed, and the run ends at its watchdog.
+- M41 turns the backoff test of a refused response into one that never comes due. The resp testbench case `retry_later_resend` sends one retry-later NAK and expects the resend within `BACKOFF` + 32 cycles of it.
+- M43 makes an expired waiter of qh_resp_intake remove the oldest waiter instead. The case `waiter_order` fills every entry, lets a younger waiter expire while an older one, refused again, still waits, and checks which connections are then refused and accepted.
+
+M36 (round-robin candidates) stops every new packet, and the resp testbench ends at its 200,000-cycle watchdog. M38 (the request PSN of an atomic slot) sends placed reports with PSN zero, and the testbench finds no atomic with that PSN. M42 (`ar_len` of the atomic line read made all ones) and M44 (every atomic slot load into slot 0) are killed by the resp testbench on seed 1.
