@@ -249,3 +249,64 @@
       sb.error($sformatf("node 0 sent %0d access NAKs for responses, expected none",
                          fabric.nak_reason_from[0][NAK_ACCESS] - access_naks[0]));
   endtask
+
+  // Refusals on one connection close together, each of which must bring its own access NAK:
+  // read requests with a wrong key at node 1's responder, then sends to a ring that was never
+  // enabled. Frames alternate between links 1 and 3, so every refusal after the first falls due
+  // while its connection still holds the NAK of an earlier one.
+  task automatic test_refusal_naks();
+    localparam int unsigned BURST = 6;
+    qh_conn_state responder;
+    qh_conn_state receiver;
+    qh_hdr_t h;
+    bit [KEY_W-1:0] bad_key;
+    bit [31:0] faults_before;
+    bit [31:0] faults_after;
+    int naks_before;
+    int naks;
+    int link;
+
+    start_reads(12);
+    check_stats = 0;
+    env.connect(0, 162, 1, 163, 0, 0);
+    env.connect(0, 62, 1, 63, 0, 2);
+    env.cycles(2000);
+    read_stat(1, EV_PROT_FAULT, faults_before);
+    naks_before = fabric.nak_reason_from[1][NAK_ACCESS];
+    link = 1;
+
+    // Reads with a wrong key, refused by the remote checks
+    responder = model.nodes[1].conns[163];
+    bad_key = env.read_region[1].key();
+    bad_key[KEY_W-1:KEY_W-8] = bad_key[KEY_W-1:KEY_W-8] + 1;
+    for (int k = 1; k <= BURST; k++) begin
+      h = request_header(0, 162, 1, 163, responder.epsn0 + PSN_W'(k), OP_READ_REQ, bad_key, 0, 64);
+      h.path = PATH_W'(link);
+      send_frame(1, link, h, 16);
+      link = link == 1 ? 3 : 1;
+    end
+    env.cycles(3000);
+    naks = fabric.nak_reason_from[1][NAK_ACCESS] - naks_before;
+    if (naks != BURST)
+      sb.error($sformatf("node 1 sent %0d access NAKs for %0d refused reads", naks, BURST));
+
+    // Sends to ring 0, which was never enabled, refused at placement
+    receiver = model.nodes[1].conns[63];
+    for (int k = 1; k <= BURST; k++) begin
+      h = write_header(0, 62, 1, 63, receiver.epsn0 + PSN_W'(k), 48, '0, 0);
+      h.opcode = OP_SEND;
+      h.aux = 32'h5E4D0000 + k;
+      h.path = PATH_W'(link);
+      send_frame(1, link, h, 48);
+      link = link == 1 ? 3 : 1;
+    end
+    env.cycles(3000);
+    naks = fabric.nak_reason_from[1][NAK_ACCESS] - naks_before - BURST;
+    if (naks != BURST)
+      sb.error($sformatf("node 1 sent %0d access NAKs for %0d refused sends", naks, BURST));
+
+    read_stat(1, EV_PROT_FAULT, faults_after);
+    if (faults_after - faults_before != 2 * BURST)
+      sb.error($sformatf("node 1: STAT PROT_FAULT went up by %0d, expected %0d",
+                         faults_after - faults_before, 2 * BURST));
+  endtask

@@ -705,6 +705,7 @@ class qh_tb_tests;
       "ctx_set_completions": test_ctx_set_completions();
       "wqe_read_error": test_wqe_read_error();
       "rogue_reads": test_rogue_reads();
+      "refusal_naks": test_refusal_naks();
       "retry_mixed": test_retry_mixed();
       "inline_imm": test_inline_imm();
       "flood": test_flood();
