@@ -120,8 +120,8 @@ on every run, and its miss of the targets is listed below. Verilator 5.052, slan
 | `make test` | unit testbenches (on the seeds of `dv/tests/cases/unit_seeds.list`) and the top-level tests of `dv/tests/cases/top.list`, closing with `N passed, N failed`; the simulators record line, branch and cover-point coverage |
 | `make elab` | Yosys elaboration, failing on a latch, a loop, an undriven or a multiply driven net |
 | `make coverage` | merges the coverage of the last `make test`, prints lines and branches per unit and the cover points of the bound checkers, and fails under 90 % or on an unhit point |
-| `make formal` | the SymbiYosys proofs in `formal/` except `formal/resp` (below), each full or bounded with its depth |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv` selected by `dv/mutants/in_ci.txt` |
+| `make formal` | the SymbiYosys proofs in `formal/` except `formal/resp` (below) and the mutant proofs of `formal/mutants`, each full or bounded with its depth |
+| `make mutants` | every deliberate one-line fault of `dv/mutants/mutants.tsv`, each with its unit testbench or the top-level run named in `dv/mutants/runs.txt`, and the equivalence proofs of `dv/mutants/proofs.tsv`, closing with the counts killed, proved, waived, known and failed |
 | `make model` | rumur on the protocol models in `model/` (outside CI) |
 | `make synth` | RAM macro mapping check, then ASAP7 synthesis of each unit through the OpenROAD flow (`$FLOW_HOME`) and the SRAM, cell and timing tables in `build/synth/` (outside CI) |
 | `make perf` | the loss target run, test `loss_perf` seed 87: about 30,000 packets of 4 KB at 1 in 1,000 dropped and 1 in 10,000 corrupted (outside CI) |
@@ -137,7 +137,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 |---|---|---|---|
 | Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.8, 188.9 and 189.1 Gb/s on three seeds | `make test`, test `throughput` seeds 71, 72 and 73 |
 | The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.2 Gb/s against 192.8 Gb/s (26.1 %), and 97.7 Gb/s against 188.5 Gb/s (51.8 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
-| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 192.8 Gb/s over 124.5 MB (30,400 writes of 4 KB) with 33 packets lost and 35 resent and no data error, but the run fails on four credit errors (known issues). 183.3 Gb/s over 1.5 MB with no packet lost in the short run | `make perf`, and `make test`, test `loss_throughput` seed 81 |
+| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 192.8 Gb/s over 124.5 MB (30,400 writes of 4 KB) with 33 packets lost and 35 resent and no data error. 183.3 Gb/s over 1.5 MB with no packet lost in the short run | `make perf`, and `make test`, test `loss_throughput` seed 81 |
 | Packets resent over packets lost | at most 2 | 35 resent for 30 lost (28 dropped, 2 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 28.1, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 37.1 cycles | `make test`, test `ring_send_rate` seed 324 |
@@ -218,10 +218,13 @@ Targets and timing:
   of `make formal`. The qh_link proof is bounded to 20 cycles and runs its buffer at one credit a
   flit, because its sender model has no credit floor. The qh_rel proof is bounded to 6 cycles on
   one entry. The qh_reseq properties are not written.
-- Mutants: 36 rows are live, and CI runs 30 of them. M18, M31, M37, M39 and M43 survive and M41 is
-  undecided, so none of the six runs in CI. M22 and M32 left the table with their lines. M11 is
-  killed by `shared_set` seed 41 (the qh_sq checker's `a_one_alloc`), because `pending` seed 121
-  no longer fails with it.
+- Mutants: CI runs all 45 rows of the table. M18 is proved equivalent by a k-induction miter, M37
+  (reset value of the qh_resp time counter) and M39 (qh_resp job defaults) are the two waivers, and
+  every other row is killed (`make mutants`). M37 is argued equivalent, but its proof ran out of
+  memory and has not finished. M39 differs only in job fields that nothing specified reads. M21
+  and the second draw's M32 left the table with lines that nothing replaces, and M21 was proved
+  equivalent on its last tree in 26.6 minutes, too slow to rerun in CI
+  (`dv/mutants/README.md`).
 - CI takes about 40 minutes on 8 cores against the 30 wanted. The last clean-clone run took 7 s for
   lint, 1,062 s for test (builds included), 106 s for elab, 3 s for coverage, 50 s for formal and
   1,217 s for mutants (`build/ci_times.txt`), on a machine running other builds beside it.
@@ -239,27 +242,23 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   from a trace. It passed on each change of this round alone.
 - `send_loss` seed 217: under the current timing the fabric loses no packet on this seed, so the
   test reports that it checked nothing. Seed 221, which loses three, is run beside it and passes.
-- `mode_cycle` seeds 144 and 145: no frame is lost, but while the grouping is 2 x 2 or 1 x 4 a
-  node's whole transmit side stops, acknowledgments included, until 4 x 1 returns. The timers of
-  the waiting connections then resend frames that had arrived (seed 144: 7 and 8 expiries and 5
-  duplicates dropped on each node). qh_tx takes a pinned acknowledgment, or a pinned packet caught
-  by the switch, into its single path-request stage, and qh_link never grants a path that does not
-  exist in the grouping in use, so everything behind it waits. This is a hang of the transmit side
-  for as long as the grouping lasts. Letting acknowledgments use any enabled path, raising a
-  request only while one of its paths is up and returning a packet to its slot when its path is
-  missing removed the hang in a trial, but seed 144 then sent one request packet twice without the
-  retrans flag, so that change was not kept. Not fixed.
+- `mode_cycle` seeds 147 and 149: a pinned connection can launch a packet of a later message while
+  a packet of an earlier message is still reading its payload. If the grouping then drops the
+  connection's path, the later packet keeps the retry timer running and the timer resends the
+  earlier PSN. Once the path is back, the resend and the original both leave, the original without
+  the retrans flag (seed 147: node 1 conn 30003 PSN a82697 at cycles 18,257 and 18,534). A trial
+  that launched the new packets of a pinned connection in PSN order across messages passed seeds
+  144 to 147 and 149, but seed 148 then sent a lost NAK for a packet the fabric did not lose and
+  `peer_restart` failed again, so it was not kept. Not fixed.
 - `peer_restart` seed 404: after the fabric port of link 0 restarts with an init, a write on a
   connection pinned to path 1 does not complete while link 0 is down and finishes only once link 0
   is back. Not diagnosed.
-- `resp_reset_responder` seed 314: after the pairs are rebuilt, node 0 resends an old request PSN
-  of a WQE that had already completed with status 2 at the retry limit. The resend reads the slot
-  back, so it carries the operands of the new WQE in that slot under the old PSN. Not fixed.
 - `resp_reset_requester` seed 315: both ends start the response sequence at zero, so responses of
   reads issued before the requester's reset that are still in flight or waiting in its receive
   buffers fall in the new window and are placed through the `lkey` of the old read. The test now
   waits for the responder's CTX_CMD before it rebuilds the pairs, which cuts the errors from
-  24,841 to 142. A rebuilt pair needs a new initial response PSN, which the specification does not
+  24,841 to 66 (65 writes to the old sinks and one lost NAK naming a packet that was neither lost
+  nor refused, node 0 conn 29615 PSN 00000f). A rebuilt pair needs a new initial response PSN, which the specification does not
   provide yet.
 - `read_prot` seed 312: the statistics are compared while node 1 still resends responses to
   requesters in error, which drop them as specified. One resend is on the wire, counted in TX_PKT
@@ -267,11 +266,10 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 Other weaknesses:
 
-- The long loss run (`make perf`, test `loss_perf` seed 87) fails on four errors of the testbench
-  fabric, at cycles 470,688, 938,728, 1,408,880 and 1,880,052: node 1 sends a data flit on VC 1 of
-  link 0 without credit. The errors recur about every 470,000 cycles, which points at a credit
-  count that wraps, in the design or in the fabric model. Not diagnosed, and the short runs in
-  `make test` are too short to reach it.
+- A throughput run's figure depends on its random stream as well as on the design. A testbench
+  change that drew one more random value per received flit moved `throughput` seed 71 from 192.8
+  to 189.1 Gb/s on an unchanged design, so the seeds that pass 190 Gb/s do so with a margin of
+  about 1 %.
 
 - When a response packet fails its payload read, qh_tx fails the younger slots of the same
   response and turns later jobs of it into error packets. If a resend of an earlier packet fails
@@ -279,11 +277,15 @@ Other weaknesses:
   with data, and a resend that reaches qh_tx after the failure is recorded can leave as an error
   packet ahead of the first one. No test covers either, and no bound-checker assertion covers the
   order of response packets after a failure.
-- A refusal NAK (access fault, ring refusal) that falls due while its connection still holds an
-  unreported NAK is dropped in qh_reseq, so its requester waits for its timer. `rogue_reads` seed
-  322 showed it on an earlier merge of this tree (6 access NAKs for 7 protection faults) and
-  passes on this one by timing. A fix that holds such a NAK in its queue was written but not run
-  at the top level, and is not in this tree.
+- `refusal_naks` seed 327: a refusal NAK (access fault, ring refusal) that falls due while its
+  connection still holds an unreported NAK is dropped in qh_reseq, so its requester waits for its
+  timer (3 of 6 access NAKs for reads and 1 of 6 for sends). A fix that holds such a NAK at the
+  head of its queue until the NAK ahead is acknowledged passed this test and the rogue and loss
+  tests, but it was not taken. A held ring refusal stops qh_place, and through the placement FIFO
+  every head of qh_rx, until qh_tx takes the acknowledgment. If both nodes held one while their
+  transmit sides waited on each other's link credit, neither would move, and no test looks for
+  that wait. A responder's retry-later NAK was left out of that fix, because holding it as well
+  made `read_loss` seed 311 hang (not diagnosed).
 - After an init, a frame granted on path 1 of a two-link grouping leaves on link 1 padded for two
   links. A receiver with one-link paths drops it as DROP_FRAMING and it is resent. No test covers
   it, because the testbench fabric sends an init to the design only in `peer_restart`.
@@ -311,6 +313,16 @@ Other weaknesses:
   the connection to error.
 - Paced connections beyond eight wait for a pace entry, and the pace hold is combinational into
   the launch pick.
+- While its path is missing, a pinned connection keeps its open work items in the eight entries of
+  qh_tx_seg and its resends and response jobs in packet slots, so enough of them can still hold up
+  other connections. A read whose responses wait for a missing path keeps the requester's retry
+  timer armed. This was read from the RTL and not run.
+- The qh_rel unit testbench fails on seed 8, which is not in its seed list: a message start can be
+  taken ahead of a local error still waiting in the qh_rel queue, because the pick serves the lower
+  sources every other cycle, while the model applies the error at once and expects a flush.
+- No WQE completes while a resend of its connection still has to read it, so a connection whose
+  resends back up behind a slow host memory holds its completions, and a rebuilding CTX_CMD fails
+  until they are built.
 - The new qh_rel forwarding, refill and flood rules are covered only by the random phase of its
   unit testbench, and qh_rx has no unit testbench.
 - The message model took 574 s on a loaded machine against the five-minute limit.
