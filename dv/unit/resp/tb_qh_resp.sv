@@ -1027,13 +1027,8 @@ module tb_qh_resp;
     cfg.backoff = 16'(urand(30, 90));
   endtask
 
-  // Waiters leave the queue 4 * BACKOFF cycles after their last refusal
-  task automatic waiter_expiry();
-    int ids[NC];
-    int holes[NC];
-    int refused_at;
-    $display("waiter expiry");
-    cfg.backoff = 16'd1500;
+  // Every entry but one held behind a hole, and the last one taken by a request at epsn
+  task automatic fill_entries(ref int ids[NC], ref int holes[NC]);
     for (int c = 36; c <= 39; c++) c_hold_ack[c] = 1'b1;
     ask_gap_max = 1;
     for (int c = 0; c < 31; c++) begin
@@ -1042,11 +1037,21 @@ module tb_qh_resp;
       r[ids[c]].expect_answer = 1;
     end
     run(40);
-
-    // The last entry goes to a request at epsn, two more join the queue
     ids[36] = add_read(36, 64, cycle);
     r[ids[36]].expect_answer = 1;
     run(4);
+  endtask
+
+  // Waiters leave the queue 4 * BACKOFF cycles after their last refusal
+  task automatic waiter_expiry();
+    int ids[NC];
+    int holes[NC];
+    int refused_at;
+    $display("waiter expiry");
+    cfg.backoff = 16'd1500;
+    fill_entries(ids, holes);
+
+    // Two more join the queue
     ids[37] = add_read(37, 64, cycle);
     r[ids[37]].expect_answer = 0;
     r[ids[37]].retry = 1'b0;
@@ -1095,17 +1100,7 @@ module tb_qh_resp;
     $display("younger waiter expires first");
     cfg.backoff = 16'd1500;
     hold = 4 * int'(cfg.backoff);
-    for (int c = 36; c <= 39; c++) c_hold_ack[c] = 1'b1;
-    ask_gap_max = 1;
-    for (int c = 0; c < 31; c++) begin
-      holes[c] = add_hole(c, -1);
-      ids[c] = add_read(c, 64, cycle + 2 + c);
-      r[ids[c]].expect_answer = 1;
-    end
-    run(40);
-    ids[36] = add_read(36, 64, cycle);
-    r[ids[36]].expect_answer = 1;
-    run(4);
+    fill_entries(ids, holes);
     if (live_entries() != 32) fail($sformatf("%0d entries live, 32 expected", live_entries()));
 
     // 37 joins the queue, then 38
