@@ -231,7 +231,7 @@ Targets and timing:
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
-- `throughput` seeds 72 and 73, `throughput_striped` seed 99, `throughput_2x2` seed 146 and
+- `throughput` seeds 71, 72 and 73, `throughput_striped` seed 99, `throughput_2x2` seed 146 and
   `ring_send_rate` seed 324: the targets above.
 - `reset_mid` seed 61: after both nodes are reset in mid-traffic, node 1 NAKs as lost a packet
   (conn 56169 PSN 8d8300) that reached it about 120 cycles before the reset. Contexts cached
