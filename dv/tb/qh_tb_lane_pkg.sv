@@ -297,9 +297,7 @@ package qh_tb_lane_pkg;
         f = first_of(l, lane_mode_in[l]);
         // Charged as the design must charge it, the frame floor at its first flit. A count of
         // bare flits would fall behind the announced count by the floor's surplus on every short
-        // frame and meet it again once that surplus wraps the counter. No local variable is added
-        // here, because each uninitialized local takes a value from the random stream at every call
-        // and would change what every seed draws after it.
+        // frame and meet it again once that surplus wraps the counter.
         if (t.sop) in_pos[f] = 0;
         if (!in_announced_valid[f] || CREDIT_W'(in_announced[f][t.vc] - in_charged[f][t.vc]) <
             CREDIT_W'(charge_of(in_pos[f])))

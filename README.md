@@ -141,7 +141,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Packets resent over packets lost | at most 2 | 35 resent for 30 lost (28 dropped, 2 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 28.1, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 37.1 cycles | `make test`, test `ring_send_rate` seed 324 |
-| Line and branch coverage of the RTL | 90 % each | 99.7 % of lines and 97.5 % of branches for the design, every unit over 90 % but the branches of qh_place (89.0 %). 56 of 57 cover points hit | `make coverage` after `make test` |
+| Line and branch coverage of the RTL | 90 % each | 99.7 % of lines and 97.7 % of branches for the design, every unit over 90 % but the branches of qh_place (89.0 %). 58 of 58 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | not measured on this design (see Synthesis) | `make synth` |
 
 ### Synthesis
@@ -209,8 +209,7 @@ Targets and timing:
   below 4,096 bits, because no run has been made at the default. The qh_tx figure predates the
   latest changes of its admission, claim, path-start and response-failure logic, whose timing is
   therefore not measured.
-- Coverage: the branches of qh_place are at 89.0 %, and `c_peer_restart` stays unhit while
-  `peer_restart` fails. `make coverage` merges the top-level and unit runs of qh_place as separate
+- Coverage: the branches of qh_place are at 89.0 %. `make coverage` merges the top-level and unit runs of qh_place as separate
   hierarchies, so a line run in only one of them counts as a missed branch. NAK reason 4 is never
   sent, because no receive check calls for it, so its cover point is an assertion
   (`a_no_nak_invalid`). CI reports coverage without failing on its miss.
@@ -231,7 +230,7 @@ Targets and timing:
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
-- `throughput` seeds 71, 72 and 73, `throughput_striped` seed 99, `throughput_2x2` seed 146 and
+- `throughput` seeds 72 and 73, `throughput_striped` seed 99, `throughput_2x2` seed 146 and
   `ring_send_rate` seed 324: the targets above.
 - `reset_mid` seed 61: after both nodes are reset in mid-traffic, node 1 NAKs as lost a packet
   (conn 56169 PSN 8d8300) that reached it about 120 cycles before the reset. Contexts cached
@@ -246,13 +245,11 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   a packet of an earlier message is still reading its payload. If the grouping then drops the
   connection's path, the later packet keeps the retry timer running and the timer resends the
   earlier PSN. Once the path is back, the resend and the original both leave, the original without
-  the retrans flag (seed 147: node 1 conn 30003 PSN a82697 at cycles 18,257 and 18,534). A trial
-  that launched the new packets of a pinned connection in PSN order across messages passed seeds
-  144 to 147 and 149, but seed 148 then sent a lost NAK for a packet the fabric did not lose and
-  `peer_restart` failed again, so it was not kept. Not fixed.
-- `peer_restart` seed 404: after the fabric port of link 0 restarts with an init, a write on a
-  connection pinned to path 1 does not complete while link 0 is down and finishes only once link 0
-  is back. Not diagnosed.
+  the retrans flag (seed 149 in `make test`: node 1 conn 30006 PSN 606bb5 at cycles 20,211 and
+  20,731). Seed 147 failed the same way in a hand-built simulator and passes in `make test`, and
+  stays listed. A trial that launched the new packets of a pinned connection in PSN order across
+  messages passed seeds 144 to 147 and 149, but seed 148 then sent a lost NAK for a packet the
+  fabric did not lose and `peer_restart` failed again, so it was not kept. Not fixed.
 - `resp_reset_requester` seed 315: both ends start the response sequence at zero, so responses of
   reads issued before the requester's reset that are still in flight or waiting in its receive
   buffers fall in the new window and are placed through the `lkey` of the old read. The test now
@@ -266,11 +263,13 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 Other weaknesses:
 
-- A throughput run's figure depends on its random stream as well as on the design. A testbench
-  change that drew one more random value per received flit moved `throughput` seed 71 from 192.8
-  to 189.1 Gb/s on an unchanged design, so the seeds that pass 190 Gb/s do so with a margin of
-  about 1 %.
-
+- A test's outcome can depend on how its simulator was built and run, not only on the design and
+  the seed. On the tree of the last CI run, `make test` gave 192.8, 188.9 and 189.1 Gb/s on
+  `throughput` seeds 71 to 73 and passed `mode_cycle` seed 147. A simulator built by hand in a
+  worktree and run from another folder, without the coverage-file argument, gave 188.8 Gb/s on seed
+  71, and 192.8 Gb/s with `+verilator+rand+reset+0`. Seed 147 failed in another hand-built
+  simulator of the same transmit logic. The likely cause is state that takes its random initial
+  value and is not reset, in the testbench or the design. Not diagnosed.
 - When a response packet fails its payload read, qh_tx fails the younger slots of the same
   response and turns later jobs of it into error packets. If a resend of an earlier packet fails
   while an older slot holds a later packet of the same response, that later packet can still leave
