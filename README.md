@@ -224,9 +224,9 @@ Targets and timing:
   and the second draw's M32 left the table with lines that nothing replaces, and M21 was proved
   equivalent on its last tree in 26.6 minutes, too slow to rerun in CI
   (`dv/mutants/README.md`).
-- CI takes about 40 minutes on 8 cores against the 30 wanted. The last clean-clone run took 7 s for
-  lint, 1,062 s for test (builds included), 106 s for elab, 3 s for coverage, 50 s for formal and
-  1,217 s for mutants (`build/ci_times.txt`), on a machine running other builds beside it.
+- CI takes about 57 minutes on 8 cores against the 30 wanted, now that it runs all 45 mutant rows.
+  The last clean-clone run took 10 s for lint, 1,209 s for test (builds included), 167 s for elab,
+  5 s for coverage, 71 s for formal and 1,952 s for mutants (`build/ci_times.txt`).
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
