@@ -36,6 +36,10 @@ Top-level tests
    * - prot_fault
      - Protection faults on the first, a middle and the last packet of a message, with status 1 on
        the faulting message and status 3 on the later ones.
+   * - refusal_naks
+     - Six reads with a wrong remote key, then six sends to a ring that was never enabled, back to
+       back on one connection. The responder must send one access NAK for each refusal, six per
+       burst, and its PROT_FAULT statistic must rise by twelve.
    * - local_errors
      - A source key fault (status 4) and a host read error on the payload (status 5).
    * - shared_set

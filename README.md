@@ -238,7 +238,7 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   that met the pre-reset record in host memory before software rewrote it, in which case the NAK
   is allowed and the test's rule that a lost NAK names a packet the fabric lost or the receiver
   refused does not hold across a reset. This was read from the specification and not confirmed
-  from a trace. It passed on each change of this round alone.
+  from a trace. It passed on each change alone before they were merged.
 - `send_loss` seed 217: under the current timing the fabric loses no packet on this seed, so the
   test reports that it checked nothing. Seed 221, which loses three, is run beside it and passes.
 - `mode_cycle` seeds 147 and 149: a pinned connection can launch a packet of a later message while
