@@ -602,6 +602,13 @@ answered, acknowledged and its entry and pin are free.
    * - Waiter expiry
      - With one entry free and two waiters, a request at ``epsn`` of another connection is refused,
        and taken once ``4 * BACKOFF`` cycles have passed since the waiters' last refusal.
+   * - Waiter order
+     - Every entry is taken and two connections queue, the older one refused again halfway. When
+       an entry frees after the younger waiter has expired, a request at ``epsn`` of a third
+       connection and the younger waiter are refused, and the older waiter takes the entry.
+   * - Retry-later resend
+     - One request refused with retry later must be resent within ``BACKOFF`` + 32 cycles of its
+       NAK.
    * - Atomics
      - Sixteen connections of fetch-adds and compare-swaps on three hot lines and 21 others, half
        the compare-swaps set to match. No second read of a line while one is open, every line's
