@@ -607,8 +607,8 @@ answered, acknowledged and its entry and pin are free.
        an entry frees after the younger waiter has expired, a request at ``epsn`` of a third
        connection and the younger waiter are refused, and the older waiter takes the entry.
    * - Retry-later resend
-     - One request refused with retry later must be resent within ``BACKOFF`` + 32 cycles of its
-       NAK.
+     - A response that its requester refuses with one retry-later NAK must be resent within
+       ``BACKOFF`` + 32 cycles of that NAK.
    * - Atomics
      - Sixteen connections of fetch-adds and compare-swaps on three hot lines and 21 others, half
        the compare-swaps set to match. No second read of a line while one is open, every line's
