@@ -1042,6 +1042,20 @@ module tb_qh_resp;
     run(4);
   endtask
 
+  // Holes placed, acknowledgments released, and the two refused waiters from first on resent
+  task automatic drain_waiters(ref int ids[NC], ref int holes[NC], input int first,
+                               input string name);
+    for (int c = 1; c < 31; c++) r[holes[c]].place_time = cycle;
+    for (int c = 36; c <= 39; c++) c_hold_ack[c] = 1'b0;
+    for (int c = first; c <= first + 1; c++) begin
+      r[ids[c]].retry = 1'b1;
+      r[ids[c]].expect_answer = -1;
+      r[ids[c]].state = S_NEW;
+      r[ids[c]].send_time = cycle + 10;
+    end
+    settle(name, 40000);
+  endtask
+
   // Waiters leave the queue 4 * BACKOFF cycles after their last refusal
   task automatic waiter_expiry();
     int ids[NC];
@@ -1077,15 +1091,7 @@ module tb_qh_resp;
     r[ids[39]].expect_answer = 1;
     run(6);
 
-    for (int c = 1; c < 31; c++) r[holes[c]].place_time = cycle;
-    for (int c = 36; c <= 39; c++) c_hold_ack[c] = 1'b0;
-    for (int c = 37; c <= 38; c++) begin
-      r[ids[c]].retry = 1'b1;
-      r[ids[c]].expect_answer = -1;
-      r[ids[c]].state = S_NEW;
-      r[ids[c]].send_time = cycle + 10;
-    end
-    settle("waiter expiry", 40000);
+    drain_waiters(ids, holes, 37, "waiter expiry");
     cfg.backoff = 16'(urand(30, 90));
     cfg.retry_timeout = 24'd100000;
   endtask
@@ -1142,15 +1148,7 @@ module tb_qh_resp;
     run(6);
     if (cycle > first_refused + hold - 100) fail("waiter order test ran too long");
 
-    for (int c = 1; c < 31; c++) r[holes[c]].place_time = cycle;
-    for (int c = 36; c <= 39; c++) c_hold_ack[c] = 1'b0;
-    for (int c = 38; c <= 39; c++) begin
-      r[ids[c]].retry = 1'b1;
-      r[ids[c]].expect_answer = -1;
-      r[ids[c]].state = S_NEW;
-      r[ids[c]].send_time = cycle + 10;
-    end
-    settle("waiter order", 40000);
+    drain_waiters(ids, holes, 38, "waiter order");
     cfg.backoff = 16'(urand(30, 90));
   endtask
 
