@@ -34,11 +34,6 @@ SYN_MACROS = fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_3
 export ADDITIONAL_LEFS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
-# qh_sq (256 x 64), qh_reseq (64 x 134) and qh_place (8 x 577) still hold flop arrays over 4,096
-# bits outside the RAM wrappers. The limit is raised to let them through, and syn/tables.py lists
-# every such array so that they stay visible.
-export SYNTH_MEMORY_MAX_BITS = 16384
-
 # The speed script of ABC ran for over 90 minutes on qh_ctx alone, so the area script maps the
 # design. Paths come out somewhat slower than a speed mapping would give.
 export ABC_AREA = 1
