@@ -700,6 +700,7 @@ Bits      Field            Owner      Meaning
 317       error            qh_rel     the connection is in error
 335:320   sq_comp          qh_rel     next WQE to complete
 407:384   epsn             qh_reseq   cumulative point, first PSN not yet placed
+431:408   resp_epsn        qh_reseq   first response PSN not yet placed
 471:448   resp_psn         qh_resp    next response PSN
 767:512   received         qh_reseq   bit i: the PSN in window with low 8 bits i arrived
 1023:768  placed           qh_reseq   bit i: that PSN is placed
@@ -707,11 +708,13 @@ Bits      Field            Owner      Meaning
 
 When it creates a connection, software writes:
 
-* ``next_psn`` and ``una`` equal to an initial PSN agreed with the peer, and the peer writes its
-  ``epsn`` equal to that PSN
+* ``next_psn`` and ``una`` equal to an initial request PSN agreed with the peer, and the peer
+  writes its ``epsn`` equal to that PSN
+* ``resp_psn`` equal to an initial response PSN agreed with the peer, and the peer writes its
+  ``resp_epsn`` equal to that PSN
 * ``sq_pi``, ``sq_fetch`` and ``sq_comp`` equal to the first WQE index (normally 0)
-* ``state``, ``skip_valid``, ``skip_index``, ``retries``, ``error``, ``resp_psn`` and both
-  bitmaps as zero, and ``cwnd`` as zero or a window smaller than ``WINDOW``
+* ``state``, ``skip_valid``, ``skip_index``, ``retries``, ``error`` and both bitmaps as zero,
+  and ``cwnd`` as zero or a window smaller than ``WINDOW``
 * every other bit as zero
 
 The reserved bits of the ``qh_rel`` group (319:318 and 383:336) are not kept in the cache and are
@@ -736,6 +739,42 @@ dirty copy being written back (until its B          failed set, because the writ
 response)                                           land after software's record write
 not cached                                          nothing done, failed clear
 =================================================== ==========================================
+
+Rebuilding a connection
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A connection pair is rebuilt when software writes new records on both ends for a pair that has
+carried traffic before, for example after ``rst_n`` of one end or after an error. Packets of the
+old pair can still sit in the fabric or in a receive buffer at that point, and the block cannot
+tell them from packets of the new pair. It tells them apart only by PSN, so software must give
+the new pair new initial PSNs in both sequences (request and response) that keep every old
+packet out of the new windows.
+
+The rule is the same for the two sequences. Let ``X`` be the new initial PSN of a sequence and
+``E`` the PSN at which the old pair would have sent its next packet in that sequence, that is one
+past every PSN it has used. Software must choose ``X`` with ``(X - E) mod 2^24`` below
+``2^23 - 256``, so that every old PSN lies in the half of the PSN space before ``X``. A receiver
+then takes an old request as a duplicate or drops it outside the window, and an old response is
+dropped as a duplicate or beyond ``resp_epsn + 32``, never placed. This holds until the new pair
+has used about ``2^23`` PSNs of that sequence, far longer than any packet stays in the fabric or a
+receive buffer.
+
+Software that cannot read ``E`` back counts it: ``E`` is the old initial PSN plus the PSNs of
+every message posted on the old pair, counted at the sender's ``MAX_PAYLOAD`` for requests, and
+for responses at the responder's ``MAX_PAYLOAD`` with ``max(1, ceil(L / P))`` per read and one
+per atomic. Messages that were posted but never sent only make the count larger, which is safe
+while the excess stays below the bound above. An old pair that is known to have used fewer than
+``2^22`` PSNs of a sequence may simply take ``X`` as the old initial PSN plus ``2^22``.
+
+Initial PSNs chosen at random do not meet the rule. With a 32-PSN response window, such a choice
+lets an old response through with a probability of about ``2^-18`` per rebuild.
+
+For example, a pair created with response PSN 0 has carried reads of 1 MB and 64 KB at a
+``MAX_PAYLOAD`` of 4,096 on one end, 272 response PSNs in all. After the requester is reset, its
+software may restart the response sequence at any ``X`` from 272 to ``272 + 2^23 - 257``, and it
+writes ``X`` as ``resp_epsn`` while the peer writes it as ``resp_psn``. An old response packet of
+PSN 100 that arrives after the rebuild is then 172 or more PSNs before ``resp_epsn``, so it is a
+duplicate and is dropped.
 
 Region table and page lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1988,8 +2027,9 @@ Context and host memory
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The requester's ``resp_epsn`` is context bits 431:408, owned by ``qh_reseq``. The responder's
-``resp_psn`` (bits 471:448) is the next response PSN. Software writes both as zero, the same
-value on the two ends, when it creates a connection. The response bitmaps and ``resp_una`` are
+``resp_psn`` (bits 471:448) is the next response PSN. Software writes both with the initial
+response PSN agreed with the peer, the same value on the two ends, when it creates a connection,
+and with a new one when it rebuilds it (see "Rebuilding a connection"). The response bitmaps and ``resp_una`` are
 never written to the record, because they are empty whenever the context can be evicted.
 
 The responder's atomics take at most 8 reads and 8 writes on the master. Read response payloads
