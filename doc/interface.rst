@@ -752,26 +752,29 @@ packet out of the new windows.
 
 The rule is the same for the two sequences. Let ``X`` be the new initial PSN of a sequence and
 ``E`` the PSN at which the old pair would have sent its next packet in that sequence, that is one
-past every PSN it has used. Software must choose ``X`` with ``(X - E) mod 2^24`` below
-``2^23 - 256``, so that every old PSN lies in the half of the PSN space before ``X``. A receiver
-then takes an old request as a duplicate or drops it outside the window, and an old response is
-dropped as a duplicate or beyond ``resp_epsn + 32``, never placed. This holds until the new pair
-has used about ``2^23`` PSNs of that sequence, far longer than any packet stays in the fabric or a
-receive buffer.
+past every PSN it has used. Software must choose ``X`` with ``(X - E) mod 2^24`` below ``2^22``,
+so that every old PSN lies less than ``2^22 + 256`` before ``X``. A receiver then takes an old
+request as a duplicate or drops it outside the window, and an old response is dropped as a
+duplicate or beyond ``resp_epsn + 32``, never placed. An old busy NAK carries the cumulative PSN
+``nak_psn + 2^23`` (see "Loss recovery"), which then lies at least ``2^22 - 256`` after ``X``, so
+the new sender ignores it as lying after its ``next_psn``. The bound is ``2^22`` rather than
+``2^23`` for this reason. All of this holds until the new pair has used about ``2^22`` PSNs of
+that sequence, far longer than any packet stays in the fabric or a receive buffer.
 
 Software that cannot read ``E`` back counts it: ``E`` is the old initial PSN plus the PSNs of
-every message posted on the old pair, counted at the sender's ``MAX_PAYLOAD`` for requests, and
-for responses at the responder's ``MAX_PAYLOAD`` with ``max(1, ceil(L / P))`` per read and one
-per atomic. Messages that were posted but never sent only make the count larger, which is safe
-while the excess stays below the bound above. An old pair that is known to have used fewer than
-``2^22`` PSNs of a sequence may simply take ``X`` as the old initial PSN plus ``2^22``.
+every message posted on the old pair. Requests are counted at the sender's ``MAX_PAYLOAD`` and
+responses at the responder's, with ``max(1, ceil(L / P))`` per read and one per atomic, in each
+case at the smallest value of that register while the old pair ran, because a smaller payload
+gives more PSNs. Messages that were posted but never sent only make the count larger, which is
+safe while the excess stays below the bound above. An old pair that is known to have used fewer
+than ``2^21`` PSNs of a sequence may simply take ``X`` as the old initial PSN plus ``2^21``.
 
 Initial PSNs chosen at random do not meet the rule. With a 32-PSN response window, such a choice
 lets an old response through with a probability of about ``2^-18`` per rebuild.
 
 For example, a pair created with response PSN 0 has carried reads of 1 MB and 64 KB at a
 ``MAX_PAYLOAD`` of 4,096 on one end, 272 response PSNs in all. After the requester is reset, its
-software may restart the response sequence at any ``X`` from 272 to ``272 + 2^23 - 257``, and it
+software may restart the response sequence at any ``X`` from 272 to ``272 + 2^22 - 1``, and it
 writes ``X`` as ``resp_epsn`` while the peer writes it as ``resp_psn``. An old response packet of
 PSN 100 that arrives after the rebuild is then 172 or more PSNs before ``resp_epsn``, so it is a
 duplicate and is dropped.
