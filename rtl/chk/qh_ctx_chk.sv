@@ -16,10 +16,8 @@ module qh_ctx_chk
     input logic [CTX_ENTRIES-1:0][      TAG_W-1:0] entry_tag,
     input logic [CTX_ENTRIES-1:0][SHORT_PIN_W-1:0] short_pins,
     input logic [CTX_ENTRIES-1:0][ LONG_PIN_W-1:0] long_pins,
-    input logic [CTX_ENTRIES-1:0][            2:0] short_up,
-    input logic [CTX_ENTRIES-1:0][            2:0] short_down,
-    input logic [CTX_ENTRIES-1:0][            2:0] long_up,
-    input logic [CTX_ENTRIES-1:0][            2:0] long_down,
+    input logic [CTX_ENTRIES-1:0][            3:0] short_delta,
+    input logic [CTX_ENTRIES-1:0][            3:0] long_delta,
 
     input logic                 do_alloc,
     input logic [CTX_IDX_W-1:0] alloc_idx,
@@ -76,11 +74,11 @@ module qh_ctx_chk
     long_underflow  = 1'b0;
     long_overflow   = 1'b0;
     for (int e = 0; e < CTX_ENTRIES; e++) begin
-      if (32'(short_pins[e]) + 32'(short_up[e]) < 32'(short_down[e])) short_underflow = 1'b1;
-      if (32'(short_pins[e]) + 32'(short_up[e]) - 32'(short_down[e]) >= (32'd1 << SHORT_PIN_W))
+      if (int'(short_pins[e]) + int'($signed(short_delta[e])) < 0) short_underflow = 1'b1;
+      if (int'(short_pins[e]) + int'($signed(short_delta[e])) >= (1 << SHORT_PIN_W))
         short_overflow = 1'b1;
-      if (32'(long_pins[e]) + 32'(long_up[e]) < 32'(long_down[e])) long_underflow = 1'b1;
-      if (32'(long_pins[e]) + 32'(long_up[e]) - 32'(long_down[e]) >= (32'd1 << LONG_PIN_W))
+      if (int'(long_pins[e]) + int'($signed(long_delta[e])) < 0) long_underflow = 1'b1;
+      if (int'(long_pins[e]) + int'($signed(long_delta[e])) >= (1 << LONG_PIN_W))
         long_overflow = 1'b1;
     end
   end
@@ -239,14 +237,12 @@ bind qh_ctx qh_ctx_chk #(
     .rst_n           (rst_n),
     .is_inval(is_inval),
     .cmd_busy(cmd_busy),
-    .entry_state     (entry_state),
-    .entry_tag       (entry_tag),
+    .entry_state     (u_tags.entry_state),
+    .entry_tag       (u_tags.entry_tag),
     .short_pins      (short_pins),
     .long_pins       (long_pins),
-    .short_up        (u_pins.short_up),
-    .short_down      (u_pins.short_down),
-    .long_up         (u_pins.long_up),
-    .long_down       (u_pins.long_down),
+    .short_delta     (u_pins.short_delta),
+    .long_delta      (u_pins.long_delta),
     .do_alloc        (do_alloc),
     .alloc_idx       (alloc_idx),
     .do_hit          (do_hit),

@@ -1,5 +1,7 @@
-// Short and long pin counts of every entry. The six pin ports are registered once and applied
-// together with the one change that the decision stage makes in the same cycle.
+// Short and long pin counts of every entry. The six pin ports are registered, and in a second
+// stage the ports that name one entry are merged into their lowest port, which carries the net
+// change of both counts. Each entry then selects at most one merged change and adds the change
+// that the decision stage makes in the same cycle.
 module qh_ctx_pins
   import qh_pkg::*;
 #(
@@ -27,17 +29,29 @@ module qh_ctx_pins
 
   localparam int unsigned PIN_PORTS = 6;
 
+  // Net change of one count in a cycle, -7 to +7
+  localparam int unsigned DELTA_W = 4;
+
   logic [PIN_PORTS-1:0] pin_q_valid;
   logic [PIN_PORTS-1:0] pin_q_acquire;
   logic [PIN_PORTS-1:0] pin_q_long;
   logic [PIN_PORTS-1:0][CTX_IDX_W-1:0] pin_q_idx;
-  logic [CTX_ENTRIES-1:0][2:0] short_up;
-  logic [CTX_ENTRIES-1:0][2:0] short_down;
-  logic [CTX_ENTRIES-1:0][2:0] long_up;
-  logic [CTX_ENTRIES-1:0][2:0] long_down;
 
-  // Pin ports are registered once. A late release only makes an entry look pinned for longer,
-  // and an acquire is legal only on an entry that is already pinned.
+  logic [PIN_PORTS-1:0] lead;
+  logic [PIN_PORTS-1:0][DELTA_W-1:0] lead_short;
+  logic [PIN_PORTS-1:0][DELTA_W-1:0] lead_long;
+
+  logic [PIN_PORTS-1:0] merged_valid;
+  logic [PIN_PORTS-1:0][CTX_IDX_W-1:0] merged_idx;
+  logic [PIN_PORTS-1:0][DELTA_W-1:0] merged_short;
+  logic [PIN_PORTS-1:0][DELTA_W-1:0] merged_long;
+
+  logic [CTX_ENTRIES-1:0][DELTA_W-1:0] short_delta;
+  logic [CTX_ENTRIES-1:0][DELTA_W-1:0] long_delta;
+
+  // Pin ports are registered twice. A late release only makes an entry look pinned for longer,
+  // and an acquire is legal only on an entry that is already pinned, so every port may lag the
+  // decision stage as long as the ports keep their order among themselves.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pin_q_valid <= '0;
@@ -68,32 +82,57 @@ module qh_ctx_pins
     end
   end
 
+  // Merge ports that name one entry
+  always_comb begin
+    for (int p = 0; p < PIN_PORTS; p++) begin
+      lead[p] = pin_q_valid[p];
+      lead_short[p] = '0;
+      lead_long[p] = '0;
+      for (int q = 0; q < PIN_PORTS; q++) begin
+        if (pin_q_valid[q] && (pin_q_idx[q] == pin_q_idx[p])) begin
+          if (q < p) lead[p] = 1'b0;
+          if (pin_q_long[q]) lead_long[p] = pin_q_acquire[q] ? lead_long[p] + 1'b1 : lead_long[p] - 1'b1;
+          else lead_short[p] = pin_q_acquire[q] ? lead_short[p] + 1'b1 : lead_short[p] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merged_valid <= '0;
+      merged_idx <= '0;
+      merged_short <= '0;
+      merged_long <= '0;
+    end else begin
+      merged_valid <= lead;
+      merged_idx <= pin_q_idx;
+      merged_short <= lead_short;
+      merged_long <= lead_long;
+    end
+  end
+
+  // Per-entry change: at most one merged port, and the decision stage
+  logic [DELTA_W-1:0] own_short;
+  logic [DELTA_W-1:0] own_long_step;
+
+  assign own_short = (own_valid && !own_long) ? (own_up ? DELTA_W'(1) : '1) : '0;
+  assign own_long_step = (own_valid && own_long) ? (own_up ? DELTA_W'(1) : '1) : '0;
+
   always_comb begin
     for (int e = 0; e < CTX_ENTRIES; e++) begin
-      short_up[e] = '0;
-      short_down[e] = '0;
-      long_up[e] = '0;
-      long_down[e] = '0;
+      logic [DELTA_W-1:0] port_short;
+      logic [DELTA_W-1:0] port_long;
+      port_short = '0;
+      port_long = '0;
       for (int p = 0; p < PIN_PORTS; p++) begin
-        if (pin_q_valid[p] && (pin_q_idx[p] == CTX_IDX_W'(e))) begin
-          if (pin_q_long[p]) begin
-            if (pin_q_acquire[p]) long_up[e] = long_up[e] + 3'd1;
-            else long_down[e] = long_down[e] + 3'd1;
-          end else begin
-            if (pin_q_acquire[p]) short_up[e] = short_up[e] + 3'd1;
-            else short_down[e] = short_down[e] + 3'd1;
-          end
+        if (merged_valid[p] && (merged_idx[p] == CTX_IDX_W'(e))) begin
+          port_short = port_short | merged_short[p];
+          port_long = port_long | merged_long[p];
         end
       end
-      if (own_valid && (own_idx == CTX_IDX_W'(e))) begin
-        if (own_long) begin
-          if (own_up) long_up[e] = long_up[e] + 3'd1;
-          else long_down[e] = long_down[e] + 3'd1;
-        end else begin
-          if (own_up) short_up[e] = short_up[e] + 3'd1;
-          else short_down[e] = short_down[e] + 3'd1;
-        end
-      end
+      short_delta[e] = port_short + ((own_idx == CTX_IDX_W'(e)) ? own_short : '0);
+      long_delta[e] = port_long + ((own_idx == CTX_IDX_W'(e)) ? own_long_step : '0);
     end
   end
 
@@ -103,8 +142,8 @@ module qh_ctx_pins
       long_pins  <= '0;
     end else begin
       for (int e = 0; e < CTX_ENTRIES; e++) begin
-        short_pins[e] <= short_pins[e] + SHORT_PIN_W'(short_up[e]) - SHORT_PIN_W'(short_down[e]);
-        long_pins[e]  <= long_pins[e] + LONG_PIN_W'(long_up[e]) - LONG_PIN_W'(long_down[e]);
+        short_pins[e] <= short_pins[e] + {{(SHORT_PIN_W - DELTA_W) {short_delta[e][DELTA_W-1]}}, short_delta[e]};
+        long_pins[e]  <= long_pins[e] + {{(LONG_PIN_W - DELTA_W) {long_delta[e][DELTA_W-1]}}, long_delta[e]};
       end
     end
   end
