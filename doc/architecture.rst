@@ -147,9 +147,25 @@ packets and always drain. Long pins (8-bit counts) belong to work items and to c
 unacknowledged messages, and they may hold at most three ways of a set, so one way is always left
 for the short pins that carry the acknowledgments which release long pins. A window with holes
 pins nothing, so its context can be evicted and its bitmaps travel to host memory with it. The
-five pin ports are registered once and applied together with the decision stage's own change.
-An owner writes its group only while it holds a pin, so a gather never races an update. Latencies
-are given in the interface specification, section Context cache timing.
+six pin ports (the five units and the responder) are registered twice. In between, ports that
+name the same entry are merged into the lowest of them, which carries the net change of the short
+and the long count (at most six either way). Each entry then picks the one merged port that names
+it, if any, and adds the decision stage's own change of that cycle. We do it this way because
+adding up to seven changes in every one of the 256 entries made the pin logic the largest cone in
+the cache by far, and technology mapping of the unit did not finish. Pins from the ports reach the
+counts two cycles late, which is safe: a late release only keeps an entry pinned for longer, and
+an acquire is legal only on an entry that is already pinned, by a holder whose own release comes
+through a port and is delayed by the same two cycles. Dirty marks stay one cycle late, so a mark
+is still seen before the owner's release. An owner writes its group only while it holds a pin,
+so a gather never races an update. Latencies are given in the interface specification, section
+Context cache timing.
+
+The cache is split along these seams: ``qh_ctx_tags`` holds the entry states, tags, dirty bits
+and LRU order and gives the decision stage its view of the set (hit way, victim, pin summary of
+each way), ``qh_ctx_pins`` the pin counts, ``qh_ctx_slots`` the miss slots and their waiters, and
+``qh_ctx`` the arbiter, the decision, the read and reply stages and the invalidate command. The
+read-only RAM is read with an enable registered in the decision stage, and a fill writes it from
+the fetch engine's fill registers, so every RAM port comes from a register.
 
 The responder has the sixth pin port. Its pins are short, so they never count against
 the three-way limit, and a long lookup by ``qh_sq`` for a connection on the fourth way answers busy
@@ -1230,7 +1246,11 @@ later write does not.
 ``qh_reseq`` releases a start record to ``qh_resp`` when every earlier PSN of its connection is
 placed, in PSN order per connection, from the same record pool that parks write notifications.
 The start pipeline then reads ``resp_psn`` and the entry RAM, reserves ``npkts`` PSNs and writes
-``resp_psn`` back, with a bypass for two starts of one connection in back-to-back cycles.
+``resp_psn`` back. The entry's context index is registered with the start record, so the RAM
+address is one 2:1 mux (gather or start) behind registers, and the RAM is read in every cycle to
+keep the enable a constant. Writes to the RAM (reservations and fills) leave from a register one
+cycle after they are decided, so a start that follows a start of the same connection one or two
+cycles earlier takes ``resp_psn`` from one of two bypass registers instead of the RAM.
 ``npkts`` is ``max(1, (length + P - 1) >> log2 P)``, where ``P`` is ``2^MAX_PAYLOAD`` taken when
 the entry starts and stored with it, so a resend cuts the response the same way even if the
 register changes. An entry that starts while other entries of its connection have started copies
@@ -1246,7 +1266,8 @@ request valid on ``qh_resp_if``                  r
 accepted or refused, entry number                r + 1
 start record from ``qh_reseq``                   s
 ``resp_psn`` and entry RAM read                  s + 1
-PSNs reserved, ``resp_psn`` written              s + 2
+PSNs reserved                                    s + 2
+``resp_psn`` written                             s + 3
 read entry eligible for packet jobs, atomic      s + 3
 enters its line chain
 ================================================ ==========================================
@@ -1256,10 +1277,11 @@ Packet jobs
 
 An active entry may hand packet ``next`` to ``qh_tx`` while ``first + next - una`` is below 32,
 the response window. These 32 subtractions are registered, a round-robin picker chooses one
-eligible entry per cycle, the entry RAM is read in the next cycle, and the job is built in the
-third: ``roffset + (next << log2 P)``, ``loffset + (next << log2 P)``, the packet length and the
-``first`` and ``last`` flags. Jobs go through a 4-entry FIFO, and a picked entry is not eligible
-again until its job has been taken, so no job is ever dropped. A waiting resend of an entry goes
+eligible entry per cycle, the picked entry is registered, the entry RAM is read from that register
+in the next cycle, and the job is built in the cycle after: ``roffset + (next << log2 P)``, ``loffset + (next << log2 P)``, the packet length and the
+``first`` and ``last`` flags. Jobs go through a 4-entry FIFO, which counts the two jobs in the read and build stages as
+taken, and a picked entry is not eligible again until its job has been taken, so no job is ever
+dropped. Intake writes the entry RAM from registers one cycle after the request is taken. A waiting resend of an entry goes
 ahead of its new packets.
 
 ``qh_tx`` reports the end of every response job, when its packet starts on a path or its
@@ -1294,9 +1316,11 @@ the new atomic then issues at once. Otherwise it would record ``wait_on`` one cy
 release had looked at every ``wait_on``, and it would wait forever.
 
 An atomic issues a one-beat read of its line on its own AXI read client, with its entry number as
-the tag, once it holds one of 8 atomic slots. The slot is taken at AR issue, is loaded with the
-operands by the same entry RAM read that gives the address, and is kept until the atomic's last
-AXI response. The ALU stage takes the 8 bytes at address bits 5:3 of the beat and the operands
+the tag, once it holds one of 8 atomic slots. The slot is taken at issue, is loaded with the operands
+by the entry RAM read that gives the address, and is kept until the atomic's last AXI response.
+The read is made in the cycle after the issue from registered entry and slot numbers, so an
+atomic issues at most every third cycle, and intake writes the operands into the RAM from
+registers one cycle after the request is taken. The ALU stage takes the 8 bytes at address bits 5:3 of the beat and the operands
 of its slot, and computes the new value, the sum for fetch-add and the swap value for a
 compare-swap whose compare matched, in one registered stage. The original and new values
 replace the operands in the slot. The write is one beat with ``wstrb`` on those 8 bytes, issued

@@ -76,6 +76,13 @@ module qh_resp_atomic
   logic any_free;
   logic [RSP_SLOT_W-1:0] free_slot;
 
+  logic fetch_valid;
+  logic [RSP_ENTRY_W-1:0] fetch_entry;
+  logic [RSP_SLOT_W-1:0] fetch_slot;
+  logic store_valid;
+  logic [RSP_ENTRY_W-1:0] store_entry;
+  qh_rsp_atomic_t store_data;
+
   logic load_valid;
   logic [RSP_SLOT_W-1:0] load_slot;
   qh_rsp_atomic_t load_data;
@@ -122,8 +129,9 @@ module qh_resp_atomic
     end
   end
 
-  // Issue: lowest waiting entry, one every other cycle while the AR register is empty. A drained
-  // atomic stays in its issue state while its slot runs, so it is masked here until it is done.
+  // Issue: lowest waiting entry, one every third cycle while the AR register is empty. The RAM is
+  // read in the cycle after the issue from registers. A drained atomic stays in its issue state
+  // while its slot runs, so it is masked here until it is done.
   assign may_issue = want_issue & ~skip_held;
 
   always_comb begin
@@ -133,7 +141,7 @@ module qh_resp_atomic
     end
   end
 
-  assign issue_valid = (|may_issue) && any_free && !load_valid && !ar_valid_q;
+  assign issue_valid = (|may_issue) && any_free && !fetch_valid && !load_valid && !ar_valid_q;
 
   // R and B find their slot through the entry number in the tag
   assign r_slot = slot_of[rd.r_tag[RSP_ENTRY_W-1:0]];
@@ -165,6 +173,12 @@ module qh_resp_atomic
       for (int unsigned s = 0; s < RSP_SLOTS; s++) slots[s] <= '0;
       slot_of <= '0;
       skip_held <= '0;
+      fetch_valid <= 1'b0;
+      fetch_entry <= '0;
+      fetch_slot <= '0;
+      store_valid <= 1'b0;
+      store_entry <= '0;
+      store_data <= '0;
       load_valid <= 1'b0;
       load_slot <= '0;
       ar_valid_q <= 1'b0;
@@ -177,10 +191,17 @@ module qh_resp_atomic
       wr_state <= WR_IDLE;
       wr_slot <= '0;
     end else begin
-      // Issue and slot load
-      load_valid <= issue_valid;
+      store_valid <= atomic_wr_en;
+      store_entry <= atomic_wr_addr;
+      store_data <= atomic_wr_data;
+
+      // Issue, operand read and slot load
+      fetch_valid <= issue_valid;
+      fetch_entry <= issue_entry;
+      fetch_slot <= free_slot;
+      load_valid <= fetch_valid;
+      load_slot <= fetch_slot;
       if (issue_valid) begin
-        load_slot <= free_slot;
         slots[free_slot].state <= SLOT_LOAD;
         slots[free_slot].entry <= issue_entry;
         slots[free_slot].kind <= entries[issue_entry].kind;
@@ -274,12 +295,12 @@ module qh_resp_atomic
       .DEPTH(RSP_ENTRIES)
   ) u_atomics (
       .clk    (clk),
-      .rd_en  (issue_valid),
-      .rd_addr(issue_entry),
+      .rd_en  (fetch_valid),
+      .rd_addr(fetch_entry),
       .rd_data(load_data),
-      .wr_en  (atomic_wr_en),
-      .wr_addr(atomic_wr_addr),
-      .wr_data(atomic_wr_data)
+      .wr_en  (store_valid),
+      .wr_addr(store_entry),
+      .wr_data(store_data)
   );
 
 endmodule

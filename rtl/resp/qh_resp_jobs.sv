@@ -1,7 +1,7 @@
 // Packet jobs of the responder. The eligible entries are registered, a round-robin picker takes
 // one per cycle while the job FIFO has room for everything in flight, the entry and result RAMs
-// are read for it, and the job is built from them and the entry's flops. A waiting resend goes
-// ahead of the entry's new packets.
+// are read for it in the next stage, and the job is built from them and the entry's flops. A
+// waiting resend goes ahead of the entry's new packets.
 module qh_resp_jobs
   import qh_pkg::*;
 (
@@ -46,6 +46,14 @@ module qh_resp_jobs
   qh_rsp_flops_t                    flops;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic                             read_valid;
+  logic           [RSP_ENTRY_W-1:0] read_entry;
+  logic           [      PSN_W-1:0] read_psn;
+  logic                             read_retrans;
+  logic                             fields_wr_en;
+  logic           [RSP_ENTRY_W-1:0] fields_wr_addr;
+  qh_rsp_entry_t                    fields_wr_data;
+
   logic                             build_valid;
   logic           [RSP_ENTRY_W-1:0] build_entry;
   logic           [      PSN_W-1:0] build_psn;
@@ -66,7 +74,7 @@ module qh_resp_jobs
   end
 
   // Round-robin pick from the pointer upwards
-  assign room = (32'(fifo_count) + 32'(build_valid)) < JOB_FIFO;
+  assign room = (32'(fifo_count) + 32'(read_valid) + 32'(build_valid)) < JOB_FIFO;
   assign candidates = (new_q | resend_q) & may_pick & {RSP_ENTRIES{room}};
 
   always_comb begin
@@ -89,16 +97,32 @@ module qh_resp_jobs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pointer <= '0;
+      read_valid <= 1'b0;
+      read_entry <= '0;
+      read_psn <= '0;
+      read_retrans <= 1'b0;
       build_valid <= 1'b0;
       build_entry <= '0;
       build_psn <= '0;
       build_retrans <= 1'b0;
+      fields_wr_en <= 1'b0;
+      fields_wr_addr <= '0;
+      fields_wr_data <= '0;
     end else begin
       if (pick_valid) pointer <= pick_entry + 1'b1;
-      build_valid <= pick_valid;
-      build_entry <= pick_entry;
-      build_psn <= pick_resend ? entries[pick_entry].resend_psn : entries[pick_entry].next;
-      build_retrans <= pick_resend;
+      read_valid <= pick_valid;
+      read_entry <= pick_entry;
+      read_psn <= pick_resend ? entries[pick_entry].resend_psn : entries[pick_entry].next;
+      read_retrans <= pick_resend;
+
+      build_valid <= read_valid;
+      build_entry <= read_entry;
+      build_psn <= read_psn;
+      build_retrans <= read_retrans;
+
+      fields_wr_en <= entry_wr_en;
+      fields_wr_addr <= entry_wr_addr;
+      fields_wr_data <= entry_wr_data;
     end
   end
 
@@ -168,12 +192,12 @@ module qh_resp_jobs
       .DEPTH(RSP_ENTRIES)
   ) u_fields (
       .clk    (clk),
-      .rd_en  (pick_valid),
-      .rd_addr(pick_entry),
+      .rd_en  (read_valid),
+      .rd_addr(read_entry),
       .rd_data(fields),
-      .wr_en  (entry_wr_en),
-      .wr_addr(entry_wr_addr),
-      .wr_data(entry_wr_data)
+      .wr_en  (fields_wr_en),
+      .wr_addr(fields_wr_addr),
+      .wr_data(fields_wr_data)
   );
 
   qh_ram_1r1w #(
@@ -181,8 +205,8 @@ module qh_resp_jobs
       .DEPTH(RSP_ENTRIES)
   ) u_results (
       .clk    (clk),
-      .rd_en  (pick_valid),
-      .rd_addr(pick_entry),
+      .rd_en  (read_valid),
+      .rd_addr(read_entry),
       .rd_data(result),
       .wr_en  (result_wr_en),
       .wr_addr(result_wr_addr),

@@ -1,7 +1,8 @@
 // Start pipeline of the responder and its resp_psn RAM, one per cache entry. A start record reads
-// resp_psn in its first stage and reserves the response's PSNs in the second, where a start of
-// the same connection one cycle earlier is bypassed. A gather takes the read port for its fixed
-// latency, and a fill that meets a reservation write waits in a register.
+// resp_psn in its first stage and reserves the response's PSNs in the second. RAM writes leave
+// from a register one cycle later, so a start of the same connection one or two cycles earlier is
+// bypassed. A gather takes the read port for its fixed latency, and a fill that meets a
+// reservation write waits in a register.
 module qh_resp_start
   import qh_pkg::*;
 (
@@ -30,6 +31,7 @@ module qh_resp_start
 
   logic                   first_valid;
   logic [RSP_ENTRY_W-1:0] first_entry;
+  logic [  CTX_IDX_W-1:0] first_idx;
   logic                   first_go;
 
   logic                   second_valid;
@@ -39,14 +41,19 @@ module qh_resp_start
   logic                   bypass_valid;
   logic [  CTX_IDX_W-1:0] bypass_idx;
   logic [      PSN_W-1:0] bypass_psn;
+  logic                   older_valid;
+  logic [  CTX_IDX_W-1:0] older_idx;
+  logic [      PSN_W-1:0] older_psn;
 
   logic                   fill_hold;
   logic [  CTX_IDX_W-1:0] fill_hold_idx;
   logic [      PSN_W-1:0] fill_hold_psn;
 
-  logic                   rd_en;
   logic [  CTX_IDX_W-1:0] rd_addr;
   logic [      PSN_W-1:0] rd_data;
+  logic                   wr_next;
+  logic [  CTX_IDX_W-1:0] wr_next_addr;
+  logic [      PSN_W-1:0] wr_next_data;
   logic                   wr_en;
   logic [  CTX_IDX_W-1:0] wr_addr;
   logic [      PSN_W-1:0] wr_data;
@@ -66,6 +73,7 @@ module qh_resp_start
     if (!rst_n) begin
       first_valid  <= 1'b0;
       first_entry  <= '0;
+      first_idx    <= '0;
       second_valid <= 1'b0;
       second_entry <= '0;
       second_idx   <= '0;
@@ -73,21 +81,23 @@ module qh_resp_start
       if (start_ready) begin
         first_valid <= start_valid;
         first_entry <= start_entry;
+        first_idx   <= entries[start_entry].idx;
       end
       second_valid <= first_go;
       second_entry <= first_entry;
-      second_idx   <= entries[first_entry].idx;
+      second_idx   <= first_idx;
     end
   end
 
-  assign rd_en = fill.gather_valid || first_go;
-  assign rd_addr = fill.gather_valid ? fill.gather_idx : entries[first_entry].idx;
+  // The RAM is read in every cycle, so that its address is the one mux behind registers
+  assign rd_addr = fill.gather_valid ? fill.gather_idx : first_idx;
 
   // Stage 2: reserve max(1, ceil(length / P)) PSNs for a read, one for an atomic
   assign plog2 = cfg.max_payload_log2;
   assign second_drop = entries[second_entry].drain;
   assign reserve = second_valid && !second_drop;
-  assign resp_psn = (bypass_valid && (bypass_idx == second_idx)) ? bypass_psn : rd_data;
+  assign resp_psn = (bypass_valid && (bypass_idx == second_idx)) ? bypass_psn :
+      (older_valid && (older_idx == second_idx)) ? older_psn : rd_data;
 
   always_comb begin
     logic [NPKTS_W-1:0] rounded;
@@ -98,21 +108,21 @@ module qh_resp_start
 
   // Writes: reservation first, then a held fill, then a new fill
   always_comb begin
-    wr_en   = 1'b0;
-    wr_addr = '0;
-    wr_data = '0;
+    wr_next      = 1'b0;
+    wr_next_addr = '0;
+    wr_next_data = '0;
     if (reserve) begin
-      wr_en   = 1'b1;
-      wr_addr = second_idx;
-      wr_data = resp_psn + npkts;
+      wr_next      = 1'b1;
+      wr_next_addr = second_idx;
+      wr_next_data = resp_psn + npkts;
     end else if (fill_hold) begin
-      wr_en   = 1'b1;
-      wr_addr = fill_hold_idx;
-      wr_data = fill_hold_psn;
+      wr_next      = 1'b1;
+      wr_next_addr = fill_hold_idx;
+      wr_next_data = fill_hold_psn;
     end else if (fill.fill_valid) begin
-      wr_en   = 1'b1;
-      wr_addr = fill.fill_idx;
-      wr_data = fill.fill_rec.rsp.resp_psn;
+      wr_next      = 1'b1;
+      wr_next_addr = fill.fill_idx;
+      wr_next_data = fill.fill_rec.rsp.resp_psn;
     end
   end
 
@@ -124,6 +134,12 @@ module qh_resp_start
       bypass_valid <= 1'b0;
       bypass_idx <= '0;
       bypass_psn <= '0;
+      older_valid <= 1'b0;
+      older_idx <= '0;
+      older_psn <= '0;
+      wr_en <= 1'b0;
+      wr_addr <= '0;
+      wr_data <= '0;
       gather_pending <= 1'b0;
       fill.gather_rsp <= '0;
       done_valid <= 1'b0;
@@ -145,6 +161,13 @@ module qh_resp_start
       bypass_valid <= reserve;
       bypass_idx <= second_idx;
       bypass_psn <= resp_psn + npkts;
+      older_valid <= bypass_valid;
+      older_idx <= bypass_idx;
+      older_psn <= bypass_psn;
+
+      wr_en <= wr_next;
+      wr_addr <= wr_next_addr;
+      wr_data <= wr_next_data;
 
       gather_pending <= fill.gather_valid;
       if (gather_pending) begin
@@ -169,7 +192,7 @@ module qh_resp_start
       .DEPTH(CTX_ENTRIES)
   ) u_resp_psn (
       .clk    (clk),
-      .rd_en  (rd_en),
+      .rd_en  (1'b1),
       .rd_addr(rd_addr),
       .rd_data(rd_data),
       .wr_en  (wr_en),
