@@ -225,6 +225,8 @@ package qh_model_pkg;
     int path;
     bit [PSN_W-1:0] psn0;
     bit [PSN_W-1:0] epsn0;
+    bit [PSN_W-1:0] resp_psn0;
+    bit [PSN_W-1:0] resp_epsn0;
     int posted;
     bit errored;
     bit doomed;

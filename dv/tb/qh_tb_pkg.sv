@@ -942,7 +942,9 @@ package qh_tb_pkg;
     function automatic qh_conn_state add_conn(int n, int conn, int peer, int peer_conn,
                                               bit [PSN_W-1:0] psn0, bit [PSN_W-1:0] epsn0,
                                               int cq = 0, bit sprayed = 1, int path = 0,
-                                              int pace_gap = 0);
+                                              int pace_gap = 0,
+                                              bit [PSN_W-1:0] resp_psn0 = '0,
+                                              bit [PSN_W-1:0] resp_epsn0 = '0);
       qh_conn_state c;
       qh_ctx_rec_t rec;
       qh_node_state s;
@@ -961,6 +963,8 @@ package qh_tb_pkg;
       c.path = path;
       c.psn0 = psn0;
       c.epsn0 = epsn0;
+      c.resp_psn0 = resp_psn0;
+      c.resp_epsn0 = resp_epsn0;
       rec = '0;
       rec.ro.valid = 1;
       rec.ro.sprayed = sprayed;
@@ -976,6 +980,8 @@ package qh_tb_pkg;
       rec.snd.next_psn = psn0;
       rec.snd.una = psn0;
       rec.rcv.epsn = epsn0;
+      rec.rcv.resp_epsn = resp_epsn0;
+      rec.rsp.resp_psn = resp_psn0;
       s.mem.write_vec(s.ctx_base + longint'(conn) * CTX_REC_BYTES, 1024'(rec), CTX_REC_BYTES);
       s.conns[conn] = c;
       sb.forget_wire(n, conn);

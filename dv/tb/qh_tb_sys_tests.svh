@@ -73,14 +73,30 @@
     sb.error($sformatf("node %0d: CTX_CMD for conn %0d still fails (status %h)", n, conn, value));
   endtask
 
+  // Every sequence of the rebuilt pair moves 2^21 on from the old pair's initial PSN, because
+  // old packets may still be in flight and the tests use far fewer PSNs than that on one pair. A
+  // pair built for the first time starts its requests at random.
   task automatic reconnect(int a, int conn_a, int b, int conn_b);
     bit [PSN_W-1:0] psn_a;
     bit [PSN_W-1:0] psn_b;
+    bit [PSN_W-1:0] rsp_a;
+    bit [PSN_W-1:0] rsp_b;
     qh_conn_state c;
     psn_a = PSN_W'($urandom);
     psn_b = PSN_W'($urandom);
-    c = env.add_conn(a, conn_a, b, conn_b, psn_a, psn_b, 0, 1'($urandom), $urandom_range(3, 0));
-    c = env.add_conn(b, conn_b, a, conn_a, psn_b, psn_a, 0, c.sprayed, c.path);
+    rsp_a = '0;
+    rsp_b = '0;
+    if (model.nodes[a].conns.exists(conn_a)) begin
+      psn_a = model.nodes[a].conns[conn_a].psn0 + PSN_W'(1 << 21);
+      rsp_a = model.nodes[a].conns[conn_a].resp_psn0 + PSN_W'(1 << 21);
+    end
+    if (model.nodes[b].conns.exists(conn_b)) begin
+      psn_b = model.nodes[b].conns[conn_b].psn0 + PSN_W'(1 << 21);
+      rsp_b = model.nodes[b].conns[conn_b].resp_psn0 + PSN_W'(1 << 21);
+    end
+    c = env.add_conn(a, conn_a, b, conn_b, psn_a, psn_b, 0, 1'($urandom), $urandom_range(3, 0), 0,
+                     rsp_a, rsp_b);
+    c = env.add_conn(b, conn_b, a, conn_a, psn_b, psn_a, 0, c.sprayed, c.path, 0, rsp_b, rsp_a);
     invalidate_retry(a, conn_a);
     invalidate_retry(b, conn_b);
   endtask
