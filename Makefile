@@ -73,11 +73,10 @@ coverage:
 	  | tee $(COV_BUILD)/report.txt; exit $${PIPESTATUS[0]}
 
 # SymbiYosys proofs, each task with its own wall-clock limit. Anything but PASS fails, and each
-# proof is reported as full or bounded with its depth. formal/resp is left out because its front
-# end has not finished within 45 minutes; `make formal FORMAL_SBY=formal/resp/resp.sby` runs it.
-# The equivalence proofs of surviving mutants in formal/mutants run with the mutant rows.
+# proof is reported as full or bounded with its depth. The equivalence proofs of surviving
+# mutants in formal/mutants run with the mutant rows.
 FORMAL_LIMIT ?= 900
-FORMAL_SBY ?= $(filter-out formal/resp/% formal/mutants/%,$(wildcard formal/*/*.sby))
+FORMAL_SBY ?= $(filter-out formal/mutants/%,$(wildcard formal/*/*.sby))
 
 formal:
 	python3 formal/run.py --build $(BUILD)/formal --jobs $(JOBS) --limit $(FORMAL_LIMIT) $(FORMAL_SBY)

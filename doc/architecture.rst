@@ -1346,7 +1346,7 @@ atomic writes are outstanding. One atomic on one line takes about two host round
 Step                                             Cycle
 ================================================ ==========================================
 atomic enters its line chain                     a
-AR valid, line free                              a + 1
+AR valid, line free                              a + 2
 last R beat                                      d
 new value registered                             d + 1
 AW and W valid                                   d + 2, or later while no write ID is free
@@ -1354,6 +1354,17 @@ B response                                       b
 placed report, successor released                b + 1
 packet job eligible                              b + 1
 ================================================ ==========================================
+
+The atomic rules are checked with SymbiYosys in ``formal/resp`` on ``qh_resp`` alone, with free
+neighbours constrained to answer only what was asked. The harness builds a copy of ``qh_pkg``
+with 4 entries, 4 waiters, 2 atomic slots and 16 cache entries, so that its front end takes a
+minute or two rather than most of an hour. It checks three rules: an atomic reads and writes its
+line at most once per accepted request (and writes only after reading), no two atomics of one
+64-byte line are running at once, and the last free entry goes only to a request at its
+connection's cumulative point. The check is bounded to depth 12 from reset, not a full proof. At
+that depth an atomic gets as far as its line read, so the rules on its write are only checked in
+simulation, where they also run as concurrent assertions in ``qh_resp_chk``, with the other two.
+Each step past 12 took the solver several minutes, which is why the depth stops there.
 
 Acknowledgments and resends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

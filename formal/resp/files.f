@@ -1,4 +1,4 @@
-qh_pkg.sv
+qh_pkg_small.sv
 qh_axi_rd_if.sv
 qh_axi_wr_if.sv
 qh_ctx_pin_if.sv

@@ -1,19 +1,30 @@
-# Bounded check of the atomic rules of qh_resp from reset, with free neighbours
+# Bounded check to depth 12 from reset of the atomic and admission rules of qh_resp, with free
+# neighbours, at 4 entries, 4 waiters, 2 atomic slots and 16 context entries. The cover task
+# shows that two atomics of one line and a take of the last free entry are reached within it.
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 16
+bmc: mode bmc
+cover: mode cover
+depth 12
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
+!python3 small_pkg.py qh_pkg.sv qh_pkg_small.sv RSP_ENTRIES=4 RSP_ENTRY_W=2 RSP_WAITERS=4 RSP_SLOTS=2 RSP_SLOT_W=1 CTX_ENTRIES=16 CTX_IDX_W=4 CTX_SETS=4 CTX_SET_W=2
 read_slang --top qh_resp_formal -f files.f
 prep -top qh_resp_formal
 setundef -undriven -anyseq
+memory_map
 opt_clean
 
 [files]
 files.f
+small_pkg.py
 ../../rtl/common/qh_pkg.sv
 ../../rtl/common/qh_axi_rd_if.sv
 ../../rtl/common/qh_axi_wr_if.sv
