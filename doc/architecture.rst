@@ -871,12 +871,18 @@ group and every entry due on the timer wheel goes through one pipeline of three 
 stage (``qh_rel_pick``) chooses one operation and registers it with its entry number. The read
 stage (``qh_rel_store``) addresses the state, chain, answer and message-table RAMs straight from
 that register, and the decide stage (``qh_rel_decide``, which holds no state) decides, writes the
-RAMs back and answers. No RAM address passes through a compare, a queue level or the head
+RAMs back and answers. The decide stage keeps its table searches in ``qh_rel_table``, its timer
+terms in ``qh_rel_timers`` and the holds at ``qh_sq`` in ``qh_rel_hold``. No RAM address passes through a compare, a queue level or the head
 pointer, so the pick has a whole cycle to itself. The state word keeps the sender group of the
 context record without its reserved bits. A connection's message table is a ring of 8 entries
 holding each message's last PSN, opcode and WQE index. Completions leave in table order, one per
 pass, driven by a pending bit per entry, through a 4-entry FIFO to ``qh_cq``. The long pin of a
-connection is taken when its table goes from empty to one message and released when it empties.
+connection is taken when its table goes from empty to one message. The last completion of a table
+carries the release with it, and the pin is given back when ``qh_cq`` takes that completion, because
+``qh_cq`` reads the connection's send queue by entry number before it takes a completion. A release
+waits in a 2-entry queue while the decide stage takes a pin in the same cycle, and a completion
+with a release waits at the head of the FIFO while that queue is full. A message start can
+therefore take a second pin on the entry before the first one is given back.
 
 ============ ======= ==================================================================
 Stage        Cycle   Work
@@ -886,7 +892,8 @@ Read         t + 1   every RAM read at the registered entry, the message table a
                      whole row of 8 slots
 Decide       t + 2   bypass merge, head slot selected, decision, RAM and flop writes,
                      queue pushes, gather answered
-Answer       t + 3   registered answers to ``qh_tx``, pin, dirty mark, block and unblock
+Answer       t + 3   registered answers to ``qh_tx``, pin taken, dirty mark, block and
+                     unblock, RAM writes
 ============ ======= ==================================================================
 
 The pick order is gather, fill, local error, acknowledgment, answer, completion, resend pass,
@@ -913,17 +920,22 @@ decide stage. When the decide stage changes the same entry in that cycle, its ne
 registered instead. The pending and progress bits sit in the pick stage and are only set and
 cleared there and from the decide stage.
 
-Operations of one entry can follow each other in every cycle. An operation in the read stage reads
-its RAM words in the same cycle as the decide stage writes the operation just ahead. The RAMs
-return the old word in that case, so every write is also kept for one cycle in a bypass register
-(the state word, the chain word, the answer word and one message slot), and the decide stage takes
-the bypassed word or slot when its entry number matches. A write made two cycles ahead is already
+Every RAM input comes from a register. The read address is the request register, and the read
+enables are registered next to it by the pick. The decide stage's writes (the state word, the chain
+word, the answer word and one message slot, with an enable per slot) are registered and reach the
+RAMs in the next cycle. Operations of one entry can follow each other in every cycle, so an
+operation in the decide stage can miss two writes in the words it read: the one its predecessor
+decided in the cycle of the read, and the one the RAM took from the write registers in that same
+cycle, because a RAM returns the old word when it is written and read together. The write registers
+and a second register stage behind them cover both, and the decide stage takes the newer of the two
+when its entry number matches. The matches are compared a cycle ahead between registered entry
+numbers, so only a register drives each merge select. A write decided three cycles ahead is already
 in the RAM when the read happens. The cases are these:
 
 =========================================== ============================================
 Same entry, back to back                    How the second operation sees the first
 =========================================== ============================================
-any write, then any read of that RAM        bypass register of the RAM
+any write, then any read of that RAM        write register or second register of the RAM
 message start, then completion or resend    message slot bypass, ``next_psn`` in the
                                             state bypass
 completion, then completion                 head and count flops, state bypass
@@ -946,7 +958,9 @@ Local errors, acknowledgments and answers go ahead of completions, resend passes
 progress passes and the requests of ``qh_tx``, except in the cycle after one of them was taken
 while a later source waited. Under an acknowledgment in every cycle the later sources therefore get
 every other cycle. Gathers and fills always go first, because a gather has no ready and a fill
-comes before everything else of its entry.
+comes before everything else of its entry. A message start is not picked while a local error waits
+in its queue or is arriving, because the error may belong to an earlier message of the same
+connection, and the start must then be flushed.
 
 Every queue that the decide stage pushes keeps room for the two operations in the read and decide
 stages. A pick that may push into a queue therefore needs the queue's level at most its depth less
@@ -1057,8 +1071,12 @@ Three properties are checked twice, as concurrent assertions in ``qh_rel_chk`` d
 and by a SymbiYosys run in ``formal/rel`` on the decide stage of one entry fed back its own writes,
 with a window of 8 and two paths. An admission is never answered beyond ``una`` plus the window,
 a reserved PSN belongs to exactly one message of the table, and a chain answer names the last
-packet granted on its path and VC. The formal run is a bounded check to depth 6 from a filled
-entry, not a full proof, and the table has not yet wrapped its eight slots at that depth.
+packet granted on its path and VC. The formal run has two tasks. The window task proves the
+admission and chain properties in full with PDR, using the kept-chain invariant. The message task
+checks the one-message property and the table-walk invariant behind it only to depth 6 from a
+filled entry. A 2-step induction of the walk over 24-bit PSNs did not finish within 15 minutes and
+PDR did not settle it either, so that property stays bounded, and the table has not wrapped its
+eight slots at that depth.
 
 The arrays of ``qh_rel`` over 4,096 bits are below. The plan gave the unit 88,064 bits for message
 tables of 30 bits a slot, 9-bit chains and the wheel. The first-PSN RAM (256 x 192, 49,152 bits) is
@@ -1099,12 +1117,12 @@ Send-queue entries first pass ``qh_cq_wqe``, which fills in ``wr_id`` and ``leng
 WQE. Each work item that ``qh_sq`` hands to ``qh_tx`` also writes the connection number, send
 queue line address and size into a 256 x 79 table at its cache entry. The table is only right
 while the cache entry still holds the connection, so we read it when ``qh_rel`` pushes the
-completion into its 4-entry output queue. At that point ``qh_rel`` still holds its pin on the
-entry, and it releases the pin a cycle later at the earliest. We register the push mark, read the
-table the cycle after and put the result into a 4-entry note queue, which stays in step with the
-queue of ``qh_rel`` because every push there is followed by exactly one note. A new connection
-needs a writeback, a context read and a descriptor read before its first work item can overwrite
-the row, far more than the two cycles we take. The checker compares the connection of every note
+completion into its 4-entry output queue. We register the push mark, read the table the cycle
+after and put the result into a 4-entry note queue, which stays in step with the queue of
+``qh_rel`` because every push there is followed by exactly one note. ``qh_rel`` gives back the pin
+of an emptied table only when we take the table's last completion, and we take a completion only
+with its note at the head of the note queue. The row is therefore read while the entry is still
+pinned, whatever the latencies of the two units. The checker compares the connection of every note
 with that of its completion.
 
 A completion from ``qh_rel`` is taken with the note at the head of the note queue, takes one of 16

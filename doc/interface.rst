@@ -816,7 +816,8 @@ The block reads ``wr_id`` and ``length`` back from the WQE in the send queue, wi
 read at the WQE's slot, before it writes the send-queue entry. Software must therefore leave a
 WQE in its slot until the completion entry for it has been written. If that read gets an error
 response, the entry is written with ``wr_id`` and ``length`` zero, and status 0 becomes 5. Every
-other status is kept. The WQE is read for every send-queue entry, whatever has become of the
+other status is kept. Apart from the count of host memory errors, a failed WQE read has no other
+effect. The connection does not move to error, and its later WQEs are sent and completed as usual. The WQE is read for every send-queue entry, whatever has become of the
 connection's context cache entry since its messages were sent. Entries of one send queue keep their
 order, and at most 16 completions wait for their WQE reads at once.
 
@@ -1410,7 +1411,9 @@ connections sharing a CQ may interleave in any order.
 
 A connection moves to error when one of its messages fails. That message completes with its
 status, every earlier message completes normally once acknowledged, and every later WQE completes
-with status 3 without being sent, including WQEs posted later. The packets of the failed message
+with status 3 without being sent, including WQEs posted later. A fault that the requester finds
+itself (status 4, 5 or 6) takes effect before the next WQE of the connection is started, even
+when that WQE was fetched and waiting to start in the cycle the fault was found. The packets of the failed message
 and of messages already started before the failure may still be sent, because a connection in
 error admits every packet of a started message. The receiver places or refuses them by its own
 checks, and the sender takes no notice of their acknowledgments.

@@ -96,7 +96,8 @@ type
     exp_tag: tag_t;
   end;
 
-  -- Bypass registers: the state word and the one message slot written last cycle
+  -- Write registers: the state word and the one message slot decided last cycle, which the RAMs
+  -- take in this cycle
   rlast_t: record
     st_valid: boolean;
     st: snd_t;
@@ -126,7 +127,8 @@ var
   evictions: evict_t;
 
   -- qh_rel: state RAM and message row of one entry, head and count flops, stages R (pick
-  -- register) and D (decide), bypass L, pending bit and its registered pick, completion queue
+  -- register) and D (decide), write registers L and L2, pending bit and its registered pick,
+  -- completion queue
   sram: snd_t;
   mram: row_w;
   head: rslot_t;
@@ -134,6 +136,7 @@ var
   rr: rstage_t;
   rd: rstage_t;
   rl: rlast_t;
+  rl2: rlast_t;
   pending: boolean;
   pick_q: boolean;
   cq_level: cq_t;
@@ -388,7 +391,7 @@ end;
 
 function rel_busy(): boolean;
 begin
-  return rr.op != ROP_NONE | rd.op != ROP_NONE;
+  return rr.op != ROP_NONE | rd.op != ROP_NONE | rl.st_valid | rl.msg_valid;
 end;
 
 function reserved(): cq_t;
@@ -401,8 +404,8 @@ begin
 end;
 
 -- One clock of qh_rel: the decide stage works on what the read stage fetched last cycle with the
--- bypass register, the read stage reads the RAMs before this cycle's write, and the pick register
--- takes the new operation
+-- two write registers merged over it, the read stage reads the RAMs before this cycle's write,
+-- and the pick register takes the new operation
 procedure rel_clock(op: rop_e; path: path_t; p: psn_t; ks: rslot_t; tg: tag_t; e: psn_t;
                     go: boolean; etag: tag_t; ev: boolean);
 var st: snd_t;
@@ -421,10 +424,16 @@ begin
   -- Decide
   if rd.op != ROP_NONE then
     st := rd.st;
+    if rl2.st_valid then
+      st := rl2.st;
+    end;
     if rl.st_valid then
       st := rl.st;
     end;
     row := rd.row;
+    if rl2.msg_valid then
+      row[rl2.slot] := rl2.msg;
+    end;
     if rl.msg_valid then
       row[rl.slot] := rl.msg;
     end;
@@ -491,13 +500,14 @@ begin
     rr.cnt := count;
   end;
 
-  -- Write and bypass register
-  if wr.st_valid then
-    sram := wr.st;
+  -- The RAMs take last cycle's writes from their registers, and both registers shift
+  if rl.st_valid then
+    sram := rl.st;
   end;
-  if wr.msg_valid then
-    mram[wr.slot] := wr.msg;
+  if rl.msg_valid then
+    mram[rl.slot] := rl.msg;
   end;
+  rl2 := rl;
   rl := wr;
 
   -- Pending bit: the pick sees it one cycle late, and a set wins over the pick's clear
@@ -597,6 +607,9 @@ begin
   undefine rl;
   rl.st_valid := false;
   rl.msg_valid := false;
+  undefine rl2;
+  rl2.st_valid := false;
+  rl2.msg_valid := false;
   pending := false;
   pick_q := false;
   prog_due := false;

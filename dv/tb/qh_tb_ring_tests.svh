@@ -175,7 +175,7 @@
   endtask
 
   // The WQE read of a completion gets an error response: the entry has status 5 and wr_id and
-  // length zero, and the other connection goes on
+  // length zero, and both connections go on without an error
   task automatic test_wqe_read_error();
     qh_conn_state c;
     qh_msg m;
@@ -209,7 +209,10 @@
     model.nodes[0].err_lo = 0;
     model.nodes[0].err_hi = 0;
 
-    for (int k = 0; k < 3; k++) env.post_std(0, 31, $urandom_range(5000, 1));
+    for (int k = 0; k < 3; k++) begin
+      env.post_std(0, 31, $urandom_range(5000, 1));
+      env.post_std(0, 30, $urandom_range(5000, 1));
+    end
     env.wait_done(200000);
     read_stat(0, EV_AXI_RD_ERROR, errors);
     $display("completion with a failed WQE read: status %0d, AXI_RD_ERROR %0d", m.seen_status,

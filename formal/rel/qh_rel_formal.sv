@@ -100,6 +100,7 @@ module qh_rel_formal
       .cfg            (cfg),
       .now            ('0),
       .req            (req),
+      .psn_before     (psn - 1'b1),
       .st             (st),
       .chains         (chains),
       .msgs           (msgs),
@@ -231,9 +232,11 @@ module qh_rel_formal
   assert property (@(posedge clk) !(checking && req.op == STEP_ADM && adm_fits && !st.snd.error) ||
                    ((psn - st.snd.una) < PSN_W'(WINDOW)));
 
+`ifndef WINDOW_ONLY
   a_one_message :
   assert property (@(posedge clk) !(checking && probe_reserved && cnt != '0) ||
                    (owner != '0 && (owner & (owner - 1'b1)) == '0));
+`endif
 
   a_chain_previous :
   assert property (@(posedge clk) !(checking && req.op == STEP_CHAIN && chain_has[vc][path] &&
@@ -244,9 +247,11 @@ module qh_rel_formal
   a_no_error :
   assert property (@(posedge clk) !checking || !st.snd.error);
 
+`ifndef WINDOW_ONLY
   a_table_walk :
   assert property (@(posedge clk) !checking ||
                    (cnt <= COUNT_W'(MSG_TABLE) && spans_short && walk_end == st.snd.next_psn));
+`endif
 
   a_chain_kept :
   assert property (@(posedge clk) !checking ||

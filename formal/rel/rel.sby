@@ -1,17 +1,27 @@
+[tasks]
+window
+message
+
 [options]
-mode bmc
-depth 6
+window: mode prove
+message: mode bmc
+message: depth 6
 
 [engines]
-smtbmc yices
+window: abc pdr
+message: smtbmc yices
 
 [script]
-read_slang qh_pkg.sv qh_rel_pkg.sv qh_rel_decide.sv qh_rel_formal.sv --top qh_rel_formal
+window: read_slang -D WINDOW_ONLY qh_pkg.sv qh_rel_pkg.sv qh_rel_table.sv qh_rel_timers.sv qh_rel_hold.sv qh_rel_decide.sv qh_rel_formal.sv --top qh_rel_formal
+message: read_slang qh_pkg.sv qh_rel_pkg.sv qh_rel_table.sv qh_rel_timers.sv qh_rel_hold.sv qh_rel_decide.sv qh_rel_formal.sv --top qh_rel_formal
 prep -top qh_rel_formal
 opt -fast
 
 [files]
 ../../rtl/common/qh_pkg.sv
 ../../rtl/rel/qh_rel_pkg.sv
+../../rtl/rel/qh_rel_table.sv
+../../rtl/rel/qh_rel_timers.sv
+../../rtl/rel/qh_rel_hold.sv
 ../../rtl/rel/qh_rel_decide.sv
 qh_rel_formal.sv

@@ -15,6 +15,11 @@ module qh_rel_chk
     input logic cqe_ready,
     input logic [CQ_W-1:0] cqe_cq,
     input qh_cqe_t cqe_entry,
+    input logic cqe_unpin,
+    input logic release_room,
+    input logic pin_valid,
+    input logic pin_acquire,
+    input logic release_valid,
     input logic msg_valid,
     input logic msg_ready,
     input logic [15:0] msg_npkts,
@@ -121,6 +126,14 @@ module qh_rel_chk
   ) && $stable(
       cqe_entry
   ));
+
+  // A pin goes back only after qh_cq has taken the table's last completion
+  a_unpin_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cqe_valid && cqe_unpin |-> release_room);
+
+  a_unpin_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pin_valid && !pin_acquire |-> $past(release_valid));
 
   a_rtx_room :
   assert property (@(posedge clk) disable iff (!rst_n) rtx_push |-> rtx_room);
@@ -341,6 +354,11 @@ bind qh_rel qh_rel_chk u_rel_chk (
     .cqe_ready       (cqe.ready),
     .cqe_cq          (cqe.cq),
     .cqe_entry       (cqe.cqe),
+    .cqe_unpin       (cqe_out.unpin),
+    .release_room    (release_room),
+    .pin_valid       (pin.valid),
+    .pin_acquire     (pin.acquire),
+    .release_valid   (release_valid),
     .msg_valid       (tx.msg_valid),
     .msg_ready       (tx.msg_ready),
     .msg_npkts       (tx.msg_npkts),

@@ -1,9 +1,8 @@
 // Send-queue completions pick up wr_id and length from their WQE on the way into qh_cq. Every
 // entry from qh_rel takes a slot of a 16-entry in-order buffer and reads the 64-byte WQE line at
 // sq_base + (wqe_index mod ring size) * 64. The send queue comes from a table per cache entry that
-// each work item writes on its way to qh_tx, and we read it when qh_rel queues the completion,
-// while qh_rel still holds the entry pinned, so the entry may change hands before the completion
-// reaches us. Entries leave in arrival order once their read is back.
+// each work item writes on its way to qh_tx, and we read it when qh_rel queues the completion.
+// Entries leave in arrival order once their read is back.
 module qh_cq_wqe
   import qh_pkg::*;
 #(
@@ -87,8 +86,9 @@ module qh_cq_wqe
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The queued mark is registered before the table read to keep qh_rel's decision off our RAM.
-  // qh_rel releases its pin a cycle after the push, and a new connection reaches the entry only
-  // after a writeback and a host fill, so the read a cycle later still sees our connection.
+  // qh_rel releases the pin of an emptied table only when we take its last completion, and we
+  // take a completion only once its note is queued here, so the entry cannot change hands before
+  // the read.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queued_q  <= 1'b0;
@@ -134,6 +134,7 @@ module qh_cq_wqe
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // The note must be in before the take, because the take lets qh_rel release the pin
   assign in.ready = note_valid && slot_room && (!s1_valid || s1_move);
   assign take = in.valid && in.ready;
 

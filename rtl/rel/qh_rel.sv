@@ -117,7 +117,10 @@ module qh_rel
   logic cqe_room;
   logic rtx_room;
   logic resend_room;
+  logic [1:0] release_level;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic release_room;
+  logic cqe_head_valid;
 
   // Fill capture
   assign fill_in = '{
@@ -167,6 +170,9 @@ module qh_rel
   );
 
   // Pick stage
+  logic rd_state;
+  logic rd_chain;
+  logic rd_msg;
   logic set_pending;
   logic clear_entry;
 
@@ -199,14 +205,19 @@ module qh_rel
       .set_pending (set_pending),
       .clear_entry (clear_entry),
       .decide_idx  (d_req.idx),
-      .req         (r_req)
+      .req         (r_req),
+      .rd_state    (rd_state),
+      .rd_chain    (rd_chain),
+      .rd_msg      (rd_msg)
   );
 
   // Read stage
   qh_rel_store u_store (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rd_op     (r_req.op),
+      .rd_state  (rd_state),
+      .rd_chain  (rd_chain),
+      .rd_msg    (rd_msg),
       .rd_idx    (r_req.idx),
       .wr_idx    (d_req.idx),
       .state_we  (state_we),
@@ -218,12 +229,14 @@ module qh_rel
       .msg_we    (msg_we),
       .msg_wslot (msg_wslot),
       .msg_wr    (msg_wr),
-      .decide_idx(d_req.idx),
       .st        (st),
       .chains    (chains),
       .answers   (answers),
       .msgs      (msgs)
   );
+
+  // The PSN before the request's is taken here, a stage ahead of its compares
+  logic [PSN_W-1:0] d_psn_before;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -231,6 +244,10 @@ module qh_rel
     end else begin
       d_req <= r_req;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    d_psn_before <= r_req.psn - 1'b1;
   end
 
   // Decisions
@@ -343,6 +360,7 @@ module qh_rel
       .cfg            (cfg),
       .now            (now),
       .req            (d_req),
+      .psn_before     (d_psn_before),
       .st             (st),
       .chains         (chains),
       .msgs           (msgs),
@@ -486,17 +504,51 @@ module qh_rel
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill.snd_dirty <= 1'b0;
-      pin.valid <= 1'b0;
     end else begin
       fill.snd_dirty <= dirty_d;
-      pin.valid <= pin_valid_d;
     end
   end
 
   always_ff @(posedge clk) begin
     fill.snd_dirty_idx <= d_req.idx;
-    pin.idx <= d_req.idx;
-    pin.acquire <= pin_acquire_d;
+  end
+
+  // Pins. The pin of an emptied table is released only once qh_cq has taken its last completion,
+  // because qh_cq reads the connection's send queue from its own table at the entry number and
+  // takes a completion only with that read done. Releases wait here while the decide stage takes a
+  // pin in the same cycle.
+  logic release_push;
+  logic release_valid;
+  logic [CTX_IDX_W-1:0] release_idx;
+
+  assign release_push = cqe.valid && cqe.ready && cqe_out.unpin;
+
+  qh_fifo #(
+      .WIDTH(CTX_IDX_W),
+      .DEPTH(2)
+  ) u_release_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (release_push),
+      .in_ready (release_room),
+      .in_data  (cqe_out.idx),
+      .out_valid(release_valid),
+      .out_ready(!pin_valid_d),
+      .out_data (release_idx),
+      .count    (release_level)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pin.valid <= 1'b0;
+    end else begin
+      pin.valid <= pin_valid_d || release_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pin.idx <= pin_valid_d ? d_req.idx : release_idx;
+    pin.acquire <= pin_valid_d && pin_acquire_d;
   end
 
   assign pin.is_long = 1'b1;
@@ -511,11 +563,13 @@ module qh_rel
       .in_valid (cqe_push),
       .in_ready (cqe_room),
       .in_data  (cqe_in),
-      .out_valid(cqe.valid),
-      .out_ready(cqe.ready),
+      .out_valid(cqe_head_valid),
+      .out_ready(cqe.ready && cqe.valid),
       .out_data (cqe_out),
       .count    (cqe_level)
   );
+
+  assign cqe.valid = cqe_head_valid && (!cqe_out.unpin || release_room);
 
   assign cqe.cq = cqe_out.cq;
   assign cqe.cqe = cqe_out.cqe;

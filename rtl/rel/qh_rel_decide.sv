@@ -1,7 +1,6 @@
-// Decide stage of qh_rel. From the merged words of one entry and the request in the decide stage,
-// this works out the writes back, the answers, the resends and the timer links. It holds no state.
-// First PSNs are not stored, because messages take consecutive PSNs: the first PSN of a slot is the
-// last PSN of the slot before plus one, and that of the head slot is head_first.
+// Decide stage of qh_rel. From the merged words of one entry and the request, this works out the
+// writes back, the answers, the resends and the timer links, and it holds no state. The table
+// searches, the timer terms and the holds at qh_sq are blocks of their own.
 module qh_rel_decide
   import qh_pkg::*;
   import qh_rel_pkg::*;
@@ -9,6 +8,7 @@ module qh_rel_decide
     input qh_cfg_t cfg,
     input logic [TIME_W-1:0] now,
     input rel_req_t req,
+    input logic [PSN_W-1:0] psn_before,
 
     // Entry
     input rel_state_t st,
@@ -64,20 +64,6 @@ module qh_rel_decide
     output logic [TIME_W-1:0] insert_deadline
 );
 
-  // qh_sq stops scheduling a connection this deep in messages, leaving room for the work items it
-  // has already fetched, so that qh_tx rarely meets a refused message start
-  localparam int unsigned BLOCK_AT = 4;
-
-  function automatic logic [CWND_W-1:0] window_of(input logic [CWND_W-1:0] cwnd,
-                                                  input logic [CWND_W-1:0] limit);
-    if (cwnd != '0 && cwnd < limit) return cwnd;
-    return limit;
-  endfunction
-
-  function automatic logic is_request(input logic [7:0] opcode);
-    return opcode == 8'(OP_READ_REQ) || opcode == 8'(OP_FETCH_ADD) || opcode == 8'(OP_CMP_SWAP);
-  endfunction
-
   function automatic qh_cqe_status_e answer_status(input logic remote_error,
                                                    input logic local_error);
     if (remote_error) return CQE_REMOTE_ACCESS;
@@ -103,9 +89,6 @@ module qh_rel_decide
   logic head_failed;
   qh_cqe_status_e complete_status;
   logic hold_update;
-  logic table_deep;
-  logic window_full;
-  logic pace_hold;
 
   assign window = window_of(st.snd.cwnd, cfg.window);
 
@@ -124,22 +107,80 @@ module qh_rel_decide
   assign msg_fits = (cnt < COUNT_W'(MSG_TABLE)) &&
       (!msg_request || reads < READS_W'(MSG_TABLE_REQ)) && !msg_fenced;
 
-  // The head slot, or the stored slot of a resend pass
+  // Table searches
   rel_msg_t msg_rd;
+  logic answer_found;
+  logic [SLOT_W-1:0] answer_slot;
+  logic waiting_found;
+  logic [SLOT_W-1:0] waiting_slot;
+  logic [PSN_W-1:0] waiting_first;
+  logic [PSN_W-1:0] lookup_psn;
+  logic lookup_found;
+  logic [SLOT_W-1:0] lookup_slot;
+  logic [PSN_W-1:0] lookup_first;
+  logic resend_held;
+  logic resend_waiting;
 
-  assign msg_rd = msgs[(req.op==STEP_RESEND)?req.slot : hd];
+  qh_rel_table u_table (
+      .resend        (req.op == STEP_RESEND),
+      .psn           (req.psn),
+      .psn2          (req.psn2),
+      .slot          (req.slot),
+      .psn_before    (psn_before),
+      .head_first    (st.head_first),
+      .sent_next     (st.sent_next),
+      .msgs          (msgs),
+      .answers       (answers),
+      .cnt           (cnt),
+      .hd            (hd),
+      .lookup_psn    (lookup_psn),
+      .msg_rd        (msg_rd),
+      .answer_found  (answer_found),
+      .answer_slot   (answer_slot),
+      .waiting_found (waiting_found),
+      .waiting_slot  (waiting_slot),
+      .waiting_first (waiting_first),
+      .lookup_found  (lookup_found),
+      .lookup_slot   (lookup_slot),
+      .lookup_first  (lookup_first),
+      .resend_held   (resend_held),
+      .resend_waiting(resend_waiting)
+  );
 
-  function automatic logic [PSN_W-1:0] first_of(input logic [SLOT_W-1:0] slot);
-    if (slot == hd) return st.head_first;
-    return msgs[slot-1'b1].last_psn + 1'b1;
-  endfunction
+  // Timers
+  logic [TIME_W-1:0] retry_elapsed;
+  logic [TIME_W-1:0] refused_elapsed;
+  logic [TIME_W-1:0] pace_elapsed;
+  logic una_open;
+  logic retry_armed;
+  logic retry_due;
+  logic refused_over;
+  logic pace_over;
 
-  // PSNs one below the answer's request and below sent_next, for compares with last PSNs
-  logic [PSN_W-1:0] psn_before;
-  logic [PSN_W-1:0] sent_before;
+  qh_rel_timers u_timers (
+      .cfg            (cfg),
+      .now            (now),
+      .progress_at    (st.progress_at),
+      .refused_at     (st.refused_at),
+      .sent_at        (st.sent_at),
+      .pace_gap       (st.pace_gap),
+      .una            (st.snd.una),
+      .sent_next      (st.sent_next),
+      .err_psn        (st.err_psn),
+      .error          (st.snd.error),
+      .cnt            (cnt),
+      .waiting_found  (waiting_found),
+      .retry_elapsed  (retry_elapsed),
+      .refused_elapsed(refused_elapsed),
+      .pace_elapsed   (pace_elapsed),
+      .una_open       (una_open),
+      .retry_armed    (retry_armed),
+      .retry_due      (retry_due),
+      .refused_over   (refused_over),
+      .pace_over      (pace_over)
+  );
 
-  assign psn_before  = req.psn - 1'b1;
-  assign sent_before = st.sent_next - 1'b1;
+  assign lookup_psn = (req.op != STEP_WHEEL) ? req.psn2 : retry_due ? st.snd.una : st.refused_psn;
 
   // Head message. Acknowledgments still move una in error, so the failed message and those after
   // it are decided by the error before any acknowledgment is looked at.
@@ -182,26 +223,7 @@ module qh_rel_decide
     end
   end
 
-  // The open read or atomic an answer names, among all slots at once
-  logic answer_found;
-  logic [SLOT_W-1:0] answer_slot;
-  logic [SLOT_W-1:0] answer_at;
   logic answer_advances;
-
-  always_comb begin
-    answer_found = 1'b0;
-    answer_slot = '0;
-    answer_at = '0;
-    for (int k = 0; k < MSG_TABLE; k++) begin
-      answer_at = hd + SLOT_W'(k);
-      if (COUNT_W'(k) < cnt && answers[answer_at].open &&
-          ((k == 0) ? (st.head_first == req.psn) :
-                      (msgs[answer_at-1'b1].last_psn == psn_before))) begin
-        answer_found = 1'b1;
-        answer_slot  = answer_at;
-      end
-    end
-  end
 
   assign answer_advances = psn_lt(st.snd.una, req.psn2) && !psn_lt(st.snd.next_psn, req.psn2);
 
@@ -215,74 +237,6 @@ module qh_rel_decide
   assign answer_local = answers[answer_slot].local_error ||
       (req.answer_status == 4'(CQE_LOCAL_ACCESS));
   assign answer_result = answer_status(answer_remote, answer_local);
-
-  // Oldest read or atomic that was sent and still waits for its answer
-  logic waiting_found;
-  logic [SLOT_W-1:0] waiting_slot;
-  logic [SLOT_W-1:0] waiting_at;
-
-  always_comb begin
-    waiting_found = 1'b0;
-    waiting_slot = '0;
-    waiting_at = '0;
-    for (int k = MSG_TABLE - 1; k >= 0; k--) begin
-      waiting_at = hd + SLOT_W'(k);
-      if (COUNT_W'(k) < cnt && answers[waiting_at].open && !answers[waiting_at].answered &&
-          ((k == 0) ? psn_lt(
-              st.head_first, st.sent_next
-          ) : psn_lt(
-              msgs[waiting_at-1'b1].last_psn, sent_before
-          ))) begin
-        waiting_found = 1'b1;
-        waiting_slot  = waiting_at;
-      end
-    end
-  end
-
-  // A resend for a missing answer is still wanted if its slot holds the same unanswered request
-  logic [SLOT_W-1:0] resend_offset;
-  logic resend_waiting;
-
-  // The slot must still be in the table, or its WQE index may be that of an older message
-  logic resend_held;
-
-  // The PSN must also still lie in that slot's message
-  logic resend_owned;
-
-  assign resend_offset = req.slot - hd;
-  assign resend_held = (COUNT_W'(resend_offset) < cnt) && resend_owned;
-  assign resend_owned = (first_of(req.slot) == req.psn2) && !psn_lt(msg_rd.last_psn, req.psn);
-  assign resend_waiting = answers[req.slot].open &&
-      !answers[req.slot].answered && (msg_rd.last_psn == req.psn);
-
-  // The message of a NAKed or refused PSN is the slot whose first PSN is at or below it and whose
-  // successor's is above it, or else the newest message
-  logic [PSN_W-1:0] lookup_psn;
-  logic retry_due;
-  logic lookup_found;
-  logic [SLOT_W-1:0] lookup_slot;
-  logic [SLOT_W-1:0] lookup_at;
-
-  assign lookup_psn = (req.op != STEP_WHEEL) ? req.psn2 : retry_due ? st.snd.una : st.refused_psn;
-
-  always_comb begin
-    lookup_found = 1'b0;
-    lookup_slot = '0;
-    lookup_at = '0;
-    for (int k = 0; k < MSG_TABLE; k++) begin
-      lookup_at = hd + SLOT_W'(k);
-      if (COUNT_W'(k) < cnt && ((k == 0) ? !psn_lt(
-              lookup_psn, st.head_first
-          ) : psn_lt(
-              msgs[lookup_at-1'b1].last_psn, lookup_psn
-          )) && (COUNT_W'(k + 1) == cnt || !psn_lt(
-              msgs[lookup_at].last_psn, lookup_psn
-          ))) begin
-        lookup_found = 1'b1;
-        lookup_slot  = lookup_at;
-      end
-    end
-  end
 
   // Acknowledgment terms
   logic [PSN_W-1:0] una_after;
@@ -299,10 +253,6 @@ module qh_rel_decide
   assign cwnd_half = (window > CWND_W'(1)) ? window >> 1 : CWND_W'(1);
 
   // Timer terms
-  logic [TIME_W-1:0] retry_elapsed;
-  logic [TIME_W-1:0] refused_elapsed;
-  logic [TIME_W-1:0] pace_elapsed;
-  logic retry_armed;
   logic retry_left;
   logic refused_left;
   logic pace_left;
@@ -313,19 +263,6 @@ module qh_rel_decide
   logic chain_arm;
   logic chain_pace;
 
-  assign retry_elapsed = now - st.progress_at;
-  assign refused_elapsed = now - st.refused_at;
-  assign pace_elapsed = now - st.sent_at;
-  // In error the timer still covers the packets before the failed one, which must be acknowledged
-  // for the earlier messages to complete
-  logic una_open;
-  logic una_before_error;
-
-  assign una_open = psn_lt(st.snd.una, st.sent_next);
-  assign una_before_error = una_open && psn_lt(st.snd.una, st.err_psn);
-  assign retry_armed = (cnt != '0) &&
-      (st.snd.error ? una_before_error : (una_open || waiting_found));
-  assign retry_due = retry_armed && (retry_elapsed >= cfg.retry_timeout);
   assign chain_new = (req.vc == 1'b0) && !psn_lt(req.psn, st.sent_next);
   assign chain_arm = chain_new && (st.snd.una == st.sent_next) && !st.snd.error;
   assign chain_pace = (req.vc == 1'b0) && (st.pace_gap != '0) && !st.snd.error;
@@ -363,7 +300,7 @@ module qh_rel_decide
         idx: req.idx,
         conn: st.conn,
         psn: lookup_psn,
-        first_psn: first_of(lookup_slot),
+        first_psn: lookup_first,
         slot: lookup_slot,
         unanswered: 1'b0
     };
@@ -515,7 +452,7 @@ module qh_rel_decide
           cqe_in.cqe.status = complete_status;
           cqe_in.cqe.wqe_index = msg_rd.wqe_index;
           if (cnt != COUNT_W'(1)) set_pending = 1'b1;
-          else pin_valid_d = 1'b1;
+          else cqe_in.unpin = 1'b1;
         end
       end
 
@@ -576,7 +513,7 @@ module qh_rel_decide
             retry_left = 1'b0;
             state_wr.snd.error = 1'b1;
             state_wr.err_status = CQE_RETRY_EXCEEDED;
-            state_wr.err_psn = una_open ? st.snd.una : first_of(waiting_slot);
+            state_wr.err_psn = una_open ? st.snd.una : waiting_first;
             set_pending = 1'b1;
           end else begin
             state_wr.snd.retries = st.snd.retries + 1'b1;
@@ -585,8 +522,8 @@ module qh_rel_decide
               resend_push = lookup_found;
             end else begin
               resend_push = 1'b1;
-              resend_in.psn = first_of(waiting_slot);
-              resend_in.first_psn = first_of(waiting_slot);
+              resend_in.psn = waiting_first;
+              resend_in.first_psn = waiting_first;
               resend_in.slot = waiting_slot;
               resend_in.unanswered = 1'b1;
             end
@@ -599,19 +536,19 @@ module qh_rel_decide
           state_we = 1'b1;
           if (state_wr.snd.error) begin
             state_wr.refused = 1'b0;
-          end else if (refused_elapsed >= TIME_W'(cfg.backoff) && !retry_due) begin
+          end else if (refused_over && !retry_due) begin
             state_wr.refused = 1'b0;
             resend_push = lookup_found && !psn_lt(st.refused_psn, st.snd.una) &&
                 psn_lt(st.refused_psn, st.sent_next);
           end else begin
             refused_left = 1'b1;
-            if (refused_elapsed >= TIME_W'(cfg.backoff)) refused_remain = '0;
+            if (refused_over) refused_remain = '0;
           end
         end
 
         if (st.paced) begin
           state_we = 1'b1;
-          if (state_wr.snd.error || pace_elapsed >= TIME_W'(st.pace_gap)) state_wr.paced = 1'b0;
+          if (state_wr.snd.error || pace_over) state_wr.paced = 1'b0;
           else pace_left = 1'b1;
         end
 
@@ -654,19 +591,23 @@ module qh_rel_decide
     endcase
   end
 
-  // Holds at qh_sq. A full window does not hold a connection in error, so that its flushed work
-  // still passes.
-  assign table_deep = (count_next >= COUNT_W'(BLOCK_AT));
-  assign window_full = !state_wr.snd.error &&
-      ((state_wr.snd.next_psn - state_wr.snd.una) >=
-       PSN_W'(window_of(
-      state_wr.snd.cwnd, cfg.window
-  )));
-  assign pace_hold = state_wr.paced;
-  assign fence_wait_next = (fence_wait || (req.op == STEP_MSG && msg_fenced)) && (reads_next != '0);
-  assign block_d = hold_update && (table_deep || window_full || pace_hold || fence_wait_next) &&
-      !blocked;
-  assign unblock_d = hold_update && !(table_deep || window_full || pace_hold || fence_wait_next) &&
-      blocked;
+  // Holds at qh_sq
+  qh_rel_hold u_hold (
+      .cfg            (cfg),
+      .next_psn       (state_wr.snd.next_psn),
+      .una            (state_wr.snd.una),
+      .cwnd           (state_wr.snd.cwnd),
+      .error          (state_wr.snd.error),
+      .paced          (state_wr.paced),
+      .count_next     (count_next),
+      .reads_next     (reads_next),
+      .fence_wait     (fence_wait),
+      .fence_start    (req.op == STEP_MSG && msg_fenced),
+      .hold_update    (hold_update),
+      .blocked        (blocked),
+      .fence_wait_next(fence_wait_next),
+      .block_d        (block_d),
+      .unblock_d      (unblock_d)
+  );
 
 endmodule

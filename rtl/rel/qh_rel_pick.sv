@@ -42,8 +42,11 @@ module qh_rel_pick
     input logic                 clear_entry,
     input logic [CTX_IDX_W-1:0] decide_idx,
 
-    // Request in the read stage
-    output rel_req_t req
+    // Request in the read stage, with the RAMs it reads
+    output rel_req_t req,
+    output logic     rd_state,
+    output logic     rd_chain,
+    output logic     rd_msg
 );
 
   // Pending completions and progress events
@@ -76,6 +79,7 @@ module qh_rel_pick
   logic resend_ok;
   logic wheel_ok;
   logic chain_ok;
+  logic msg_ok;
 
   assign ack_ok = ack.valid && (!(ack.nak && ack.nak_reason == NAK_LOST) || resend_space) &&
       (!(ack.nak && ack.nak_reason == NAK_RETRY_LATER) || insert_space);
@@ -85,6 +89,10 @@ module qh_rel_pick
   assign resend_ok = resend_valid && rtx_space;
   assign wheel_ok = wheel_valid && resend_space && insert_space;
   assign chain_ok = tx.chain_valid && insert_space;
+
+  // A message start waits while a local error is queued or arriving, because the error may be for
+  // an earlier message of the same connection and the start must then be flushed
+  assign msg_ok = tx.msg_valid && !lerr_q_valid && !tx.lerr_valid;
 
   // Priority. Gathers and fills come first. Local errors, acknowledgments and answers come next,
   // except in the cycle after one of them was taken while a later source waited, so that a flood
@@ -135,7 +143,7 @@ module qh_rel_pick
     end else if (tx.adm_valid) begin
       low_op  = STEP_ADM;
       low_idx = tx.adm_idx;
-    end else if (tx.msg_valid) begin
+    end else if (msg_ok) begin
       low_op  = STEP_MSG;
       low_idx = tx.msg_idx;
     end
@@ -248,8 +256,15 @@ module qh_rel_pick
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req <= '0;
+      rd_state <= 1'b0;
+      rd_chain <= 1'b0;
+      rd_msg <= 1'b0;
     end else begin
       req <= pick_req;
+      rd_state <= (op != STEP_NONE);
+      rd_chain <= (op == STEP_CHAIN);
+      rd_msg <= (op == STEP_COMPLETE) || (op == STEP_WHEEL) || (op == STEP_RESEND) ||
+          (op == STEP_ACK) || (op == STEP_ANSWER);
     end
   end
 

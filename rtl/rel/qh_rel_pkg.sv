@@ -119,10 +119,12 @@ package qh_rel_pkg;
     qh_cqe_status_e       status;
   } lerr_entry_t;
 
+  // The last completion of a table also carries the release of the connection's long pin
   typedef struct packed {
     logic [CQ_W-1:0]      cq;
     qh_cqe_t              cqe;
     logic [CTX_IDX_W-1:0] idx;
+    logic                 unpin;
   } cqe_entry_t;
 
   typedef struct packed {
@@ -143,5 +145,16 @@ package qh_rel_pkg;
     // A read or atomic request resent for its missing answer, already acknowledged
     logic                 unanswered;
   } resend_entry_t;
+
+  // Congestion window, or the configured one while cwnd is unset or above it
+  function automatic logic [CWND_W-1:0] window_of(input logic [CWND_W-1:0] cwnd,
+                                                  input logic [CWND_W-1:0] limit);
+    if (cwnd != '0 && cwnd < limit) return cwnd;
+    return limit;
+  endfunction
+
+  function automatic logic is_request(input logic [7:0] opcode);
+    return opcode == 8'(OP_READ_REQ) || opcode == 8'(OP_FETCH_ADD) || opcode == 8'(OP_CMP_SWAP);
+  endfunction
 
 endpackage

@@ -703,7 +703,9 @@ module tb_qh_rel;
         if (!pin.is_long) fail("short pin from qh_rel");
         if (pin.acquire) ent[e].pins++;
         else ent[e].pins--;
-        if (ent[e].pins < 0 || ent[e].pins > 1) fail("pin count");
+        // A table that empties gives its pin back only once its last completion is taken, so
+        // the next message start may take a second pin first
+        if (ent[e].pins < 0 || ent[e].pins > 2) fail("pin count");
       end
     end
   end
