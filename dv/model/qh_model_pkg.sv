@@ -197,6 +197,8 @@ package qh_model_pkg;
     bit [7:0] result_seen;
     int result_bytes;
     bit result_checked;
+    // A read whose response fails: the packet whose payload read fails first
+    int fail_packet = -1;
   endclass
 
   // The 8 bytes an atomic works on, with every value they held and the atomics still to run
@@ -355,7 +357,10 @@ package qh_model_pkg;
         if (d.err_hi > d.err_lo)
           for (int i = first; i < first + plen; i++)
             if (d.in_error(translate(d, m.rkey, m.roffset + i))) host_error = 1;
-        if (host_error) break;
+        if (host_error) begin
+          m.fail_packet = k;
+          break;
+        end
         bad = check_region(s, m.lkey, c.pd, ACC_LOCAL_WRITE, m.loffset + first, plen) != TPT_OK;
         if (bad) local_fault = 1;
         for (int i = first; i < first + plen; i++) begin
@@ -1055,6 +1060,84 @@ package qh_model_pkg;
                                      (m.opcode == WQE_READ) ? 32'(m.length) : 32'd0));
     endfunction
 
+    // Packet order of a failed read response, by request: the packet index of the first error
+    // packet to leave. The packets before the failed one carry their payload until that error
+    // packet has left, every packet after it is an error packet from then on, and so is every
+    // resend.
+    int first_error_packet[longint unsigned];
+    longint unsigned first_error_at[longint unsigned];
+
+    function void check_error_order(int src, qh_hdr_t hdr, longint unsigned key, int k);
+      qh_msg m;
+      m = request_at[key];
+      if (!first_error_packet.exists(key)) begin
+        if (!hdr.flags.nak) return;
+        if (m.fail_packet >= 0 && k < m.fail_packet)
+          error_kind("error_order", $sformatf({"wire: node %0d conn %0d response psn %h (packet %0d of wqe %0d) ",
+                                               "left as an error packet%s ahead of packet %0d, whose read fails"},
+                                              src, hdr.src_conn, hdr.psn, k, m.wqe_index,
+                                              hdr.flags.retrans ? ", a resend," : "", m.fail_packet));
+        first_error_packet[key] = k;
+        first_error_at[key] = cycle;
+        return;
+      end
+      if (hdr.flags.nak) return;
+      if (k > first_error_packet[key])
+        error_kind("error_order", $sformatf({"wire: node %0d conn %0d response psn %h (packet %0d of wqe %0d) ",
+                                             "left with data after the error packet of packet %0d at @%0d"},
+                                            src, hdr.src_conn, hdr.psn, k, m.wqe_index,
+                                            first_error_packet[key], first_error_at[key]));
+      else if (hdr.flags.retrans)
+        error_kind("error_order", $sformatf({"wire: node %0d conn %0d response psn %h (packet %0d of wqe %0d) ",
+                                             "resent with data after the error packet of packet %0d at @%0d"},
+                                            src, hdr.src_conn, hdr.psn, k, m.wqe_index,
+                                            first_error_packet[key], first_error_at[key]));
+    endfunction
+
+    // A read response packet the fabric lost. Before the failed packet its resend may leave after
+    // the error packet and then places nothing, so its bytes are no longer required.
+    function void on_data_lost(int src, bit [127:0] flits[$]);
+      qh_hdr_t hdr;
+      longint unsigned key;
+      qh_msg m;
+      hdr = qh_hdr_t'({flits[1], flits[0]});
+      if (hdr.opcode != OP_READ_RESP || hdr.flags.nak) return;
+      key = request_key(model.node_of_id(int'(hdr.dst_node)), int'(hdr.dst_conn), hdr.aux[23:0]);
+      if (!request_at.exists(key)) return;
+      m = request_at[key];
+      if (m.fail_packet < 0 || hdr.roffset < ROFF_W'(m.loffset)) return;
+      release_bytes(m, longint'(hdr.roffset) - m.loffset, int'(hdr.len));
+    endfunction
+
+    // Bytes of a read that may now be placed or not
+    function void release_bytes(qh_msg m, longint unsigned offset, int length);
+      qh_node_state s;
+      s = model.nodes[m.src];
+      for (int i = 0; i < length; i++) begin
+        longint unsigned a;
+        qh_line_exp l;
+        a = model.translate(s, m.lkey, m.loffset + offset + i);
+        if (!expect_lines.exists(m.src) || !expect_lines[m.src].exists(a >> 6)) continue;
+        l = expect_lines[m.src][a>>6];
+        if (!l.required[a&63] || l.msg[a&63] != m.id || l.written[a&63]) continue;
+        l.required[a&63] = 0;
+        l.optional[a&63] = 1;
+        m.bytes_required--;
+      end
+    endfunction
+
+    // A read predicted to succeed whose packet k will fail its payload read, because the test
+    // made its source fail after the read was posted: it now completes with REMOTE_ACCESS, and
+    // packets k and later may place nothing
+    function void fail_read_from(qh_msg m, int k);
+      int payload;
+      payload = 1 << model.nodes[m.dst].max_payload_log2;
+      m.fail_packet = k;
+      m.exp_status = CQE_REMOTE_ACCESS;
+      model.nodes[m.src].conns[m.conn].errored = 1;
+      if (m.length > k * payload) release_bytes(m, longint'(k * payload), m.length - k * payload);
+    endfunction
+
     // A response names its request PSN in aux and carries the requester's sink as its key and
     // offset, packet k of a read at loffset + k * P
     function void on_response_frame(int src, qh_hdr_t hdr);
@@ -1080,6 +1163,9 @@ package qh_model_pkg;
         if (hdr.len != 0 || hdr.aux[27:24] != 4'd1)
           error_kind("wire", $sformatf("wire: node %0d error packet with len %0d status %0d", src,
                                        hdr.len, hdr.aux[27:24]));
+        if (m.opcode == WQE_READ && hdr.roffset >= ROFF_W'(m.loffset))
+          check_error_order(src, hdr, key,
+                            int'((longint'(hdr.roffset) - m.loffset) >> model.nodes[src].max_payload_log2));
         return;
       end
       if (hdr.rkey != m.lkey || hdr.aux[27:24] != 0) begin
@@ -1097,6 +1183,7 @@ package qh_model_pkg;
       payload = 1 << model.nodes[src].max_payload_log2;
       k = int'(offset / payload);
       length = (m.length - k * payload < payload) ? m.length - k * payload : payload;
+      check_error_order(src, hdr, key, k);
       if (longint'(hdr.roffset) < m.loffset || offset % payload != 0 ||
           (m.length != 0 && k * payload >= m.length) || int'(hdr.len) != length ||
           hdr.flags.last != (k * payload + length == m.length) || hdr.flags.first != (k == 0))

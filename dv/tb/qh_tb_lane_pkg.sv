@@ -50,6 +50,18 @@ package qh_tb_lane_pkg;
     int credit_hold_per_10k;
     int credit_hold_max;
 
+    // Wide striped paths: flit j of a word is charged to and stored in link pW + j, and each
+    // lane's share of a frame is charged like a frame on a one-link path. Set by a test.
+    bit lane_credits;
+    // Frames must be padded for the grouping they arrive in. Set by a test once both ends keep
+    // one grouping.
+    bit exact_padding;
+    bit lane_restart[N_LINKS];
+    // Frames taken on link 1 or 3 with the padding of a two-link path
+    int odd_link_wide;
+    // Least credit left on a lane's request VC since the test last cleared it
+    int least_credit[N_LINKS];
+
     // Captured at the rising edge by the ports
     bit cap_valid[N_LINKS];
     lane_flit_t cap[N_LINKS];
@@ -114,6 +126,7 @@ package qh_tb_lane_pkg;
       if (!$value$plusargs("credit_hold=%d", credit_hold_per_10k)) credit_hold_per_10k = 0;
       if (!$value$plusargs("credit_hold_max=%d", credit_hold_max)) credit_hold_max = 200;
       for (int l = 0; l < N_LINKS; l++) begin
+        least_credit[l] = RXBUF_FLITS;
         skew[l] = $urandom_range(max_skew, 0);
         for (int v = 0; v < N_VCS; v++) in_count[l][v] = CREDIT_W'(RXBUF_FLITS);
       end
@@ -180,11 +193,20 @@ package qh_tb_lane_pkg;
       rx_frame[f].delete();
       n = frame.size();
       fr.due = cycle + $urandom_range(knobs.free_hold_max, 0);
-      fr.lane = f;
       fr.vc = rx_vc[f];
-      fr.flits = n;
-      fr.epoch = epoch[f];
-      free_q.push_back(fr);
+      if (lane_credits) begin
+        for (int j = 0; j < (1 << rx_mode) && j < n; j++) begin
+          fr.lane = f + j;
+          fr.flits = (n - j + (1 << rx_mode) - 1) >> rx_mode;
+          fr.epoch = epoch[f + j];
+          free_q.push_back(fr);
+        end
+      end else begin
+        fr.lane = f;
+        fr.flits = n;
+        fr.epoch = epoch[f];
+        free_q.push_back(fr);
+      end
       fabric.frames++;
       fabric.link_flits[node][f] += n;
       if (rx_mode != 0) striped_flits += n;
@@ -208,6 +230,10 @@ package qh_tb_lane_pkg;
       length_ok = (n == int'(frame_flits(hdr.len, 2'd0)));
       if (marker_seen)
         for (int w = 1; w <= 2; w++) if (n == int'(frame_flits(hdr.len, 2'(w)))) length_ok = 1;
+      if (exact_padding) length_ok = (n == int'(frame_flits(hdr.len, 2'(rx_mode))));
+      if (f % 2 == 1 && n != int'(frame_flits(hdr.len, 2'd0)) &&
+          n == int'(frame_flits(hdr.len, 2'd1)))
+        odd_link_wide++;
       if (!length_ok) begin
         sb.error($sformatf("node %0d link %0d: %0d flits for payload %0d", node, f, n, hdr.len));
         fabric.bad_frames++;
@@ -295,16 +321,26 @@ package qh_tb_lane_pkg;
       begin
         int f;
         f = first_of(l, lane_mode_in[l]);
+        if (lane_credits) begin
+          if (t.sop) for (int k = l; k < l + (1 << lane_mode_in[l]) && k < N_LINKS; k++)
+            lane_restart[k] = 1;
+          f = l;
+          if (lane_restart[l]) in_pos[l] = 0;
+          lane_restart[l] = 0;
+        end
         // Charged as the design must charge it, the frame floor at its first flit. A count of
         // bare flits would fall behind the announced count by the floor's surplus on every short
         // frame and meet it again once that surplus wraps the counter.
-        if (t.sop) in_pos[f] = 0;
+        if (t.sop && !lane_credits) in_pos[f] = 0;
         if (!in_announced_valid[f] || CREDIT_W'(in_announced[f][t.vc] - in_charged[f][t.vc]) <
             CREDIT_W'(charge_of(in_pos[f])))
           sb.error($sformatf("node %0d link %0d: data flit on vc %0d without credit of link %0d",
                              node, l, t.vc, f));
         in_charged[f][t.vc] += CREDIT_W'(charge_of(in_pos[f]));
         in_pos[f]++;
+        if (t.vc == VC_REQ &&
+            int'(CREDIT_W'(in_announced[f][VC_REQ] - in_charged[f][VC_REQ])) < least_credit[f])
+          least_credit[f] = int'(CREDIT_W'(in_announced[f][VC_REQ] - in_charged[f][VC_REQ]));
       end
       e.marker = 0;
       e.flit = t;
@@ -383,8 +419,14 @@ package qh_tb_lane_pkg;
     endfunction
 
     function automatic bit out_credit(int f, int vc, int pos);
-      return dut_valid[f] &&
-          CREDIT_W'(dut_count[f][vc] - out_sent[f][vc]) >= CREDIT_W'(charge_of(pos));
+      int l;
+      l = f;
+      if (lane_credits) begin
+        l = f + pos % (1 << tx_mode);
+        pos = pos >> tx_mode;
+      end
+      return dut_valid[l] &&
+          CREDIT_W'(dut_count[l][vc] - out_sent[l][vc]) >= CREDIT_W'(charge_of(pos));
     endfunction
 
     function automatic bit credit_due(int l);
@@ -418,6 +460,16 @@ package qh_tb_lane_pkg;
       t.eop = 0;
       t.vc = 0;
       return t;
+    endfunction
+
+    // A frame is somewhere between the design's links and the switch, in either direction
+    function automatic bit holds_frames();
+      for (int l = 0; l < N_LINKS; l++) begin
+        if (rx_open[l] || cur[l] != null) return 1;
+        foreach (rx_q[l][i]) if (!rx_q[l][i].marker) return 1;
+        foreach (line[l][i]) if (!line[l][i].flit.ctrl) return 1;
+      end
+      return 0;
     endfunction
 
     // One clock step, run between the rising edges
@@ -531,7 +583,8 @@ package qh_tb_lane_pkg;
           t.ctrl = 0;
           push_line(l, t, 0);
           used[l] = 1;
-          out_sent[f][cur[f].vc] += CREDIT_W'(charge_of(cur_pos[f]));
+          if (lane_credits) out_sent[l][cur[f].vc] += CREDIT_W'(charge_of(cur_pos[f] >> tx_mode));
+          else out_sent[f][cur[f].vc] += CREDIT_W'(charge_of(cur_pos[f]));
           cur_pos[f]++;
           if (cur_pos[f] == cur[f].flit.size()) cur[f] = null;
           force_flit[l] = 0;

@@ -70,7 +70,10 @@ module qh_tb_node
     rx_ends = 0;
     for (int l = 0; l < N_LINKS; l++) begin
       if (tx_valid[l] && tx_ready[l] && !tx_ctrl[l]) begin
-        if (tx_sop[l]) tx_starts++;
+        if (tx_sop[l]) begin
+          tx_starts++;
+          fabric.tx_starts[NODE]++;
+        end
         if (tx_sop[l] && !tx_eop[l]) fabric.tx_open[NODE][l] = 1;
         else if (tx_eop[l]) fabric.tx_open[NODE][l] = 0;
       end

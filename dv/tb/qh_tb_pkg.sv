@@ -93,6 +93,7 @@ package qh_tb_pkg;
     int seen;
     int hits;
     bit [PSN_W-1:0] hit_psn;
+    int hit_conn;
 
     function new(qh_fault_e action);
       this.action = action;
@@ -186,9 +187,10 @@ package qh_tb_pkg;
     int tx_multi_sop[MAX_NODES];
     int rx_multi_eop[MAX_NODES];
 
-    // Frames open on each link, from the design and towards it
+    // Frames open on each link, from the design and towards it, and frame starts from the design
     bit tx_open[MAX_NODES][N_LINKS];
     bit rx_open[MAX_NODES][N_LINKS];
+    longint unsigned tx_starts[MAX_NODES];
 
     // Set by a test to take the end-of-frame or start-of-frame mark off the next frame
     // delivered on a link
@@ -353,6 +355,7 @@ package qh_tb_pkg;
         if ($urandom_range(999999, 0) >= r.ppm) continue;
         r.hits++;
         r.hit_psn = hdr.psn;
+        r.hit_conn = int'(hdr.src_conn);
         case (r.action)
           FAULT_DROP: drop = 1;
           FAULT_HOLD: hold = 1;
@@ -381,6 +384,7 @@ package qh_tb_pkg;
         endcase
       end
       if (data_frame && !drop && !hold && $urandom_range(999999, 0) < knobs.drop_ppm) drop = 1;
+      if (data_frame && board != null && (drop || hold || damaged)) board.on_data_lost(src, flits);
       if (drop) begin
         if (data_frame) begin
           dropped++;
@@ -405,6 +409,7 @@ package qh_tb_pkg;
       end
       if (data_frame && $urandom_range(999999, 0) < knobs.corrupt_ppm) begin
         corrupt_random(f);
+        if (board != null) board.on_data_lost(src, flits);
         damaged = 1;
         corrupted++;
         note_lost(key, hdr.psn);

@@ -523,12 +523,35 @@
     check_send_stats(1, 1);
   endtask
 
-  // Sends both ways on sprayed connections under the loss given by +drop_ppm and +corrupt_ppm
+  // Sends both ways on sprayed connections. Every node loses its 50th, 170th, 290th and 410th
+  // new data packet and its first resend, counted from the traffic so that every seed loses the
+  // same ones, on top of the random loss of +drop_ppm and +corrupt_ppm.
   task automatic test_send_loss();
     int a[$];
     int b[$];
+    qh_fault_rule lose[$];
+    qh_fault_e actions[4] = '{FAULT_DROP, FAULT_CORRUPT_HEADER, FAULT_CORRUPT_PAYLOAD, FAULT_DROP};
+    int position[4] = '{50, 170, 290, 410};
     start(12);
     check_rx_stats = 0;
+    // Each node sends at least 600 data packets, one per message or more
+    for (int n = 0; n < 2; n++) begin
+      qh_fault_rule r;
+      foreach (actions[i]) begin
+        r = fabric.add_rule(actions[i]);
+        r.kind = FRAME_DATA;
+        r.node = n;
+        r.retrans = 0;
+        r.skip = position[i] - 1;
+        r.byte_index = 7 * i + n;
+        lose.push_back(r);
+      end
+      r = fabric.add_rule(FAULT_DROP);
+      r.kind = FRAME_DATA;
+      r.node = n;
+      r.retrans = 1;
+      lose.push_back(r);
+    end
     add_ring(0, 1, 6, 11, 0, 64);
     add_ring(1, 4, 6, 11, 0, 64);
     for (int i = 0; i < 4; i++) begin
@@ -557,7 +580,22 @@
     wait_sends(6000000);
     env.cycles(2000);
     $display("%0d data frames dropped and %0d corrupted", fabric.dropped, fabric.corrupted);
-    if (fabric.dropped + fabric.corrupted == 0) sb.error("no packet was lost, choose another seed");
+    foreach (lose[i]) begin
+      int key;
+      key = fabric.conn_key(lose[i].node, lose[i].hit_conn);
+      if (lose[i].hits != 1) begin
+        sb.error($sformatf("fault rule %0d (%s, node %0d) acted %0d times, expected once", i,
+                           lose[i].action.name(), lose[i].node, lose[i].hits));
+        continue;
+      end
+      $display("node %0d lost conn %0d psn %h (%s%s)", lose[i].node, lose[i].hit_conn,
+               lose[i].hit_psn, lose[i].action.name(), lose[i].retrans == 1 ? ", a resend" : "");
+      // A lost resend is itself counted among the resends of its PSN
+      if (!fabric.resends_at.exists(key) || !fabric.resends_at[key].exists(int'(lose[i].hit_psn)) ||
+          fabric.resends_at[key][int'(lose[i].hit_psn)] < lose[i].retrans + 1)
+        sb.error($sformatf("node %0d conn %0d psn %h was lost and never sent again", lose[i].node,
+                           lose[i].hit_conn, lose[i].hit_psn));
+    end
     check_ring(0, 1);
     check_ring(1, 4);
   endtask
