@@ -60,13 +60,17 @@ $(DV_BUILD)/unit/%/sim: $(DV_SRC)
 	  { tail -30 $(DV_BUILD)/unit/$*.build.log; exit 1; }
 
 # Merges the data files that make test left, one per run, and fails under 90 % or on an unhit
-# cover point
+# cover point. The unit runs are first moved under their unit's instance in the top-level
+# hierarchy, so that each unit is merged as one instance.
 COV_BUILD := $(BUILD)/coverage
 
 coverage:
 	mkdir -p $(COV_BUILD)
 	@ls $(DV_BUILD)/logs/*.dat > /dev/null || { echo "no coverage data, run make test first"; exit 1; }
-	verilator_coverage --write $(COV_BUILD)/merged.dat $(DV_BUILD)/logs/*.dat
+	rm -rf $(COV_BUILD)/mapped
+	python3 dv/coverage_report.py --remap $(COV_BUILD)/mapped $(DV_BUILD)/logs/*.dat
+	verilator_coverage --write $(COV_BUILD)/merged.dat \
+	  $$(ls $(DV_BUILD)/logs/*.dat | grep -v '/unit_') $$(ls $(COV_BUILD)/mapped/*.dat 2>/dev/null)
 	verilator_coverage --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
 	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_BUILD)/merged.dat > /dev/null
 	python3 dv/coverage_report.py --info $(COV_BUILD)/merged.info --dat $(COV_BUILD)/merged.dat \

@@ -59,6 +59,67 @@ def read_user_points(path):
     return points
 
 
+def point_fields(text):
+    match = re.match(r"C '(.*)' (\d+)$", text)
+    if not match:
+        return None, None
+    items = [item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item]
+    return items, match.group(2)
+
+
+def unit_top(path, unit):
+    """Hierarchy of a unit's own module in one data file, the lowest name if there are several."""
+    own = f"rtl/{unit}/qh_{unit}.sv"
+    found = set()
+    for text in Path(path).read_text(errors="replace").splitlines():
+        if not text.startswith("C '") or own not in text:
+            continue
+        items, _ = point_fields(text)
+        fields = dict(items or [])
+        if fields.get("f") == own and "h" in fields:
+            found.add(fields["h"])
+    return min(found) if found else None
+
+
+def remap(paths, outdir):
+    """Writes each unit testbench's data under the hierarchy of that unit in the top-level runs.
+    Verilator keys a point by its hierarchy too, so without this the unit runs and the top-level
+    runs of a unit count as separate instances, and a branch taken in only one of them is a miss."""
+    outdir = Path(outdir)
+    outdir.mkdir(parents=True, exist_ok=True)
+    top_runs = [p for p in paths if not Path(p).name.startswith("unit_")]
+    if not top_runs:
+        raise SystemExit("no top-level coverage data to map the unit runs onto")
+    targets = {}
+    for path in paths:
+        name = Path(path).name
+        if not name.startswith("unit_"):
+            continue
+        unit = name[len("unit_"):].split(".")[0]
+        if unit not in targets:
+            targets[unit] = unit_top(top_runs[0], unit)
+            if targets[unit] is None:
+                raise SystemExit(f"{top_runs[0]}: no instance of qh_{unit} to map its unit runs onto")
+        source = unit_top(path, unit)
+        if source is None:
+            raise SystemExit(f"{path}: no points of qh_{unit}")
+        lines = []
+        for number, text in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
+            if not text.startswith("C '"):
+                lines.append(text)
+                continue
+            items, count = point_fields(text)
+            if items is None:
+                raise SystemExit(f"{path}:{number}: line not understood")
+            for item in items:
+                if item[0] == "h" and (item[1] == source or item[1].startswith(source + ".")):
+                    item[1] = targets[unit] + item[1][len(source):]
+            lines.append("C '" + "".join("\x01" + k + "\x02" + v for k, v in items) + "' " + count)
+        (outdir / name).write_text("\n".join(lines) + "\n")
+        print(f"{name}: {source} mapped onto {targets[unit]}")
+    return 0
+
+
 def percent(pair):
     total, hit = pair
     return 100.0 * hit / total if total else 0.0
@@ -66,9 +127,16 @@ def percent(pair):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--info", required=True)
-    parser.add_argument("--dat", required=True)
+    parser.add_argument("--info")
+    parser.add_argument("--dat")
+    parser.add_argument("--remap", metavar="OUTDIR",
+                        help="write the unit runs among DATA under the top-level hierarchy and stop")
+    parser.add_argument("data", nargs="*", metavar="DATA")
     args = parser.parse_args()
+    if args.remap:
+        return remap(args.data, args.remap)
+    if not args.info or not args.dat:
+        parser.error("--info and --dat are required")
 
     lines, branches = read_info(args.info)
     if not lines:
