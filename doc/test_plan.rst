@@ -11,6 +11,17 @@ response packet may turn into an error packet on a resend, keeping its other fie
 source again, so its payload may differ where it matches what the source holds at the resend. Expected values come from
 the reference model in ``dv/model`` and from zlib for CRCs.
 
+Read responses that fail are checked against the packet order of the specification. The first
+error packet of a response must be the packet whose payload read fails, as the model predicts it
+from the host memory errors the test sets. After it has left, no packet after it and no resend of
+any packet may leave with data. Under loss, the bytes of a lost response packet before the failed
+one are no longer required, because its resend may leave after the error packet and place nothing.
+
+Where a test compares the statistics with what the fabric saw, each counter is read while no frame
+is on a link or in the switch, from 32 cycles before the read to 32 cycles after it, and the read
+is repeated until it meets such a quiet point. The design counts a frame when it starts and the
+fabric when it ends, so a resend that starts during the read would otherwise count at one end only.
+
 Top-level tests
 ---------------
 
@@ -61,7 +72,7 @@ Top-level tests
        seeds 91 to 95.
    * - throughput, loss_throughput
      - The throughput measurement of the specification, over 8 MB without loss and over 1.5 MB
-       with it. ``make perf`` (test ``loss_perf``) measures the loss target over about 124 MB.
+       with it. ``throughput`` runs on seeds 71 to 75. ``make perf`` (test ``loss_perf``) measures the loss target over about 124 MB.
    * - tail_loss
      - The last packet of a message is dropped on a pinned and on a sprayed connection, with no
        later traffic. Each connection must resend exactly that packet, once.
@@ -142,6 +153,30 @@ Top-level tests
        the record out, and the record in host memory must hold ``epsn`` at the lost PSN, the
        received bit of the next PSN and not that of the lost one. The timer resend must be the
        only resend and complete the message.
+   * - lane_credit_stall
+     - 4 KB writes both ways on one path of four links while the switch withholds the credit
+       flits of lane 2, then on two paths of two links with lane 1 held, 6,000 cycles each. The
+       fabric charges flit ``j`` of a word to link ``pW + j`` (the wide stream of the
+       microarchitecture) and checks every flit against its own lane's credit.
+     - No flit without credit on its lane, and each held lane must have come below the 35-credit
+       floor, so the path waited for it.
+   * - lane_skew
+     - Writes of up to 9,000 bytes both ways on two paths of two links and on one of four, with
+       lane delays of 16, 0, 9 and 16 cycles towards node 0 and rotated by one towards node 1.
+     - Per-lane credit as in lane_credit_stall, frames padded for their path, nothing dropped or
+       resent.
+   * - lane_padding
+     - Writes of 0 to 272 bytes in 16-byte steps, less 0 or 1, so frames of every flit count
+       modulo 4, on two paths of two links and on one of four.
+     - Every frame padded to a multiple of its path width with zero flits, per-lane credit,
+       nothing dropped or resent.
+   * - init_groupings
+     - Under each grouping (four, two and one path) both switch ports of one link restart in
+       mid-traffic, with sprayed connections and two connections pinned to path 1.
+     - One init acknowledge per port, all links up and the configured grouping back after the
+       restart, every byte placed once and no CRC drop. Under two paths of two links some frame
+       must leave on link 1 padded for two links, the case that the receiver drops as
+       DROP_FRAMING and the sender must recover.
    * - two_rings
      - Rings 1 and 2 of node 1 take sends at once, so one of them is fed by the read-ahead. The
        free lists of rings 3 and 4 answer SLVERR, ring 4 read first by the stream and ring 3 by
@@ -241,7 +276,10 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
    * - send_loss
      - Sends and writes (a fifth) both ways on four sprayed connection pairs, 150 messages per
        side, into a 64-slot ring on each instance, with 1 in 1,000 data packets dropped and 1 in
-       10,000 corrupted. At least one packet must be lost.
+       10,000 corrupted. On top of that each instance loses its 50th and 410th new data packet
+       (dropped), its 170th (header corrupted) and its 290th (payload corrupted), and its first
+       resend, counted from the traffic, so every seed loses them. Each rule must act exactly once
+       and each packet it took must be resent.
    * - rogue_send
      - Sends from a rogue peer to node 1: one to a connection whose ring was never enabled and one
        larger than the 64-byte slots of its ring (each one PROT_FAULT and one access NAK), a send
@@ -735,6 +773,18 @@ allows, and predicts every byte of every local buffer.
    * - resp_error_packet
      - An AXI error on the responder's payload read of the second packet of a 3-packet read.
      - Status 1, the first packet placed, nothing placed for the second and third.
+   * - resp_resend_fails
+     - A 12-packet read with host latency 300 to 900 at the responder. The first copy of packet 1
+       is dropped, and its source page answers SLVERR from then on, so the resend fails while
+       later packets still read their payload.
+     - Status 1, packet 0 placed, and no packet after 1 leaves with data once the error packet
+       of packet 1 has left. Some later packet must leave after that error packet, or the case
+       was not reached.
+   * - resp_resend_after_failure
+     - Four 10-packet reads of one source whose packet 6 fails its first burst, host latency 200
+       to 800, and the first copies of packets 2 and 4 dropped on every connection.
+     - Status 1 on all four. No error packet before packet 6's, and no resend with data after it.
+       At least one resend of packet 2 or 4 must leave after packet 6 or a later one first left.
    * - resp_fence
      - A fetch-add and then a write of the same 8 bytes with ``fence``, a read and then a
        fenced write of its source, and a read into a local buffer and then a fenced write from
