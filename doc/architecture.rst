@@ -920,8 +920,8 @@ decide stage. When the decide stage changes the same entry in that cycle, its ne
 registered instead. The pending and progress bits sit in the pick stage and are only set and
 cleared there and from the decide stage.
 
-Every RAM input comes from a register. The read address is the request register, and the read
-enables are registered next to it by the pick. The decide stage's writes (the state word, the chain
+Every input of the state, chain, answer and message RAMs comes from a register. The read address
+is the request register, and the read enables are registered next to it by the pick. The decide stage's writes (the state word, the chain
 word, the answer word and one message slot, with an enable per slot) are registered and reach the
 RAMs in the next cycle. Operations of one entry can follow each other in every cycle, so an
 operation in the decide stage can miss two writes in the words it read: the one its predecessor
