@@ -1285,9 +1285,33 @@ A busy lookup leaves no context, so that NAK is built from the packet header alo
 ignores it. Busy NAKs wait in a 4-entry queue, and one that would leave fewer than two places
 free is not sent, which leaves its packet to the timer.
 
-A connection holds one NAK at a time. A NAK raised while another waits, from the moment that one
-is raised until its acknowledgment has been sent and taken back into the window state, is dropped
-and its packet is left to the timer.
+Every NAK a receiver raises while the connection's context stays cached is sent, and placement
+never waits for it. An acknowledgment carries
+one NAK, so a connection keeps the NAKs it owes as a set, with one entry per PSN of each window
+holding the NAK's reason (lost, retry later or access). The acknowledgment built next names the
+lowest owed PSN of the first reason that has one, in the order lost, retry later, access, and
+within a reason the request sequence before the response sequence. Once the transmitter has
+taken that acknowledgment, its PSN is no longer owed, and if another NAK is owed a new
+acknowledgment is due at once. A lost predecessor at or beyond the window has no entry of its own.
+A connection keeps one such PSN per sequence, the lowest, because a sender that keeps to its
+window never sends a packet that far ahead, so a NAK for it names no open packet.
+
+The set changes as follows:
+
+* A NAK for a PSN adds that PSN with the NAK's reason. A refusal replaces a lost NAK still owed
+  for the same PSN, and a second NAK for a PSN already owed with the same reason adds nothing.
+* A PSN that a check finds new (marked received) is no longer owed, because its copy has arrived.
+  An acknowledgment already built keeps its NAK.
+* A fill empties the set.
+
+An eviction ends the set. The acknowledgment sent at eviction (below) carries the NAK that would
+have gone next, and the others are left to the sender's timer.
+
+For example, with ``epsn`` 100, an access NAK for 104 owed and an acknowledgment naming it in the
+transmitter, access faults at 105 and 106 and a chain check that finds 102 lost give three more
+NAKs. The next acknowledgments name 102 (lost), then 105 and 106 (access), one each, every one
+due as soon as the one before it has been taken. Had a copy of 102 arrived first, only 105 and
+106 would follow.
 
 An acknowledgment that is due when the receiver's context is evicted (its flag raised or its
 timer running) is sent before the entry is refilled, built from the state that the gather returned.
