@@ -783,8 +783,47 @@ own 4-entry queue and take turns with the built acknowledgments.
 
 A send refused by its ring comes back from ``qh_place`` as a placed report with its refuse bit set.
 That report clears the received bit and sets the placed bit, gives back the record it reserved,
-raises the NAK it carries unless one already waits, and releases the short pin like any placed
+adds the NAK it carries to the entry's owed NAKs, and releases the short pin like any placed
 report.
+
+Owed NAKs
+~~~~~~~~~
+
+Each entry keeps the NAKs it owes in a third window RAM beside the two bitmaps, read and written
+by the same stages and bypassed the same way. It holds a 2-bit reason per PSN of the request
+window and per PSN of the response window, and one lost predecessor past each window.
+
+=========================  =====  ==========================================================
+Field                      Bits   Contents
+=========================  =====  ==========================================================
+``req``                    512    reason owed per request PSN (0 none, 1 lost, 2 retry later,
+                                  3 access), indexed by the PSN's low 8 bits
+``rsp``                    64     the same per response PSN, low 5 bits (never access)
+``far_valid``, ``far_psn`` 2 x 25 lowest lost predecessor past each window
+=========================  =====  ==========================================================
+
+Stage 1 applies the operation to this word. A check found new clears its PSN and, when its chain
+predecessor is lost, writes lost there unless a refusal is owed for it. A check refused for the
+pool, a NAK from ``qh_rx`` (access, or the responder's retry later) and a ring refusal write their
+reason over whatever is owed. An ack-sent update clears the PSN it reported if the reason there is
+still the one reported, and a fill clears the word. Stage 1 also rotates the three reason masks
+(lost, retry, access) of each window to its cumulative point, so stage 2 only runs the
+find-first-one searches, one per mask and window, in parallel with the advance. Stage 2 then
+writes the first owed NAK into the state word's ``nak`` fields in the order lost, retry later,
+access and request before response. The state word is what the builder reads from its own copy,
+so the builder is unchanged and always reports the current head of the set. Nothing owed is below
+``epsn``. A refused PSN stops the advance, and a lost PSN is cleared when it is marked, before it
+can be placed.
+
+An ack-sent update whose NAK is cleared while more remain leaves ``nak`` set, and the builder's
+usual rule raises the flag again at once. A NAK that arrives while an acknowledgment is being
+built or is waiting in ``qh_tx`` is written into the set, and the flag raised by that ack-sent
+update carries it in the next acknowledgment. The owed NAKs therefore never wait on transmit,
+and placement and ``qh_rx`` never wait on them.
+
+The owed-NAK RAM is 256 x 626 bits (160,256 bits). A gather does not return it, because the
+context record has no place for it, and the acknowledgment owed at eviction carries only the
+head of the set.
 
 A refused PSN is marked with placed set and received clear, which no other state uses. A check
 refused for the pool, a clear and a ring refusal all leave this mark, a check that takes the PSN

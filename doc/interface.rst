@@ -1298,8 +1298,8 @@ window never sends a packet that far ahead, so a NAK for it names no open packet
 
 The set changes as follows:
 
-* A NAK for a PSN adds that PSN with the NAK's reason. A refusal replaces a lost NAK still owed
-  for the same PSN, and a second NAK for a PSN already owed with the same reason adds nothing.
+* A NAK for a PSN adds that PSN with the NAK's reason. A refusal replaces any NAK still owed for
+  the same PSN, and a lost NAK for a PSN already owed adds nothing.
 * A PSN that a check finds new (marked received) is no longer owed, because its copy has arrived.
   An acknowledgment already built keeps its NAK.
 * A fill empties the set.
