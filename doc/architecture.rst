@@ -810,7 +810,11 @@ still the one reported, and a fill clears the word. Stage 1 also rotates the thr
 (lost, retry, access) of each window to its cumulative point, so stage 2 only runs the
 find-first-one searches, one per mask and window, in parallel with the advance. Stage 2 then
 writes the first owed NAK into the state word's ``nak`` fields in the order lost, retry later,
-access and request before response. The state word is what the builder reads from its own copy,
+access and request before response. A fourth request mask marks the refused PSNs that owe
+nothing, whose NAK has gone, and a retry-later NAK is skipped while the first of those lies below
+it. Any write that turns the state word's ``nak`` on raises the flag, which covers a NAK that
+stops waiting when the copy of the lower PSN is marked. An advance clears the owed reasons of
+the PSNs it passes, as it clears their bitmaps. The state word is what the builder reads from its own copy,
 so the builder is unchanged and always reports the current head of the set. Nothing owed is below
 ``epsn``. A refused PSN stops the advance, and a lost PSN is cleared when it is marked, before it
 can be placed.
@@ -845,8 +849,16 @@ The file ``qh_reseq.sv`` holds the side queues, stage 0, the RAMs and the gather
 ``qh_reseq_apply`` holds stages 1 and 2, ``qh_reseq_ack`` stage 3 and the acknowledgment builder,
 and ``qh_reseq_pool`` the parked records. The pool keeps the connection, PSN, kind and last flag of
 each record in flops, because every advance compares all 64, and the record bodies (64 x 152 bits)
-in a RAM wrapper. A release reads the body in the cycle it picks the record and pushes it to its
-output FIFO a cycle later, so the pick counts that push against the FIFO's room.
+in a RAM wrapper. A release job runs in three steps. The head advance loads a candidate bit and a
+9-bit offset per record into registers, and the advance leaves its queue. Each cycle the lowest
+candidate offset is picked into a register and its candidate bit cleared. The cycle after, the
+pick is released if its output FIFO has room, counting the push still on its way: the body is
+read at the picked address, the place is freed and the record count lowered, and the record is
+pushed a cycle later. The next advance loads once the last pick of the job has gone. The free
+place for the next park is also found a cycle ahead from the next state of the valid bits, so
+the body RAM takes its addresses from registers. No record in an advance's range can park after
+the advance is loaded, because every PSN it passes was placed, and its record parked, before the
+advance was queued.
 
 Reads and atomics add a second window per entry, for the response sequence. Its received and
 placed bitmaps of 32 PSNs sit in a 256 x 64 RAM beside the request window, and ``resp_epsn``, the

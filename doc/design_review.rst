@@ -312,3 +312,40 @@ part in them, working concrete cases through the plan.
      - minor
      - The specification states the small-frame rate under the floor.
      - top-level test send_three_to_one
+
+Review of the owed NAKs
+-----------------------
+
+The rule that a receiver keeps every NAK it owes, per PSN, replaced the single NAK per connection.
+It was reviewed from the specification and the microarchitecture alone, by working two-node cases
+through them, before the RTL was tested.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - Two packets of one connection are refused with retry later inside ``BACKOFF``. The set sends both NAKs back to back, the sender ignores the second while the first waits, and the second PSN keeps its refused mark, so it waits for the retry timer (n refusals cost about n x ``RETRY_TIMEOUT``).
+     - major
+     - A retry-later NAK of the request sequence waits while a lower PSN keeps a refused mark whose NAK has gone, and becomes due when a copy of that PSN is taken.
+     - qh_reseq unit testbench (random phase with retry-later NAKs); no directed case
+   * - N2
+     - The owed-NAK RAM adds 160,256 bits, which takes the storage named in the documents to about 1.71 Mbit against 1.5 Mbit.
+     - major
+     - Not fixed. Keeping one owed bit per PSN and taking the reason from the mark would drop access NAKs above the lowest, which ``refusal_naks`` requires.
+     - none (no hierarchical synthesis has measured the total)
+   * - N3
+     - A lost NAK is already in an acknowledgment when the timer resend of its PSN is refused. The refusal replaces the lost reason, the ack-sent update then leaves it, and the sender resends that PSN twice.
+     - minor
+     - Not fixed. The specification states that the sender gets both.
+     - none
+   * - N4
+     - The lowest lost predecessor past the window had no rule for the window moving up to it, for its rank against the lost PSNs in the window, or for a copy of it arriving.
+     - minor
+     - The specification gives all three: it keeps its place, ranks after the lost PSNs in the window, and a copy clears it.
+     - formal/reseq (no NAK names a marked PSN)

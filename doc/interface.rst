@@ -1292,14 +1292,27 @@ holding the NAK's reason (lost, retry later or access). The acknowledgment built
 lowest owed PSN of the first reason that has one, in the order lost, retry later, access, and
 within a reason the request sequence before the response sequence. Once the transmitter has
 taken that acknowledgment, its PSN is no longer owed, and if another NAK is owed a new
-acknowledgment is due at once. A lost predecessor at or beyond the window has no entry of its own.
-A connection keeps one such PSN per sequence, the lowest, because a sender that keeps to its
-window never sends a packet that far ahead, so a NAK for it names no open packet.
+acknowledgment is due at once.
+
+A retry-later NAK of the request sequence waits while a lower PSN of the window keeps a refused
+mark whose NAK has already gone, because the sender keeps one refused PSN per connection and
+would ignore a second. It becomes due once a copy of that lower PSN has been taken. NAKs of the
+other reasons do not wait for it. With PSNs 101 and 102 both refused for the pool, for example,
+the NAK for 101 goes at once and the NAK for 102 when the resend of 101 has been taken.
+
+A lost predecessor at or beyond the window has no entry of its own. A connection keeps one such
+PSN per sequence, the lowest, because a sender that keeps to its window never sends a packet that
+far ahead, so a NAK for it names no open packet. That PSN keeps its place until its NAK is sent
+or a copy of it arrives, also once the window has moved up to it, and it ranks after the lost
+PSNs inside the window.
 
 The set changes as follows:
 
 * A NAK for a PSN adds that PSN with the NAK's reason. A refusal replaces any NAK still owed for
-  the same PSN, and a lost NAK for a PSN already owed adds nothing.
+  the same PSN, and a lost NAK for a PSN already owed adds nothing. A NAK equal to one that an
+  acknowledgment already carries, and that the transmitter has not yet taken, adds nothing
+  either. A refusal that replaces a lost NAK already carried by such an acknowledgment is owed
+  as well, so the sender gets both.
 * A PSN that a check finds new (marked received) is no longer owed, because its copy has arrived.
   An acknowledgment already built keeps its NAK.
 * A fill empties the set.
