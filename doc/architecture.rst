@@ -825,6 +825,14 @@ built or is waiting in ``qh_tx`` is written into the set, and the flag raised by
 update carries it in the next acknowledgment. The owed NAKs therefore never wait on transmit,
 and placement and ``qh_rx`` never wait on them.
 
+``formal/reseq`` checks stages 1 and 2 on one entry that is fed back its own writes, with one
+operation every other cycle as the busy test of stage 0 gives, and watches one free PSN. It
+asserts that the PSN is marked at most once until it is cleared, refused or passed, that the
+cumulative point passes it only once it is marked and placed, and that the NAK written into the
+state word never names it while it is marked. PSNs are kept within 8 of the entry's first
+cumulative points, and the check is bounded to 6 cycles, which covers two operations. The last
+property is also the bound checker's ``a_no_nak_received``.
+
 The owed-NAK RAM is 256 x 626 bits (160,256 bits). A gather does not return it, because the
 context record has no place for it, and the acknowledgment owed at eviction carries only the
 head of the set.

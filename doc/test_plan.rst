@@ -416,7 +416,8 @@ Unit testbenches
 The ``qh_reseq`` testbench runs on every seed listed for it in ``dv/tests/cases/unit_seeds.list``.
 Besides its random traffic with evictions, chains and a phase that keeps the record pool full, it
 has directed cases for the acknowledgment timer and count, chain NAKs (missing, received and
-backward predecessors, and a second loss while one NAK waits), the record pool at its limit, a
+backward predecessors, and a second loss while one NAK waits, whose NAK must follow the first),
+the record pool at its limit, a
 congestion mark with no progress after it, a mark on a path already in the acknowledgment being
 sent, busy NAKs, and refills that land on each cycle around the acknowledgment builder's next
 read.

@@ -1,6 +1,7 @@
 // Checker bound into qh_reseq
 module qh_reseq_chk
   import qh_pkg::*;
+  import qh_reseq_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -8,6 +9,7 @@ module qh_reseq_chk
     input logic clr_valid,
     input logic reack_valid,
     input logic nak_valid,
+    input qh_nak_e nak_reason,
     input logic mark_valid,
     input logic [5:0] side_room,
     input logic adv_push,
@@ -41,7 +43,11 @@ module qh_reseq_chk
     input logic due_clear,
     input logic due_release_pending,
     input logic final_push,
-    input logic final_room
+    input logic final_room,
+    input logic s2_we,
+    input rcv_state_t state_wr,
+    input qh_ctx_win_t win_wr,
+    input rsp_win_t rwin_wr
 );
 
   qh_hs_chk #(
@@ -88,6 +94,28 @@ module qh_reseq_chk
 
   a_nak_room :
   assert property (@(posedge clk) disable iff (!rst_n) nak_valid |-> side_room[3]);
+
+  // qh_rx raises only refusal NAKs on its NAK port
+  a_nak_port_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   nak_valid |-> nak_reason == NAK_RETRY_LATER || nak_reason == NAK_ACCESS);
+
+  // The NAK an entry reports next never names a PSN its window holds as received
+  logic [PSN_W-1:0] nak_offset;
+  logic [PSN_W-1:0] rsp_nak_offset;
+
+  assign nak_offset = state_wr.nak_psn - state_wr.epsn;
+  assign rsp_nak_offset = state_wr.nak_psn - state_wr.resp_epsn;
+
+  a_no_nak_received :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_we && state_wr.nak && !state_wr.nak_rsp && nak_offset < PSN_W'(WINDOW) |->
+                   !win_wr.received[state_wr.nak_psn[WINDOW_W-1:0]]);
+
+  a_no_rsp_nak_received :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_we && state_wr.nak && state_wr.nak_rsp && rsp_nak_offset < PSN_W'(RSP_WINDOW) |->
+                   !rwin_wr.received[state_wr.nak_psn[RSP_WINDOW_W-1:0]]);
 
   a_mark_room :
   assert property (@(posedge clk) disable iff (!rst_n) mark_valid |-> side_room[4]);
@@ -139,6 +167,7 @@ bind qh_reseq qh_reseq_chk u_reseq_chk (
     .clr_valid  (chk.clr_valid),
     .reack_valid(chk.reack_valid),
     .nak_valid  (chk.nak_valid),
+    .nak_reason (chk.nak_reason),
     .mark_valid (chk.mark_valid),
     .side_room  (side_room),
     .adv_push   (adv_push),
@@ -172,5 +201,9 @@ bind qh_reseq qh_reseq_chk u_reseq_chk (
     .due_clear  (u_ack.due_clear),
     .due_release_pending(due_release_pending),
     .final_push (u_ack.final_push),
-    .final_room (u_ack.final_room)
+    .final_room (u_ack.final_room),
+    .s2_we      (s2_we),
+    .state_wr   (state_wr),
+    .win_wr     (win_wr),
+    .rwin_wr    (rwin_wr)
 );

@@ -233,6 +233,9 @@ module qh_reseq
     s0_req.refuse = placed.refuse && !s0_from_resp;
     s0_req.refuse_reason = placed.refuse_reason;
     s0_req.sent_nak = acksent_q.nak;
+    s0_req.sent_nak_rsp = acksent_q.nak_rsp;
+    s0_req.sent_reason = acksent_q.nak_reason;
+    s0_req.sent_nak_psn = acksent_q.nak_psn;
     s0_req.sent_marks = acksent_q.marks;
     s0_req.sent_conn = acksent_q.conn;
     s0_req.sent_resp_psn = acksent_q.resp_psn;
@@ -279,6 +282,8 @@ module qh_reseq
   qh_ctx_win_t win_wr;
   rsp_win_t    rwin_rd;
   rsp_win_t    rwin_wr;
+  owed_t       owed_rd;
+  owed_t       owed_wr;
   logic        s2_we;
   stage2_t     s2;
 
@@ -321,6 +326,19 @@ module qh_reseq
       .wr_data(rwin_wr)
   );
 
+  qh_ram_1r1w #(
+      .WIDTH($bits(owed_t)),
+      .DEPTH(CTX_ENTRIES)
+  ) u_owed_ram (
+      .clk    (clk),
+      .rd_en  (s0_op != STEP_NONE),
+      .rd_addr(s0_idx),
+      .rd_data(owed_rd),
+      .wr_en  (s2_we),
+      .wr_addr(s2.idx),
+      .wr_data(owed_wr)
+  );
+
   // Stages 1 and 2
   rcv_state_t                s1_state;
   qh_ctx_win_t               s1_win;
@@ -340,6 +358,7 @@ module qh_reseq
       .state_rd        (state_rd),
       .win_rd          (win_rd),
       .rwin_rd         (rwin_rd),
+      .owed_rd         (owed_rd),
       .late_marks      (late_marks),
       .pool_held       (pool_held),
       .s1_busy_refused (s1_busy_refused),
@@ -355,6 +374,7 @@ module qh_reseq
       .state_wr        (state_wr),
       .win_wr          (win_wr),
       .rwin_wr         (rwin_wr),
+      .owed_wr         (owed_wr),
       .chk_resp_valid  (chk.chk_resp_valid),
       .chk_resp_result (chk.chk_resp_result),
       .chk_resp_at_epsn(chk.chk_resp_at_epsn)

@@ -168,6 +168,9 @@ module qh_reseq_ack
       end
       default: ;
     endcase
+
+    // A NAK that was waiting behind an earlier refusal becomes the head
+    if (s2_we && state_wr.nak && !s2.state.nak) raise = 1'b1;
   end
 
   qh_ram_1r1w #(
@@ -497,6 +500,9 @@ module qh_reseq_ack
           psn: ack_state_q.epsn,
           resp_psn: ack_state_q.resp_epsn,
           nak: ack_state_q.nak,
+          nak_rsp: ack_state_q.nak_rsp,
+          nak_reason: ack_state_q.nak_reason,
+          nak_psn: ack_state_q.nak_psn,
           marks: ack_state_q.marks
       };
 

@@ -18,6 +18,7 @@ module qh_reseq_apply
     input rcv_state_t  state_rd,
     input qh_ctx_win_t win_rd,
     input rsp_win_t    rwin_rd,
+    input owed_t       owed_rd,
 
     // Marks kept aside by the builder, records held and busy refusals
     input logic [N_PATHS-1:0] late_marks,
@@ -39,6 +40,7 @@ module qh_reseq_apply
     output rcv_state_t  state_wr,
     output qh_ctx_win_t win_wr,
     output rsp_win_t    rwin_wr,
+    output owed_t       owed_wr,
 
     // Check answers
     output logic           chk_resp_valid,
@@ -56,6 +58,7 @@ module qh_reseq_apply
   rcv_state_t                         byp_state;
   qh_ctx_win_t                        byp_win;
   rsp_win_t                           byp_rwin;
+  owed_t                              byp_owed;
 
   logic           [        PSN_W-1:0] s1_psn;
   logic                               s1_chain_valid;
@@ -65,6 +68,9 @@ module qh_reseq_apply
   qh_nak_e                            s1_reason;
   logic           [       PATH_W-1:0] s1_path;
   logic                               s1_sent_nak;
+  logic                               s1_sent_nak_rsp;
+  qh_nak_e                            s1_sent_reason;
+  logic           [        PSN_W-1:0] s1_sent_nak_psn;
   logic           [      N_PATHS-1:0] s1_sent_marks;
   logic                               s1_has_record;
   qh_rcv_record_t                     s1_record;
@@ -78,6 +84,8 @@ module qh_reseq_apply
   /* verilator lint_on UNUSEDSIGNAL */
 
   rsp_win_t                           s1_rwin;
+  owed_t                              s1_owed;
+  owed_t                              s1_owed_new;
   rcv_state_t                         s1_state_new;
   qh_ctx_win_t                        s1_win_new;
   rsp_win_t                           s1_rwin_new;
@@ -122,6 +130,9 @@ module qh_reseq_apply
   assign s1_refuse = s1_req.refuse;
   assign s1_refuse_reason = s1_req.refuse_reason;
   assign s1_sent_nak = s1_req.sent_nak;
+  assign s1_sent_nak_rsp = s1_req.sent_nak_rsp;
+  assign s1_sent_reason = s1_req.sent_reason;
+  assign s1_sent_nak_psn = s1_req.sent_nak_psn;
   assign s1_sent_marks = s1_req.sent_marks;
   assign s1_sent_conn = s1_req.sent_conn;
   assign s1_sent_resp_psn = s1_req.sent_resp_psn;
@@ -135,6 +146,7 @@ module qh_reseq_apply
   assign s1_state = (byp_valid && byp_idx == s1_idx) ? byp_state : state_rd;
   assign s1_win = (byp_valid && byp_idx == s1_idx) ? byp_win : win_rd;
   assign s1_rwin = (byp_valid && byp_idx == s1_idx) ? byp_rwin : rwin_rd;
+  assign s1_owed = (byp_valid && byp_idx == s1_idx) ? byp_owed : owed_rd;
   assign s1_offset = s1_psn - s1_state.epsn;
   assign s1_pred_offset = s1_pred - s1_state.epsn;
   assign s1_rsp_offset = s1_psn - s1_state.resp_epsn;
@@ -229,19 +241,6 @@ module qh_reseq_apply
         end else if (s1_result == CHK_RETRY) begin
           s1_win_new.placed[s1_psn[WINDOW_W-1:0]] = 1'b1;
         end
-
-        // One NAK waits per entry, and a later one is dropped
-        if (!s1_state.nak && (s1_result == CHK_RETRY)) begin
-          s1_state_new.nak = 1'b1;
-          s1_state_new.nak_rsp = s1_rsp;
-          s1_state_new.nak_reason = NAK_RETRY_LATER;
-          s1_state_new.nak_psn = s1_psn;
-        end else if (!s1_state.nak && (s1_result == CHK_NEW) && s1_lost) begin
-          s1_state_new.nak = 1'b1;
-          s1_state_new.nak_rsp = s1_rsp;
-          s1_state_new.nak_reason = NAK_LOST;
-          s1_state_new.nak_psn = s1_pred;
-        end
       end
 
       // A cleared PSN was refused, and keeps that in its placed bit
@@ -267,21 +266,6 @@ module qh_reseq_apply
           end else if (s1_rsp) s1_rwin_new.placed[s1_psn[RSP_WINDOW_W-1:0]] = 1'b1;
           else if (!s1_hold) s1_win_new.placed[s1_psn[WINDOW_W-1:0]] = 1'b1;
         end
-        if (s1_refuse && !s1_state.nak) begin
-          s1_state_new.nak = 1'b1;
-          s1_state_new.nak_rsp = 1'b0;
-          s1_state_new.nak_reason = s1_refuse_reason;
-          s1_state_new.nak_psn = s1_psn;
-        end
-      end
-
-      STEP_NAK: begin
-        if (!s1_state.nak) begin
-          s1_state_new.nak = 1'b1;
-          s1_state_new.nak_rsp = 1'b0;
-          s1_state_new.nak_reason = s1_reason;
-          s1_state_new.nak_psn = s1_psn;
-        end
       end
 
       STEP_MARK: s1_state_new.marks[s1_path] = 1'b1;
@@ -293,7 +277,6 @@ module qh_reseq_apply
           s1_state_new.unacked = s1_unreported;
           s1_state_new.rsp_unacked = s1_rsp_unreported;
           s1_state_new.marks = (s1_state.marks & ~s1_sent_marks) | late_marks;
-          if (s1_sent_nak) s1_state_new.nak = 1'b0;
         end
       end
 
@@ -301,7 +284,139 @@ module qh_reseq_apply
     endcase
   end
 
-  assign s1_nak_set = s1_state_new.nak && !s1_state.nak;
+  // Owed NAKs. A PSN found new withdraws its NAK, a lost predecessor is added unless a NAK is
+  // owed for it already, and a refusal writes its reason over whatever is owed.
+  function automatic logic [1:0] owed_code(input qh_nak_e reason);
+    unique case (reason)
+      NAK_LOST:        return 2'(NAK_LOST);
+      NAK_RETRY_LATER: return 2'(NAK_RETRY_LATER);
+      default:         return 2'(NAK_ACCESS);
+    endcase
+  endfunction
+
+  logic [PSN_W-1:0] s1_far_offset;
+  logic [PSN_W-1:0] s1_rsp_far_offset;
+  logic [PSN_W-1:0] s1_sent_offset;
+  logic [PSN_W-1:0] s1_rsp_sent_offset;
+
+  assign s1_far_offset = s1_owed.far_psn - s1_state.epsn;
+  assign s1_rsp_far_offset = s1_owed.rsp_far_psn - s1_state.resp_epsn;
+  assign s1_sent_offset = s1_sent_nak_psn - s1_state.epsn;
+  assign s1_rsp_sent_offset = s1_sent_nak_psn - s1_state.resp_epsn;
+
+  always_comb begin
+    s1_owed_new = s1_owed;
+    s1_nak_set  = 1'b0;
+
+    unique case (s1_op)
+      STEP_FILL: s1_owed_new = '0;
+
+      STEP_CHECK: begin
+        if (s1_result == CHK_NEW) begin
+          if (s1_rsp) begin
+            s1_owed_new.rsp[s1_psn[RSP_WINDOW_W-1:0]] = '0;
+            if (s1_owed.rsp_far_valid && s1_owed.rsp_far_psn == s1_psn)
+              s1_owed_new.rsp_far_valid = 1'b0;
+          end else begin
+            s1_owed_new.req[s1_psn[WINDOW_W-1:0]] = '0;
+            if (s1_owed.far_valid && s1_owed.far_psn == s1_psn) s1_owed_new.far_valid = 1'b0;
+          end
+
+          if (s1_lost) begin
+            s1_nak_set = 1'b1;
+            if (s1_rsp && s1_rsp_pred_offset < PSN_W'(RSP_WINDOW)) begin
+              if (s1_owed.rsp[s1_pred[RSP_WINDOW_W-1:0]] == '0)
+                s1_owed_new.rsp[s1_pred[RSP_WINDOW_W-1:0]] = 2'(NAK_LOST);
+            end else if (s1_rsp) begin
+              if (!s1_owed.rsp_far_valid || s1_rsp_pred_offset < s1_rsp_far_offset) begin
+                s1_owed_new.rsp_far_valid = 1'b1;
+                s1_owed_new.rsp_far_psn   = s1_pred;
+              end
+            end else if (s1_pred_offset < PSN_W'(WINDOW)) begin
+              if (s1_owed.req[s1_pred[WINDOW_W-1:0]] == '0)
+                s1_owed_new.req[s1_pred[WINDOW_W-1:0]] = 2'(NAK_LOST);
+            end else if (!s1_owed.far_valid || s1_pred_offset < s1_far_offset) begin
+              s1_owed_new.far_valid = 1'b1;
+              s1_owed_new.far_psn   = s1_pred;
+            end
+          end
+        end else if (s1_result == CHK_RETRY) begin
+          s1_nak_set = 1'b1;
+          if (s1_rsp) s1_owed_new.rsp[s1_psn[RSP_WINDOW_W-1:0]] = 2'(NAK_RETRY_LATER);
+          else s1_owed_new.req[s1_psn[WINDOW_W-1:0]] = 2'(NAK_RETRY_LATER);
+        end
+      end
+
+      STEP_PLACED: begin
+        if (s1_refuse && s1_in_window) begin
+          s1_nak_set = 1'b1;
+          s1_owed_new.req[s1_psn[WINDOW_W-1:0]] = owed_code(s1_refuse_reason);
+        end
+      end
+
+      STEP_NAK: begin
+        if (s1_in_window) begin
+          s1_nak_set = 1'b1;
+          s1_owed_new.req[s1_psn[WINDOW_W-1:0]] = owed_code(s1_reason);
+        end
+      end
+
+      // The reported NAK is done unless its PSN was refused again after the read
+      STEP_ACKSENT: begin
+        if (s1_sent_match && s1_sent_nak) begin
+          if (s1_sent_nak_rsp) begin
+            if (s1_owed.rsp_far_valid && s1_owed.rsp_far_psn == s1_sent_nak_psn)
+              s1_owed_new.rsp_far_valid = 1'b0;
+            if (s1_rsp_sent_offset < PSN_W'(RSP_WINDOW) &&
+                s1_owed.rsp[s1_sent_nak_psn[RSP_WINDOW_W-1:0]] == owed_code(s1_sent_reason))
+              s1_owed_new.rsp[s1_sent_nak_psn[RSP_WINDOW_W-1:0]] = '0;
+          end else begin
+            if (s1_owed.far_valid && s1_owed.far_psn == s1_sent_nak_psn)
+              s1_owed_new.far_valid = 1'b0;
+            if (s1_sent_offset < PSN_W'(WINDOW) &&
+                s1_owed.req[s1_sent_nak_psn[WINDOW_W-1:0]] == owed_code(s1_sent_reason))
+              s1_owed_new.req[s1_sent_nak_psn[WINDOW_W-1:0]] = '0;
+          end
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  // Reason masks seen from the cumulative points
+  logic [    WINDOW-1:0] s1_lost_rotated;
+  logic [    WINDOW-1:0] s1_retry_rotated;
+  logic [    WINDOW-1:0] s1_access_rotated;
+  logic [RSP_WINDOW-1:0] s1_rsp_lost_rotated;
+  logic [RSP_WINDOW-1:0] s1_rsp_retry_rotated;
+  logic [    WINDOW-1:0] s1_gone_rotated;
+
+  always_comb begin
+    logic [    WINDOW-1:0] lost;
+    logic [    WINDOW-1:0] retry;
+    logic [    WINDOW-1:0] access;
+    logic [RSP_WINDOW-1:0] rsp_lost;
+    logic [RSP_WINDOW-1:0] rsp_retry;
+    logic [    WINDOW-1:0] gone;
+    for (int i = 0; i < WINDOW; i++) begin
+      gone[i]   = s1_win_new.placed[i] && !s1_win_new.received[i] && s1_owed_new.req[i] == '0;
+      lost[i]   = s1_owed_new.req[i] == 2'(NAK_LOST);
+      retry[i]  = s1_owed_new.req[i] == 2'(NAK_RETRY_LATER);
+      access[i] = s1_owed_new.req[i] == 2'(NAK_ACCESS);
+    end
+    for (int i = 0; i < RSP_WINDOW; i++) begin
+      rsp_lost[i]  = s1_owed_new.rsp[i] == 2'(NAK_LOST);
+      rsp_retry[i] = s1_owed_new.rsp[i] == 2'(NAK_RETRY_LATER);
+    end
+    s1_lost_rotated = WINDOW'({lost, lost} >> s1_state.epsn[WINDOW_W-1:0]);
+    s1_retry_rotated = WINDOW'({retry, retry} >> s1_state.epsn[WINDOW_W-1:0]);
+    s1_access_rotated = WINDOW'({access, access} >> s1_state.epsn[WINDOW_W-1:0]);
+    s1_gone_rotated = WINDOW'({gone, gone} >> s1_state.epsn[WINDOW_W-1:0]);
+    s1_rsp_lost_rotated = RSP_WINDOW'({rsp_lost, rsp_lost} >> s1_state.resp_epsn[RSP_WINDOW_W-1:0]);
+    s1_rsp_retry_rotated = RSP_WINDOW'({rsp_retry, rsp_retry} >>
+                                       s1_state.resp_epsn[RSP_WINDOW_W-1:0]);
+  end
 
   // Placed maps seen from the cumulative points, without the refused PSNs
   logic [    WINDOW-1:0] s1_done;
@@ -317,6 +432,13 @@ module qh_reseq_apply
   rcv_state_t                         s2_state;
   qh_ctx_win_t                        s2_win;
   rsp_win_t                           s2_rwin;
+  owed_t                              s2_owed;
+  logic           [       WINDOW-1:0] s2_lost_rotated;
+  logic           [       WINDOW-1:0] s2_retry_rotated;
+  logic           [       WINDOW-1:0] s2_access_rotated;
+  logic           [   RSP_WINDOW-1:0] s2_rsp_lost_rotated;
+  logic           [   RSP_WINDOW-1:0] s2_rsp_retry_rotated;
+  logic           [       WINDOW-1:0] s2_gone_rotated;
   logic           [       WINDOW-1:0] s2_rotated;
   logic           [   RSP_WINDOW-1:0] s2_rsp_rotated;
   qh_chk_result_e                     s2_result;
@@ -352,6 +474,13 @@ module qh_reseq_apply
     s2_state <= s1_state_new;
     s2_win <= s1_win_new;
     s2_rwin <= s1_rwin_new;
+    s2_owed <= s1_owed_new;
+    s2_lost_rotated <= s1_lost_rotated;
+    s2_retry_rotated <= s1_retry_rotated;
+    s2_access_rotated <= s1_access_rotated;
+    s2_rsp_lost_rotated <= s1_rsp_lost_rotated;
+    s2_rsp_retry_rotated <= s1_rsp_retry_rotated;
+    s2_gone_rotated <= s1_gone_rotated;
     s2_rotated <= s1_rotated;
     s2_rsp_rotated <= s1_rsp_rotated;
     s2_result <= s1_result;
@@ -408,10 +537,74 @@ module qh_reseq_apply
     s2_rsp_unacked = rsp_total[RSP_UNACKED_W] ? '1 : rsp_total[RSP_UNACKED_W-1:0];
   end
 
+  // Head of the owed NAKs, as the builder reports it. A retry-later NAK of the request sequence
+  // waits while a lower PSN keeps a refused mark whose NAK has gone, because the sender holds
+  // one refused PSN per connection and would ignore it.
+  function automatic logic [5:0] first_one_32(input logic [RSP_WINDOW-1:0] bits);
+    logic [5:0] first;
+    first = 6'(RSP_WINDOW);
+    for (int i = RSP_WINDOW - 1; i >= 0; i--) begin
+      if (bits[i]) first = 6'(i);
+    end
+    return first;
+  endfunction
+
+  logic             s2_nak;
+  logic             s2_nak_rsp;
+  qh_nak_e          s2_nak_reason;
+  logic [PSN_W-1:0] s2_nak_psn;
+
+  always_comb begin
+    logic [8:0] lost_first;
+    logic [8:0] retry_first;
+    logic [8:0] access_first;
+    logic [5:0] rsp_lost_first;
+    logic [5:0] rsp_retry_first;
+    logic [8:0] gone_first;
+    lost_first = first_one_256(s2_lost_rotated);
+    gone_first = first_one_256(s2_gone_rotated);
+    retry_first = first_one_256(s2_retry_rotated);
+    access_first = first_one_256(s2_access_rotated);
+    rsp_lost_first = first_one_32(s2_rsp_lost_rotated);
+    rsp_retry_first = first_one_32(s2_rsp_retry_rotated);
+
+    s2_nak = 1'b1;
+    s2_nak_rsp = 1'b0;
+    s2_nak_reason = NAK_LOST;
+    s2_nak_psn = '0;
+    if (!lost_first[8]) s2_nak_psn = s2_state.epsn + PSN_W'(lost_first);
+    else if (s2_owed.far_valid) begin
+      s2_nak_psn = s2_owed.far_psn;
+    end else if (!rsp_lost_first[5]) begin
+      s2_nak_rsp = 1'b1;
+      s2_nak_psn = s2_state.resp_epsn + PSN_W'(rsp_lost_first);
+    end else if (s2_owed.rsp_far_valid) begin
+      s2_nak_rsp = 1'b1;
+      s2_nak_psn = s2_owed.rsp_far_psn;
+    end else if (!retry_first[8] && retry_first < gone_first) begin
+      s2_nak_reason = NAK_RETRY_LATER;
+      s2_nak_psn = s2_state.epsn + PSN_W'(retry_first);
+    end else if (!rsp_retry_first[5]) begin
+      s2_nak_rsp = 1'b1;
+      s2_nak_reason = NAK_RETRY_LATER;
+      s2_nak_psn = s2_state.resp_epsn + PSN_W'(rsp_retry_first);
+    end else if (!access_first[8]) begin
+      s2_nak_reason = NAK_ACCESS;
+      s2_nak_psn = s2_state.epsn + PSN_W'(access_first);
+    end else begin
+      s2_nak = 1'b0;
+    end
+  end
+
   always_comb begin
     state_wr = s2_state;
     win_wr = s2_win;
     rwin_wr = s2_rwin;
+    owed_wr = s2_owed;
+    state_wr.nak = s2_nak;
+    state_wr.nak_rsp = s2_nak_rsp;
+    state_wr.nak_reason = s2_nak_reason;
+    state_wr.nak_psn = s2_nak_psn;
     s2_we = 1'b0;
     unique case (s2_op)
       STEP_FILL, STEP_CLEAR, STEP_NAK, STEP_MARK, STEP_ACKSENT: s2_we = 1'b1;
@@ -423,12 +616,14 @@ module qh_reseq_apply
           state_wr.unacked = s2_unacked;
           win_wr.received = s2_win.received & ~s2_pass_mask;
           win_wr.placed = s2_win.placed & ~s2_pass_mask;
+          for (int i = 0; i < WINDOW; i++) if (s2_pass_mask[i]) owed_wr.req[i] = '0;
         end
         if (s2_rsp_span != '0) begin
           state_wr.resp_epsn = s2_state.resp_epsn + PSN_W'(s2_rsp_span);
           state_wr.rsp_unacked = s2_rsp_unacked;
           rwin_wr.received = s2_rwin.received & ~s2_rsp_pass_mask;
           rwin_wr.placed = s2_rwin.placed & ~s2_rsp_pass_mask;
+          for (int i = 0; i < RSP_WINDOW; i++) if (s2_rsp_pass_mask[i]) owed_wr.rsp[i] = '0;
         end
       end
       default: ;
@@ -448,6 +643,7 @@ module qh_reseq_apply
     byp_state <= state_wr;
     byp_win   <= win_wr;
     byp_rwin  <= rwin_wr;
+    byp_owed  <= owed_wr;
   end
 
   // Records parked plus record packets marked but not yet placed or cleared

@@ -43,6 +43,16 @@ package qh_reseq_pkg;
     logic [PSN_W-1:0]         nak_psn;
   } rcv_state_t;
 
+  // NAKs owed per PSN, with the reason in its qh_nak_e value (never NAK_INVALID)
+  typedef struct packed {
+    logic                         far_valid;
+    logic [PSN_W-1:0]             far_psn;
+    logic                         rsp_far_valid;
+    logic [PSN_W-1:0]             rsp_far_psn;
+    logic [WINDOW-1:0][1:0]       req;
+    logic [RSP_WINDOW-1:0][1:0]   rsp;
+  } owed_t;
+
   // Response window, never written to the context record
   typedef struct packed {
     logic [RSP_WINDOW-1:0] placed;
@@ -71,6 +81,9 @@ package qh_reseq_pkg;
     logic [PSN_W-1:0]     psn;
     logic [PSN_W-1:0]     resp_psn;
     logic                 nak;
+    logic                 nak_rsp;
+    qh_nak_e              nak_reason;
+    logic [PSN_W-1:0]     nak_psn;
     logic [N_PATHS-1:0]   marks;
   } sent_t;
 
@@ -95,6 +108,9 @@ package qh_reseq_pkg;
     logic               refuse;
     qh_nak_e            refuse_reason;
     logic               sent_nak;
+    logic               sent_nak_rsp;
+    qh_nak_e            sent_reason;
+    logic [PSN_W-1:0]   sent_nak_psn;
     logic [N_PATHS-1:0] sent_marks;
     logic [CONN_W-1:0]  sent_conn;
     logic [PSN_W-1:0]   sent_resp_psn;

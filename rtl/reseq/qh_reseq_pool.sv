@@ -2,8 +2,8 @@
 // and every advance of a connection with records parked queues up to release them, lowest PSN
 // first. Completion entries go to qh_cq, start records to qh_resp and response records to qh_rel.
 // A start record also leaves when the point lands exactly on its PSN, because the responder may
-// run it once every earlier PSN is placed. The fields that every search reads sit in flops and the
-// record bodies in a RAM, read one cycle before the record is pushed to its output.
+// run it once every earlier PSN is placed. The head advance loads its candidates into a register,
+// one is picked per cycle, and the pick is released the cycle after with its body read from RAM.
 module qh_reseq_pool
   import qh_pkg::*;
 #(
@@ -86,18 +86,26 @@ module qh_reseq_pool
 
   park_t                       pool       [POOL];
   logic           [  POOL-1:0] pool_valid;
+  logic           [  POOL-1:0] pool_valid_next;
   qh_rcv_record_t              body_rd;
   logic                        free_found;
   logic           [POOL_W-1:0] free_pick;
+  logic                        release_push;
+  logic           [POOL_W-1:0] pick;
 
-  // Free place
-  always_comb begin
-    free_found = 1'b0;
-    free_pick  = '0;
-    for (int i = POOL - 1; i >= 0; i--) begin
-      if (!pool_valid[i]) begin
-        free_found = 1'b1;
-        free_pick  = POOL_W'(i);
+  // Free place, found a cycle ahead so that the body RAM is written from registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_found <= 1'b1;
+      free_pick  <= '0;
+    end else begin
+      free_found <= 1'b0;
+      free_pick  <= '0;
+      for (int i = POOL - 1; i >= 0; i--) begin
+        if (!pool_valid_next[i]) begin
+          free_found <= 1'b1;
+          free_pick  <= POOL_W'(i);
+        end
       end
     end
   end
@@ -148,12 +156,15 @@ module qh_reseq_pool
   // Stages 1 and 2 of the pipeline may each push one
   assign adv_room_ahead = (adv_count <= ADV_CW'(ADV_DEPTH - 3));
 
-  // Records inside the head advance, lowest PSN first. The lowest offset is found by a tree of
-  // pairwise compares, six levels deep, with the lower place winning a tie.
+  // Candidates of the head advance. No record of its range can park after it is loaded, because
+  // every PSN it passes was placed, and so parked, before the advance was queued.
   logic [  POOL-1:0]      cand;
   logic [  POOL-1:0][8:0] cand_offset;
-  logic                   cand_found;
-  logic [POOL_W-1:0]      cand_pick;
+  logic [  POOL-1:0]      cand_q;
+  logic [  POOL-1:0][8:0] cand_offset_q;
+  logic                   job_busy;
+  logic                   job_load;
+  logic [CTX_IDX_W-1:0]   job_idx;
 
   always_comb begin
     logic [PSN_W-1:0] offset;
@@ -168,6 +179,10 @@ module qh_reseq_pool
     end
   end
 
+  // Lowest offset by a tree of pairwise compares, six levels deep, the lower place winning a tie
+  logic              tree_found;
+  logic [POOL_W-1:0] tree_pick;
+
   always_comb begin
     logic [2*POOL-1:0]             node_valid;
     logic [2*POOL-1:0][       8:0] node_offset;
@@ -177,8 +192,8 @@ module qh_reseq_pool
     node_offset = '0;
     node_pick   = '0;
     for (int i = 0; i < POOL; i++) begin
-      node_valid[POOL+i]  = cand[i];
-      node_offset[POOL+i] = cand_offset[i];
+      node_valid[POOL+i]  = cand_q[i];
+      node_offset[POOL+i] = cand_offset_q[i];
       node_pick[POOL+i]   = POOL_W'(i);
     end
     for (int n = POOL - 1; n >= 1; n--) begin
@@ -187,19 +202,20 @@ module qh_reseq_pool
       node_offset[n] = right ? node_offset[2*n+1] : node_offset[2*n];
       node_pick[n] = right ? node_pick[2*n+1] : node_pick[2*n];
     end
-    cand_found = node_valid[1];
-    cand_pick  = node_pick[1];
+    tree_found = node_valid[1];
+    tree_pick  = node_pick[1];
   end
 
-  // A record leaves in two steps: the pick reads its body, and the next cycle pushes it. The output
-  // FIFO of the pick must therefore have room for the push still on its way too.
+  // A record leaves in three steps: the pick, the release that reads its body, and the push a
+  // cycle later. The room test of the release counts that push too.
   qh_rec_kind_e                   pick_kind;
+  logic                           pick_valid;
+  logic                           pick_take;
   // The kind travels in out_kind, from the flops
   /* verilator lint_off UNUSEDSIGNAL */
   qh_rcv_record_t                 out_record;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           dest_room;
-  logic                           release_push;
   logic                           out_valid;
   qh_rec_kind_e                   out_kind;
   logic           [CTX_IDX_W-1:0] out_idx;
@@ -210,7 +226,10 @@ module qh_reseq_pool
   logic           [          1:0] start_due;
   logic           [          1:0] rec_due;
 
-  assign pick_kind = pool[cand_pick].kind;
+  assign job_busy = (cand_q != '0) || pick_valid;
+  assign job_load = adv_valid && !job_busy;
+  assign adv_pop = job_load;
+
   assign cqe_due   = cqe_level + 3'(out_valid && out_kind == REC_CQE);
   assign start_due = start_level + 2'(out_valid && out_kind == REC_START);
   assign rec_due   = rec_level + 2'(out_valid && out_kind == REC_RESP);
@@ -223,20 +242,33 @@ module qh_reseq_pool
     endcase
   end
 
-  assign release_push = adv_valid && cand_found && dest_room;
-  assign adv_pop = adv_valid && !cand_found;
+  assign release_push = pick_valid && dest_room;
+  assign pick_take = !pick_valid || release_push;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
+      cand_q     <= '0;
+      pick_valid <= 1'b0;
+      out_valid  <= 1'b0;
     end else begin
+      if (job_load) cand_q <= cand;
+      else if (pick_take && tree_found) cand_q[tree_pick] <= 1'b0;
+      if (pick_take) pick_valid <= tree_found;
       out_valid <= release_push;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (job_load) begin
+      cand_offset_q <= cand_offset;
+      job_idx <= adv.idx;
+    end
+    if (pick_take) begin
+      pick <= tree_pick;
+      pick_kind <= pool[tree_pick].kind;
+    end
     out_kind <= pick_kind;
-    out_idx  <= adv.idx;
+    out_idx  <= job_idx;
   end
 
   assign out_record = body_rd;
@@ -250,12 +282,17 @@ module qh_reseq_pool
     end
   end
 
+  always_comb begin
+    pool_valid_next = pool_valid;
+    if (release_push) pool_valid_next[pick] = 1'b0;
+    if (park_valid && free_found) pool_valid_next[free_pick] = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pool_valid <= '0;
     end else begin
-      if (release_push) pool_valid[cand_pick] <= 1'b0;
-      if (park_valid && free_found) pool_valid[free_pick] <= 1'b1;
+      pool_valid <= pool_valid_next;
     end
   end
 
@@ -276,7 +313,7 @@ module qh_reseq_pool
   ) u_body_ram (
       .clk    (clk),
       .rd_en  (release_push),
-      .rd_addr(cand_pick),
+      .rd_addr(pick),
       .rd_data(body_rd),
       .wr_en  (park_valid && free_found),
       .wr_addr(free_pick),

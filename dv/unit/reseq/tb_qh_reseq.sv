@@ -139,7 +139,6 @@ module tb_qh_reseq;
   logic a_last_nak[N_SLOTS];
   qh_nak_e a_last_reason[N_SLOTS];
   logic [PSN_W-1:0] a_last_nak_psn[N_SLOTS];
-  int a_nak_done[N_SLOTS];
   int m_budget[N_SLOTS][N_PATHS];
   qh_nak_e n_reason[N_SLOTS][$];
   logic [PSN_W-1:0] n_psn[N_SLOTS][$];
@@ -289,21 +288,38 @@ module tb_qh_reseq;
     return total;
   endfunction
 
-  // A NAK is dropped while another waits, and one waits until the report of its acknowledgment
-  // has landed
-  function automatic void design_nak(input int s, input qh_nak_e reason, input logic [PSN_W-1:0] psn,
-                                     input logic certain);
+  // Every NAK is sent unless its PSN is found new first. A lost NAK for a PSN with a NAK owed
+  // adds nothing, and a refusal replaces what is owed for its PSN, or merges with the same
+  // refusal when that one may already be on its way.
+  function automatic void note_nak(input int s, input qh_nak_e reason, input logic [PSN_W-1:0] psn,
+                                   input logic certain, input int at);
     logic maybe;
-    maybe = !certain || n_reason[s].size() > 0 || cycle < a_nak_done[s];
+    // A retry-later NAK may wait behind an earlier refusal for a resend that the bench never
+    // sends, so only its contents are checked
+    maybe = !certain || reason == NAK_RETRY_LATER;
+    for (int i = 0; i < n_reason[s].size(); i++) begin
+      if (n_psn[s][i] != psn) continue;
+      if (reason == NAK_LOST || n_reason[s][i] == reason) maybe = 1'b1;
+      else n_maybe[s][i] = 1'b1;
+    end
     n_reason[s].push_back(reason);
     n_psn[s].push_back(psn);
-    n_time[s].push_back(cycle);
+    n_time[s].push_back(at);
     n_maybe[s].push_back(maybe);
     if (trace)
-      $display("%0d design nak idx %0d reason %0d psn %06h maybe %0d", cycle, slot_idx[s], reason,
-               psn, maybe);
+      $display("%0d nak idx %0d reason %0d psn %06h maybe %0d", at, slot_idx[s], reason, psn, maybe);
     if (maybe) a_credit[s]++;
     else arm_force(s);
+  endfunction
+
+  function automatic void design_nak(input int s, input qh_nak_e reason, input logic [PSN_W-1:0] psn,
+                                     input logic certain);
+    note_nak(s, reason, psn, certain, cycle);
+  endfunction
+
+  // A PSN found new withdraws the NAK owed for it, which may still go out if it was built already
+  function automatic void withdraw_nak(input int s, input logic [PSN_W-1:0] psn);
+    for (int i = 0; i < n_reason[s].size(); i++) if (n_psn[s][i] == psn) n_maybe[s][i] = 1'b1;
   endfunction
 
   // Fresh connections, as software writes them
@@ -339,7 +355,6 @@ module tb_qh_reseq;
     s_new_time[s].delete();
     s_flight[s].delete();
     reserved[s] = 0;
-    a_nak_done[s] = -100;
     s_placing[s] = 1'b0;
     s_pins[s] = 0;
     s_change[s] = -1;
@@ -492,12 +507,7 @@ module tb_qh_reseq;
     chk.nak_idx = slot_idx[s];
     chk.nak_reason = reason;
     chk.nak_psn = psn;
-    n_reason[s].push_back(reason);
-    n_psn[s].push_back(psn);
-    n_time[s].push_back(cycle + 1);
-    n_maybe[s].push_back(n_reason[s].size() > 0 || cycle + 1 < a_nak_done[s]);
-    if (trace) $display("%0d nak idx %0d reason %0d psn %06h", cycle + 1, slot_idx[s], reason, psn);
-    arm_force(s);
+    note_nak(s, reason, psn, !c_rcv[s_conn[s]][psn[WINDOW_W-1:0]], cycle + 1);
   endfunction
 
   function automatic void give_mark(input int s, input int path);
@@ -712,6 +722,7 @@ module tb_qh_reseq;
       s_new_rec[s].push_back(record);
       s_new_time[s].push_back(cycle + 2 + int'($urandom % 24));
       if (record) reserved[s]++;
+      withdraw_nak(s, psn);
       if (lost != 0) begin
         design_nak(s, NAK_LOST, pred, lost == 1);
         lost_seen++;
@@ -763,6 +774,7 @@ module tb_qh_reseq;
     int k;
     logic same;
     logic mark_cause;
+    logic nak_cause;
 
     // Busy NAKs carry the header fields they were given and a cumulative PSN the sender ignores
     if (b_conn.size() > 0 && ackreq.nak && ackreq.nak_reason == NAK_RETRY_LATER &&
@@ -849,24 +861,33 @@ module tb_qh_reseq;
     same = ackreq.cum_psn == a_cum[s];
 
     // NAK contents
+    nak_cause = 1'b0;
     if (ackreq.nak) begin
       k = -1;
       for (int i = 0; i < n_reason[s].size(); i++)
+        if (k < 0 && !n_maybe[s][i] && n_reason[s][i] == ackreq.nak_reason &&
+            n_psn[s][i] == ackreq.nak_psn)
+          k = i;
+      for (int i = 0; i < n_reason[s].size(); i++)
         if (k < 0 && n_reason[s][i] == ackreq.nak_reason && n_psn[s][i] == ackreq.nak_psn) k = i;
-      if (k < 0) fail($sformatf("NAK reason %0d psn %06h on conn %04h was never given",
-                                ackreq.nak_reason, ackreq.nak_psn, ackreq.conn));
-      else begin
-        if (k > 0 && !n_maybe[s][0])
-          fail($sformatf("conn %04h: first waiting NAK (psn %06h) replaced by a later one",
-                         ackreq.conn, n_psn[s][0]));
-        for (int i = 0; i <= k; i++) begin
-          void'(n_reason[s].pop_front());
-          void'(n_psn[s].pop_front());
-          void'(n_time[s].pop_front());
-          void'(n_maybe[s].pop_front());
-        end
+      if (k < 0) begin
+        fail($sformatf("NAK reason %0d psn %06h on conn %04h was never given",
+                       ackreq.nak_reason, ackreq.nak_psn, ackreq.conn));
+      end else begin
+        nak_cause = 1'b1;
+        n_reason[s].delete(k);
+        n_psn[s].delete(k);
+        n_time[s].delete(k);
+        n_maybe[s].delete(k);
+        for (int i = n_reason[s].size() - 1; i >= 0; i--)
+          if (n_maybe[s][i] && n_reason[s][i] == ackreq.nak_reason && n_psn[s][i] == ackreq.nak_psn)
+          begin
+            n_reason[s].delete(i);
+            n_psn[s].delete(i);
+            n_time[s].delete(i);
+            n_maybe[s].delete(i);
+          end
       end
-      for (int i = 0; i < n_maybe[s].size(); i++) if (n_time[s][i] < cycle) n_maybe[s][i] = 1'b1;
     end
 
     // Congestion marks
@@ -895,7 +916,7 @@ module tb_qh_reseq;
     if (same) begin
       if (mark_cause) mark_only_seen++;
       else if (a_credit[s] > 0) a_credit[s]--;
-      else
+      else if (!nak_cause)
         fail($sformatf("acknowledgment for conn %04h without new progress, reack, NAK or mark",
                        ackreq.conn));
     end
@@ -907,7 +928,6 @@ module tb_qh_reseq;
     a_last_nak[s] = ackreq.nak;
     a_last_reason[s] = ackreq.nak_reason;
     a_last_nak_psn[s] = ackreq.nak_psn;
-    if (ackreq.nak) a_nak_done[s] = cycle + NAK_SETTLE;
     a_seen[s]++;
   endfunction
 
@@ -1267,6 +1287,7 @@ module tb_qh_reseq;
 
   function automatic void drive();
     int s;
+    logic [PSN_W-1:0] psn;
     clear_pulses();
 
     if (stall_left > 0) begin
@@ -1305,9 +1326,10 @@ module tb_qh_reseq;
       if ($urandom % 1000 < 8) begin
         if (!chk.reack_valid) give_reack(s);
       end else if ($urandom % 1000 < 5) begin
+        psn = c_epsn[s_conn[s]] + PSN_W'($urandom % 64);
         if ((n_reason[s].size() == 0 || $urandom % 4 == 0) && s_flight[s].size() == 0 &&
-            !(chk.chk_valid && chk.chk_idx == slot_idx[s]))
-          give_nak(s, qh_nak_e'(1 + $urandom % 4), c_epsn[s_conn[s]] + PSN_W'($urandom % 64));
+            !(chk.chk_valid && chk.chk_idx == slot_idx[s]) && !c_rcv[s_conn[s]][psn[WINDOW_W-1:0]])
+          give_nak(s, ($urandom % 2 == 0) ? NAK_RETRY_LATER : NAK_ACCESS, psn);
       end else if ($urandom % 1000 < 20) give_mark(s, int'($urandom % N_PATHS));
     end
     if (traffic && chk.busy_nak_room && $urandom % 1000 < 3) give_busy_nak(PSN_W'($urandom));
@@ -1441,7 +1463,7 @@ module tb_qh_reseq;
     if (a_seen[s] == seen || a_last[s] - start > 32) fail("directed reack: acknowledgment missing");
     repeat (4) step();
     seen = a_seen[s];
-    give_nak(s, NAK_LOST, c_epsn[c] + 10);
+    give_nak(s, NAK_ACCESS, c_epsn[c] + 10);
     wait_ack(s, seen, 100);
     if (a_seen[s] == seen || !a_last_nak[s]) fail("directed NAK: no acknowledgment with NAK");
 
@@ -1483,16 +1505,23 @@ module tb_qh_reseq;
     check_one(s, epsn + 4, 1'b0, 1'b1, -3, EXPECT_NEW);
     expect_nak(s, seen, NAK_LOST, epsn + 7, "backward chain");
 
-    // A second loss while the first NAK waits is dropped
+    // A second loss while the first NAK waits follows it
     seen = a_seen[s];
     ackreq.ready = 1'b0;
     check_one(s, epsn + 9, 1'b0, 1'b1, 1, EXPECT_NEW);
     check_one(s, epsn + 11, 1'b0, 1'b1, 1, EXPECT_NEW);
     ackreq.ready = 1'b1;
-    expect_nak(s, seen, NAK_LOST, epsn + 8, "first of two");
+    for (int k = 0; k < 2; k++) begin
+      wait_ack(s, seen, 100);
+      if (a_seen[s] == seen || !a_last_nak[s] || a_last_reason[s] != NAK_LOST ||
+          a_last_nak_psn[s] != epsn + PSN_W'(8 + 2 * k))
+        fail($sformatf("directed two losses: no NAK for psn %06h", epsn + PSN_W'(8 + 2 * k)));
+      seen = a_seen[s];
+    end
+    repeat (NAK_SETTLE) step();
     seen = a_seen[s];
     repeat (60) step();
-    if (a_seen[s] != seen) fail("directed chain: the dropped NAK was sent");
+    if (a_seen[s] != seen) fail("directed chain: a NAK was sent twice");
     for (int k = 0; k < 12; k++)
       if (!c_rcv[c][WINDOW_W'(epsn + PSN_W'(k))])
         check_one(s, epsn + PSN_W'(k), 1'b0, 1'b0, 0, EXPECT_NEW);
