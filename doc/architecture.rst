@@ -799,8 +799,59 @@ own 4-entry queue and take turns with the built acknowledgments.
 
 A send refused by its ring comes back from ``qh_place`` as a placed report with its refuse bit set.
 That report clears the received bit and sets the placed bit, gives back the record it reserved,
-raises the NAK it carries unless one already waits, and releases the short pin like any placed
+adds the NAK it carries to the entry's owed NAKs, and releases the short pin like any placed
 report.
+
+Owed NAKs
+~~~~~~~~~
+
+Each entry keeps the NAKs it owes in a third window RAM beside the two bitmaps, read and written
+by the same stages and bypassed the same way. It holds a 2-bit reason per PSN of the request
+window and per PSN of the response window, and one lost predecessor past each window.
+
+=========================  =====  ==========================================================
+Field                      Bits   Contents
+=========================  =====  ==========================================================
+``req``                    512    reason owed per request PSN (0 none, 1 lost, 2 retry later,
+                                  3 access), indexed by the PSN's low 8 bits
+``rsp``                    64     the same per response PSN, low 5 bits (never access)
+``far_valid``, ``far_psn`` 2 x 25 lowest lost predecessor past each window
+=========================  =====  ==========================================================
+
+Stage 1 applies the operation to this word. A check found new clears its PSN and, when its chain
+predecessor is lost, writes lost there unless a refusal is owed for it. A check refused for the
+pool, a NAK from ``qh_rx`` (access, or the responder's retry later) and a ring refusal write their
+reason over whatever is owed. An ack-sent update clears the PSN it reported if the reason there is
+still the one reported, and a fill clears the word. Stage 1 also rotates the three reason masks
+(lost, retry, access) of each window to its cumulative point, so stage 2 only runs the
+find-first-one searches, one per mask and window, in parallel with the advance. Stage 2 then
+writes the first owed NAK into the state word's ``nak`` fields in the order lost, retry later,
+access and request before response. A fourth request mask marks the refused PSNs that owe
+nothing, whose NAK has gone, and a retry-later NAK is skipped while the first of those lies below
+it. Any write that turns the state word's ``nak`` on raises the flag, which covers a NAK that
+stops waiting when the copy of the lower PSN is marked. An advance clears the owed reasons of
+the PSNs it passes, as it clears their bitmaps. The state word is what the builder reads from its own copy,
+so the builder is unchanged and always reports the current head of the set. Nothing owed is below
+``epsn``. A refused PSN stops the advance, and a lost PSN is cleared when it is marked, before it
+can be placed.
+
+An ack-sent update whose NAK is cleared while more remain leaves ``nak`` set, and the builder's
+usual rule raises the flag again at once. A NAK that arrives while an acknowledgment is being
+built or is waiting in ``qh_tx`` is written into the set, and the flag raised by that ack-sent
+update carries it in the next acknowledgment. The owed NAKs therefore never wait on transmit,
+and placement and ``qh_rx`` never wait on them.
+
+``formal/reseq`` checks stages 1 and 2 on one entry that is fed back its own writes, with one
+operation every other cycle as the busy test of stage 0 gives, and watches one free PSN. It
+asserts that the PSN is marked at most once until it is cleared, refused or passed, that the
+cumulative point passes it only once it is marked and placed, and that the NAK written into the
+state word never names it while it is marked. PSNs are kept within 8 of the entry's first
+cumulative points, and the check is bounded to 6 cycles, which covers two operations. The last
+property is also the bound checker's ``a_no_nak_received``.
+
+The owed-NAK RAM is 256 x 626 bits (160,256 bits). A gather does not return it, because the
+context record has no place for it, and the acknowledgment owed at eviction carries only the
+head of the set.
 
 A refused PSN is marked with placed set and received clear, which no other state uses. A check
 refused for the pool, a clear and a ring refusal all leave this mark, a check that takes the PSN
@@ -822,8 +873,16 @@ The file ``qh_reseq.sv`` holds the side queues, stage 0, the RAMs and the gather
 ``qh_reseq_apply`` holds stages 1 and 2, ``qh_reseq_ack`` stage 3 and the acknowledgment builder,
 and ``qh_reseq_pool`` the parked records. The pool keeps the connection, PSN, kind and last flag of
 each record in flops, because every advance compares all 64, and the record bodies (64 x 152 bits)
-in a RAM wrapper. A release reads the body in the cycle it picks the record and pushes it to its
-output FIFO a cycle later, so the pick counts that push against the FIFO's room.
+in a RAM wrapper. A release job runs in three steps. The head advance loads a candidate bit and a
+9-bit offset per record into registers, and the advance leaves its queue. Each cycle the lowest
+candidate offset is picked into a register and its candidate bit cleared. The cycle after, the
+pick is released if its output FIFO has room, counting the push still on its way: the body is
+read at the picked address, the place is freed and the record count lowered, and the record is
+pushed a cycle later. The next advance loads once the last pick of the job has gone. The free
+place for the next park is also found a cycle ahead from the next state of the valid bits, so
+the body RAM takes its addresses from registers. No record in an advance's range can park after
+the advance is loaded, because every PSN it passes was placed, and its record parked, before the
+advance was queued.
 
 Reads and atomics add a second window per entry, for the response sequence. Its received and
 placed bitmaps of 32 PSNs sit in a 256 x 64 RAM beside the request window, and ``resp_epsn``, the
