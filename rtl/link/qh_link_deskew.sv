@@ -45,11 +45,12 @@ module qh_link_deskew
     logic [FLIT_W-1:0] data;
   } entry_t;
 
-  entry_t mem[N_LINKS][DEPTH];
+  // Packed so that the lanes stay in flops, which keeps synthesis from inferring a memory
+  entry_t [N_LINKS-1:0][DEPTH-1:0] mem;
   logic [N_LINKS-1:0][PTR_W-1:0] wr_ptr;
   logic [N_LINKS-1:0][PTR_W-1:0] rd_ptr;
   logic [N_LINKS-1:0][CNT_W-1:0] count;
-  entry_t head[N_LINKS];
+  entry_t [N_LINKS-1:0] head;
   logic [N_LINKS-1:0] push;
   logic [N_LINKS-1:0] pop;
   logic [N_LINKS-1:0] full;
