@@ -715,9 +715,18 @@ ring's base, sizes, CQ, enable, PI and CI in flops, with up to four slot numbers
 free list and a count of the entries fetched or in flight past CI. In the lookup stage the send at
 the head of the command queue copies its ring's state and the slot number held for CI, and in the
 next stage it is decided from that copy. It either takes the slot, advancing CI, or is turned into
-a free of its frame and a refusal. A send to the ring that is being decided waits one cycle in the
-lookup stage so that it sees CI after the commit, which caps one ring at a send every two cycles. A
-CFG write to the ring of a send that waits for its decision turns the decision into a refusal.
+a free of its frame and a refusal. A send is refused only when its ring is disabled, its payload
+does not fit a slot, a CFG write reached its ring after the lookup, or the ring has no free slot
+for it (``PI - CI`` below 2, or 0 for the send at its connection's cumulative point). A send to the
+ring that is being decided waits one cycle in the lookup stage so that it sees CI after the commit,
+which caps one ring at a send every two cycles.
+
+When the ring has a free slot but the number for CI has not arrived yet, the send waits in the
+decision stage, and its copy is taken again from the live ring state every cycle until the number
+is there. The commands behind it wait too, so the streams below are sized to make this rare. A
+number that lands between the lookup and the decision is therefore picked up a cycle later rather
+than costing the send a retry.
+
 Refusals wait in a 4-entry queue and go to ``qh_reseq`` on ``qh_placed_if`` ahead of placed
 reports, where they clear the mark and raise the NAK as a clear and a NAK from ``qh_rx`` would. The
 slot is given out whatever the ring's CQ holds, because the completion entry is only written once
@@ -729,19 +738,25 @@ are in flight at most, each in a table entry that keeps its ring, position and w
 cancels the reads of its ring still in flight, so a stale slot number never lands.
 
 The scan alone gives a ring at most one slot number every 64 cycles, far short of a ring that takes
-a small send every few cycles. One ring at a time therefore also has a stream, which reads the free
-list a line at a time into a buffer of 4 rows of 32 entries (2,048 bits of flops). Entry ``e`` sits
-in row ``(e / 32) mod 4`` at word ``e mod 32``, so a line drops into its row without a shift. A ring
-of fewer than 32 entries repeats within the line, and word ``w`` then takes line word
-``w mod 2^SIZE``. The stream issues a read whenever one of its four line reads is free, covering
-entries from its next entry up to the end of the line, PI, or 128 entries past CI, whichever comes
-first. The scan skips the stream's ring, and the ring's own four entries are used up first. The
-stream moves to a ring whose send was refused for want of a slot number while ``PI - CI`` was at
-least 2, once its line reads are back, and the numbers it held for the old ring are dropped. With
-host latency of 100 to 400 cycles, four line reads of 32 entries keep one ring at a send every
-4 cycles or better. The stream and the scan take turns at the read port, which they share with
-``qh_tpt`` through ``qh_place_rd_share``. That block tells the data apart by tag bit 7, so
-``qh_host`` keeps its four read clients.
+a small send every few cycles. Two busy rings therefore also get a stream each, which reads the
+ring's free list a line at a time into a buffer of 4 rows of 32 entries (2,048 bits of flops per
+stream). Entry ``e`` sits in row ``(e / 32) mod 4`` at word ``e mod 32``, so a line drops into its
+row without a shift. A ring of fewer than 32 entries repeats within the line, and word ``w`` then
+takes line word ``w mod 2^SIZE``. A stream issues a read whenever one of its four line reads is
+free, covering entries from its next entry up to the end of the line, PI, or 128 entries past CI,
+whichever comes first. The scan skips a ring that has a stream, and the ring's own four entries
+are used up first.
+
+A stream that is off attaches to the ring of the next PI write or slot take that has none. A send
+waiting for its number brings a stream to its ring, the idle one if there is one, otherwise the
+stream that served the older take, once that stream's line reads are back. The numbers it held
+for its old ring are dropped. Two rings never share a stream, so two busy rings keep their own
+and do not take the line reads from each other. A third busy ring still moves a stream, at the
+cost of one host round trip of waiting. With host latency of 100 to 400 cycles, four line reads of
+32 entries keep one ring at a send every 4 cycles or better. The scan and the two streams take
+turns at the read port, which they share with ``qh_tpt`` through ``qh_place_rd_share``. That block
+tells the data apart by tag bit 7, so ``qh_host`` keeps its four read clients. Within placement,
+tag bit 2 marks a line read and bit 3 names its stream.
 
 For reads and atomics every command carries ``rsp_seq`` and ``hold``, and ``qh_place`` passes both
 to ``qh_reseq`` with the placed report. A response packet is placed like a write and reported with
@@ -1518,17 +1533,18 @@ qh_tpt      region cache 64 x 256, TLB 256 x 96                        40,960
 qh_cq       64 CQs of 133 bits and 32 NQs of 294 bits in flops, the    40,576
             send queue table 256 x 79 and 16 WQE read slots of 152
             bits
-qh_place    64 receive rings of 170 bits in flops, with four slot      12,928
-            numbers read ahead, and a 128-entry free list stream
+qh_place    64 receive rings of 170 bits in flops, with four slot      14,976
+            numbers read ahead, and two 128-entry free list streams
+            of 2,048 bits each
 qh_host,    inline buffers, ID tables, counters, responder table       18,432
 qh_resp
-Total                                                                  1,536,768
+Total                                                                  1,540,864
 =========== ========================================================== ===========
 
 Reads and atomics add the arrays below. Flops are counted with the RAMs,
 as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits. The receive rings of
-``qh_place`` and the send queue table and WQE read slots of ``qh_cq`` (22,656 bits) came after
-this plan, and with them the plan is 18,728 bits over the limit once reads and atomics are
+``qh_place`` and the send queue table and WQE read slots of ``qh_cq`` (24,704 bits) came after
+this plan, and with them the plan is 22,824 bits over the limit once reads and atomics are
 built, so that much has to come out of an existing array.
 
 =========== ========================================================== ===========
@@ -1551,4 +1567,4 @@ qh_tx       fence buffer, 4 work items of 610 bits, operands and       5,928
 Total                                                                  54,824
 =========== ========================================================== ===========
 
-The new total is 1,591,592 bits.
+The new total is 1,595,688 bits.

@@ -46,19 +46,21 @@ module qh_place_chk
     input logic           [   CLIENT_TAG_W-1:0] ar_tag,
     input logic                                 r_valid,
     input logic           [   CLIENT_TAG_W-1:0] r_tag,
-    input logic           [                7:0] reads_busy,
+    input logic           [               15:0] reads_busy,
     input logic                                 refuse_push,
     input logic                                 refuse_room,
     input logic                                 alloc_valid,
     input logic                                 alloc_ok,
     input logic                                 alloc_fault,
+    input logic                                 alloc_wait,
     input logic           [               15:0] alloc_free,
     input logic           [                2:0] scan_ahead,
-    input logic                                 stream_on,
-    input logic           [               15:0] stream_span,
-    input logic                                 stream_issue,
-    input logic           [                4:0] stream_first,
-    input logic           [                5:0] stream_count,
+    input logic           [                1:0] stream_on,
+    input logic                                 stream_same,
+    input logic           [ 1:0][         15:0] stream_span,
+    input logic           [                1:0] stream_issue,
+    input logic           [  1:0][         4:0] stream_first,
+    input logic           [  1:0][         5:0] stream_count,
     input logic                                 slot_held,
     input logic                                 slot_streamed
 );
@@ -178,11 +180,12 @@ module qh_place_chk
 
   a_free_read_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ar_valid |-> ar_len == '0 && ar_addr[5:0] == '0 && ar_tag[7:3] == '0);
+                   ar_valid |-> ar_len == '0 && ar_addr[5:0] == '0 && ar_tag[7:4] == '0 &&
+                   (ar_tag[3] -> ar_tag[2]));
 
   a_free_read_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   r_valid |-> r_tag[7:3] == '0 && reads_busy[r_tag[2:0]]);
+                   r_valid |-> r_tag[7:4] == '0 && reads_busy[r_tag[3:0]]);
 
   // Slot rule
   a_refusal_room :
@@ -194,16 +197,33 @@ module qh_place_chk
   a_ok_or_fault :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !(alloc_ok && alloc_fault));
 
+  // A send that waits for its slot number is neither taken nor refused
+  a_wait_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_wait |-> !alloc_ok && !alloc_fault);
+
+  c_send_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_wait);
+
   a_read_ahead_bound :
   assert property (@(posedge clk) disable iff (!rst_n) scan_ahead <= 3'd4);
 
-  // Stream of the busy ring: lines never reach past their row, and the buffer keeps 128 entries
-  a_stream_span :
-  assert property (@(posedge clk) disable iff (!rst_n) stream_on |-> stream_span <= 16'd128);
+  // Streams of the busy rings: lines never reach past their row, each buffer keeps 128 entries,
+  // and no two streams serve one ring
+  for (genvar s = 0; s < 2; s++) begin : g_stream
+    a_stream_span :
+    assert property (@(posedge clk) disable iff (!rst_n) stream_on[s] |-> stream_span[s] <= 16'd128);
 
-  a_stream_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   stream_issue |-> stream_count != '0 && 6'(stream_first) + stream_count <= 6'd32);
+    a_stream_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     stream_issue[s] |->
+                     stream_count[s] != '0 && 6'(stream_first[s]) + stream_count[s] <= 6'd32);
+  end
+
+  a_stream_per_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stream_on == 2'b11 && stream_same));
+
+  c_two_streams :
+  cover property (@(posedge clk) disable iff (!rst_n) stream_on == 2'b11);
 
   // Entries up to CI + ahead come from the ring's own four, later ones from the stream
   a_one_source :
@@ -259,19 +279,22 @@ bind qh_place qh_place_chk u_place_chk (
     .ar_tag           (rd.ar_tag),
     .r_valid          (rd.r_valid),
     .r_tag            (rd.r_tag),
-    .reads_busy       ({u_ring.line_busy, u_ring.read_busy}),
+    .reads_busy       ({u_ring.line_busy[1], 4'b0, u_ring.line_busy[0], u_ring.read_busy}),
     .refuse_push      (refuse_push),
     .refuse_room      (refuse_room),
     .alloc_valid      (dcmd_valid && dcmd.send),
     .alloc_ok         (alloc_ok),
     .alloc_fault      (alloc_fault),
+    .alloc_wait       (alloc_wait),
     .alloc_free       (u_ring.snap_free),
     .scan_ahead       (u_ring.ahead[u_ring.scan]),
     .stream_on        (u_ring.stream_on),
-    .stream_span      (u_ring.stream_next - u_ring.ci[u_ring.stream_ring]),
+    .stream_same      (u_ring.stream_ring[0] == u_ring.stream_ring[1]),
+    .stream_span      ({u_ring.stream_next[1] - u_ring.ci[u_ring.stream_ring[1]],
+                        u_ring.stream_next[0] - u_ring.ci[u_ring.stream_ring[0]]}),
     .stream_issue     (u_ring.stream_issue),
-    .stream_first     (u_ring.stream_next[4:0]),
-    .stream_count     (u_ring.stream_count),
+    .stream_first     ({u_ring.stream_next[1][4:0], u_ring.stream_next[0][4:0]}),
+    .stream_count     ({u_ring.stream_count[1], u_ring.stream_count[0]}),
     .slot_held        (u_ring.snap_held),
     .slot_streamed    (u_ring.snap_streamed)
 );

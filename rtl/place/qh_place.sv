@@ -4,7 +4,8 @@
 // is offered only once its first beat is in that FIFO, and the beats behind it follow one a cycle.
 // Bursts of a packet count against a tracker, which reports the packet placed once every B
 // response is back. A send first takes a slot of its receive ring in a stage ahead of the decode,
-// and one that its ring refuses is freed and reported back to qh_reseq for its NAK.
+// waiting there while its slot number is read, and one that its ring refuses is freed and reported
+// back to qh_reseq for its NAK.
 module qh_place
   import qh_pkg::*;
 (
@@ -125,6 +126,7 @@ module qh_place
   logic alloc_take;
   logic alloc_fault;
   logic alloc_ok;
+  logic alloc_wait;
   logic [AXI_AW-1:0] alloc_addr;
   logic [RSLOT_W-1:0] alloc_slot;
   logic [CQ_W-1:0] alloc_cq;
@@ -253,12 +255,15 @@ module qh_place
       .alloc_take   (alloc_take),
       .alloc_fault  (alloc_fault),
       .alloc_ok     (alloc_ok),
+      .alloc_wait   (alloc_wait),
       .alloc_addr   (alloc_addr),
       .alloc_slot   (alloc_slot),
       .alloc_cq     (alloc_cq)
   );
 
-  assign alloc_take = dcmd_valid && (!acmd_valid || cmd_take) && (!dcmd.send || refuse_room);
+  // A send whose slot number is still being read stays in the slot stage
+  assign alloc_take = dcmd_valid && (!acmd_valid || cmd_take) &&
+      (!dcmd.send || (refuse_room && !alloc_wait));
 
   always_comb begin
     acmd_next = dcmd;

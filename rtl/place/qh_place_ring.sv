@@ -1,7 +1,9 @@
 // Receive rings for sends. Each ring keeps its registers in flops and up to four slot numbers read
 // ahead from its free list, which a scan visiting one ring per cycle tops up one entry at a time.
-// One busy ring at a time also gets a stream that reads its free list a whole line at a time into
-// a 128-entry buffer. A send is looked up in one cycle and decided from the copy in the next.
+// Two busy rings also get a stream each, which reads the ring's free list a whole line at a time
+// into a 128-entry buffer. A send is looked up in one cycle and decided from the copy in the next,
+// and a send whose ring has room but whose slot number is still being read waits there, its copy
+// taken again every cycle until the number lands.
 module qh_place_ring
   import qh_pkg::*;
 (
@@ -23,6 +25,7 @@ module qh_place_ring
     input  logic               alloc_take,
     output logic               alloc_fault,
     output logic               alloc_ok,
+    output logic               alloc_wait,
     output logic [ AXI_AW-1:0] alloc_addr,
     output logic [RSLOT_W-1:0] alloc_slot,
     output logic [   CQ_W-1:0] alloc_cq
@@ -41,6 +44,8 @@ module qh_place_ring
   localparam int unsigned ROW_W = 2;
   localparam int unsigned STREAM = ROWS * LINE_WORDS;
   localparam int unsigned STREAM_W = 7;
+  localparam int unsigned STREAMS = 2;
+  localparam int unsigned SEL_W = 1;
   localparam logic [3:0] SLOT_LOG2_MIN = 4'd6;
   localparam logic [3:0] SLOT_LOG2_MAX = 4'd12;
 
@@ -91,6 +96,7 @@ module qh_place_ring
   logic [RRING_W-1:0] scan;
   logic [15:0] scan_entry;
   logic [15:0] scan_free;
+  logic scan_streamed;
   logic scan_want;
   logic scan_issue;
   logic [READS-1:0] read_busy;
@@ -103,35 +109,44 @@ module qh_place_ring
   /* verilator lint_on UNUSEDSIGNAL */
   logic ar_valid_q;
   logic ar_room;
-  logic turn_stream;
 
-  // Stream of the busy ring
-  logic stream_on;
-  logic [RRING_W-1:0] stream_ring;
-  logic [15:0] stream_next;
-  logic [RSLOT_W-1:0] stream_slot[STREAM];
-  logic [STREAM-1:0] stream_held;
-  logic [READS-1:0] line_busy;
-  line_read_t line_reads[READS];
-  logic line_free_found;
-  logic [READ_W-1:0] line_free;
-  logic [15:0] stream_avail;
-  logic [15:0] stream_room;
-  logic [WORD_W:0] stream_count;
-  logic [WORD_W:0] to_line_end;
-  logic [WORD_W-1:0] stream_wrap;
+  // Read port turns: the scan and the two streams
+  logic [1:0] turn;
+  logic port_go;
+  logic [1:0] port_pick;
+
+  // Streams of the busy rings
+  logic [STREAMS-1:0] stream_on;
+  logic [RRING_W-1:0] stream_ring[STREAMS];
+  logic [15:0] stream_next[STREAMS];
+  logic [RSLOT_W-1:0] stream_slot[STREAMS][STREAM];
+  logic [STREAM-1:0] stream_held[STREAMS];
+  logic [READS-1:0] line_busy[STREAMS];
+  line_read_t line_reads[STREAMS][READS];
+  logic [STREAMS-1:0] line_free_found;
+  logic [READ_W-1:0] line_free[STREAMS];
+  logic [15:0] stream_avail[STREAMS];
+  logic [15:0] stream_room[STREAMS];
+  logic [WORD_W:0] stream_count[STREAMS];
+  logic [WORD_W:0] to_line_end[STREAMS];
+  logic [WORD_W-1:0] stream_wrap[STREAMS];
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [AXI_AW-1:0] line_addr;
+  logic [AXI_AW-1:0] line_addr[STREAMS];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic stream_want;
-  logic stream_issue;
-  logic stream_starved;
-  logic stream_idle_take;
+  logic [STREAMS-1:0] stream_want;
+  logic [STREAMS-1:0] stream_issue;
+  logic [STREAMS-1:0] line_back;
+  line_read_t line_in[STREAMS];
+  logic [SEL_W-1:0] recent;
+
+  // Stream moves
+  logic move_take;
+  logic [RRING_W-1:0] move_ring;
+  logic move_has_stream;
+  logic [SEL_W-1:0] move_victim;
+  logic move_ready;
   logic stream_attach;
-  logic [RRING_W-1:0] attach_ring;
   logic [15:0] attach_next;
-  logic line_back;
-  line_read_t line_in;
 
   // Read data of the scan
   logic back_valid;
@@ -143,6 +158,8 @@ module qh_place_ring
   logic back_cancel;
 
   // Lookup copy
+  logic [RRING_W-1:0] look_index;
+  logic [STREAMS-1:0] look_mine;
   logic [RRING_W-1:0] snap_ring;
   logic [STREAM_W-1:0] snap_ci;
   logic [15:0] snap_free;
@@ -159,8 +176,8 @@ module qh_place_ring
 
   // Decision
   logic alloc_have;
+  logic alloc_room;
   logic alloc_commit;
-  logic alloc_starved;
 
   // Registers
   assign reg_hit   = regs.addr[AXIL_AW-1:11] == REG_RRING_BASE[AXIL_AW-1:11];
@@ -193,25 +210,35 @@ module qh_place_ring
   assign regs.rdata = rdata_q;
 
   // Lookup. A send to the ring still being decided waits a cycle, so it sees CI after the commit,
-  // and so does one whose ring is being written.
-  assign look_ci = ci[look_ring];
+  // and so does one whose ring is being written. While a send waits for its slot number, the
+  // copy of its own ring is taken again every cycle.
+  assign look_index = look_go ? look_ring : snap_ring;
+  assign look_ci = ci[look_index];
   assign look_hold = (alloc_valid && snap_ring == look_ring) ||
       (reg_write && reg_ring == look_ring);
 
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++)
+      look_mine[s] = stream_on[s] && stream_ring[s] == look_index;
+  end
+
   always_ff @(posedge clk) begin
-    if (look_go) begin
-      snap_ring <= look_ring;
+    if (look_go || alloc_valid) begin
+      snap_ring <= look_index;
       snap_ci <= look_ci[STREAM_W-1:0];
-      snap_free <= pi[look_ring] - look_ci;
-      snap_base <= base[look_ring];
-      snap_size_log2 <= size_log2[look_ring];
-      snap_slot_log2 <= slot_log2[look_ring];
-      snap_cq <= cq[look_ring];
-      snap_enable <= enable[look_ring];
-      snap_held <= held[look_ring][look_ci[AHEAD_W-1:0]];
-      snap_streamed <= stream_on && stream_ring == look_ring && stream_held[look_ci[STREAM_W-1:0]];
-      snap_slot <= held[look_ring][look_ci[AHEAD_W-1:0]] ?
-          ahead_slot[look_ring][look_ci[AHEAD_W-1:0]] : stream_slot[look_ci[STREAM_W-1:0]];
+      snap_free <= pi[look_index] - look_ci;
+      snap_base <= base[look_index];
+      snap_size_log2 <= size_log2[look_index];
+      snap_slot_log2 <= slot_log2[look_index];
+      snap_cq <= cq[look_index];
+      snap_enable <= enable[look_index];
+      snap_held <= held[look_index][look_ci[AHEAD_W-1:0]];
+      snap_streamed <= (look_mine[0] && stream_held[0][look_ci[STREAM_W-1:0]]) ||
+          (look_mine[1] && stream_held[1][look_ci[STREAM_W-1:0]]);
+      if (held[look_index][look_ci[AHEAD_W-1:0]])
+        snap_slot <= ahead_slot[look_index][look_ci[AHEAD_W-1:0]];
+      else if (look_mine[1]) snap_slot <= stream_slot[1][look_ci[STREAM_W-1:0]];
+      else snap_slot <= stream_slot[0][look_ci[STREAM_W-1:0]];
     end
   end
 
@@ -222,33 +249,36 @@ module qh_place_ring
     else if (cfg_write && reg_ring == snap_ring) snap_stale <= 1'b1;
   end
 
-  // Decision
+  // Decision. A send is refused only for a fault or a ring without a free slot for it.
   assign alloc_have = snap_held || snap_streamed;
+  assign alloc_room = (snap_free >= 16'd2) || ((snap_free == 16'd1) && alloc_at_epsn);
   assign alloc_fault = !snap_enable ||
       ((PLEN_W + 1)'(alloc_len) > ((PLEN_W + 1)'(1) << snap_slot_log2));
-  assign alloc_ok = !alloc_fault && !snap_stale && alloc_have &&
-      ((snap_free >= 16'd2) || ((snap_free == 16'd1) && alloc_at_epsn));
+  assign alloc_ok = !alloc_fault && !snap_stale && alloc_have && alloc_room;
+  assign alloc_wait = alloc_valid && !alloc_fault && !snap_stale && alloc_room && !alloc_have;
   assign alloc_slot = snap_slot & RSLOT_W'((32'd1 << snap_size_log2) - 1);
   assign alloc_addr = {snap_base, BASE_LSB'(0)} + (AXI_AW'(alloc_slot) << snap_slot_log2);
   assign alloc_cq = snap_cq;
   assign alloc_commit = alloc_valid && alloc_take && alloc_ok;
-  assign alloc_starved = alloc_valid && alloc_take && !alloc_fault && !snap_stale &&
-      !alloc_have && snap_free >= 16'd2;
 
   // Free slots for the reads of either kind
   always_comb begin
     read_free_found = 1'b0;
     read_free = '0;
-    line_free_found = 1'b0;
-    line_free = '0;
     for (int t = READS - 1; t >= 0; t--) begin
       if (!read_busy[t]) begin
         read_free_found = 1'b1;
         read_free = READ_W'(t);
       end
-      if (!line_busy[t]) begin
-        line_free_found = 1'b1;
-        line_free = READ_W'(t);
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      line_free_found[s] = 1'b0;
+      line_free[s] = '0;
+      for (int t = READS - 1; t >= 0; t--) begin
+        if (!line_busy[s][t]) begin
+          line_free_found[s] = 1'b1;
+          line_free[s] = READ_W'(t);
+        end
       end
     end
   end
@@ -257,76 +287,106 @@ module qh_place_ring
   assign scan_free = pi[scan] - ci[scan];
   assign scan_entry = ci[scan] + 16'(ahead[scan]);
   assign ar_room = !ar_valid_q || rd.ar_ready;
+  assign scan_streamed = (stream_on[0] && stream_ring[0] == scan) ||
+      (stream_on[1] && stream_ring[1] == scan);
   assign scan_want = enable[scan] && (ahead[scan] < COUNT_W'(AHEAD)) &&
       (scan_free > 16'(ahead[scan])) && read_free_found && ar_room &&
-      !(reg_write && reg_ring == scan) && !(stream_on && stream_ring == scan);
+      !(reg_write && reg_ring == scan) && !scan_streamed;
   assign entry_addr = {base[scan], BASE_LSB'(0)} +
       (AXI_AW'(1) << (5'(size_log2[scan]) + 5'(slot_log2[scan]))) +
       AXI_AW'({scan_entry & 16'((32'd1 << size_log2[scan]) - 1), 1'b0});
 
-  // Stream, up to the end of the line, PI, or the buffer's room past CI
+  // Streams, each up to the end of the line, PI, or the buffer's room past CI
   always_comb begin
-    stream_avail = pi[stream_ring] - stream_next;
-    stream_room  = ci[stream_ring] + 16'(STREAM) - stream_next;
-    to_line_end  = (WORD_W + 1)'(LINE_WORDS) - (WORD_W + 1)'(stream_next[WORD_W-1:0]);
-    stream_count = to_line_end;
-    if (stream_avail < 16'(stream_count)) stream_count = (WORD_W + 1)'(stream_avail);
-    if (stream_room < 16'(stream_count)) stream_count = (WORD_W + 1)'(stream_room);
-    stream_wrap = (size_log2[stream_ring] >= 4'(WORD_W)) ? WORD_W'(LINE_WORDS - 1) :
-        WORD_W'((32'd1 << size_log2[stream_ring]) - 1);
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_avail[s] = pi[stream_ring[s]] - stream_next[s];
+      stream_room[s]  = ci[stream_ring[s]] + 16'(STREAM) - stream_next[s];
+      to_line_end[s]  = (WORD_W + 1)'(LINE_WORDS) - (WORD_W + 1)'(stream_next[s][WORD_W-1:0]);
+      stream_count[s] = to_line_end[s];
+      if (stream_avail[s] < 16'(stream_count[s])) stream_count[s] = (WORD_W + 1)'(stream_avail[s]);
+      if (stream_room[s] < 16'(stream_count[s])) stream_count[s] = (WORD_W + 1)'(stream_room[s]);
+      stream_wrap[s] = (size_log2[stream_ring[s]] >= 4'(WORD_W)) ? WORD_W'(LINE_WORDS - 1) :
+          WORD_W'((32'd1 << size_log2[stream_ring[s]]) - 1);
+      line_addr[s] = {base[stream_ring[s]], BASE_LSB'(0)} +
+          (AXI_AW'(1) << (5'(size_log2[stream_ring[s]]) + 5'(slot_log2[stream_ring[s]]))) +
+          AXI_AW'({stream_next[s] & 16'((32'd1 << size_log2[stream_ring[s]]) - 1), 1'b0});
+      // A read waits for room up to the end of its line, so that lines are read whole
+      stream_want[s] = stream_on[s] && enable[stream_ring[s]] && stream_count[s] != '0 &&
+          (stream_room[s] >= 16'(to_line_end[s]) || stream_room[s] >= stream_avail[s]) &&
+          line_free_found[s] && ar_room && !(reg_write && reg_ring == stream_ring[s]);
+    end
   end
 
-  assign line_addr = {base[stream_ring], BASE_LSB'(0)} +
-      (AXI_AW'(1) << (5'(size_log2[stream_ring]) + 5'(slot_log2[stream_ring]))) +
-      AXI_AW'({stream_next & 16'((32'd1 << size_log2[stream_ring]) - 1), 1'b0});
-  // A read waits for room up to the end of its line, so that lines are read whole
-  assign stream_want = stream_on && enable[stream_ring] && stream_count != '0 &&
-      (stream_room >= 16'(to_line_end) || stream_room >= stream_avail) && line_free_found &&
-      ar_room && !(reg_write && reg_ring == stream_ring);
+  // The scan and the streams take turns at the read port, the one after the last issuer first
+  always_comb begin
+    logic [2:0] want;
+    want = {stream_want, scan_want};
+    port_go = 1'b0;
+    port_pick = '0;
+    for (int k = 2; k >= 0; k--) begin
+      logic [2:0] r;
+      r = 3'(turn) + 3'(k);
+      if (r >= 3'd3) r = r - 3'd3;
+      if (want[r[1:0]]) begin
+        port_go = 1'b1;
+        port_pick = r[1:0];
+      end
+    end
+  end
 
-  // The stream and the scan take turns at the read port
-  assign stream_issue = stream_want && (!scan_want || turn_stream);
-  assign scan_issue = scan_want && !stream_issue;
+  assign scan_issue = port_go && port_pick == 2'd0;
+  assign stream_issue[0] = port_go && port_pick == 2'd1;
+  assign stream_issue[1] = port_go && port_pick == 2'd2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scan <= '0;
       ar_valid_q <= 1'b0;
-      turn_stream <= 1'b0;
+      turn <= '0;
     end else begin
       scan <= scan + 1'b1;
-      if (scan_issue || stream_issue) ar_valid_q <= 1'b1;
+      if (port_go) ar_valid_q <= 1'b1;
       else if (rd.ar_ready) ar_valid_q <= 1'b0;
-      if (scan_issue || stream_issue) turn_stream <= scan_issue;
+      if (port_go) turn <= (port_pick == 2'd2) ? 2'd0 : port_pick + 1'b1;
     end
   end
 
+  // Tag bit 2 marks a line read of a stream, and bit 3 names the stream
   always_ff @(posedge clk) begin
-    if (stream_issue) begin
-      rd.ar_addr <= {line_addr[AXI_AW-1:6], 6'b0};
-      rd.ar_tag  <= CLIENT_TAG_W'({1'b1, line_free});
+    if (stream_issue[1]) begin
+      rd.ar_addr <= {line_addr[1][AXI_AW-1:6], 6'b0};
+      rd.ar_tag  <= CLIENT_TAG_W'({2'b11, line_free[1]});
+    end else if (stream_issue[0]) begin
+      rd.ar_addr <= {line_addr[0][AXI_AW-1:6], 6'b0};
+      rd.ar_tag  <= CLIENT_TAG_W'({2'b01, line_free[0]});
     end else if (scan_issue) begin
       rd.ar_addr <= {entry_addr[AXI_AW-1:6], 6'b0};
-      rd.ar_tag  <= CLIENT_TAG_W'({1'b0, read_free});
+      rd.ar_tag  <= CLIENT_TAG_W'({2'b00, read_free});
     end
   end
 
   assign rd.ar_valid = ar_valid_q && rst_n;
   assign rd.ar_len = '0;
 
-  // Read tables. Tag bit 2 marks a line read of the stream.
-  assign line_back = rd.r_valid && rd.r_tag[READ_W];
-  assign line_in = line_reads[rd.r_tag[READ_W-1:0]];
+  // Read tables
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      line_back[s] = rd.r_valid && rd.r_tag[READ_W] && rd.r_tag[READ_W+1] == SEL_W'(s);
+      line_in[s] = line_reads[s][rd.r_tag[READ_W-1:0]];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_busy <= '0;
-      line_busy <= '0;
+      for (int s = 0; s < STREAMS; s++) line_busy[s] <= '0;
     end else begin
       if (back_valid) read_busy[back_read] <= 1'b0;
       if (scan_issue) read_busy[read_free] <= 1'b1;
-      if (line_back) line_busy[rd.r_tag[READ_W-1:0]] <= 1'b0;
-      if (stream_issue) line_busy[line_free] <= 1'b1;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (line_back[s]) line_busy[s][rd.r_tag[READ_W-1:0]] <= 1'b0;
+        if (stream_issue[s]) line_busy[s][line_free[s]] <= 1'b1;
+      end
     end
   end
 
@@ -342,17 +402,19 @@ module qh_place_ring
     end
   end
 
-  // A CFG write to the stream's ring cancels its line reads, since a later stream may reuse the rows
+  // A CFG write to a stream's ring cancels its line reads, since a later stream may reuse the rows
   always_ff @(posedge clk) begin
-    if (stream_issue) begin
-      line_reads[line_free].row <= stream_next[STREAM_W-1:WORD_W];
-      line_reads[line_free].first <= stream_next[WORD_W-1:0];
-      line_reads[line_free].count <= stream_count;
-      line_reads[line_free].wrap <= stream_wrap;
-      line_reads[line_free].cancel <= 1'b0;
-    end
-    for (int t = 0; t < READS; t++) begin
-      if (cfg_write && reg_ring == stream_ring) line_reads[t].cancel <= 1'b1;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (stream_issue[s]) begin
+        line_reads[s][line_free[s]].row <= stream_next[s][STREAM_W-1:WORD_W];
+        line_reads[s][line_free[s]].first <= stream_next[s][WORD_W-1:0];
+        line_reads[s][line_free[s]].count <= stream_count[s];
+        line_reads[s][line_free[s]].wrap <= stream_wrap[s];
+        line_reads[s][line_free[s]].cancel <= 1'b0;
+      end
+      for (int t = 0; t < READS; t++) begin
+        if (cfg_write && reg_ring == stream_ring[s]) line_reads[s][t].cancel <= 1'b1;
+      end
     end
   end
 
@@ -372,63 +434,80 @@ module qh_place_ring
   assign back_position = reads[back_read].position;
   assign back_cancel = reads[back_read].cancel;
 
-  // An idle stream goes to the ring of the next PI write or slot take. A busy one moves to a ring
-  // that had to refuse a send for want of a slot read ahead, once its line reads are back, and the
-  // slot numbers it held for the old ring are dropped. Entries up to CI + ahead stay with the scan.
-  assign stream_starved = alloc_starved && !(stream_on && stream_ring == snap_ring);
-  assign stream_idle_take = !stream_on && (alloc_commit ||
-      (reg_write && reg_field == F_PI && enable[reg_ring]));
-  assign attach_ring = (alloc_starved || alloc_commit) ? snap_ring : reg_ring;
-  assign stream_attach = (stream_starved || stream_idle_take) && line_busy == '0 &&
-      !(cfg_write && reg_ring == attach_ring);
-  assign attach_next = ci[attach_ring] + 16'(ahead[attach_ring]) +
-      16'(scan_issue && scan == attach_ring);
+  // A stream that is off goes to the ring of the next PI write or slot take. A send that waits
+  // for its slot number brings a stream to its ring, an idle one or else the one that served the
+  // older take, once that stream's line reads are back. The numbers it held for its old ring are
+  // dropped, and entries up to CI + ahead stay with the scan.
+  assign move_take = (alloc_commit || (reg_write && reg_field == F_PI && enable[reg_ring])) &&
+      stream_on != '1;
+  assign move_ring = (alloc_wait || alloc_commit) ? snap_ring : reg_ring;
+  assign move_has_stream = (stream_on[0] && stream_ring[0] == move_ring) ||
+      (stream_on[1] && stream_ring[1] == move_ring);
+  assign move_victim = !stream_on[0] ? 1'b0 : !stream_on[1] ? 1'b1 : !recent;
+  assign move_ready = line_busy[move_victim] == '0;
+  assign stream_attach = (alloc_wait || move_take) && !move_has_stream && move_ready &&
+      !(cfg_write && reg_ring == move_ring);
+  assign attach_next = ci[move_ring] + 16'(ahead[move_ring]) +
+      16'(scan_issue && scan == move_ring);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stream_on   <= 1'b0;
-      stream_ring <= '0;
-      stream_next <= '0;
-      stream_held <= '0;
+      recent <= '0;
+      for (int s = 0; s < STREAMS; s++) begin
+        stream_on[s]   <= 1'b0;
+        stream_ring[s] <= '0;
+        stream_next[s] <= '0;
+        stream_held[s] <= '0;
+      end
     end else begin
-      if (stream_issue) stream_next <= stream_next + 16'(stream_count);
+      if (stream_attach) recent <= move_victim;
+      else if (alloc_commit && !snap_held && stream_on[1] && stream_ring[1] == snap_ring)
+        recent <= 1'b1;
+      else if (alloc_commit && !snap_held && stream_on[0] && stream_ring[0] == snap_ring)
+        recent <= 1'b0;
 
-      if (line_back && !line_in.cancel && !rd.r_resp[1]) begin
-        for (int w = 0; w < LINE_WORDS; w++) begin
-          if (WORD_W'(w) >= line_in.first &&
-              (WORD_W + 1)'(w) < (WORD_W + 1)'(line_in.first) + line_in.count)
-            stream_held[{line_in.row, WORD_W'(w)}] <= 1'b1;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (stream_issue[s]) stream_next[s] <= stream_next[s] + 16'(stream_count[s]);
+
+        if (line_back[s] && !line_in[s].cancel && !rd.r_resp[1]) begin
+          for (int w = 0; w < LINE_WORDS; w++) begin
+            if (WORD_W'(w) >= line_in[s].first &&
+                (WORD_W + 1)'(w) < (WORD_W + 1)'(line_in[s].first) + line_in[s].count)
+              stream_held[s][{line_in[s].row, WORD_W'(w)}] <= 1'b1;
+          end
         end
-      end
 
-      if (alloc_commit && !snap_held && stream_ring == snap_ring)
-        stream_held[snap_ci[STREAM_W-1:0]] <= 1'b0;
+        if (alloc_commit && !snap_held && stream_ring[s] == snap_ring)
+          stream_held[s][snap_ci[STREAM_W-1:0]] <= 1'b0;
 
-      if (line_back && !line_in.cancel && rd.r_resp[1]) stream_on <= 1'b0;
+        if (line_back[s] && !line_in[s].cancel && rd.r_resp[1]) stream_on[s] <= 1'b0;
 
-      if (stream_attach) begin
-        stream_on   <= 1'b1;
-        stream_ring <= attach_ring;
-        stream_next <= attach_next;
-        stream_held <= '0;
-      end
+        if (stream_attach && move_victim == SEL_W'(s)) begin
+          stream_on[s]   <= 1'b1;
+          stream_ring[s] <= move_ring;
+          stream_next[s] <= attach_next;
+          stream_held[s] <= '0;
+        end
 
-      if (cfg_write && reg_ring == stream_ring) begin
-        stream_on   <= 1'b0;
-        stream_held <= '0;
+        if (cfg_write && reg_ring == stream_ring[s]) begin
+          stream_on[s]   <= 1'b0;
+          stream_held[s] <= '0;
+        end
       end
     end
   end
 
   // Word w of a row holds entry w of the line, or entry w mod 2^SIZE of a ring shorter than a line
   always_ff @(posedge clk) begin
-    if (line_back) begin
-      for (int w = 0; w < LINE_WORDS; w++) begin
-        logic [WORD_W-1:0] source;
-        source = WORD_W'(w) & line_in.wrap;
-        if (WORD_W'(w) >= line_in.first &&
-            (WORD_W + 1)'(w) < (WORD_W + 1)'(line_in.first) + line_in.count)
-          stream_slot[{line_in.row, WORD_W'(w)}] <= rd.r_data[{source, 4'b0}+:RSLOT_W];
+    for (int s = 0; s < STREAMS; s++) begin
+      if (line_back[s]) begin
+        for (int w = 0; w < LINE_WORDS; w++) begin
+          logic [WORD_W-1:0] source;
+          source = WORD_W'(w) & line_in[s].wrap;
+          if (WORD_W'(w) >= line_in[s].first &&
+              (WORD_W + 1)'(w) < (WORD_W + 1)'(line_in[s].first) + line_in[s].count)
+            stream_slot[s][{line_in[s].row, WORD_W'(w)}] <= rd.r_data[{source, 4'b0}+:RSLOT_W];
+        end
       end
     end
   end
@@ -455,7 +534,9 @@ module qh_place_ring
         else held[back_ring][back_position] <= 1'b1;
       end
 
-      if (line_back && !line_in.cancel && rd.r_resp[1]) enable[stream_ring] <= 1'b0;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (line_back[s] && !line_in[s].cancel && rd.r_resp[1]) enable[stream_ring[s]] <= 1'b0;
+      end
 
       if (alloc_commit) begin
         ci[snap_ring] <= ci[snap_ring] + 1'b1;
