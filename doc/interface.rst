@@ -66,6 +66,16 @@ their connections wait as pending. Contexts cached before the reset are lost wit
 so software must rewrite the context records of that instance's connections (and of its peers'
 connections to it) before new work.
 
+Frames that were still in the fabric at the reset can arrive once the links are up, before
+software has rewritten the records. A write or send among them is checked against the record
+that host memory held at the reset, which can be older than the state the instance had reached.
+It can therefore be placed, acknowledged, or answered with a lost NAK that names a PSN of before
+the reset, even one whose packet had reached the instance before the reset. For example, a
+packet that arrives after the reset with the PSN one past the record's ``epsn`` is answered with
+a lost NAK for that ``epsn``. Such answers carry PSNs of the old connection state, and software
+that rewrites the records with new initial PSNs on both sides must expect them. Reads and
+atomics are kept out of this by ``CTRL.enable`` (see Reads and atomics).
+
 Ports
 -----
 

@@ -150,6 +150,9 @@ package qh_tb_pkg;
     int unexplained_by[MAX_NODES];
     string first_unexplained[MAX_NODES];
     bit strict_naks = 1;
+    // Set from an instance's reset until software has rewritten its context records
+    bit stale_records[MAX_NODES] = '{default: 0};
+    int naks_stale = 0;
     bit trace;
     qh_scoreboard board;
 
@@ -286,6 +289,14 @@ package qh_tb_pkg;
         // NAK it as lost
         if (aux.reason inside {NAK_RETRY_LATER, NAK_ACCESS}) refused_at[key][int'(aux.nak_psn)] = 1;
         if (aux.reason == NAK_LOST && !(lost_at.exists(key) && lost_at[key].exists(int'(aux.nak_psn))) &&
+            !(refused_at.exists(key) && refused_at[key].exists(int'(aux.nak_psn))) &&
+            stale_records[src]) begin
+          // A frame from before the reset met the record left in host memory
+          naks_stale++;
+          $display("fabric @%0d: node %0d conn %0d NAKs psn %h lost from a record of before its reset",
+                   cycle, src, hdr.src_conn, aux.nak_psn);
+        end else if (aux.reason == NAK_LOST &&
+            !(lost_at.exists(key) && lost_at[key].exists(int'(aux.nak_psn))) &&
             !(refused_at.exists(key) && refused_at[key].exists(int'(aux.nak_psn)))) begin
           naks_unexplained++;
           if (unexplained_by[src] == 0)
