@@ -164,10 +164,17 @@ activation, descriptor fetches and list changes.
 
 Each lookup holds one of 16 tags until the group stage is done with it. A lookup answered busy
 keeps its tag and is asked again 64 cycles later. Visits go first, then promotions, then due
-retries, then doorbells, except that a due retry goes ahead of a waiting visit or promotion while
-no tag is free. A retry is the only thing that can free a tag then, and without this rule a set
+retries, then doorbells, except that a due retry goes ahead of a waiting promotion while no tag
+is free to it. A retry is the only thing that can free a tag then, and without this rule a set
 with three long-pinned ways stops every lookup of ``qh_sq`` and, once the doorbell FIFO fills,
 every register write.
+
+Doorbells may hold at most 11 tags, and doorbells and promotions together at most 12. The four
+visits that can be in flight therefore always find a tag, and a promotion finds one unless other
+promotions are the ones waiting on a busy set. A visit answered busy is finished as a rotation and
+never retried. Without the split, doorbells of a set whose three ways are long-pinned can take
+every tag, and cached connections with queued work then stop until that set frees, because their
+visits wait for a tag.
 
 The send-queue groups of the 256 cache entries are split by how they are read. The producer,
 fetch and skip indices sit in RAMs, one copy for the group stage, one for the writeback gather
@@ -182,11 +189,11 @@ of each of the 4,096 destination lists is stored (the head is the tail's success
 slot also keeps its successor's connection, so a visit learns the head connection from the tail
 alone. Which destinations have a list is kept in a 64 x 64 bitmap RAM, read alongside the tail,
 and a word never written since reset reads as zero. No RAM is cleared after reset, so the lists
-take inserts from the first cycle. Destinations with a non-empty list wait in the 1,024-entry DRR ring with their deficits.
-List operations share the tail, slot and ring RAMs and run one at a time, the slowest taking four
-cycles, and up to four visits are in flight. Connections that find every slot taken wait in the
-64K-bit pending bitmap. A two-level summary finds the next non-empty 64-bit word from a rotating
-start, and every set or take is a read-modify-write of one word.
+take inserts from the first cycle. Destinations with a non-empty list wait in the 1,024-entry DRR
+ring with their deficits, and up to four ring entries are read ahead into flops. Connections that
+find every slot taken wait in the 64K-bit pending bitmap. A two-level summary finds the next
+non-empty 64-bit word from a rotating start, and every set or take is a read-modify-write of one
+word.
 
 An inline doorbell is decided in the same stage. When its context hits, its connection is not
 held and no earlier WQE is left to fetch, the stage moves ``sq_fetch`` over both slots of the
@@ -214,6 +221,47 @@ emission from the prefetch buffer                2 work items every 3 cycles
 
 A WQE with ``fence`` set is fetched like any other. The fence is enforced by ``qh_rel``
 at message start.
+
+List engine
+~~~~~~~~~~~
+
+Visits, rotations (the head becomes the tail), removals and inserts go down one pipeline of four
+stages and overlap. A new operation can start every cycle, except the cycle after an insert, so
+the engine takes one operation a cycle, or one insert every two cycles. Finishes go first, then
+inserts, then visits, and up to four visits are in flight. A visit's head reaches the lookup queue
+four cycles after the visit starts.
+
+======= ========================================================================================
+Stage   Work
+======= ========================================================================================
+a       operation issued, tail and bitmap word read
+b       tail and bitmap word taken from the RAM or an older operation in c or d, and the result
+        decided (new tail, list created or emptied, ring push, slot writes)
+c       tail, bitmap word and ring written, slot read (the tail, or the head of a removal)
+d       slot word taken from the RAM or a recent slot write, visit head handed on, first slot
+        write chosen
+d + 1   first slot write (the tail's new successor for an insert or removal)
+d + 2   second slot write of an insert (the new slot's successor, which is the old head)
+======= ========================================================================================
+
+Two operations on one destination meet at the tail and bitmap RAMs, which are written two cycles
+after they are read. Every operation carries the tail and bitmap word as they stand after it, and
+stage b takes them from the nearest older operation in stage c or d on the same destination or
+bitmap word instead of the RAM. Two operations on one slot meet at the slot RAM, written one or
+two cycles after stage d, so stage d takes the word from the write of this cycle or the cycle
+before when its address matches. The matches are compared a stage ahead, between pipeline
+registers. Every RAM address, data word and enable comes straight from a flop, and the slot write
+port's flops choose between an insert's second write and the next first write. An insert writes
+two slots, so nothing issues in the cycle after it and its second write has the port to itself.
+A visit's destination stays out of the ring until its finish, so no rotation or removal of that
+destination can overtake the visit. Inserts can, and the visit sees them through the forwarding.
+
+For example, an insert of slot B into the list of slot A alone issues in cycle 0, and the removal
+of A follows in cycle 2. The removal reads the tail in cycle 2, while the insert writes B there,
+so stage b takes B from the insert in stage d. It reads slot A in cycle 4, while the insert
+writes A's successor B, and in cycle 5 it takes that word from the write of the cycle before. Its
+own write in cycle 6 makes B its own successor and overwrites the insert's second write of
+cycle 5, which had pointed B back to A.
 
 qh_tx
 -----

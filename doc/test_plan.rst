@@ -287,6 +287,14 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        messages, it can go on only through its unblock and a promotion from the bitmap, so sets
        and takes of one word follow each other in consecutive cycles, and a lost bit leaves its
        connection stuck until the 20,000-cycle watchdog.
+   * - visit_busy_set
+     - Three connections of cache set 5 hold their long pins while every acknowledgment they get
+       is dropped and ``RETRY_TIMEOUT`` is 120,000 cycles. Doorbells of 20 other connections of
+       that set are then answered busy and retried. Two cached connections of other sets are given
+       48 writes of 1 to 4 KB each behind one doorbell, so they need DRR visits and, once qh_rel
+       holds them, promotions long after those doorbells. Their writes must finish within 60,000
+       cycles while the set is still held, and no connection of set 5 may finish before the drops
+       stop.
    * - read_sizes
      - Reads of 1 byte to 64 KB on two connections, at random alignments of the remote source and
        the local sink across pages, with a random ``MAX_PAYLOAD`` of 10 to 12 on both instances.
@@ -412,6 +420,14 @@ Unit testbenches
 
 ``qh_ctx``, ``qh_link``, ``qh_tpt``, ``qh_place``, ``qh_rel``, ``qh_reseq``, ``qh_resp`` and
 ``qh_host`` (with ``qh_cq``) have testbenches of their own in ``dv/unit``, each against a model of its unit's rules.
+The list engine of ``qh_sq`` has one too (``sq_lists``).
+
+The ``sq_lists`` testbench keeps the lists and the DRR ring as queues and follows the engine's
+choice of operation at issue. It checks the destination and deficit of every visit against the
+ring order, its head slot and connection against the list, and every freed slot against the
+removed head. Inserts, finishes (30 % removals while the lists fill, 70 % after) and visits with up
+to three in flight run for 80,000 cycles on 1, 2, 3, 8, 64 or 200 destinations, picked by the seed.
+With few destinations, operations on one list meet in the pipeline at every distance.
 
 The ``qh_reseq`` testbench runs on every seed listed for it in ``dv/tests/cases/unit_seeds.list``.
 Besides its random traffic with evictions, chains and a phase that keeps the record pool full, it

@@ -65,3 +65,65 @@
     end
     env.wait_done(1000000);
   endtask
+
+  // Three connections of set 5 keep their long pins while their acknowledgments are dropped, so
+  // lookups of other connections of that set are answered busy and retried, and their doorbells
+  // hold lookup tags for as long as the set stays full. Two cached connections of other sets post
+  // far more writes behind one doorbell than a first fetch takes, so long after those doorbells
+  // they still go on only through DRR visits and, once qh_rel holds them at four messages,
+  // promotions. Their writes must finish while the set is still held.
+  task automatic test_visit_busy_set();
+    int held[$];
+    int waiting[$];
+    int cached[$];
+    qh_fault_rule drops[$];
+    longint unsigned rung;
+    start(12);
+    check_stats = 0;
+    drv[0].write_ok(REG_RETRY_TIMEOUT, 120000);
+    for (int i = 0; i < 3; i++) begin
+      held.push_back(5 + 64 * (i + 1));
+      env.connect(0, held[i], 1, 2000 + i);
+    end
+    for (int i = 0; i < 20; i++) begin
+      waiting.push_back(5 + 64 * (i + 10));
+      env.connect(0, waiting[i], 1, 2100 + i);
+    end
+    for (int i = 0; i < 2; i++) begin
+      cached.push_back(9 + i + 64);
+      env.connect(0, cached[i], 1, 2200 + i);
+    end
+
+    // Warm contexts of the held and cached connections
+    foreach (held[i]) env.post_std(0, held[i], 1000);
+    foreach (cached[i]) env.post_std(0, cached[i], 1000);
+    env.wait_done(200000);
+
+    foreach (held[i]) begin
+      drops.push_back(ack_rule(FAULT_DROP, FRAME_ACK, 1, 2000 + i));
+      drops[i].count = -1;
+      env.post_std(0, held[i], 2000);
+    end
+    env.cycles(3000);
+
+    foreach (cached[i]) begin
+      for (int k = 0; k < 48; k++) post_held(0, cached[i], $urandom_range(4096, 1024), k == 47);
+    end
+    foreach (waiting[i]) env.post_std(0, waiting[i], 500);
+    rung = cycle;
+    wait_conns_idle(0, cached, 60000, "cached connections behind a busy set");
+    $display("visit busy set: cached connections done %0d cycles after the doorbells",
+             cycle - rung);
+    foreach (held[i]) begin
+      if (model.nodes[0].conns[held[i]].pending.size() == 0)
+        sb.error($sformatf("node 0 conn %0d: acknowledged while its acknowledgments were dropped",
+                           held[i]));
+    end
+    foreach (waiting[i]) begin
+      if (model.nodes[0].conns[waiting[i]].pending.size() == 0)
+        sb.error($sformatf("node 0 conn %0d: done while its set was held", waiting[i]));
+    end
+
+    foreach (drops[i]) drops[i].count = drops[i].hits;
+    env.wait_done(400000);
+  endtask

@@ -643,6 +643,7 @@ class qh_tb_tests;
       "throughput_striped": test_throughput_striped();
       "pending": test_pending();
       "pending_word": test_pending_word();
+      "visit_busy_set": test_visit_busy_set();
       // 8 MB, as the throughput target is measured over at least that much
       "throughput": test_throughput(128, 190, 0);
       "loss_throughput": begin

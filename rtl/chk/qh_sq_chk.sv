@@ -14,6 +14,9 @@ module qh_sq_chk
     input logic                    lk_resp_valid,
     input logic     [         3:0] lk_resp_tag,
     input logic     [  N_TAGS-1:0] tag_busy,
+    input logic                    visit_waiting,
+    input logic     [     TAG_W:0] doorbell_held,
+    input logic     [     TAG_W:0] shared_held,
     input logic                    ar_valid,
     input logic                    ar_ready,
     input logic     [  AXI_AW-1:0] ar_addr,
@@ -36,6 +39,14 @@ module qh_sq_chk
     input logic [      FID_W:0] fetches_used,
     input logic [          2:0] visits,
     input logic [     SLOT_W:0] ring_count,
+    input logic                 list_issue,
+    input logic                 list_insert,
+    input logic                 list_first_write,
+    input logic                 list_second_write,
+    input logic                 ahead_push,
+    input logic                 ahead_room,
+    input logic                 visit_push,
+    input logic                 visit_room,
     input logic                 fill_valid,
     input logic [CTX_IDX_W-1:0] fill_idx,
     input logic                 group_write,
@@ -114,6 +125,16 @@ module qh_sq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    retry_due && lookup_can_load && (&tag_busy) |-> retry_load);
 
+  // Doorbells and promotions leave a tag for every visit that can be in flight
+  a_visit_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) visit_waiting |-> !(&tag_busy));
+
+  a_tag_shares :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   doorbell_held <= shared_held &&
+                   shared_held <= (TAG_W + 1)'(N_TAGS - 4) &&
+                   (TAG_W + 1)'($countones(tag_busy)) >= shared_held);
+
   a_pins_long :
   assert property (@(posedge clk) disable iff (!rst_n) pin_valid |-> pin_is_long);
 
@@ -137,6 +158,20 @@ module qh_sq_chk
 
   a_ring_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ring_count <= (SLOT_W + 1)'(N_SLOTS));
+
+  // List engine: an insert's second slot write takes the cycle after its first, which nothing
+  // else may use
+  a_insert_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n) list_insert |=> !list_issue);
+
+  a_slot_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(list_first_write && list_second_write));
+
+  a_ahead_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_push |-> ahead_room);
+
+  a_visit_room :
+  assert property (@(posedge clk) disable iff (!rst_n) visit_push |-> visit_room);
 
   // The group RAMs take one write a cycle
   a_fill_vs_write :
@@ -188,6 +223,9 @@ bind qh_sq qh_sq_chk u_sq_chk (
     .lk_resp_valid   (lk.resp_valid),
     .lk_resp_tag     (lk.resp_tag),
     .tag_busy        (u_lookup.tag_busy),
+    .visit_waiting   (u_lookup.visit_q_valid),
+    .doorbell_held   (u_lookup.doorbell_held),
+    .shared_held     (u_lookup.shared_held),
     .ar_valid        (rd.ar_valid),
     .ar_ready        (rd.ar_ready),
     .ar_addr         (rd.ar_addr),
@@ -209,6 +247,14 @@ bind qh_sq qh_sq_chk u_sq_chk (
     .fetches_used    (fetches_used),
     .visits          (visits),
     .ring_count      (ring_count),
+    .list_issue      (u_lists.start_finish || u_lists.start_insert || u_lists.start_visit),
+    .list_insert     (u_lists.start_insert),
+    .list_first_write(u_lists.d_first_en),
+    .list_second_write(u_lists.p_en),
+    .ahead_push      (u_lists.ring_data_q),
+    .ahead_room      (u_lists.ahead_in_ready),
+    .visit_push      (visit_push),
+    .visit_room      (u_lookup.visit_in_ready),
     .fill_valid      (fill.fill_valid),
     .fill_idx        (fill.fill_idx),
     .group_write     (group_write),

@@ -95,7 +95,6 @@ module qh_sq
   logic g1_load;
   logic [CTX_IDX_W-1:0] g1_load_idx;
   logic g2_go;
-  logic visit_q_valid;
   logic promote_q_valid;
   logic visit_push;
   lookup_req_t visit_req;
@@ -103,7 +102,9 @@ module qh_sq
   lookup_req_t promote_req;
   logic do_retry;
 
-  qh_sq_lookup u_lookup (
+  qh_sq_lookup #(
+      .MAX_VISITS(MAX_VISITS)
+  ) u_lookup (
       .clk            (clk),
       .rst_n          (rst_n),
       .now            (now),
@@ -111,7 +112,6 @@ module qh_sq
       .lk             (lk),
       .visit_push     (visit_push),
       .visit_req      (visit_req),
-      .visit_waiting  (visit_q_valid),
       .promote_push   (promote_push),
       .promote_req    (promote_req),
       .promote_waiting(promote_q_valid),
@@ -290,9 +290,8 @@ module qh_sq
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A visit holds room for a full burst, and the fast path may take one more in the same cycle
-  assign visit_allowed = cfg.enable && !visit_q_valid && (visits < $bits(
-      visits
-  )'(MAX_VISITS)) && (places_free >= 8'(2 * MAX_BURST)) && (fetches_free >= 5'd2);
+  assign visit_allowed = cfg.enable && (visits < $bits(visits)'(MAX_VISITS)) &&
+      (places_free >= 8'(2 * MAX_BURST)) && (fetches_free >= 5'd2);
 
   qh_sq_lists u_lists (
       .clk            (clk),

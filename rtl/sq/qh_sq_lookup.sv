@@ -1,11 +1,14 @@
 // Context lookups of qh_sq. Doorbells, promotions and DRR visits each take a tag and look up their
 // connection with a long pin, visits first, and a busy context is asked again 64 cycles later. The
-// answers wait in order for the group stage, whose input register is here.
+// answers wait in order for the group stage, whose input register is here. Doorbells and
+// promotions may hold only part of the tags, so that visits and promotions still get one while
+// every other tag waits on a busy set.
 module qh_sq_lookup
   import qh_pkg::*;
   import qh_sq_pkg::*;
 #(
-    parameter int unsigned TIME_W = 16
+    parameter int unsigned TIME_W = 16,
+    parameter int unsigned MAX_VISITS = 4
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -14,10 +17,11 @@ module qh_sq_lookup
     qh_db_if.sq                db,
     qh_ctx_lookup_if.requester lk,
 
-    // Visits and promotions, one waiting each
+    // Visits, and one waiting promotion. A visit carries no doorbell fields.
     input  logic        visit_push,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lookup_req_t visit_req,
-    output logic        visit_waiting,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        promote_push,
     input  lookup_req_t promote_req,
     output logic        promote_waiting,
@@ -39,6 +43,8 @@ module qh_sq_lookup
 );
 
   localparam int unsigned RETRY_DELAY = 64;
+  localparam int unsigned SHARED_TAGS = N_TAGS - MAX_VISITS;
+  localparam int unsigned DOORBELL_TAGS = SHARED_TAGS - 1;
 
   // Tags
   lookup_req_t req_table[N_TAGS];
@@ -58,9 +64,18 @@ module qh_sq_lookup
 
   assign tag_free_any = !(&tag_busy);
 
-  // Sources waiting for a lookup
+  // Sources waiting for a lookup. Visits queue here, at most one per visit in flight.
   logic visit_q_valid;
   lookup_req_t visit_q;
+  logic [CONN_W-1:0] visit_q_conn;
+  logic [SLOT_W-1:0] visit_q_slot;
+  logic [DEST_W-1:0] visit_q_dest;
+  deficit_t visit_q_deficit;
+  // Queue levels and in_ready of queues that cannot overflow are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic visit_in_ready;
+  logic [$clog2(MAX_VISITS+1)-1:0] visit_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic promote_q_valid;
   lookup_req_t promote_q;
   logic retry_valid;
@@ -80,15 +95,50 @@ module qh_sq_lookup
   logic load_new;
   lookup_req_t new_req;
 
+  // Tags held by doorbells, and by doorbells and promotions together
+  logic [TAG_W:0] doorbell_held;
+  logic [TAG_W:0] shared_held;
+  logic doorbell_room;
+  logic shared_room;
+
+  assign doorbell_room = doorbell_held < (TAG_W + 1)'(DOORBELL_TAGS);
+  assign shared_room = shared_held < (TAG_W + 1)'(SHARED_TAGS);
+
+  qh_fifo #(
+      .WIDTH(CONN_W + SLOT_W + DEST_W + DEFICIT_W),
+      .DEPTH(MAX_VISITS)
+  ) u_visit_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (visit_push),
+      .in_ready (visit_in_ready),
+      .in_data  ({visit_req.conn, visit_req.slot, visit_req.dest, visit_req.deficit}),
+      .out_valid(visit_q_valid),
+      .out_ready(load_visit),
+      .out_data ({visit_q_conn, visit_q_slot, visit_q_dest, visit_q_deficit}),
+      .count    (visit_count)
+  );
+
+  always_comb begin
+    visit_q = '0;
+    visit_q.kind = REQ_VISIT;
+    visit_q.conn = visit_q_conn;
+    visit_q.slot = visit_q_slot;
+    visit_q.dest = visit_q_dest;
+    visit_q.deficit = visit_q_deficit;
+  end
+
   assign retry_wait = now - retry_time;
   assign retry_due = retry_valid && !retry_wait[TIME_W-1];
   assign can_load = !lk_valid_q || lk.req_ready;
   assign load_visit = can_load && tag_free_any && visit_q_valid;
-  assign load_promote = can_load && tag_free_any && !visit_q_valid && promote_q_valid;
-  // A waiting visit or promotion needs a free tag, but a retry brings its own. When every tag
-  // waits for a retry, the retry must go ahead of them, or nothing ever frees a tag.
+  assign load_promote = can_load && tag_free_any && shared_room && !visit_q_valid &&
+      promote_q_valid;
+  // A waiting promotion needs a tag free to it, but a retry brings its own. When every such tag
+  // waits for a retry, the retry must go ahead, or nothing ever frees one.
   assign load_retry = can_load && retry_due && !load_visit && !load_promote;
-  assign db.ready = can_load && tag_free_any && !visit_q_valid && !promote_q_valid && !retry_due;
+  assign db.ready = can_load && tag_free_any && doorbell_room && shared_room && !visit_q_valid &&
+      !promote_q_valid && !retry_due;
   assign load_db = db.valid && db.ready;
   assign load_new = load_visit || load_promote || load_db;
   assign retry_pop = load_retry;
@@ -220,14 +270,31 @@ module qh_sq_lookup
       .count    (retry_count)
   );
 
+  logic tag_done;
+  logic done_doorbell;
+  logic done_shared;
+
+  assign tag_done = g2_go && !g2_retry;
+  assign done_doorbell = tag_done && (g1_req.kind == REQ_DOORBELL);
+  assign done_shared = tag_done && (g1_req.kind != REQ_VISIT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      doorbell_held <= '0;
+      shared_held <= '0;
+    end else begin
+      doorbell_held <= doorbell_held + (TAG_W + 1)'(load_db) - (TAG_W + 1)'(done_doorbell);
+      shared_held <= shared_held + (TAG_W + 1)'(load_db || load_promote) -
+          (TAG_W + 1)'(done_shared);
+    end
+  end
+
   // Tags, lookup register and waiting sources
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_busy <= '0;
       lk_valid_q <= 1'b0;
       lk_tag_q <= '0;
-      visit_q_valid <= 1'b0;
-      visit_q <= '0;
       promote_q_valid <= 1'b0;
       promote_q <= '0;
     end else begin
@@ -239,13 +306,6 @@ module qh_sq_lookup
         lk_tag_q   <= load_retry ? retry_tag : free_tag;
       end
 
-      if (visit_push) begin
-        visit_q_valid <= 1'b1;
-        visit_q <= visit_req;
-      end else if (load_visit) begin
-        visit_q_valid <= 1'b0;
-      end
-
       if (promote_push) begin
         promote_q_valid <= 1'b1;
         promote_q <= promote_req;
@@ -255,7 +315,6 @@ module qh_sq_lookup
     end
   end
 
-  assign visit_waiting = visit_q_valid;
   assign promote_waiting = promote_q_valid;
   assign g1_ro = resp_ro[g1_tag];
 
