@@ -182,7 +182,9 @@ and one (skip index only) for emission, and each reader reads its copy in the cy
 entry. A forward register per reader catches writes to that entry from then on. The state and
 the skip flag are 3 bits per entry in flops, because every reader needs them in the cycle it
 asks. The RAMs take one write a cycle, so the group stage and emission wait while a fill is
-written, and emission waits while the group stage writes.
+written, and emission waits while the group stage writes. The two macro copies are written from
+flops one cycle after that write, so a load also takes the write of the cycle before into its
+forward register.
 
 Active connections sit in 1,024 slots linked into circular lists per destination. Only the tail
 of each of the 4,096 destination lists is stored (the head is the tail's successor), and every
@@ -193,7 +195,8 @@ take inserts from the first cycle. Destinations with a non-empty list wait in th
 ring with their deficits, and up to four ring entries are read ahead into flops. Connections that
 find every slot taken wait in the 64K-bit pending bitmap. A two-level summary finds the next
 non-empty 64-bit word from a rotating start, and every set or take is a read-modify-write of one
-word.
+word. The new word is written from flops a cycle later, so the next two operations take it from
+those flops rather than the RAM.
 
 An inline doorbell is decided in the same stage. When its context hits, its connection is not
 held and no earlier WQE is left to fetch, the stage moves ``sq_fetch`` over both slots of the

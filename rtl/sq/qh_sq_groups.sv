@@ -3,7 +3,8 @@
 // it asks, sit in flops. The group stage and emission read their copy in the cycle they load an
 // entry, and a forward register per reader holds whatever is written to that entry from the load
 // on. At most one RAM write happens per cycle: the caller holds group writes and skip sets while a
-// fill is written, and never lets a group write and a skip set meet.
+// fill is written, and never lets a group write and a skip set meet. The two macro copies are
+// written one cycle after that write.
 module qh_sq_groups
   import qh_pkg::*;
 (
@@ -108,6 +109,23 @@ module qh_sq_groups
     end
   end
 
+  // The index RAMs are written a cycle late from flops, so the decision feeds no macro pin
+  logic ram_wr_en;
+  logic [CTX_IDX_W-1:0] ram_wr_idx;
+  logic [WORD_BYTES-1:0] ram_wr_be;
+  index_word_t ram_wr_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ram_wr_en <= 1'b0;
+    else ram_wr_en <= wr_en;
+  end
+
+  always_ff @(posedge clk) begin
+    ram_wr_idx  <= wr_idx;
+    ram_wr_be   <= wr_be;
+    ram_wr_word <= wr_word;
+  end
+
   // Group stage copy
   index_word_t stage_ram;
   index_word_t stage_fwd;
@@ -122,17 +140,24 @@ module qh_sq_groups
       .rd_en  (stage_load),
       .rd_addr(stage_load_idx),
       .rd_data(stage_ram),
-      .wr_en  (wr_en),
-      .wr_addr(wr_idx),
-      .wr_be  (wr_be),
-      .wr_data(wr_word)
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_idx),
+      .wr_be  (ram_wr_be),
+      .wr_data(ram_wr_word)
   );
+
+  // A load misses both the write of its own cycle and the late RAM write of the one before
+  logic late_hit;
+  logic [WORD_BYTES-1:0] late_be;
+
+  assign late_hit = ram_wr_en && (ram_wr_idx == stage_load_idx);
+  assign late_be = late_hit ? ram_wr_be : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_fwd_be <= '0;
     end else if (stage_load) begin
-      stage_fwd_be <= (wr_en && (wr_idx == stage_load_idx)) ? wr_be : '0;
+      stage_fwd_be <= late_be | ((wr_en && (wr_idx == stage_load_idx)) ? wr_be : '0);
     end else if (wr_en && (wr_idx == stage_idx)) begin
       stage_fwd_be <= stage_fwd_be | wr_be;
     end
@@ -142,6 +167,8 @@ module qh_sq_groups
     for (int b = 0; b < WORD_BYTES; b++) begin
       if (wr_en && wr_be[b] && (wr_idx == (stage_load ? stage_load_idx : stage_idx))) begin
         stage_fwd[b*8+:8] <= wr_word[b*8+:8];
+      end else if (stage_load && late_be[b]) begin
+        stage_fwd[b*8+:8] <= ram_wr_word[b*8+:8];
       end
     end
   end
@@ -216,10 +243,10 @@ module qh_sq_groups
       .rd_en  (gather_valid),
       .rd_addr(gather_idx),
       .rd_data(gather_ram),
-      .wr_en  (wr_en),
-      .wr_addr(wr_idx),
-      .wr_be  (wr_be),
-      .wr_data(wr_word)
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_idx),
+      .wr_be  (ram_wr_be),
+      .wr_data(ram_wr_word)
   );
 
   always_ff @(posedge clk) begin
@@ -244,7 +271,8 @@ module qh_sq_groups
 
   assign gather_sq = gather_pipe[CTX_GATHER_LAT-1];
 
-  // Dirty marks follow the write by one cycle, when the new value is visible to a gather
+  // Dirty marks follow the write by one cycle. The gather RAM has the new value a cycle later, which
+  // is still well before the pin release lets the context cache gather the entry.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dirty <= 1'b0;

@@ -176,11 +176,15 @@ module qh_sq_pending
     end
   end
 
-  // Bitmap words
+  // Bitmap words. The RMW result is written a cycle later from flops, so it feeds no macro pin
+  // through the search of the word.
   logic [WORD_W-1:0] ram_rdata;
   logic [WORD_W-1:0] old_word;
   logic [WORD_W-1:0] new_word;
   logic wr_en;
+  logic wq_valid;
+  logic [WORD_IDX_W-1:0] wq_word;
+  logic [WORD_W-1:0] wq_data;
   logic last_wr_valid;
   logic [WORD_IDX_W-1:0] last_wr_word;
   logic [WORD_W-1:0] last_wr_data;
@@ -194,15 +198,17 @@ module qh_sq_pending
       .rd_en  (issue_op != OP_NONE),
       .rd_addr(issue_word),
       .rd_data(ram_rdata),
-      .wr_en  (wr_en),
-      .wr_addr(rmw_word),
-      .wr_data(new_word)
+      .wr_en  (wq_valid),
+      .wr_addr(wq_word),
+      .wr_data(wq_data)
   );
 
-  // A read issued while the previous op writes the same word returns the old word. The RAM is
-  // never cleared, so a word whose summary bit is zero is taken as zero without looking at it.
+  // A read misses the write of its own cycle and the one of the cycle before, which are the two
+  // previous RMWs. The RAM is never cleared, so a word whose summary bit is zero is taken as zero
+  // without looking at it.
   always_comb begin
-    if (last_wr_valid && last_wr_word == rmw_word) old_word = last_wr_data;
+    if (wq_valid && wq_word == rmw_word) old_word = wq_data;
+    else if (last_wr_valid && last_wr_word == rmw_word) old_word = last_wr_data;
     else if (!summary[rmw_word[WORD_IDX_W-1-:GROUP_IDX_W]][rmw_word[SLOT_IN_GROUP_W-1:0]])
       old_word = '0;
     else old_word = ram_rdata;
@@ -219,15 +225,21 @@ module qh_sq_pending
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      wq_valid <= 1'b0;
+      wq_word <= '0;
+      wq_data <= '0;
       last_wr_valid <= 1'b0;
       last_wr_word <= '0;
       last_wr_data <= '0;
       summary <= '0;
       start_word <= '0;
     end else begin
-      last_wr_valid <= wr_en;
-      last_wr_word  <= rmw_word;
-      last_wr_data  <= new_word;
+      wq_valid <= wr_en;
+      wq_word <= rmw_word;
+      wq_data <= new_word;
+      last_wr_valid <= wq_valid;
+      last_wr_word  <= wq_word;
+      last_wr_data  <= wq_data;
       if (wr_en) begin
         summary[rmw_word[WORD_IDX_W-1-:GROUP_IDX_W]][rmw_word[SLOT_IN_GROUP_W-1:0]] <= |new_word;
       end
