@@ -40,6 +40,9 @@ package qh_tx_pkg;
   localparam int unsigned ADM_DEPTH = 4;
   localparam int unsigned ADM_CNT_W = 3;
 
+  // Resends a pinned connection may keep in slots while its path is missing
+  localparam int unsigned PINNED_RESENDS = 2;
+
   // Work items held back by a fence
   localparam int unsigned FENCE_DEPTH = 4;
   localparam int unsigned FENCE_W = 2;
@@ -120,6 +123,15 @@ package qh_tx_pkg;
     logic [INLINE_W-1:0]  window;
     logic [PACE_W-1:0]    pace_gap;
   } qh_tx_msg_t;
+
+  // Admission request of the intake, kept until its answer
+  typedef struct packed {
+    logic [MSG_W-1:0]     entry;
+    logic [1:0]           gen;
+    logic [15:0]          left;
+    logic [MSG_LEN_W-1:0] offset;
+    qh_tx_pkt_t           pkt;
+  } qh_tx_adm_t;
 
   // Context fields a resend needs, kept per cache entry
   typedef struct packed {

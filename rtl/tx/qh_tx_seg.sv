@@ -1,8 +1,8 @@
 // Work intake for qh_tx. Up to eight work items are open at once. Message starts go to qh_rel one
 // at a time, oldest first, and a refused start waits 32 cycles while the items behind it move on.
-// Admission requests are pipelined one per cycle over the started messages, oldest first, and an
-// admitted packet goes straight into the slot table. A refused admission rewinds its message to
-// the refused PSN, and the answers already in flight for that message are dropped.
+// Every started message walks its packets through the admission pipeline of qh_tx_admit, oldest
+// first, and an admitted packet goes straight into the slot table. A refused admission rewinds its
+// message to the refused PSN, and the answers already in flight for that message are dropped.
 module qh_tx_seg
   import qh_pkg::*;
   import qh_tx_pkg::*;
@@ -87,14 +87,6 @@ module qh_tx_seg
     M_INVALID,
     M_FLUSH
   } msg_state_e;
-
-  typedef struct packed {
-    logic [MSG_W-1:0]     entry;
-    logic [1:0]           gen;
-    logic [15:0]          left;
-    logic [MSG_LEN_W-1:0] offset;
-    qh_tx_pkt_t           pkt;
-  } adm_req_t;
 
   localparam int unsigned GAP_W = $clog2(RETRY_GAP + 1);
 
@@ -236,16 +228,6 @@ module qh_tx_seg
   // Intake of a work item
   logic [MSG_W-1:0] fill_entry;
   logic fill;
-  logic [3:0] item_log2;
-  logic [MSG_LEN_W:0] item_npkts;
-  logic item_op_ok;
-  logic item_send;
-  logic item_read;
-  logic item_atomic;
-  logic item_operands;
-  logic item_invalid;
-  logic [WQE_IDX_W-1:0] data_slot;
-  logic [31:0] sq_mask;
   qh_tx_msg_t item;
 
   always_comb begin
@@ -261,71 +243,11 @@ module qh_tx_seg
       !(fill_fenced && fence_full);
   assign fill = work_valid && work_ready;
 
-  always_comb begin
-    item_log2 = max_payload_log2;
-    if (item_log2 < 4'd8) item_log2 = 4'd8;
-    if (item_log2 > 4'd12) item_log2 = 4'd12;
-  end
-
-  // A read or atomic request is one packet whatever its length
-  assign item_read = (work_item.wqe.opcode == WQE_READ);
-  assign item_atomic = (work_item.wqe.opcode == WQE_FETCH_ADD) ||
-      (work_item.wqe.opcode == WQE_CMP_SWAP);
-  assign item_operands = item_read || item_atomic;
-  assign item_npkts = ((work_item.wqe.length == '0) || item_operands) ? (MSG_LEN_W + 1)'(1) :
-      (MSG_LEN_W + 1)'((work_item.wqe.length - 1'b1) >> item_log2) + 1'b1;
-  assign item_op_ok = (work_item.wqe.opcode == WQE_WRITE) ||
-      (work_item.wqe.opcode == WQE_WRITE_NOTIFY) || (work_item.wqe.opcode == WQE_SEND) ||
-      item_operands;
-  assign item_send = (work_item.wqe.opcode == WQE_SEND);
-  assign item_invalid = !item_op_ok || (item_npkts > (MSG_LEN_W + 1)'(16'hFFFF)) ||
-      (item_read && (work_item.wqe.length[MSG_LEN_W-1:RSP_LEN_W] != '0)) ||
-      (item_send && (item_npkts > (MSG_LEN_W + 1)'(1))) ||
-      (work_item.wqe.loffset[63:ROFF_W] != '0) ||
-      (!item_send && (work_item.wqe.roffset[63:ROFF_W] != '0)) ||
-      (work_item.wqe.inline_data && (work_item.wqe.length > MSG_LEN_W'(INLINE_BYTES)));
-  assign sq_mask = (32'd1 << work_item.ro.sq_log2) - 1'b1;
-  assign data_slot = WQE_IDX_W'((32'(work_item.wqe_index) + 1) & sq_mask);
-
-  always_comb begin
-    item.idx = work_item.idx;
-    item.conn = work_item.conn;
-    item.wqe_index = work_item.wqe_index;
-    item.opcode = work_item.wqe.opcode;
-    item.length = item_atomic ? '0 : work_item.wqe.length;
-    item.scq = work_item.ro.scq;
-    item.wr_id = work_item.wqe.wr_id;
-    item.rkey = work_item.wqe.rkey;
-    item.lkey = work_item.wqe.lkey;
-    item.roffset = work_item.wqe.roffset[ROFF_W-1:0];
-    item.loffset = work_item.wqe.loffset[ROFF_W-1:0];
-    item.imm = item_read ? 32'(work_item.wqe.length[RSP_LEN_W-1:0]) :
-        item_atomic ? '0 : work_item.wqe.imm;
-    item.pd = work_item.ro.pd;
-    item.peer_node = work_item.ro.peer_node;
-    item.peer_conn = work_item.ro.peer_conn;
-    item.sprayed = work_item.ro.sprayed;
-    item.path = work_item.ro.path;
-    item.is_inline = work_item.wqe.inline_data && !item_operands;
-    item.inline_addr = work_item.ro.sq_base + AXI_AW'({data_slot, 6'b0});
-    item.invalid = item_invalid;
-    item.operands = item_operands;
-    item.fence = work_item.wqe.flags_reserved[0];
-    if (item_read) begin
-      item.operand = OPERAND_W'({work_item.wqe.loffset[ROFF_W-1:0], 32'd0, work_item.wqe.lkey});
-    end else begin
-      item.operand = {
-        (work_item.wqe.opcode == WQE_CMP_SWAP) ? work_item.wqe.swap : 64'd0,
-        work_item.wqe.compare_add
-      };
-    end
-    item.payload_log2 = item_log2;
-    item.npkts = item_invalid ? 16'd1 : 16'(item_npkts);
-    item.send = item_send;
-    item.from_window = work_item.from_window;
-    item.window = work_item.window;
-    item.pace_gap = work_item.ro.pace_gap;
-  end
+  qh_tx_item u_item (
+      .max_payload_log2(max_payload_log2),
+      .work_item       (work_item),
+      .item            (item)
+  );
 
   // Message start, one in flight
   logic msg_wait;
@@ -425,11 +347,6 @@ module qh_tx_seg
   logic [MSG_W-1:0] walk_entry;
   logic [ADM_CNT_W-1:0] adm_count;
   logic adm_load;
-  logic adm_accept;
-  adm_req_t adm_req;
-  adm_req_t adm_next;
-  adm_req_t adm_walk;
-  adm_req_t adm_direct;
 
   // A message answered ok asks for its first admission in the same cycle when it could walk in
   // the next one and no other entry is walking. The request is built from the answer in parallel
@@ -444,120 +361,51 @@ module qh_tx_seg
 
   assign walk_pick = oldest_msg(walk_vec, older);
   assign walk_entry = msg_index(walk_pick);
-  assign adm_accept = adm_valid && adm_ready;
-  assign adm_load = ((|walk_vec) || direct_ok) && (!adm_valid || adm_ready) && running &&
-      (adm_count < ADM_CNT_W'(ADM_DEPTH)) &&
-      ((SLOT_W + 1)'(adm_count) + (SLOT_W + 1)'(slot_taken) < slot_free_count);
   assign direct_load = adm_load && direct_ok;
   assign load_entry = direct_ok ? msg_entry : walk_entry;
-  assign adm_next = direct_ok ? adm_direct : adm_walk;
   assign slots_promised = adm_count;
   assign walk_wait = (|walk_vec) || direct_ok;
   assign walk_load = adm_load;
 
-  // Admission request for the packet of an entry at the given PSN, packet count and offset
-  function automatic adm_req_t admission(input qh_tx_msg_t m, input logic [MSG_W-1:0] entry,
-                                         input logic [1:0] entry_gen, input logic [PSN_W-1:0] psn,
-                                         input logic [PSN_W-1:0] first, input logic [15:0] left,
-                                         input logic [MSG_LEN_W-1:0] offset);
-    adm_req_t req;
-    logic [MSG_LEN_W-1:0] remaining;
-    logic [MSG_LEN_W-1:0] payload;
-    remaining = m.length - offset;
-    payload = MSG_LEN_W'(1) << m.payload_log2;
-    req = '0;
-    req.entry = entry;
-    req.gen = entry_gen;
-    req.left = left;
-    req.offset = offset;
-    req.pkt.opcode = m.opcode;
-    req.pkt.operands = m.operands;
-    req.pkt.operand = m.operand;
-    req.pkt.notify = (m.opcode == WQE_WRITE_NOTIFY);
-    req.pkt.send = m.send;
-    req.pkt.first = (psn == first);
-    req.pkt.last = (left == 16'd1);
-    req.pkt.psn = psn;
-    req.pkt.first_psn = first;
-    req.pkt.len = (remaining > payload) ? PLEN_W'(payload) : PLEN_W'(remaining);
-    if (m.operands) begin
-      req.pkt.len = (m.opcode == WQE_READ) ? PLEN_W'(READ_REQ_BYTES) : PLEN_W'(ATOMIC_REQ_BYTES);
-    end
-    req.pkt.rkey = m.rkey;
-    req.pkt.roffset = m.roffset + ROFF_W'(offset);
-    req.pkt.imm = m.imm;
-    req.pkt.idx = m.idx;
-    req.pkt.conn = m.conn;
-    req.pkt.peer_node = m.peer_node;
-    req.pkt.peer_conn = m.peer_conn;
-    req.pkt.sprayed = m.sprayed;
-    req.pkt.path = m.path;
-    req.pkt.lkey = m.lkey;
-    req.pkt.pd = m.pd;
-    req.pkt.loffset = m.loffset + ROFF_W'(offset);
-    req.pkt.is_inline = m.is_inline;
-    req.pkt.inline_addr = m.inline_addr;
-    req.pkt.from_window = m.from_window;
-    req.pkt.window = m.window;
-    req.pkt.pace_gap = m.pace_gap;
-    return req;
-  endfunction
-
-  // Next packet of the picked walking entry, and first packet of the message just answered
-  assign adm_walk = admission(msg[walk_entry], walk_entry, gen[walk_entry], next_psn[walk_entry],
-                              first_psn[walk_entry], next_left[walk_entry], next_off[walk_entry]);
-  assign adm_direct = admission(msg[msg_entry], msg_entry, gen[msg_entry], msg_resp_psn,
-                                msg_resp_psn, msg[msg_entry].npkts, '0);
-
-  assign adm_idx = adm_req.pkt.idx;
-  assign adm_psn = adm_req.pkt.psn;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) adm_valid <= 1'b0;
-    else if (adm_load) adm_valid <= 1'b1;
-    else if (adm_ready) adm_valid <= 1'b0;
-  end
-
-  always_ff @(posedge clk) begin
-    if (adm_load) adm_req <= adm_next;
-  end
-
-  // Requests waiting for their answers, which come back in request order
-  adm_req_t answer;
+  qh_tx_adm_t answer;
   logic answer_drop;
   logic [MSG_W-1:0] answer_entry;
-  // Bounded by adm_count, and every answer has its request here, so these go unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic answer_valid;
-  logic [ADM_CNT_W-1:0] answer_level;
-  logic answer_room;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  qh_fifo #(
-      .WIDTH($bits(adm_req_t)),
-      .DEPTH(ADM_DEPTH)
-  ) u_answer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (adm_accept),
-      .in_ready (answer_room),
-      .in_data  (adm_req),
-      .out_valid(answer_valid),
-      .out_ready(adm_resp_valid),
-      .out_data (answer),
-      .count    (answer_level)
+  qh_tx_admit u_admit (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .running        (running),
+      .walk_valid     (|walk_vec),
+      .walk_msg       (msg[walk_entry]),
+      .walk_entry     (walk_entry),
+      .walk_gen       (gen[walk_entry]),
+      .walk_psn       (next_psn[walk_entry]),
+      .walk_first     (first_psn[walk_entry]),
+      .walk_left      (next_left[walk_entry]),
+      .walk_offset    (next_off[walk_entry]),
+      .direct_valid   (direct_ok),
+      .direct_msg     (msg[msg_entry]),
+      .direct_entry   (msg_entry),
+      .direct_gen     (gen[msg_entry]),
+      .direct_psn     (msg_resp_psn),
+      .slot_free_count(slot_free_count),
+      .slot_taken     (slot_taken),
+      .load           (adm_load),
+      .count          (adm_count),
+      .adm_valid      (adm_valid),
+      .adm_ready      (adm_ready),
+      .adm_idx        (adm_idx),
+      .adm_psn        (adm_psn),
+      .adm_resp_valid (adm_resp_valid),
+      .answer         (answer)
   );
 
+  // Answers of entries that were rewound, aborted or killed since their request are dropped
   assign answer_entry = answer.entry;
   assign answer_drop = abort[answer_entry] || (kill_valid && kill_hit[answer_entry]) ||
       (answer.gen != gen[answer_entry]);
   assign emit_valid = adm_resp_valid && adm_resp_ok && !answer_drop;
   assign emit_pkt = answer.pkt;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) adm_count <= '0;
-    else adm_count <= adm_count + ADM_CNT_W'(adm_load) - ADM_CNT_W'(adm_resp_valid);
-  end
 
   // Invalid and flushed work items leave one at a time
   logic [MSG_W-1:0] inv_entry;

@@ -1,5 +1,7 @@
 rtl/tx/qh_tx_pkg.sv
 rtl/tx/qh_tx_fence.sv
+rtl/tx/qh_tx_item.sv
+rtl/tx/qh_tx_admit.sv
 rtl/tx/qh_tx_seg.sv
 rtl/tx/qh_tx_rtx.sv
 rtl/tx/qh_tx_rsp.sv
