@@ -131,7 +131,14 @@ module qh_tx_chk
     input logic        job_valid,
     input logic        job_ready,
     input qh_rsp_job_t job,
-    input logic        end_valid
+    input logic        end_valid,
+
+    // Response packets, their own read failures and their starts
+    input qh_tx_pkt_t              pkt_table    [SLOTS],
+    input logic                    done_valid,
+    input logic       [SLOT_W-1:0] done_slot,
+    input logic                    done_err,
+    input logic                    rsp_start
 );
 
   qh_hs_chk #(
@@ -532,6 +539,87 @@ module qh_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    end_valid |-> (jobs_open != '0) || (job_valid && job_ready));
 
+  // Order of response packets after a failure. We note per response entry the lowest PSN whose own
+  // translation or read failed, and the lowest PSN of an error packet that has left. No data
+  // packet is taken for launch at or after a failure, none leaves at or after an error packet, no
+  // data resend leaves after an error packet, and the first failed packet to leave is never ahead
+  // of the failure. The first check is made at the take, because a packet taken before a resend
+  // of an earlier PSN even arrived cannot be called back.
+  logic [RSP_ENTRIES-1:0] rsp_failed;
+  logic [RSP_ENTRIES-1:0][PSN_W-1:0] rsp_failed_psn;
+  logic [RSP_ENTRIES-1:0] rsp_err_sent;
+  logic [RSP_ENTRIES-1:0][PSN_W-1:0] rsp_err_psn;
+  logic tpt_fail;
+  logic read_fail;
+  qh_tx_pkt_t tpt_fail_pkt;
+  qh_tx_pkt_t read_fail_pkt;
+  qh_tx_pkt_t start_pkt;
+  qh_tx_pkt_t take_pkt;
+
+  assign tpt_fail_pkt = pkt_table[SLOT_W'(tpt_resp_tag)];
+  assign read_fail_pkt = pkt_table[done_slot];
+  assign start_pkt = pkt_table[start_slot];
+  assign take_pkt = pkt_table[take_slot];
+  assign tpt_fail = tpt_resp_valid && (tpt_resp_status != TPT_OK) && tpt_fail_pkt.response;
+  assign read_fail = done_valid && done_err && read_fail_pkt.response;
+
+  function automatic logic [PSN_W-1:0] lower_psn(input logic seen, input logic [PSN_W-1:0] mark,
+                                                 input logic [PSN_W-1:0] psn);
+    return (!seen || psn_lt(psn, mark)) ? psn : mark;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_failed <= '0;
+      rsp_err_sent <= '0;
+    end else begin
+      for (int e = 0; e < RSP_ENTRIES; e++) begin
+        logic seen;
+        logic [PSN_W-1:0] mark;
+        seen = rsp_failed[e];
+        mark = rsp_failed_psn[e];
+        if (job_valid && job_ready && job.first && !job.retrans && (32'(job.entry) == e)) begin
+          seen = 1'b0;
+          rsp_err_sent[e] <= 1'b0;
+        end
+        if (tpt_fail && (32'(tpt_fail_pkt.entry) == e)) begin
+          mark = lower_psn(seen, mark, tpt_fail_pkt.psn);
+          seen = 1'b1;
+        end
+        if (read_fail && (32'(read_fail_pkt.entry) == e)) begin
+          mark = lower_psn(seen, mark, read_fail_pkt.psn);
+          seen = 1'b1;
+        end
+        rsp_failed[e] <= seen;
+        rsp_failed_psn[e] <= mark;
+        if (rsp_start && start_pkt.nak && (32'(start_pkt.entry) == e)) begin
+          rsp_err_sent[e] <= 1'b1;
+          rsp_err_psn[e] <= lower_psn(rsp_err_sent[e], rsp_err_psn[e], start_pkt.psn);
+        end
+      end
+    end
+  end
+
+  a_rsp_no_data_after_failure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take_valid && take_pkt.response && !take_pkt.nak &&
+                   rsp_failed[take_pkt.entry] |->
+                   psn_lt(take_pkt.psn, rsp_failed_psn[take_pkt.entry]));
+
+  a_rsp_no_data_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_start && !start_pkt.nak && rsp_err_sent[start_pkt.entry] |->
+                   !start_pkt.retrans && psn_lt(start_pkt.psn, rsp_err_psn[start_pkt.entry]));
+
+  a_rsp_first_error_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_start && start_pkt.failed && !rsp_err_sent[start_pkt.entry] |->
+                   rsp_failed[start_pkt.entry] &&
+                   !psn_lt(start_pkt.psn, rsp_failed_psn[start_pkt.entry]));
+
+  c_rsp_error_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_start && start_pkt.failed);
+
   a_jobs_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) jobs_open <= (SLOT_W + 2)'(SLOTS + 2));
 
@@ -646,5 +734,10 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .job_valid         (rsp.job_valid),
     .job_ready         (rsp.job_ready),
     .job               (rsp.job),
-    .end_valid         (rsp.end_valid)
+    .end_valid         (rsp.end_valid),
+    .pkt_table         (pkt_table),
+    .done_valid        (done_valid),
+    .done_slot         (done_slot),
+    .done_err          (done_err),
+    .rsp_start         (rsp_end_valid)
 );

@@ -112,7 +112,9 @@ module qh_tx_slots
   qh_tx_pkt_t [SLOTS-1:0] pkt;
   logic [SLOTS-1:0][SLOTS-1:0] older;
   logic [SLOTS-1:0][SLOTS-1:0] same_msg;
+  logic [SLOTS-1:0][SLOTS-1:0] same_pin;
   logic [SLOTS-1:0][SLOTS-1:0] same_rsp;
+  logic [SLOTS-1:0][SLOTS-1:0] rsp_earlier;
   logic [SLOTS-1:0] killed;
   logic [SLOTS-1:0] queued;
   logic [SLOTS-1:0] err;
@@ -135,6 +137,7 @@ module qh_tx_slots
   // Response entries with a failed packet, and the lowest failed PSN
   logic [RSP_ENTRIES-1:0] rsp_bad;
   logic [RSP_ENTRIES-1:0][PSN_W-1:0] rsp_bad_psn;
+  logic [RSP_ENTRIES-1:0] rsp_sent;
 
   assign xlate_busy = xlate_busy_q;
 
@@ -167,11 +170,16 @@ module qh_tx_slots
   logic [SLOTS-1:0] unclaimed_vec;
   logic [SLOTS-1:0] claim_behind;
   logic [SLOTS-1:0] fill_same;
+  logic [SLOTS-1:0] fill_pin;
   logic [SLOTS-1:0] claimed_vec;
   logic [SLOTS-1:0] copy_vec;
   logic [SLOTS-1:0] fill_rsp;
+  logic [SLOTS-1:0] fill_rsp_earlier;
+  logic [SLOTS-1:0] fill_rsp_later;
   logic [SLOTS-1:0] rsp_behind;
   logic [SLOTS-1:0] rsp_fail;
+  logic [SLOTS-1:0] mark_hit;
+  logic [SLOTS-1:0] filled;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
@@ -202,14 +210,23 @@ module qh_tx_slots
       fill_same[i] = (state[i] != SL_FREE) && !pkt[i].retrans && !emit_pkt.retrans &&
           !pkt[i].response && !emit_pkt.response &&
           (pkt[i].idx == emit_pkt.idx) && (pkt[i].first_psn == emit_pkt.first_psn);
+      fill_pin[i] = (state[i] != SL_FREE) && !pkt[i].retrans && !emit_pkt.retrans &&
+          !pkt[i].response && !emit_pkt.response && !emit_pkt.sprayed &&
+          (pkt[i].idx == emit_pkt.idx);
       fill_rsp[i] = (state[i] != SL_FREE) && pkt[i].response && emit_pkt.response &&
           (pkt[i].entry == emit_pkt.entry);
+      fill_rsp_earlier[i] = fill_rsp[i] && psn_lt(pkt[i].psn, emit_pkt.psn);
+      fill_rsp_later[i] = fill_rsp[i] && psn_lt(emit_pkt.psn, pkt[i].psn);
     end
   end
 
   // Waiting for an earlier packet of the same message. Packets of one message also claim their
   // chunks in order, because a later packet that claimed first would wait for the earlier one at
   // launch and could hold the chunks the earlier one needs.
+  //
+  // New packets of a pinned connection launch and claim in admission order across its messages
+  // too. A later message that left first would keep the retry timer running while the path is
+  // gone, and the timer would then resend a PSN whose original is still in its slot.
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       behind_vec[i]   = 1'b0;
@@ -217,25 +234,73 @@ module qh_tx_slots
       rsp_behind[i]   = 1'b0;
       rsp_fail[i]     = 1'b0;
       for (int j = 0; j < SLOTS; j++) begin
-        if (same_msg[i][j] && older[j][i] && fetching_vec[j]) behind_vec[i] = 1'b1;
-        if ((same_msg[i][j] || same_rsp[i][j]) && older[j][i] && unclaimed_vec[j]) begin
+        if ((same_msg[i][j] || same_pin[i][j]) && older[j][i] && fetching_vec[j]) begin
+          behind_vec[i] = 1'b1;
+        end
+        if ((same_msg[i][j] || same_pin[i][j]) && older[j][i] && unclaimed_vec[j]) begin
           claim_behind[i] = 1'b1;
         end
-        if (same_rsp[i][j] && older[j][i] && fetching_vec[j]) rsp_behind[i] = 1'b1;
-        if (same_rsp[i][j] && older[j][i] && err[j] && live_vec[j] &&
-            !psn_lt(pkt[i].psn, pkt[j].psn)) begin
-          rsp_fail[i] = 1'b1;
-        end
+        if (rsp_earlier[i][j] && unclaimed_vec[j]) claim_behind[i] = 1'b1;
+        if (rsp_earlier[i][j] && fetching_vec[j]) rsp_behind[i] = 1'b1;
+        if (same_rsp[i][j] && !rsp_earlier[j][i] && err[j] && live_vec[j]) rsp_fail[i] = 1'b1;
+      end
+      if (mark_hit[i] && !filled[i]) rsp_fail[i] = 1'b1;
+    end
+  end
+
+  // A slot takes the failure from its entry's mark too. That covers a slot the launch gave back
+  // after its error packet had left, and a resend that was filled before an error packet of its
+  // response was taken and has not launched yet. The compare is registered, and a slot filled in
+  // the cycle before still shows its old packet there.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_hit <= '0;
+      filled <= '0;
+    end else begin
+      for (int i = 0; i < SLOTS; i++) begin
+        mark_hit[i] <= pkt[i].response && rsp_bad[pkt[i].entry] &&
+            (!psn_lt(pkt[i].psn, rsp_bad_psn[pkt[i].entry]) ||
+             (pkt[i].retrans && rsp_sent[pkt[i].entry]));
+        filled[i] <= emit_valid && (32'(fill_slot) == i);
       end
     end
   end
 
-  // Once a response packet fails, every later packet of its response is an error packet. A
-  // younger slot of the response waits at launch while an older one is still fetching, and takes
-  // the failure one cycle after it is seen, giving back its chunks first if it holds any. Each
-  // failure is also noted against its entry before it may launch, so a job that arrives after
-  // the failed slot has left is failed at fill. The first new packet of an entry clears the mark,
-  // because qh_resp reuses an entry only once every job of it has launched.
+  // An error packet counts as sent once it is taken for launch, because everything taken after it
+  // leaves after it. The entry's flag is set a cycle after the take and reaches mark_hit a cycle
+  // later, so response resends are kept off the launch for those two cycles.
+  logic error_took;
+  logic [SLOT_W-1:0] error_took_slot;
+  logic [1:0] resend_hold;
+  logic [SLOTS-1:0] rsp_resend_vec;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_took <= 1'b0;
+      resend_hold <= '0;
+    end else begin
+      error_took <= take_valid && failed[take_slot];
+      resend_hold <= {resend_hold[0], take_valid && failed[take_slot]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_valid) error_took_slot <= take_slot;
+  end
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) rsp_resend_vec[i] = pkt[i].response && pkt[i].retrans;
+  end
+
+  // Once a response packet fails, every packet of its response at or after that PSN is an error
+  // packet. Response slots go by PSN rather than age here, because a resend of an earlier packet
+  // can arrive behind a later one. A slot waits at launch while a slot of an earlier PSN is still
+  // fetching, and takes the failure one cycle after it is seen, giving back its chunks first if
+  // it holds any. Each failure is also noted against its entry before it may launch, so a job
+  // that arrives after the failed slot has left is failed at fill. A resend below the noted PSN
+  // still carries its payload until an error packet of the entry has left. The first new packet
+  // of an entry clears the mark, because qh_resp reuses an entry only once every job of it has
+  // launched.
   logic fill_bad;
   logic fill_fresh;
   logic [SLOTS-1:0] note_vec;
@@ -245,15 +310,21 @@ module qh_tx_slots
   assign note_slot = first_set(note_vec);
 
   assign fill_bad = emit_pkt.response && !fill_fresh && rsp_bad[emit_pkt.entry] &&
-      (emit_pkt.retrans || !psn_lt(emit_pkt.psn, rsp_bad_psn[emit_pkt.entry]));
+      ((emit_pkt.retrans && rsp_sent[emit_pkt.entry]) ||
+       !psn_lt(emit_pkt.psn, rsp_bad_psn[emit_pkt.entry]));
   assign fill_fresh = emit_pkt.response && emit_pkt.first && !emit_pkt.retrans;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsp_bad <= '0;
       rsp_bad_psn <= '0;
+      rsp_sent <= '0;
     end else begin
-      if (emit_valid && fill_fresh) rsp_bad[emit_pkt.entry] <= 1'b0;
+      if (emit_valid && fill_fresh) begin
+        rsp_bad[emit_pkt.entry]  <= 1'b0;
+        rsp_sent[emit_pkt.entry] <= 1'b0;
+      end
+      if (error_took) rsp_sent[pkt[error_took_slot].entry] <= 1'b1;
       if (|note_vec) begin
         if (!rsp_bad[pkt[note_slot].entry] ||
             psn_lt(pkt[note_slot].psn, rsp_bad_psn[pkt[note_slot].entry])) begin
@@ -284,7 +355,7 @@ module qh_tx_slots
 
   assign fill_copy = emit_pkt.from_window || emit_pkt.operands;
   assign fill_claim = emit_valid && fill_copy && !(|alloc_vec) &&
-      !(|((fill_same | fill_rsp) & unclaimed_vec)) && !fill_bad && (!alloc_valid || alloc_ready);
+      !(|((fill_same | fill_pin | fill_rsp) & unclaimed_vec)) && !fill_bad && (!alloc_valid || alloc_ready);
 
   // Translation request, oldest first. Packets are translated before they claim chunks, so a
   // page-list walk holds no staging.
@@ -354,7 +425,9 @@ module qh_tx_slots
   logic [SLOTS-1:0] launch_vec;
   logic [SLOTS-1:0] go_vec;
 
-  assign go_vec = ready_vec & usable_vec & ~pace_hold & ~rsp_behind;
+  // A slot about to take a failure waits, because its length changes in the next cycle
+  assign go_vec = ready_vec & usable_vec & ~pace_hold & ~rsp_behind & ~(rsp_fail & ~err) &
+      ~(rsp_resend_vec & {SLOTS{|resend_hold}});
   assign launch_vec = (|(go_vec & rtx_vec)) ? (go_vec & rtx_vec) : (go_vec & ~behind_vec);
   assign slot_live = live_vec;
   assign launch_pick = oldest(launch_vec, older);
@@ -444,15 +517,21 @@ module qh_tx_slots
     if (!rst_n) begin
       older <= '0;
       same_msg <= '0;
+      same_pin <= '0;
       same_rsp <= '0;
+      rsp_earlier <= '0;
     end else if (emit_valid) begin
       for (int j = 0; j < SLOTS; j++) begin
         older[fill_slot][j] <= 1'b0;
         if (j != 32'(fill_slot)) older[j][fill_slot] <= 1'b1;
         same_msg[fill_slot][j] <= fill_same[j] && (j != 32'(fill_slot));
         same_msg[j][fill_slot] <= fill_same[j] && (j != 32'(fill_slot));
+        same_pin[fill_slot][j] <= fill_pin[j] && (j != 32'(fill_slot));
+        same_pin[j][fill_slot] <= fill_pin[j] && (j != 32'(fill_slot));
         same_rsp[fill_slot][j] <= fill_rsp[j] && (j != 32'(fill_slot));
         same_rsp[j][fill_slot] <= fill_rsp[j] && (j != 32'(fill_slot));
+        rsp_earlier[fill_slot][j] <= fill_rsp_earlier[j] && (j != 32'(fill_slot));
+        rsp_earlier[j][fill_slot] <= fill_rsp_later[j] && (j != 32'(fill_slot));
       end
     end
   end
