@@ -19,12 +19,32 @@ module qh_tx_pace_chk
     input logic [  SLOTS-1:0]                hold,
     input logic [ENTRIES-1:0]                valid,
     input logic [ENTRIES-1:0]                busy,
-    input logic [ENTRIES-1:0][CTX_IDX_W-1:0] idx
+    input logic [ENTRIES-1:0][CTX_IDX_W-1:0] idx,
+    input logic [ENTRIES-1:0][   PACE_W-1:0] left
 );
 
-  // Launch only what is not held
+  // Launch only what is not held, by the registered hold and by the entries as they are now
+  logic [ENTRIES-1:0] take_match;
+  logic take_holding;
+  logic entry_free;
+
+  always_comb begin
+    take_holding = 1'b0;
+    entry_free = 1'b0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      take_match[k] = valid[k] && (idx[k] == slot_idx[take_slot]);
+      if (take_match[k] && (busy[k] || (left[k] != '0))) take_holding = 1'b1;
+      if (!valid[k] || (!busy[k] && (left[k] == '0))) entry_free = 1'b1;
+    end
+  end
+
   a_take_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> !hold[take_slot]);
+
+  a_take_entry_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take_valid && (slot_gap[take_slot] != '0) |->
+                   !take_holding && ((take_match != '0) || entry_free));
 
   // One entry per connection
   for (genvar k = 0; k < ENTRIES; k++) begin : g_unique
@@ -110,5 +130,6 @@ bind qh_tx_pace qh_tx_pace_chk #(
     .hold        (hold),
     .valid       (valid),
     .busy        (busy),
-    .idx         (idx)
+    .idx         (idx),
+    .left        (left)
 );

@@ -2,7 +2,7 @@
 // until pace_gap cycles after that packet's path grant, and while it holds one its later packets
 // are kept off the launch. A packet given back to its slot before its grant frees the entry at
 // once. The entries are few, so a paced connection that finds none free waits for one to expire,
-// while unpaced packets launch as usual.
+// while unpaced packets launch as usual. The hold goes to the launch pick from a register.
 module qh_tx_pace
   import qh_pkg::*;
   import qh_tx_pkg::*;
@@ -51,13 +51,18 @@ module qh_tx_pace
 
   // Per-slot hold
   logic [SLOTS-1:0][ENTRIES-1:0] hit;
+  logic [SLOTS-1:0] hold_now;
+  logic [SLOTS-1:0] hold_q;
+  logic [SLOTS-1:0] paced;
+  logic take_paced_q;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       for (int k = 0; k < ENTRIES; k++) begin
         hit[s][k] = valid[k] && (idx[k] == slot_idx[s]);
       end
-      hold[s] = (slot_gap[s] != '0) && ((|(hit[s] & holding)) || ((hit[s] == '0) && !(|free)));
+      paced[s] = (slot_gap[s] != '0);
+      hold_now[s] = paced[s] && ((|(hit[s] & holding)) || ((hit[s] == '0) && !(|free)));
     end
   end
 
@@ -76,6 +81,22 @@ module qh_tx_pace
   assign grant_hit = hit[grant_slot] & busy;
   assign return_paced = return_valid && (slot_gap[return_slot] != '0);
   assign return_hit = hit[return_slot] & busy;
+
+  // The registered hold lags the entries by a cycle. Releases only come a cycle late, but a take
+  // can make an entry busy or use up the last free one, so every paced slot is held in the cycle
+  // after a paced take. A slot filled with a new packet is not ready for at least two cycles, by
+  // which time the register has seen its connection.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= '0;
+      take_paced_q <= 1'b0;
+    end else begin
+      hold_q <= hold_now;
+      take_paced_q <= take_paced;
+    end
+  end
+
+  assign hold = hold_q | (paced & {SLOTS{take_paced_q}});
 
   always_comb begin
     take_set = '0;
