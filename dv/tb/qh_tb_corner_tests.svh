@@ -56,6 +56,46 @@
     end
   endtask
 
+  // A connection pinned to path 2 posts twelve writes while the links form one path of four, and
+  // eight sprayed connections post behind it. The sprayed work must finish while path 2 is
+  // missing, and the pinned writes once the grouping goes back to four paths.
+  task automatic test_pinned_hold();
+    int a[$];
+    qh_tb_lane_pkg::qh_lane_group g[2];
+    start(12);
+    for (int n = 0; n < 2; n++) g[n] = qh_tb_lane_pkg::group_of(n);
+    for (int n = 0; n < 2; n++) drv[n].write_ok(REG_LINK_MODE, 32'hF2);
+    for (int waited = 0; g[0].markers_in + g[0].markers_out + g[1].markers_in +
+         g[1].markers_out < 16; waited += 16) begin
+      if (waited > 4000) begin
+        sb.error("markers of the change to one path did not pass both ways");
+        break;
+      end
+      env.cycles(16);
+    end
+
+    env.connect(0, 710, 1, 810, 0, 2);
+    for (int i = 0; i < 8; i++) begin
+      a.push_back(720 + i);
+      env.connect(0, 720 + i, 1, 820 + i, 1);
+    end
+    for (int k = 0; k < 12; k++) env.post_std(0, 710, $urandom_range(16384, 4096));
+    env.cycles(1000);
+    for (int k = 0; k < 6; k++)
+      foreach (a[i]) env.post_std(0, a[i], $urandom_range(9000, 1));
+    wait_conns_idle(0, a, 200000, "pinned_hold");
+
+    if (fabric.sent_end.exists(conn_key(0, 710)))
+      sb.error("a connection pinned to path 2 sent while the links formed one path");
+    if (model.nodes[0].conns[710].pending.size() != 12)
+      sb.error($sformatf("%0d writes pinned to path 2 completed while the links formed one path",
+                         12 - model.nodes[0].conns[710].pending.size()));
+
+    for (int n = 0; n < 2; n++) drv[n].write_ok(REG_LINK_MODE, 32'hF0);
+    env.wait_done(400000);
+    expect_clean_links("pinned_hold");
+  endtask
+
   // Frames whose flit count fits no path width for their len, with a good CRC. Each counts
   // DROP_FRAMING, gets no reply and places nothing, and the connection they name is unaffected.
   task automatic test_drop_framing();

@@ -151,6 +151,8 @@ module qh_tx
   logic [SLOTS-1:0] pace_hold;
   logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx;
   logic [SLOTS-1:0][PACE_W-1:0] slot_gap;
+  logic [SLOTS-1:0][PSN_W-1:0] slot_psn;
+  logic [SLOTS-1:0] slot_resend;
   logic release_valid;
   logic [SLOT_W-1:0] release_slot;
   logic kill_gnt;
@@ -296,6 +298,10 @@ module qh_tx
       .emit_pkt        (rtx_emit_pkt),
       .emit_slot       (fill_slot),
       .slot_fetching   (slot_live & ~slot_ready),
+      .slot_resend     (slot_live & slot_resend),
+      .slot_idx        (slot_idx),
+      .slot_psn        (slot_psn),
+      .path_up         (path.path_up),
       .err_req         (rtx_err_req),
       .err_gnt         (rtx_err_gnt),
       .err_idx         (rtx_err_idx),
@@ -409,6 +415,8 @@ module qh_tx
     for (int s = 0; s < SLOTS; s++) begin
       slot_idx[s] = pkt_table[s].idx;
       slot_gap[s] = pkt_table[s].pace_gap;
+      slot_psn[s] = pkt_table[s].psn;
+      slot_resend[s] = pkt_table[s].retrans && !pkt_table[s].response;
     end
   end
 

@@ -44,6 +44,12 @@ module qh_tx_rtx
     input logic [SLOT_W-1:0] emit_slot,
     input logic [ SLOTS-1:0] slot_fetching,
 
+    // Resends waiting in slots, and the paths that are up
+    input logic [SLOTS-1:0]                slot_resend,
+    input logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx,
+    input logic [SLOTS-1:0][    PSN_W-1:0] slot_psn,
+    input logic [N_PATHS-1:0]              path_up,
+
     // A resend that cannot be rebuilt completes its message with an error
     output logic                           err_req,
     input  logic                           err_gnt,
@@ -90,7 +96,28 @@ module qh_tx_rtx
 
   assign wqe_beat = qh_wqe_t'(wqe_r_data);
 
-  // Context notes, one per cache entry
+  // Context notes, one per cache entry. The write is registered, because the intake's ready is
+  // too deep to drive the macro. A read of an entry whose note is still on its way takes the newest
+  // note from the write path instead, so that a new connection's note is never missed.
+  qh_tx_note_t note_ram;
+  qh_tx_note_t note_fwd;
+  logic fwd;
+  logic note_wr;
+  logic [CTX_IDX_W-1:0] note_wr_idx;
+  qh_tx_note_t note_wr_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) note_wr <= 1'b0;
+    else note_wr <= note_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (note_valid) begin
+      note_wr_idx  <= note_idx;
+      note_wr_data <= note_in;
+    end
+  end
+
   qh_ram_1r1w #(
       .WIDTH($bits(qh_tx_note_t)),
       .DEPTH(CTX_ENTRIES)
@@ -98,11 +125,26 @@ module qh_tx_rtx
       .clk    (clk),
       .rd_en  (rtx_valid && rtx_ready),
       .rd_addr(rtx_idx),
-      .rd_data(note),
-      .wr_en  (note_valid),
-      .wr_addr(note_idx),
-      .wr_data(note_in)
+      .rd_data(note_ram),
+      .wr_en  (note_wr),
+      .wr_addr(note_wr_idx),
+      .wr_data(note_wr_data)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwd <= 1'b0;
+    end else if (rtx_valid && rtx_ready) begin
+      fwd <= (note_valid && (note_idx == rtx_idx)) || (note_wr && (note_wr_idx == rtx_idx));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rtx_valid && rtx_ready) note_fwd <= (note_valid && (note_idx == rtx_idx)) ? note_in :
+        note_wr_data;
+  end
+
+  assign note = fwd ? note_fwd : note_ram;
 
   // WQE and data slot addresses
   logic [31:0] sq_mask;
@@ -189,6 +231,24 @@ module qh_tx_rtx
     end
   end
 
+  // A pinned connection whose path is missing keeps at most two resends in slots, and never two of
+  // one PSN, so that its timer does not fill the slot table while the grouping lacks its path. A
+  // resend dropped here is reported done, and the timer sends it again later if it is still open.
+  logic stranded;
+  logic [SLOTS-1:0] waiting;
+  logic [SLOTS-1:0] waiting_psn;
+  logic drop;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      waiting[s] = slot_resend[s] && (slot_idx[s] == idx);
+      waiting_psn[s] = waiting[s] && (slot_psn[s] == psn);
+    end
+  end
+
+  assign stranded = !note.sprayed && !path_up[note.path];
+  assign drop = stranded && ((waiting_psn != '0) || ($countones(waiting) >= PINNED_RESENDS));
+
   assign rtx_ready = (state == RTX_IDLE) && running && rst_n;
   assign wqe_ar_valid = (state == RTX_READ);
   assign emit_valid = (state == RTX_EMIT) && slot_ok;
@@ -205,7 +265,7 @@ module qh_tx_rtx
         RTX_IDLE: if (rtx_valid && rtx_ready) state <= RTX_LOOKUP;
         // A resend queued before its connection gave up the entry finds the next connection's
         // note there, and is dropped so that the error does not land on that connection
-        RTX_LOOKUP: state <= (note.conn == conn) ? RTX_READ : RTX_IDLE;
+        RTX_LOOKUP: state <= ((note.conn == conn) && !drop) ? RTX_READ : RTX_IDLE;
         RTX_READ: if (wqe_ar_ready) state <= RTX_WAIT;
         RTX_WAIT: if (wqe_r_valid) state <= wqe_r_err ? RTX_ERROR : RTX_BUILD;
         RTX_BUILD: state <= rebuild_ok ? RTX_EMIT : RTX_ERROR;
@@ -222,7 +282,7 @@ module qh_tx_rtx
   // in the slot table, so we wait there until its payload is in staging.
   logic leaving;
 
-  assign leaving = ((state == RTX_LOOKUP) && (note.conn != conn)) ||
+  assign leaving = ((state == RTX_LOOKUP) && ((note.conn != conn) || drop)) ||
       ((state == RTX_EMIT) && slot_ok && !emit_pkt.is_inline) ||
       ((state == RTX_HOLD) && !slot_fetching[hold_slot]) || ((state == RTX_ERROR) && err_gnt);
 
