@@ -248,6 +248,13 @@ messages. Claims go to the oldest translated packet, except that packets of one 
 order. Without that rule a later packet that had all of its data would wait at launch for an
 earlier one of its message, while holding the chunks the earlier one needs.
 
+A pinned connection keeps its new packets in admission order across its messages as well, both
+for the claim and for the launch. A packet of a later message that left while an earlier one was
+still reading its payload would keep the retry timer running. If the grouping then dropped the
+path, the timer would resend the earlier PSN, and once the path came back both that resend and
+the original in its slot would leave. Resends and response packets are not part of this order,
+and packets of sprayed connections may still overtake each other between messages.
+
 ========================================================= =====================================
 Step (``qh_rel`` free, translation hit)                   Cycle
 ========================================================= =====================================
@@ -359,9 +366,25 @@ holds a second start, and the launch pipeline starts a frame only on a stream th
 Pacing is applied at launch. A paced connection takes one of 8 pace entries when one of its
 packets is picked, the entry counts ``pace_gap`` cycles from that packet's path grant, and until
 then the later packets of the connection are not picked while the other ready packets go ahead.
+The per-slot hold reaches the launch pick from a register, so the compare of every slot against
+the pace entries is off the pick's path. The register lags the entries by one cycle. A release
+is seen a cycle late, which only lengthens a gap by one cycle. A take can make an entry busy or
+use up the last free one, so every paced slot is held in the cycle after a paced take. A slot
+that is filled with a new packet needs at least two cycles to become ready, by which time the
+register has seen its connection.
 The intake admits the next packet of a paced connection only once the previous one has launched,
 so a paced connection holds at most one slot while it waits and leaves the others to unpaced
 traffic.
+
+A pinned connection whose path is missing asks for no admission, so its new packets take no
+slots. Its timer still resends ``una`` every ``RETRY_TIMEOUT`` cycles, and each resend would wait
+in a slot until the path came back. The resend unit therefore drops a resend of such a connection
+when a resend of the same PSN is already waiting in a slot, or when the connection already has two
+resends waiting, and reports it done to ``qh_rel`` at once. The timer sends the PSN again later if
+it is still open. The work items of such a connection still stay in their message entries, and
+the intake cannot pass them, because work items arrive in one stream from ``qh_sq``. Bounding
+them needs ``qh_sq`` to stop handing out work of a connection whose path is missing, which it
+cannot do yet (``pinned_hold`` seed 407 fails for this reason).
 
 A message started on a connection in error is answered with a flush by ``qh_rel`` and takes no
 PSN. Its entry asks for no admission and leaves like an invalid work item, giving back its pin and
@@ -381,15 +404,48 @@ zero, ``nak`` set, status 1 in ``aux``). Every job's end is reported to ``qh_res
 starts on a path, with the failure flag of that packet.
 
 The failure also reaches the other packets of the response that are already in ``qh_tx``. Slots of
-one response (the same ``qh_resp`` entry) claim their chunks in order, and a slot does not launch
-while an older slot of its response is still fetching. When a response slot fails, every younger
-live slot of that response with an equal or later PSN becomes an error packet one cycle later, and
-gives back its chunks first if it holds any. Jobs that were already built in ``qh_resp`` reach
-``qh_tx`` without the entry's ``error`` bit, because that bit is set only when the error packet
-launches. To catch them we keep a per-entry mark with the lowest failed PSN in ``qh_tx``, written
-before the failed slot may launch. A job that arrives later for a marked entry becomes an error
-packet if it is a resend or its PSN is not below the mark. The first new (not resent) packet of an
-entry clears the mark, because ``qh_resp`` reuses an entry only after every job of it has launched.
+one response (the same ``qh_resp`` entry) are ordered by PSN, not by age, because a resend of an
+earlier packet can arrive after a later packet is already in a slot. A slot claims its chunks
+only when no slot of its response with a lower PSN is waiting to claim, and it does not launch
+while such a slot is still fetching. When a response slot fails, every live slot of that response
+with an equal or later PSN, older or younger, becomes an error packet one cycle later, and gives
+back its chunks first if it holds any. A slot does not launch in the cycle it takes the failure.
+
+Jobs that were already built in ``qh_resp`` reach ``qh_tx`` without the entry's ``error`` bit,
+because that bit is set only when the error packet launches. To catch them we keep a per-entry
+mark with the lowest failed PSN in ``qh_tx``, written before the failed slot may launch, and a
+flag that is set once an error packet of the entry has been taken for launch. Everything taken
+after it leaves after it, so the flag stands for an error packet that has left. A job that
+arrives for a marked entry becomes an error packet if its PSN is not below the mark, or if it is
+a resend and the flag is set. A resend below the mark that arrives before that still carries its
+payload, as the interface specification requires, so it can never leave as an error packet ahead
+of the first one. Live slots take the failure from the mark as well, from a registered compare.
+That covers a packet at or after the mark that the launch gave back to its slot, and a resend
+that was filled before the flag was set and has not launched yet. The flag reaches that compare
+two cycles after the take, so response resends are not picked in those two cycles. The first new
+(not resent) packet of an entry clears the mark and the flag, because ``qh_resp`` reuses an entry
+only after every job of it has launched.
+
+For example, with slots holding response PSNs 10 and 11 and a resend of PSN 7 arriving behind
+them, slots 10 and 11 wait at launch until 7 has its payload. If the read of 7 fails, 10 and 11
+become error packets, and 7 leaves as the first error packet of the response.
+
+The bound checker (``qh_tx_chk``) watches the order of response packets after a failure. It
+records per entry the lowest PSN whose own translation or read failed and the lowest PSN of an
+error packet that has left, and asserts the following:
+
+================================ =============================================================
+Assertion                        Rule
+================================ =============================================================
+``a_rsp_no_data_after_failure``  no data packet at or after a failed PSN is taken for launch
+``a_rsp_no_data_after_error``    no data packet at or after a sent error packet, and no data
+                                 resend at all, leaves once an error packet has left
+``a_rsp_first_error_in_order``   the first failed packet of an entry to leave is at or after the
+                                 lowest failed PSN
+================================ =============================================================
+
+The first rule is checked at the take rather than at the start, because a packet that was taken
+before a resend of an earlier PSN even reached ``qh_tx`` cannot be called back.
 
 A work item whose message start is refused for a fence cannot simply be retried in the intake,
 because the intake takes one work item at a time and every other connection would wait behind it
