@@ -10,3 +10,7 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*Bits of signal are not used: 'cfg
 lint_off -rule VARHIDDEN -file "*qh_*_if.sv"
 // The admission builder takes a whole message entry and copies only the packet fields
 lint_off -rule UNUSEDSIGNAL -file "*qh_tx_seg.sv" -match "*function variable are not used: 'm'*"
+// Miss-slot flags come up to qh_ctx only for its bound checker
+lint_off -rule UNUSEDSIGNAL -file "*qh_ctx.sv" -match "*Signal is not used: 'slot_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*qh_ctx.sv" -match "*Signal is not used: 'slot_need_gather'*"
+lint_off -rule UNUSEDSIGNAL -file "*qh_ctx.sv" -match "*Signal is not used: 'slot_wb_open'*"
