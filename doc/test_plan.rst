@@ -774,7 +774,7 @@ allows, and predicts every byte of every local buffer.
      - An AXI error on the responder's payload read of the second packet of a 3-packet read.
      - Status 1, the first packet placed, nothing placed for the second and third.
    * - resp_resend_fails
-     - A 12-packet read with host latency 300 to 900 at the responder. The first copy of packet 1
+     - A 40-packet read with host latency 300 to 900 at the responder. The first copy of packet 1
        is dropped, and its source page answers SLVERR from then on, so the resend fails while
        later packets still read their payload.
      - Status 1, packet 0 placed, and no packet after 1 leaves with data once the error packet

@@ -23,6 +23,7 @@ package qh_tb_lane_pkg;
     bit marker;
     int mode;
     lane_flit_t flit;
+    int charge;
   } rx_entry_t;
 
   typedef struct {
@@ -31,6 +32,8 @@ package qh_tb_lane_pkg;
     int vc;
     int flits;
     int epoch;
+    // Given back as counted, without the frame floor
+    bit exact;
   } free_t;
 
   // The longest frame, 4,096 bytes of payload padded for a path of four links
@@ -59,6 +62,11 @@ package qh_tb_lane_pkg;
     bit lane_restart[N_LINKS];
     // Frames taken on link 1 or 3 with the padding of a two-link path
     int odd_link_wide;
+    // Charging of the frame each buffer is taking, to give back what an init cuts
+    bit in_open[N_LINKS];
+    int in_vc[N_LINKS];
+    // After our own restart the design may still send the rest of a frame the restart cut
+    longint unsigned orphans_until;
     // Least credit left on a lane's request VC since the test last cleared it
     int least_credit[N_LINKS];
 
@@ -140,6 +148,17 @@ package qh_tb_lane_pkg;
     // The design restarted. A striped grouping falls back to one-link paths in both directions.
     function automatic void restart(int l);
       for (int k = 0; k < N_LINKS; k++) begin
+        if ((rx_mode != 0 || k == l) && k != l && in_open[k] && in_pos[k] > 0) begin
+          free_t fr;
+          fr.due = cycle;
+          fr.lane = k;
+          fr.vc = in_vc[k];
+          fr.flits = in_pos[k];
+          fr.epoch = epoch[k];
+          fr.exact = 0;
+          free_q.push_back(fr);
+        end
+        if (rx_mode != 0 || k == l) in_open[k] = 0;
         if (rx_mode != 0 || k == l) begin
           rx_q[k].delete();
           rx_frame[k].delete();
@@ -172,6 +191,7 @@ package qh_tb_lane_pkg;
     // cycles after that acknowledgment, so that the link stays down long enough to be seen.
     function automatic void peer_restart(int l, int hold);
       restart(l);
+      orphans_until = cycle + 2000;
       inits--;
       need_init_ack[l] = 0;
       peer_pending[l] = 1;
@@ -336,8 +356,14 @@ package qh_tb_lane_pkg;
             CREDIT_W'(charge_of(in_pos[f])))
           sb.error($sformatf("node %0d link %0d: data flit on vc %0d without credit of link %0d",
                              node, l, t.vc, f));
+        if (t.sop) begin
+          in_open[f] = 1;
+          in_vc[f] = int'(t.vc);
+        end
+        e.charge = int'(charge_of(in_pos[f]));
         in_charged[f][t.vc] += CREDIT_W'(charge_of(in_pos[f]));
         in_pos[f]++;
+        if (t.eop) in_open[f] = 0;
         if (t.vc == VC_REQ &&
             int'(CREDIT_W'(in_announced[f][VC_REQ] - in_charged[f][VC_REQ])) < least_credit[f])
           least_credit[f] = int'(CREDIT_W'(in_announced[f][VC_REQ] - in_charged[f][VC_REQ]));
@@ -366,6 +392,18 @@ package qh_tb_lane_pkg;
             rx_open[f] = 1;
             rx_vc[f] = int'(e.flit.vc);
           end else if (!rx_open[f]) begin
+            // The rest of a frame that our restart cut, given back as an orphan
+            if (cycle < orphans_until) begin
+              free_t fr;
+              fr.due = cycle;
+              fr.lane = first_of(l, lane_mode_in[l]);
+              fr.vc = int'(e.flit.vc);
+              fr.flits = e.charge;
+              fr.epoch = epoch[fr.lane];
+              fr.exact = 1;
+              if (e.charge != 0) free_q.push_back(fr);
+              continue;
+            end
             sb.error($sformatf("node %0d link %0d: data flit outside a frame", node, f));
             continue;
           end else if (int'(e.flit.vc) != rx_vc[f]) begin
@@ -492,7 +530,8 @@ package qh_tb_lane_pkg;
         free_t fr;
         fr = free_q.pop_front();
         // The design charged the frame floor, so a short frame gives the whole floor back
-        if (fr.epoch == epoch[fr.lane])
+        if (fr.epoch == epoch[fr.lane] && fr.exact) in_count[fr.lane][fr.vc] += CREDIT_W'(fr.flits);
+        else if (fr.epoch == epoch[fr.lane])
           in_count[fr.lane][fr.vc] += CREDIT_W'(fr.flits < FRAME_CREDIT_MIN ? FRAME_CREDIT_MIN : fr.flits);
       end
 

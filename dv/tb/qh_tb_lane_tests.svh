@@ -7,6 +7,10 @@
     for (int n = 0; n < 2; n++) g[n] = qh_tb_lane_pkg::group_of(n);
     markers = g[0].markers_in + g[0].markers_out + g[1].markers_in + g[1].markers_out;
     for (int n = 0; n < 2; n++) drv[n].write_ok(REG_LINK_MODE, 32'hF0 | 32'(width_log2));
+    // No markers when both ends already run this grouping
+    if (g[0].rx_mode == width_log2 && g[1].rx_mode == width_log2 && g[0].tx_mode == width_log2 &&
+        g[1].tx_mode == width_log2)
+      return;
     for (int waited = 0; g[0].markers_in + g[0].markers_out + g[1].markers_in +
          g[1].markers_out < markers + 16; waited += 16) begin
       if (waited > 8000) begin

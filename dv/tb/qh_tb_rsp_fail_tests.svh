@@ -37,11 +37,12 @@
     return r;
   endfunction
 
-  // Packet 1 of a twelve-packet read is dropped, and its source page goes bad as soon as the
-  // first copy is on the wire, so the resend fails its payload read. Host memory at the responder
-  // is slow, so the later packets are still reading their payload in qh_tx when that happens.
+  // Packet 1 of a 40-packet read is dropped, and its source page goes bad as soon as the first
+  // copy is on the wire, so the resend fails its payload read. Staging holds about nine packets of
+  // 4 KB and host memory at the responder is slow, so later packets are still reading their
+  // payload in qh_tx when that happens.
   task automatic test_resp_resend_fails();
-    int packets = 12;
+    int packets = 40;
     int failed = 1;
     qh_region source;
     qh_fault_rule lose;
