@@ -342,8 +342,8 @@ working two-node cases through the specification and the microarchitecture.
    * - R3
      - A busy NAK for a response packet carries ``nak_psn + 2^23`` of the response sequence in the cumulative field of the request sequence. When the peer's two sequences sit about ``2^23`` apart, its request ``una`` jumps. This was possible before the rebuild rule and is more likely now that software chooses both initial PSNs.
      - critical
-     - Not fixed. A sender should ignore the cumulative PSN of an acknowledgment with ``rack`` clear (only busy NAKs have it clear), which is a change to ``qh_rel``.
-     - none
+     - ``qh_rx`` passes no request acknowledgment to ``qh_rel`` for an acknowledgment with ``rack`` clear and ``nak_rsp`` set, so the request ``una`` never moves on it.
+     - no directed test (the two sequences would have to sit about ``2^23`` apart); the read and loss tests run the changed path
    * - R4
      - ``E`` of the response sequence counted at the responder's present ``MAX_PAYLOAD`` is too low when the register was smaller earlier in the old pair's life, and old responses then fall in the new window.
      - minor

@@ -1889,6 +1889,9 @@ recovery", with these differences.
   231:208 hold the sender's ``resp_epsn``, and bit 15 (``nak_rsp``) says that the NAK names a
   response PSN. Every acknowledgment built from a context has ``rack`` set. A busy NAK, built from
   a header alone, has ``rack`` clear, and ``nak_rsp`` set when the refused packet was a response.
+  Its cumulative field then holds ``nak_psn + 2^23`` of the response sequence, which means nothing
+  to the request sequence, so an acknowledgment with ``rack`` clear and ``nak_rsp`` set never
+  moves the request ``una``.
   A response cumulative PSN is used when it is after ``resp_una`` and not after ``resp_psn``.
 * For the record pool limit every response packet is a record packet, because one that fails
   the requester's local check after it is marked parks a record of status 4. A response packet at

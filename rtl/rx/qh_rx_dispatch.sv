@@ -254,9 +254,10 @@ module qh_rx_dispatch
               default: act_ev[EV_DROP_SOURCE] = 1'b1;
             endcase
           end else if (sv.is_ack) begin
-            // A NAK that names a response PSN is for the responder alone
+            // A NAK that names a response PSN is for the responder alone. A busy one carries no
+            // request cumulative point, so the request side does not see it at all.
             do_free = 1'b1;
-            do_ack = 1'b1;
+            do_ack = pkt.rack || !pkt.nak_rsp;
             do_rack = pkt.rack || (pkt.nak && pkt.nak_rsp);
             do_pin = 1'b1;
             act_pop = 1'b1;
