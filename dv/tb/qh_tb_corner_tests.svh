@@ -113,17 +113,18 @@
     snapshot_events(1, start_values);
     acks = fabric.ack_from[1];
 
-    // 64 bytes take 7 flits on one link and 8 on two or four, so 10 fits none
+    // 64 bytes take 7 flits on one link and 8 on two or four, so 10 fits none. Connection 63 is
+    // not cached, and its checks wait for a context read that may first write back a victim.
     h = next_packet_hdr(62, 63, 64);
     fabric.inject(1, 1, h, 64, 0, 3);
-    env.cycles(400);
+    env.cycles(2000);
     expected[EV_DROP_FRAMING] = 1;
     expect_events(1, start_values, expected, "three flits too many");
 
     // 1,000 bytes take 66 or 68 flits, and this frame ends after 58
     h = next_packet_hdr(62, 63, 1000);
     fabric.inject(1, 1, h, 1000, 0, -8);
-    env.cycles(400);
+    env.cycles(2000);
     expected[EV_DROP_FRAMING] = 2;
     expect_events(1, start_values, expected, "eight flits missing");
     if (fabric.ack_from[1] != acks)
