@@ -17,11 +17,6 @@ from the host memory errors the test sets. After it has left, no packet after it
 any packet may leave with data. Under loss, the bytes of a lost response packet before the failed
 one are no longer required, because its resend may leave after the error packet and place nothing.
 
-Where a test compares the statistics with what the fabric saw, each counter is read while no frame
-is on a link or in the switch, from 32 cycles before the read to 32 cycles after it, and the read
-is repeated until it meets such a quiet point. The design counts a frame when it starts and the
-fabric when it ends, so a resend that starts during the read would otherwise count at one end only.
-
 Top-level tests
 ---------------
 

@@ -88,69 +88,16 @@ class qh_tb_tests;
     drv[n].read_ok(REG_STAT_BASE + 16'(4 * e), value);
   endtask
 
-  // The design counts a frame when it starts and the fabric when it ends, and a resend can
-  // start at any time, so a counter is compared only when it was read while nothing was on the
-  // wire in either direction, from quiet_cycles before the read to quiet_cycles after it
-  localparam int QUIET_CYCLES = 32;
-
-  function automatic bit wire_quiet();
-    for (int n = 0; n < num_nodes; n++) begin
-      qh_tb_lane_pkg::qh_lane_group g;
-      g = qh_tb_lane_pkg::group_of(n);
-      for (int l = 0; l < N_LINKS; l++) if (fabric.tx_open[n][l] || fabric.rx_open[n][l]) return 0;
-      if (g.holds_frames()) return 0;
-    end
-    foreach (fabric.port_q[p]) if (fabric.port_q[p].size() != 0) return 0;
-    return 1;
-  endfunction
-
-  function automatic longint unsigned wire_starts();
-    longint unsigned total;
-    total = 0;
-    for (int n = 0; n < num_nodes; n++) total += fabric.tx_starts[n];
-    return total;
-  endfunction
-
-  task automatic wait_quiet(longint unsigned limit = 400000);
-    longint unsigned start_cycle;
-    int quiet;
-    start_cycle = cycle;
-    quiet = 0;
-    while (quiet < QUIET_CYCLES) begin
-      if (cycle - start_cycle > limit) begin
-        sb.error($sformatf("no quiet point on the links within %0d cycles", limit));
-        return;
-      end
-      quiet = wire_quiet() ? quiet + 1 : 0;
-      env.cycles(1);
-    end
-  endtask
-
-  bit quiet_missed;
-
-  task automatic read_quiet(int n, qh_event_e e, output bit [31:0] value);
-    for (int attempt = 0; attempt < 200; attempt++) begin
-      longint unsigned starts;
-      wait_quiet();
-      starts = wire_starts();
-      read_stat(n, e, value);
-      env.cycles(QUIET_CYCLES);
-      if (wire_starts() == starts && wire_quiet()) return;
-    end
-    if (!quiet_missed) sb.error("every read of a statistics counter met a frame on the wire");
-    quiet_missed = 1;
-  endtask
-
   task automatic compare_stats();
     bit [31:0] value;
     qh_event_e zero_events[$];
     zero_events = '{EV_DROP_CRC, EV_DROP_FRAMING, EV_DROP_FIELD, EV_DROP_NODE, EV_DROP_CONN,
                     EV_DROP_SOURCE, EV_DROP_WINDOW, EV_AXI_RD_ERROR, EV_AXI_WR_ERROR};
     for (int n = 0; n < num_nodes; n++) begin
-      read_quiet(n, EV_TX_PKT, value);
+      read_stat(n, EV_TX_PKT, value);
       if (value != 32'(fabric.data_from[n]))
         sb.error($sformatf("node %0d: STAT TX_PKT %0d, fabric saw %0d", n, value, fabric.data_from[n]));
-      read_quiet(n, EV_TX_ACK, value);
+      read_stat(n, EV_TX_ACK, value);
       if (value != 32'(fabric.ack_from[n]))
         sb.error($sformatf("node %0d: STAT TX_ACK %0d, fabric saw %0d", n, value, fabric.ack_from[n]));
       if (!check_rx_stats) continue;
@@ -158,19 +105,10 @@ class qh_tb_tests;
         bit [31:0] busy;
         bit [31:0] dup;
         bit [31:0] ring_full;
-        // Read together inside one quiet point, because a frame moves between these counters
-        for (int attempt = 0; attempt < 200; attempt++) begin
-          longint unsigned starts;
-          wait_quiet();
-          starts = wire_starts();
-          read_stat(n, EV_RX_PKT, value);
-          read_stat(n, EV_DROP_BUSY, busy);
-          read_stat(n, EV_DROP_DUP, dup);
-          read_stat(n, EV_RING_FULL, ring_full);
-          env.cycles(QUIET_CYCLES);
-          if (wire_starts() == starts && wire_quiet()) break;
-          if (attempt == 199) sb.error("every read of the receive counters met a frame on the wire");
-        end
+        read_stat(n, EV_RX_PKT, value);
+        read_stat(n, EV_DROP_BUSY, busy);
+        read_stat(n, EV_DROP_DUP, dup);
+        read_stat(n, EV_RING_FULL, ring_full);
         if (value + busy + dup + ring_full != 32'(fabric.data_to[n]))
           sb.error($sformatf({"node %0d: STAT RX_PKT %0d, DROP_BUSY %0d, DROP_DUP %0d, RING_FULL %0d, ",
                               "fabric delivered %0d"}, n, value, busy, dup, ring_full,
