@@ -253,7 +253,9 @@
 
     g = qh_tb_lane_pkg::group_of(0);
     flits = fabric.link_flits[0][0];
-    g.peer_restart(0, 2000);
+    // Link 0 stays down long enough for a 1,000-byte write on path 1 to finish at the longest
+    // host latency, with its descriptor, payload and placement reads in turn
+    g.peer_restart(0, 4000);
     seen_down = 0;
     for (int i = 0; i < 50 && !seen_down; i++) begin
       drv[0].read_ok(REG_STATUS, status);
@@ -267,7 +269,7 @@
       env.post_std(0, 900 + 2 * k, 1000);
       env.post_std(1, 901 + 2 * k, 1000);
     end
-    wait_conns_idle(0, conns, 2000, "path 1 with link 0 down");
+    wait_conns_idle(0, conns, 4000, "path 1 with link 0 down");
     drv[0].read_ok(REG_STATUS, status);
     if (status[0]) sb.error("test setup: link 0 came back ahead of path 1 had finished");
     if (fabric.link_flits[0][0] != flits)
