@@ -69,14 +69,15 @@ def point_fields(text):
 
 def unit_top(path, unit):
     """Hierarchy of a unit's own module in one data file, the lowest name if there are several."""
-    own = f"rtl/{unit}/qh_{unit}.sv"
+    # A unit testbench may drive one module of a unit (qh_sq_lists of rtl/sq)
+    own = f"/qh_{unit}.sv"
     found = set()
     for text in Path(path).read_text(errors="replace").splitlines():
         if not text.startswith("C '") or own not in text:
             continue
         items, _ = point_fields(text)
         fields = dict(items or [])
-        if fields.get("f") == own and "h" in fields:
+        if fields.get("f", "").endswith(own) and "h" in fields:
             found.add(fields["h"])
     return min(found) if found else None
 
