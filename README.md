@@ -151,14 +151,14 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.8, 188.9 and 189.1 Gb/s on three seeds | `make test`, test `throughput` seeds 71, 72 and 73 |
-| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.2 Gb/s against 192.8 Gb/s (26.1 %), and 97.7 Gb/s against 188.5 Gb/s (51.8 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
-| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 192.8 Gb/s over 124.5 MB (30,400 writes of 4 KB) with 33 packets lost and 35 resent and no data error. 183.3 Gb/s over 1.5 MB with no packet lost in the short run | `make perf`, and `make test`, test `loss_throughput` seed 81 |
-| Packets resent over packets lost | at most 2 | 35 resent for 30 lost (28 dropped, 2 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
-| Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 28.1, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
-| Sends into one ring from many senders | one every 4 cycles | one every 37.1 cycles | `make test`, test `ring_send_rate` seed 324 |
-| Line and branch coverage of the RTL | 90 % each | 99.7 % of lines and 97.7 % of branches for the design, every unit over 90 % but the branches of qh_place (89.0 %). 58 of 58 cover points hit | `make coverage` after `make test` |
-| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | not measured on this design (see Synthesis) | `make synth` |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 190.7, 190.7, 188.5, 187.1 and 189.9 Gb/s on five seeds | `make test`, test `throughput` seeds 71 to 75 |
+| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.2 Gb/s against 192.8 Gb/s (26.1 %), and 97.7 Gb/s against 188.5 Gb/s (51.8 %), measured before this tree | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
+| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 191.4 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made before this tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
+| Packets resent over packets lost | at most 2 | 35 resent for 33 lost (30 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
+| Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 28.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
+| Sends into one ring from many senders | one every 4 cycles | one every 36.9 cycles | `make test`, test `ring_send_rate` seed 324 |
+| Line and branch coverage of the RTL | 90 % each | 99.5 % of lines and 98.1 % of branches for the design, every unit at 98.3 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 58 of 61 cover points hit, in a run where `mode_change` did not finish and `peer_restart` failed | `make coverage` after `make test` |
+| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | about 1.74 Mbit, estimated from 1,347,712 macro bits measured in eleven units, the 231,040 of the last qh_reseq netlist and its new 160,256-bit RAM (see Synthesis) | unit targets of `make synth` |
 
 ### Synthesis
 
@@ -244,8 +244,9 @@ Targets and timing:
   a frame only every 50 to 100 cycles while it waits for acknowledgments, so the limit is on the
   sending side (read from the trace, not profiled).
 
-- Coverage is not measured on this tree. `make coverage` now merges each unit testbench under
-  its unit's instance, but CI still reports a miss without failing on it. NAK reason 4 is never
+- Coverage: CI still reports a miss of `make coverage` without failing on it. In the merged run
+  three cover points of grouping changes and peer restarts were unhit, because `mode_change`
+  did not finish and `peer_restart` failed there. NAK reason 4 is never
   sent, because no receive check calls for it, so its cover point is an assertion
   (`a_no_nak_invalid`).
 - Formal: `formal/resp` is bounded to depth 12 at 4 entries and 2 slots, where an atomic gets only
@@ -264,7 +265,31 @@ Targets and timing:
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
-FAILING_LIST
+- `throughput` seeds 73, 74 and 75 (188.5, 187.1 and 189.9 Gb/s) and `ring_send_rate` seed 324
+  (36.9 cycles a send): the targets above. Seed 72 gave 190.7 Gb/s in the merged run but has
+  missed before, and stays listed.
+- `throughput_striped` seed 99 and `throughput_2x2` seed 146: the wide frame streams above.
+- `lane_credit_stall` 150, `lane_skew` 151 and `lane_padding` 152: a striped path still charges
+  and fills the buffer of its first link, against the per-lane credit of the wide streams.
+  `lane_skew` also trips `a_credit_within_space` in qh_link_chk, and `lane_padding` runs into the
+  wall-clock limit of `make test`.
+- `init_groupings` seed 153: after an init under one path of four links nothing completes for
+  200,000 cycles, and the case of a frame granted on path 1 of two links after an init was not
+  reached. Not diagnosed, and the testbench's restart of a striped grouping is not ruled out.
+- `resp_reset_requester` seed 315: with the new initial response PSNs no response of the old pair
+  is placed any more, but node 1 sends response PSN 200000 of conn 48356 a second time without the
+  retrans flag (cycles 16,697 and 17,065). Not diagnosed.
+- `resp_resend_fails` seed 330: when the resend of response packet 1 fails its payload read, the
+  read completes with status 2 instead of 1, and packet 1 never leaves as an error packet.
+- `resp_resend_after_failure` seed 331: response PSN 2 of conn 193 is resent with data after the
+  error packet of packet 8 has left.
+- `pinned_hold` seed 407: a connection pinned to a path missing from the grouping fills the
+  intake's message entries with its work items, and the work of other connections waits behind
+  it. Bounding this needs qh_sq to stop handing out work for such a connection.
+- `read_prot` seed 312: the statistics are compared while node 1 still resends responses to
+  requesters in error. One resend is on the wire, counted in TX_PKT at its start but not yet by
+  the fabric, which counts at frame end. A comparison at quiet points of the links was tried, but
+  in `mode_change` it never found one and the runs did not end, so it was taken out.
 
 Other weaknesses:
 
