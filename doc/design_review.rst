@@ -329,22 +329,22 @@ working two-node cases through the specification and the microarchitecture.
      - Severity
      - Fix
      - Covered by
-   * - R1
+   * - B1
      - The requester is reset with four 1 MB reads outstanding. The pairs are rebuilt once the responder's CTX_CMD succeeds, and both ends start the response sequence at zero again. Responses of the old reads that are still in the fabric or in a receive buffer fall in the new response window and are placed through the old reads' ``lkey`` (65 writes to old sinks).
      - critical
      - Software writes an initial response PSN into both records (``resp_psn`` and the peer's ``resp_epsn``) as it does for requests, and a rebuilt pair takes new initial PSNs in both sequences that put every old PSN in the half of the PSN space before them.
-     - top-level test resp_reset_requester seed 315
-   * - R2
+     - top-level test resp_reset_requester seed 315, a listed known failure for another reason (a response PSN sent twice)
+   * - B2
      - A busy NAK of the old pair, with cumulative PSN ``nak_psn + 2^23``, reaches the rebuilt sender. With ``X`` near the top of a ``2^23`` bound that value falls inside the new pair's open PSNs, and ``una`` jumps over lost packets, which then complete without their data.
      - critical
      - The bound on ``X - E`` is ``2^22``, so an old busy NAK's cumulative PSN always lies after the new ``next_psn`` until the new pair has used about ``2^22`` PSNs.
      - review only, no test
-   * - R3
+   * - B3
      - A busy NAK for a response packet carries ``nak_psn + 2^23`` of the response sequence in the cumulative field of the request sequence. When the peer's two sequences sit about ``2^23`` apart, its request ``una`` jumps. This was possible before the rebuild rule and is more likely now that software chooses both initial PSNs.
      - critical
      - ``qh_rx`` passes no request acknowledgment to ``qh_rel`` for an acknowledgment with ``rack`` clear and ``nak_rsp`` set, so the request ``una`` never moves on it.
      - no directed test (the two sequences would have to sit about ``2^23`` apart); the read and loss tests run the changed path
-   * - R4
+   * - B4
      - ``E`` of the response sequence counted at the responder's present ``MAX_PAYLOAD`` is too low when the register was smaller earlier in the old pair's life, and old responses then fall in the new window.
      - minor
      - ``E`` is counted at the smallest ``MAX_PAYLOAD`` in force while the old pair ran.
