@@ -126,8 +126,7 @@ Reads, fetch-adds and compare-swaps run end to end between instances:
 
 The test command is `make lint test elab coverage formal mutants`. `bash .ci/run` installs what it
 needs (apt packages `zlib1g-dev`, `rumur` and `ccache`), runs each target in turn, writes the time
-of each to `build/ci_times.txt` and fails if any target but `coverage` fails. Coverage is reported
-on every run, and its miss of the targets is listed below. Verilator 5.052, slang, Yosys with
+of each to `build/ci_times.txt` and fails if any target fails. Verilator 5.052, slang, Yosys with
 `read_slang` and SymbiYosys are expected on the path.
 
 | Target | What it does |
@@ -152,12 +151,12 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Target | Required | Measured | Where |
 |---|---|---|---|
 | Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 190.7, 190.7, 188.5, 187.1 and 189.9 Gb/s on five seeds | `make test`, test `throughput` seeds 71 to 75 |
-| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.2 Gb/s against 192.8 Gb/s (26.1 %), and 97.7 Gb/s against 188.5 Gb/s (51.8 %), measured before this tree | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
+| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 49.7 Gb/s against 189.1 Gb/s (26.3 %), and 95.7 Gb/s against 192.4 Gb/s (49.7 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 191.4 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made before this tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 35 resent for 33 lost (30 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 28.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 36.9 cycles | `make test`, test `ring_send_rate` seed 324 |
-| Line and branch coverage of the RTL | 90 % each | 99.5 % of lines and 98.1 % of branches for the design, every unit at 98.3 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 58 of 61 cover points hit, in a run where `mode_change` did not finish and `peer_restart` failed | `make coverage` after `make test` |
+| Line and branch coverage of the RTL | 90 % each | 99.5 % of lines and 98.3 % of branches for the design, every unit at 98.3 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 61 of 61 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | about 1.74 Mbit, estimated from 1,347,712 macro bits measured in eleven units, the 231,040 of the last qh_reseq netlist and its new 160,256-bit RAM (see Synthesis) | unit targets of `make synth` |
 
 ### Synthesis
@@ -232,21 +231,19 @@ Targets and timing:
   design is about 1.7 Mbit against the 1.5 Mbit (1,572,864-bit) limit. qh_rel holds 249,856
   data bits against its 88,064-bit plan, and was not brought back to it.
 - Striped paths still take one flit a cycle from qh_tx, so a path of W links carries about one
-  link's worth: 50.2 Gb/s against 192.8 Gb/s (26.1 %) in `throughput_striped` seed 99 and
-  97.7 Gb/s against 188.5 Gb/s (51.8 %) in `throughput_2x2` seed 146, from the last merged run.
+  link's worth: 49.7 Gb/s against 189.1 Gb/s (26.3 %) in `throughput_striped` seed 99 and
+  95.7 Gb/s against 192.4 Gb/s (49.7 %) in `throughput_2x2` seed 146.
   The wide frame streams were built on a trial tree (word streams of four, two and one lanes, CRC
   over W lanes, a registered staging read port), where `throughput` seed 71 fell to 185.5 Gb/s,
   `mode_cycle` 145 sent a packet twice and `peer_restart` failed, so it was not merged. qh_link,
   the deskew, qh_rx and the testbench fabric still carry one flit per cycle per path. Third
   attempt.
-- One ring takes a send every 36.1 cycles against 4 (`ring_send_rate` seed 324). qh_place no
+- One ring takes a send every 36.9 cycles against 4 (`ring_send_rate` seed 324). qh_place no
   longer refuses a send for want of a slot number, and a fabric trace shows each sender launching
   a frame only every 50 to 100 cycles while it waits for acknowledgments, so the limit is on the
   sending side (read from the trace, not profiled).
 
-- Coverage: CI still reports a miss of `make coverage` without failing on it. In the merged run
-  three cover points of grouping changes and peer restarts were unhit, because `mode_change`
-  did not finish and `peer_restart` failed there. NAK reason 4 is never
+- Coverage: NAK reason 4 is never
   sent, because no receive check calls for it, so its cover point is an assertion
   (`a_no_nak_invalid`).
 - Formal: `formal/resp` is bounded to depth 12 at 4 entries and 2 slots, where an atomic gets only
