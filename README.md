@@ -257,8 +257,14 @@ Targets and timing:
   two waivers. M37 is argued equivalent, but its proof ran out of memory and was not retried on a
   smaller harness. M21 and the second draw's M32 left the table with lines that nothing replaces
   (`dv/mutants/README.md`).
-- CI takes about an hour on 8 cores against the 30 minutes wanted, mostly the 45 mutant rows and
-  the long mode and throughput runs.
+- Mutant M31 (the word of the older forwarded write of the pending bitmap forced to zero)
+  survives since that RAM is written a cycle after its read-modify-write. It needs a word other
+  than 0 modified twice with exactly one other operation between, which neither `pending_word`
+  seed 125 nor `pending` seed 121 does, and it is listed in `dv/mutants/known_survivors.tsv`
+  until a test for it is written.
+- CI took 40 minutes on 8 cores in a clean clone, against the 30 wanted: 7 s for lint, 800 s for
+  test (builds included), 82 s for elab, 5 s for coverage, 242 s for formal and 1,220 s for the 45
+  mutant rows (`build/ci_times.txt`).
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
