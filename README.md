@@ -264,7 +264,7 @@ Targets and timing:
   until a test for it is written.
 - CI took 40 minutes on 8 cores in a clean clone, against the 30 wanted: 7 s for lint, 800 s for
   test (builds included), 82 s for elab, 5 s for coverage, 242 s for formal and 1,220 s for the 45
-  mutant rows (`build/ci_times.txt`).
+  mutant rows, which failed in that run on M31 before it was listed (`build/ci_times.txt`).
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
