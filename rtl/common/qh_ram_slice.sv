@@ -2,6 +2,10 @@
 // narrower than half the macro width is packed several to a macro row (a power of two, so the
 // slot is a field of the address), written under the bit mask of its slot and picked out of the
 // row on the read side. Deeper words stack macros by row.
+//
+// Every macro write pin is driven from a flop of its own stack and column, so a write lands in
+// the macro a cycle after the caller gives it. A read of the line still waiting in those flops
+// takes the waiting bits from a bypass, which keeps the behaviour of a plain array.
 module qh_ram_slice #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 128,
@@ -45,6 +49,14 @@ module qh_ram_slice #(
   logic [LINE_W-1:0] line_mask;
   logic [STACK-1:0][LINE_W-1:0] rd_lines;
   logic [LINE_W-1:0] rd_line_data;
+  logic [LINE_W-1:0] rd_macro_data;
+  logic wr_pend;
+  logic [XW-1:0] wr_pend_line;
+  logic [LINE_W-1:0] wr_pend_data;
+  logic [LINE_W-1:0] wr_pend_mask;
+  logic bypass_q;
+  logic [LINE_W-1:0] bypass_data_q;
+  logic [LINE_W-1:0] bypass_mask_q;
 
   // Address split
   assign rd_addr_ext = XW'(rd_addr);
@@ -71,6 +83,25 @@ module qh_ram_slice #(
     end
   end
 
+  // Write waiting a cycle
+  always_ff @(posedge clk) begin
+    wr_pend <= wr_en;
+    if (wr_en) begin
+      wr_pend_line <= wr_line;
+      wr_pend_data <= line_data;
+      wr_pend_mask <= line_mask;
+    end
+  end
+
+  // Read of the waiting line
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      bypass_q <= wr_pend && (rd_line == wr_pend_line);
+      bypass_data_q <= wr_pend_data;
+      bypass_mask_q <= wr_pend_mask;
+    end
+  end
+
   for (genvar s = 0; s < STACK; s++) begin : g_stack
     logic rd_hit;
     logic wr_hit;
@@ -79,6 +110,20 @@ module qh_ram_slice #(
     assign wr_hit = wr_en && ((wr_line >> TILE_AW) == XW'(s));
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
+      logic wen_q;
+      logic [TILE_AW-1:0] waddr_q;
+      logic [TILE_W-1:0] wdata_q;
+      logic [TILE_W-1:0] wmask_q;
+
+      always_ff @(posedge clk) begin
+        wen_q <= wr_hit;
+        if (wr_hit) begin
+          waddr_q <= wr_line[TILE_AW-1:0];
+          wdata_q <= line_data[c*TILE_W+:TILE_W];
+          wmask_q <= line_mask[c*TILE_W+:TILE_W];
+        end
+      end
+
       if (KIND == 0) begin : g_128x64
         fakeregfile_128x64 u_macro (
             .rclk     (clk),
@@ -86,10 +131,10 @@ module qh_ram_slice #(
             .ren_in   (rd_hit),
             .raddr_in (rd_line[TILE_AW-1:0]),
             .rdata_out(rd_lines[s][c*TILE_W+:TILE_W]),
-            .wen_in   (wr_hit),
-            .waddr_in (wr_line[TILE_AW-1:0]),
-            .wdata_in (line_data[c*TILE_W+:TILE_W]),
-            .wmask_in (line_mask[c*TILE_W+:TILE_W])
+            .wen_in   (wen_q),
+            .waddr_in (waddr_q),
+            .wdata_in (wdata_q),
+            .wmask_in (wmask_q)
         );
       end else if (KIND == 1) begin : g_64x64
         fakeregfile_64x64 u_macro (
@@ -98,10 +143,10 @@ module qh_ram_slice #(
             .ren_in   (rd_hit),
             .raddr_in (rd_line[TILE_AW-1:0]),
             .rdata_out(rd_lines[s][c*TILE_W+:TILE_W]),
-            .wen_in   (wr_hit),
-            .waddr_in (wr_line[TILE_AW-1:0]),
-            .wdata_in (line_data[c*TILE_W+:TILE_W]),
-            .wmask_in (line_mask[c*TILE_W+:TILE_W])
+            .wen_in   (wen_q),
+            .waddr_in (waddr_q),
+            .wdata_in (wdata_q),
+            .wmask_in (wmask_q)
         );
       end else begin : g_32x46
         fakeregfile_32x46 u_macro (
@@ -110,17 +155,19 @@ module qh_ram_slice #(
             .ren_in   (rd_hit),
             .raddr_in (rd_line[TILE_AW-1:0]),
             .rdata_out(rd_lines[s][c*TILE_W+:TILE_W]),
-            .wen_in   (wr_hit),
-            .waddr_in (wr_line[TILE_AW-1:0]),
-            .wdata_in (line_data[c*TILE_W+:TILE_W]),
-            .wmask_in (line_mask[c*TILE_W+:TILE_W])
+            .wen_in   (wen_q),
+            .waddr_in (waddr_q),
+            .wdata_in (wdata_q),
+            .wmask_in (wmask_q)
         );
       end
     end
   end
 
   // Read lane
-  assign rd_line_data = rd_lines[rd_stack_q];
+  assign rd_macro_data = rd_lines[rd_stack_q];
+  assign rd_line_data = bypass_q ? (rd_macro_data & ~bypass_mask_q) | (bypass_data_q & bypass_mask_q)
+                                 : rd_macro_data;
   assign rd_data = rd_line_data[rd_slot_q*WIDTH+:WIDTH];
 
 endmodule
