@@ -5,6 +5,7 @@
 // fetched data from the walk itself, so an eviction between fill and replay cannot starve it.
 module qh_tpt
   import qh_pkg::*;
+  import qh_tpt_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -18,100 +19,6 @@ module qh_tpt
     qh_axi_rd_if.client rd,
     output qh_events_t ev
 );
-
-  localparam int unsigned SLOTS = 8;
-  localparam int unsigned SLOT_W = 3;
-  localparam int unsigned WALKS = 4;
-  localparam int unsigned WALK_W = 2;
-  localparam int unsigned RC_ENTRIES = 64;
-  localparam int unsigned RC_IDX_W = 6;
-  localparam int unsigned RC_TAG_W = REGION_IDX_W - RC_IDX_W;
-  localparam int unsigned VA_W = ROFF_W + 1;
-  localparam int unsigned PAGE_SHIFT = 12;
-  localparam int unsigned PAGE_BYTES = 4096;
-  localparam int unsigned LINE_SHIFT = PAGE_SHIFT + 3;
-  localparam int unsigned LINE_W = VA_W - LINE_SHIFT;
-  localparam int unsigned TLB_BANKS = 8;
-  localparam int unsigned TLB_SETS = 32;
-  localparam int unsigned TLB_SET_W = 5;
-  localparam int unsigned TLB_HI_SHIFT = PAGE_SHIFT + 8;
-  localparam int unsigned TLB_HI_W = VA_W - TLB_HI_SHIFT;
-  localparam int unsigned PFN_W = AXI_AW - PAGE_SHIFT;
-  localparam int unsigned LINE_ADDR_W = AXI_AW - 6;
-  localparam int unsigned REGION_BITS = 256;
-
-  typedef enum logic [2:0] {
-    S_FREE,
-    S_BUSY,
-    S_WAIT,
-    S_READY,
-    S_RETRY
-  } slot_state_e;
-
-  typedef enum logic [1:0] {
-    W_IDLE,
-    W_ISSUE,
-    W_WAIT,
-    W_DONE
-  } walk_state_e;
-
-  typedef enum logic {
-    KIND_REGION = 1'b0,
-    KIND_PAGE   = 1'b1
-  } walk_kind_e;
-
-  // Region fields kept in the cache
-  typedef struct packed {
-    logic [LINE_ADDR_W-1:0] page_list;
-    logic [11:0]            fbo;
-    logic [ROFF_W-1:0]      length;
-    logic [PD_W-1:0]        pd;
-    logic [KEY_TAG_W-1:0]   key_tag;
-    logic [4:0] access;
-    logic                   valid;
-  } rc_entry_t;
-
-  typedef struct packed {
-    logic [REGION_IDX_W-1:0] index;
-    logic [TLB_HI_W-1:0]     page_hi;
-    logic [PFN_W-1:0]        pfn;
-  } tlb_entry_t;
-
-  // Request as it moves through the pipeline and waits in a slot
-  typedef struct packed {
-    logic                   src_rx;
-    logic [3:0]             tag;
-    logic [SLOT_W-1:0]      slot;
-    qh_key_t                key;
-    logic [PD_W-1:0]        pd;
-    logic [4:0] access;
-    logic [ROFF_W-1:0]      offset;
-    logic [PLEN_W-1:0]      len;
-    logic                   check_only;
-    logic [RSP_LEN_W-1:0]   long_len;
-    logic                   align8;
-    logic                   retried;
-    logic                   fwd;
-    logic [WALK_W-1:0]      walk;
-    logic                   checked;
-    logic [VA_W-1:0]        va;
-    logic [LINE_ADDR_W-1:0] page_list;
-  } op_t;
-
-  // Reserved fields of a table entry are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic rc_entry_t region_fields(input qh_region_t region);
-    rc_entry_t entry;
-    entry.page_list = region.page_list[AXI_AW-1:6];
-    entry.fbo = region.fbo;
-    entry.length = region.length;
-    entry.pd = region.pd;
-    entry.key_tag = region.key_tag;
-    entry.access = region.access;
-    entry.valid = region.valid;
-    return entry;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic running;
 
@@ -131,7 +38,6 @@ module qh_tpt
   walk_kind_e walk_kind[WALKS];
   logic [REGION_IDX_W-1:0] walk_index[WALKS];
   logic [LINE_W-1:0] walk_line[WALKS];
-  logic [AXI_AW-1:0] walk_addr[WALKS];
   logic walk_half[WALKS];
   logic walk_stale[WALKS];
   logic walk_err[WALKS];
@@ -142,13 +48,6 @@ module qh_tpt
   logic [WALKS-1:0] walk_waiting;
   /* verilator lint_on UNUSEDSIGNAL */
   logic walk_idle_any;
-
-  // Read address register
-  logic ar_valid_q;
-  logic [WALK_W-1:0] ar_walk_q;
-  logic [AXI_AW-1:0] ar_addr_q;
-  logic ar_load;
-  logic [WALK_W-1:0] ar_pick;
 
   // Fill after a read beat
   logic fill_valid;
@@ -572,79 +471,32 @@ module qh_tpt
     end
   end
 
-  // Walk states
-  always_comb begin
-    ar_pick = '0;
-    for (int w = WALKS - 1; w >= 0; w--) begin
-      if (walk_state[w] == W_ISSUE) ar_pick = WALK_W'(w);
-    end
-  end
-
-  assign ar_load = (!ar_valid_q || rd.ar_ready) && walk_state[ar_pick] == W_ISSUE;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int w = 0; w < WALKS; w++) walk_state[w] <= W_IDLE;
-    end else begin
-      for (int w = 0; w < WALKS; w++) begin
-        if (walk_state[w] == W_DONE && !walk_ref[w]) walk_state[w] <= W_IDLE;
-      end
-      if (s4_alloc) walk_state[s4_alloc_walk] <= W_ISSUE;
-      if (ar_load) walk_state[ar_pick] <= W_WAIT;
-      if (rd.r_valid) walk_state[rd.r_tag[WALK_W-1:0]] <= W_DONE;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int w = 0; w < WALKS; w++) begin
-      if (flush) walk_stale[w] <= 1'b1;
-    end
-    if (s4_alloc) begin
-      walk_kind[s4_alloc_walk]  <= s4_kind;
-      walk_index[s4_alloc_walk] <= p4.key.index;
-      walk_line[s4_alloc_walk]  <= s4_line;
-      walk_addr[s4_alloc_walk]  <= s4_walk_addr;
-      walk_half[s4_alloc_walk]  <= p4_region_addr[5];
-      walk_stale[s4_alloc_walk] <= flush;
-    end
-    if (rd.r_valid) begin
-      walk_beat[rd.r_tag[WALK_W-1:0]] <= rd.r_data;
-      walk_err[rd.r_tag[WALK_W-1:0]]  <= rd.r_resp != AXI_OKAY;
-    end
-  end
-
-  always_comb begin
-    for (int w = 0; w < WALKS; w++) walk_waiting[w] = walk_state[w] == W_WAIT;
-  end
-
-  // Table reads, one beat each
-  always_ff @(posedge clk) begin
-    if (!rst_n) ar_valid_q <= 1'b0;
-    else if (ar_load) ar_valid_q <= 1'b1;
-    else if (rd.ar_ready) ar_valid_q <= 1'b0;
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_load) begin
-      ar_walk_q <= ar_pick;
-      ar_addr_q <= walk_addr[ar_pick];
-    end
-  end
-
-  assign rd.ar_valid = ar_valid_q && rst_n;
-  assign rd.ar_addr  = ar_addr_q;
-  assign rd.ar_len   = '0;
-  assign rd.ar_tag   = CLIENT_TAG_W'(ar_walk_q);
-
-  // Cache fills, the cycle after the beat
-  always_ff @(posedge clk) begin
-    if (!rst_n) fill_valid <= 1'b0;
-    else fill_valid <= rd.r_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (rd.r_valid) fill_walk <= rd.r_tag[WALK_W-1:0];
-  end
+  // Walks
+  qh_tpt_walk u_walk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .alloc       (s4_alloc),
+      .alloc_walk  (s4_alloc_walk),
+      .alloc_kind  (s4_kind),
+      .alloc_index (p4.key.index),
+      .alloc_line  (s4_line),
+      .alloc_addr  (s4_walk_addr),
+      .alloc_half  (p4_region_addr[5]),
+      .walk_ref    (walk_ref),
+      .rd          (rd),
+      .walk_state  (walk_state),
+      .walk_kind   (walk_kind),
+      .walk_index  (walk_index),
+      .walk_line   (walk_line),
+      .walk_half   (walk_half),
+      .walk_stale  (walk_stale),
+      .walk_err    (walk_err),
+      .walk_beat   (walk_beat),
+      .walk_waiting(walk_waiting),
+      .fill_valid  (fill_valid),
+      .fill_walk   (fill_walk)
+  );
 
   assign fill_enable = fill_valid && !walk_stale[fill_walk] && !walk_err[fill_walk];
   assign rc_we = fill_enable && walk_kind[fill_walk] == KIND_REGION;
