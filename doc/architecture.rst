@@ -628,10 +628,14 @@ The 32-cycle wait is there because a peer that was pending can still have a repe
 flight on one lane, and the skew could let it overtake a marker on another lane. An init from
 the peer would empty the deskew FIFOs, so a marker must never be in one at that point.
 
-Frames are padded for the grouping they are granted in. ``qh_tx`` keeps the unpadded length
+Frames are padded for the grouping their header leaves in. ``qh_tx`` keeps the unpadded length
 of the frame it is asking for and pads it with the width that ``qh_link`` shows on
-``qh_txpath_if``, which only changes while no grant is made and no granted frame is still
-unsent. On receive, the deskew stage still tags every flit with the grouping in force when it is
+``qh_txpath_if``. Markers change that width only while no frame is granted, but an init drops it
+to one link at once, and a frame granted on a striped path whose header has not been taken then
+leaves on the one-link path of the same number. The frame stream therefore pads again with the
+width in every cycle until its header is taken, and the CRC covers the pad flits as sent. A
+frame granted on path 1 of two links would otherwise leave on link 1 with two-link padding and be
+dropped there. On receive, the deskew stage still tags every flit with the grouping in force when it is
 popped, but ``qh_rx`` no longer checks the length against that tag. A switch regroups each of its
 ports after the markers of the block on that port, so the grouping a frame arrives in is the
 receiver's own, while its padding is the sender's. The two differ for as long as the two ends of

@@ -1209,9 +1209,9 @@ connection 5 sent PSN 40 on path 1 before a change from width 1 to width 2, its 
 path 1 (now links 2 and 3) carries no chain, and the one after that names it.
 
 The change holds the grants for as long as the longest frame in progress takes to leave, plus
-a few cycles for the markers. A frame is padded for the width of the grouping in which it is
-granted a path, and grants are made only while no change is under way, so every frame is padded
-for the path it leaves on. The grouping a frame arrives in need not be the one it was padded for.
+a few cycles for the markers. A frame is padded for the width of the grouping its first flit
+leaves in, which is the grouping of its grant unless an init comes in between (see below). The
+grouping a frame arrives in need not be the one it was padded for.
 A switch groups each of its ports after the markers of the block on that port, so while the two
 ends of a connection change at different times, a frame padded for two links can reach a
 receiver whose links are still single.
@@ -1228,10 +1228,11 @@ or 6 flits in the buffer of link 2, and only as 5 flits in the buffers of links 
 An init received on any link sends both directions back to four one-link paths at once. The
 frames in progress on a path of several links are swallowed, every deskew FIFO is emptied, and
 the configured width is reached again through markers. A frame that was granted on a path of
-several links but had not sent its first flit when the init arrived leaves on the one-link path
-of the same number, padded for the old width. The receiver accepts it in every case but one. A
-frame granted on path 1 of a two-link grouping leaves on link 1, and a receiver with one-link
-paths drops it as DROP_FRAMING, so it is resent like the frames the init swallowed.
+several links but had not sent its first flit when the init arrived is not swallowed. It leaves
+on the one-link path of the same number, padded for one link. For example, a 32-byte write
+granted on path 1 of a two-link grouping would leave on links 2 and 3 as 6 flits. If an init
+arrives before its first flit, it leaves on link 1 as 5 flits, which a receiver takes in any
+grouping. Padded for two links it would be a framing drop in the buffer of link 1.
 
 Transmit order
 ~~~~~~~~~~~~~~

@@ -356,16 +356,17 @@ module qh_tx_chk
   a_lerr_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(lerr_valid));
 
-  // Frame shape per path: sop opens, eop closes, length as granted. A path holds up to two
-  // granted frames, so the granted lengths queue two deep.
+  // Frame shape per path: sop opens, eop closes, length as granted and padded for the grouping
+  // the header was taken in, which an init may have changed since the grant. A path holds up to
+  // two granted frames, so the granted lengths queue two deep.
   logic [N_PATHS-1:0] in_frame;
   logic [N_PATHS-1:0][1:0][FRAME_FLITS_W-1:0] granted;
   logic [N_PATHS-1:0][1:0] grants_held;
   logic [N_PATHS-1:0][FRAME_FLITS_W-1:0] sent;
-  logic [FRAME_FLITS_W-1:0] padded;
+  logic [N_PATHS-1:0][FRAME_FLITS_W-1:0] expected;
+  logic [FRAME_FLITS_W-1:0] pad_mask;
 
-  assign padded = (req_flits + FRAME_FLITS_W'((1 << width_log2) - 1)) &
-      ~FRAME_FLITS_W'((1 << width_log2) - 1);
+  assign pad_mask = FRAME_FLITS_W'((1 << width_log2) - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -394,7 +395,9 @@ module qh_tx_chk
       add  = req_valid && req_ready && (gnt_path == PATH_W'(p));
       done = s_valid[p] && s_ready[p] && s_eop[p];
       if (done) granted[p][0] <= granted[p][1];
-      if (add) granted[p][2'(grants_held[p])-2'(done)] <= padded;
+      if (add) granted[p][2'(grants_held[p])-2'(done)] <= req_flits;
+      if (s_valid[p] && s_ready[p] && s_sop[p])
+        expected[p] <= (granted[p][0] + pad_mask) & ~pad_mask;
     end
   end
 
@@ -409,7 +412,7 @@ module qh_tx_chk
 
     a_length :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     s_valid[p] && s_eop[p] |-> sent[p] + 1'b1 == granted[p][0]);
+                     s_valid[p] && s_eop[p] |-> sent[p] + 1'b1 == expected[p]);
 
     a_grant_in_set :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -401,7 +401,7 @@ module qh_link
   assign grant_flits = (path.req_flits + grant_pad) & ~grant_pad;
   assign grant_pad = FRAME_FLITS_W'((1 << tx_mode) - 1);
 
-  // Grants wait in MODE_RUN, so a granted frame leaves in the grouping it was granted in
+  // Grants wait in MODE_RUN, so only an init moves a granted frame to another grouping
   assign path.width_log2 = tx_mode;
 
   qh_link_grant #(

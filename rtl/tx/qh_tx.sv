@@ -569,6 +569,7 @@ module qh_tx
         .start_len  (start_len),
         .start_flits(start_flits),
         .start_vc   (start_vc),
+        .width_log2 (path.width_log2),
         .active     (stream_active[p]),
         .waiting    (stream_waiting[p]),
         .ending     (stream_ending[p]),

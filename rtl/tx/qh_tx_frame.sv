@@ -1,6 +1,6 @@
 // One frame stream of qh_tx, one per path. After a start it sends the two header flits, the
-// payload from staging zero padded to 16 bytes, pad flits up to the frame length that was
-// granted, and the CRC trailer. A second start waits in a register while a frame is going out,
+// payload from staging zero padded to 16 bytes, pad flits for the width of the path it
+// leaves on, and the CRC trailer. A second start waits in a register while a frame is going out,
 // and its staging reads begin once the reads of the frame ahead are issued, so that its header
 // follows the trailer ahead in the next cycle. Staging words are fetched into a three-word queue
 // so that the shared read port, which visits each stream every fourth cycle, keeps a busy link fed.
@@ -18,6 +18,7 @@ module qh_tx_frame
     input  logic    [       PLEN_W-1:0] start_len,
     input  logic    [FRAME_FLITS_W-1:0] start_flits,
     input  logic                        start_vc,
+    input  logic    [              1:0] width_log2,
     output logic                        active,
     output logic                        waiting,
     output logic                        ending,
@@ -100,6 +101,16 @@ module qh_tx_frame
   logic [FLIT_W-1:0] crc_input;
   logic [FLIT_W-1:0] byte_keep;
 
+  // An init can send a frame granted on a striped path out on a single link, so the padding
+  // follows the grouping in use until the header has been taken
+  logic hdr_pending;
+  logic [FRAME_FLITS_W-1:0] pad_mask;
+  logic [FRAME_FLITS_W-1:0] regrouped;
+
+  assign hdr_pending = active && ((pos == '0) || (s_valid && s_sop));
+  assign pad_mask = FRAME_FLITS_W'((1 << width_log2) - 1);
+  assign regrouped = (pay_flits + FRAME_FLITS_W'(HDR_FLITS + 1) + pad_mask) & ~pad_mask;
+
   assign pay_index = pos - FRAME_FLITS_W'(HDR_FLITS);
   assign in_payload = (pos >= FRAME_FLITS_W'(HDR_FLITS)) && (pay_index < pay_flits);
   assign is_trailer = (pos == flits - 1'b1);
@@ -171,17 +182,20 @@ module qh_tx_frame
         left <= load_next ? next_flits : start_flits;
         crc <= '1;
       end else if (flit_load) begin
-        pos <= pos + 1'b1;
+        pos  <= pos + 1'b1;
         left <= left - 1'b1;
         if (!is_trailer) crc <= crc32_step128(crc, crc_input);
         if (is_trailer) active <= 1'b0;
       end
+      if (!load_next && !load_start && hdr_pending) begin
+        left <= regrouped - pos - FRAME_FLITS_W'(flit_load);
+      end
 
       if (hold_start) begin
-        waiting <= 1'b1;
+        waiting   <= 1'b1;
         next_read <= read_start;
       end else if (load_next) begin
-        waiting <= 1'b0;
+        waiting   <= 1'b0;
         next_read <= 1'b0;
       end else if (read_next) begin
         next_read <= 1'b1;
@@ -220,6 +234,8 @@ module qh_tx_frame
       flits <= start_flits;
       vc <= start_vc;
       pay_flits <= FRAME_FLITS_W'((32'(start_len) + 15) >> 4);
+    end else if (hdr_pending) begin
+      flits <= regrouped;
     end
     if (hold_start) begin
       next_hdr <= start_hdr;

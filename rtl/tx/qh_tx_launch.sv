@@ -199,7 +199,7 @@ module qh_tx_launch
     if (req_done) begin
       l1 <= l0;
       l1.path <= gnt_path;
-      // Padded for the grouping of the grant, which the frame leaves in
+      // Padded for the grouping of the grant, and again by the stream if an init ends it first
       l1.flits <= (l0.flits + pad_mask) & ~pad_mask;
     end
   end
