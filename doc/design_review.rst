@@ -386,3 +386,29 @@ through them, before the RTL was tested.
      - minor
      - The specification gives all three: it keeps its place, ranks after the lost PSNs in the window, and a copy clears it.
      - formal/reseq (no NAK names a marked PSN)
+
+Link initialisation under striped groupings
+-------------------------------------------
+
+Both cases below came from the top-level test ``init_groupings``, which restarts the switch ports
+of one link under every grouping while writes run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - Under one path of four links the test posted writes on two connections pinned to path 1, which that grouping does not have. Their packets wait as the specification requires, their work items fill the intake (the ``pinned_hold`` weakness), and nothing completed for 200,000 cycles (seed 153). The fault is in the test, found by reading it against the specification.
+     - critical (test)
+     - The test pins one connection to every path of the grouping under way and posts to those only, and runs writes on every path again after the init.
+     - top-level test init_groupings seeds 153, 154 (``+init_width=1``) and 155 (``+init_width=0``), not yet run
+   * - I2
+     - An init arrives while a frame granted on path 1 of a two-link grouping waits for its header to leave. The frame leaves on link 1 padded for two links, and a receiver with one-link paths drops it as DROP_FRAMING, so it is lost and resent.
+     - minor
+     - The frame stream pads again with the width in use in every cycle until its header is taken, so the frame leaves on link 1 padded for one link.
+     - top-level test init_groupings seeds 153 and 154 (``+init_width=1``), where the fabric checks that every frame fits the link it lands on, not yet run

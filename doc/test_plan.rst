@@ -167,11 +167,15 @@ Top-level tests
        nothing dropped or resent.
    * - init_groupings
      - Under each grouping (four, two and one path) both switch ports of one link restart in
-       mid-traffic, with sprayed connections and two connections pinned to path 1.
+       mid-traffic, with sprayed connections and one connection pinned to every path of the
+       grouping. Under two paths of two links the restart waits until path 1 has a frame going
+       out and the next one granted behind it. Writes then run again on every path.
+       ``+init_width`` runs one grouping only.
      - One init acknowledge per port, all links up and the configured grouping back after the
-       restart, every byte placed once and no CRC drop. Under two paths of two links some frame
-       must leave on link 1 padded for two links, the case that the receiver drops as
-       DROP_FRAMING and the sender must recover.
+       restart, every byte placed once, frames on every path after the init and no CRC drop.
+       Under two paths of two links some frame granted on path 1 must have left after the init,
+       and no frame may be padded for more links than the number of its link allows (one
+       that the receiver would drop as DROP_FRAMING).
    * - two_rings
      - Rings 1 and 2 of node 1 take sends at once, so one of them is fed by the read-ahead. The
        free lists of rings 3 and 4 answer SLVERR, ring 4 read first by the stream and ring 3 by

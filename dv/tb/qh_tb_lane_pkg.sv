@@ -60,8 +60,11 @@ package qh_tb_lane_pkg;
     // one grouping.
     bit exact_padding;
     bit lane_restart[N_LINKS];
-    // Frames taken on link 1 or 3 with the padding of a two-link path
-    int odd_link_wide;
+    // Frames from the design padded for more links than the number of their link allows, which
+    // a receiver drops as DROP_FRAMING
+    int misfits;
+    // Frames towards the design that our restarts cut
+    int cut_frames;
     // Charging of the frame each buffer is taking, to give back what an init cuts
     bit in_open[N_LINKS];
     int in_vc[N_LINKS];
@@ -165,7 +168,10 @@ package qh_tb_lane_pkg;
           rx_open[k] = 0;
           rx_ptr[k] = 0;
         end
-        if ((tx_mode != 0 || k == l) && cur[k] != null && cur_pos[k] != 0) cur[k] = null;
+        if ((tx_mode != 0 || k == l) && cur[k] != null && cur_pos[k] != 0) begin
+          cur[k] = null;
+          cut_frames++;
+        end
         lane_mode_in[k] = 0;
       end
       rx_mode = 0;
@@ -251,9 +257,13 @@ package qh_tb_lane_pkg;
       if (marker_seen)
         for (int w = 1; w <= 2; w++) if (n == int'(frame_flits(hdr.len, 2'(w)))) length_ok = 1;
       if (exact_padding) length_ok = (n == int'(frame_flits(hdr.len, 2'(rx_mode))));
-      if (f % 2 == 1 && n != int'(frame_flits(hdr.len, 2'd0)) &&
-          n == int'(frame_flits(hdr.len, 2'd1)))
-        odd_link_wide++;
+      begin
+        bit fits;
+        fits = 0;
+        for (int w = 0; w <= 2; w++)
+          if (f % (1 << w) == 0 && n == int'(frame_flits(hdr.len, 2'(w)))) fits = 1;
+        if (!fits) misfits++;
+      end
       if (!length_ok) begin
         sb.error($sformatf("node %0d link %0d: %0d flits for payload %0d", node, f, n, hdr.len));
         fabric.bad_frames++;

@@ -148,43 +148,62 @@
     expect_clean_links("lane_padding");
   endtask
 
+  // Writes both ways on the sprayed connections and on the connections pinned to each path of
+  // the grouping
+  task automatic init_traffic(int sprayed[$], int paths, int count, int max_length);
+    int pinned[$];
+    for (int p = 0; p < paths; p++) pinned.push_back(440 + p);
+    fork
+      lane_traffic(sprayed, count, 1, max_length);
+      lane_traffic(pinned, 4 * count, 1, 600);
+    join
+  endtask
+
   // The switch ports of one link of both nodes restart together under each grouping while writes
-  // run both ways, among them connections pinned to path 1, as after a restart of the fabric. An
-  // init sends both directions of a node back to one-link paths, and the configured grouping comes
-  // back through markers. A frame granted on path 1 of two links just before the init leaves on
-  // link 1 padded for two links, and the receiver, now on one-link paths, drops it as
-  // DROP_FRAMING, so it must be resent like the frames the init swallowed.
+  // run both ways, on sprayed connections and on a connection pinned to every path of the
+  // grouping, as after a restart of the fabric. An init sends both directions of a node back to
+  // one-link paths, and the configured grouping comes back through markers. Under two paths of
+  // two links the restart is timed for a frame granted on path 1 behind the one going out, so
+  // that it leaves on link 1 after the init and must be padded for one link there. Every path
+  // then carries writes again. +init_width runs one grouping only.
   task automatic test_init_groupings();
-    int conns[$] = '{430, 431};
-    int widths[3] = '{0, 1, 2};
+    int sprayed[$] = '{430, 431};
+    int widths[$] = '{0, 1, 2};
     int restart_link[3] = '{2, 0, 3};
+    int only;
     bit [31:0] status;
     bit [31:0] framing;
     qh_tb_lane_pkg::qh_lane_group g[2];
     start(12);
     for (int n = 0; n < 2; n++) g[n] = qh_tb_lane_pkg::group_of(n);
-    foreach (conns[i]) env.connect(0, conns[i], 1, conns[i] + 1000, 1);
-    env.connect(0, 432, 1, 1432, 0, 1);
-    env.connect(0, 433, 1, 1433, 0, 1);
-    foreach (widths[w]) begin
+    foreach (sprayed[i]) env.connect(0, sprayed[i], 1, sprayed[i] + 1000, 1);
+    for (int p = 0; p < N_PATHS; p++) env.connect(0, 440 + p, 1, 1440 + p, 0, p);
+    if ($value$plusargs("init_width=%d", only)) widths = '{only};
+    foreach (widths[i]) begin
+      int w;
+      int paths;
       int acks_before[2];
-      int wide_before;
-      set_grouping(widths[w]);
+      int moved_before;
+      longint unsigned flits_before[2][N_PATHS];
+      w = widths[i];
+      paths = N_LINKS >> w;
+      set_grouping(w);
       for (int n = 0; n < 2; n++) acks_before[n] = g[n].init_acks_in;
-      wide_before = g[0].odd_link_wide + g[1].odd_link_wide;
+      moved_before = fabric.regrouped[0][1] + fabric.regrouped[1][1];
       fork
-        begin
-          lane_traffic(conns, 6, 1, 9000);
-          for (int k = 0; k < 24; k++)
-            for (int c = 432; c <= 433; c++) begin
-              env.post_std(0, c, $urandom_range(600, 1));
-              env.post_std(1, c + 1000, $urandom_range(600, 1));
-            end
-        end
+        init_traffic(sprayed, paths, 6, 9000);
         begin
           env.cycles($urandom_range(1200, 500));
-          $display("cycle %0d: width log2 %0d, switch ports of link %0d restart", cycle,
-                   widths[w], restart_link[w]);
+          // Path 1 going out with the next frame granted behind it
+          if (w == 1)
+            for (int waited = 0; waited < 20000; waited++) begin
+              if ((fabric.granted_open[0][1] == 2 && fabric.headers_due[0][1] == 1) ||
+                  (fabric.granted_open[1][1] == 2 && fabric.headers_due[1][1] == 1))
+                break;
+              env.cycles(1);
+            end
+          $display("cycle %0d: width log2 %0d, switch ports of link %0d restart", cycle, w,
+                   restart_link[w]);
           for (int n = 0; n < 2; n++) g[n].peer_restart(restart_link[w], 300);
         end
       join
@@ -198,21 +217,36 @@
       // The design goes back to its configured grouping after the init
       env.cycles(3000);
       for (int n = 0; n < 2; n++) begin
-        if (g[n].rx_mode != widths[w])
+        if (g[n].rx_mode != w)
           sb.error($sformatf("node %0d: sends in width log2 %0d after the init, configured %0d", n,
-                             g[n].rx_mode, widths[w]));
+                             g[n].rx_mode, w));
         drv[n].read_ok(REG_STATUS, status);
         if (status[3:0] != 4'hF) sb.error($sformatf("node %0d: STATUS %h after the init", n, status));
       end
-      $display("width log2 %0d: %0d frames on link 1 or 3 padded for two links", widths[w],
-               g[0].odd_link_wide + g[1].odd_link_wide - wide_before);
-      if (widths[w] == 1 && g[0].odd_link_wide + g[1].odd_link_wide == wide_before)
-        sb.error("no frame granted on path 1 of two links left on link 1 after the init, so the case was not reached");
+      $display("width log2 %0d: %0d frames granted on path 1 left in another grouping", w,
+               fabric.regrouped[0][1] + fabric.regrouped[1][1] - moved_before);
+      if (w == 1 && fabric.regrouped[0][1] + fabric.regrouped[1][1] == moved_before)
+        sb.error("no frame granted on path 1 of two links left after the init, so the case was not reached");
+
+      // Every path of the grouping carries writes both ways after the init
+      for (int n = 0; n < 2; n++)
+        for (int p = 0; p < paths; p++) flits_before[n][p] = fabric.link_flits[n][p << w];
+      init_traffic(sprayed, paths, 2, 4000);
+      env.wait_done(2000000);
+      for (int n = 0; n < 2; n++)
+        for (int p = 0; p < paths; p++)
+          if (fabric.link_flits[n][p << w] == flits_before[n][p])
+            sb.error($sformatf("node %0d: no frame on path %0d after the init under width log2 %0d",
+                               n, p, w));
     end
     for (int n = 0; n < 2; n++) begin
       read_stat(n, EV_DROP_FRAMING, framing);
-      $display("node %0d: DROP_FRAMING %0d, node %0d resent %0d packets", n, framing, 1 - n,
-               fabric.retrans_from[1 - n]);
+      $display("node %0d: DROP_FRAMING %0d, %0d frames cut towards it, node %0d resent %0d packets",
+               n, framing, g[n].cut_frames, 1 - n, fabric.retrans_from[1 - n]);
+      // A frame the design sent whole must fit the buffer it lands in
+      if (g[n].misfits != 0)
+        sb.error($sformatf("node %0d: %0d frames padded for more links than their link takes", n,
+                           g[n].misfits));
       read_stat(n, EV_DROP_CRC, status);
       if (status != 0) sb.error($sformatf("node %0d: DROP_CRC %0d", n, status));
     end

@@ -140,6 +140,31 @@ module qh_tb_node
     register_node(NODE, axil);
   end
 
+  // Grants and headers of the transmit streams
+  int grant_width[N_PATHS][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < N_PATHS; p++) grant_width[p].delete();
+      for (int p = 0; p < N_PATHS; p++) fabric.granted_open[NODE][p] = 0;
+    end else begin
+      for (int p = 0; p < N_PATHS; p++) begin
+        if (u_dut.txpath.s_valid[p] && u_dut.txpath.s_ready[p] && u_dut.txpath.s_sop[p] &&
+            grant_width[p].size() != 0) begin
+          if (grant_width[p].pop_front() != int'(u_dut.txpath.width_log2))
+            fabric.regrouped[NODE][p]++;
+        end
+        if (u_dut.txpath.s_valid[p] && u_dut.txpath.s_ready[p] && u_dut.txpath.s_eop[p])
+          fabric.granted_open[NODE][p]--;
+      end
+      if (u_dut.txpath.req_valid && u_dut.txpath.req_ready) begin
+        grant_width[u_dut.txpath.gnt_path].push_back(int'(u_dut.txpath.width_log2));
+        fabric.granted_open[NODE][u_dut.txpath.gnt_path]++;
+      end
+    end
+    for (int p = 0; p < N_PATHS; p++) fabric.headers_due[NODE][p] = grant_width[p].size();
+  end
+
   qh_rnic u_dut (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -195,6 +195,12 @@ package qh_tb_pkg;
     bit rx_open[MAX_NODES][N_LINKS];
     longint unsigned tx_starts[MAX_NODES];
 
+    // Transmit streams of each node: frames granted and not ended, those whose header has not
+    // left, and frames granted in one grouping whose header left in another
+    int granted_open[MAX_NODES][N_PATHS];
+    int headers_due[MAX_NODES][N_PATHS];
+    int regrouped[MAX_NODES][N_PATHS];
+
     // Set by a test to take the end-of-frame or start-of-frame mark off the next frame
     // delivered on a link
     bit cut_eop[MAX_NODES][N_LINKS];

@@ -47,7 +47,7 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   markers while traffic drains, and senders start new path chains after it. Sprayed connections
   pick a path per packet by credit and by a congestion score kept from echoed marks. A busy path
   takes its next frame in the last 12 flits of the one going out, so frames on a path leave back
-  to back. Frames are padded for the grouping they are granted in, and the receiver takes the
+  to back. Frames are padded for the grouping their header leaves in, and the receiver takes the
   padding of a two-link path in the buffers of links 0 and 2 and of a four-link path in link 0's,
   so the two ends may change at different times.
 - Per-link, per-VC flit credits, control flits and the initialisation handshake after reset.
@@ -276,9 +276,10 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   and fills the buffer of its first link, against the per-lane credit of the wide streams.
   `lane_skew` also trips `a_credit_within_space` in qh_link_chk, and `lane_padding` runs into the
   wall-clock limit of `make test`.
-- `init_groupings` seed 153: after an init under one path of four links nothing completes for
-  200,000 cycles, and the case of a frame granted on path 1 of two links after an init was not
-  reached. Not diagnosed, and the testbench's restart of a striped grouping is not ruled out.
+- `init_groupings` seeds 153, 154 and 155 were not run after the test was rewritten and the
+  padding fix below was made, because the simulator build did not finish in time. The hang of
+  seed 153 came from the test, which posted writes on connections pinned to path 1 under one
+  path of four links (found by reading the test, not from a trace).
 - `resp_reset_requester` seed 315: with the new initial response PSNs no response of the old pair
   is placed any more, but node 1 sends response PSN 200000 of conn 48356 a second time without the
   retrans flag (cycles 16,697 and 17,065). Not diagnosed.
@@ -315,9 +316,9 @@ Other weaknesses:
   arrived hold them while they wait for it (found by reasoning, not tested).
 - A send waiting for its slot number in qh_place holds every placement command behind it, and
   when a third busy ring has to take a stream, that wait is one host round trip.
-- After an init, a frame granted on path 1 of a two-link grouping leaves on link 1 padded for two
-  links and is dropped as DROP_FRAMING by a receiver of one-link paths, then resent. A fix was
-  tried on the unmerged wide-stream tree only.
+- A frame granted on a striped path whose header has not left when an init arrives is now padded
+  again for one link by its frame stream. The change has passed lint only, and no top-level run
+  has been made on it.
 - A frame whose start-of-frame mark is lost on the wire keeps its 35-credit floor charged until
   the next init, and a peer that breaks the credit floor leaks credit until the next init.
 - A refused PSN keeps a refused mark, so a lost resend of it is recovered only by the timer. A
