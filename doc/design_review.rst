@@ -406,9 +406,9 @@ of one link under every grouping while writes run.
      - Under one path of four links the test posted writes on two connections pinned to path 1, which that grouping does not have. Their packets wait as the specification requires, their work items fill the intake (the ``pinned_hold`` weakness), and nothing completed for 200,000 cycles (seed 153). The fault is in the test, found by reading it against the specification.
      - critical (test)
      - The test pins one connection to every path of the grouping under way and posts to those only, and runs writes on every path again after the init.
-     - top-level test init_groupings seeds 153, 154 (``+init_width=1``) and 155 (``+init_width=0``), not yet run
+     - top-level test init_groupings seed 155 (``+init_width=0``), and seed 153, which now runs all three groupings to the end and is a listed known failure for its statistics comparison
    * - I2
      - An init arrives while a frame granted on path 1 of a two-link grouping waits for its header to leave. The frame leaves on link 1 padded for two links, and a receiver with one-link paths drops it as DROP_FRAMING, so it is lost and resent.
      - minor
      - The frame stream pads again with the width in use in every cycle until its header is taken, so the frame leaves on link 1 padded for one link.
-     - top-level test init_groupings seeds 153 and 154 (``+init_width=1``), where the fabric checks that every frame fits the link it lands on, not yet run
+     - top-level test init_groupings seed 154 (``+init_width=1``), where one such frame left with no frame padded wrongly and no framing drop, a listed known failure for fabric errors on a frame the init cut

@@ -276,10 +276,15 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   and fills the buffer of its first link, against the per-lane credit of the wide streams.
   `lane_skew` also trips `a_credit_within_space` in qh_link_chk, and `lane_padding` runs into the
   wall-clock limit of `make test`.
-- `init_groupings` seeds 153, 154 and 155 were not run after the test was rewritten and the
-  padding fix below was made, because the simulator build did not finish in time. The hang of
-  seed 153 came from the test, which posted writes on connections pinned to path 1 under one
-  path of four links (found by reading the test, not from a trace).
+- `init_groupings` seeds 153 and 154 (`+init_width=1`). The hang of seed 153 came from the test,
+  which posted writes on connections pinned to path 1 under one path of four links. Seed 153 now
+  runs all three groupings in 62,063 cycles, but fails the closing comparison of statistics with
+  the fabric: each node counts 2 TX_PKT more than the fabric saw (frames its own init swallowed),
+  and DROP_FRAMING is 1 and 2, one for each frame the fabric cut towards that node. Seed 154
+  reaches a frame granted on path 1 before the init, with no frame padded wrongly and
+  DROP_FRAMING 0, but the fabric reports a marker and a start of frame inside a frame on link 2
+  of node 0 and one NAK it cannot explain. The fabric does not yet take a frame that the design
+  started after the fabric restarted, and then swallowed at its own init, as cut.
 - `resp_reset_requester` seed 315: with the new initial response PSNs no response of the old pair
   is placed any more, but node 1 sends response PSN 200000 of conn 48356 a second time without the
   retrans flag (cycles 16,697 and 17,065). Not diagnosed.
@@ -316,9 +321,6 @@ Other weaknesses:
   arrived hold them while they wait for it (found by reasoning, not tested).
 - A send waiting for its slot number in qh_place holds every placement command behind it, and
   when a third busy ring has to take a stream, that wait is one host round trip.
-- A frame granted on a striped path whose header has not left when an init arrives is now padded
-  again for one link by its frame stream. The change has passed lint only, and no top-level run
-  has been made on it.
 - A frame whose start-of-frame mark is lost on the wire keeps its 35-credit floor charged until
   the next init, and a peer that breaks the credit floor leaks credit until the next init.
 - A refused PSN keeps a refused mark, so a lost resend of it is recovered only by the timer. A
