@@ -403,7 +403,7 @@ of one link under every grouping while writes run.
      - Fix
      - Covered by
    * - I1
-     - Under one path of four links the test posted writes on two connections pinned to path 1, which that grouping does not have. Their packets wait as the specification requires, their work items fill the intake (the ``pinned_hold`` weakness), and nothing completed for 200,000 cycles (seed 153). The fault is in the test, found by reading it against the specification.
+     - Under one path of four links the test posted writes on two connections pinned to path 1, which that grouping does not have. Their packets wait as the specification requires. In a run of that traffic all 24 writes of each node on those connections stayed outstanding, and so did every write of a connection pinned to path 0 and the last ones of the sprayed connections, with no frame granted on either node, which fits the ``pinned_hold`` weakness. The test could not pass on a correct design.
      - critical (test)
      - The test pins one connection to every path of the grouping under way and posts to those only, and runs writes on every path again after the init.
      - top-level test init_groupings seed 155 (``+init_width=0``), and seed 153, which now runs all three groupings to the end and is a listed known failure for its statistics comparison
