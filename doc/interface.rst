@@ -1043,10 +1043,13 @@ included with the charge of the flits it has so far. The floor limits small fram
 buffer, so a link carries at most 14 frames of under 512 bytes per VC in the time the receiver
 takes to free one frame.
 
-On a path of several links every data flit is charged to the credit of the path's first link,
-the floor included,
-whichever link carries it, because the receiver writes the whole frame into that link's buffer.
-Credit flits still run on every link, each carrying the counts of its own link's buffers.
+On a path of several links every lane keeps its own credit. A data flit is charged to the link
+that carries it and is stored in that link's buffer, and the flits of one frame on one link are
+charged like a frame of their own: the floor for the first of them, nothing for the next 34 and
+one for each after that. For example, a 259-flit frame padded to 260 flits on a path of four
+links costs each link 65 credits, and a 5-flit frame padded to 6 on a path of two links costs
+each of its links 35. Credit flits run on every link, each carrying the counts of its own
+link's buffers.
 
 A receiver sends a credit flit when a count has changed and 16 cycles have passed since the
 last one, when 256 cycles have passed since the last one, and right after the handshake.
@@ -1094,9 +1097,10 @@ An init received on any link also sends both directions of the block back to fou
 Receive framing
 ~~~~~~~~~~~~~~~
 
-Received data flits are written to the buffer of their path's first link and their VC, in the
-order the path's stream was sent, and frames are contiguous. A path carries one frame at a time.
-The rules below apply to that deskewed stream. A data flit that arrives while the link's deskew
+Every received data flit is written to the buffer of the link it arrived on and its VC, and the
+flits of one frame on one link are contiguous. A path carries one frame at a time, and the
+receiver takes the path's stream back in the order it was sent. The rules below apply to that
+deskewed stream. A data flit that arrives while the link's deskew
 FIFO is full is dropped and counts DROP_FRAMING. A peer that keeps to the skew bound never causes
 it.
 
@@ -1118,11 +1122,11 @@ width log2. Path ``p`` is links ``p*W`` to ``p*W + W - 1``, and its first link i
 A width log2 of 3 acts as 2.
 
 ================ ===== ====== ===================== ==========================
-Path width log2  W     Paths  Links of path ``p``   Buffer of path ``p``
+Path width log2  W     Paths  Links of path ``p``   First link of path ``p``
 ================ ===== ====== ===================== ==========================
-0                1     4      ``p``                 link ``p``
-1                2     2      ``2p``, ``2p + 1``    link ``2p``
-2                4     1      0 to 3                link 0
+0                1     4      ``p``                 ``p``
+1                2     2      ``2p``, ``2p + 1``    ``2p``
+2                4     1      0 to 3                0
 ================ ===== ====== ===================== ==========================
 
 Path ``p`` is enabled by bit ``p`` of the path enables, and enable bits of paths that do not
@@ -1139,17 +1143,15 @@ one connection on different paths may arrive in any order.
 Striping
 ^^^^^^^^
 
-A path of several links is byte striped. Its frame stream is dealt out one flit per cycle to its
-links in turn, flit ``i`` of a frame on link ``p*W + (i mod W)``, so every frame starts on the
+A path of several links is byte striped. Its frame stream is dealt out to its links in turn,
+flit ``i`` of a frame on link ``p*W + (i mod W)``, so every frame starts on the
 first link. With the frame padded to ``W`` flits, word ``k`` of ``W x 16`` bytes is flits
 ``k*W`` to ``k*W + W - 1``, and link ``j`` carries bytes ``16j`` to ``16j + 15`` of every word.
 For example, on a path of two links a 5-flit frame of a 32-byte payload is padded to 6 flits,
 and each link carries three.
 
-The transmitter takes a path's stream at one flit per cycle, so a path of ``W`` links carries at
-most one link's worth of data. A path of four links therefore carries at most a quarter of what
-four one-link paths carry. Wider paths keep the packets of a pinned connection in order across
-more links, and do not add bandwidth.
+A path of ``W`` links carries ``W`` flits a cycle, one word, so it carries as much as ``W``
+one-link paths. Its links may still differ in delay (see Deskew).
 
 Deskew
 ^^^^^^
@@ -1158,9 +1160,8 @@ Each link has a 30-flit deskew FIFO in flops. The receiver takes a path's flits 
 links in the order they were dealt, starting again at the first link after every end of frame,
 so a late link simply holds the path until its flit arrives. The links of one path may differ in
 delay by at most 16 cycles, and so may all four links while a grouping change passes, and then no
-deskew FIFO overflows. The deskewed frame is written into
-the buffer of the path's first link, so ``qh_rx`` and ``qh_place`` see it as a frame of that link.
-The buffers of the other links of a path stay unused while the grouping lasts.
+deskew FIFO overflows. Each flit of the deskewed frame is written into the buffer of the link it
+arrived on, so a frame on a path of ``W`` links takes a share of the buffers of all ``W`` links.
 
 Path choice
 ^^^^^^^^^^^
@@ -1218,7 +1219,7 @@ receiver whose links are still single.
 
 A switch keeps link numbers. A frame that left on a path whose first link is link ``l`` arrives
 on link ``l`` of the receiver, or on the first link of the receiver's path that contains link
-``l``. A frame padded for ``W`` links therefore always lands in the buffer of a link whose number
+``l``. A frame padded for ``W`` links therefore always starts in the buffer of a link whose number
 is a multiple of ``W``, and the receiver accepts the padding of ``W`` links only in such a buffer
 (see Receive checks). Frames sent across a change are neither dropped nor resent, while a frame
 with surplus flits on another link is a framing drop even when its CRC is good. For example, a
