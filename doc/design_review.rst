@@ -386,3 +386,42 @@ through them, before the RTL was tested.
      - minor
      - The specification gives all three: it keeps its place, ranks after the lost PSNs in the window, and a copy clears it.
      - formal/reseq (no NAK names a marked PSN)
+
+Review of the pipelined list engine
+-----------------------------------
+
+The list engine of ``qh_sq`` was reviewed before its RTL by a reviewer who had no part in its
+design, working only from the interface specification and the microarchitecture. Inserts, visits,
+rotations and removals on one destination or one slot were worked cycle by cycle through the four
+stages and their forwarding, and the pipeline gave the right lists in every such case. The rows
+below are the cases the two documents get wrong or leave open around it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Connection C is the only one of destination D and has ten WQEs posted under a window of four packets. Its reserved PSNs fill the window, ``qh_rel`` blocks it, and the next visit of D finds C held and finishes as a removal, which empties the list and keeps D out of the ring. The acknowledgment that opens the window brings the unblock, but the documents put a connection into a list only from a doorbell or a promotion, so C keeps six posted WQEs and is never visited again unless software rings once more. Neither document says where ``qh_sq`` keeps the hold, whether a block that arrives in the cycle the group stage decides a visit of C is seen by that decision, what an unblock does when it arrives after the removal is decided but before it issues, or whether a doorbell that activates a held connection may take the fast path.
+     - critical
+     - Proposed: block and unblock are applied in the group stage, in order with the decisions on the same connection. A visit that finds the connection held finishes as a removal and sets ``state`` to 3 (held, off its list). An unblock of a connection in state 3 with posted work enters the group stage as a promotion, by connection number because a paced connection can lose its pin during the gap, and takes a free slot or the pending bitmap. An activation of a held connection goes to state 3 without the fast path.
+     - not yet covered: a qh_sq unit test that sends block and unblock in each cycle around a visit of the same connection, and a top-level test with ``cwnd`` 4 and ten WQEs posted by one doorbell
+   * - L2
+     - Connection C of destination D1 posts four WQEs of 256 KB (4,096 units each) with one doorbell whenever it is idle. Each activation takes the fast path, fetches all four and leaves no posted work, so C never enters a list, is never visited and is never charged its 16,384 units. Nothing D1 sends is weighed against destination D2, whose backlogged connection with quantum 64 is charged for every 4 KB it sends, so deficit round robin no longer shares the links between the two. The same charge is lost when a listed connection is removed by the visit that fetched its last WQEs, because units are charged only at the connection's next visit.
+     - major
+     - Proposed: the units sent since the last visit are kept with the connection's send-queue group across removals, fast paths and writebacks. An activation whose count is above zero enters its list instead of taking the fast path, and its first visit charges the count. The inline fast path is kept, because an inline send is one unit.
+     - not yet covered: a top-level test with two destinations, one fed bursts of four large WQEs and one backlogged, that compares their bytes sent
+   * - L3
+     - Connection C is listed in slot 12 of destination D with posted work when software drops it with ``CTX_CMD`` and rewrites its record with ``state`` 0, for example to rebuild it after an error before the visit that would remove it. A listed connection holds no pin, so the command succeeds. The next doorbell activates C into slot 40 of D, and C is now visited twice a round. Once a visit through one slot removes C and sets it idle, the visit through the other slot meets a connection that is not listed, and neither document says what that visit does. If it rotates, the slot stays taken by an idle connection, and each later activation of C adds another slot.
+     - minor
+     - Proposed: the send-queue group records the slot that lists the connection. A visit whose head slot differs from the recorded one, or whose connection is not listed, finishes as a removal and leaves the group as it is.
+     - not yet covered: a top-level test that drops and rewrites a listed connection and rings it again
+   * - L4
+     - An idle connection rings a doorbell for one WQE 100 cycles after ``rst_n`` rises. The specification says the scheduler clears its destination table in the 4,096 cycles after reset and the connection waits as pending, while the microarchitecture clears no RAM and takes inserts from the first cycle, so the documents give two different first fetches for the same case. Neither says how the pending bitmap reads a word left from before the reset. If connection 5 was pending at the reset and connection 7 of the same word is set afterwards, the read-modify-write keeps bit 5, and connection 5 is promoted with no doorbell since the reset.
+     - minor
+     - Proposed: the specification takes the microarchitecture's rule, so work is taken from the first cycle after reset. The pending bitmap reads a word as zero while its summary bit is clear, as the destination bitmap does for a word not written since reset, and a promotion whose connection is not pending is dropped.
+     - not yet covered: a top-level reset test that rings a doorbell in the first cycles after ``rst_n`` and sets a pending bit in a word that held one before the reset
