@@ -111,6 +111,7 @@ module qh_rel_formal
       .fence_wait     (fence_wait),
       .blocked        (blocked),
       .resending      (1'b0),
+      .stranded       (1'b0),
       .state_we       (state_we),
       .state_wr       (state_wr),
       .chain_we       (chain_we),

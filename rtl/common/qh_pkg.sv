@@ -797,6 +797,17 @@ package qh_pkg;
     return diff[PSN_W-1];
   endfunction
 
+  // Path a connection pinned to path sends on, path mod the number of paths of the grouping. A
+  // width log2 of 3 acts as 2.
+  function automatic logic [PATH_W-1:0] pinned_path(input logic [PATH_W-1:0] path,
+                                                    input logic [1:0] wlog2);
+    unique case (wlog2)
+      2'd0: return path;
+      2'd1: return {1'b0, path[0]};
+      default: return '0;
+    endcase
+  endfunction
+
   // CRC-32 (zlib polynomial, reflected) one bit at a time, byte 0 first. Used only to build the
   // masks below, because a 128-step chain does not synthesize to a balanced tree.
   function automatic logic [31:0] crc32_serial128(input logic [31:0] crc_in,

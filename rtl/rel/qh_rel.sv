@@ -13,6 +13,10 @@ module qh_rel
     input qh_cfg_t cfg,
     input logic regroup,
 
+    // Paths that are up, and the grouping in use
+    input logic [N_PATHS-1:0] path_up,
+    input logic [        1:0] path_width_log2,
+
            qh_rel_tx_if.rel     tx,
            qh_ack_if.rel        ack,
            qh_rdone_if.rel      rdone,
@@ -127,6 +131,8 @@ module qh_rel
           idx: fill.fill_idx,
           conn: fill.fill_conn,
           pace_gap: fill.fill_rec.ro.pace_gap,
+          sprayed: fill.fill_rec.ro.sprayed,
+          path: fill.fill_rec.ro.path,
           snd: '{
               sq_comp: fill.fill_rec.snd.sq_comp,
               error: fill.fill_rec.snd.error,
@@ -178,6 +184,29 @@ module qh_rel
 
   assign clear_entry = (d_req.op == STEP_FILL);
 
+  // Pinned paths
+  logic hold_found;
+  logic [CTX_IDX_W-1:0] hold_idx;
+  logic hold_ready;
+  logic stranded_d;
+
+  qh_rel_paths u_paths (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .path_up        (path_up),
+      .path_width_log2(path_width_log2),
+      .fill_valid     (fill_q_valid && fill_q_ready),
+      .fill_idx       (fill_q_data.idx),
+      .fill_sprayed   (fill_q_data.sprayed),
+      .fill_path      (fill_q_data.path),
+      .want_found     (hold_found),
+      .want_idx       (hold_idx),
+      .taken          (hold_ready),
+      .taken_idx      (hold_idx),
+      .read_idx       (r_req.idx),
+      .decide_stranded(stranded_d)
+  );
+
   qh_rel_pick u_pick (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -198,6 +227,9 @@ module qh_rel
       .wheel_valid (wheel_valid),
       .wheel_ready (wheel_ready),
       .wheel_idx   (wheel_idx),
+      .hold_found  (hold_found),
+      .hold_idx    (hold_idx),
+      .hold_ready  (hold_ready),
       .cqe_space   (cqe_level <= LEVEL_W'(PICK_LEVEL)),
       .resend_space(resend_level <= LEVEL_W'(PICK_LEVEL)),
       .rtx_space   (rtx_level <= LEVEL_W'(PICK_LEVEL)),
@@ -371,6 +403,7 @@ module qh_rel
       .fence_wait     (fence_wait_now),
       .blocked        (blocked_now),
       .resending      (resending_now),
+      .stranded       (stranded_d),
       .state_we       (state_we),
       .state_wr       (state_wr),
       .chain_we       (chain_we),

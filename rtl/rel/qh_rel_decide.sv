@@ -21,6 +21,7 @@ module qh_rel_decide
     input logic fence_wait,
     input logic blocked,
     input logic resending,
+    input logic stranded,
 
     // Writes back
     output logic state_we,
@@ -587,6 +588,9 @@ module qh_rel_decide
         end
       end
 
+      // The pinned path of the entry went down or came up
+      STEP_HOLD: hold_update = 1'b1;
+
       default: ;
     endcase
   end
@@ -599,6 +603,7 @@ module qh_rel_decide
       .cwnd           (state_wr.snd.cwnd),
       .error          (state_wr.snd.error),
       .paced          (state_wr.paced),
+      .stranded       (stranded),
       .count_next     (count_next),
       .reads_next     (reads_next),
       .fence_wait     (fence_wait),

@@ -20,7 +20,10 @@ module qh_rel_pick
     // Queues in front of the pipeline
     input  logic                          fill_q_valid,
     output logic                          fill_q_ready,
+    // The pinned path of a fill is taken by qh_rel_paths
+    /* verilator lint_off UNUSEDSIGNAL */
     input  fill_entry_t                   fill_q_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          lerr_q_valid,
     output logic                          lerr_q_ready,
     input  lerr_entry_t                   lerr_q_data,
@@ -30,6 +33,11 @@ module qh_rel_pick
     input  logic                          wheel_valid,
     output logic                          wheel_ready,
     input  logic          [CTX_IDX_W-1:0] wheel_idx,
+
+    // Hold passes of entries whose pinned path went down or came up
+    input  logic                 hold_found,
+    input  logic [CTX_IDX_W-1:0] hold_idx,
+    output logic                 hold_ready,
 
     // Room behind the decide stage for two more pushes
     input logic cqe_space,
@@ -80,6 +88,7 @@ module qh_rel_pick
   logic wheel_ok;
   logic chain_ok;
   logic msg_ok;
+  logic hold_ok;
 
   assign ack_ok = ack.valid && (!(ack.nak && ack.nak_reason == NAK_LOST) || resend_space) &&
       (!(ack.nak && ack.nak_reason == NAK_RETRY_LATER) || insert_space);
@@ -89,6 +98,7 @@ module qh_rel_pick
   assign resend_ok = resend_valid && rtx_space;
   assign wheel_ok = wheel_valid && resend_space && insert_space;
   assign chain_ok = tx.chain_valid && insert_space;
+  assign hold_ok = hold_found && !(req.op == STEP_HOLD && req.idx == hold_idx);
 
   // A message start waits while a local error is queued or arriving, because the error may be for
   // an earlier message of the same connection and the start must then be flushed
@@ -137,6 +147,9 @@ module qh_rel_pick
     end else if (progress_found) begin
       low_op  = STEP_PROGRESS;
       low_idx = progress_idx;
+    end else if (hold_ok) begin
+      low_op  = STEP_HOLD;
+      low_idx = hold_idx;
     end else if (chain_ok) begin
       low_op  = STEP_CHAIN;
       low_idx = tx.chain_idx;
@@ -184,6 +197,7 @@ module qh_rel_pick
   assign rdone.rec_ready = (op == STEP_ANSWER);
   assign resend_ready = (op == STEP_RESEND);
   assign wheel_ready = (op == STEP_WHEEL);
+  assign hold_ready = (op == STEP_HOLD);
   assign tx.chain_ready = (op == STEP_CHAIN);
   assign tx.adm_ready = (op == STEP_ADM);
   assign tx.msg_ready = (op == STEP_MSG);

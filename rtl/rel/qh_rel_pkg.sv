@@ -21,7 +21,8 @@ package qh_rel_pkg;
     STEP_WHEEL,
     STEP_CHAIN,
     STEP_ADM,
-    STEP_MSG
+    STEP_MSG,
+    STEP_HOLD
   } rel_step_e;
 
   // The fields of the context's qh_rel group. Its reserved bits are zero in every record, so they
@@ -110,6 +111,8 @@ package qh_rel_pkg;
     logic [CTX_IDX_W-1:0] idx;
     logic [CONN_W-1:0]    conn;
     logic [15:0]          pace_gap;
+    logic                 sprayed;
+    logic [PATH_W-1:0]    path;
     rel_snd_t             snd;
   } fill_entry_t;
 

@@ -1,5 +1,6 @@
 rtl/rel/qh_rel_pkg.sv
 rtl/rel/qh_rel_lowest.sv
+rtl/rel/qh_rel_paths.sv
 rtl/rel/qh_rel_wheel.sv
 rtl/rel/qh_rel_pick.sv
 rtl/rel/qh_rel_store.sv

@@ -21,6 +21,8 @@ module qh_sq
            qh_axi_rd_if.client        rd,
            qh_work_if.sq              work,
            qh_sq_rel_if.sq            rel,
+    input  logic [N_PATHS-1:0]        path_up,
+    input  logic [        1:0]        path_width_log2,
     output qh_events_t                ev
 );
 
@@ -163,11 +165,25 @@ module qh_sq
   // Pending state seen by the group stage
   logic pending_any;
 
+  // Down state of the path each pinned path number maps to
+  logic [N_PATHS-1:0] pinned_down;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pinned_down <= '0;
+    end else begin
+      for (int p = 0; p < N_PATHS; p++) begin
+        pinned_down[p] <= !path_up[pinned_path(PATH_W'(p), path_width_log2)];
+      end
+    end
+  end
+
   // Group stage decision
   qh_ctx_sq_t g_old;
   qh_ctx_sq_t g_new;
   qh_ctx_sq_t stage_sq;
   logic g_blocked;
+  logic g_stranded;
   logic g_error;
   logic [DEBT_W-1:0] g_debt;
   logic is_hit;
@@ -194,6 +210,7 @@ module qh_sq
 
   assign g_old = stage_sq;
   assign g_blocked = entry_blocked[g1_idx];
+  assign g_stranded = !g1_ro.sprayed && pinned_down[g1_ro.path];
   assign g_error = entry_error[g1_idx];
   assign g_debt = entry_debt[g1_idx];
 
@@ -206,6 +223,7 @@ module qh_sq
       .g1_quantum    (g1_quantum),
       .g_old         (g_old),
       .g_blocked     (g_blocked),
+      .g_stranded    (g_stranded),
       .g_error       (g_error),
       .g_debt        (g_debt),
       .fast_ok       (fast_ok),

@@ -16,6 +16,7 @@ module qh_sq_decide
     input logic           [       8:0] g1_quantum,
     input qh_ctx_sq_t                  g_old,
     input logic                        g_blocked,
+    input logic                        g_stranded,
     input logic                        g_error,
     input logic           [DEBT_W-1:0] g_debt,
 
@@ -114,7 +115,11 @@ module qh_sq_decide
   assign burst_limit = min_burst(
       min_burst(cap_burst({1'b0, avail}), cap_burst(ring_room)), cap_burst({10'd0, page_room})
   );
-  assign fast_count = fast_ok ? min_burst(burst_limit, cap_burst(17'(places_free))) : '0;
+  // A pinned connection whose path is down fetches nothing when it is activated, which can come
+  // before qh_rel has seen it filled. It is listed instead, and its visit finds the block.
+  assign fast_count = (fast_ok && !g_stranded) ? min_burst(
+      burst_limit, cap_burst(17'(places_free))
+  ) : '0;
 
   // DRR credit in 64-byte units
   assign credit = DRR_W'(g1_req.deficit) + DRR_W'(g1_quantum) - DRR_W'(g_debt);
@@ -126,7 +131,7 @@ module qh_sq_decide
   // are taken without a read and the work item names the window
   assign fast_index = g1_req.pi - WQE_IDX_W'(2);
   assign fast_take = is_hit && is_db && g1_req.is_inline && enable && pi_ok && !g_error &&
-      !g_blocked && (fetch_base == fast_index) && fetch_clear && fast_room;
+      !g_blocked && !g_stranded && (fetch_base == fast_index) && fetch_clear && fast_room;
   assign fast_units = (g1_req.inline_len == '0) ? '0 : DEBT_W'(1);
 
   always_comb begin

@@ -259,18 +259,20 @@ module qh_rnic
   );
 
   qh_sq u_sq (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .db   (db),
-      .inl  (inl),
-      .lk   (lk_sq),
-      .pin  (pin_sq),
-      .fill (fill),
-      .rd   (rd_sq),
-      .work (work),
-      .rel  (sq_rel),
-      .ev   (ev_sq)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .db             (db),
+      .inl            (inl),
+      .lk             (lk_sq),
+      .pin            (pin_sq),
+      .fill           (fill),
+      .rd             (rd_sq),
+      .work           (work),
+      .rel            (sq_rel),
+      .path_up        (txpath.path_up),
+      .path_width_log2(txpath.width_log2),
+      .ev             (ev_sq)
   );
 
   qh_tx u_tx (
@@ -384,18 +386,20 @@ module qh_rnic
   );
 
   qh_rel u_rel (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg),
-      .regroup(regroup),
-      .tx     (rel_tx),
-      .ack    (ack),
-      .rdone  (rdone),
-      .fill   (fill),
-      .pin    (pin_rel),
-      .sq     (sq_rel),
-      .cqe    (cqe_rel),
-      .ev     (ev_rel)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .regroup        (regroup),
+      .path_up        (txpath.path_up),
+      .path_width_log2(txpath.width_log2),
+      .tx             (rel_tx),
+      .ack            (ack),
+      .rdone          (rdone),
+      .fill           (fill),
+      .pin            (pin_rel),
+      .sq             (sq_rel),
+      .cqe            (cqe_rel),
+      .ev             (ev_rel)
   );
 
   qh_resp u_resp (

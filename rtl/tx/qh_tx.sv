@@ -216,6 +216,15 @@ module qh_tx
   logic ev_ack;
   qh_tx_ack_t ack_fields;
 
+  // Up state of the path each pinned path number maps to in the grouping in use
+  logic [N_PATHS-1:0] pinned_up;
+
+  always_comb begin
+    for (int p = 0; p < N_PATHS; p++) begin
+      pinned_up[p] = path.path_up[pinned_path(PATH_W'(p), path.width_log2)];
+    end
+  end
+
   qh_tx_seg u_seg (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -255,7 +264,7 @@ module qh_tx
       .walk_load       (walk_load),
       .slot_live       (slot_live),
       .slot_idx        (slot_idx),
-      .path_up         (path.path_up),
+      .pinned_up       (pinned_up),
       .kill_valid      (kill_valid),
       .kill_idx        (kill_idx),
       .kill_first_psn  (kill_first_psn),
@@ -301,7 +310,7 @@ module qh_tx
       .slot_resend     (slot_live & slot_resend),
       .slot_idx        (slot_idx),
       .slot_psn        (slot_psn),
-      .path_up         (path.path_up),
+      .pinned_up       (pinned_up),
       .err_req         (rtx_err_req),
       .err_gnt         (rtx_err_gnt),
       .err_idx         (rtx_err_idx),
@@ -344,6 +353,7 @@ module qh_tx
       .clk             (clk),
       .rst_n           (rst_n),
       .path_enable     (cfg.path_enable),
+      .path_width_log2 (path.width_log2),
       .emit_valid      (fill_valid),
       .emit_pkt        (fill_pkt),
       .slot_free_count (slot_free_count),

@@ -113,6 +113,8 @@ module qh_tx_launch
   logic req_done;
   logic l0_open;
   logic l0_reachable;
+  logic [PATH_W-1:0] ack_path_now;
+  logic [PATH_W-1:0] cand_path_now;
   logic ack_path_up;
   logic [FRAME_FLITS_W-1:0] pad_mask;
 
@@ -144,7 +146,9 @@ module qh_tx_launch
   end
 
   // Acknowledgments of a pinned connection whose path is not up go on any enabled path
-  assign ack_path_up = path_up[ack_path];
+  assign ack_path_now  = pinned_path(ack_path, path_width_log2);
+  assign cand_path_now = pinned_path(pkt_table[cand_slot].path, path_width_log2);
+  assign ack_path_up   = path_up[ack_path_now];
 
   always_ff @(posedge clk) begin
     if (ack_valid && ack_ready) begin
@@ -154,7 +158,7 @@ module qh_tx_launch
       l0.path <= '0;
       l0.flits <= frame_flits('0, 2'd0);
       l0.vc <= 1'b1;
-      req_paths <= (ack_sprayed || !ack_path_up) ? path_enable : N_PATHS'(1) << ack_path;
+      req_paths <= (ack_sprayed || !ack_path_up) ? path_enable : N_PATHS'(1) << ack_path_now;
     end else if (take_valid) begin
       l0.is_ack <= 1'b0;
       l0.slot <= cand_slot;
@@ -162,7 +166,7 @@ module qh_tx_launch
       l0.path <= '0;
       l0.flits <= frame_flits(pkt_table[cand_slot].len, 2'd0);
       l0.vc <= pkt_table[cand_slot].response;
-      req_paths <= pkt_table[cand_slot].sprayed ? path_enable : N_PATHS'(1) << pkt_table[cand_slot].path;
+      req_paths <= pkt_table[cand_slot].sprayed ? path_enable : N_PATHS'(1) << cand_path_now;
     end else if (l0_valid && l0.is_ack && !l0_reachable) begin
       req_paths <= path_enable;
     end

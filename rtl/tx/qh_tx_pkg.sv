@@ -40,7 +40,7 @@ package qh_tx_pkg;
   localparam int unsigned ADM_DEPTH = 4;
   localparam int unsigned ADM_CNT_W = 3;
 
-  // Resends a pinned connection may keep in slots while its path is missing
+  // Resends a pinned connection may keep in slots while its path is down
   localparam int unsigned PINNED_RESENDS = 2;
 
   // Work items held back by a fence

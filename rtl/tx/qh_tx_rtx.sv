@@ -44,11 +44,11 @@ module qh_tx_rtx
     input logic [SLOT_W-1:0] emit_slot,
     input logic [ SLOTS-1:0] slot_fetching,
 
-    // Resends waiting in slots, and the paths that are up
+    // Resends waiting in slots, and whether the path of a connection pinned to path p is up
     input logic [SLOTS-1:0]                slot_resend,
     input logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx,
     input logic [SLOTS-1:0][    PSN_W-1:0] slot_psn,
-    input logic [N_PATHS-1:0]              path_up,
+    input logic [N_PATHS-1:0]              pinned_up,
 
     // A resend that cannot be rebuilt completes its message with an error
     output logic                           err_req,
@@ -231,9 +231,9 @@ module qh_tx_rtx
     end
   end
 
-  // A pinned connection whose path is missing keeps at most two resends in slots, and never two of
-  // one PSN, so that its timer does not fill the slot table while the grouping lacks its path. A
-  // resend dropped here is reported done, and the timer sends it again later if it is still open.
+  // A pinned connection whose path is down keeps at most two resends in slots, and never two of
+  // one PSN, so that its timer does not fill the slot table while the path stays down. A resend
+  // dropped here is reported done, and the timer sends it again later if it is still open.
   logic stranded;
   logic [SLOTS-1:0] waiting;
   logic [SLOTS-1:0] waiting_psn;
@@ -246,7 +246,7 @@ module qh_tx_rtx
     end
   end
 
-  assign stranded = !note.sprayed && !path_up[note.path];
+  assign stranded = !note.sprayed && !pinned_up[note.path];
   assign drop = stranded && ((waiting_psn != '0) || ($countones(waiting) >= PINNED_RESENDS));
 
   assign rtx_ready = (state == RTX_IDLE) && running && rst_n;

@@ -56,8 +56,8 @@ module qh_tx_seg
     input logic [SLOTS-1:0]                slot_live,
     input logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx,
 
-    // Paths that can be granted
-    input logic [N_PATHS-1:0] path_up,
+    // Whether the path of a connection pinned to path p is up, by p
+    input logic [N_PATHS-1:0] pinned_up,
 
     // Message kill from the error path
     input  logic                 kill_valid,
@@ -204,7 +204,7 @@ module qh_tx_seg
 
   always_comb begin
     for (int e = 0; e < MSGS; e++) begin
-      path_wait[e] = !msg[e].sprayed && !path_up[msg[e].path];
+      path_wait[e] = !msg[e].sprayed && !pinned_up[msg[e].path];
     end
   end
 

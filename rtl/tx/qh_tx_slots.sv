@@ -11,6 +11,7 @@ module qh_tx_slots
     input logic               clk,
     input logic               rst_n,
     input logic [N_PATHS-1:0] path_enable,
+    input logic [        1:0] path_width_log2,
 
     // Fill from the segmenter
     input  logic                  emit_valid,
@@ -184,7 +185,8 @@ module qh_tx_slots
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       logic [N_PATHS-1:0] paths;
-      paths = pkt[i].sprayed ? path_enable : N_PATHS'(1) << pkt[i].path;
+      paths = pkt[i].sprayed ? path_enable :
+          N_PATHS'(1) << pinned_path(pkt[i].path, path_width_log2);
       free_vec[i] = (state[i] == SL_FREE);
       copy_vec[i] = pkt[i].from_window || pkt[i].operands;
       failed[i] = err[i] && pkt[i].response;

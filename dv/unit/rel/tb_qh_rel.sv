@@ -21,18 +21,20 @@ module tb_qh_rel;
   qh_cqe_if cqe ();
 
   qh_rel dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg),
-      .regroup(regroup),
-      .tx     (tx),
-      .ack    (ack),
-      .rdone  (rdone),
-      .fill   (fill),
-      .pin    (pin),
-      .sq     (sq),
-      .cqe    (cqe),
-      .ev     (ev)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .regroup        (regroup),
+      .path_up        ('1),
+      .path_width_log2(2'd0),
+      .tx             (tx),
+      .ack            (ack),
+      .rdone          (rdone),
+      .fill           (fill),
+      .pin            (pin),
+      .sq             (sq),
+      .cqe            (cqe),
+      .ev             (ev)
   );
 
   always #1 clk = ~clk;
