@@ -443,15 +443,32 @@ The intake admits the next packet of a paced connection only once the previous o
 so a paced connection holds at most one slot while it waits and leaves the others to unpaced
 traffic.
 
-A pinned connection whose path is missing asks for no admission, so its new packets take no
-slots. Its timer still resends ``una`` every ``RETRY_TIMEOUT`` cycles, and each resend would wait
-in a slot until the path came back. The resend unit therefore drops a resend of such a connection
-when a resend of the same PSN is already waiting in a slot, or when the connection already has two
-resends waiting, and reports it done to ``qh_rel`` at once. The timer sends the PSN again later if
-it is still open. The work items of such a connection still stay in their message entries, and
-the intake cannot pass them, because work items arrive in one stream from ``qh_sq``. Bounding
-them needs ``qh_sq`` to stop handing out work of a connection whose path is missing, which it
-cannot do yet (``pinned_hold`` seed 407 fails for this reason).
+A pinned connection sends on its path number modulo the number of paths of the grouping in use.
+The function ``pinned_path`` works this out from ``path.width_log2`` wherever the path of a pinned
+packet or acknowledgment is read: the grant request of the launch, the usable paths of the slot
+table, and the path checks of the intake and the resend unit. A pinned path is then never
+missing from the grouping, only down or disabled.
+
+While its path is down, the connection is held at ``qh_sq``. ``qh_rel_paths`` keeps the pinned
+path of every cache entry in flops and marks the entry stranded while that path is down. A change
+of the stranded state, or a fill of a stranded connection, asks for a hold pass, a pipeline
+operation that only reruns ``qh_rel_hold`` with the stranded term, and so blocks or unblocks the
+connection at ``qh_sq`` like a full window. A doorbell on a connection that is not cached can
+reach the group stage of ``qh_sq`` before the fill has passed ``qh_rel``, so the group stage
+fetches nothing when it activates a stranded connection and lists it instead. Its first visit
+then finds the block. Visits do not look at the path themselves, because a connection in error
+is not held and must still fetch the work it flushes.
+
+Work items fetched before the path went down still arrive. Their entries ask for no admission,
+so their new packets take no slots, but they keep their message entries until the path comes up.
+How many entries one connection holds this way is not bounded by the hold, and a connection with
+eight items fetched when its link goes down still fills the intake.
+
+The timer of such a connection still resends ``una`` every ``RETRY_TIMEOUT`` cycles, and each
+resend would wait in a slot until the path came back. The resend unit therefore drops a resend of
+such a connection when a resend of the same PSN is already waiting in a slot, or when the
+connection already has two resends waiting, and reports it done to ``qh_rel`` at once. The timer
+sends the PSN again later if it is still open, and the retry limit still ends the connection.
 
 A message started on a connection in error is answered with a flush by ``qh_rel`` and takes no
 PSN. Its entry asks for no admission and leaves like an invalid work item, giving back its pin and
@@ -1094,7 +1111,7 @@ Answer       t + 3   registered answers to ``qh_tx``, pin taken, dirty mark, blo
 ============ ======= ==================================================================
 
 The pick order is gather, fill, local error, acknowledgment, answer, completion, resend pass,
-wheel entry, response progress, chain, admission and message start. ``qh_tx`` gets its message,
+wheel entry, response progress, hold pass, chain, admission and message start. ``qh_tx`` gets its message,
 admission and chain answers three cycles after the handshake. A gather is answered straight from
 the decide stage, without the answer register, because every owner of a context group returns it
 exactly two cycles after the request.
@@ -1189,6 +1206,11 @@ entry, which a second ``qh_rel_lowest`` tree picks like the pending bits, so eve
 coalesce and none is dropped. An event only renews the timer of a waiting read, so one pass after
 any number of events does the same as one pass per event. An event wins over the pick's clear of
 the same cycle, and a fill clears the bit of its entry.
+
+Hold passes come from a third tree over the want bits of ``qh_rel_paths``, set when the stranded
+state of an entry changes or a stranded connection is filled. The pass writes nothing but the
+block or unblock, with the stranded state registered from the read stage. A change in the cycles
+between the pick and the decide sets the bit again, so the last pass always sees the final state.
 
 Resends take two passes. A lost NAK, a timer expiry (for ``una``) or a refused PSN whose backoff
 has run out is matched against the eight first PSNs in the decide stage. The message is the slot whose first

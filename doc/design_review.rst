@@ -386,3 +386,34 @@ through them, before the RTL was tested.
      - minor
      - The specification gives all three: it keeps its place, ranks after the lost PSNs in the window, and a copy clears it.
      - formal/reseq (no NAK names a marked PSN)
+
+Pinned connections
+------------------
+
+The cases below were worked through when a pinned connection was made to follow the grouping in
+use and to wait at the send scheduler while its path is down.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - A connection pinned to path 2 posts twelve writes while the links form one path of four. Its packets wait for as long as the grouping lasts, its work items take every message entry of the intake, and every other connection waits behind them.
+     - critical
+     - A pinned connection sends on its path modulo the number of paths of the grouping in use, for its packets, its response packets and the acknowledgments it owes. A path of the grouping is never missing, and the switch already starts new path chains.
+     - top-level tests pinned_hold (seed 407) and pinned_regroup (seed 409)
+   * - K2
+     - A pinned connection's link goes down and it goes on posting. Its new work items reach the intake and take the message entries while the link stays down.
+     - critical
+     - qh_rel blocks the connection at qh_sq while its path is down, through a hold pass on every change of that state, and qh_sq fetches nothing for it meanwhile. Work items fetched before the link went down still keep their entries, which is not bounded.
+     - top-level tests pinned_down (seed 408, link 2 of both nodes down for 20,000 cycles under pinned and sprayed writes) and link_down_pinned (seed 408)
+   * - K3
+     - A pinned connection with packets unacknowledged has its path go down. Each timer deadline rebuilds ``una`` into a packet slot, and the slot table fills with resends that cannot leave.
+     - major
+     - At most two resends of such a connection wait in slots, never two of one PSN. A further one is dropped and reported done, the timer sends it again, and the retry limit still ends the connection.
+     - none (no directed test keeps a packet unacknowledged across a path going down)

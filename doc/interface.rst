@@ -629,7 +629,7 @@ before the doorbell, with opcode 3, the same length as ``INLINE_LEN`` and the sa
 The doorbell takes the fast path when the context lookup of its connection returns the record (a
 hit, or a miss once the record has been fetched), no earlier WQE is left to fetch (``sq_fetch``
 equals ``i``), and the connection is not held at the scheduler by its window, its message table,
-pacing or an error. The latency target applies to a hit. The block then moves ``sq_fetch`` over
+pacing, its path or an error. The latency target applies to a hit. The block then moves ``sq_fetch`` over
 both slots without reading them and copies the window straight into the packet, with no read of
 host memory and no translation. The first transmission never looks at the send queue, so the block
 takes whatever the two slots before the doorbell's producer index hold as this send. Neither slot
@@ -1126,15 +1126,26 @@ Path width log2  W     Paths  Links of path ``p``   Buffer of path ``p``
 ================ ===== ====== ===================== ==========================
 
 Path ``p`` is enabled by bit ``p`` of the path enables, and enable bits of paths that do not
-exist are ignored. A path is up while every one of its links is up. A connection whose context
-has ``sprayed`` clear sends every packet on its ``path``. Its packets wait while that path does
-not exist in the grouping in use or is down, and packets of other connections go ahead of them.
-Its acknowledgments go on its path while that path is up, and on any enabled path that is up
-otherwise. They must not wait, because the peer's retry timer would then run out on packets that
-have arrived whenever a grouping without the path lasts longer than ``RETRY_TIMEOUT``. For
-example, while the links form two paths of two links, a connection pinned to path 3 sends no
-packets, and the acknowledgments it owes leave on path 0 or 1. Paths keep order, and packets of
-one connection on different paths may arrive in any order.
+exist are ignored. A path is up while every one of its links is up. Paths keep order, and packets
+of one connection on different paths may arrive in any order.
+
+A connection whose context has ``sprayed`` clear is pinned to its ``path``. It sends on path
+``path mod n``, where ``n`` is the number of paths of the grouping in use, and so do its response
+packets and the acknowledgments it owes. For example, while the links form two paths of two
+links, a connection pinned to path 3 sends on path 1, and under one path of four links every
+pinned connection sends on path 0. The sender starts new path chains at every switch of its
+grouping (see Grouping changes), so a pinned connection stays in order on its new path. A packet
+that waits for its grant across a switch may still leave on the path number it asked for, when
+that path exists in the new grouping.
+
+While the path of a pinned connection is down or not enabled, its packets wait, and packets of
+other connections go ahead of them. The send scheduler holds the connection (see Reliability) and
+takes it back when the path comes up. The acknowledgments it owes go on any enabled path that is
+up meanwhile. They must not wait, because the peer's retry timer would run out on packets that
+have arrived. Its retry timer keeps running while packets are unacknowledged, so a path that
+stays down through the retry limit ends the connection with status 2, as in any other loss. Its resends wait in packet slots, at
+most two of them and never two of one PSN. A further resend is dropped, and the timer sends that
+PSN again if it is still unacknowledged at the next deadline.
 
 Striping
 ^^^^^^^^
@@ -1286,6 +1297,7 @@ connection leaves its list until the last of them ends:
 * it has 4 or more messages in its table
 * it is not in error and its reserved PSNs fill the window (``next_psn - una >= window``)
 * it is paced (see Congestion window and pacing)
+* it is pinned, not in error, and its path is down or not enabled (see Paths)
 
 Work items already fetched are not recalled. Their packets still wait for admission.
 

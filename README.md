@@ -77,8 +77,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   Pacing holds each packet of a paced connection at launch until `pace_gap` cycles after the
   previous one, with the hold taken from a register.
 - New packets of a pinned connection claim staging and launch in admission order across
-  messages, so a later message cannot leave while an earlier one still reads its payload. While
-  its path is missing a pinned connection keeps at most two resends in packet slots.
+  messages, so a later message cannot leave while an earlier one still reads its payload. A
+  pinned connection sends on its path modulo the number of paths of the grouping in use. While
+  that path is down it is held at the scheduler and keeps at most two resends in packet slots.
 - Sends into 64 receive rings from any number of senders. A send takes the next slot of its
   ring from a free list that software refills in any order, and the block reads four slot numbers
   of each ring ahead, with a stream that reads the free list of one busy ring a 64-byte line at a
@@ -286,9 +287,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   read completes with status 2 instead of 1, and packet 1 never leaves as an error packet.
 - `resp_resend_after_failure` seed 331: response PSN 2 of conn 193 is resent with data after the
   error packet of packet 8 has left.
-- `pinned_hold` seed 407: a connection pinned to a path missing from the grouping fills the
-  intake's message entries with its work items, and the work of other connections waits behind
-  it. Bounding this needs qh_sq to stop handing out work for such a connection.
 - `read_prot` seed 312: the statistics are compared while node 1 still resends responses to
   requesters in error. One resend is on the wire, counted in TX_PKT at its start but not yet by
   the fabric, which counts at frame end. A comparison at quiet points of the links was tried, but
@@ -310,9 +308,13 @@ Other weaknesses:
 - Frames still in the fabric when both ends are reset can meet the old context record and be
   placed, acknowledged or NAKed with pre-reset PSNs, as the reset section of the specification
   now says.
-- A stranded pinned connection's resends beyond two, or duplicates of a waiting PSN, are dropped
-  and left to the timer. Response slots that claimed chunks before a resend of an earlier PSN
-  arrived hold them while they wait for it (found by reasoning, not tested).
+- Work items fetched before the path of a pinned connection goes down keep their message
+  entries of the intake until it comes back, so a connection with eight items fetched at that
+  moment still fills the intake. The hold at the scheduler stops only later work.
+- A pinned connection's resends beyond two while its path is down, or duplicates of a waiting
+  PSN, are dropped and left to the timer, and no directed test covers them. Response slots that
+  claimed chunks before a resend of an earlier PSN arrived hold them while they wait for it
+  (found by reasoning, not tested).
 - A send waiting for its slot number in qh_place holds every placement command behind it, and
   when a third busy ring has to take a stream, that wait is one host round trip.
 - After an init, a frame granted on path 1 of a two-link grouping leaves on link 1 padded for two
@@ -323,8 +325,9 @@ Other weaknesses:
 - A refused PSN keeps a refused mark, so a lost resend of it is recovered only by the timer. A
   record of a busy refusal expires after 12,288 to 16,384 cycles.
 - Paced connections beyond eight wait for a pace entry.
-- A read whose responses wait for a missing path keeps the requester's retry timer armed (read
-  from the RTL, not run).
+- A read whose responses wait for a path that is down keeps the requester's retry timer
+  running, so a path that stays down through the retry limit fails the read (read from the RTL,
+  not run).
 - No WQE completes while a resend of its connection still has to read it, so a connection whose
   resends back up behind a slow host memory holds its completions, and a rebuilding CTX_CMD fails
   until they are built.
