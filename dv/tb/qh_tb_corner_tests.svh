@@ -56,23 +56,43 @@
     end
   endtask
 
-  // A connection pinned to path 2 posts twelve writes while the links form one path of four, and
-  // eight sprayed connections post behind it. The sprayed work must finish while path 2 is
-  // missing, and the pinned writes once the grouping goes back to four paths.
-  task automatic test_pinned_hold();
-    int a[$];
-    qh_tb_lane_pkg::qh_lane_group g[2];
-    start(12);
-    for (int n = 0; n < 2; n++) g[n] = qh_tb_lane_pkg::group_of(n);
-    for (int n = 0; n < 2; n++) drv[n].write_ok(REG_LINK_MODE, 32'hF2);
+  // Frames of node 0 and connection conn kept by the fabric that did not leave on path
+  task automatic expect_pinned_frames(int conn, int path, string what);
+    int wrong;
+    wrong = 0;
+    foreach (fabric.kept[i]) begin
+      qh_hdr_t hdr;
+      hdr = qh_hdr_t'({fabric.kept[i].flit[1], fabric.kept[i].flit[0]});
+      if (fabric.kept[i].src == 0 && int'(hdr.src_conn) == conn && int'(hdr.path) != path)
+        wrong++;
+    end
+    if (wrong != 0)
+      sb.error($sformatf("%s: %0d frames of conn %0d left off path %0d", what, wrong, conn, path));
+  endtask
+
+  task automatic wait_markers(qh_tb_lane_pkg::qh_lane_group g[2], int total, string what);
     for (int waited = 0; g[0].markers_in + g[0].markers_out + g[1].markers_in +
-         g[1].markers_out < 16; waited += 16) begin
+         g[1].markers_out < total; waited += 16) begin
       if (waited > 4000) begin
-        sb.error("markers of the change to one path did not pass both ways");
+        sb.error($sformatf("markers of the change to %s did not pass both ways", what));
         break;
       end
       env.cycles(16);
     end
+  endtask
+
+  // A connection pinned to path 2 posts twelve writes while the links form one path of four, and
+  // eight sprayed connections post behind it. Path 2 of one path is path 0, so the pinned writes
+  // leave on path 0 and every write completes while the grouping lasts.
+  task automatic test_pinned_hold();
+    int a[$];
+    int pinned[$] = '{710};
+    qh_tb_lane_pkg::qh_lane_group g[2];
+    start(12);
+    for (int n = 0; n < 2; n++) g[n] = qh_tb_lane_pkg::group_of(n);
+    for (int n = 0; n < 2; n++) drv[n].write_ok(REG_LINK_MODE, 32'hF2);
+    wait_markers(g, 16, "one path");
+    fabric.keep_frames = 1;
 
     env.connect(0, 710, 1, 810, 0, 2);
     for (int i = 0; i < 8; i++) begin
@@ -84,16 +104,65 @@
     for (int k = 0; k < 6; k++)
       foreach (a[i]) env.post_std(0, a[i], $urandom_range(9000, 1));
     wait_conns_idle(0, a, 200000, "pinned_hold");
-
-    if (fabric.sent_end.exists(conn_key(0, 710)))
-      sb.error("a connection pinned to path 2 sent while the links formed one path");
-    if (model.nodes[0].conns[710].pending.size() != 12)
-      sb.error($sformatf("%0d writes pinned to path 2 completed while the links formed one path",
-                         12 - model.nodes[0].conns[710].pending.size()));
+    wait_conns_idle(0, pinned, 200000, "pinned_hold, writes pinned to path 2");
+    if (!fabric.sent_end.exists(conn_key(0, 710)))
+      sb.error("a connection pinned to path 2 sent nothing while the links formed one path");
+    expect_pinned_frames(710, 0, "pinned_hold");
+    fabric.keep_frames = 0;
+    fabric.kept.delete();
 
     for (int n = 0; n < 2; n++) drv[n].write_ok(REG_LINK_MODE, 32'hF0);
     env.wait_done(400000);
     expect_clean_links("pinned_hold");
+  endtask
+
+  // Link 2 of both nodes is down for about 20,000 cycles. A connection pinned to path 2 posts
+  // twelve writes and eight sprayed connections post behind it. The sprayed writes must finish on
+  // the other three paths while the link is down, the pinned one sends nothing meanwhile, and its
+  // writes complete in order once the link is back.
+  task automatic test_pinned_down();
+    qh_tb_lane_pkg::qh_lane_group g[2];
+    bit [31:0] status;
+    bit seen_down;
+    longint unsigned flits;
+    int a[$];
+    start(12);
+    env.connect(0, 730, 1, 830, 0, 2);
+    for (int i = 0; i < 8; i++) begin
+      a.push_back(740 + i);
+      env.connect(0, 740 + i, 1, 840 + i, 1);
+    end
+    env.post_std(0, 730, 2000);
+    env.wait_done(400000);
+    env.cycles(500);
+
+    for (int n = 0; n < 2; n++) g[n] = qh_tb_lane_pkg::group_of(n);
+    flits = fabric.link_flits[0][2];
+    for (int n = 0; n < 2; n++) g[n].peer_restart(2, 20000);
+    seen_down = 0;
+    for (int i = 0; i < 50 && !seen_down; i++) begin
+      drv[0].read_ok(REG_STATUS, status);
+      seen_down = !status[2];
+    end
+    if (!seen_down) sb.error("node 0: link 2 still up after the switch port restarted");
+
+    for (int k = 0; k < 12; k++) env.post_std(0, 730, $urandom_range(16384, 4096));
+    env.cycles(200);
+    for (int k = 0; k < 4; k++)
+      foreach (a[i]) env.post_std(0, a[i], $urandom_range(4000, 1));
+    wait_conns_idle(0, a, 12000, "pinned_down, sprayed writes with link 2 down");
+    drv[0].read_ok(REG_STATUS, status);
+    if (status[2]) sb.error("test setup: link 2 came back before the sprayed writes finished");
+    if (fabric.link_flits[0][2] != flits)
+      sb.error($sformatf("node 0 sent %0d flits on link 2 while it was down",
+                         fabric.link_flits[0][2] - flits));
+    if (model.nodes[0].conns[730].pending.size() != 12)
+      sb.error($sformatf("%0d writes pinned to path 2 completed while link 2 was down",
+                         12 - model.nodes[0].conns[730].pending.size()));
+
+    for (int n = 0; n < 2; n++) env.wait_links(n);
+    env.wait_done(400000);
+    expect_clean_links("pinned_down");
   endtask
 
   // Frames whose flit count fits no path width for their len, with a good CRC. Each counts

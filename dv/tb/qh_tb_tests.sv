@@ -722,6 +722,7 @@ class qh_tb_tests;
       "drop_node": test_drop_node();
       "one_path": test_one_path();
       "pinned_hold": test_pinned_hold();
+      "pinned_down": test_pinned_down();
       "peer_restart": test_peer_restart();
       "evict_holes": test_evict_holes();
       "two_rings": test_two_rings();
