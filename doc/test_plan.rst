@@ -142,6 +142,22 @@ Top-level tests
        links stay up, a connection pinned to path 1 must complete while link 0 is down, no flit may
        leave on link 0 in that time, and exactly one init acknowledgment must come back. Afterwards
        every write completes with nothing dropped or resent.
+   * - link_down_pinned
+     - Node 0 writes 1 KB every 666 cycles on three connections pinned to each path and on four
+       sprayed ones, and node 1 writes back on one pinned connection per path. The switch port
+       of one link of node 0, drawn from the seed, restarts and withholds its credit for 20,000
+       cycles. STATUS must show the link down and no flit may leave on it. The other connections
+       of node 0 offer 20 bytes a cycle, under half of what three links carry at the 190 Gb/s of
+       four, so their bytes placed per 1,000 cycles must keep their rate: the mean over the
+       outage within 10 % of the mean over the 10,000 cycles before it, and no outage window
+       under half of that mean. Every frame of a pinned connection must leave on its path, and
+       every write completes once the link is back.
+   * - pinned_regroup
+     - Two connections pinned to each path and four sprayed ones write both ways while both
+       instances go to one path of four links for 16,000 cycles and back. Every frame of a
+       pinned connection must leave on its path modulo the paths of the grouping, connections
+       pinned to paths 1 to 3 must send frames under one path, eight markers must cross each
+       way, and nothing may be dropped or resent.
    * - evict_holes
      - The middle one of three packets on a connection is lost and its NAK dropped, with
        RETRY_TIMEOUT at 20,000. Five newer connections of the receiver's context set then push

@@ -69,6 +69,10 @@ package qh_tb_lane_pkg;
     longint unsigned orphans_until;
     // Least credit left on a lane's request VC since the test last cleared it
     int least_credit[N_LINKS];
+    // Data frames of pinned connections must leave on their path modulo the paths of the
+    // grouping. Set by a test, which also reads the counts by grouping and pinned path.
+    bit pinned_paths;
+    int pinned_frames[3][N_LINKS];
 
     // Captured at the rising edge by the ports
     bit cap_valid[N_LINKS];
@@ -199,6 +203,16 @@ package qh_tb_lane_pkg;
       hold_until[l] = cycle + hold;
     endfunction
 
+    function automatic void check_pinned_path(qh_conn_state c, qh_hdr_t hdr);
+      int paths;
+      if (c.sprayed) return;
+      paths = N_LINKS >> rx_mode;
+      if (int'(hdr.path) != c.path % paths)
+        sb.error($sformatf("node %0d conn %0d psn %h: on path %0d of %0d, pinned to path %0d",
+                           node, c.conn, hdr.psn, hdr.path, paths, c.path));
+      pinned_frames[rx_mode][c.path]++;
+    endfunction
+
     function automatic void frame_done(int f);
       qh_hdr_t hdr;
       int n;
@@ -273,6 +287,8 @@ package qh_tb_lane_pkg;
         sb.error($sformatf("node %0d link %0d: src_node %h", node, f, hdr.src_node));
       if (data_frame && int'(hdr.path) != (f >> rx_mode))
         sb.error($sformatf("node %0d link %0d: path field %0d", node, f, hdr.path));
+      if (pinned_paths && data_frame && model.nodes[node].conns.exists(int'(hdr.src_conn)))
+        check_pinned_path(model.nodes[node].conns[int'(hdr.src_conn)], hdr);
       if (data_frame) begin
         fabric.data_from[node]++;
         fabric.data_frames++;

@@ -617,6 +617,7 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_link_tests.svh"
 `include "dv/tb/qh_tb_lane_tests.svh"
 `include "dv/tb/qh_tb_corner_tests.svh"
+`include "dv/tb/qh_tb_pinned_tests.svh"
 
   task automatic run();
     int value;
@@ -729,6 +730,8 @@ class qh_tb_tests;
       "lane_skew": test_lane_skew();
       "lane_padding": test_lane_padding();
       "init_groupings": test_init_groupings();
+      "link_down_pinned": test_link_down_pinned();
+      "pinned_regroup": test_pinned_regroup();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();

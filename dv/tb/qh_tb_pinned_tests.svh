@@ -1,0 +1,244 @@
+  // Pinned connections through a link outage and through grouping changes
+
+  // Writes of length bytes, one every period cycles from a random phase, up to end_cycle. The
+  // schedule is kept in absolute cycles, so a post that waits does not slow the later ones.
+  task automatic timed_writes(int n, int conn, int length, int period, longint unsigned end_cycle);
+    longint unsigned due;
+    due = cycle + longint'($urandom_range(period - 1, 0));
+    while (due < end_cycle) begin
+      if (cycle < due) env.cycles(int'(due - cycle));
+      env.post_std(n, conn, length);
+      due += longint'(period);
+    end
+  endtask
+
+  // Random writes with random gaps up to end_cycle
+  task automatic writes_until(int n, int conn, longint unsigned end_cycle, int max_gap,
+                              int max_length);
+    while (cycle < end_cycle) begin
+      env.post_std(n, conn, $urandom_range(max_length, 1));
+      env.cycles($urandom_range(max_gap, 0));
+    end
+  endtask
+
+  function automatic longint unsigned placed_for(int src, int conns[$]);
+    bit member[int];
+    longint unsigned bytes;
+    foreach (conns[i]) member[conns[i]] = 1;
+    bytes = 0;
+    foreach (model.msgs[i])
+      if (model.msgs[i].src == src && member.exists(model.msgs[i].conn))
+        bytes += longint'(model.msgs[i].bytes_landed);
+    return bytes;
+  endfunction
+
+  // Bytes placed for conns of node src in each of count windows of 1,000 cycles
+  task automatic placed_windows(int src, int conns[$], int count, ref longint unsigned bytes[$]);
+    longint unsigned earlier;
+    earlier = placed_for(src, conns);
+    for (int w = 0; w < count; w++) begin
+      longint unsigned now;
+      env.cycles(1000);
+      now = placed_for(src, conns);
+      bytes.push_back(now - earlier);
+      earlier = now;
+    end
+  endtask
+
+  function automatic real mean_of(longint unsigned values[$]);
+    real sum;
+    sum = 0.0;
+    foreach (values[i]) sum += real'(values[i]);
+    return values.size() != 0 ? sum / real'(values.size()) : 0.0;
+  endfunction
+
+  // Node 0 writes 1 KB at a fixed rate on three connections pinned to each path and on four
+  // sprayed ones, and node 1 writes back on one pinned connection per path. The switch port of
+  // link down at node 0 restarts and withholds its credit for 20,000 cycles, so path down is
+  // missing at node 0. The other connections of node 0 offer 13 x 1,024 bytes every 666 cycles,
+  // 20 bytes a cycle (64 Gb/s), under half of the 142 Gb/s that three links carry at the 190 Gb/s
+  // of four. Their rate is therefore set by the offer alone and must not move while the link is
+  // down. The mean of the outage windows must stay within 10 % of the windows before it, and
+  // every outage window above half of that mean. A window holds about twenty writes and the host
+  // latency moves a placement by up to 300 cycles, so a correct design stays well inside both,
+  // while work of the held connections stuck in the transmit intake stops the others entirely.
+  task automatic test_link_down_pinned();
+    localparam int PERIOD = 666;
+    localparam int OUTAGE = 20000;
+    int down;
+    int held[$];
+    int others[$];
+    int back[$];
+    longint unsigned stop;
+    longint unsigned flits;
+    longint unsigned earlier[$];
+    longint unsigned during[$];
+    longint unsigned lowest;
+    real before_mean;
+    real during_mean;
+    bit [31:0] status;
+    bit seen_down;
+    qh_tb_lane_pkg::qh_lane_group g[2];
+    start(12, 4 * 1024 * 1024);
+    // The restart cuts frames in flight without the fabric seeing them lost, so their NAKs and
+    // the frame counts cannot be matched
+    check_stats = 0;
+    fabric.strict_naks = 0;
+    down = $urandom_range(N_LINKS - 1, 0);
+    for (int n = 0; n < 2; n++) begin
+      g[n] = qh_tb_lane_pkg::group_of(n);
+      g[n].pinned_paths = 1;
+    end
+    for (int p = 0; p < N_LINKS; p++)
+      for (int k = 0; k < 3; k++) begin
+        int conn;
+        conn = 1100 + 10 * p + k;
+        env.connect(0, conn, 1, conn + 1000, 0, p);
+        if (p == down) held.push_back(conn);
+        else others.push_back(conn);
+      end
+    for (int k = 0; k < 4; k++) begin
+      env.connect(0, 1150 + k, 1, 2150 + k, 1);
+      others.push_back(1150 + k);
+    end
+    for (int p = 0; p < N_LINKS; p++) begin
+      env.connect(0, 1160 + p, 1, 2160 + p, 0, p);
+      back.push_back(2160 + p);
+    end
+
+    stop = cycle + 12000 + 10000 + OUTAGE + 8000;
+    foreach (held[i]) begin
+      automatic int conn = held[i];
+      fork
+        timed_writes(0, conn, 1024, PERIOD, stop);
+      join_none
+    end
+    foreach (others[i]) begin
+      automatic int conn = others[i];
+      fork
+        timed_writes(0, conn, 1024, PERIOD, stop);
+      join_none
+    end
+    foreach (back[i]) begin
+      automatic int conn = back[i];
+      fork
+        timed_writes(1, conn, 1024, 4 * PERIOD, stop);
+      join_none
+    end
+
+    env.cycles(12000);
+    placed_windows(0, others, 10, earlier);
+
+    $display("cycle %0d: switch port of link %0d of node 0 restarts for %0d cycles", cycle, down,
+             OUTAGE);
+    flits = fabric.link_flits[0][down];
+    g[0].peer_restart(down, OUTAGE);
+    seen_down = 0;
+    for (int i = 0; i < 50 && !seen_down; i++) begin
+      drv[0].read_ok(REG_STATUS, status);
+      seen_down = !status[down];
+    end
+    if (!seen_down)
+      sb.error($sformatf("node 0: link %0d still up after its switch port restarted", down));
+    placed_windows(0, others, OUTAGE / 1000 - 1, during);
+    drv[0].read_ok(REG_STATUS, status);
+    if (status[down]) sb.error($sformatf("test setup: link %0d came back within the outage", down));
+    if (fabric.link_flits[0][down] != flits)
+      sb.error($sformatf("node 0 sent %0d flits on link %0d while it was down",
+                         fabric.link_flits[0][down] - flits, down));
+
+    before_mean = mean_of(earlier);
+    during_mean = mean_of(during);
+    lowest = during[0];
+    foreach (during[i]) if (during[i] < lowest) lowest = during[i];
+    $display("bytes placed per 1,000 cycles for the other connections: %.0f before, %.0f during the outage, lowest window %0d",
+             before_mean, during_mean, lowest);
+    if (before_mean < 0.8 * 20.0 * 1000.0)
+      sb.error($sformatf("the other connections placed %.0f bytes per 1,000 cycles before the outage, of 20,000 offered",
+                         before_mean));
+    if (during_mean < 0.9 * before_mean)
+      sb.error($sformatf("the other connections fell from %.0f to %.0f bytes per 1,000 cycles while link %0d was down",
+                         before_mean, during_mean, down));
+    if (real'(lowest) < 0.5 * before_mean)
+      sb.error($sformatf("a window of 1,000 cycles placed %0d bytes for the other connections while link %0d was down, against %.0f before",
+                         lowest, down, before_mean));
+
+    env.wait_links(0);
+    wait (cycle >= stop);
+    env.wait_done(1000000);
+  endtask
+
+  // Connections pinned to every path write both ways beside sprayed ones while both nodes go to
+  // one path of four links and back. Under one path every pinned connection sends on path 0, so
+  // those pinned to paths 1 to 3 must keep sending, and a change is neither a loss nor a reason
+  // to resend.
+  task automatic test_pinned_regroup();
+    int a[$];
+    int b[$];
+    longint unsigned stop;
+    qh_tb_lane_pkg::qh_lane_group g[2];
+    start(12);
+    for (int n = 0; n < 2; n++) begin
+      g[n] = qh_tb_lane_pkg::group_of(n);
+      g[n].pinned_paths = 1;
+    end
+    for (int p = 0; p < N_LINKS; p++)
+      for (int k = 0; k < 2; k++) begin
+        a.push_back(1200 + 10 * p + k);
+        b.push_back(2200 + 10 * p + k);
+        env.connect(0, a[$], 1, b[$], 0, p);
+      end
+    for (int k = 0; k < 4; k++) begin
+      a.push_back(1250 + k);
+      b.push_back(2250 + k);
+      env.connect(0, a[$], 1, b[$], 1);
+    end
+
+    stop = cycle + 4000 + 16000 + 6000;
+    foreach (a[i]) begin
+      automatic int ca = a[i];
+      automatic int cb = b[i];
+      fork
+        writes_until(0, ca, stop, 2000, 4000);
+        writes_until(1, cb, stop, 2000, 4000);
+      join_none
+    end
+
+    env.cycles(4000);
+    for (int n = 0; n < 2; n++)
+      foreach (g[n].pinned_frames[m, p]) g[n].pinned_frames[m][p] = 0;
+    $display("cycle %0d: LINK_MODE one path of four links", cycle);
+    fork
+      drv[0].write_ok(REG_LINK_MODE, 32'hF2);
+      begin
+        env.cycles($urandom_range(200, 0));
+        drv[1].write_ok(REG_LINK_MODE, 32'hF2);
+      end
+    join
+    env.cycles(16000);
+    for (int n = 0; n < 2; n++)
+      for (int p = 1; p < N_LINKS; p++)
+        if (g[n].pinned_frames[2][p] == 0)
+          sb.error($sformatf("node %0d: no frame of a connection pinned to path %0d left under one path",
+                             n, p));
+    $display("frames of pinned connections under one path, node 0: %0d %0d %0d %0d, node 1: %0d %0d %0d %0d",
+             g[0].pinned_frames[2][0], g[0].pinned_frames[2][1], g[0].pinned_frames[2][2],
+             g[0].pinned_frames[2][3], g[1].pinned_frames[2][0], g[1].pinned_frames[2][1],
+             g[1].pinned_frames[2][2], g[1].pinned_frames[2][3]);
+
+    $display("cycle %0d: LINK_MODE four one-link paths", cycle);
+    fork
+      drv[1].write_ok(REG_LINK_MODE, 32'hF0);
+      begin
+        env.cycles($urandom_range(200, 0));
+        drv[0].write_ok(REG_LINK_MODE, 32'hF0);
+      end
+    join
+    wait (cycle >= stop);
+    env.wait_done(1000000);
+    for (int n = 0; n < 2; n++)
+      if (g[n].markers_in != 8 || g[n].markers_out != 8)
+        sb.error($sformatf("node %0d: %0d markers from the design and %0d to it, expected 8", n,
+                           g[n].markers_in, g[n].markers_out));
+    expect_clean_links("pinned_regroup");
+  endtask
