@@ -12,10 +12,14 @@ source again, so its payload may differ where it matches what the source holds a
 the reference model in ``dv/model`` and from zlib for CRCs.
 
 Read responses that fail are checked against the packet order of the specification. The first
-error packet of a response must be the packet whose payload read fails, as the model predicts it
-from the host memory errors the test sets. After it has left, no packet after it and no resend of
-any packet may leave with data. Under loss, the bytes of a lost response packet before the failed
-one are no longer required, because its resend may leave after the error packet and place nothing.
+error packet of a response must not come before the packet whose payload read fails, as the model
+predicts it from the host memory errors the test sets. After it has left, neither the failed
+packet nor a later one nor a resend of any packet may leave with data. When the source was bad
+before the read was posted, no packet after the failed one may leave with data at all. The bytes
+of a response packet before the failed one that was lost or resent are not required, because a
+resend may leave after the error packet and place nothing. A read that a test makes fail after it
+was posted also makes every later message of its connection complete flushed, with none of its
+bytes required.
 
 Top-level tests
 ---------------

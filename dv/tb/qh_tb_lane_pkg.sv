@@ -516,16 +516,6 @@ package qh_tb_lane_pkg;
       return t;
     endfunction
 
-    // A frame is somewhere between the design's links and the switch, in either direction
-    function automatic bit holds_frames();
-      for (int l = 0; l < N_LINKS; l++) begin
-        if (rx_open[l] || cur[l] != null) return 1;
-        foreach (rx_q[l][i]) if (!rx_q[l][i].marker) return 1;
-        foreach (line[l][i]) if (!line[l][i].flit.ctrl) return 1;
-      end
-      return 0;
-    endfunction
-
     // One clock step, run between the rising edges
     function automatic void step();
       bit used[N_LINKS];

@@ -70,14 +70,13 @@ module qh_tb_node
     rx_ends = 0;
     for (int l = 0; l < N_LINKS; l++) begin
       if (tx_valid[l] && tx_ready[l] && !tx_ctrl[l]) begin
-        if (tx_sop[l]) begin
-          tx_starts++;
-          fabric.tx_starts[NODE]++;
-        end
+        fabric.last_data_flit = qh_model_pkg::cycle;
+        if (tx_sop[l]) tx_starts++;
         if (tx_sop[l] && !tx_eop[l]) fabric.tx_open[NODE][l] = 1;
         else if (tx_eop[l]) fabric.tx_open[NODE][l] = 0;
       end
       if (rx_valid[l] && !rx_ctrl[l]) begin
+        fabric.last_data_flit = qh_model_pkg::cycle;
         if (rx_eop_dut[l]) rx_ends++;
         if (rx_sop_dut[l] && !rx_eop_dut[l]) fabric.rx_open[NODE][l] = 1;
         else if (rx_eop_dut[l]) fabric.rx_open[NODE][l] = 0;

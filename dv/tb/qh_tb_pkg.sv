@@ -190,10 +190,11 @@ package qh_tb_pkg;
     int tx_multi_sop[MAX_NODES];
     int rx_multi_eop[MAX_NODES];
 
-    // Frames open on each link, from the design and towards it, and frame starts from the design
+    // Frames open on each link, from the design and towards it, and the last cycle in which a
+    // data flit crossed any link
     bit tx_open[MAX_NODES][N_LINKS];
     bit rx_open[MAX_NODES][N_LINKS];
-    longint unsigned tx_starts[MAX_NODES];
+    longint unsigned last_data_flit;
 
     // Set by a test to take the end-of-frame or start-of-frame mark off the next frame
     // delivered on a link

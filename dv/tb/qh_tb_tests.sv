@@ -88,37 +88,84 @@ class qh_tb_tests;
     drv[n].read_ok(REG_STAT_BASE + 16'(4 * e), value);
   endtask
 
+  // Data frames between the design and the fabric, in either direction
+  function automatic bit frames_in_fabric();
+    for (int n = 0; n < num_nodes; n++) begin
+      qh_tb_lane_pkg::qh_lane_group g;
+      g = qh_tb_lane_pkg::group_of(n);
+      for (int l = 0; l < N_LINKS; l++) begin
+        if (g.cur[l] != null) return 1;
+        for (int v = 0; v < N_VCS; v++) if (fabric.port_q[fabric.port(n, l, v)].size() != 0) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // The counters count a frame at its start and the fabric at its end, and a receiver counts a
+  // frame only after its context is fetched, so the two agree only at a quiet point. We read the
+  // counters once no data flit has crossed a link for QUIET_CYCLES, more than a context fill with
+  // a writeback takes, and read them again if a flit crossed while they were read. A run whose
+  // links never stay quiet that long fails instead of waiting forever.
+  localparam int QUIET_CYCLES = 1000;
+  localparam int QUIET_LIMIT = 200000;
+
   task automatic compare_stats();
-    bit [31:0] value;
+    longint unsigned start_cycle;
+    longint unsigned mark;
+    bit [31:0] tx_pkt[MAX_NODES];
+    bit [31:0] tx_ack[MAX_NODES];
+    bit [31:0] rx_pkt[MAX_NODES];
+    bit [31:0] busy[MAX_NODES];
+    bit [31:0] dup[MAX_NODES];
+    bit [31:0] ring_full[MAX_NODES];
+    bit [31:0] zero_values[MAX_NODES][$];
     qh_event_e zero_events[$];
     zero_events = '{EV_DROP_CRC, EV_DROP_FRAMING, EV_DROP_FIELD, EV_DROP_NODE, EV_DROP_CONN,
                     EV_DROP_SOURCE, EV_DROP_WINDOW, EV_AXI_RD_ERROR, EV_AXI_WR_ERROR};
+    start_cycle = cycle;
+    forever begin
+      if (cycle - fabric.last_data_flit >= QUIET_CYCLES && !frames_in_fabric()) begin
+        mark = fabric.last_data_flit;
+        for (int n = 0; n < num_nodes; n++) begin
+          read_stat(n, EV_TX_PKT, tx_pkt[n]);
+          read_stat(n, EV_TX_ACK, tx_ack[n]);
+          read_stat(n, EV_RX_PKT, rx_pkt[n]);
+          read_stat(n, EV_DROP_BUSY, busy[n]);
+          read_stat(n, EV_DROP_DUP, dup[n]);
+          read_stat(n, EV_RING_FULL, ring_full[n]);
+          zero_values[n].delete();
+          foreach (zero_events[i]) begin
+            bit [31:0] value;
+            read_stat(n, zero_events[i], value);
+            zero_values[n].push_back(value);
+          end
+        end
+        if (fabric.last_data_flit == mark) break;
+      end
+      if (cycle - start_cycle > QUIET_LIMIT) begin
+        sb.error($sformatf("statistics not compared: the links were never quiet for %0d cycles in %0d",
+                           QUIET_CYCLES, QUIET_LIMIT));
+        return;
+      end
+      env.cycles(16);
+    end
+
     for (int n = 0; n < num_nodes; n++) begin
-      read_stat(n, EV_TX_PKT, value);
-      if (value != 32'(fabric.data_from[n]))
-        sb.error($sformatf("node %0d: STAT TX_PKT %0d, fabric saw %0d", n, value, fabric.data_from[n]));
-      read_stat(n, EV_TX_ACK, value);
-      if (value != 32'(fabric.ack_from[n]))
-        sb.error($sformatf("node %0d: STAT TX_ACK %0d, fabric saw %0d", n, value, fabric.ack_from[n]));
+      if (tx_pkt[n] != 32'(fabric.data_from[n]))
+        sb.error($sformatf("node %0d: STAT TX_PKT %0d, fabric saw %0d", n, tx_pkt[n],
+                           fabric.data_from[n]));
+      if (tx_ack[n] != 32'(fabric.ack_from[n]))
+        sb.error($sformatf("node %0d: STAT TX_ACK %0d, fabric saw %0d", n, tx_ack[n],
+                           fabric.ack_from[n]));
       if (!check_rx_stats) continue;
-      begin
-        bit [31:0] busy;
-        bit [31:0] dup;
-        bit [31:0] ring_full;
-        read_stat(n, EV_RX_PKT, value);
-        read_stat(n, EV_DROP_BUSY, busy);
-        read_stat(n, EV_DROP_DUP, dup);
-        read_stat(n, EV_RING_FULL, ring_full);
-        if (value + busy + dup + ring_full != 32'(fabric.data_to[n]))
-          sb.error($sformatf({"node %0d: STAT RX_PKT %0d, DROP_BUSY %0d, DROP_DUP %0d, RING_FULL %0d, ",
-                              "fabric delivered %0d"}, n, value, busy, dup, ring_full,
-                             fabric.data_to[n]));
-      end
-      foreach (zero_events[i]) begin
-        read_stat(n, zero_events[i], value);
-        if (value != 0)
-          sb.error($sformatf("node %0d: STAT %s is %0d", n, zero_events[i].name(), value));
-      end
+      if (rx_pkt[n] + busy[n] + dup[n] + ring_full[n] != 32'(fabric.data_to[n]))
+        sb.error($sformatf({"node %0d: STAT RX_PKT %0d, DROP_BUSY %0d, DROP_DUP %0d, RING_FULL %0d, ",
+                            "fabric delivered %0d"}, n, rx_pkt[n], busy[n], dup[n], ring_full[n],
+                           fabric.data_to[n]));
+      foreach (zero_events[i])
+        if (zero_values[n][i] != 0)
+          sb.error($sformatf("node %0d: STAT %s is %0d", n, zero_events[i].name(),
+                             zero_values[n][i]));
     end
   endtask
 
