@@ -197,8 +197,12 @@ package qh_model_pkg;
     bit [7:0] result_seen;
     int result_bytes;
     bit result_checked;
-    // A read whose response fails: the packet whose payload read fails first
+    // A read whose response fails: the packet whose payload read fails first, and whether its
+    // source was bad when the read was posted
     int fail_packet = -1;
+    bit fail_at_post;
+    // Response packets that were lost or resent, whose resend may leave as an error packet
+    bit rsp_resent[int];
   endclass
 
   // The 8 bytes an atomic works on, with every value they held and the atomics still to run
@@ -361,6 +365,7 @@ package qh_model_pkg;
             if (d.in_error(translate(d, m.rkey, m.roffset + i))) host_error = 1;
         if (host_error) begin
           m.fail_packet = k;
+          m.fail_at_post = 1;
           break;
         end
         bad = check_region(s, m.lkey, c.pd, ACC_LOCAL_WRITE, m.loffset + first, plen) != TPT_OK;
@@ -1064,14 +1069,21 @@ package qh_model_pkg;
 
     // Packet order of a failed read response, by request: the packet index of the first error
     // packet to leave. The packets before the failed one carry their payload until that error
-    // packet has left, every packet after it is an error packet from then on, and so is every
-    // resend.
+    // packet has left, every packet from the failed one on is an error packet from then on, and
+    // so is every resend. A source that was bad at the post fails at the first read of its
+    // packet, so no packet after it may ever leave with data.
     int first_error_packet[longint unsigned];
     longint unsigned first_error_at[longint unsigned];
 
     function void check_error_order(int src, qh_hdr_t hdr, longint unsigned key, int k);
       qh_msg m;
+      int bound;
       m = request_at[key];
+      if (!hdr.flags.nak && m.fail_at_post && k > m.fail_packet)
+        error_kind("error_order", $sformatf({"wire: node %0d conn %0d response psn %h (packet %0d of wqe %0d) ",
+                                             "left with data behind packet %0d, whose source was bad from the start"},
+                                            src, hdr.src_conn, hdr.psn, k, m.wqe_index,
+                                            m.fail_packet));
       if (!first_error_packet.exists(key)) begin
         if (!hdr.flags.nak) return;
         if (m.fail_packet >= 0 && k < m.fail_packet)
@@ -1084,7 +1096,9 @@ package qh_model_pkg;
         return;
       end
       if (hdr.flags.nak) return;
-      if (k > first_error_packet[key])
+      bound = first_error_packet[key];
+      if (m.fail_packet >= 0 && m.fail_packet < bound) bound = m.fail_packet;
+      if (k >= bound)
         error_kind("error_order", $sformatf({"wire: node %0d conn %0d response psn %h (packet %0d of wqe %0d) ",
                                              "left with data after the error packet of packet %0d at @%0d"},
                                             src, hdr.src_conn, hdr.psn, k, m.wqe_index,
@@ -1096,19 +1110,35 @@ package qh_model_pkg;
                                             first_error_packet[key], first_error_at[key]));
     endfunction
 
-    // A read response packet the fabric lost. Before the failed packet its resend may leave after
-    // the error packet and then places nothing, so its bytes are no longer required.
+    // A read response packet the fabric lost, or a resend of one. Before the failed packet a
+    // resend may leave after the error packet and then places nothing, so the bytes of such a
+    // packet are no longer required once the read is known to fail.
     function void on_data_lost(int src, bit [127:0] flits[$]);
       qh_hdr_t hdr;
-      longint unsigned key;
-      qh_msg m;
       hdr = qh_hdr_t'({flits[1], flits[0]});
       if (hdr.opcode != OP_READ_RESP || hdr.flags.nak) return;
+      note_resent(hdr);
+    endfunction
+
+    function void note_resent(qh_hdr_t hdr);
+      longint unsigned key;
+      qh_msg m;
+      int k;
       key = request_key(model.node_of_id(int'(hdr.dst_node)), int'(hdr.dst_conn), hdr.aux[23:0]);
       if (!request_at.exists(key)) return;
       m = request_at[key];
-      if (m.fail_packet < 0 || hdr.roffset < ROFF_W'(m.loffset)) return;
-      release_bytes(m, longint'(hdr.roffset) - m.loffset, int'(hdr.len));
+      if (hdr.roffset < ROFF_W'(m.loffset)) return;
+      k = int'((longint'(hdr.roffset) - m.loffset) >> model.nodes[m.dst].max_payload_log2);
+      m.rsp_resent[k] = 1;
+      if (m.fail_packet >= 0) release_packet(m, k);
+    endfunction
+
+    function void release_packet(qh_msg m, int k);
+      int payload;
+      payload = 1 << model.nodes[m.dst].max_payload_log2;
+      if (m.length > k * payload)
+        release_bytes(m, longint'(k * payload),
+                      (m.length - k * payload < payload) ? m.length - k * payload : payload);
     endfunction
 
     // Bytes of a read that may now be placed or not
@@ -1130,14 +1160,43 @@ package qh_model_pkg;
 
     // A read predicted to succeed whose packet k will fail its payload read, because the test
     // made its source fail after the read was posted: it now completes with REMOTE_ACCESS, and
-    // packets k and later may place nothing
+    // packets k and later may place nothing, nor may packets before it that were lost or resent
     function void fail_read_from(qh_msg m, int k);
       int payload;
+      qh_conn_state c;
+      bit later;
       payload = 1 << model.nodes[m.dst].max_payload_log2;
       m.fail_packet = k;
       m.exp_status = CQE_REMOTE_ACCESS;
-      model.nodes[m.src].conns[m.conn].errored = 1;
+      c = model.nodes[m.src].conns[m.conn];
+      c.errored = 1;
       if (m.length > k * payload) release_bytes(m, longint'(k * payload), m.length - k * payload);
+      foreach (m.rsp_resent[j]) if (j < k) release_packet(m, j);
+      later = 0;
+      foreach (c.pending[i]) begin
+        if (c.pending[i] == m) later = 1;
+        else if (later && c.pending[i].exp_status == CQE_OK) begin
+          c.pending[i].exp_status = CQE_FLUSHED;
+          release_message(c.pending[i]);
+        end
+      end
+    endfunction
+
+    // Every byte of message m becomes optional
+    function void release_message(qh_msg m);
+      int sink;
+      sink = (m.opcode == WQE_READ) ? m.src : m.dst;
+      if (!expect_lines.exists(sink)) return;
+      foreach (expect_lines[sink][line_no]) begin
+        qh_line_exp l;
+        l = expect_lines[sink][line_no];
+        for (int b = 0; b < 64; b++) begin
+          if (!l.required[b] || l.msg[b] != m.id) continue;
+          l.required[b] = 0;
+          l.optional[b] = 1;
+          m.bytes_required--;
+        end
+      end
     endfunction
 
     // A response names its request PSN in aux and carries the requester's sink as its key and
@@ -1161,6 +1220,7 @@ package qh_model_pkg;
       if (int'(hdr.src_conn) != m.peer_conn || (hdr.opcode == OP_ATOMIC_RESP) != (m.opcode != WQE_READ))
         error_kind("wire", $sformatf("wire: node %0d conn %0d response opcode %h for wqe %0d of node %0d conn %0d",
                                      src, hdr.src_conn, hdr.opcode, m.wqe_index, m.src, m.conn));
+      if (hdr.flags.retrans && m.opcode == WQE_READ) note_resent(hdr);
       if (hdr.flags.nak) begin
         if (hdr.len != 0 || hdr.aux[27:24] != 4'd1)
           error_kind("wire", $sformatf("wire: node %0d error packet with len %0d status %0d", src,
