@@ -11,6 +11,12 @@ response packet may turn into an error packet on a resend, keeping its other fie
 source again, so its payload may differ where it matches what the source holds at the resend. Expected values come from
 the reference model in ``dv/model`` and from zlib for CRCs.
 
+At the end of a run without loss or faults, the packet and acknowledgment counters are compared
+with the frames the fabric counted. A counter counts a frame at its start and the fabric at its
+end, so both are read once no data flit has crossed any link for 1,000 cycles, and read again if
+one crossed while the counters were read. A run whose links do not stay quiet that long within
+200,000 cycles fails.
+
 Read responses that fail are checked against the packet order of the specification. The first
 error packet of a response must not come before the packet whose payload read fails, as the model
 predicts it from the host memory errors the test sets. After it has left, neither the failed
