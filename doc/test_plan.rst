@@ -11,11 +11,21 @@ response packet may turn into an error packet on a resend, keeping its other fie
 source again, so its payload may differ where it matches what the source holds at the resend. Expected values come from
 the reference model in ``dv/model`` and from zlib for CRCs.
 
+At the end of a run without loss or faults, the packet and acknowledgment counters are compared
+with the frames the fabric counted. A counter counts a frame at its start and the fabric at its
+end, so both are read once no data flit has crossed any link for 1,000 cycles, and read again if
+one crossed while the counters were read. A run whose links do not stay quiet that long within
+200,000 cycles fails.
+
 Read responses that fail are checked against the packet order of the specification. The first
-error packet of a response must be the packet whose payload read fails, as the model predicts it
-from the host memory errors the test sets. After it has left, no packet after it and no resend of
-any packet may leave with data. Under loss, the bytes of a lost response packet before the failed
-one are no longer required, because its resend may leave after the error packet and place nothing.
+error packet of a response must not come before the packet whose payload read fails, as the model
+predicts it from the host memory errors the test sets. After it has left, neither the failed
+packet nor a later one nor a resend of any packet may leave with data. When the source was bad
+before the read was posted, no packet after the failed one may leave with data at all. The bytes
+of a response packet before the failed one that was lost or resent are not required, because a
+resend may leave after the error packet and place nothing. A read that a test makes fail after it
+was posted also makes every later message of its connection complete flushed, with none of its
+bytes required.
 
 Top-level tests
 ---------------
@@ -142,6 +152,22 @@ Top-level tests
        links stay up, a connection pinned to path 1 must complete while link 0 is down, no flit may
        leave on link 0 in that time, and exactly one init acknowledgment must come back. Afterwards
        every write completes with nothing dropped or resent.
+   * - link_down_pinned
+     - Node 0 writes 1 KB every 666 cycles on three connections pinned to each path and on four
+       sprayed ones, and node 1 writes back on one pinned connection per path. The switch port
+       of one link of node 0, drawn from the seed, restarts and withholds its credit for 20,000
+       cycles. STATUS must show the link down and no flit may leave on it. The other connections
+       of node 0 offer 20 bytes a cycle, under half of what three links carry at the 190 Gb/s of
+       four, so their bytes placed per 1,000 cycles must keep their rate: the mean over the
+       outage within 10 % of the mean over the 10,000 cycles before it, and no outage window
+       under half of that mean. Every frame of a pinned connection must leave on its path, and
+       every write completes once the link is back.
+   * - pinned_regroup
+     - Two connections pinned to each path and four sprayed ones write both ways while both
+       instances go to one path of four links for 16,000 cycles and back. Every frame of a
+       pinned connection must leave on its path modulo the paths of the grouping, connections
+       pinned to paths 1 to 3 must send frames under one path, eight markers must cross each
+       way, and nothing may be dropped or resent.
    * - evict_holes
      - The middle one of three packets on a connection is lost and its NAK dropped, with
        RETRY_TIMEOUT at 20,000. Five newer connections of the receiver's context set then push
