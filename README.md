@@ -308,6 +308,10 @@ Other weaknesses:
 - Frames still in the fabric when both ends are reset can meet the old context record and be
   placed, acknowledged or NAKed with pre-reset PSNs, as the reset section of the specification
   now says.
+- The pinned-path changes (path modulo the grouping, hold at the scheduler while down) passed
+  `make lint` and the qh_rel and sq_lists unit testbenches only. No top-level simulator was built
+  on them, so `pinned_hold` 407, `pinned_down` 408, `link_down_pinned` 408, `pinned_regroup` 409
+  and the `mode_cycle` seeds 140 to 159 were not run.
 - Work items fetched before the path of a pinned connection goes down keep their message
   entries of the intake until it comes back, so a connection with eight items fetched at that
   moment still fills the intake. The hold at the scheduler stops only later work.
