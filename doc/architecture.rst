@@ -474,9 +474,13 @@ The failure also reaches the other packets of the response that are already in `
 one response (the same ``qh_resp`` entry) are ordered by PSN, not by age, because a resend of an
 earlier packet can arrive after a later packet is already in a slot. A slot claims its chunks
 only when no slot of its response with a lower PSN is waiting to claim, and it does not launch
-while such a slot is still fetching. When a response slot fails, every live slot of that response
-with an equal or later PSN, older or younger, becomes an error packet one cycle later, and gives
-back its chunks first if it holds any. A slot does not launch in the cycle it takes the failure.
+while such a slot is still fetching. A resend of a lower PSN holds the later slots back only once
+it has all of its chunks. Before that the later slots may hold the very chunks it waits for
+(nine 4 KB packets fill staging), so holding them would stop the claim walk, and with it every
+packet of the block, until the requester gives up. When a response slot fails, every live slot
+of that response with an equal or later PSN, older or younger, becomes an error packet one cycle
+later, and gives back its chunks first if it holds any. A slot does not launch in the cycle it
+takes the failure.
 
 Jobs that were already built in ``qh_resp`` reach ``qh_tx`` without the entry's ``error`` bit,
 because that bit is set only when the error packet launches. To catch them we keep a per-entry
@@ -493,20 +497,22 @@ two cycles after the take, so response resends are not picked in those two cycle
 (not resent) packet of an entry clears the mark and the flag, because ``qh_resp`` reuses an entry
 only after every job of it has launched.
 
-For example, with slots holding response PSNs 10 and 11 and a resend of PSN 7 arriving behind
-them, slots 10 and 11 wait at launch until 7 has its payload. If the read of 7 fails, 10 and 11
-become error packets, and 7 leaves as the first error packet of the response.
+For example, take slots holding response PSNs 10 and 11 with their payload, and a resend of PSN 7
+arriving behind them. While 7 waits for chunks, 10 and 11 may leave with their payload. Once 7
+has claimed its chunks, whichever of them is still in its slot waits until 7 has its payload. If
+the read of 7 fails, that slot becomes an error packet, and 7 leaves as the first error packet of
+the response. Every packet of the response that starts after it is an error packet.
 
 The bound checker (``qh_tx_chk``) watches the order of response packets after a failure. It
-records per entry the lowest PSN whose own translation or read failed and the lowest PSN of an
-error packet that has left, and asserts the following:
+records per entry the lowest PSN whose own translation or read failed and whether an error packet
+has left, and asserts the following:
 
 ================================ =============================================================
 Assertion                        Rule
 ================================ =============================================================
 ``a_rsp_no_data_after_failure``  no data packet at or after a failed PSN is taken for launch
-``a_rsp_no_data_after_error``    no data packet at or after a sent error packet, and no data
-                                 resend at all, leaves once an error packet has left
+``a_rsp_no_data_after_error``    no data packet of a response starts once an error packet of
+                                 it has started
 ``a_rsp_first_error_in_order``   the first failed packet of an entry to leave is at or after the
                                  lowest failed PSN
 ================================ =============================================================

@@ -1866,11 +1866,14 @@ responder's maximum payload when the response starts, and packet ``k`` takes res
 
 A response packet with ``nak`` set is an error packet. It has ``len`` zero, places nothing, and
 its ``aux`` bits 27:24 hold status 1. The responder sends one when it cannot read the payload of
-that packet, or when an atomic's read or write on its own host gets an error response, and once a
-response has sent one error packet every later packet of it, and every resend, is an error packet.
-Later is meant in packet order. The packets before the one that failed carry their payload
-whenever they leave, every packet after it is an error packet even if it leaves first, and any
-packet resent after the error packet is an error packet.
+that packet, or when an atomic's read or write on its own host gets an error response.
+
+When a packet of a response fails, every packet of that response at or after its PSN that has not
+left yet becomes an error packet. Once the first error packet of the response has left, every
+packet of the response that leaves after it, first copy or resend, is an error packet too. A
+packet before the failed one carries its payload until then, so a resend recorded after the
+failure never leaves as an error packet ahead of the first one. Packets after the failed one can
+have left with their payload before the failure, for example when the failure is in a resend.
 
 Response sequence
 ~~~~~~~~~~~~~~~~~

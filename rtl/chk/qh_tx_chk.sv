@@ -540,15 +540,14 @@ module qh_tx_chk
                    end_valid |-> (jobs_open != '0) || (job_valid && job_ready));
 
   // Order of response packets after a failure. We note per response entry the lowest PSN whose own
-  // translation or read failed, and the lowest PSN of an error packet that has left. No data
-  // packet is taken for launch at or after a failure, none leaves at or after an error packet, no
-  // data resend leaves after an error packet, and the first failed packet to leave is never ahead
-  // of the failure. The first check is made at the take, because a packet taken before a resend
-  // of an earlier PSN even arrived cannot be called back.
+  // translation or read failed, and whether an error packet has left. No data packet is taken for
+  // launch at or after a failure, none leaves once an error packet of its response has left, and
+  // the first failed packet to leave is never ahead of the failure. The first check is made at the
+  // take, because a packet taken before a resend of an earlier PSN even arrived cannot be called
+  // back.
   logic [RSP_ENTRIES-1:0] rsp_failed;
   logic [RSP_ENTRIES-1:0][PSN_W-1:0] rsp_failed_psn;
   logic [RSP_ENTRIES-1:0] rsp_err_sent;
-  logic [RSP_ENTRIES-1:0][PSN_W-1:0] rsp_err_psn;
   logic tpt_fail;
   logic read_fail;
   qh_tx_pkt_t tpt_fail_pkt;
@@ -592,10 +591,7 @@ module qh_tx_chk
         end
         rsp_failed[e] <= seen;
         rsp_failed_psn[e] <= mark;
-        if (rsp_start && start_pkt.nak && (32'(start_pkt.entry) == e)) begin
-          rsp_err_sent[e] <= 1'b1;
-          rsp_err_psn[e] <= lower_psn(rsp_err_sent[e], rsp_err_psn[e], start_pkt.psn);
-        end
+        if (rsp_start && start_pkt.nak && (32'(start_pkt.entry) == e)) rsp_err_sent[e] <= 1'b1;
       end
     end
   end
@@ -608,8 +604,7 @@ module qh_tx_chk
 
   a_rsp_no_data_after_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rsp_start && !start_pkt.nak && rsp_err_sent[start_pkt.entry] |->
-                   !start_pkt.retrans && psn_lt(start_pkt.psn, rsp_err_psn[start_pkt.entry]));
+                   rsp_start && rsp_err_sent[start_pkt.entry] |-> start_pkt.nak);
 
   a_rsp_first_error_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -177,6 +177,7 @@ module qh_tx_slots
   logic [SLOTS-1:0] fill_rsp_earlier;
   logic [SLOTS-1:0] fill_rsp_later;
   logic [SLOTS-1:0] rsp_behind;
+  logic [SLOTS-1:0] awaited_vec;
   logic [SLOTS-1:0] rsp_fail;
   logic [SLOTS-1:0] mark_hit;
   logic [SLOTS-1:0] filled;
@@ -207,6 +208,7 @@ module qh_tx_slots
       live_vec[i] = (state[i] != SL_FREE) && (state[i] != SL_LAUNCH);
       rtx_vec[i] = pkt[i].retrans;
       fetching_vec[i] = (state[i] == SL_ALLOC) || (state[i] == SL_CLAIM) || (state[i] == SL_FETCH);
+      awaited_vec[i] = fetching_vec[i] && (!pkt[i].retrans || (state[i] == SL_FETCH));
       fill_same[i] = (state[i] != SL_FREE) && !pkt[i].retrans && !emit_pkt.retrans &&
           !pkt[i].response && !emit_pkt.response &&
           (pkt[i].idx == emit_pkt.idx) && (pkt[i].first_psn == emit_pkt.first_psn);
@@ -241,7 +243,7 @@ module qh_tx_slots
           claim_behind[i] = 1'b1;
         end
         if (rsp_earlier[i][j] && unclaimed_vec[j]) claim_behind[i] = 1'b1;
-        if (rsp_earlier[i][j] && fetching_vec[j]) rsp_behind[i] = 1'b1;
+        if (rsp_earlier[i][j] && awaited_vec[j]) rsp_behind[i] = 1'b1;
         if (same_rsp[i][j] && !rsp_earlier[j][i] && err[j] && live_vec[j]) rsp_fail[i] = 1'b1;
       end
       if (mark_hit[i] && !filled[i]) rsp_fail[i] = 1'b1;
@@ -295,12 +297,13 @@ module qh_tx_slots
   // Once a response packet fails, every packet of its response at or after that PSN is an error
   // packet. Response slots go by PSN rather than age here, because a resend of an earlier packet
   // can arrive behind a later one. A slot waits at launch while a slot of an earlier PSN is still
-  // fetching, and takes the failure one cycle after it is seen, giving back its chunks first if
-  // it holds any. Each failure is also noted against its entry before it may launch, so a job
-  // that arrives after the failed slot has left is failed at fill. A resend below the noted PSN
-  // still carries its payload until an error packet of the entry has left. The first new packet
-  // of an entry clears the mark, because qh_resp reuses an entry only once every job of it has
-  // launched.
+  // fetching, but for an earlier resend only once the resend holds all of its chunks, because the
+  // later slots may hold the staging it needs. A slot takes the failure one cycle after it is
+  // seen, giving back its chunks first if it holds any. Each failure is also noted against its
+  // entry before it may launch, so a job that arrives after the failed slot has left is failed at
+  // fill. A resend below the noted PSN still carries its payload until an error packet of the
+  // entry has left. The first new packet of an entry clears the mark, because qh_resp reuses an
+  // entry only once every job of it has launched.
   logic fill_bad;
   logic fill_fresh;
   logic [SLOTS-1:0] note_vec;

@@ -282,10 +282,11 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 - `resp_reset_requester` seed 315: with the new initial response PSNs no response of the old pair
   is placed any more, but node 1 sends response PSN 200000 of conn 48356 a second time without the
   retrans flag (cycles 16,697 and 17,065). Not diagnosed.
-- `resp_resend_fails` seed 330: when the resend of response packet 1 fails its payload read, the
-  read completes with status 2 instead of 1, and packet 1 never leaves as an error packet.
-- `resp_resend_after_failure` seed 331: response PSN 2 of conn 193 is resent with data after the
-  error packet of packet 8 has left.
+- `resp_resend_after_failure` seed 331: the resend of response PSN 2 of conn 193 starts with its
+  4 KB payload two cycles before the error packet of packet 6 starts on another path. The error
+  frame is 0 bytes long and ends first, so the data frame ends after it on the wire. qh_tx orders
+  response packets after a failure by frame start only, and does not hold an error packet until
+  the data frames of its response already started on other paths have ended.
 - `pinned_hold` seed 407: a connection pinned to a path missing from the grouping fills the
   intake's message entries with its work items, and the work of other connections waits behind
   it. Bounding this needs qh_sq to stop handing out work for such a connection.
@@ -311,8 +312,7 @@ Other weaknesses:
   placed, acknowledged or NAKed with pre-reset PSNs, as the reset section of the specification
   now says.
 - A stranded pinned connection's resends beyond two, or duplicates of a waiting PSN, are dropped
-  and left to the timer. Response slots that claimed chunks before a resend of an earlier PSN
-  arrived hold them while they wait for it (found by reasoning, not tested).
+  and left to the timer.
 - A send waiting for its slot number in qh_place holds every placement command behind it, and
   when a third busy ring has to take a stream, that wait is one host round trip.
 - After an init, a frame granted on path 1 of a two-link grouping leaves on link 1 padded for two
