@@ -279,9 +279,14 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 - `init_groupings` seed 153: after an init under one path of four links nothing completes for
   200,000 cycles, and the case of a frame granted on path 1 of two links after an init was not
   reached. Not diagnosed, and the testbench's restart of a striped grouping is not ruled out.
-- `resp_reset_requester` seed 315: with the new initial response PSNs no response of the old pair
-  is placed any more, but node 1 sends response PSN 200000 of conn 48356 a second time without the
-  retrans flag (cycles 16,697 and 17,065). Not diagnosed.
+- `resp_reset_requester` seed 315: the responder's retry timer counts from the moment a job is
+  handed to qh_tx, not from the packet's start. The first copy of response PSN 200000 of conn
+  48356 waited in qh_tx longer than the 1,500-cycle `RETRY_TIMEOUT` of this test, so the timer's
+  resend was filled while the first copy still sat in its slot. Resends go first, so the resend
+  left first and the first copy left after it without the retrans flag (frames ending at cycles
+  15,351 and 15,353 on links 1 and 2, read from the fabric trace). Not fixed. qh_tx should drop a
+  response resend whose PSN still waits in a slot and report its job end, or qh_resp should start
+  the timer from the job's end report.
 - `resp_resend_after_failure` seed 331: the resend of response PSN 2 of conn 193 starts with its
   4 KB payload two cycles before the error packet of packet 6 starts on another path. The error
   frame is 0 bytes long and ends first, so the data frame ends after it on the wire. qh_tx orders
