@@ -286,13 +286,19 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   DROP_FRAMING 0, but the fabric reports a marker and a start of frame inside a frame on link 2
   of node 0 and one NAK it cannot explain. The fabric does not yet take a frame that the design
   started after the fabric restarted, and then swallowed at its own init, as cut.
-- `resp_reset_requester` seed 315: with the new initial response PSNs no response of the old pair
-  is placed any more, but node 1 sends response PSN 200000 of conn 48356 a second time without the
-  retrans flag (cycles 16,697 and 17,065). Not diagnosed.
-- `resp_resend_fails` seed 330: when the resend of response packet 1 fails its payload read, the
-  read completes with status 2 instead of 1, and packet 1 never leaves as an error packet.
-- `resp_resend_after_failure` seed 331: response PSN 2 of conn 193 is resent with data after the
-  error packet of packet 8 has left.
+- `resp_reset_requester` seed 315: the responder's retry timer counts from the moment a job is
+  handed to qh_tx, not from the packet's start. The first copy of response PSN 200000 of conn
+  48356 waited in qh_tx longer than the 1,500-cycle `RETRY_TIMEOUT` of this test, so the timer's
+  resend was filled while the first copy still sat in its slot. Resends go first, so the resend
+  left first and the first copy left after it without the retrans flag (frames ending at cycles
+  15,351 and 15,353 on links 1 and 2, read from the fabric trace). Not fixed. qh_tx should drop a
+  response resend whose PSN still waits in a slot and report its job end, or qh_resp should start
+  the timer from the job's end report.
+- `resp_resend_after_failure` seed 331: the resend of response PSN 2 of conn 193 starts with its
+  4 KB payload two cycles before the error packet of packet 6 starts on another path. The error
+  frame is 0 bytes long and ends first, so the data frame ends after it on the wire. qh_tx orders
+  response packets after a failure by frame start only, and does not hold an error packet until
+  the data frames of its response already started on other paths have ended.
 - `read_prot` seed 312: the statistics are compared while node 1 still resends responses to
   requesters in error. One resend is on the wire, counted in TX_PKT at its start but not yet by
   the fabric, which counts at frame end. A comparison at quiet points of the links was tried, but
@@ -325,6 +331,8 @@ Other weaknesses:
   PSN, are dropped and left to the timer, and no directed test covers them. Response slots that
   claimed chunks before a resend of an earlier PSN arrived hold them while they wait for it
   (found by reasoning, not tested).
+- A stranded pinned connection's resends beyond two, or duplicates of a waiting PSN, are dropped
+  and left to the timer.
 - A send waiting for its slot number in qh_place holds every placement command behind it, and
   when a third busy ring has to take a stream, that wait is one host round trip.
 - A frame whose start-of-frame mark is lost on the wire keeps its 35-credit floor charged until
