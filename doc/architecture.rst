@@ -1072,7 +1072,8 @@ RAMs back and answers. The decide stage keeps its table searches in ``qh_rel_tab
 terms in ``qh_rel_timers`` and the holds at ``qh_sq`` in ``qh_rel_hold``. No RAM address passes through a compare, a queue level or the head
 pointer, so the pick has a whole cycle to itself. The state word keeps the sender group of the
 context record without its reserved bits. A connection's message table is a ring of 8 entries
-holding each message's last PSN, opcode and WQE index. Completions leave in table order, one per
+holding the low 20 bits of each message's last PSN, its opcode and the low 5 bits of its WQE
+index. Completions leave in table order, one per
 pass, driven by a pending bit per entry, through a 4-entry FIFO to ``qh_cq``. The long pin of a
 connection is taken when its table goes from empty to one message. The last completion of a table
 carries the release with it, and the pin is given back when ``qh_cq`` takes that completion, because
@@ -1101,7 +1102,19 @@ exactly two cycles after the request.
 
 The message table is eight RAMs of 256 words, one per slot, read together at the entry number. The
 decide stage takes the slot at the head pointer for a completion, a wheel entry or an
-acknowledgment, and the stored slot for a resend pass. Messages take consecutive PSNs, so the first
+acknowledgment, and the stored slot for a resend pass.
+
+A slot keeps only the low bits of its PSN and WQE index, because the rest follows from the state
+word. Every message of the table starts at or after ``head_first``, and the table reserves at most
+8 x 65,535 PSNs, which is less than 2^19. The table lookups therefore compare the 20 kept bits
+modulo 2^20, which orders any two PSNs less than 2^19 apart exactly as the whole PSNs would. The
+PSNs that leave the stage (the new ``head_first`` of a completion and the first PSN of a resend)
+are rebuilt from the kept bits and ``head_first``: the upper four bits are those of
+``head_first``, plus one when the kept bits are below its low 20 bits. In the same way every WQE
+of the table lies within 31 indices of ``sq_comp``, because a table holds 8 messages of at most
+two send-queue slots each, so the index is ``sq_comp`` plus the kept 5 bits minus the low 5 bits
+of ``sq_comp``, modulo 32. ``qh_rel_chk`` checks both spans on every message start
+(``a_wqe_near``, ``a_table_span``). Messages take consecutive PSNs, so the first
 PSN of a slot is the last PSN of the slot before it plus one, and that of the head slot is
 ``head_first`` in the state word. The lookups compare against the last PSNs directly (a PSN is at or
 after the first PSN of a slot exactly when it is after the last PSN of the slot before), so no
@@ -1127,7 +1140,11 @@ cycle, because a RAM returns the old word when it is written and read together. 
 and a second register stage behind them cover both, and the decide stage takes the newer of the two
 when its entry number matches. The matches are compared a cycle ahead between registered entry
 numbers, so only a register drives each merge select. A write decided three cycles ahead is already
-in the RAM when the read happens. The cases are these:
+in the RAM when the read happens. The word read therefore passes two levels of mux before the
+decide stage takes it. It is not registered first, because a read register would add a cycle to
+each of the message, admission and chain answers, three cycles in all on the inline fast path,
+which takes 28 or 29 cycles against 30, and ``qh_ctx`` takes every gather answer exactly two
+cycles after its request. The cases are these:
 
 =========================================== ============================================
 Same entry, back to back                    How the second operation sees the first
@@ -1213,6 +1230,26 @@ timer start in the state word, because the old link comes up earlier and relinks
 is not reset, so a written bit per slot is kept in flops and a slot read before its first write
 is taken as empty.
 
+A visit or an insert takes four cycles through the wheel RAM, and one can start every cycle. The
+slot arithmetic (the deadline against ``now``, the live link, the next visited slot) is worked out
+in the first cycle and registered, so the RAM's read address and enable come straight from flops.
+The word read comes out in the third cycle, is merged, gets its bit set (an insert) or is zeroed
+(a visit) and is registered as the write, which reaches the RAM in the fourth cycle. Operations on
+one slot can follow each other in every cycle, so a word can miss the two writes still on their
+way, as in the read stage of the pipeline:
+
+=================================== ============================================================
+Operation on the slot before        What the word read takes instead
+=================================== ============================================================
+one cycle earlier                   the write register, not yet written
+two cycles earlier                  the second write register, written while the word was read
+three or more cycles earlier        nothing, the RAM holds the write
+=================================== ============================================================
+
+The slot matches are compared a cycle ahead between registers. A visit also waits until the
+word of the visit before it has been loaded, and inserts never aim at the slot being visited or
+the one after it, so the clear of a visited word cannot meet an insert.
+
 The slot is chosen two ticks past the deadline's tick, so a visit that happens between the
 request and the insert never leaves the slot behind the pointer. A deadline beyond the 2,048
 cycles of the wheel is parked in the farthest slot and relinked at each visit, which at the reset
@@ -1270,28 +1307,33 @@ with a window of 8 and two paths. An admission is never answered beyond ``una`` 
 a reserved PSN belongs to exactly one message of the table, and a chain answer names the last
 packet granted on its path and VC. The formal run has two tasks. The window task proves the
 admission and chain properties in full with PDR, using the kept-chain invariant. The message task
-checks the one-message property and the table-walk invariant behind it only to depth 6 from a
-filled entry. A 2-step induction of the walk over 24-bit PSNs did not finish within 15 minutes and
-PDR did not settle it either, so that property stays bounded, and the table has not wrapped its
-eight slots at that depth.
+leaves the chains out and checks the one-message property on the 20 kept bits of each PSN, with
+an invariant that links each live slot to the one before it through the first PSN recorded at its
+start, to depth 8 from a filled entry. A 2-step induction of that invariant did not finish within
+15 minutes, as the earlier one of the whole table walk over 24-bit PSNs did not, so the property
+stays bounded, and the table has not wrapped its eight slots at that depth.
 
 The arrays of ``qh_rel`` over 4,096 bits are below. The plan gave the unit 88,064 bits for message
 tables of 30 bits a slot, 9-bit chains and the wheel. The first-PSN RAM (256 x 192, 49,152 bits) is
-gone, because first PSNs are worked out from the last PSNs of the row. The rest of the excess is
-the state word, which the plan did not count against ``qh_rel``, the opcode and WQE index of each
-message, and the whole-PSN chains of both VCs.
+gone, because first PSNs are worked out from the last PSNs of the row, and a message slot keeps 20
+bits of its last PSN and 5 of its WQE index instead of 24 and 16, which takes the table from 49 to
+34 bits a slot. The slot is four bits over the plan because the opcode is kept whole, since a
+completion reports the opcode byte of an invalid WQE as it was written. The rest of the excess is
+the state word, which the plan did not count against ``qh_rel``, and the whole-PSN chains of both
+VCs. The plan is changed to the figures below (see Storage).
 
 =================== ============= =========== ===========================================
 Array               Words x bits  Bits        Contents
 =================== ============= =========== ===========================================
 state word          256 x 328     83,968      sender group, timer starts, error and
                                               pacing state, window bookkeeping
-message table       8 x 256 x 49  100,352     last PSN, opcode, WQE index, flushed bit,
-                                              one RAM per slot
+message table       8 x 256 x 34  69,632      low 20 bits of the last PSN, opcode, low 5
+                                              bits of the WQE index, flushed bit, one RAM
+                                              per slot
 chain word          256 x 192     49,152      last PSN per VC and path
 answer word         256 x 32      8,192       open, answered and two error bits per slot
 timer wheel         32 x 256      8,192       one bit per entry and wheel slot
-Total                             249,856
+Total                             219,136
 =================== ============= =========== ===========================================
 
 qh_cq

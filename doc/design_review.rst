@@ -261,7 +261,7 @@ part in them, working concrete cases through the plan.
      - Entry E is gathered and refilled with connection B while a resend pass for connection A's PSN still waits in the resend-pass queue of ``qh_rel``. The pass reads B's state, and if A's PSN falls in B's open range, B's packet at that PSN is resent without a loss behind it.
      - minor
      - The decide stage drops a resend pass whose connection differs from the entry's or whose slot has left the table. An empty table means ``una`` has reached ``next_psn``, so no old PSN is open after a refill.
-     - rel unit testbench (random phase); no directed case
+     - rel unit testbench (random phase and the directed refill case)
    * - P2
      - The lowest-pending tree is one cycle behind its bits, so every completion pick of an entry is followed by a wasted pick of the same entry, which also reserves a completion-queue place. Completions run at half rate.
      - minor
@@ -276,7 +276,7 @@ part in them, working concrete cases through the plan.
      - Acknowledgments come ahead of completions and resend passes in the pick order. Under an acknowledgment every cycle, completions and resends never run and the message table fills.
      - major
      - Acknowledgments, answers and local errors give up the next cycle when a later source waited, so the others get every other cycle under a flood.
-     - rel unit testbench (random phase); top-level test flood
+     - rel unit testbench (random phase and the directed flood case); top-level test flood
    * - P5
      - Answers from ``qh_rel`` move from two to three cycles after the handshake, and the wide stream adds two cycles from frame start to first flit. Against 27 cycles measured, the inline send budget of 30 cycles is used up.
      - minor

@@ -581,6 +581,19 @@ cases compare it with numbers worked by hand.
      - Six NAKs on three messages of three packets, one for an unsent PSN and one acknowledged by
        its own acknowledgment. Exactly the six expected resends, in order, with their first PSNs
        and WQE indices.
+   * - One entry back to back
+     - Pairs of operations on one entry 0 to 3 cycles apart, so that the second finds the first in
+       each write register, in the RAM and in the entry flops: an acknowledgment that completes
+       the head and a message start, two chains on one path (no chain, then distance 1) and an
+       acknowledgment of the second, a lost NAK and an acknowledgment of its PSN (no resend when
+       the acknowledgment follows in the next cycle, at most one otherwise), and a read
+       acknowledged and answered (one completion).
+   * - Refill
+     - A lost NAK, then a fill of the entry with another connection 0 or 1 cycle later, while
+       the resend pass still waits in its queue. The pass is dropped, so no resend leaves.
+   * - Acknowledgment flood
+     - An acknowledgment every cycle for one entry for 60 cycles, after a NAK and an
+       acknowledgment for another. Its two completions and its resend leave during the flood.
    * - Window
      - The worked example of Congestion window and pacing, step by step.
    * - Pacing and window holds

@@ -52,6 +52,7 @@ module qh_rel_chk
     input logic [PSN_W-1:0] una,
     input logic [PSN_W-1:0] next_psn,
     input logic [PSN_W-1:0] head_first,
+    input logic [WQE_IDX_W-1:0] sq_comp,
     input logic error,
     input logic [CWND_W-1:0] window,
     input logic adm_fits,
@@ -153,6 +154,17 @@ module qh_rel_chk
                    d_req.op == STEP_ADM && adm_fits && !error |->
                    (d_req.psn - una) < PSN_W'(window));
 
+  // The table keeps 20 bits of each last PSN and 5 of each WQE index, so a message must start
+  // within 31 WQE indices of sq_comp and the reserved PSNs must span less than 2^19
+  a_wqe_near :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   msg_we |-> WQE_IDX_W'(d_req.wqe_index - sq_comp) < WQE_IDX_W'(1 << WQE_LOW_W));
+
+  a_table_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   msg_we && cnt != '0 |->
+                   (next_psn - head_first) < PSN_W'(1 << (LAST_W - 1)));
+
   // A reserved PSN belongs to exactly one message of the table. Flushed messages take no PSNs, so
   // the check is left out in error.
   logic [MSG_TABLE-1:0] owner;
@@ -160,15 +172,17 @@ module qh_rel_chk
   logic probe_reserved;
 
   always_comb begin
-    logic [ PSN_W-1:0] first;
+    logic [LAST_W-1:0] first;
+    logic [LAST_W-1:0] probe;
     logic [SLOT_W-1:0] slot;
-    first = head_first;
+    first = head_first[LAST_W-1:0];
+    probe = lookup_psn[LAST_W-1:0];
     owner = '0;
     for (int k = 0; k < MSG_TABLE; k++) begin
       slot = hd + SLOT_W'(k);
       if (COUNT_W'(k) < cnt) begin
-        owner[k] = ((lookup_psn - first) <= (msgs[slot].last_psn - first));
-        first = msgs[slot].last_psn + 1'b1;
+        owner[k] = ((probe - first) <= (msgs[slot].last_low - first));
+        first = msgs[slot].last_low + 1'b1;
       end
     end
   end
@@ -207,36 +221,39 @@ module qh_rel_chk
   // A resend pushed towards qh_tx names a PSN of the message in the slot whose WQE index it
   // carries, and that message's first PSN
   logic [MSG_TABLE-1:0] resend_owner;
-  logic [PSN_W-1:0] resend_first;
+  logic [LAST_W-1:0] resend_first;
 
   always_comb begin
-    logic [ PSN_W-1:0] first;
+    logic [LAST_W-1:0] first;
+    logic [LAST_W-1:0] probe;
     logic [SLOT_W-1:0] slot;
-    first = head_first;
+    first = head_first[LAST_W-1:0];
+    probe = d_req.psn[LAST_W-1:0];
     resend_owner = '0;
     resend_first = '0;
     for (int k = 0; k < MSG_TABLE; k++) begin
       slot = hd + SLOT_W'(k);
       if (COUNT_W'(k) < cnt && !msgs[slot].flushed &&
-          (d_req.psn - first) <= (msgs[slot].last_psn - first)) begin
+          (probe - first) <= (msgs[slot].last_low - first)) begin
         resend_owner[slot] = 1'b1;
         resend_first = first;
       end
-      if (COUNT_W'(k) < cnt && !msgs[slot].flushed) first = msgs[slot].last_psn + 1'b1;
+      if (COUNT_W'(k) < cnt && !msgs[slot].flushed) first = msgs[slot].last_low + 1'b1;
     end
   end
 
   a_resend_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
                    d_req.op == STEP_RESEND && rtx_push |->
-                   resend_owner == (MSG_TABLE'(1) << d_req.slot) && resend_first == d_req.psn2);
+                   resend_owner == (MSG_TABLE'(1) << d_req.slot) &&
+                   resend_first == d_req.psn2[LAST_W-1:0]);
 
   // Messages as the decide stage writes and completes them, kept per entry and slot
   logic [CTX_ENTRIES-1:0][MSG_TABLE-1:0] shadow_live;
   logic [CTX_ENTRIES-1:0][MSG_TABLE-1:0] shadow_flushed;
   logic [CTX_ENTRIES-1:0][MSG_TABLE-1:0][WQE_IDX_W-1:0] shadow_wqe;
   logic [CTX_ENTRIES-1:0][MSG_TABLE-1:0][PSN_W-1:0] shadow_first;
-  logic [CTX_ENTRIES-1:0][MSG_TABLE-1:0][PSN_W-1:0] shadow_last;
+  logic [CTX_ENTRIES-1:0][MSG_TABLE-1:0][LAST_W-1:0] shadow_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -247,9 +264,9 @@ module qh_rel_chk
       if (msg_we) begin
         shadow_live[d_req.idx][msg_wslot] <= 1'b1;
         shadow_flushed[d_req.idx][msg_wslot] <= msg_wr.flushed;
-        shadow_wqe[d_req.idx][msg_wslot] <= msg_wr.wqe_index;
+        shadow_wqe[d_req.idx][msg_wslot] <= d_req.wqe_index;
         shadow_first[d_req.idx][msg_wslot] <= next_psn;
-        shadow_last[d_req.idx][msg_wslot] <= msg_wr.last_psn;
+        shadow_last[d_req.idx][msg_wslot] <= msg_wr.last_low;
       end
     end
   end
@@ -300,8 +317,8 @@ module qh_rel_chk
       if (shadow_live[e][k] && !shadow_flushed[e][k] &&
           shadow_wqe[e][k] == taken_wqe[taken_head] &&
           shadow_first[e][k] == taken_first[taken_head] &&
-          (taken_psn[taken_head] - taken_first[taken_head]) <=
-          (shadow_last[e][k] - taken_first[taken_head])) begin
+          LAST_W'(taken_psn[taken_head] - taken_first[taken_head]) <=
+          (shadow_last[e][k] - taken_first[taken_head][LAST_W-1:0])) begin
         taken_live = 1'b1;
       end
     end
@@ -389,6 +406,7 @@ bind qh_rel qh_rel_chk u_rel_chk (
     .una             (st.snd.una),
     .next_psn        (st.snd.next_psn),
     .head_first      (st.head_first),
+    .sq_comp         (st.snd.sq_comp),
     .error           (st.snd.error),
     .window          (u_decide.window),
     .adm_fits        (adm_fits),

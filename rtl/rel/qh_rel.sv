@@ -236,7 +236,7 @@ module qh_rel
   );
 
   // The PSN before the request's is taken here, a stage ahead of its compares
-  logic [PSN_W-1:0] d_psn_before;
+  logic [LAST_W-1:0] d_psn_before;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -247,7 +247,7 @@ module qh_rel
   end
 
   always_ff @(posedge clk) begin
-    d_psn_before <= r_req.psn - 1'b1;
+    d_psn_before <= r_req.psn[LAST_W-1:0] - 1'b1;
   end
 
   // Decisions

@@ -8,7 +8,7 @@ module qh_rel_decide
     input qh_cfg_t cfg,
     input logic [TIME_W-1:0] now,
     input rel_req_t req,
-    input logic [PSN_W-1:0] psn_before,
+    input logic [LAST_W-1:0] psn_before,
 
     // Entry
     input rel_state_t st,
@@ -108,7 +108,12 @@ module qh_rel_decide
       (!msg_request || reads < READS_W'(MSG_TABLE_REQ)) && !msg_fenced;
 
   // Table searches
+  // The WQE index of the slot leaves whole, as msg_wqe
+  /* verilator lint_off UNUSEDSIGNAL */
   rel_msg_t msg_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PSN_W-1:0] msg_last;
+  logic [WQE_IDX_W-1:0] msg_wqe;
   logic answer_found;
   logic [SLOT_W-1:0] answer_slot;
   logic waiting_found;
@@ -124,17 +129,20 @@ module qh_rel_decide
   qh_rel_table u_table (
       .resend        (req.op == STEP_RESEND),
       .psn           (req.psn),
-      .psn2          (req.psn2),
+      .psn2          (req.psn2[LAST_W-1:0]),
       .slot          (req.slot),
       .psn_before    (psn_before),
       .head_first    (st.head_first),
       .sent_next     (st.sent_next),
+      .sq_comp       (st.snd.sq_comp),
       .msgs          (msgs),
       .answers       (answers),
       .cnt           (cnt),
       .hd            (hd),
       .lookup_psn    (lookup_psn),
       .msg_rd        (msg_rd),
+      .msg_last      (msg_last),
+      .msg_wqe       (msg_wqe),
       .answer_found  (answer_found),
       .answer_slot   (answer_slot),
       .waiting_found (waiting_found),
@@ -184,8 +192,9 @@ module qh_rel_decide
 
   // Head message. Acknowledgments still move una in error, so the failed message and those after
   // it are decided by the error before any acknowledgment is looked at.
-  assign head_acked  = psn_lt(msg_rd.last_psn, st.snd.una);
-  assign head_failed = st.snd.error && !st.err_done && !psn_lt(msg_rd.last_psn, st.err_psn);
+  assign head_acked = low_lt(msg_rd.last_low, st.snd.una[LAST_W-1:0]);
+  assign head_failed = st.snd.error && !st.err_done &&
+      !low_lt(msg_rd.last_low, st.err_psn[LAST_W-1:0]);
 
   // A read or atomic also waits for its answer. In error its responses are dropped, so one that is
   // still unanswered is flushed instead.
@@ -293,7 +302,7 @@ module qh_rel_decide
         conn: st.conn,
         psn: st.snd.una,
         first_psn: st.head_first,
-        wqe_index: msg_rd.wqe_index
+        wqe_index: msg_wqe
     };
     resend_push = 1'b0;
     resend_in = '{
@@ -440,8 +449,8 @@ module qh_rel_decide
           dirty_d = 1'b1;
           hold_update = 1'b1;
           count_next = cnt - 1'b1;
-          state_wr.snd.sq_comp = msg_rd.wqe_index + 1'b1;
-          state_wr.head_first = msg_rd.last_psn + 1'b1;
+          state_wr.snd.sq_comp = msg_wqe + 1'b1;
+          state_wr.head_first = msg_last + 1'b1;
           if (!msg_rd.flushed && !st.err_done && head_failed) state_wr.err_done = 1'b1;
           if (is_request(msg_rd.opcode)) reads_next = reads - 1'b1;
           cqe_push = 1'b1;
@@ -450,7 +459,7 @@ module qh_rel_decide
           cqe_in.cqe.conn = st.conn;
           cqe_in.cqe.opcode = msg_rd.opcode;
           cqe_in.cqe.status = complete_status;
-          cqe_in.cqe.wqe_index = msg_rd.wqe_index;
+          cqe_in.cqe.wqe_index = msg_wqe;
           if (cnt != COUNT_W'(1)) set_pending = 1'b1;
           else cqe_in.unpin = 1'b1;
         end
@@ -570,13 +579,13 @@ module qh_rel_decide
           state_wr.cq = req.cq;
           msg_we = 1'b1;
           msg_wr.opcode = req.opcode;
-          msg_wr.wqe_index = req.wqe_index;
+          msg_wr.wqe_low = req.wqe_index[WQE_LOW_W-1:0];
           if (st.snd.error) begin
             msg_wr.flushed = 1'b1;
-            msg_wr.last_psn = st.snd.next_psn;
+            msg_wr.last_low = st.snd.next_psn[LAST_W-1:0];
             set_pending = 1'b1;
           end else begin
-            msg_wr.last_psn = st.snd.next_psn + PSN_W'(req.npkts) - 1'b1;
+            msg_wr.last_low = st.snd.next_psn[LAST_W-1:0] + LAST_W'(req.npkts) - 1'b1;
             state_wr.snd.next_psn = st.snd.next_psn + PSN_W'(req.npkts);
           end
           if (cnt == '0) begin

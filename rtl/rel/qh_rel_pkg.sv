@@ -8,6 +8,12 @@ package qh_rel_pkg;
   localparam int unsigned READS_W = 3;
   localparam int unsigned RESENDS_W = 3;
 
+  // A table slot keeps the low bits of its last PSN and WQE index. Every PSN of the table lies
+  // within 8 x 65,535 of head_first, and every WQE index within 31 of sq_comp, so the dropped bits
+  // are taken from those two.
+  localparam int unsigned LAST_W = 20;
+  localparam int unsigned WQE_LOW_W = 5;
+
   typedef enum logic [3:0] {
     STEP_NONE,
     STEP_GATHER,
@@ -58,9 +64,9 @@ package qh_rel_pkg;
 
   // Message table entry
   typedef struct packed {
-    logic [PSN_W-1:0]     last_psn;
+    logic [LAST_W-1:0]    last_low;
     logic [7:0]           opcode;
-    logic [WQE_IDX_W-1:0] wqe_index;
+    logic [WQE_LOW_W-1:0] wqe_low;
     logic                 flushed;
   } rel_msg_t;
 
@@ -151,6 +157,29 @@ package qh_rel_pkg;
                                                   input logic [CWND_W-1:0] limit);
     if (cwnd != '0 && cwnd < limit) return cwnd;
     return limit;
+  endfunction
+
+  // PSN order on the kept low bits, for two PSNs less than 2^19 apart
+  function automatic logic low_lt(input logic [LAST_W-1:0] a, input logic [LAST_W-1:0] b);
+    logic [LAST_W-1:0] diff;
+    diff = a - b;
+    return diff[LAST_W-1];
+  endfunction
+
+  // Whole PSN of kept low bits at or after base and less than 2^20 past it
+  function automatic logic [PSN_W-1:0] psn_from_low(input logic [LAST_W-1:0] low,
+                                                    input logic [PSN_W-1:0] base);
+    logic [PSN_W-LAST_W-1:0] high;
+    high = base[PSN_W-1:LAST_W] + (PSN_W - LAST_W)'(low < base[LAST_W-1:0]);
+    return {high, low};
+  endfunction
+
+  // WQE index of kept low bits at or after base and less than 2^5 past it
+  function automatic logic [WQE_IDX_W-1:0] wqe_from_low(input logic [WQE_LOW_W-1:0] low,
+                                                        input logic [WQE_IDX_W-1:0] base);
+    logic [WQE_LOW_W-1:0] offset;
+    offset = low - base[WQE_LOW_W-1:0];
+    return base + WQE_IDX_W'(offset);
   endfunction
 
   function automatic logic is_request(input logic [7:0] opcode);

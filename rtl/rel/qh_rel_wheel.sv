@@ -66,11 +66,12 @@ module qh_rel_wheel
   logic [TICK_LOG2-1:0] tick_count;
   logic [OWED_W-1:0] owed;
   logic [SLOT_W-1:0] visit_slot;
+  logic [SLOT_W-1:0] visit_next;
   logic visit_go;
-  logic visit_q;
+  logic visit_busy;
   slot_word_t due_word;
 
-  assign visit_go = (owed != '0) && (due_word == '0) && !visit_q;
+  assign visit_go = (owed != '0) && (due_word == '0) && !visit_busy;
 
   // Live link of each entry
   logic [CTX_ENTRIES-1:0] linked;
@@ -103,32 +104,62 @@ module qh_rel_wheel
   assign queue_pop = queue_valid && !visit_go;
   assign insert_go = queue_pop && !insert_skip;
 
-  // Wheel RAM, read-modify-write with a one-deep bypass
-  logic rd_en;
-  logic [SLOT_W-1:0] rd_addr;
+  // Wheel RAM, read-modify-write in four steps: the operation is registered, the RAM is read at
+  // the registered slot, the new word is merged and registered, and the RAM is written from that
+  // register. The two writes still on their way when a word comes out are merged over it.
+  logic op_visit;
+  logic op_insert;
+  logic [SLOT_W-1:0] op_slot;
+  logic [CTX_IDX_W-1:0] op_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_visit  <= 1'b0;
+      op_insert <= 1'b0;
+    end else begin
+      op_visit  <= visit_go;
+      op_insert <= insert_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_slot <= visit_go ? visit_next : insert_slot;
+    op_idx  <= queue_data.idx;
+  end
+
   slot_word_t rd_data;
+  logic merge_visit;
+  logic merge_insert;
+  logic [SLOT_W-1:0] merge_slot;
+  logic [CTX_IDX_W-1:0] merge_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_visit  <= 1'b0;
+      merge_insert <= 1'b0;
+    end else begin
+      merge_visit  <= op_visit;
+      merge_insert <= op_insert;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    merge_slot <= op_slot;
+    merge_idx  <= op_idx;
+  end
+
   logic wr_en;
   logic [SLOT_W-1:0] wr_addr;
   slot_word_t wr_data;
-
-  logic insert_q;
-  logic [CTX_IDX_W-1:0] insert_idx_q;
-  logic [SLOT_W-1:0] rd_addr_q;
-  logic wr_en_q;
-  logic [SLOT_W-1:0] wr_addr_q;
-  slot_word_t wr_data_q;
-  slot_word_t read_word;
-
-  assign rd_en   = visit_go || insert_go;
-  assign rd_addr = visit_go ? visit_slot + 1'b1 : insert_slot;
+  slot_word_t wr2_data;
 
   qh_ram_1r1w #(
       .WIDTH(CTX_ENTRIES),
       .DEPTH(SLOTS)
   ) u_wheel_ram (
       .clk    (clk),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
+      .rd_en  (op_visit || op_insert),
+      .rd_addr(op_slot),
       .rd_data(rd_data),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
@@ -136,58 +167,59 @@ module qh_rel_wheel
   );
 
   // A slot reads as empty until its first write. The wheel RAM is not reset, and a stale word
-  // would hand out dropped bits and hold up the visits behind it.
+  // would hand out dropped bits and hold up the visits behind it. A slot counts as written from
+  // the cycle its first write is registered, and the writes still on their way are merged.
   logic [SLOTS-1:0] slot_written;
-  logic rd_written_q;
+  logic merge_written;
+  logic hit1;
+  logic hit2;
+  slot_word_t read_word;
+  slot_word_t next_word;
 
-  always_comb begin
-    if (wr_en_q && wr_addr_q == rd_addr_q) read_word = wr_data_q;
-    else if (rd_written_q) read_word = rd_data;
-    else read_word = '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_written  <= '0;
+      merge_written <= 1'b0;
+    end else begin
+      if (merge_visit || merge_insert) slot_written[merge_slot] <= 1'b1;
+      merge_written <= slot_written[op_slot];
+    end
   end
 
-  // A visited slot is cleared in the cycle after its read, when no insert can write
+  // Slot matches for the merge, compared a cycle ahead between registers
+  always_ff @(posedge clk) begin
+    hit1 <= (merge_visit || merge_insert) && (merge_slot == op_slot);
+    hit2 <= wr_en && (wr_addr == op_slot);
+  end
+
   always_comb begin
-    wr_en   = 1'b0;
-    wr_addr = rd_addr_q;
-    wr_data = '0;
-    if (visit_q) begin
-      wr_en = 1'b1;
-    end else if (insert_q) begin
-      wr_en = 1'b1;
-      wr_data = read_word;
-      wr_data[insert_idx_q] = 1'b1;
-    end
+    read_word = merge_written ? rd_data : '0;
+    if (hit2) read_word = wr2_data;
+    if (hit1) read_word = wr_data;
+  end
+
+  // A visited slot is cleared, an insert sets its entry's bit
+  always_comb begin
+    next_word = read_word;
+    if (merge_visit) next_word = '0;
+    else next_word[merge_idx] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      insert_q <= 1'b0;
-      visit_q  <= 1'b0;
-      wr_en_q  <= 1'b0;
+      wr_en <= 1'b0;
     end else begin
-      insert_q <= insert_go;
-      visit_q  <= visit_go;
-      wr_en_q  <= wr_en;
+      wr_en <= merge_visit || merge_insert;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_written <= '0;
-      rd_written_q <= 1'b0;
-    end else begin
-      if (wr_en) slot_written[wr_addr] <= 1'b1;
-      rd_written_q <= slot_written[rd_addr];
-    end
+    wr_addr  <= merge_slot;
+    wr_data  <= next_word;
+    wr2_data <= wr_data;
   end
 
-  always_ff @(posedge clk) begin
-    insert_idx_q <= queue_data.idx;
-    rd_addr_q <= rd_addr;
-    wr_addr_q <= wr_addr;
-    wr_data_q <= wr_data;
-  end
+  assign visit_busy = op_visit || merge_visit;
 
   // Lowest set bit, found a cycle ahead
   logic [GROUPS-1:0] group_any;
@@ -228,6 +260,7 @@ module qh_rel_wheel
       tick_count <= '0;
       owed <= '0;
       visit_slot <= '0;
+      visit_next <= SLOT_W'(1);
       due_word <= '0;
       pick_valid_q <= 1'b0;
       pick_q <= '0;
@@ -236,12 +269,15 @@ module qh_rel_wheel
       if (tick_count == '1 && !visit_go && owed != '1) owed <= owed + 1'b1;
       else if (tick_count != '1 && visit_go) owed <= owed - 1'b1;
 
-      if (visit_go) visit_slot <= visit_slot + 1'b1;
+      if (visit_go) begin
+        visit_slot <= visit_next;
+        visit_next <= visit_next + 1'b1;
+      end
 
-      if (visit_q) due_word <= read_word;
+      if (merge_visit) due_word <= read_word;
       else if ((due_valid && due_ready) || pick_drop) due_word[pick_q] <= 1'b0;
 
-      pick_valid_q <= (due_word != '0) && !visit_q;
+      pick_valid_q <= (due_word != '0) && !merge_visit;
       pick_q <= {group_pick, bit_pick};
     end
   end

@@ -198,6 +198,12 @@ module tb_qh_rel;
 
   resp_t resp_q[$];
 
+  // qh_tx asks again with the same WQE when a message start is refused, and starts the messages of
+  // one connection in order. The random phase therefore keeps one start per entry in flight and
+  // gives a refused start's WQE index to the next start of its entry.
+  int msg_busy[N_IDX];
+  bit rewind_refused = 1'b0;
+
   function automatic int find(logic [CTX_IDX_W-1:0] idx);
     for (int i = 0; i < N_IDX; i++) if (ent[i].idx == idx) return i;
     return -1;
@@ -546,6 +552,8 @@ module tb_qh_rel;
         r = resp_q.pop_front();
         unique case (r.kind)
           R_MSG: begin
+            msg_busy[r.idx] = 0;
+            if (rewind_refused && tx.msg_resp_valid && !tx.msg_resp_ok) ent[r.idx].wqe_next = r.wqe;
             last_msg_ok = tx.msg_resp_ok;
             last_msg_fence = tx.msg_resp_fence;
             if (tx.msg_resp_valid && tx.msg_resp_fence) fence_refusals++;
@@ -830,6 +838,32 @@ module tb_qh_rel;
     @(posedge clk);
   endtask
 
+  // Two acknowledgments of one entry with gap idle cycles between, the second plain
+  task automatic send_two_acks(int e, logic [PSN_W-1:0] cum, qh_nak_e reason,
+                               logic [PSN_W-1:0] nak_psn, logic [PSN_W-1:0] cum2, int gap);
+    ack.valid <= 1'b1;
+    ack.idx <= ent[e].idx;
+    ack.conn <= ent[e].conn;
+    ack.cum_psn <= cum;
+    ack.nak <= (reason != NAK_NONE);
+    ack.nak_reason <= reason;
+    ack.nak_psn <= nak_psn;
+    ack.marks <= '0;
+    do @(posedge clk); while (!ack.ready);
+    if (gap != 0) begin
+      ack.valid <= 1'b0;
+      repeat (gap) @(posedge clk);
+    end
+    ack.valid <= 1'b1;
+    ack.cum_psn <= cum2;
+    ack.nak <= 1'b0;
+    ack.nak_reason <= NAK_NONE;
+    do @(posedge clk); while (!ack.ready);
+    ack_cycle = cycle;
+    ack.valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
   // The gather monitor compares the design with the model, and here the model with the hand count
   task automatic expect_cwnd(int e, int cwnd);
     if (int'(ent[e].cwnd) != cwnd)
@@ -855,7 +889,7 @@ module tb_qh_rel;
       logic [7:0] opcode;
       e = $urandom_range(0, N_IDX - 1);
       choice = $urandom_range(0, 99);
-      want_msg = (choice < 20 && table_q[e].size() < MSG_TABLE);
+      want_msg = (choice < 20 && table_q[e].size() < MSG_TABLE && msg_busy[e] == 0);
       want_adm = !want_msg && choice < 60 && todo_q[e].size() != 0;
       want_chain = !want_msg && !want_adm && choice < 90 && todo_q[e].size() != 0 &&
           (todo_q[e][0] - ent[e].una) < PSN_W'(window(e));
@@ -899,6 +933,7 @@ module tb_qh_rel;
         tx.msg_npkts <= is_request(opcode) ? 16'd1 : 16'($urandom_range(1, 6));
         tx.msg_cq <= 6'(e);
         ent[e].wqe_next = ent[e].wqe_next + 1'b1;
+        msg_busy[e] = 1;
         do @(posedge clk); while (!tx.msg_ready);
       end else if (want_adm) begin
         tx.adm_idx <= ent[e].idx;
@@ -1049,6 +1084,7 @@ module tb_qh_rel;
     for (int i = 0; i < N_IDX; i++) begin
       ent[i].idx = CTX_IDX_W'(i * 37 + 5);
       ent[i].pins = 0;
+      msg_busy[i] = 0;
       closes_expected[i] = 0;
       closes_seen[i] = 0;
     end
@@ -1058,6 +1094,7 @@ module tb_qh_rel;
     for (int i = 0; i < N_IDX; i++) do_fill(i);
     repeat (4) @(posedge clk);
 
+    rewind_refused = 1'b1;
     fork
       tx_driver();
       ack_driver();
@@ -1120,6 +1157,7 @@ module tb_qh_rel;
     end
 
     $display("drain done at cycle %0d", cycle);
+    rewind_refused = 1'b0;
 
     // Owed resends left after the drain must all have been acknowledged meanwhile
     for (int e = 0; e < N_IDX; e++) begin
@@ -1180,6 +1218,176 @@ module tb_qh_rel;
       send_ack(2, ent[2].sent);
       repeat (20) @(posedge clk);
     end
+
+    regroup_off = 1'b1;
+    repeat (3) @(posedge clk);
+    // Two operations on one entry 0 to 3 cycles apart, so that the second meets the first in each
+    // write register, in the RAM and in the entry flops. The monitors judge every answer,
+    // completion and resend against the model, and the results are also checked here.
+    for (int gap = 0; gap < 4; gap++) begin
+      logic [PSN_W-1:0] p;
+      logic [WQE_IDX_W-1:0] w;
+      rtx_mode = RTX_NAK;
+      do_fill(1, '0, 0);
+      p = ent[1].next_psn;
+      w = ent[1].wqe_next;
+      send_msg(1, 2);
+      send_chains(1);
+      repeat (6) @(posedge clk);
+      cqe_log.delete();
+      chain_log.delete();
+      rtx_log.delete();
+
+      // An acknowledgment that completes the head, and a message start behind it
+      fork
+        send_ack(1, p + 2);
+        begin
+          repeat (gap) @(posedge clk);
+          send_msg(1, 3);
+        end
+      join
+      repeat (20) @(posedge clk);
+      expect_completions($sformatf("gap %0d: acknowledgment, then start", gap), 1, w, '{0}, '{0});
+
+      // Two chains on one path, and an acknowledgment right behind the second
+      fork
+        begin
+          tx.chain_valid <= 1'b1;
+          tx.chain_idx <= ent[1].idx;
+          tx.chain_psn <= p + 2;
+          tx.chain_path <= 2'd1;
+          tx.chain_vc <= 1'b0;
+          do @(posedge clk); while (!tx.chain_ready);
+          if (gap != 0) begin
+            tx.chain_valid <= 1'b0;
+            repeat (gap) @(posedge clk);
+          end
+          tx.chain_valid <= 1'b1;
+          tx.chain_psn <= p + 3;
+          do @(posedge clk); while (!tx.chain_ready);
+          tx.chain_valid <= 1'b0;
+        end
+        begin
+          repeat (gap + 2) @(posedge clk);
+          send_ack(1, p + 3);
+        end
+      join
+      void'(todo_q[1].pop_front());
+      void'(todo_q[1].pop_front());
+      repeat (10) @(posedge clk);
+      if (chain_log.size() != 2 || chain_log[0].has || !chain_log[1].has ||
+          chain_log[1].distance != CHAIN_W'(1))
+        fail($sformatf("gap %0d: back-to-back chains answered %0d times", gap, chain_log.size()));
+
+      // A lost NAK and an acknowledgment of its PSN behind it. In the next cycle the
+      // acknowledgment comes before the resend pass, which is dropped.
+      send_two_acks(1, p + 3, NAK_LOST, p + 3, p + 4, gap);
+      repeat (20) @(posedge clk);
+      if (gap == 0 && rtx_log.size() != 0) fail("resend of a PSN acknowledged right behind its NAK");
+      if (rtx_log.size() > 1) fail($sformatf("gap %0d: %0d resends for one NAK", gap, rtx_log.size()));
+      send_chains(1);
+      send_ack(1, ent[1].sent);
+      repeat (20) @(posedge clk);
+      expect_completions($sformatf("gap %0d: table emptied", gap), 1, w + 1, '{0}, '{0});
+    end
+
+    // A read acknowledged and answered in consecutive cycles completes once
+    for (int gap = 0; gap < 3; gap++) begin
+      logic [PSN_W-1:0] p;
+      logic [WQE_IDX_W-1:0] w;
+      do_fill(1, '0, 0);
+      p = ent[1].next_psn;
+      w = ent[1].wqe_next;
+      send_msg(1, 1, 8'(OP_READ_REQ));
+      send_chains(1);
+      cqe_log.delete();
+      fork
+        send_ack(1, p + 1);
+        begin
+          repeat (gap) @(posedge clk);
+          send_answer(1, p);
+        end
+      join
+      repeat (20) @(posedge clk);
+      expect_completions($sformatf("gap %0d: read acknowledged and answered", gap), 1, w, '{0},
+                         '{0});
+    end
+
+    // A resend pass that waits while its entry is refilled with another connection is dropped.
+    // The model forgets the owed resends at the fill, so a resend after it fails the monitor. A
+    // fill is taken ahead of a resend pass, and one that comes later than this would find the
+    // resend already on its way, which the pin rules out.
+    for (int gap = 0; gap < 2; gap++) begin
+      logic [PSN_W-1:0] p;
+      rtx_mode = RTX_NAK;
+      do_fill(1, '0, 0);
+      p = ent[1].next_psn;
+      send_msg(1, 4);
+      send_chains(1);
+      rtx_log.delete();
+      ack.valid <= 1'b1;
+      ack.idx <= ent[1].idx;
+      ack.conn <= ent[1].conn;
+      ack.cum_psn <= p;
+      ack.nak <= 1'b1;
+      ack.nak_reason <= NAK_LOST;
+      ack.nak_psn <= p + 2;
+      ack.marks <= '0;
+      do @(posedge clk); while (!ack.ready);
+      ack.valid <= 1'b0;
+      repeat (gap) @(posedge clk);
+      // The table is dropped with the old connection and its pin, as an eviction would leave them
+      table_q[1].delete();
+      expect_q[1].delete();
+      ent[1].pins = 0;
+      do_fill(1, '0, 0);
+      repeat (30) @(posedge clk);
+      if (rtx_log.size() != 0) fail($sformatf("gap %0d: resend pass survived a refill", gap));
+    end
+
+    // Under an acknowledgment in every cycle for one entry, the completions and resends of
+    // another still run, on every other cycle
+    begin
+      logic [PSN_W-1:0] p;
+      logic [WQE_IDX_W-1:0] w;
+      int flood_end;
+      rtx_mode = RTX_NAK;
+      do_fill(0, '0, 0);
+      do_fill(1, '0, 0);
+      p = ent[1].next_psn;
+      w = ent[1].wqe_next;
+      send_msg(1, 2);
+      send_msg(1, 2);
+      send_msg(1, 2);
+      send_chains(1);
+      cqe_log.delete();
+      rtx_log.delete();
+      ack.valid <= 1'b1;
+      ack.idx <= ent[1].idx;
+      ack.conn <= ent[1].conn;
+      ack.cum_psn <= p + 4;
+      ack.nak <= 1'b1;
+      ack.nak_reason <= NAK_LOST;
+      ack.nak_psn <= p + 5;
+      ack.marks <= '0;
+      do @(posedge clk); while (!ack.ready);
+      ack.idx <= ent[0].idx;
+      ack.conn <= ent[0].conn;
+      ack.cum_psn <= ent[0].una;
+      ack.nak <= 1'b0;
+      ack.nak_reason <= NAK_NONE;
+      repeat (60) @(posedge clk);
+      flood_end = cycle;
+      ack.valid <= 1'b0;
+      if (cqe_log.size() != 2 || rtx_log.size() != 1 || rtx_log[0].cycle > flood_end)
+        fail($sformatf("flood: %0d completions and %0d resends during 60 acknowledgments",
+                       cqe_log.size(), rtx_log.size()));
+      expect_completions("flood", 1, w, '{0, 1}, '{0, 0});
+      send_ack(1, ent[1].sent);
+      repeat (20) @(posedge clk);
+      cqe_log.delete();
+    end
+    regroup_off = 1'b0;
 
     // Window cuts and growth, with the numbers worked by hand
     begin

@@ -224,12 +224,17 @@ Targets and timing:
 - Synthesis: qh_reseq is not measured, because both of its runs were killed for memory in ABC on
   a shared machine. Its state, window and owed-NAK RAMs still take their read address from the
   stage-0 pick and their write data from stage-2 logic.
-- The qh_rel timer wheel RAM takes its read address through adder, mux and compare logic, and the
-  read data of the qh_rel RAMs pass through the write merge and the decide stage before a flop.
+- The read data of the qh_rel state, chain, answer and message RAMs still pass through the
+  two-deep write merge and the decide stage before a flop. A read register would add three cycles
+  to the inline fast path and a cycle to the gather answer, which must come two cycles after its
+  request. The timer wheel RAM now takes every input from a flop. qh_rel has not been synthesized
+  since these changes.
 - No hierarchical run of the whole design was made. The measured macro bits reach 1,347,712
   without qh_reseq, which held 231,040 before its owed-NAK RAM of 160,256 bits was added, so the
-  design is about 1.7 Mbit against the 1.5 Mbit (1,572,864-bit) limit. qh_rel holds 249,856
-  data bits against its 88,064-bit plan, and was not brought back to it.
+  design is about 1.7 Mbit against the 1.5 Mbit (1,572,864-bit) limit. The RAM wrappers over
+  4,096 bits hold 1,768,032 data bits in the elaborated design. qh_rel holds 219,136 of them
+  against its 88,064-bit plan, after its message slots were cut from 49 to 34 bits. The rest of
+  its excess is the 328-bit state word per entry and the whole-PSN chains (256 x 192).
 - Striped paths still take one flit a cycle from qh_tx, so a path of W links carries about one
   link's worth: 49.7 Gb/s against 189.1 Gb/s (26.3 %) in `throughput_striped` seed 99 and
   95.7 Gb/s against 192.4 Gb/s (49.7 %) in `throughput_2x2` seed 146.
@@ -249,8 +254,10 @@ Targets and timing:
 - Formal: `formal/resp` is bounded to depth 12 at 4 entries and 2 slots, where an atomic gets only
   as far as its line read, so its write-once rules are checked in simulation only. `formal/reseq`
   covers one entry and one watched PSN, bounded to depth 6. The qh_rel one-content-per-PSN task is
-  bounded to depth 6, because a 2-step induction and PDR both passed the 900 s limit, and its
-  window task, proved by PDR, follows almost directly from the capped window. The qh_link proof is
+  bounded to depth 8 (151 s). A 2-step induction did not finish in 900 s, neither on the table walk
+  nor with each slot linked to the one before it through a recorded first PSN, so the solver does
+  not get past the step that sums the slot spans. Its window task, proved by PDR, follows almost
+  directly from the capped window. The qh_link proof is
   bounded to 20 cycles and runs its buffer at one credit a flit. The queue of acknowledgments due
   at eviction and the PSN order of completions are not proved.
 - Mutants: M37 (reset value of the qh_resp time counter) and M39 (qh_resp job defaults) are the
@@ -330,8 +337,7 @@ Other weaknesses:
   until they are built.
 - `visit_busy_set` seed 126 was not shown to fail on the RTL before the tag split, and the qh_reseq
   unit testbench checks only the contents of retry-later NAKs, not that each one is sent.
-- The new qh_rel forwarding, refill and flood rules are covered only by the random phase of its
-  unit testbench, and qh_rx has no unit testbench.
+- qh_rx has no unit testbench.
 - Long files: qh_reseq_apply.sv (697 lines), qh_rx, qh_tx, qh_tpt and qh_tx_chk are past the
   split guideline.
 - The message model took 250 s of its 300 s limit on a loaded machine (`make model`).
