@@ -1,5 +1,5 @@
 // One cache entry of qh_rel's decide stage, fed back its own writes, with a window of 8 and two
-// paths
+// paths. The message task leaves out the chains, which do not touch the table.
 module qh_rel_formal
   import qh_pkg::*;
   import qh_rel_pkg::*;
@@ -100,7 +100,7 @@ module qh_rel_formal
       .cfg            (cfg),
       .now            ('0),
       .req            (req),
-      .psn_before     (psn - 1'b1),
+      .psn_before     (psn[LAST_W-1:0] - 1'b1),
       .st             (st),
       .chains         (chains),
       .msgs           (msgs),
@@ -196,27 +196,33 @@ module qh_rel_formal
     end
   end
 
-  // Walk of the table from head_first: each message takes one to three PSNs, and the walk ends at
-  // next_psn. The owners of the probe PSN are found on the same walk.
+  // First PSN of each slot as written at its message start, kept beside the table. The table
+  // links each slot to the one before it, and the owners of the probe PSN are found slot by slot.
+  logic [MSG_TABLE-1:0][LAST_W-1:0] ghost_first;
+
+  always_ff @(posedge clk) begin
+    if (msg_we) ghost_first[msg_wslot] <= st.snd.next_psn[LAST_W-1:0];
+  end
+
   logic [MSG_TABLE-1:0] owner;
-  logic spans_short;
-  logic [PSN_W-1:0] walk_end;
+  logic [MSG_TABLE-1:0] linked;
 
   always_comb begin
-    logic [ PSN_W-1:0] first;
+    logic [LAST_W-1:0] probe_low;
     logic [SLOT_W-1:0] slot;
-    first = st.head_first;
+    probe_low = probe[LAST_W-1:0];
     owner = '0;
-    spans_short = 1'b1;
+    linked = '1;
     for (int k = 0; k < MSG_TABLE; k++) begin
       slot = hd + SLOT_W'(k);
       if (COUNT_W'(k) < cnt) begin
-        owner[k] = ((probe - first) <= (msgs[slot].last_psn - first));
-        if ((msgs[slot].last_psn - first) > PSN_W'(2)) spans_short = 1'b0;
-        first = msgs[slot].last_psn + 1'b1;
+        owner[k] = ((probe_low - ghost_first[slot]) <= (msgs[slot].last_low - ghost_first[slot]));
+        linked[k] = ((msgs[slot].last_low - ghost_first[slot]) <= LAST_W'(2)) &&
+            ((k == 0) ? (ghost_first[slot] == st.head_first[LAST_W-1:0]) :
+                        (ghost_first[slot] == msgs[slot-1'b1].last_low + 1'b1)) &&
+            ((COUNT_W'(k + 1) != cnt) || (msgs[slot].last_low + 1'b1 == st.snd.next_psn[LAST_W-1:0]));
       end
     end
-    walk_end = first;
   end
 
   logic probe_reserved;
@@ -238,26 +244,33 @@ module qh_rel_formal
                    (owner != '0 && (owner & (owner - 1'b1)) == '0));
 `endif
 
+`ifndef MESSAGE_ONLY
   a_chain_previous :
   assert property (@(posedge clk) !(checking && req.op == STEP_CHAIN && chain_has[vc][path] &&
                                     chain_fits && chain_diff != '0) ||
                    (sent_valid[vc][path] && chain_diff == psn - sent_psn[vc][path]));
+
+`endif
 
   // Invariants that make the three inductive
   a_no_error :
   assert property (@(posedge clk) !checking || !st.snd.error);
 
 `ifndef WINDOW_ONLY
-  a_table_walk :
+  a_table_linked :
   assert property (@(posedge clk) !checking ||
-                   (cnt <= COUNT_W'(MSG_TABLE) && spans_short && walk_end == st.snd.next_psn));
+                   (cnt <= COUNT_W'(MSG_TABLE) && linked == '1 &&
+                    (cnt != '0 || st.snd.next_psn == st.head_first) &&
+                    (st.snd.next_psn - st.head_first) <= PSN_W'(3) * PSN_W'(cnt)));
 `endif
 
+`ifndef MESSAGE_ONLY
   a_chain_kept :
   assert property (@(posedge clk) !checking ||
                    ((!chain_has[0][0] || (sent_valid[0][0] && chains[0][0] == sent_psn[0][0])) &&
                     (!chain_has[0][1] || (sent_valid[0][1] && chains[0][1] == sent_psn[0][1])) &&
                     (!chain_has[1][0] || (sent_valid[1][0] && chains[1][0] == sent_psn[1][0])) &&
                     (!chain_has[1][1] || (sent_valid[1][1] && chains[1][1] == sent_psn[1][1]))));
+`endif
 
 endmodule

@@ -5,7 +5,7 @@ message
 [options]
 window: mode prove
 message: mode bmc
-message: depth 6
+message: depth 8
 
 [engines]
 window: abc pdr
@@ -13,7 +13,7 @@ message: smtbmc yices
 
 [script]
 window: read_slang -D WINDOW_ONLY qh_pkg.sv qh_rel_pkg.sv qh_rel_table.sv qh_rel_timers.sv qh_rel_hold.sv qh_rel_decide.sv qh_rel_formal.sv --top qh_rel_formal
-message: read_slang qh_pkg.sv qh_rel_pkg.sv qh_rel_table.sv qh_rel_timers.sv qh_rel_hold.sv qh_rel_decide.sv qh_rel_formal.sv --top qh_rel_formal
+message: read_slang -D MESSAGE_ONLY qh_pkg.sv qh_rel_pkg.sv qh_rel_table.sv qh_rel_timers.sv qh_rel_hold.sv qh_rel_decide.sv qh_rel_formal.sv --top qh_rel_formal
 prep -top qh_rel_formal
 opt -fast
 
