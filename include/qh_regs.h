@@ -108,7 +108,8 @@ enum qh_stat_event {
   QH_STAT_TLB_MISS,
   QH_STAT_CONN_ERROR,
   QH_STAT_RING_FULL,
-  QH_STAT_RX_SEND
+  QH_STAT_RX_SEND,
+  QH_STAT_NAK_OVERFLOW
 };
 
 /* Completion queues */

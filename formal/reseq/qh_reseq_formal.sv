@@ -7,27 +7,27 @@ module qh_reseq_formal
     input logic rst_n,
 
     // Free stimulus
-    input logic [          2:0] choice,
-    input logic [    PSN_W-1:0] psn,
-    input logic [          8:0] chain,
-    input logic                 chain_valid,
-    input logic                 rsp,
-    input logic                 refuse,
-    input logic                 hold,
-    input logic                 access,
-    input logic [   PATH_W-1:0] path,
-    input logic [N_PATHS-1:0]   late_marks,
-    input logic                 busy_refused,
-    input logic [   HELD_W-1:0] pool_held,
-    input logic                 sent_nak,
-    input logic                 sent_nak_rsp,
-    input logic                 sent_lost,
-    input logic [    PSN_W-1:0] sent_nak_psn,
+    input logic [        2:0] choice,
+    input logic [  PSN_W-1:0] psn,
+    input logic [        8:0] chain,
+    input logic               chain_valid,
+    input logic               rsp,
+    input logic               refuse,
+    input logic               hold,
+    input logic               access,
+    input logic [ PATH_W-1:0] path,
+    input logic [N_PATHS-1:0] late_marks,
+    input logic               busy_refused,
+    input logic [ HELD_W-1:0] pool_held,
+    input logic               sent_nak,
+    input logic               sent_nak_rsp,
+    input logic               sent_lost,
+    input logic [  PSN_W-1:0] sent_nak_psn,
 
     // Watched PSN, held for the whole trace, and the entry's first cumulative points
-    input logic [    PSN_W-1:0] watch,
-    input logic [    PSN_W-1:0] first_epsn,
-    input logic [    PSN_W-1:0] first_resp_epsn
+    input logic [PSN_W-1:0] watch,
+    input logic [PSN_W-1:0] first_epsn,
+    input logic [PSN_W-1:0] first_resp_epsn
 );
 
   logic             started = 1'b0;
@@ -45,7 +45,8 @@ module qh_reseq_formal
   // PSNs stay within 8 of the first cumulative points, so that the solver sees a few live bits
   always_comb begin
     assume (rst_n == started);
-    if (started) assume (watch == watch_q && first_epsn == first_epsn_q &&
+    if (started)
+      assume (watch == watch_q && first_epsn == first_epsn_q &&
                          first_resp_epsn == first_resp_epsn_q);
     assume (PSN_W'(watch - first_epsn) < PSN_W'(8));
     assume (PSN_W'(psn - (rsp ? first_resp_epsn : first_epsn)) < PSN_W'(8));
@@ -112,31 +113,33 @@ module qh_reseq_formal
       owed_mem <= '0;
     end else if (s2_we) begin
       state_mem <= state_wr;
-      win_mem <= win_wr;
-      rwin_mem <= rwin_wr;
-      owed_mem <= owed_wr;
+      win_mem   <= win_wr;
+      rwin_mem  <= rwin_wr;
+      owed_mem  <= owed_wr;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s0_op != STEP_NONE) begin
       state_rd <= state_mem;
-      win_rd <= win_mem;
-      rwin_rd <= rwin_mem;
-      owed_rd <= owed_mem;
+      win_rd   <= win_mem;
+      rwin_rd  <= rwin_mem;
+      owed_rd  <= owed_mem;
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CTX_IDX_W-1:0] s1_idx;
-  rcv_state_t           s1_state;
-  qh_ctx_win_t          s1_win;
-  logic [    PSN_W-1:0] s1_pred;
-  logic                 s1_rsp;
-  logic                 s2_reserve;
-  logic                 chk_resp_valid;
-  qh_chk_result_e       chk_resp_result;
-  logic                 chk_resp_at_epsn;
+  logic           [CTX_IDX_W-1:0] s1_idx;
+  rcv_state_t                     s1_state;
+  qh_ctx_win_t                    s1_win;
+  logic           [    PSN_W-1:0] s1_pred;
+  logic                           s1_rsp;
+  logic                           s2_reserve;
+  logic                           chk_resp_valid;
+  qh_chk_result_e                 chk_resp_result;
+  logic                           chk_resp_at_epsn;
+  logic                           s2_overflow;
+  owed_t                          s1_owed;
   /* verilator lint_on UNUSEDSIGNAL */
 
   qh_reseq_apply u_apply (
@@ -165,6 +168,8 @@ module qh_reseq_formal
       .win_wr          (win_wr),
       .rwin_wr         (rwin_wr),
       .owed_wr         (owed_wr),
+      .s2_overflow     (s2_overflow),
+      .s1_owed         (s1_owed),
       .chk_resp_valid  (chk_resp_valid),
       .chk_resp_result (chk_resp_result),
       .chk_resp_at_epsn(chk_resp_at_epsn)
@@ -217,6 +222,17 @@ module qh_reseq_formal
     if (rst_n && s0_op == STEP_NAK && psn == watch) assume (!marked_next);
   end
 
+  // No owed slot names the watched PSN while it is marked
+  logic watch_owed;
+
+  always_comb begin
+    watch_owed = 1'b0;
+    for (int i = 0; i < OWED_SLOTS; i++) begin
+      if (owed_wr.slot[i].valid && !owed_wr.slot[i].rsp && owed_wr.slot[i].psn == watch[7:0])
+        watch_owed = 1'b1;
+    end
+  end
+
   // Each PSN is marked once until it is cleared, refused or passed. The cumulative point moves
   // only over a PSN that is marked and placed. No NAK names a marked PSN.
   always_comb begin
@@ -225,6 +241,7 @@ module qh_reseq_formal
       assert (!passes || (marked && (placed || placing)));
       assert (!(s2_we && state_wr.nak && !state_wr.nak_rsp && state_wr.nak_psn == watch &&
                 marked_next));
+      assert (!(s2_we && watch_owed && marked_next));
     end
   end
 

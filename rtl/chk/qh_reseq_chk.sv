@@ -47,7 +47,26 @@ module qh_reseq_chk
     input logic s2_we,
     input rcv_state_t state_wr,
     input qh_ctx_win_t win_wr,
-    input rsp_win_t rwin_wr
+    input rsp_win_t rwin_wr,
+    input owed_t owed_wr,
+    input reseq_step_e s1_op,
+    input logic s1_rsp,
+    input logic [PSN_W-1:0] s1_psn,
+    input qh_chk_result_e s1_result,
+    input qh_ctx_win_t s1_win,
+    input rsp_win_t s1_rwin,
+    input reseq_step_e s2_op,
+    input logic [8:0] s2_span,
+    input logic [RSP_SPAN_W-1:0] s2_rsp_span,
+    input qh_ctx_win_t s2_win,
+    input rsp_win_t s2_rwin,
+    input logic [WINDOW-1:0] s2_pass_mask,
+    input logic [RSP_WINDOW-1:0] s2_rsp_pass_mask,
+    input logic pick_take,
+    input logic tree_found,
+    input logic [5:0] tree_pick,
+    input logic [63:0] cand_q,
+    input logic [63:0][8:0] cand_offset_q
 );
 
   qh_hs_chk #(
@@ -76,12 +95,12 @@ module qh_reseq_chk
   assert property (@(posedge clk) disable iff (!rst_n) due_clear |-> !due_release_pending);
 
   a_due_release_sent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $rose(due_release_pending) |-> ##[1:4] !due_release_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      due_release_pending
+  ) |-> ##[1:4] !due_release_pending);
 
   a_due_release_pin :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $fell(due_release_pending) |-> pin_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(due_release_pending) |-> pin_valid);
 
   a_fill_room :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> side_room[0]);
@@ -117,6 +136,66 @@ module qh_reseq_chk
                    s2_we && state_wr.nak && state_wr.nak_rsp && rsp_nak_offset < PSN_W'(RSP_WINDOW) |->
                    !rwin_wr.received[state_wr.nak_psn[RSP_WINDOW_W-1:0]]);
 
+  // A check marks a PSN only when its received bit is clear, so each PSN is marked once until it
+  // is cleared, refused or passed
+  a_mark_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s1_op == STEP_CHECK && s1_result == CHK_NEW |->
+                   !(s1_rsp ? s1_rwin.received[s1_psn[RSP_WINDOW_W-1:0]] :
+                              s1_win.received[s1_psn[WINDOW_W-1:0]]));
+
+  // The cumulative points pass only PSNs that are marked and placed
+  a_advance_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_op == STEP_PLACED && s2_span != '0 |->
+                   (s2_pass_mask & ~(s2_win.received & s2_win.placed)) == '0);
+
+  a_rsp_advance_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_op == STEP_PLACED && s2_rsp_span != '0 |->
+                   (s2_rsp_pass_mask & ~(s2_rwin.received & s2_rwin.placed)) == '0);
+
+  // No owed NAK names a PSN the window holds as received, and no PSN is owed twice
+  logic owed_received;
+  logic owed_twice;
+
+  always_comb begin
+    owed_received = 1'b0;
+    owed_twice = 1'b0;
+    for (int i = 0; i < OWED_SLOTS; i++) begin
+      if (owed_wr.slot[i].valid && !owed_wr.slot[i].rsp && win_wr.received[owed_wr.slot[i].psn])
+        owed_received = 1'b1;
+      if (owed_wr.slot[i].valid && owed_wr.slot[i].rsp &&
+          rwin_wr.received[owed_wr.slot[i].psn[RSP_WINDOW_W-1:0]])
+        owed_received = 1'b1;
+      for (int j = i + 1; j < OWED_SLOTS; j++) begin
+        if (owed_wr.slot[i].valid && owed_wr.slot[j].valid &&
+            owed_wr.slot[i].rsp == owed_wr.slot[j].rsp && owed_wr.slot[i].psn == owed_wr.slot[j].psn)
+          owed_twice = 1'b1;
+      end
+    end
+  end
+
+  a_owed_not_received :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_we |-> !owed_received);
+
+  a_owed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_we |-> !owed_twice);
+
+  // Records of an advance leave lowest PSN first, so completions leave in PSN order
+  logic pick_lowest;
+
+  always_comb begin
+    pick_lowest = 1'b1;
+    for (int i = 0; i < 64; i++) begin
+      if (cand_q[i] && cand_offset_q[i] < cand_offset_q[tree_pick]) pick_lowest = 1'b0;
+    end
+  end
+
+  a_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pick_take && tree_found |-> cand_q[tree_pick] && pick_lowest);
+
   a_mark_room :
   assert property (@(posedge clk) disable iff (!rst_n) mark_valid |-> side_room[4]);
 
@@ -151,59 +230,89 @@ module qh_reseq_chk
 
   a_ack_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ack_valid && !ack_ready |=> ack_valid && $stable(ack_cum_psn) && $stable(ack_conn)
-                   && $stable(ack_nak) && $stable(ack_nak_psn) && $stable(ack_marks));
+                   ack_valid && !ack_ready |=> ack_valid && $stable(
+      ack_cum_psn
+  ) && $stable(
+      ack_conn
+  ) && $stable(
+      ack_nak
+  ) && $stable(
+      ack_nak_psn
+  ) && $stable(
+      ack_marks
+  ));
 
   a_cqe_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cqe_valid && !cqe_ready |=> cqe_valid && $stable(cqe_entry));
+                   cqe_valid && !cqe_ready |=> cqe_valid && $stable(
+      cqe_entry
+  ));
 
 endmodule
 
 bind qh_reseq qh_reseq_chk u_reseq_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .fill_valid (fill.fill_valid),
-    .clr_valid  (chk.clr_valid),
-    .reack_valid(chk.reack_valid),
-    .nak_valid  (chk.nak_valid),
-    .nak_reason (chk.nak_reason),
-    .mark_valid (chk.mark_valid),
-    .side_room  (side_room),
-    .adv_push   (adv_push),
-    .adv_room   (adv_room),
-    .park_drop  (park_drop),
-    .ack_valid  (ackreq.valid),
-    .ack_ready  (ackreq.ready),
-    .ack_cum_psn(ackreq.cum_psn),
-    .ack_conn   (ackreq.conn),
-    .cqe_valid  (cqe.valid),
-    .cqe_ready  (cqe.ready),
-    .cqe_entry  (cqe.cqe),
-    .busy_nak_valid(chk.busy_nak_valid),
-    .busy_nak_ready(u_ack.busy_in_ready),
-    .pool_held  (pool_held),
-    .pool_valid (pool_valid),
-    .ack_direct (u_ack.build_busy),
-    .ack_nak    (ackreq.nak),
-    .ack_nak_reason(ackreq.nak_reason),
-    .ack_nak_psn(ackreq.nak_psn),
-    .ack_marks  (ackreq.marks),
-    .late_marks (late_marks),
-    .pending_apply(u_ack.pending_apply),
-    .start_valid(rstart.start_valid),
-    .start_ready(rstart.start_ready),
-    .start_entry(rstart.start_entry),
-    .rec_valid  (rdone.rec_valid),
-    .rec_ready  (rdone.rec_ready),
-    .rec        ({rdone.rec_idx, rdone.rec_req_psn, rdone.rec_status, rdone.rec_last}),
-    .pin_valid  (pin.valid),
-    .due_clear  (u_ack.due_clear),
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .fill_valid         (fill.fill_valid),
+    .clr_valid          (chk.clr_valid),
+    .reack_valid        (chk.reack_valid),
+    .nak_valid          (chk.nak_valid),
+    .nak_reason         (chk.nak_reason),
+    .mark_valid         (chk.mark_valid),
+    .side_room          (side_room),
+    .adv_push           (adv_push),
+    .adv_room           (adv_room),
+    .park_drop          (park_drop),
+    .ack_valid          (ackreq.valid),
+    .ack_ready          (ackreq.ready),
+    .ack_cum_psn        (ackreq.cum_psn),
+    .ack_conn           (ackreq.conn),
+    .cqe_valid          (cqe.valid),
+    .cqe_ready          (cqe.ready),
+    .cqe_entry          (cqe.cqe),
+    .busy_nak_valid     (chk.busy_nak_valid),
+    .busy_nak_ready     (u_ack.busy_in_ready),
+    .pool_held          (pool_held),
+    .pool_valid         (pool_valid),
+    .ack_direct         (u_ack.build_busy),
+    .ack_nak            (ackreq.nak),
+    .ack_nak_reason     (ackreq.nak_reason),
+    .ack_nak_psn        (ackreq.nak_psn),
+    .ack_marks          (ackreq.marks),
+    .late_marks         (late_marks),
+    .pending_apply      (u_ack.pending_apply),
+    .start_valid        (rstart.start_valid),
+    .start_ready        (rstart.start_ready),
+    .start_entry        (rstart.start_entry),
+    .rec_valid          (rdone.rec_valid),
+    .rec_ready          (rdone.rec_ready),
+    .rec                ({rdone.rec_idx, rdone.rec_req_psn, rdone.rec_status, rdone.rec_last}),
+    .pin_valid          (pin.valid),
+    .due_clear          (u_ack.due_clear),
     .due_release_pending(due_release_pending),
-    .final_push (u_ack.final_push),
-    .final_room (u_ack.final_room),
-    .s2_we      (s2_we),
-    .state_wr   (state_wr),
-    .win_wr     (win_wr),
-    .rwin_wr    (rwin_wr)
+    .final_push         (u_ack.final_push),
+    .final_room         (u_ack.final_room),
+    .s2_we              (s2_we),
+    .state_wr           (state_wr),
+    .win_wr             (win_wr),
+    .rwin_wr            (rwin_wr),
+    .owed_wr            (owed_wr),
+    .s1_op              (s1_op),
+    .s1_rsp             (s1_rsp),
+    .s1_psn             (u_apply.s1_psn),
+    .s1_result          (u_apply.s1_result),
+    .s1_win             (s1_win),
+    .s1_rwin            (u_apply.s1_rwin),
+    .s2_op              (s2.op),
+    .s2_span            (s2.span),
+    .s2_rsp_span        (s2.rsp_span),
+    .s2_win             (u_apply.s2_win),
+    .s2_rwin            (u_apply.s2_rwin),
+    .s2_pass_mask       (u_apply.s2_pass_mask),
+    .s2_rsp_pass_mask   (u_apply.s2_rsp_pass_mask),
+    .pick_take          (u_pool.pick_take),
+    .tree_found         (u_pool.tree_found),
+    .tree_pick          (u_pool.tree_pick),
+    .cand_q             (u_pool.cand_q),
+    .cand_offset_q      (u_pool.cand_offset_q)
 );

@@ -519,6 +519,7 @@ package qh_pkg;
     EV_CONN_ERROR,
     EV_RING_FULL,
     EV_RX_SEND,
+    EV_NAK_OVERFLOW,
     EV_COUNT
   } qh_event_e;
 

@@ -153,17 +153,43 @@ module qh_reseq
   );
 
   // Stage 0: pick one operation
-  reseq_step_e                   s0_op;
-  logic        [  CTX_IDX_W-1:0] s0_idx;
-  reseq_step_e                   s1_op;
-  logic        [  CTX_IDX_W-1:0] s1_idx;
-  op_req_t                       s0_req;
-  logic        [CTX_ENTRIES-1:0] closed;
+  reseq_step_e                                             s0_op;
+  logic        [  CTX_IDX_W-1:0]                           s0_idx;
+  reseq_step_e                                             s1_op;
+  logic        [  CTX_IDX_W-1:0]                           s1_idx;
+  op_req_t                                                 s0_req;
+  logic        [CTX_ENTRIES-1:0]                           closed;
 
-  logic                          s0_from_resp;
-  logic                          placed_open;
-  logic                          adv_room_ahead;
-  logic                          due_release_pending;
+  logic                                                    s0_from_resp;
+  logic                                                    placed_open;
+  logic                                                    adv_room_ahead;
+  logic                                                    due_release_pending;
+
+  // Clears, NAKs, reacks and marks queued before a gather are applied before the next fill, so
+  // that they reach the connection that raised them. They come from qh_rx, which gives its pin
+  // back as it pushes them, so the gather may overtake them. Each count is the number of entries
+  // of its queue that were there at the last gather.
+  logic        [            3:0][$clog2(SIDE_DEPTH+1)-1:0] early_count;
+  logic        [            3:0][$clog2(SIDE_DEPTH+1)-1:0] queue_level;
+  logic        [            3:0]                           queue_push;
+  logic        [            3:0]                           queue_pop;
+  logic                                                    early_ops;
+
+  assign queue_level = {fifo_level_5, fifo_level_4, fifo_level_3, fifo_level_2};
+  assign queue_push  = {chk.mark_valid, chk.nak_valid, chk.reack_valid, chk.clr_valid};
+  assign queue_pop   = {mark_q_ready, nak_q_ready, reack_q_ready, clear_q_ready};
+  assign early_ops   = (early_count != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_count <= '0;
+    end else begin
+      for (int q = 0; q < 4; q++) begin
+        if (s0_op == STEP_GATHER) early_count[q] <= queue_level[q] + queue_push[q];
+        else if (queue_pop[q] && early_count[q] != '0) early_count[q] <= early_count[q] - 1'b1;
+      end
+    end
+  end
 
   function automatic logic busy_entry(input reseq_step_e op, input logic [CTX_IDX_W-1:0] op_idx,
                                       input logic [CTX_IDX_W-1:0] idx);
@@ -181,7 +207,7 @@ module qh_reseq
     if (fill.gather_valid) begin
       s0_op  = STEP_GATHER;
       s0_idx = fill.gather_idx;
-    end else if (fill_q_valid && !busy_entry(s1_op, s1_idx, fill_q.idx)) begin
+    end else if (fill_q_valid && !early_ops && !busy_entry(s1_op, s1_idx, fill_q.idx)) begin
       s0_op  = STEP_FILL;
       s0_idx = fill_q.idx;
     end else if (clear_q_valid && !busy_entry(s1_op, s1_idx, clear_q.idx)) begin
@@ -347,6 +373,8 @@ module qh_reseq
   logic                      s1_busy_refused;
   logic                      s2_reserve;
   logic        [N_PATHS-1:0] late_marks;
+  logic                      s2_overflow;
+  owed_t                     s1_owed;
   logic        [ HELD_W-1:0] pool_held;
 
   qh_reseq_apply u_apply (
@@ -375,6 +403,8 @@ module qh_reseq
       .win_wr          (win_wr),
       .rwin_wr         (rwin_wr),
       .owed_wr         (owed_wr),
+      .s2_overflow     (s2_overflow),
+      .s1_owed         (s1_owed),
       .chk_resp_valid  (chk.chk_resp_valid),
       .chk_resp_result (chk.chk_resp_result),
       .chk_resp_at_epsn(chk.chk_resp_at_epsn)
@@ -386,6 +416,8 @@ module qh_reseq
   logic       [RSP_SPAN_W-1:0] s3_span;
   logic                        s3_last_found;
   rcv_state_t                  gather_state_q;
+  owed_t                       gather_owed_q;
+  logic                        s2_refill_gone;
 
   qh_reseq_ack u_ack (
       .clk                (clk),
@@ -408,6 +440,8 @@ module qh_reseq
       .acksent_room       (side_room[5]),
       .acksent_q_valid    (acksent_q_valid),
       .gather_state       (gather_state_q),
+      .gather_owed        (gather_owed_q),
+      .s2_refill_gone     (s2_refill_gone),
       .rcv_dirty          (fill.rcv_dirty),
       .rcv_dirty_idx      (fill.rcv_dirty_idx),
       .s3_conn            (s3_conn),
@@ -434,10 +468,37 @@ module qh_reseq
   assign fill.gather_rcv = gather_rcv_q;
   assign fill.gather_win = gather_win_q;
 
-  // State of a gathered entry, for the acknowledgment it still owes
+  // State and owed NAKs of an entry that is gathered or refilled, for what it still owes. A fill
+  // never meets a write of its entry in stage 2, because stage 0 holds it behind stage 1.
   always_ff @(posedge clk) begin
-    if (s1_op == STEP_GATHER) gather_state_q <= (s2_we && s2.idx == s1_idx) ? state_wr : s1_state;
+    if (s1_op == STEP_GATHER || s1_op == STEP_FILL) begin
+      gather_state_q <= (s2_we && s2.idx == s1_idx) ? state_wr : s1_state;
+      gather_owed_q  <= (s2_we && s2.idx == s1_idx) ? owed_wr : s1_owed;
+    end
   end
+
+  // Entries given up and not yet refilled. Only these can owe anything at a fill, because the RAM
+  // words of an entry never filled hold no defined value.
+  logic [CTX_ENTRIES-1:0] gone;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gone <= '0;
+    end else begin
+      if (s0_op == STEP_GATHER) gone[s0_idx] <= 1'b1;
+      if (s0_op == STEP_FILL) gone[s0_idx] <= 1'b0;
+    end
+  end
+
+  logic s1_gone;
+  logic s2_gone;
+
+  always_ff @(posedge clk) begin
+    s1_gone <= gone[s0_idx];
+    s2_gone <= s1_gone;
+  end
+
+  assign s2_refill_gone = (s2.op == STEP_FILL) && s2_gone;
 
   // Progress of the response window, for the retransmission timer of qh_rel
   logic                 prog_valid_q;
@@ -541,6 +602,14 @@ module qh_reseq
       .rec_last      (rdone.rec_last)
   );
 
-  assign ev = '0;
+  // NAKs that found no free slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev <= '0;
+    end else begin
+      ev <= '0;
+      ev[EV_NAK_OVERFLOW] <= s2_overflow;
+    end
+  end
 
 endmodule

@@ -35,6 +35,8 @@ module qh_reseq_ack
     input logic                       acksent_room,
     input logic                       acksent_q_valid,
     input rcv_state_t                 gather_state,
+    input owed_t                      gather_owed,
+    input logic                       s2_refill_gone,
 
     // Dirty marks towards qh_ctx
     output logic                 rcv_dirty,
@@ -107,7 +109,7 @@ module qh_reseq_ack
       due_release_pending <= 1'b0;
     end else begin
       pin_valid_q <= s3_release || due_release_pending;
-      dirty_q <= (s2_we && (s2.op != STEP_FILL)) || (s2.op == STEP_REACK);
+      dirty_q <= (s2_we && (s2.op != STEP_FILL) && (s2.op != STEP_GATHER)) || (s2.op == STEP_REACK);
       if (due_clear) due_release_pending <= 1'b1;
       else if (!s3_release) due_release_pending <= 1'b0;
     end
@@ -214,8 +216,10 @@ module qh_reseq_ack
   logic                                      build_busy;
   logic                                      final_push;
   logic                                      final_go;
+  logic                                      final_pop;
   logic                                      final_q_valid;
   rcv_state_t                                final_q;
+  owed_t                                     final_q_owed;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                      final_room;
@@ -282,37 +286,134 @@ module qh_reseq_ack
 
   // Last acknowledgments of evicted entries go first. Busy NAKs and built acknowledgments take
   // turns.
-  assign final_go = final_q_valid && !build_valid && !build_ready;
   assign busy_go = !final_go && busy_q_valid && !build_valid && !build_ready &&
       (busy_turn || !build_ok);
   assign build_read = build_ok && !busy_go && !final_go;
 
   // An entry given up with its flag up or its timer running owes an acknowledgment, which is sent
-  // from the state the gather returned. It needs no ack-sent update, because the entry is refilled.
-  // A read of the same entry in the same cycle already carries that state.
-  assign final_push = (s2.op == STEP_GATHER) &&
-      (ack_flag[s2.idx] || waiting[s2.idx] || (s3_passes_last && s3_idx == s2.idx)) &&
-      !(build_read && build_pick == s2.idx);
+  // from the state the gather returned, followed by one for each other NAK it owes. They need no
+  // ack-sent update, because the entry is refilled. What an entry raised between its gather and
+  // its refill is queued at the refill in the same way. A NAK already read by the builder is
+  // left out, and so is the acknowledgment when that read carries it.
+  logic       pending_apply;
+  logic       same_read;
+  // Only the NAK fields of the head matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  owed_head_t flight_head;
+  owed_head_t flight_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  owed_t      final_owed;
+
+  assign same_read = build_read && (build_pick == s2.idx);
+
+  always_comb begin
+    flight_head = '0;
+    if (same_read) begin
+      flight_head.valid = gather_state.nak;
+      flight_head.rsp = gather_state.nak_rsp;
+      flight_head.reason = gather_state.nak_reason;
+      flight_head.psn = gather_state.nak_psn;
+    end else if (build_ready && (build_idx == s2.idx)) begin
+      flight_head.valid = build_state.nak;
+      flight_head.rsp = build_state.nak_rsp;
+      flight_head.reason = build_state.nak_reason;
+      flight_head.psn = build_state.nak_psn;
+    end else if (pending_apply && (build_idx == s2.idx)) begin
+      flight_head = flight_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (build_ready) begin
+      flight_q <= '0;
+      flight_q.valid <= build_state.nak;
+      flight_q.rsp <= build_state.nak_rsp;
+      flight_q.reason <= build_state.nak_reason;
+      flight_q.psn <= build_state.nak_psn;
+    end
+  end
+
+  always_comb begin
+    logic [OWED_SLOTS-1:0] hit;
+    hit = owed_match(gather_owed, flight_head.rsp, flight_head.psn);
+    final_owed = gather_owed;
+    if (flight_head.valid && flight_head.rsp && gather_owed.rsp_far_valid &&
+        gather_owed.rsp_far_psn == flight_head.psn)
+      final_owed.rsp_far_valid = 1'b0;
+    if (flight_head.valid && !flight_head.rsp && gather_owed.far_valid &&
+        gather_owed.far_psn == flight_head.psn)
+      final_owed.far_valid = 1'b0;
+    if (flight_head.valid) begin
+      for (int i = 0; i < OWED_SLOTS; i++) begin
+        if (hit[i]) final_owed.slot[i].valid = 1'b0;
+      end
+    end
+  end
+
+  assign final_push = ((s2.op == STEP_GATHER) || s2_refill_gone) && (owed_any(
+      final_owed
+  ) || (!same_read &&
+        (ack_flag[s2.idx] || waiting[s2.idx] || (s3_passes_last && s3_idx == s2.idx))));
 
   qh_fifo #(
-      .WIDTH($bits(rcv_state_t)),
+      .WIDTH($bits(rcv_state_t) + $bits(owed_t)),
       .DEPTH(FINAL_DEPTH)
   ) u_final_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (final_push),
       .in_ready (final_room),
-      .in_data  (gather_state),
+      .in_data  ({gather_state, final_owed}),
       .out_valid(final_q_valid),
-      .out_ready(final_go),
-      .out_data (final_q),
+      .out_ready(final_pop),
+      .out_data ({final_q, final_q_owed}),
       .count    (final_count)
   );
+
+  // An entry with several NAKs left stays here for one acknowledgment each
+  logic       final_more_valid;
+  rcv_state_t final_more;
+  owed_t      final_more_owed;
+  rcv_state_t final_state;
+  owed_t      final_rest;
+  owed_head_t final_head;
+
+  assign final_go  = (final_more_valid || final_q_valid) && !build_valid && !build_ready;
+  assign final_pop = final_go && !final_more_valid;
+
+  always_comb begin
+    final_state = final_more_valid ? final_more : final_q;
+    final_head = owed_head(
+      final_more_valid ? final_more_owed : final_q_owed,
+      final_state.epsn,
+      final_state.resp_epsn,
+      9'd256
+    );
+    final_rest = owed_drop(final_more_valid ? final_more_owed : final_q_owed, final_head);
+    final_state.nak = final_head.valid;
+    final_state.nak_rsp = final_head.valid && final_head.rsp;
+    final_state.nak_reason = final_head.valid ? final_head.reason : NAK_LOST;
+    final_state.nak_psn = final_head.valid ? final_head.psn : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      final_more_valid <= 1'b0;
+    end else if (final_go) begin
+      final_more_valid <= owed_any(final_rest);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_go) begin
+      final_more <= final_state;
+      final_more_owed <= final_rest;
+    end
+  end
 
   // A mark on a path that the acknowledgment in flight already reports would be cleared with it,
   // so it is kept aside until the report is applied. The read returns the old word when a mark is
   // written in the same cycle, so such a mark counts as late too.
-  logic pending_apply;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -463,7 +564,7 @@ module qh_reseq_ack
     if (build_ready) begin
       ack_state_q <= build_state;
     end else if (final_go) begin
-      ack_state_q <= final_q;
+      ack_state_q <= final_state;
     end else if (busy_go) begin
       ack_state_q <= '0;
       ack_state_q.conn <= busy_q.conn;

@@ -41,6 +41,8 @@ module qh_reseq_apply
     output qh_ctx_win_t win_wr,
     output rsp_win_t    rwin_wr,
     output owed_t       owed_wr,
+    output logic        s2_overflow,
+    output owed_t       s1_owed,
 
     // Check answers
     output logic           chk_resp_valid,
@@ -84,8 +86,6 @@ module qh_reseq_apply
   /* verilator lint_on UNUSEDSIGNAL */
 
   rsp_win_t                           s1_rwin;
-  owed_t                              s1_owed;
-  owed_t                              s1_owed_new;
   rcv_state_t                         s1_state_new;
   qh_ctx_win_t                        s1_win_new;
   rsp_win_t                           s1_rwin_new;
@@ -284,140 +284,6 @@ module qh_reseq_apply
     endcase
   end
 
-  // Owed NAKs. A PSN found new withdraws its NAK, a lost predecessor is added unless a NAK is
-  // owed for it already, and a refusal writes its reason over whatever is owed.
-  function automatic logic [1:0] owed_code(input qh_nak_e reason);
-    unique case (reason)
-      NAK_LOST:        return 2'(NAK_LOST);
-      NAK_RETRY_LATER: return 2'(NAK_RETRY_LATER);
-      default:         return 2'(NAK_ACCESS);
-    endcase
-  endfunction
-
-  logic [PSN_W-1:0] s1_far_offset;
-  logic [PSN_W-1:0] s1_rsp_far_offset;
-  logic [PSN_W-1:0] s1_sent_offset;
-  logic [PSN_W-1:0] s1_rsp_sent_offset;
-
-  assign s1_far_offset = s1_owed.far_psn - s1_state.epsn;
-  assign s1_rsp_far_offset = s1_owed.rsp_far_psn - s1_state.resp_epsn;
-  assign s1_sent_offset = s1_sent_nak_psn - s1_state.epsn;
-  assign s1_rsp_sent_offset = s1_sent_nak_psn - s1_state.resp_epsn;
-
-  always_comb begin
-    s1_owed_new = s1_owed;
-    s1_nak_set  = 1'b0;
-
-    unique case (s1_op)
-      STEP_FILL: s1_owed_new = '0;
-
-      STEP_CHECK: begin
-        if (s1_result == CHK_NEW) begin
-          if (s1_rsp) begin
-            s1_owed_new.rsp[s1_psn[RSP_WINDOW_W-1:0]] = '0;
-            if (s1_owed.rsp_far_valid && s1_owed.rsp_far_psn == s1_psn)
-              s1_owed_new.rsp_far_valid = 1'b0;
-          end else begin
-            s1_owed_new.req[s1_psn[WINDOW_W-1:0]] = '0;
-            if (s1_owed.far_valid && s1_owed.far_psn == s1_psn) s1_owed_new.far_valid = 1'b0;
-          end
-
-          if (s1_lost) begin
-            s1_nak_set = 1'b1;
-            if (s1_rsp && s1_rsp_pred_offset < PSN_W'(RSP_WINDOW)) begin
-              if (s1_owed.rsp[s1_pred[RSP_WINDOW_W-1:0]] == '0)
-                s1_owed_new.rsp[s1_pred[RSP_WINDOW_W-1:0]] = 2'(NAK_LOST);
-            end else if (s1_rsp) begin
-              if (!s1_owed.rsp_far_valid || s1_rsp_pred_offset < s1_rsp_far_offset) begin
-                s1_owed_new.rsp_far_valid = 1'b1;
-                s1_owed_new.rsp_far_psn   = s1_pred;
-              end
-            end else if (s1_pred_offset < PSN_W'(WINDOW)) begin
-              if (s1_owed.req[s1_pred[WINDOW_W-1:0]] == '0)
-                s1_owed_new.req[s1_pred[WINDOW_W-1:0]] = 2'(NAK_LOST);
-            end else if (!s1_owed.far_valid || s1_pred_offset < s1_far_offset) begin
-              s1_owed_new.far_valid = 1'b1;
-              s1_owed_new.far_psn   = s1_pred;
-            end
-          end
-        end else if (s1_result == CHK_RETRY) begin
-          s1_nak_set = 1'b1;
-          if (s1_rsp) s1_owed_new.rsp[s1_psn[RSP_WINDOW_W-1:0]] = 2'(NAK_RETRY_LATER);
-          else s1_owed_new.req[s1_psn[WINDOW_W-1:0]] = 2'(NAK_RETRY_LATER);
-        end
-      end
-
-      STEP_PLACED: begin
-        if (s1_refuse && s1_in_window) begin
-          s1_nak_set = 1'b1;
-          s1_owed_new.req[s1_psn[WINDOW_W-1:0]] = owed_code(s1_refuse_reason);
-        end
-      end
-
-      STEP_NAK: begin
-        if (s1_in_window) begin
-          s1_nak_set = 1'b1;
-          s1_owed_new.req[s1_psn[WINDOW_W-1:0]] = owed_code(s1_reason);
-        end
-      end
-
-      // The reported NAK is done unless its PSN was refused again after the read
-      STEP_ACKSENT: begin
-        if (s1_sent_match && s1_sent_nak) begin
-          if (s1_sent_nak_rsp) begin
-            if (s1_owed.rsp_far_valid && s1_owed.rsp_far_psn == s1_sent_nak_psn)
-              s1_owed_new.rsp_far_valid = 1'b0;
-            if (s1_rsp_sent_offset < PSN_W'(RSP_WINDOW) &&
-                s1_owed.rsp[s1_sent_nak_psn[RSP_WINDOW_W-1:0]] == owed_code(s1_sent_reason))
-              s1_owed_new.rsp[s1_sent_nak_psn[RSP_WINDOW_W-1:0]] = '0;
-          end else begin
-            if (s1_owed.far_valid && s1_owed.far_psn == s1_sent_nak_psn)
-              s1_owed_new.far_valid = 1'b0;
-            if (s1_sent_offset < PSN_W'(WINDOW) &&
-                s1_owed.req[s1_sent_nak_psn[WINDOW_W-1:0]] == owed_code(s1_sent_reason))
-              s1_owed_new.req[s1_sent_nak_psn[WINDOW_W-1:0]] = '0;
-          end
-        end
-      end
-
-      default: ;
-    endcase
-  end
-
-  // Reason masks seen from the cumulative points
-  logic [    WINDOW-1:0] s1_lost_rotated;
-  logic [    WINDOW-1:0] s1_retry_rotated;
-  logic [    WINDOW-1:0] s1_access_rotated;
-  logic [RSP_WINDOW-1:0] s1_rsp_lost_rotated;
-  logic [RSP_WINDOW-1:0] s1_rsp_retry_rotated;
-  logic [    WINDOW-1:0] s1_gone_rotated;
-
-  always_comb begin
-    logic [    WINDOW-1:0] lost;
-    logic [    WINDOW-1:0] retry;
-    logic [    WINDOW-1:0] access;
-    logic [RSP_WINDOW-1:0] rsp_lost;
-    logic [RSP_WINDOW-1:0] rsp_retry;
-    logic [    WINDOW-1:0] gone;
-    for (int i = 0; i < WINDOW; i++) begin
-      gone[i]   = s1_win_new.placed[i] && !s1_win_new.received[i] && s1_owed_new.req[i] == '0;
-      lost[i]   = s1_owed_new.req[i] == 2'(NAK_LOST);
-      retry[i]  = s1_owed_new.req[i] == 2'(NAK_RETRY_LATER);
-      access[i] = s1_owed_new.req[i] == 2'(NAK_ACCESS);
-    end
-    for (int i = 0; i < RSP_WINDOW; i++) begin
-      rsp_lost[i]  = s1_owed_new.rsp[i] == 2'(NAK_LOST);
-      rsp_retry[i] = s1_owed_new.rsp[i] == 2'(NAK_RETRY_LATER);
-    end
-    s1_lost_rotated = WINDOW'({lost, lost} >> s1_state.epsn[WINDOW_W-1:0]);
-    s1_retry_rotated = WINDOW'({retry, retry} >> s1_state.epsn[WINDOW_W-1:0]);
-    s1_access_rotated = WINDOW'({access, access} >> s1_state.epsn[WINDOW_W-1:0]);
-    s1_gone_rotated = WINDOW'({gone, gone} >> s1_state.epsn[WINDOW_W-1:0]);
-    s1_rsp_lost_rotated = RSP_WINDOW'({rsp_lost, rsp_lost} >> s1_state.resp_epsn[RSP_WINDOW_W-1:0]);
-    s1_rsp_retry_rotated = RSP_WINDOW'({rsp_retry, rsp_retry} >>
-                                       s1_state.resp_epsn[RSP_WINDOW_W-1:0]);
-  end
-
   // Placed maps seen from the cumulative points, without the refused PSNs
   logic [    WINDOW-1:0] s1_done;
   logic [RSP_WINDOW-1:0] s1_rsp_done;
@@ -432,13 +298,6 @@ module qh_reseq_apply
   rcv_state_t                         s2_state;
   qh_ctx_win_t                        s2_win;
   rsp_win_t                           s2_rwin;
-  owed_t                              s2_owed;
-  logic           [       WINDOW-1:0] s2_lost_rotated;
-  logic           [       WINDOW-1:0] s2_retry_rotated;
-  logic           [       WINDOW-1:0] s2_access_rotated;
-  logic           [   RSP_WINDOW-1:0] s2_rsp_lost_rotated;
-  logic           [   RSP_WINDOW-1:0] s2_rsp_retry_rotated;
-  logic           [       WINDOW-1:0] s2_gone_rotated;
   logic           [       WINDOW-1:0] s2_rotated;
   logic           [   RSP_WINDOW-1:0] s2_rsp_rotated;
   qh_chk_result_e                     s2_result;
@@ -474,13 +333,6 @@ module qh_reseq_apply
     s2_state <= s1_state_new;
     s2_win <= s1_win_new;
     s2_rwin <= s1_rwin_new;
-    s2_owed <= s1_owed_new;
-    s2_lost_rotated <= s1_lost_rotated;
-    s2_retry_rotated <= s1_retry_rotated;
-    s2_access_rotated <= s1_access_rotated;
-    s2_rsp_lost_rotated <= s1_rsp_lost_rotated;
-    s2_rsp_retry_rotated <= s1_rsp_retry_rotated;
-    s2_gone_rotated <= s1_gone_rotated;
     s2_rotated <= s1_rotated;
     s2_rsp_rotated <= s1_rsp_rotated;
     s2_result <= s1_result;
@@ -537,77 +389,72 @@ module qh_reseq_apply
     s2_rsp_unacked = rsp_total[RSP_UNACKED_W] ? '1 : rsp_total[RSP_UNACKED_W-1:0];
   end
 
-  // Head of the owed NAKs, as the builder reports it. A retry-later NAK of the request sequence
-  // waits while a lower PSN keeps a refused mark whose NAK has gone, because the sender holds
-  // one refused PSN per connection and would ignore it.
-  function automatic logic [5:0] first_one_32(input logic [RSP_WINDOW-1:0] bits);
-    logic [5:0] first;
-    first = 6'(RSP_WINDOW);
-    for (int i = RSP_WINDOW - 1; i >= 0; i--) begin
-      if (bits[i]) first = 6'(i);
-    end
-    return first;
-  endfunction
+  // Owed NAKs, of which the head is written into the state word
+  /* verilator lint_off UNUSEDSIGNAL */
+  owed_head_t s2_head;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic             s2_nak;
-  logic             s2_nak_rsp;
-  qh_nak_e          s2_nak_reason;
-  logic [PSN_W-1:0] s2_nak_psn;
-
-  always_comb begin
-    logic [8:0] lost_first;
-    logic [8:0] retry_first;
-    logic [8:0] access_first;
-    logic [5:0] rsp_lost_first;
-    logic [5:0] rsp_retry_first;
-    logic [8:0] gone_first;
-    lost_first = first_one_256(s2_lost_rotated);
-    gone_first = first_one_256(s2_gone_rotated);
-    retry_first = first_one_256(s2_retry_rotated);
-    access_first = first_one_256(s2_access_rotated);
-    rsp_lost_first = first_one_32(s2_rsp_lost_rotated);
-    rsp_retry_first = first_one_32(s2_rsp_retry_rotated);
-
-    s2_nak = 1'b1;
-    s2_nak_rsp = 1'b0;
-    s2_nak_reason = NAK_LOST;
-    s2_nak_psn = '0;
-    if (!lost_first[8]) s2_nak_psn = s2_state.epsn + PSN_W'(lost_first);
-    else if (s2_owed.far_valid) begin
-      s2_nak_psn = s2_owed.far_psn;
-    end else if (!rsp_lost_first[5]) begin
-      s2_nak_rsp = 1'b1;
-      s2_nak_psn = s2_state.resp_epsn + PSN_W'(rsp_lost_first);
-    end else if (s2_owed.rsp_far_valid) begin
-      s2_nak_rsp = 1'b1;
-      s2_nak_psn = s2_owed.rsp_far_psn;
-    end else if (!retry_first[8] && retry_first < gone_first) begin
-      s2_nak_reason = NAK_RETRY_LATER;
-      s2_nak_psn = s2_state.epsn + PSN_W'(retry_first);
-    end else if (!rsp_retry_first[5]) begin
-      s2_nak_rsp = 1'b1;
-      s2_nak_reason = NAK_RETRY_LATER;
-      s2_nak_psn = s2_state.resp_epsn + PSN_W'(rsp_retry_first);
-    end else if (!access_first[8]) begin
-      s2_nak_reason = NAK_ACCESS;
-      s2_nak_psn = s2_state.epsn + PSN_W'(access_first);
-    end else begin
-      s2_nak = 1'b0;
-    end
-  end
+  qh_reseq_owed u_owed (
+      .clk               (clk),
+      .s1_op             (s1_op),
+      .s1_result         (s1_result),
+      .s1_rsp            (s1_rsp),
+      .s1_psn            (s1_psn),
+      .s1_pred           (s1_pred),
+      .s1_lost           (s1_lost),
+      .s1_pred_offset    (s1_pred_offset),
+      .s1_rsp_pred_offset(s1_rsp_pred_offset),
+      .s1_in_window      (s1_in_window),
+      .s1_refuse         (s1_refuse),
+      .s1_refuse_reason  (s1_refuse_reason),
+      .s1_reason         (s1_reason),
+      .s1_sent_match     (s1_sent_match),
+      .s1_sent_nak       (s1_sent_nak),
+      .s1_sent_nak_rsp   (s1_sent_nak_rsp),
+      .s1_sent_reason    (s1_sent_reason),
+      .s1_sent_nak_psn   (s1_sent_nak_psn),
+      .s1_epsn           (s1_state.epsn),
+      .s1_resp_epsn      (s1_state.resp_epsn),
+      .s1_owed           (s1_owed),
+      .s1_placed         (s1_win_new.placed),
+      .s1_received       (s1_win_new.received),
+      .s1_nak_set        (s1_nak_set),
+      .s2_op             (s2_op),
+      .s2_epsn           (s2_state.epsn),
+      .s2_resp_epsn      (s2_state.resp_epsn),
+      .s2_span           (s2_span),
+      .s2_rsp_span       (s2_rsp_span),
+      .s2_head           (s2_head),
+      .owed_wr           (owed_wr),
+      .s2_overflow       (s2_overflow)
+  );
 
   always_comb begin
     state_wr = s2_state;
     win_wr = s2_win;
     rwin_wr = s2_rwin;
-    owed_wr = s2_owed;
-    state_wr.nak = s2_nak;
-    state_wr.nak_rsp = s2_nak_rsp;
-    state_wr.nak_reason = s2_nak_reason;
-    state_wr.nak_psn = s2_nak_psn;
+    state_wr.nak = s2_head.valid;
+    state_wr.nak_rsp = s2_head.valid && s2_head.rsp;
+    state_wr.nak_reason = s2_head.valid ? s2_head.reason : NAK_LOST;
+    state_wr.nak_psn = s2_head.valid ? s2_head.psn : '0;
     s2_we = 1'b0;
     unique case (s2_op)
       STEP_FILL, STEP_CLEAR, STEP_NAK, STEP_MARK, STEP_ACKSENT: s2_we = 1'b1;
+
+      // A gather takes the owed NAKs away. It was read without the write of the operation just
+      // ahead of it, which it finds in the bypass register now.
+      STEP_GATHER: begin
+        s2_we = 1'b1;
+        if (byp_valid && byp_idx == s2_idx) begin
+          state_wr = byp_state;
+          win_wr   = byp_win;
+          rwin_wr  = byp_rwin;
+        end
+        state_wr.nak = 1'b0;
+        state_wr.nak_rsp = 1'b0;
+        state_wr.nak_reason = NAK_LOST;
+        state_wr.nak_psn = '0;
+      end
       STEP_CHECK: s2_we = (s2_result == CHK_NEW) || (s2_result == CHK_RETRY) || s2_nak_set;
       STEP_PLACED: begin
         s2_we = 1'b1;
@@ -616,14 +463,12 @@ module qh_reseq_apply
           state_wr.unacked = s2_unacked;
           win_wr.received = s2_win.received & ~s2_pass_mask;
           win_wr.placed = s2_win.placed & ~s2_pass_mask;
-          for (int i = 0; i < WINDOW; i++) if (s2_pass_mask[i]) owed_wr.req[i] = '0;
         end
         if (s2_rsp_span != '0) begin
           state_wr.resp_epsn = s2_state.resp_epsn + PSN_W'(s2_rsp_span);
           state_wr.rsp_unacked = s2_rsp_unacked;
           rwin_wr.received = s2_rwin.received & ~s2_rsp_pass_mask;
           rwin_wr.placed = s2_rwin.placed & ~s2_rsp_pass_mask;
-          for (int i = 0; i < RSP_WINDOW; i++) if (s2_rsp_pass_mask[i]) owed_wr.rsp[i] = '0;
         end
       end
       default: ;

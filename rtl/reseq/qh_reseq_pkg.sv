@@ -43,15 +43,34 @@ package qh_reseq_pkg;
     logic [PSN_W-1:0]         nak_psn;
   } rcv_state_t;
 
-  // NAKs owed per PSN, with the reason in its qh_nak_e value (never NAK_INVALID)
+  // NAKs owed by an entry: a few slots, each naming a PSN of either window by its low bits, and the
+  // lowest lost predecessor past each window
+  localparam int unsigned OWED_SLOTS = 6;
+
   typedef struct packed {
-    logic                         far_valid;
-    logic [PSN_W-1:0]             far_psn;
-    logic                         rsp_far_valid;
-    logic [PSN_W-1:0]             rsp_far_psn;
-    logic [WINDOW-1:0][1:0]       req;
-    logic [RSP_WINDOW-1:0][1:0]   rsp;
+    logic       valid;
+    logic       rsp;
+    logic [1:0] reason;
+    logic [7:0] psn;
+  } owed_slot_t;
+
+  typedef struct packed {
+    logic                        far_valid;
+    logic [PSN_W-1:0]            far_psn;
+    logic                        rsp_far_valid;
+    logic [PSN_W-1:0]            rsp_far_psn;
+    owed_slot_t [OWED_SLOTS-1:0] slot;
   } owed_t;
+
+  // The NAK an entry sends next, and where it is kept (a slot, or the far PSN of its window)
+  typedef struct packed {
+    logic                          valid;
+    logic                          rsp;
+    qh_nak_e                       reason;
+    logic [PSN_W-1:0]              psn;
+    logic                          beyond;
+    logic [$clog2(OWED_SLOTS)-1:0] slot;
+  } owed_head_t;
 
   // Response window, never written to the context record
   typedef struct packed {
@@ -166,5 +185,97 @@ package qh_reseq_pkg;
     end
     return (group_any == '0) ? 9'd256 : {1'b0, group_pick, member};
   endfunction
+
+  // Each helper below looks at some fields only
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Low bits that name an owed PSN in its slot
+  function automatic logic [7:0] owed_key(input logic rsp, input logic [PSN_W-1:0] psn);
+    return rsp ? {3'b000, psn[RSP_WINDOW_W-1:0]} : psn[7:0];
+  endfunction
+
+  // Slot holding a NAK for this PSN, one-hot
+  function automatic logic [OWED_SLOTS-1:0] owed_match(input owed_t owed, input logic rsp,
+                                                       input logic [PSN_W-1:0] psn);
+    logic [OWED_SLOTS-1:0] hit;
+    for (int i = 0; i < OWED_SLOTS; i++) begin
+      hit[i] = owed.slot[i].valid && owed.slot[i].rsp == rsp &&
+          owed.slot[i].psn == owed_key(rsp, psn);
+    end
+    return hit;
+  endfunction
+
+  // Next NAK to send: lost before retry later before access, the request window before the
+  // response window, the lost PSNs in a window before its far PSN, and the lowest PSN first. A
+  // request retry-later NAK counts only below retry_limit (offset from epsn).
+  function automatic owed_head_t owed_head(input owed_t owed, input logic [PSN_W-1:0] epsn,
+                                           input logic [PSN_W-1:0] resp_epsn,
+                                           input logic [8:0] retry_limit);
+    owed_head_t        head;
+    logic       [10:0] best;
+    logic       [10:0] key;
+    logic       [ 7:0] offset;
+    logic       [ 2:0] rank;
+    logic              eligible;
+    head = '0;
+    head.reason = NAK_LOST;
+    best = '1;
+
+    if (owed.far_valid) begin
+      head.valid = 1'b1;
+      head.beyond = 1'b1;
+      head.psn = owed.far_psn;
+      best = {3'd1, 8'd0};
+    end else if (owed.rsp_far_valid) begin
+      head.valid = 1'b1;
+      head.beyond = 1'b1;
+      head.rsp = 1'b1;
+      head.psn = owed.rsp_far_psn;
+      best = {3'd3, 8'd0};
+    end
+
+    for (int i = 0; i < OWED_SLOTS; i++) begin
+      if (owed.slot[i].rsp) begin
+        offset = {3'b000, 5'(owed.slot[i].psn[RSP_WINDOW_W-1:0] - resp_epsn[RSP_WINDOW_W-1:0])};
+      end else begin
+        offset = owed.slot[i].psn - epsn[7:0];
+      end
+      unique case (owed.slot[i].reason)
+        2'(NAK_LOST):        rank = owed.slot[i].rsp ? 3'd2 : 3'd0;
+        2'(NAK_RETRY_LATER): rank = owed.slot[i].rsp ? 3'd5 : 3'd4;
+        default:             rank = owed.slot[i].rsp ? 3'd7 : 3'd6;
+      endcase
+      eligible = owed.slot[i].valid && !(rank == 3'd4 && {1'b0, offset} >= retry_limit);
+      key = {rank, offset};
+      if (eligible && (!head.valid || key < best)) begin
+        best = key;
+        head.valid = 1'b1;
+        head.beyond = 1'b0;
+        head.slot = ($clog2(OWED_SLOTS))'(i);
+        head.rsp = owed.slot[i].rsp;
+        head.reason = qh_nak_e'(4'(owed.slot[i].reason));
+        head.psn = owed.slot[i].rsp ? resp_epsn + PSN_W'(offset) : epsn + PSN_W'(offset);
+      end
+    end
+    return head;
+  endfunction
+
+  function automatic owed_t owed_drop(input owed_t owed, input owed_head_t head);
+    owed_t rest;
+    rest = owed;
+    if (head.valid && head.beyond && head.rsp) rest.rsp_far_valid = 1'b0;
+    else if (head.valid && head.beyond) rest.far_valid = 1'b0;
+    else if (head.valid) rest.slot[head.slot].valid = 1'b0;
+    return rest;
+  endfunction
+
+  function automatic logic owed_any(input owed_t owed);
+    logic any;
+    any = owed.far_valid || owed.rsp_far_valid;
+    for (int i = 0; i < OWED_SLOTS; i++) any |= owed.slot[i].valid;
+    return any;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

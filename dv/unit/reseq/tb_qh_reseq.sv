@@ -144,6 +144,18 @@ module tb_qh_reseq;
   logic [PSN_W-1:0] n_psn[N_SLOTS][$];
   int n_time[N_SLOTS][$];
   logic n_maybe[N_SLOTS][$];
+  // A retry-later NAK that is owed but may wait behind a lower refused PSN whose NAK has gone
+  logic n_wait[N_SLOTS][$];
+  // NAKs still owed when the entry was gathered, sent after its eviction, and whether each must be
+  qh_nak_e e_reason[N_SLOTS][$];
+  logic [PSN_W-1:0] e_psn[N_SLOTS][$];
+  logic e_firm[N_SLOTS][$];
+  // NAKs the design dropped for want of a slot, not yet noted by the bench
+  int d_slot[$];
+  logic [PSN_W-1:0] d_psn[$];
+  int overflow_seen = 0;
+  int evicted_naks_seen = 0;
+  int waited_naks_seen = 0;
   int m_last[N_SLOTS][N_PATHS];
   int m_pending[N_SLOTS][N_PATHS];
 
@@ -248,8 +260,27 @@ module tb_qh_reseq;
     return 1'b0;
   endfunction
 
+  // A lower refused PSN with no firm NAK owed may have had its NAK sent, and then a retry-later
+  // NAK above it waits
+  function automatic logic retry_gated(input int s, input logic [PSN_W-1:0] psn);
+    int c;
+    logic [PSN_W-1:0] q;
+    logic owed;
+    c = s_conn[s];
+    for (q = c_epsn[c]; q != psn && PSN_W'(q - c_epsn[c]) < PSN_W'(WINDOW); q++) begin
+      if (!c_ref[c][q[WINDOW_W-1:0]]) continue;
+      owed = 1'b0;
+      for (int i = 0; i < n_psn[s].size(); i++) if (n_psn[s][i] == q && !n_maybe[s][i]) owed = 1'b1;
+      if (!owed) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic firm_nak_pending(input int s);
-    for (int i = 0; i < n_maybe[s].size(); i++) if (!n_maybe[s][i]) return 1'b1;
+    for (int i = 0; i < n_maybe[s].size(); i++) begin
+      if (!n_maybe[s][i]) return 1'b1;
+      if (n_wait[s][i] && !retry_gated(s, n_psn[s][i])) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -294,21 +325,44 @@ module tb_qh_reseq;
   function automatic void note_nak(input int s, input qh_nak_e reason, input logic [PSN_W-1:0] psn,
                                    input logic certain, input int at);
     logic maybe;
-    // A retry-later NAK may wait behind an earlier refusal for a resend that the bench never
-    // sends, so only its contents are checked
-    maybe = !certain || reason == NAK_RETRY_LATER;
+    logic waits;
+    // The design found no slot for it
+    for (int i = 0; i < d_slot.size(); i++) begin
+      if (d_slot[i] == s && d_psn[i] == psn) begin
+        d_slot.delete(i);
+        d_psn.delete(i);
+        if (trace) $display("%0d nak idx %0d psn %06h dropped", at, slot_idx[s], psn);
+        // It still raises an acknowledgment
+        a_credit[s]++;
+        return;
+      end
+    end
+    // A refusal that replaces a lost NAK already built is left to the resend that NAK asks for,
+    // also when that NAK has just been taken and its ack-sent update has not yet landed
+    maybe = !certain;
+    if (reason != NAK_LOST && a_last_nak[s] && a_last_reason[s] == NAK_LOST &&
+        a_last_nak_psn[s] == psn && at - a_last[s] < 16)
+      maybe = 1'b1;
     for (int i = 0; i < n_reason[s].size(); i++) begin
       if (n_psn[s][i] != psn) continue;
-      if (reason == NAK_LOST || n_reason[s][i] == reason) maybe = 1'b1;
-      else n_maybe[s][i] = 1'b1;
+      if (reason == NAK_LOST || n_reason[s][i] == reason || n_reason[s][i] == NAK_LOST) maybe = 1'b1;
+      if (reason != NAK_LOST && n_reason[s][i] != reason) begin
+        n_maybe[s][i] = 1'b1;
+        n_wait[s][i]  = 1'b0;
+      end
     end
+    // A retry-later NAK may wait behind an earlier refusal for a resend that the bench never
+    // sends, so it is owed only while nothing gates it, and always at eviction
+    waits = !maybe && reason == NAK_RETRY_LATER;
     n_reason[s].push_back(reason);
     n_psn[s].push_back(psn);
     n_time[s].push_back(at);
-    n_maybe[s].push_back(maybe);
+    n_maybe[s].push_back(maybe || waits);
+    n_wait[s].push_back(waits);
     if (trace)
-      $display("%0d nak idx %0d reason %0d psn %06h maybe %0d", at, slot_idx[s], reason, psn, maybe);
-    if (maybe) a_credit[s]++;
+      $display("%0d nak idx %0d reason %0d psn %06h maybe %0d waits %0d", at, slot_idx[s], reason,
+               psn, maybe, waits);
+    if (maybe || waits) a_credit[s]++;
     else arm_force(s);
   endfunction
 
@@ -319,7 +373,12 @@ module tb_qh_reseq;
 
   // A PSN found new withdraws the NAK owed for it, which may still go out if it was built already
   function automatic void withdraw_nak(input int s, input logic [PSN_W-1:0] psn);
-    for (int i = 0; i < n_reason[s].size(); i++) if (n_psn[s][i] == psn) n_maybe[s][i] = 1'b1;
+    for (int i = 0; i < n_reason[s].size(); i++) begin
+      if (n_psn[s][i] == psn) begin
+        n_maybe[s][i] = 1'b1;
+        n_wait[s][i]  = 1'b0;
+      end
+    end
   endfunction
 
   // Fresh connections, as software writes them
@@ -369,6 +428,7 @@ module tb_qh_reseq;
     n_psn[s].delete();
     n_time[s].delete();
     n_maybe[s].delete();
+    n_wait[s].delete();
     for (int p = 0; p < N_PATHS; p++) begin
       m_last[s][p] = -1;
       m_pending[s][p] = -1;
@@ -735,6 +795,33 @@ module tb_qh_reseq;
     end
   endfunction
 
+  function automatic void take_overflow();
+    int s;
+    int k;
+    logic [PSN_W-1:0] psn;
+    s = slot_of_idx(dut.u_apply.s1_idx);
+    psn = (dut.u_apply.s1_op == qh_reseq_pkg::STEP_CHECK && dut.u_apply.s1_result == CHK_NEW) ?
+        dut.u_apply.s1_pred : dut.u_apply.s1_psn;
+    overflow_seen++;
+    if (s < 0) begin
+      fail($sformatf("NAK overflow on idx %0d never filled", dut.u_apply.s1_idx));
+      return;
+    end
+    k = -1;
+    for (int i = 0; i < n_psn[s].size(); i++) if (n_psn[s][i] == psn) k = i;
+    if (trace) $display("%0d nak overflow idx %0d psn %06h noted %0d", cycle, slot_idx[s], psn, k);
+    if (k >= 0) begin
+      n_reason[s].delete(k);
+      n_psn[s].delete(k);
+      n_time[s].delete(k);
+      n_maybe[s].delete(k);
+      n_wait[s].delete(k);
+    end else begin
+      d_slot.push_back(s);
+      d_psn.push_back(psn);
+    end
+  endfunction
+
   function automatic void take_placed();
     int s;
     int c;
@@ -814,6 +901,20 @@ module tb_qh_reseq;
             fail($sformatf("acknowledgment for evicted conn %04h carries wrong peer fields",
                            ackreq.conn));
           if (trace) $display("%0d stale ack conn %04h offered %0d", cycle, ackreq.conn, ack_offer);
+          if (ackreq.nak) begin
+            k = -1;
+            for (int j = 0; j < e_psn[i].size(); j++)
+              if (k < 0 && e_psn[i][j] == ackreq.nak_psn && e_reason[i][j] == ackreq.nak_reason) k = j;
+            if (k < 0) begin
+              fail($sformatf("NAK reason %0d psn %06h of evicted conn %04h was never given",
+                             ackreq.nak_reason, ackreq.nak_psn, ackreq.conn));
+            end else begin
+              e_psn[i].delete(k);
+              e_reason[i].delete(k);
+              e_firm[i].delete(k);
+              evicted_naks_seen++;
+            end
+          end
           stale_seen++;
           evicted_seen++;
           evicted_cum = ackreq.cum_psn;
@@ -865,7 +966,7 @@ module tb_qh_reseq;
     if (ackreq.nak) begin
       k = -1;
       for (int i = 0; i < n_reason[s].size(); i++)
-        if (k < 0 && !n_maybe[s][i] && n_reason[s][i] == ackreq.nak_reason &&
+        if (k < 0 && (!n_maybe[s][i] || n_wait[s][i]) && n_reason[s][i] == ackreq.nak_reason &&
             n_psn[s][i] == ackreq.nak_psn)
           k = i;
       for (int i = 0; i < n_reason[s].size(); i++)
@@ -875,10 +976,12 @@ module tb_qh_reseq;
                        ackreq.nak_reason, ackreq.nak_psn, ackreq.conn));
       end else begin
         nak_cause = 1'b1;
+        if (n_wait[s][k]) waited_naks_seen++;
         n_reason[s].delete(k);
         n_psn[s].delete(k);
         n_time[s].delete(k);
         n_maybe[s].delete(k);
+        n_wait[s].delete(k);
         for (int i = n_reason[s].size() - 1; i >= 0; i--)
           if (n_maybe[s][i] && n_reason[s][i] == ackreq.nak_reason && n_psn[s][i] == ackreq.nak_psn)
           begin
@@ -886,6 +989,7 @@ module tb_qh_reseq;
             n_psn[s].delete(i);
             n_time[s].delete(i);
             n_maybe[s].delete(i);
+            n_wait[s].delete(i);
           end
       end
     end
@@ -983,6 +1087,14 @@ module tb_qh_reseq;
     void'(g_resp.pop_front());
     void'(g_rcv.pop_front());
     void'(g_plc.pop_front());
+    for (int i = 0; i < e_firm[s].size(); i++)
+      if (e_firm[s][i])
+        fail($sformatf("NAK reason %0d psn %06h owed by evicted conn %04h never sent", e_reason[s][i],
+                       e_psn[s][i], conn_num[s_last_evicted[s]]));
+    e_reason[s] = n_reason[s];
+    e_psn[s] = n_psn[s];
+    e_firm[s].delete();
+    for (int i = 0; i < n_maybe[s].size(); i++) e_firm[s].push_back(!n_maybe[s][i] || n_wait[s][i]);
     c_slot[c] = -1;
     s_last_evicted[s] = c;
     s_final_epsn[s] = c_epsn[c];
@@ -1033,7 +1145,9 @@ module tb_qh_reseq;
         end
       end
 
-      if (a_force_budget[s] > 0 && ackreq.ready) begin
+      // The acknowledgments of evicted entries go first, one for each NAK they owe
+      if (a_force_budget[s] > 0 && ackreq.ready && !dut.u_ack.final_q_valid &&
+          !dut.u_ack.final_more_valid) begin
         a_force_budget[s]--;
         if (a_force_budget[s] == 0) begin
           fail($sformatf("conn %04h: no acknowledgment after reack or NAK at %0d", conn_num[c],
@@ -1084,6 +1198,9 @@ module tb_qh_reseq;
       end
       if (placed.valid && placed.ready) take_placed();
       if (chk.chk_resp_valid) take_chk_resp();
+
+      // A NAK that finds every owed slot taken is dropped and counted, as the specification allows
+      if (dut.u_apply.u_owed.s1_overflow) take_overflow();
 
       if (pin.valid) begin
         s = slot_of_idx(pin.idx);
@@ -2086,10 +2203,17 @@ module tb_qh_reseq;
         fail($sformatf("conn %04h: passed records never released", conn_num[c]));
     end
     for (int s = 0; s < N_SLOTS; s++) if (s_pins[s] != 0) fail("pins never released");
+    for (int s = 0; s < N_SLOTS; s++)
+      for (int i = 0; i < e_firm[s].size(); i++)
+        if (e_firm[s][i])
+          fail($sformatf("NAK reason %0d psn %06h owed by evicted conn %04h never sent",
+                         e_reason[s][i], e_psn[s][i], conn_num[s_last_evicted[s]]));
 
     $display("cycles %0d, records %0d, acknowledgments %0d", cycle, rec_seen.sum(), a_seen.sum());
     $display("refused for the pool %0d, lost predecessors %0d, busy NAKs %0d, mark-only acknowledgments %0d",
              retry_seen, lost_seen, busy_seen, mark_only_seen);
+    $display("retry-later NAKs sent %0d, NAKs sent after eviction %0d, NAKs without a slot %0d",
+             waited_naks_seen, evicted_naks_seen, overflow_seen);
     if (errors == 0) $display("PASS tb_qh_reseq");
     else begin
       $display("FAIL tb_qh_reseq: %0d errors", errors);
