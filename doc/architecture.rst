@@ -927,37 +927,50 @@ report.
 Owed NAKs
 ~~~~~~~~~
 
-Each entry keeps the NAKs it owes in a third window RAM beside the two bitmaps, read and written
-by the same stages and bypassed the same way. It holds a 2-bit reason per PSN of the request
-window and per PSN of the response window, and one lost predecessor past each window.
+Each entry keeps the NAKs it owes in a third RAM beside the two bitmaps, read and written by the
+same stages and bypassed the same way. The word holds six places and one lost predecessor past
+each window. A place names its PSN by the low bits that index the window, which is enough
+because nothing owed lies below the cumulative point.
 
 =========================  =====  ==========================================================
 Field                      Bits   Contents
 =========================  =====  ==========================================================
-``req``                    512    reason owed per request PSN (0 none, 1 lost, 2 retry later,
-                                  3 access), indexed by the PSN's low 8 bits
-``rsp``                    64     the same per response PSN, low 5 bits (never access)
+``slot[i].valid``          1      the place holds a NAK
+``slot[i].rsp``            1      the PSN is of the response window
+``slot[i].reason``         2      1 lost, 2 retry later, 3 access
+``slot[i].psn``            8      low 8 bits of a request PSN, low 5 of a response PSN
 ``far_valid``, ``far_psn`` 2 x 25 lowest lost predecessor past each window
 =========================  =====  ==========================================================
 
-Stage 1 applies the operation to this word. A check found new clears its PSN and, when its chain
-predecessor is lost, writes lost there unless a refusal is owed for it. A check refused for the
-pool, a NAK from ``qh_rx`` (access, or the responder's retry later) and a ring refusal write their
-reason over whatever is owed. An ack-sent update clears the PSN it reported if the reason there is
-still the one reported, and a fill clears the word. Stage 1 also rotates the three reason masks
-(lost, retry, access) of each window to its cumulative point, so stage 2 only runs the
-find-first-one searches, one per mask and window, in parallel with the advance. Stage 2 then
-writes the first owed NAK into the state word's ``nak`` fields in the order lost, retry later,
-access and request before response. A fourth request mask marks the refused PSNs that owe
-nothing, whose NAK has gone, and a retry-later NAK is skipped while the first of those lies below
-it. Any write that turns the state word's ``nak`` on raises the flag, which covers a NAK that
-stops waiting when the copy of the lower PSN is marked. An advance clears the owed reasons of
-the PSNs it passes, as it clears their bitmaps. The state word is what the builder reads from its own copy,
-so the builder is unchanged and always reports the current head of the set. Nothing owed is below
-``epsn``. A refused PSN stops the advance, and a lost PSN is cleared when it is marked, before it
-can be placed.
+That is 122 bits per entry and 31,232 bits for the 256 entries, against 160,256 for the earlier
+word of a 2-bit reason per PSN. The cost is the limit of six. A seventh NAK is dropped and
+counted in NAK_OVERFLOW, and its packet waits for the sender's timer, which must cover NAKs lost
+in the fabric anyway. Six NAKs outstanding on one connection need six losses or refusals inside
+one round trip, which none of the loss tests reaches. We also looked at deriving lost NAKs from
+the holes of the bitmaps with a pointer per window and refusals from the refused marks. That
+needs no limit, but a hole is no evidence of loss on a sprayed connection, and the mark cannot
+tell a retry-later refusal from an access fault, so it still needs a reason and a sent bit per
+PSN.
 
-An ack-sent update whose NAK is cleared while more remain leaves ``nak`` set, and the builder's
+The module ``qh_reseq_owed`` holds this logic. Stage 1 applies the operation to the places. A
+check found new frees the place of its PSN and, when its chain predecessor is lost, puts a lost
+NAK there unless that PSN is owed already. A check refused for the pool, a NAK from ``qh_rx``
+(access, or the responder's retry later) and a ring refusal write their reason into the place of
+their PSN or into the first free place. An ack-sent update frees the place of the PSN it
+reported if the reason there is still the one reported, or if it reported a lost NAK, because
+that resend answers a refusal that came after it too. A fill and a gather free every place.
+
+Stage 2 picks the head of the set among the six places and the two far PSNs, by rank (lost
+request, far request, lost response, far response, retry-later request, retry-later response,
+access) and then by offset from the cumulative point, and writes it into the state word's
+``nak`` fields. The builder reads those from its own copy, so it always reports the current head.
+Stage 1 also rotates a mask of the refused PSNs that owe nothing, whose NAK has gone, and a
+request retry-later NAK is passed over while the first of those lies below it. Any write that
+turns the state word's ``nak`` on raises the flag, which covers a NAK that stops waiting when
+the copy of the lower PSN is marked. An advance frees the places it passes, although nothing
+owed is ever passed. A refused PSN stops the advance, and a lost PSN is freed when it is marked.
+
+An ack-sent update whose NAK is freed while more remain leaves ``nak`` set, and the builder's
 usual rule raises the flag again at once. A NAK that arrives while an acknowledgment is being
 built or is waiting in ``qh_tx`` is written into the set, and the flag raised by that ack-sent
 update carries it in the next acknowledgment. The owed NAKs therefore never wait on transmit,
@@ -966,14 +979,24 @@ and placement and ``qh_rx`` never wait on them.
 ``formal/reseq`` checks stages 1 and 2 on one entry that is fed back its own writes, with one
 operation every other cycle as the busy test of stage 0 gives, and watches one free PSN. It
 asserts that the PSN is marked at most once until it is cleared, refused or passed, that the
-cumulative point passes it only once it is marked and placed, and that the NAK written into the
-state word never names it while it is marked. PSNs are kept within 8 of the entry's first
-cumulative points, and the check is bounded to 6 cycles, which covers two operations. The last
-property is also the bound checker's ``a_no_nak_received``.
+cumulative point passes it only once it is marked and placed, and that neither the NAK written
+into the state word nor any owed place names it while it is marked. PSNs are kept within 8 of
+the entry's first cumulative points, and the check is bounded to 7 cycles, which covers two
+operations. The bound checker asserts the same rules on every entry in simulation
+(``a_mark_once``, ``a_advance_marked``, ``a_no_nak_received``, ``a_owed_not_received``), and also
+that no PSN is owed twice and that each record pick of a release job is the lowest offset left
+(``a_release_order``).
 
-The owed-NAK RAM is 256 x 626 bits (160,256 bits). A gather does not return it, because the
-context record has no place for it, and the acknowledgment owed at eviction carries only the
-head of the set.
+At a gather the entry's places go with its state into the queue of acknowledgments due at
+eviction, less a NAK the builder has already read, and the gather frees them in the RAM. The
+builder sends the head from that state, then one acknowledgment for each other place, in the
+order above but without the retry-later wait, since the window is gone. ``qh_rx`` gives its pin
+back as it pushes a clear, NAK, re-acknowledgment or mark, so a gather can overtake these in the
+side queues. At each gather we count the entries in each of the four queues, and a fill waits at
+stage 0 until those entries have left, so they still reach the connection that raised them. A
+per-entry bit notes entries gathered and not yet refilled, and a refill of such an entry queues
+whatever the old connection made due in between (flag up, timer running or places taken) in the
+same way as the gather does.
 
 A refused PSN is marked with placed set and received clear, which no other state uses. A check
 refused for the pool, a clear and a ring refusal all leave this mark, a check that takes the PSN
@@ -985,14 +1008,16 @@ new in stage 2 drops a match, and an entry ages out after three to four ticks of
 counter. The busy NAK room that ``qh_rx`` sees includes two free entries of this table.
 
 An entry given up with an acknowledgment due still owes it to the sender. A gather reads the
-entry like any operation, and when it reaches stage 2 with the entry's flag up or its timer
-running, the state it read goes into an 8-entry queue and the flag and timer are cleared. The
+entry like any operation, and when it reaches stage 2 with the entry's flag up, its timer
+running or a NAK owed, the state it read and its owed places go into an 8-entry queue, and the
+flag, the timer and the places are cleared. The
 builder sends these ahead of busy NAKs and built acknowledgments, with ``rack`` set and no ack-sent
 update, because the entry is about to be refilled. A re-acknowledgment marks the entry dirty, so
 an entry that owes only a duplicate's acknowledgment is gathered too.
 
 The file ``qh_reseq.sv`` holds the side queues, stage 0, the RAMs and the gather answer.
-``qh_reseq_apply`` holds stages 1 and 2, ``qh_reseq_ack`` stage 3 and the acknowledgment builder,
+``qh_reseq_apply`` holds stages 1 and 2 with ``qh_reseq_owed`` for the owed NAKs,
+``qh_reseq_ack`` stage 3 and the acknowledgment builder,
 and ``qh_reseq_pool`` the parked records. The pool keeps the connection, PSN, kind and last flag of
 each record in flops, because every advance compares all 64, and the record bodies (64 x 152 bits)
 in a RAM wrapper. A release job runs in three steps. The head advance loads a candidate bit and a

@@ -374,13 +374,13 @@ through them, before the RTL was tested.
    * - N2
      - The owed-NAK RAM adds 160,256 bits, which takes the storage named in the documents to about 1.71 Mbit against 1.5 Mbit.
      - major
-     - Not fixed. Keeping one owed bit per PSN and taking the reason from the mark would drop access NAKs above the lowest, which ``refusal_naks`` requires.
-     - none (no hierarchical synthesis has measured the total)
+     - Each entry keeps six owed places (PSN low bits and reason) and the two far PSNs, 122 bits, so the RAM is 31,232 bits. A seventh NAK is dropped, counted in NAK_OVERFLOW and left to the sender's timer. The places and the head order are in ``qh_reseq_owed``.
+     - reseq unit testbench (every owed NAK sent, retry-later ones once nothing gates them, the rest after eviction), planned with ``refusal_naks`` 327, ``loss_ratio`` 113 and ``random_stream`` 11 to 13, none of which has run on the six places yet; no hierarchical synthesis has measured the total
    * - N3
      - A lost NAK is already in an acknowledgment when the timer resend of its PSN is refused. The refusal replaces the lost reason, the ack-sent update then leaves it, and the sender resends that PSN twice.
      - minor
-     - Not fixed. The specification states that the sender gets both.
-     - none
+     - An ack-sent update that reported a lost NAK frees the place of its PSN whatever reason is there now, because the resend that NAK asks for also answers the refusal.
+     - reseq unit testbench (accepts either NAK when a refusal meets a lost NAK of its PSN, but does not yet require one of the two); no directed top-level case
    * - N4
      - The lowest lost predecessor past the window had no rule for the window moving up to it, for its rank against the lost PSNs in the window, or for a copy of it arriving.
      - minor

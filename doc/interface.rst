@@ -578,9 +578,9 @@ e   Name                  Counted when
                           error or retry limit)
 29  RING_FULL             a send was refused with retry later for want of a slot
 30  RX_SEND               a send took a slot
+31  NAK_OVERFLOW          a NAK found its connection's six owed places taken and was
+                          not kept (see Loss recovery)
 === ===================== ===========================================================
-
-Counter 31 exists and stays at zero.
 
 Doorbells and inline sends
 --------------------------
@@ -1338,14 +1338,17 @@ A busy lookup leaves no context, so that NAK is built from the packet header alo
 ignores it. Busy NAKs wait in a 4-entry queue, and one that would leave fewer than two places
 free is not sent, which leaves its packet to the timer.
 
-Every NAK a receiver raises while the connection's context stays cached is sent, and placement
-never waits for it. An acknowledgment carries
-one NAK, so a connection keeps the NAKs it owes as a set, with one entry per PSN of each window
-holding the NAK's reason (lost, retry later or access). The acknowledgment built next names the
-lowest owed PSN of the first reason that has one, in the order lost, retry later, access, and
-within a reason the request sequence before the response sequence. Once the transmitter has
-taken that acknowledgment, its PSN is no longer owed, and if another NAK is owed a new
-acknowledgment is due at once.
+Every NAK a receiver raises is sent unless the set below is full, and placement never waits for
+it. An acknowledgment carries one NAK, so a connection keeps the NAKs it owes as a set of up to
+six places, each holding a PSN of either window and the NAK's reason (lost, retry later or
+access). The acknowledgment built next names the lowest owed PSN of the first reason that has
+one, in the order lost, retry later, access, and within a reason the request sequence before the
+response sequence. Once the transmitter has taken that acknowledgment, its PSN is no longer owed,
+and if another NAK is owed a new acknowledgment is due at once.
+
+A NAK that needs a new place while all six are taken is not kept and counts NAK_OVERFLOW. Its
+packet is left to the sender's retransmission timer, which covers a NAK lost in the fabric in the
+same way. Only a connection with six NAKs outstanding at once can lose one like this.
 
 A retry-later NAK of the request sequence waits while a lower PSN of the window keeps a refused
 mark whose NAK has already gone, because the sender keeps one refused PSN per connection and
@@ -1353,8 +1356,8 @@ would ignore a second. It becomes due once a copy of that lower PSN has been tak
 other reasons do not wait for it. With PSNs 101 and 102 both refused for the pool, for example,
 the NAK for 101 goes at once and the NAK for 102 when the resend of 101 has been taken.
 
-A lost predecessor at or beyond the window has no entry of its own. A connection keeps one such
-PSN per sequence, the lowest, because a sender that keeps to its window never sends a packet that
+A lost predecessor at or beyond the window takes none of the six places. A connection keeps one
+such PSN per sequence, the lowest, because a sender that keeps to its window never sends a packet that
 far ahead, so a NAK for it names no open packet. That PSN keeps its place until its NAK is sent
 or a copy of it arrives, also once the window has moved up to it, and it ranks after the lost
 PSNs inside the window.
@@ -1364,14 +1367,20 @@ The set changes as follows:
 * A NAK for a PSN adds that PSN with the NAK's reason. A refusal replaces any NAK still owed for
   the same PSN, and a lost NAK for a PSN already owed adds nothing. A NAK equal to one that an
   acknowledgment already carries, and that the transmitter has not yet taken, adds nothing
-  either. A refusal that replaces a lost NAK already carried by such an acknowledgment is owed
-  as well, so the sender gets both.
+  either. A refusal that replaces a lost NAK already carried by such an acknowledgment is no
+  longer owed once that acknowledgment has been taken, because the resend that the lost NAK asks
+  for answers the refusal too. The sender thus resends that PSN once, not twice.
 * A PSN that a check finds new (marked received) is no longer owed, because its copy has arrived.
   An acknowledgment already built keeps its NAK.
 * A fill empties the set.
 
-An eviction ends the set. The acknowledgment sent at eviction (below) carries the NAK that would
-have gone next, and the others are left to the sender's timer.
+An eviction ends the set, and every NAK in it is sent. The acknowledgment sent at eviction
+(below) carries the NAK that would have gone next, and one more acknowledgment follows for each
+other NAK owed, in the same order. A retry-later NAK does not wait behind a refused PSN there,
+so the sender may ignore it and leave that packet to its timer. A NAK already built into an
+acknowledgment is not repeated. Clears, NAKs, re-acknowledgments and marks that ``qh_rx`` raised
+before the gather are applied to the connection that raised them before the entry is refilled,
+and an acknowledgment they make due by then is sent in the same way at the refill.
 
 For example, with ``epsn`` 100, an access NAK for 104 owed and an acknowledgment naming it in the
 transmitter, access faults at 105 and 106 and a chain check that finds 102 lost give three more

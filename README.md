@@ -58,9 +58,10 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   from the `INLINE_DB` write to the first flit, and carry the immediate of the window's
   `INLINE_IMM` register. Other inline doorbells read the send queue, and every window is released
   once it is copied or its doorbell is applied.
-- Receive checks in a fixed order, each drop counted by cause. A receiver keeps every NAK it
-  owes per PSN (lost, retry later, access) and sends each one, lowest first by reason, so no NAK
-  is dropped and placement never waits on transmit. A frame that finds no packet slot
+- Receive checks in a fixed order, each drop counted by cause. A receiver keeps up to six NAKs it
+  owes per connection (lost, retry later, access) and sends each one, lowest first by reason, also
+  after an eviction, and placement never waits on transmit. A seventh is counted in NAK_OVERFLOW
+  and left to the sender's timer. A frame that finds no packet slot
   waits in its buffer, and a busy context set answers retry later. A packet the receiver refused
   keeps a refused mark, so its successors do not NAK it as lost.
 - Translation by key and offset through a 64-entry region cache, a 256-entry TLB and four parallel
@@ -157,7 +158,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 28.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 36.9 cycles | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.5 % of lines and 98.3 % of branches for the design, every unit at 98.3 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 61 of 61 cover points hit | `make coverage` after `make test` |
-| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | about 1.74 Mbit, estimated from 1,347,712 macro bits measured in eleven units, the 231,040 of the last qh_reseq netlist and its new 160,256-bit RAM (see Synthesis) | unit targets of `make synth` |
+| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | about 1.61 Mbit, estimated from 1,347,712 macro bits measured in eleven units, the 231,040 of the last qh_reseq netlist and its owed-NAK RAM of 31,232 data bits (see Synthesis) | unit targets of `make synth` |
 
 ### Synthesis
 
@@ -197,8 +198,8 @@ than the 1,800 s default. The slack is the worst setup slack at the slow corner 
 | qh_resp | 154,891 | 17,693 | 13 x 32x46, 1 x 64x64 | 23,232 | +576 ps | 0 | this tree |
 
 The macro bits measured add up to 1,347,712 without qh_reseq. Its last measured netlist held
-231,040 macro bits before the owed-NAK RAM (256 x 626 bits) was added, so the design is over the
-1,572,864-bit limit (see the known issues).
+231,040 macro bits before the owed-NAK RAM (now 256 x 122 bits) was added, so the design is over
+the 1,572,864-bit limit (see the known issues).
 
 qh_ctx blew up in ABC because each of its 256 entries compared and added seven pin changes every
 cycle. Ports that name the same entry are now merged into one change first, which took the
@@ -227,8 +228,8 @@ Targets and timing:
 - The qh_rel timer wheel RAM takes its read address through adder, mux and compare logic, and the
   read data of the qh_rel RAMs pass through the write merge and the decide stage before a flop.
 - No hierarchical run of the whole design was made. The measured macro bits reach 1,347,712
-  without qh_reseq, which held 231,040 before its owed-NAK RAM of 160,256 bits was added, so the
-  design is about 1.7 Mbit against the 1.5 Mbit (1,572,864-bit) limit. qh_rel holds 249,856
+  without qh_reseq, which held 231,040 before its owed-NAK RAM of 31,232 data bits was added, so
+  the design is about 1.61 Mbit against the 1.5 Mbit (1,572,864-bit) limit, about 37 kbit over. qh_rel holds 249,856
   data bits against its 88,064-bit plan, and was not brought back to it.
 - Striped paths still take one flit a cycle from qh_tx, so a path of W links carries about one
   link's worth: 49.7 Gb/s against 189.1 Gb/s (26.3 %) in `throughput_striped` seed 99 and
@@ -248,11 +249,15 @@ Targets and timing:
   (`a_no_nak_invalid`).
 - Formal: `formal/resp` is bounded to depth 12 at 4 entries and 2 slots, where an atomic gets only
   as far as its line read, so its write-once rules are checked in simulation only. `formal/reseq`
-  covers one entry and one watched PSN, bounded to depth 6. The qh_rel one-content-per-PSN task is
+  covers one entry and one watched PSN, bounded to depth 7 (depth 8 ran past 6 minutes in its
+  last step). The qh_rel one-content-per-PSN task is
   bounded to depth 6, because a 2-step induction and PDR both passed the 900 s limit, and its
   window task, proved by PDR, follows almost directly from the capped window. The qh_link proof is
   bounded to 20 cycles and runs its buffer at one credit a flit. The queue of acknowledgments due
-  at eviction and the PSN order of completions are not proved.
+  at eviction and the PSN order of completions are not proved. They are asserted in simulation
+  only (`a_final_room`, `a_release_order`). The queue cannot be bounded inside qh_reseq, because
+  it drains only as fast as qh_tx takes acknowledgments, and an entry now stays in it for one
+  acknowledgment per owed NAK.
 - Mutants: M37 (reset value of the qh_resp time counter) and M39 (qh_resp job defaults) are the
   two waivers. M37 is argued equivalent, but its proof ran out of memory and was not retried on a
   smaller harness. M21 and the second draw's M32 left the table with lines that nothing replaces
@@ -296,10 +301,19 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 Other weaknesses:
 
-- The owed-NAK rule gives a PSN two resends when a refusal replaces a lost NAK that is already in
-  an acknowledgment (design review row N3). Owed NAKs other than the first are lost when their
-  entry is evicted, because the eviction acknowledgment carries only the first, and NAKs and
-  re-acknowledgments queued at a gather are not carried across it.
+- The six owed-NAK places, the NAKs sent after an eviction and the fill that waits for side
+  operations queued before a gather have not run at top level, because the simulator build did
+  not finish on the loaded machine. The reseq unit testbench ran seeds 1 and 2 only, which failed
+  on the bench's deadline for a re-acknowledgment queued behind the acknowledgments of evicted
+  entries. The deadline now pauses while those are sent, and that bench has not been rerun. In
+  the record-pool phase of that bench about 640 NAKs per run found no free place, because
+  retry-later NAKs that wait behind a refused PSN hold places while the bench never resends it.
+- `formal/reseq` passed at depth 7 (74 s) with the added rule that no owed place names a marked
+  PSN.
+- A clear that qh_rx pushes just before its entry is gathered reaches the window after the gather
+  has returned it, so the written-back record can hold that PSN as received and not placed, and a
+  refill of the same connection would then drop every copy of it as a duplicate. Found by
+  reasoning, not seen in a test. The NAKs and re-acknowledgments of that case are now sent.
 - Why holding the responder's retry-later NAK made `read_loss` seed 311 hang in an earlier trial
   was not found. The design no longer holds any NAK.
 - The zero-initial-value repeats of `make test` do not vary the X-assign values, which Verilator
@@ -328,10 +342,10 @@ Other weaknesses:
 - No WQE completes while a resend of its connection still has to read it, so a connection whose
   resends back up behind a slow host memory holds its completions, and a rebuilding CTX_CMD fails
   until they are built.
-- `visit_busy_set` seed 126 was not shown to fail on the RTL before the tag split, and the qh_reseq
-  unit testbench checks only the contents of retry-later NAKs, not that each one is sent.
+- `visit_busy_set` seed 126 was not shown to fail on the RTL before the tag split. The qh_reseq
+  unit testbench accepts either NAK when a refusal meets a lost NAK of the same PSN, without
+  requiring one of the two.
 - The new qh_rel forwarding, refill and flood rules are covered only by the random phase of its
   unit testbench, and qh_rx has no unit testbench.
-- Long files: qh_reseq_apply.sv (697 lines), qh_rx, qh_tx, qh_tpt and qh_tx_chk are past the
-  split guideline.
+- Long files: qh_rx, qh_tx, qh_tpt and qh_tx_chk are past the split guideline.
 - The message model took 250 s of its 300 s limit on a loaded machine (`make model`).
