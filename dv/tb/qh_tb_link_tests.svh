@@ -132,6 +132,9 @@
     for (int n = 0; n < num_nodes; n++) begin
       qh_tb_lane_pkg::qh_lane_group g;
       g = qh_tb_lane_pkg::group_of(n);
+      // The last change may still be draining when the traffic is done
+      for (int c = 0; c < 20000 && (g.markers_in < 4 * 8 || g.markers_out < 4 * 8); c++)
+        env.cycles(1);
       if (g.markers_in != 4 * 8 || g.markers_out != 4 * 8 || g.striped_flits == 0)
         sb.error($sformatf("node %0d: %0d markers from the design, %0d to it, %0d striped flits",
                            n, g.markers_in, g.markers_out, g.striped_flits));
