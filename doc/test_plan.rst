@@ -143,8 +143,8 @@ Top-level tests
    * - one_path
      - Both instances switch to one path of four links before any traffic. Sprayed connections and
        one pinned to path 0 write in both directions, and frames must reach the fabric striped.
-       Writes pinned to path 2 must wait without a frame sent until the grouping returns to four
-       paths, and then complete. Markers must cross in both directions for both changes, and
+       Writes pinned to path 2 must leave on path 0 of the one path, as the path rule for pinned
+       connections says, and complete before the grouping returns to four paths. Markers must cross in both directions for both changes, and
        nothing may be dropped or resent.
    * - peer_restart
      - The fabric port of link 0 of node 0 restarts on its own, sends an init and withholds its

@@ -248,13 +248,16 @@
   endtask
 
   // Both nodes on one path of four links. Sprayed connections and one pinned to path 0 run both
-  // ways, and one pinned to path 2 waits until the grouping goes back to four paths.
+  // ways, and one pinned to path 2 sends on path 0 of the one path.
   task automatic test_one_path();
     int a[$] = '{700, 701, 702};
     int b[$] = '{800, 801, 802};
     qh_tb_lane_pkg::qh_lane_group g[2];
     start(12);
-    for (int n = 0; n < 2; n++) g[n] = qh_tb_lane_pkg::group_of(n);
+    for (int n = 0; n < 2; n++) begin
+      g[n] = qh_tb_lane_pkg::group_of(n);
+      g[n].pinned_paths = 1;
+    end
     for (int n = 0; n < 2; n++) drv[n].write_ok(REG_LINK_MODE, 32'hF2);
     for (int waited = 0; g[0].markers_in + g[0].markers_out + g[1].markers_in +
          g[1].markers_out < 16; waited += 16) begin
@@ -280,13 +283,12 @@
     wait_conns_idle(0, a, 400000, "one path");
     wait_conns_idle(1, b, 400000, "one path");
 
-    // Path 2 does not exist while the four links form one path
-    env.cycles(2000);
-    if (fabric.sent_end.exists(conn_key(0, 703)) || fabric.sent_end.exists(conn_key(1, 803)))
-      sb.error("a connection pinned to path 2 sent while the links formed one path");
-    if (model.nodes[0].conns[703].pending.size() != 2 ||
-        model.nodes[1].conns[803].pending.size() != 1)
-      sb.error("a write pinned to path 2 completed while the links formed one path");
+    // Under one path a connection pinned to path 2 sends on path 2 mod 1, which the lane groups
+    // check frame by frame
+    wait_conns_idle(0, '{703}, 400000, "pinned to path 2 under one path");
+    wait_conns_idle(1, '{803}, 400000, "pinned to path 2 under one path");
+    if (!fabric.sent_end.exists(conn_key(0, 703)) || !fabric.sent_end.exists(conn_key(1, 803)))
+      sb.error("a connection pinned to path 2 sent nothing while the links formed one path");
     for (int n = 0; n < 2; n++)
       if (g[n].striped_flits == 0) sb.error($sformatf("node %0d: no frame was striped", n));
 
