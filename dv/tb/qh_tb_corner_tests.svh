@@ -160,6 +160,8 @@
       sb.error($sformatf("%0d writes pinned to path 2 completed while link 2 was down",
                          12 - model.nodes[0].conns[730].pending.size()));
 
+    // The outage lasts 20,000 cycles, longer than wait_links waits on its own
+    env.cycles(12000);
     for (int n = 0; n < 2; n++) env.wait_links(n);
     env.wait_done(400000);
     expect_clean_links("pinned_down");
