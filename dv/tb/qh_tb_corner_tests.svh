@@ -295,6 +295,7 @@
       if (g[n].striped_flits == 0) sb.error($sformatf("node %0d: no frame was striped", n));
 
     for (int n = 0; n < 2; n++) drv[n].write_ok(REG_LINK_MODE, 32'hF0);
+    wait_markers(g, 32, "four paths");
     env.wait_done(400000);
     for (int n = 0; n < 2; n++)
       if (g[n].markers_in != 8 || g[n].markers_out != 8)
