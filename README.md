@@ -159,7 +159,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 28.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 36.9 cycles | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.5 % of lines and 98.3 % of branches for the design, every unit at 98.3 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 61 of 61 cover points hit | `make coverage` after `make test` |
-| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | about 1.61 Mbit, estimated from 1,347,712 macro bits measured in eleven units, the 231,040 of the last qh_reseq netlist and its owed-NAK RAM of 31,232 data bits (see Synthesis) | unit targets of `make synth` |
+| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,639,008 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 261,632, qh_rel 219,136, qh_sq 200,704, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). Macro bits were not measured on this tree (see Synthesis) | the elaboration step of `make synth` |
 
 ### Synthesis
 
@@ -174,6 +174,10 @@ not finish, a report is missing, a path is negative or the macro bits pass the l
 
 A one-read one-write RAM over 4,096 bits maps through `qh_ram_tiled` to up to three slices on the
 128 x 64, 64 x 64 and 32 x 46 register files, with narrow words packed several to a macro row.
+Every macro write pin (enable, address, data and mask) is driven from a flop of its own stack and
+column, so a write lands a cycle after the caller gives it, and a read of the line still waiting
+there takes its bits from a bypass. `syn/ram_check` compares this with plain arrays, and fails
+with the bypass removed. The change took qh_sq from -6,405 ps to -638 ps.
 
 `make synth` runs at the flow's default `SYNTH_MEMORY_MAX_BITS` of 4,096, so every array over
 4,096 bits sits behind a RAM wrapper. It was not run whole on this design. The figures below come
@@ -187,7 +191,7 @@ than the 1,800 s default. The slack is the worst setup slack at the slow corner 
 |---|---:|---:|---|---:|---:|---:|---|
 | qh_host | 79,665 | 13,099 | | 0 | +1,541 ps | 0 | before this round's changes |
 | qh_ctx | 101,269 | 9,583 | 3 x 128x64 | 24,576 | +833 ps | 0 | this tree |
-| qh_sq | 214,531 | 31,407 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | -6,405 ps | 14,149 | this tree |
+| qh_sq | 228,144 | 34,734 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | -638 ps | 14,059 | with the registered macro write port, before the other RTL changes of this tree |
 | qh_tx | 322,434 | 43,706 | 224 x 32x46, 2 x 64x64 | 337,920 | -1,174 ps | 708 | with a staging write register that was later removed |
 | qh_link | 115,229 | 20,286 | 64 x 128x64 | 524,288 | +1,300 ps | 0 | this tree |
 | qh_rx | 130,506 | 20,734 | | 0 | +1,087 ps | 0 | before the busy-NAK change of qh_rx_dispatch |
