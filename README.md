@@ -217,146 +217,122 @@ computing the entry matches and the PSN before the request a stage ahead.
 
 Targets and timing:
 
-- Synthesis: qh_sq misses 2.5 ns by 6,405 ps with 14,149 failing endpoints after its list engine
-  was pipelined (first design attempt). Its worst paths are single address flops
-  (`u_lists.w_addr`, `u_lists.ring_wr_ptr`) that drive about 370 write-mask pins through the lane
-  decode of `qh_ram_slice`, which `repair_design` leaves unbuffered, so the fix belongs in the RAM
-  wrapper (a mask flop per macro column). Its group stage misses by up to 611 ps from the read of
-  its stage-copy RAM.
+- Synthesis: qh_sq misses 2.5 ns by 638 ps with 14,059 failing endpoints after two design
+  attempts (the pipelined list engine, then the registered macro write port of the RAM wrapper,
+  which removed the -6,405 ps write-mask paths). Its worst path now runs from the read of the
+  group stage's stage-copy RAM through about 45 gates into `stage_fwd`.
 - Synthesis: qh_tx missed by 1,174 ps (708 endpoints) on a snapshot with a registered staging
   write, from the frame stream's `rd_words` to the staging `free_map`. The committed qh_tx has
-  not been measured, and the two bypasses of its intake were not checked on the netlist. A trial
-  with a registered staging read port moved the miss to 864 ps, but that trial is not merged.
-- Synthesis: qh_reseq is not measured, because both of its runs were killed for memory in ABC on
-  a shared machine. Its state, window and owed-NAK RAMs still take their read address from the
-  stage-0 pick and their write data from stage-2 logic.
+  not been measured, and the two bypasses of its intake were not checked on the netlist.
+- Synthesis: qh_reseq is not measured, because its runs were killed for memory in ABC on a shared
+  machine. Its state, window and owed-NAK RAMs still take their read address from the stage-0 pick
+  and their write data from stage-2 logic.
 - The read data of the qh_rel state, chain, answer and message RAMs still pass through the
   two-deep write merge and the decide stage before a flop. A read register would add three cycles
   to the inline fast path and a cycle to the gather answer, which must come two cycles after its
-  request. The timer wheel RAM now takes every input from a flop. qh_rel has not been synthesized
-  since these changes.
-- No hierarchical run of the whole design was made. The measured macro bits reach 1,347,712
-  without qh_reseq, which held 231,040 before its owed-NAK RAM of 160,256 bits was added, so the
-  design is about 1.7 Mbit against the 1.5 Mbit (1,572,864-bit) limit. The RAM wrappers over
-  4,096 bits hold 1,768,032 data bits in the elaborated design. qh_rel holds 219,136 of them
-  against its 88,064-bit plan, after its message slots were cut from 49 to 34 bits. The rest of
-  its excess is the 328-bit state word per entry and the whole-PSN chains (256 x 192).
-- Striped paths still take one flit a cycle from qh_tx, so a path of W links carries about one
-  link's worth: 49.7 Gb/s against 189.1 Gb/s (26.3 %) in `throughput_striped` seed 99 and
-  95.7 Gb/s against 192.4 Gb/s (49.7 %) in `throughput_2x2` seed 146.
-  The wide frame streams were built on a trial tree (word streams of four, two and one lanes, CRC
-  over W lanes, a registered staging read port), where `throughput` seed 71 fell to 185.5 Gb/s,
-  `mode_cycle` 145 sent a packet twice and `peer_restart` failed, so it was not merged. qh_link,
-  the deskew, qh_rx and the testbench fabric still carry one flit per cycle per path. Third
-  attempt.
-- One ring takes a send every 36.9 cycles against 4 (`ring_send_rate` seed 324). qh_place no
-  longer refuses a send for want of a slot number, and a fabric trace shows each sender launching
-  a frame only every 50 to 100 cycles while it waits for acknowledgments, so the limit is on the
-  sending side (read from the trace, not profiled).
-
-- Coverage: NAK reason 4 is never
-  sent, because no receive check calls for it, so its cover point is an assertion
-  (`a_no_nak_invalid`).
+  request. The timer wheel RAM now takes every input from a flop. qh_rel, qh_tx and qh_reseq have
+  not been synthesized since this tree's changes, and a run of every unit on this tree was stopped
+  for memory while eight simulator builds shared the machine.
+- SRAM: the RAM wrappers over 4,096 bits hold 1,639,008 data bits in the elaborated design,
+  66,144 over the 1,572,864-bit limit. qh_rel holds 219,136 of them against its 88,064-bit plan
+  (the 328-bit state word per entry and the whole-PSN chains of 256 x 192 bits are most of the
+  excess), and qh_reseq 261,632, of which its owed-NAK places are 31,232. No hierarchical run of
+  `make synth` was made, so macro bits were not measured on this tree.
+- Striped paths still take one flit a cycle from qh_tx and charge and fill the buffer of their
+  first link, against the specification's `W` flits a cycle and per-lane buffers: 49.7 Gb/s
+  against 189.1 Gb/s (26.3 %) in `throughput_striped` seed 99 and 95.7 Gb/s against 192.4 Gb/s
+  (49.7 %) in `throughput_2x2` seed 146. A per-lane trial (flit k of a frame charged to and
+  written into lane k mod W) passed `lane_skew` 151, `lane_padding` 152 and `throughput` 71, but
+  sent a lost NAK in `mode_cycle` 147 after the first switch to two-link paths, so it was not
+  merged. The word streams out of qh_tx, the CRC over `W` lanes and the deskew of `W` flits a
+  cycle are not built.
+- One ring takes a send every 36.9 cycles against 4 (`ring_send_rate` seed 324). A fabric trace
+  shows each sender launching a frame only every 50 to 100 cycles while it waits for
+  acknowledgments, so the limit is on the sending side (read from the trace, not profiled).
+- Coverage: NAK reason 4 is never sent, because no receive check calls for it, so its cover point
+  is an assertion (`a_no_nak_invalid`).
 - Formal: `formal/resp` is bounded to depth 12 at 4 entries and 2 slots, where an atomic gets only
   as far as its line read, so its write-once rules are checked in simulation only. `formal/reseq`
-  covers one entry and one watched PSN, bounded to depth 6. The qh_rel one-content-per-PSN task is
-  bounded to depth 8 (151 s). A 2-step induction did not finish in 900 s, neither on the table walk
-  nor with each slot linked to the one before it through a recorded first PSN, so the solver does
-  not get past the step that sums the slot spans. Its window task, proved by PDR, follows almost
-  directly from the capped window. The qh_link proof is
-  bounded to 20 cycles and runs its buffer at one credit a flit. The queue of acknowledgments due
-  at eviction and the PSN order of completions are not proved. They are asserted in simulation
-  only (`a_final_room`, `a_release_order`). The queue cannot be bounded inside qh_reseq, because
-  it drains only as fast as qh_tx takes acknowledgments, and an entry now stays in it for one
-  acknowledgment per owed NAK.
+  covers one entry and one watched PSN, bounded to depth 7 (depth 8 ran past 6 minutes). The
+  qh_rel one-content-per-PSN task is bounded to depth 8, because a 2-step induction did not finish
+  in 900 s on the table walk or with each slot linked to the one before it. The window task is a
+  full proof. The qh_link proof is bounded to 20 cycles and runs its buffer at one credit a flit;
+  a harness with the 35-credit floor and frame charges reached its base case but not its
+  induction step, and is not committed. The queue of acknowledgments due at eviction and the PSN
+  order of completions are asserted in simulation only (`a_final_room`, `a_release_order`).
 - Mutants: M37 (reset value of the qh_resp time counter) and M39 (qh_resp job defaults) are the
   two waivers. M37 is argued equivalent, but its proof ran out of memory and was not retried on a
   smaller harness. M21 and the second draw's M32 left the table with lines that nothing replaces
   (`dv/mutants/README.md`).
-- Mutant M31 (the word of the older forwarded write of the pending bitmap forced to zero)
-  survives since that RAM is written a cycle after its read-modify-write. It needs a word other
-  than 0 modified twice with exactly one other operation between, which neither `pending_word`
-  seed 125 nor `pending` seed 121 does, and it is listed in `dv/mutants/known_survivors.tsv`
-  until a test for it is written.
-- CI took 40 minutes on 8 cores in a clean clone, against the 30 wanted: 7 s for lint, 800 s for
-  test (builds included), 82 s for elab, 5 s for coverage, 242 s for formal and 1,220 s for the 45
-  mutant rows, which failed in that run on M31 before it was listed (`build/ci_times.txt`).
+- The protocol model does not yet have the pool-refusal rule of qh_reseq, the response sequence
+  with its own window or the rebuild rule.
+- CI: see the times below.
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
-- `throughput` seeds 73, 74 and 75 (188.5, 187.1 and 189.9 Gb/s) and `ring_send_rate` seed 324
-  (36.9 cycles a send): the targets above. Seed 72 gave 190.7 Gb/s in the merged run but has
-  missed before, and stays listed.
-- `throughput_striped` seed 99 and `throughput_2x2` seed 146: the wide frame streams above.
+- `throughput` seeds 72 to 75 and `ring_send_rate` seed 324: the targets above. Seeds 73 to 75
+  gave 188.5, 187.1 and 189.9 Gb/s in the last full run, and seed 72 has missed before.
+- `throughput_striped` seed 99 and `throughput_2x2` seed 146: the striped paths above.
 - `lane_credit_stall` 150, `lane_skew` 151 and `lane_padding` 152: a striped path still charges
-  and fills the buffer of its first link, against the per-lane credit of the wide streams.
-  `lane_skew` also trips `a_credit_within_space` in qh_link_chk, and `lane_padding` runs into the
-  wall-clock limit of `make test`.
+  and fills the buffer of its first link. `lane_credit_stall` also holds one lane's credit for
+  6,000 cycles, longer than `RETRY_TIMEOUT` (4,096), so the timer resends two packets there even
+  with per-lane credit.
 - `init_groupings` seeds 153 and 154 (`+init_width=1`). The hang of seed 153 came from the test,
-  which posted writes on connections pinned to path 1 under one path of four links. Seed 153 now
-  runs all three groupings in 62,063 cycles, but fails the closing comparison of statistics with
-  the fabric: each node counts 2 TX_PKT more than the fabric saw (frames its own init swallowed),
-  and DROP_FRAMING is 1 and 2, one for each frame the fabric cut towards that node. Seed 154
-  reaches a frame granted on path 1 before the init, with no frame padded wrongly and
-  DROP_FRAMING 0, but the fabric reports a marker and a start of frame inside a frame on link 2
-  of node 0 and one NAK it cannot explain. The fabric does not yet take a frame that the design
-  started after the fabric restarted, and then swallowed at its own init, as cut.
+  which posted writes on connections pinned to a path missing from the grouping. Seed 153 now runs
+  all three groupings in 62,063 cycles, but fails the closing comparison of statistics with the
+  fabric: each node counts 2 TX_PKT more than the fabric saw (frames its own init swallowed), and
+  DROP_FRAMING is 1 and 2, one for each frame the fabric cut towards that node. Seed 154 reaches a
+  frame granted on path 1 before the init, with no frame padded wrongly and DROP_FRAMING 0, but
+  the fabric does not yet take a frame that the design started after the fabric restarted, and
+  then swallowed at its own init, as cut.
 - `resp_reset_requester` seed 315: the responder's retry timer counts from the moment a job is
   handed to qh_tx, not from the packet's start. The first copy of response PSN 200000 of conn
   48356 waited in qh_tx longer than the 1,500-cycle `RETRY_TIMEOUT` of this test, so the timer's
-  resend was filled while the first copy still sat in its slot. Resends go first, so the resend
-  left first and the first copy left after it without the retrans flag (frames ending at cycles
-  15,351 and 15,353 on links 1 and 2, read from the fabric trace). Not fixed. qh_tx should drop a
-  response resend whose PSN still waits in a slot and report its job end, or qh_resp should start
-  the timer from the job's end report.
+  resend was filled while the first copy still sat in its slot. Resends go first, so the first
+  copy left after the resend without the retrans flag. Not fixed.
 - `resp_resend_after_failure` seed 331: the resend of response PSN 2 of conn 193 starts with its
   4 KB payload two cycles before the error packet of packet 6 starts on another path. The error
   frame is 0 bytes long and ends first, so the data frame ends after it on the wire. qh_tx orders
-  response packets after a failure by frame start only, and does not hold an error packet until
-  the data frames of its response already started on other paths have ended.
-- `read_prot` seed 312: the statistics are compared while node 1 still resends responses to
-  requesters in error. One resend is on the wire, counted in TX_PKT at its start but not yet by
-  the fabric, which counts at frame end. A comparison at quiet points of the links was tried, but
-  in `mode_change` it never found one and the runs did not end, so it was taken out.
+  response packets after a failure by frame start only.
+- `link_down_pinned` seed 408: while link 1 of node 0 is down for 20,000 cycles, the connections
+  not pinned to it fall from 15,836 to 3,202 bytes per 1,000 cycles, with one window of 0, and
+  they placed only 15,836 of the 20,000 bytes offered per 1,000 cycles before the outage. Sprayed
+  conn 1153 also sent request PSN `bdf3b5` a second time without the retrans flag. Not diagnosed.
 
 Other weaknesses:
 
-- The six owed-NAK places, the NAKs sent after an eviction and the fill that waits for side
-  operations queued before a gather have not run at top level, because the simulator build did
-  not finish on the loaded machine. The reseq unit testbench ran seeds 1 and 2 only, which failed
-  on the bench's deadline for a re-acknowledgment queued behind the acknowledgments of evicted
-  entries. The deadline now pauses while those are sent, and that bench has not been rerun. In
-  the record-pool phase of that bench about 640 NAKs per run found no free place, because
-  retry-later NAKs that wait behind a refused PSN hold places while the bench never resends it.
-- `formal/reseq` passed at depth 7 (74 s) with the added rule that no owed place names a marked
-  PSN.
-- A clear that qh_rx pushes just before its entry is gathered reaches the window after the gather
-  has returned it, so the written-back record can hold that PSN as received and not placed, and a
-  refill of the same connection would then drop every copy of it as a duplicate. Found by
-  reasoning, not seen in a test. The NAKs and re-acknowledgments of that case are now sent.
+- Work items fetched before the path of a pinned connection goes down keep their message entries
+  of the intake until it comes back, so a connection with eight items fetched at that moment
+  still fills the intake. The hold at the scheduler stops only later work. There is no total
+  limit on resends that wait in slots for paths that are down, and a pinned connection's resends
+  beyond two while its path is down are dropped and left to the timer, with no directed test.
+- A packet that waits for its grant across a grouping switch can leave on its old path number if
+  that number exists in the new grouping.
+- A grouping change can still be draining after the traffic of `mode_cycle` and `one_path` is
+  done, so those tests wait for its markers (up to 20,000 and 4,000 cycles). How long the drain
+  takes was not measured.
+- The review of the list engine (design review rows L1 to L4) found a connection removed from its
+  list for a hold that no unblock brings back, a fast path that bypasses deficit round robin, a
+  connection that can be listed twice after a rebuild, and two documents that disagree on the
+  scheduler after reset. None is fixed or tested yet.
+- Owed NAKs: each cached connection keeps six owed places. In the record-pool phase of the
+  qh_reseq unit testbench about 640 NAKs per run found no free place and were left to the
+  sender's timer, because retry-later NAKs that wait behind a refused PSN hold places. A clear
+  that qh_rx pushes just before its entry is gathered can reach the window after the gather, so
+  the written-back record can hold that PSN as received and not placed (found by reasoning, not
+  seen in a test). An evicted entry stays in the eviction queue for one acknowledgment per owed
+  NAK.
+- qh_rel message slots keep the low 20 bits of their last PSN and the low 5 bits of their WQE
+  index. That relies on messages starting in send-queue order within 31 WQEs of `sq_comp`, which
+  the checker asserts in simulation only.
 - Why holding the responder's retry-later NAK made `read_loss` seed 311 hang in an earlier trial
   was not found. The design no longer holds any NAK.
 - The zero-initial-value repeats of `make test` do not vary the X-assign values, which Verilator
   draws from `+verilator+seed`, and Verilator gives every element of an unpacked array the same
-  random initial value. No flop or RAM word was found whose initial value changes a result. The
-  188.8 Gb/s of `throughput` seed 71 and the failure of `mode_cycle` seed 147 once seen in
-  hand-built simulators were not reproduced under `rand+reset` 0, 1 or 2.
+  random initial value.
 - Frames still in the fabric when both ends are reset can meet the old context record and be
   placed, acknowledged or NAKed with pre-reset PSNs, as the reset section of the specification
-  now says.
-- The pinned-path changes (path modulo the grouping, hold at the scheduler while down) passed
-  `make lint` and the qh_rel and sq_lists unit testbenches only. No top-level simulator was built
-  on them, so `pinned_hold` 407, `pinned_down` 408, `link_down_pinned` 408, `pinned_regroup` 409
-  and the `mode_cycle` seeds 140 to 159 were not run.
-- Work items fetched before the path of a pinned connection goes down keep their message
-  entries of the intake until it comes back, so a connection with eight items fetched at that
-  moment still fills the intake. The hold at the scheduler stops only later work.
-- A pinned connection's resends beyond two while its path is down, or duplicates of a waiting
-  PSN, are dropped and left to the timer, and no directed test covers them. Response slots that
-  claimed chunks before a resend of an earlier PSN arrived hold them while they wait for it
-  (found by reasoning, not tested).
-- A stranded pinned connection's resends beyond two, or duplicates of a waiting PSN, are dropped
-  and left to the timer.
+  says.
 - A send waiting for its slot number in qh_place holds every placement command behind it, and
   when a third busy ring has to take a stream, that wait is one host round trip.
 - A frame whose start-of-frame mark is lost on the wire keeps its 35-credit floor charged until
@@ -364,15 +340,13 @@ Other weaknesses:
 - A refused PSN keeps a refused mark, so a lost resend of it is recovered only by the timer. A
   record of a busy refusal expires after 12,288 to 16,384 cycles.
 - Paced connections beyond eight wait for a pace entry.
-- A read whose responses wait for a path that is down keeps the requester's retry timer
-  running, so a path that stays down through the retry limit fails the read (read from the RTL,
-  not run).
+- A read whose responses wait for a path that is down keeps the requester's retry timer running,
+  so a path that stays down through the retry limit fails the read (read from the RTL, not run).
 - No WQE completes while a resend of its connection still has to read it, so a connection whose
   resends back up behind a slow host memory holds its completions, and a rebuilding CTX_CMD fails
   until they are built.
-- `visit_busy_set` seed 126 was not shown to fail on the RTL before the tag split, and the qh_reseq
-  unit testbench checks only the contents of retry-later NAKs, not that each one is sent.
-- qh_rx has no unit testbench.
-- Long files: qh_reseq_apply.sv (697 lines), qh_rx, qh_tx, qh_tpt and qh_tx_chk are past the
-  split guideline.
+- `visit_busy_set` seed 126 was not shown to fail on the RTL before the tag split. qh_rx has no
+  unit testbench, the `link` unit testbench ignores its seed, and the `sq_pending` testbench
+  places its back-to-back unblocks with `force`.
+- Long files: qh_rx, qh_tx, qh_tx_chk, qh_sq and qh_rel are past the split guideline.
 - The message model took 250 s of its 300 s limit on a loaded machine (`make model`).
