@@ -152,13 +152,13 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 190.7, 190.7, 188.5, 187.1 and 189.9 Gb/s on five seeds | `make test`, test `throughput` seeds 71 to 75 |
-| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 49.7 Gb/s against 189.1 Gb/s (26.3 %), and 95.7 Gb/s against 192.4 Gb/s (49.7 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
-| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 191.4 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made before this tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
-| Packets resent over packets lost | at most 2 | 35 resent for 33 lost (30 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
-| Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 28.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
-| Sends into one ring from many senders | one every 4 cycles | one every 36.9 cycles | `make test`, test `ring_send_rate` seed 324 |
-| Line and branch coverage of the RTL | 90 % each | 99.5 % of lines and 98.3 % of branches for the design, every unit at 98.3 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 61 of 61 cover points hit | `make coverage` after `make test` |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 190.5, 189.7, 191.0, 189.4 and 191.6 Gb/s on five seeds | `make test`, test `throughput` seeds 71 to 75 |
+| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 49.7 Gb/s against 189.1 Gb/s (26.3 %), and 96.0 Gb/s against 191.5 Gb/s (50.1 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
+| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 193.8 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
+| Packets resent over packets lost | at most 2 | 42 resent for 37 lost (34 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
+| Inline send, doorbell to first flit, context hit | 30 cycles | worst 28 cycles, mean 28.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
+| Sends into one ring from many senders | one every 4 cycles | one every 37.6 cycles | `make test`, test `ring_send_rate` seed 324 |
+| Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.3 % of branches for the design, every unit at 98.5 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 61 of 61 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,639,008 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 261,632, qh_rel 219,136, qh_sq 200,704, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). Macro bits were not measured on this tree (see Synthesis) | the elaboration step of `make synth` |
 
 ### Synthesis
@@ -246,7 +246,7 @@ Targets and timing:
   sent a lost NAK in `mode_cycle` 147 after the first switch to two-link paths, so it was not
   merged. The word streams out of qh_tx, the CRC over `W` lanes and the deskew of `W` flits a
   cycle are not built.
-- One ring takes a send every 36.9 cycles against 4 (`ring_send_rate` seed 324). A fabric trace
+- One ring takes a send every 37.6 cycles against 4 (`ring_send_rate` seed 324). A fabric trace
   shows each sender launching a frame only every 50 to 100 cycles while it waits for
   acknowledgments, so the limit is on the sending side (read from the trace, not profiled).
 - Coverage: NAK reason 4 is never sent, because no receive check calls for it, so its cover point
@@ -270,8 +270,9 @@ Targets and timing:
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
-- `throughput` seeds 72 to 75 and `ring_send_rate` seed 324: the targets above. Seeds 73 to 75
-  gave 188.5, 187.1 and 189.9 Gb/s in the last full run, and seed 72 has missed before.
+- `throughput` seeds 72 to 75 and `ring_send_rate` seed 324: the targets above. Seeds 72 and 74
+  gave 189.7 and 189.4 Gb/s in the last clean-clone run. Seeds 73 and 75 passed there (191.0 and
+  191.6 Gb/s) but gave 188.5 and 189.9 Gb/s on the tree before, so they stay listed.
 - `throughput_striped` seed 99 and `throughput_2x2` seed 146: the striped paths above.
 - `lane_credit_stall` 150, `lane_skew` 151 and `lane_padding` 152: a striped path still charges
   and fills the buffer of its first link. `lane_credit_stall` also holds one lane's credit for
