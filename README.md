@@ -266,7 +266,9 @@ Targets and timing:
   (`dv/mutants/README.md`).
 - The protocol model does not yet have the pool-refusal rule of qh_reseq, the response sequence
   with its own window or the rebuild rule.
-- CI: see the times below.
+- CI took 44 minutes on 8 cores in a clean clone, against the 30 wanted: 9 s for lint, 927 s for
+  test (builds included), 87 s for elab, 4 s for coverage, 63 s for formal and 1,568 s for the 45
+  mutant rows (42 killed, 1 proved, 2 waived, 0 failed), from `build/ci_times.txt`.
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
