@@ -45,6 +45,32 @@ if { [llength $worst] > 0 } {
 }
 close $tsv
 
+# Failing endpoints grouped by the register their worst path starts from, bit indices removed
+array set group_count {}
+array set group_worst {}
+foreach path $paths {
+  set slack [expr { [$path slack] * 1e12 }]
+  if { $slack >= 0 } {
+    break
+  }
+  set start [get_full_name [[[$path path] start_path] pin]]
+  regsub -all {\[[0-9]+\]} $start {} group
+  regsub {\$_[A-Z0-9_]+_/[A-Z]+$} $group {} group
+  regsub {/[A-Za-z_]+$} $group {} group
+  if { [info exists group_count($group)] } {
+    incr group_count($group)
+  } else {
+    set group_count($group) 1
+    set group_worst($group) $slack
+  }
+}
+set groups [open $out_dir/groups.tsv w]
+puts $groups "start_group\tfailing_endpoints\tworst_slack_ps"
+foreach group [lsort [array names group_count]] {
+  puts $groups [format "%s\t%d\t%.0f" $group $group_count($group) $group_worst($group)]
+}
+close $groups
+
 set text [open $out_dir/timing.txt w]
 foreach entry $worst {
   lassign $entry start end
