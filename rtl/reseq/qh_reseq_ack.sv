@@ -264,14 +264,44 @@ module qh_reseq_ack
   end
 
   // Round-robin pick among flagged entries
+  // The none-found bit of the search is not used, because build_pick_valid is the OR of the flags.
+  /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     logic [CTX_ENTRIES-1:0] masked;
     logic [            8:0] first;
     masked = CTX_ENTRIES'({ack_flag, ack_flag} >> (build_last + 1'b1));
     first = first_one_256(masked);
-    build_pick_valid = !first[8];
-    build_pick = CTX_IDX_W'(first) + build_last + 1'b1;
+    build_pick = first[CTX_IDX_W-1:0] + build_last + 1'b1;
   end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign build_pick_valid = (ack_flag != '0);
+
+  // Whether the pick is a given entry, found without the search: the entry is flagged and no
+  // flag lies between it and the last pick. The read decision and the gather compare use this,
+  // because the search and its adder would otherwise come first on their path.
+  function automatic logic pick_is(input logic [CTX_ENTRIES-1:0] flags,
+                                   input logic [CTX_IDX_W-1:0] low, input logic [CTX_IDX_W-1:0] idx);
+    logic [CTX_ENTRIES-1:0] from_low;
+    logic [CTX_ENTRIES-1:0] below_idx;
+    logic [CTX_ENTRIES-1:0] ahead;
+    for (int p = 0; p < CTX_ENTRIES; p++) begin
+      from_low[p]  = (CTX_IDX_W'(p) >= low);
+      below_idx[p] = (CTX_IDX_W'(p) < idx);
+    end
+    ahead = (low <= idx) ? (from_low & below_idx) : (from_low | below_idx);
+    return flags[idx] && ((flags & ahead) == '0);
+  endfunction
+
+  logic [CTX_IDX_W-1:0] pick_low;
+  logic                 pick_at_s1;
+  logic                 pick_at_s2;
+  logic                 pick_at_fill;
+
+  assign pick_low = build_last + 1'b1;
+  assign pick_at_s1 = pick_is(ack_flag, pick_low, s1_idx);
+  assign pick_at_s2 = pick_is(ack_flag, pick_low, s2.idx);
+  assign pick_at_fill = pick_is(ack_flag, pick_low, fill_q_idx);
 
   // One acknowledgment is read at a time, and the ack-sent queue keeps room for it. A new one is
   // read only after the update of the last one has landed, so that one NAK or mark is never
@@ -280,9 +310,9 @@ module qh_reseq_ack
   assign build_ok = build_pick_valid && !build_valid && !build_ready && !acksent_q_valid &&
       !acksent_push && s1_op != STEP_ACKSENT && s2.op != STEP_ACKSENT && acksent_room &&
       !due_release_pending &&
-      !(fill_q_valid && fill_q_idx == build_pick) &&
-      !(s1_op == STEP_FILL && s1_idx == build_pick) &&
-      !(s2.op == STEP_FILL && s2.idx == build_pick);
+      !(fill_q_valid && pick_at_fill) &&
+      !(s1_op == STEP_FILL && pick_at_s1) &&
+      !(s2.op == STEP_FILL && pick_at_s2);
 
   // Last acknowledgments of evicted entries go first. Busy NAKs and built acknowledgments take
   // turns.
@@ -304,7 +334,7 @@ module qh_reseq_ack
   /* verilator lint_on UNUSEDSIGNAL */
   owed_t      final_owed;
 
-  assign same_read = build_read && (build_pick == s2.idx);
+  assign same_read = build_read && pick_at_s2;
 
   always_comb begin
     flight_head = '0;
@@ -426,7 +456,7 @@ module qh_reseq_ack
       if (s1_op == STEP_ACKSENT) begin
         late_marks <= '0;
       end else if ((s2.op == STEP_MARK) && ((pending_apply && (s2.idx == build_idx)) ||
-                                            (build_read && (s2.idx == build_pick)))) begin
+                                            (build_read && pick_at_s2))) begin
         late_marks <= late_marks | (N_PATHS'(1) << s2.path);
       end
     end
