@@ -202,6 +202,37 @@ written, and emission waits while the group stage writes. The two macro copies a
 flops one cycle after that write, so a load also takes the write of the cycle before into its
 forward register.
 
+The group stage copy is read one cycle early. A lookup answer first enters a pick stage, which
+reads the RAM, and moves on into the group stage when that stage is free. On the way the RAM
+word, its forward register and the group write of that cycle are merged into a register, which
+later writes to the entry update in place. The group stage therefore decides from flops, and the
+only logic after the macro is a two-level byte select. Back-to-back operations on one entry still
+issue in consecutive cycles, because the write of the first is merged as the second moves in. The
+pick stage adds one cycle to every path through the group stage. The group stage writes on every
+hit, even when nothing changed, so that the write enable does not wait for the decision. A skip
+update of emission therefore waits for any cycle with a hit in the group stage.
+
+The decision itself is laid out for the same reason. The work left, the burst limits and the new
+``sq_fetch`` are computed for both producer indices (``sq_pi`` or the doorbell's) and both skip
+choices straight from the stage flops, and the late ``pi_ok`` and skip tests only pick among them.
+
+Each cache entry also keeps, in flops, its connection number, a hold flag, an error flag and a
+DRR debt. A block, unblock or error from ``qh_rel`` names only the connection, so it is matched
+against the four ways of its set and lands in the cycle after it arrives. The group stage reads
+the flags of the entry it decides, so a block that arrives in the cycle of a decision is not seen
+by it, and at most one more burst is fetched. A visit that finds its connection held fetches
+nothing and takes it off its list, and a doorbell of a held connection only moves ``sq_pi``.
+Every unblock also sets the connection's bit in the pending bitmap, whatever its state, so a
+connection taken off its list for a hold comes back through a promotion. The promotion is decided
+long after the visit that removed the connection, so it sees the removal even when the unblock
+came between that visit's decision and its list operation. A promotion of a connection that is
+listed already or has nothing to fetch gives its slot back.
+
+A visit whose connection is not listed finishes as a removal and leaves the group as it is. This
+happens when software drops a listed connection and rewrites its record with ``state`` 0. If a
+doorbell lists the connection again before the old slot is visited, the connection is visited
+through both slots, twice a round, until one of those visits finds no work.
+
 Active connections sit in 1,024 slots linked into circular lists per destination. Only the tail
 of each of the 4,096 destination lists is stored (the head is the tail's successor), and every
 slot also keeps its successor's connection, so a visit learns the head connection from the tail
@@ -212,7 +243,8 @@ ring with their deficits, and up to four ring entries are read ahead into flops.
 find every slot taken wait in the 64K-bit pending bitmap. A two-level summary finds the next
 non-empty 64-bit word from a rotating start, and every set or take is a read-modify-write of one
 word. The new word is written from flops a cycle later, so the next two operations take it from
-those flops rather than the RAM.
+those flops rather than the RAM. A word whose summary bit is clear is taken as zero, so a bit
+left in the RAM from before a reset is never promoted.
 
 An inline doorbell is decided in the same stage. When its context hits, its connection is not
 held and no earlier WQE is left to fetch, the stage moves ``sq_fetch`` over both slots of the
@@ -224,7 +256,13 @@ window is given back to ``qh_host`` one cycle later. A lookup answer that finds 
 empty and the group stage free goes straight into the stage.
 
 A connection that becomes active first tries a fast path, fetching up to four WQEs at once, and
-enters a list only if posted work remains. Descriptor reads of 1 to 4 beats go into reserved,
+enters a list only if posted work remains. The units of the WQEs it sends are added to its
+entry's debt as their work items leave, and each visit charges and clears the debt. A
+connection that still owes units when it becomes active skips the fast path and enters its list,
+so its first visit charges them. Without this, a connection that posts a few large WQEs whenever
+it is idle would never be visited and never charged. The inline fast path adds its one unit to
+the debt and is kept. The debt starts at zero when an entry is filled, so units still owed at an
+eviction are not charged. Descriptor reads of 1 to 4 beats go into reserved,
 consecutive places of a 32-entry prefetch buffer with up to 8 reads in flight. The buffer is
 emitted strictly in reservation order, so work items leave in scheduling order. Each place holds
 one long pin that leaves with its work item, and data slots of inline WQEs are skipped or dropped.

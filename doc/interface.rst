@@ -60,11 +60,11 @@ finishes what it had started so that the interconnect never sees a broken transa
   read and write ID that was open at the reset has come back.
 
 Host memory written by placements in flight at the reset is undefined. After ``rst_n`` every link
-runs the initialisation handshake (see Links) before any data moves. The send scheduler clears
-its destination table in the 4,096 cycles after reset. Doorbells are taken during that time and
-their connections wait as pending. Contexts cached before the reset are lost without writeback,
-so software must rewrite the context records of that instance's connections (and of its peers'
-connections to it) before new work.
+runs the initialisation handshake (see Links) before any data moves. The send scheduler takes
+doorbells from the first cycle after reset, and a connection that was listed or pending before the
+reset is scheduled again only after a doorbell or an unblock names it. Contexts cached before the
+reset are lost without writeback, so software must rewrite the context records of that instance's
+connections (and of its peers' connections to it) before new work.
 
 Frames that were still in the fabric at the reset can arrive once the links are up, before
 software has rewritten the records. A write or send among them is checked against the record
@@ -657,15 +657,16 @@ slot 6 and the data at slot 7, then the five words 0x00 to 0x10 of window 2, 20 
 Send scheduling
 ~~~~~~~~~~~~~~~
 
-A connection with posted WQEs is active. Active connections of one destination node
-(``peer_node``) are served round robin, and destinations are served by deficit round robin in
-64-byte units with quantum ``quantum`` (0 means 64 units, 4,096 bytes). At each visit the
-credit is the deficit plus the quantum minus the units of the WQEs the connection has sent since
-its previous visit (``ceil(length / 64)`` per WQE, at most 8,191). With credit above zero the
-visit fetches up to four consecutive WQEs of the connection, and the deficit becomes the smaller
-of credit and quantum. Otherwise nothing is fetched and the deficit becomes the larger of credit
-and -8,192. Up to 1,024 connections are active in the lists. A connection that finds them full
-waits and gets the next free place in order of connection number from a rotating start.
+A connection with posted WQEs is active. Active connections of one destination node (``peer_node``)
+are served round robin, and destinations are served by deficit round robin in 64-byte units with
+quantum ``quantum`` (0 means 64 units, 4,096 bytes). At each visit the credit is the deficit plus
+the quantum minus the units of the WQEs the connection has sent since its previous visit
+(``ceil(length / 64)`` per WQE, at most 8,191). A connection that still owes such units when it
+becomes active is fetched from only by visits, so its first visit charges them. With credit above
+zero the visit fetches up to four consecutive WQEs of the connection, and the deficit becomes the
+smaller of credit and quantum. Otherwise nothing is fetched and the deficit becomes the larger of
+credit and -8,192. Up to 1,024 connections are active in the lists. A connection that finds them
+full waits and gets the next free place in order of connection number from a rotating start.
 
 Work of one connection is sent in WQE index order. A WQE whose descriptor read returns an AXI
 error completes with status 5.

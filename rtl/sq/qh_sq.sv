@@ -7,79 +7,34 @@ module qh_sq
   import qh_pkg::*;
   import qh_sq_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
     // Only cfg.enable is used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qh_cfg_t                   cfg,
+    input  qh_cfg_t                                 cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-           qh_db_if.sq                db,
-           qh_inline_if.sq            inl,
-           qh_ctx_lookup_if.requester lk,
-           qh_ctx_pin_if.holder       pin,
-           qh_ctx_fill_if.sq          fill,
-           qh_axi_rd_if.client        rd,
-           qh_work_if.sq              work,
-           qh_sq_rel_if.sq            rel,
-    input  logic [N_PATHS-1:0]        path_up,
-    input  logic [        1:0]        path_width_log2,
-    output qh_events_t                ev
+           qh_db_if.sq                              db,
+           qh_inline_if.sq                          inl,
+           qh_ctx_lookup_if.requester               lk,
+           qh_ctx_pin_if.holder                     pin,
+           qh_ctx_fill_if.sq                        fill,
+           qh_axi_rd_if.client                      rd,
+           qh_work_if.sq                            work,
+           qh_sq_rel_if.sq                          rel,
+    input  logic                      [N_PATHS-1:0] path_up,
+    input  logic                      [        1:0] path_width_log2,
+    output qh_events_t                              ev
 );
 
   localparam int unsigned MAX_VISITS = 4;
   localparam int unsigned TIME_W = 16;
   localparam int unsigned RELEASE_DEPTH = 4;
-  localparam int unsigned SLOT_GROUP_W = 32;
-  localparam int unsigned N_SLOT_GROUPS = N_SLOTS / SLOT_GROUP_W;
-  localparam int unsigned SLOT_GROUP_IDX_W = $clog2(N_SLOT_GROUPS);
-  localparam int unsigned SLOT_IN_GROUP_W = $clog2(SLOT_GROUP_W);
-
-  function automatic logic [SLOT_IN_GROUP_W-1:0] lowest32(input logic [SLOT_GROUP_W-1:0] vec);
-    logic [SLOT_IN_GROUP_W-1:0] pos;
-    pos = '0;
-    for (int i = SLOT_GROUP_W - 1; i >= 0; i--) begin
-      if (vec[i]) pos = SLOT_IN_GROUP_W'(i);
-    end
-    return pos;
-  endfunction
-
   logic [TIME_W-1:0] now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) now <= '0;
     else now <= now + 1'b1;
   end
-
-  // ---------------------------------------------------------------------------
-  // Connection, flags and DRR debt of each cache entry
-  // ---------------------------------------------------------------------------
-
-  logic [CTX_ENTRIES-1:0][CONN_W-1:0] entry_conn;
-  logic [CTX_ENTRIES-1:0] entry_valid;
-  logic [CTX_ENTRIES-1:0] entry_blocked;
-  logic [CTX_ENTRIES-1:0] entry_error;
-  logic [CTX_ENTRIES-1:0][DEBT_W-1:0] entry_debt;
-
-  // Entry holding a connection, for qh_rel events that name only the connection
-  function automatic logic [CTX_WAYS-1:0] ways_of(input logic [CONN_W-1:0] conn,
-                                                  input logic [CTX_ENTRIES-1:0] valid,
-                                                  input logic [CTX_ENTRIES-1:0][CONN_W-1:0] tags);
-    logic [CTX_WAYS-1:0] hits;
-    for (int w = 0; w < CTX_WAYS; w++) begin
-      hits[w] = valid[{conn[CTX_SET_W-1:0], CTX_WAY_W'(w)}] &&
-          (tags[{conn[CTX_SET_W-1:0], CTX_WAY_W'(w)}] == conn);
-    end
-    return hits;
-  endfunction
-
-  logic [CTX_WAYS-1:0] block_ways;
-  logic [CTX_WAYS-1:0] unblock_ways;
-  logic [CTX_WAYS-1:0] error_ways;
-
-  assign block_ways = rel.block_valid ? ways_of(rel.block_conn, entry_valid, entry_conn) : '0;
-  assign unblock_ways = rel.unblock_valid ? ways_of(rel.unblock_conn, entry_valid, entry_conn) : '0;
-  assign error_ways = rel.error_valid ? ways_of(rel.error_conn, entry_valid, entry_conn) : '0;
-
 
   // ---------------------------------------------------------------------------
   // Lookups and the group stage register
@@ -94,8 +49,10 @@ module qh_sq
   logic [5:0] g1_page;
   logic [8:0] g1_quantum;
   qh_ctx_ro_t g1_ro;
-  logic g1_load;
-  logic [CTX_IDX_W-1:0] g1_load_idx;
+  logic pick_read;
+  logic [CTX_IDX_W-1:0] pick_read_idx;
+  logic pick_advance;
+  logic [CTX_IDX_W-1:0] pick_idx;
   logic g2_go;
   logic promote_q_valid;
   logic visit_push;
@@ -128,8 +85,10 @@ module qh_sq
       .g1_page        (g1_page),
       .g1_quantum     (g1_quantum),
       .g1_ro          (g1_ro),
-      .g1_load        (g1_load),
-      .g1_load_idx    (g1_load_idx)
+      .pick_read      (pick_read),
+      .pick_read_idx  (pick_read_idx),
+      .pick_advance   (pick_advance),
+      .pick_idx       (pick_idx)
   );
 
   // Room in the prefetch buffer, less what started visits hold
@@ -145,22 +104,8 @@ module qh_sq
   assign fast_ok = cfg.enable && (places_free > 0) && (fetches_free > 0);
 
   // Free slots
-  logic [N_SLOTS-1:0] slot_free_map;
-  logic [N_SLOT_GROUPS-1:0] slot_group_any;
-  logic [SLOT_GROUP_IDX_W-1:0] slot_group;
   logic [SLOT_W-1:0] slot_cand;
-  logic [SLOT_W-1:0] slot_cand_q;
-  logic slot_cand_valid_q;
-  logic slot_alloc_prev;
   logic slot_ok;
-
-  for (genvar g = 0; g < N_SLOT_GROUPS; g++) begin : g_slot_any
-    assign slot_group_any[g] = |slot_free_map[g*SLOT_GROUP_W+:SLOT_GROUP_W];
-  end
-
-  assign slot_group = lowest32(slot_group_any);
-  assign slot_cand = {slot_group, lowest32(slot_free_map[slot_group*SLOT_GROUP_W+:SLOT_GROUP_W])};
-  assign slot_ok = slot_cand_valid_q && !slot_alloc_prev;
 
   // Pending state seen by the group stage
   logic pending_any;
@@ -209,10 +154,7 @@ module qh_sq
   logic visit_done;
 
   assign g_old = stage_sq;
-  assign g_blocked = entry_blocked[g1_idx];
   assign g_stranded = !g1_ro.sprayed && pinned_down[g1_ro.path];
-  assign g_error = entry_error[g1_idx];
-  assign g_debt = entry_debt[g1_idx];
 
   qh_sq_decide u_decide (
       .enable        (cfg.enable),
@@ -229,7 +171,7 @@ module qh_sq
       .fast_ok       (fast_ok),
       .places_free   (places_free),
       .slot_ok       (slot_ok),
-      .slot_cand     (slot_cand_q),
+      .slot_cand     (slot_cand),
       .pending_any   (pending_any),
       .fetch_clear   (fetch_clear),
       .fast_room     (fast_room),
@@ -308,8 +250,9 @@ module qh_sq
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A visit holds room for a full burst, and the fast path may take one more in the same cycle
-  assign visit_allowed = cfg.enable && (visits < $bits(visits)'(MAX_VISITS)) &&
-      (places_free >= 8'(2 * MAX_BURST)) && (fetches_free >= 5'd2);
+  assign visit_allowed = cfg.enable && (visits < $bits(
+      visits
+  )'(MAX_VISITS)) && (places_free >= 8'(2 * MAX_BURST)) && (fetches_free >= 5'd2);
 
   qh_sq_lists u_lists (
       .clk            (clk),
@@ -397,6 +340,7 @@ module qh_sq
   logic [CTX_IDX_W-1:0] acq_idx;
   logic acq_ready;
   logic [CTX_IDX_W-1:0] emit_idx;
+  logic emit_error;
   // Emission and queue details are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic emit_valid;
@@ -478,7 +422,7 @@ module qh_sq
       .emit_load_idx    (emit_load_idx),
       .emit_skip_valid  (emit_skip_valid),
       .emit_skip_index  (emit_skip_index),
-      .emit_conn_error  (entry_error[emit_idx]),
+      .emit_conn_error  (emit_error),
       .emit_writes_group(emit_writes_group),
       .emit_hold        (emit_hold),
       .skip_set         (skip_set),
@@ -531,9 +475,6 @@ module qh_sq
   // ---------------------------------------------------------------------------
 
   logic group_write;
-  logic [DEBT_W:0] debt_sum;
-
-  assign debt_sum = {1'b0, entry_debt[emit_idx]} + {1'b0, debt_units};
 
   assign group_write = g2_go && g_write;
 
@@ -543,8 +484,10 @@ module qh_sq
       .fill_valid     (fill.fill_valid),
       .fill_idx       (fill.fill_idx),
       .fill_sq        (fill.fill_rec.sq),
-      .stage_load     (g1_load),
-      .stage_load_idx (g1_load_idx),
+      .pick_read      (pick_read),
+      .pick_read_idx  (pick_read_idx),
+      .pick_advance   (pick_advance),
+      .pick_idx       (pick_idx),
       .stage_idx      (g1_idx),
       .stage_sq       (stage_sq),
       .group_write    (group_write),
@@ -564,77 +507,49 @@ module qh_sq
       .dirty_idx      (fill.sq_dirty_idx)
   );
 
-  always_ff @(posedge clk) begin
-    if (fill.fill_valid) entry_conn[fill.fill_idx] <= fill.fill_conn;
-  end
+  qh_sq_entries u_entries (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fill_valid   (fill.fill_valid),
+      .fill_idx     (fill.fill_idx),
+      .fill_conn    (fill.fill_conn),
+      .block_valid  (rel.block_valid),
+      .block_conn   (rel.block_conn),
+      .unblock_valid(rel.unblock_valid),
+      .unblock_conn (rel.unblock_conn),
+      .error_valid  (rel.error_valid),
+      .error_conn   (rel.error_conn),
+      .stage_idx    (g1_idx),
+      .stage_blocked(g_blocked),
+      .stage_error  (g_error),
+      .stage_debt   (g_debt),
+      .debt_clear   (g2_go && debt_clear),
+      .fast_take    (g2_go && fast_take),
+      .fast_units   (fast_units),
+      .emit_idx     (emit_idx),
+      .emit_error   (emit_error),
+      .debt_add     (debt_add),
+      .debt_units   (debt_units)
+  );
+
+  qh_sq_slots u_slots (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slot_ok         (slot_ok),
+      .slot_cand       (slot_cand),
+      .alloc           (g2_go && do_alloc),
+      .take_start      (take_start),
+      .take_slot       (take_slot),
+      .take_return     (take_result_valid && !take_found),
+      .list_free_valid (list_slot_free_valid),
+      .list_free       (list_slot_free),
+      .stage_free_valid(g2_go && do_free_slot),
+      .stage_free      (g1_req.slot)
+  );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entry_valid <= '0;
-      entry_blocked <= '0;
-      entry_error <= '0;
-      entry_debt <= '0;
-    end else begin
-      for (int w = 0; w < CTX_WAYS; w++) begin
-        if (block_ways[w]) entry_blocked[{rel.block_conn[CTX_SET_W-1:0], CTX_WAY_W'(w)}] <= 1'b1;
-        if (unblock_ways[w]) begin
-          entry_blocked[{rel.unblock_conn[CTX_SET_W-1:0], CTX_WAY_W'(w)}] <= 1'b0;
-        end
-        if (error_ways[w]) entry_error[{rel.error_conn[CTX_SET_W-1:0], CTX_WAY_W'(w)}] <= 1'b1;
-      end
-
-      if (g2_go && debt_clear) entry_debt[g1_idx] <= '0;
-      if (g2_go && fast_take) begin
-        if (entry_debt[g1_idx] == {DEBT_W{1'b1}}) entry_debt[g1_idx] <= {DEBT_W{1'b1}};
-        else entry_debt[g1_idx] <= entry_debt[g1_idx] + fast_units;
-      end
-      if (debt_add) begin
-        if (g2_go && debt_clear && g1_idx == emit_idx) entry_debt[emit_idx] <= debt_units;
-        else if (debt_sum[DEBT_W]) entry_debt[emit_idx] <= {DEBT_W{1'b1}};
-        else entry_debt[emit_idx] <= debt_sum[DEBT_W-1:0];
-      end
-
-      // A fill starts the entry afresh
-      if (fill.fill_valid) begin
-        entry_valid[fill.fill_idx] <= 1'b1;
-        entry_blocked[fill.fill_idx] <= 1'b0;
-        entry_error[fill.fill_idx] <= 1'b0;
-        entry_debt[fill.fill_idx] <= '0;
-      end
-    end
-  end
-
-
-  // Slots, tags, visits and promotions
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_free_map <= '1;
-      slot_cand_q <= '0;
-      slot_cand_valid_q <= 1'b0;
-      slot_alloc_prev <= 1'b0;
-      take_slot <= '0;
-      visits <= '0;
-    end else begin
-      slot_cand_q <= slot_cand;
-      slot_cand_valid_q <= |slot_group_any;
-      slot_alloc_prev <= (g2_go && do_alloc) || take_start;
-      if (g2_go && do_alloc) slot_free_map[slot_cand_q] <= 1'b0;
-      if (take_start) begin
-        slot_free_map[slot_cand_q] <= 1'b0;
-        take_slot <= slot_cand_q;
-      end
-      if (list_slot_free_valid) begin
-        slot_free_map[list_slot_free] <= 1'b1;
-      end
-      if (g2_go && do_free_slot) begin
-        slot_free_map[g1_req.slot] <= 1'b1;
-      end
-      if (take_result_valid && !take_found) begin
-        slot_free_map[take_slot] <= 1'b1;
-      end
-
-      visits <= visits + $bits(visits)'(visit_start) - $bits(visits)'(g2_go && visit_done);
-    end
+    if (!rst_n) visits <= '0;
+    else visits <= visits + $bits(visits)'(visit_start) - $bits(visits)'(g2_go && visit_done);
   end
 
   // Doorbells are counted where they are accepted, in qh_host

@@ -72,16 +72,19 @@ module qh_sq_decide
   logic [WQE_IDX_W-1:0] dist_old;
   logic [16:0] ring_size;
   logic pi_ok;
+  logic take_pi;
   logic [WQE_IDX_W-1:0] pi_next;
-  logic [WQE_IDX_W-1:0] fetch_flushed;
   logic consume_skip;
-  logic [WQE_IDX_W-1:0] avail;
+  logic [BURST_W-1:0] avail_low;
+  logic avail_zero;
+  logic avail_two;
   logic has_work;
-  logic [WQE_IDX_W-1:0] ring_pos;
-  logic [16:0] ring_room;
-  logic [6:0] page_room;
+  logic [BURST_W-1:0] avail_cap;
+  logic [BURST_W-1:0] room_cap[2];
   logic [BURST_W-1:0] burst_limit;
   logic [BURST_W-1:0] fast_count;
+  logic [WQE_IDX_W-1:0] fetch_plus[8];
+  logic [BURST_W-1:0] fetch_step;
   logic signed [DRR_W-1:0] credit;
   deficit_t credit_kept;
   deficit_t credit_carried;
@@ -98,26 +101,62 @@ module qh_sq_decide
   assign dist_new = g1_req.pi - g_old.sq_fetch;
   assign dist_old = g_old.sq_pi - g_old.sq_fetch;
   assign pi_ok = (dist_new >= dist_old) && ({1'b0, dist_new} <= ring_size);
-  assign pi_next = (is_db && pi_ok) ? g1_req.pi : g_old.sq_pi;
+  assign take_pi = is_db && pi_ok;
+  assign pi_next = take_pi ? g1_req.pi : g_old.sq_pi;
 
-  // Error flush and data slot of an inline WQE
-  assign fetch_flushed = g_error ? pi_next : g_old.sq_fetch;
-  assign consume_skip = !g_error && g_old.skip_valid && (fetch_flushed == g_old.skip_index) &&
-      (fetch_flushed != pi_next);
-  assign fetch_base = consume_skip ? fetch_flushed + 1'b1 : fetch_flushed;
-  assign avail = pi_next - fetch_base;
-  assign has_work = (avail != '0) && !g_error && !g_blocked;
+  // Error flush and data slot of an inline WQE. Everything below is worked out for both producer
+  // indices and both skip choices from the stage flops, and picked late, because this stage's
+  // result feeds its own input on the next cycle.
+  assign consume_skip = !g_error && g_old.skip_valid && (g_old.sq_fetch == g_old.skip_index) &&
+      (take_pi ? (dist_new != '0) : (dist_old != '0));
+  assign fetch_base = g_error ? pi_next : fetch_plus[BURST_W'(consume_skip)];
 
-  // Burst limits: four WQEs, the ring end and the 4 KB page
-  assign ring_pos = fetch_base & WQE_IDX_W'(ring_size - 17'd1);
-  assign ring_room = ring_size - {1'b0, ring_pos};
-  assign page_room = 7'd64 - {1'b0, g1_page + ring_pos[5:0]};
-  assign burst_limit = min_burst(
-      min_burst(cap_burst({1'b0, avail}), cap_burst(ring_room)), cap_burst({10'd0, page_room})
-  );
+  // Work left for each pick: sq_pi or the doorbell's index, without or with the skipped slot.
+  // Subtracting one more is adding the complement.
+  logic [WQE_IDX_W-1:0] avail_pick[4];
+  logic [3:0] avail_small;
+  logic [BURST_W-1:0] avail_pick_cap[4];
+  logic [1:0] pick;
+
+  assign avail_pick[0] = dist_old;
+  assign avail_pick[1] = g_old.sq_pi + ~g_old.sq_fetch;
+  assign avail_pick[2] = dist_new;
+  assign avail_pick[3] = g1_req.pi + ~g_old.sq_fetch;
+  assign pick = {take_pi, consume_skip};
+
+  for (genvar k = 0; k < 4; k++) begin : g_avail
+    assign avail_small[k] = (avail_pick[k][WQE_IDX_W-1:BURST_W] == '0);
+    assign avail_pick_cap[k] = cap_burst({1'b0, avail_pick[k]});
+  end
+
+  assign avail_low  = avail_pick[pick][BURST_W-1:0];
+  assign avail_zero = g_error || (avail_small[pick] && (avail_low == '0));
+  assign avail_two  = avail_small[pick] && (avail_low == BURST_W'(2));
+  assign avail_cap  = avail_pick_cap[pick];
+
+  assign has_work   = !avail_zero && !g_error && !g_blocked;
+
+  // Burst limits: four WQEs, the ring end and the 4 KB page, for sq_fetch and the slot after it
+  for (genvar k = 0; k < 8; k++) begin : g_fetch_plus
+    assign fetch_plus[k] = g_old.sq_fetch + WQE_IDX_W'(k);
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_room
+    logic [WQE_IDX_W-1:0] ring_pos;
+    logic [16:0] ring_room;
+    logic [6:0] page_room;
+
+    assign ring_pos = fetch_plus[k] & WQE_IDX_W'(ring_size - 17'd1);
+    assign ring_room = ring_size - {1'b0, ring_pos};
+    assign page_room = 7'd64 - {1'b0, g1_page + ring_pos[5:0]};
+    assign room_cap[k] = min_burst(cap_burst(ring_room), cap_burst({10'd0, page_room}));
+  end
+
+  assign burst_limit = min_burst(avail_cap, room_cap[consume_skip]);
   // A pinned connection whose path is down fetches nothing when it is activated, which can come
-  // before qh_rel has seen it filled. It is listed instead, and its visit finds the block.
-  assign fast_count = (fast_ok && !g_stranded) ? min_burst(
+  // before qh_rel has seen it filled. It is listed instead, and its visit finds the block. A
+  // connection that still owes units is listed too, so that its first visit charges them.
+  assign fast_count = (fast_ok && !g_stranded && (g_debt == '0)) ? min_burst(
       burst_limit, cap_burst(17'(places_free))
   ) : '0;
 
@@ -131,7 +170,7 @@ module qh_sq_decide
   // are taken without a read and the work item names the window
   assign fast_index = g1_req.pi - WQE_IDX_W'(2);
   assign fast_take = is_hit && is_db && g1_req.is_inline && enable && pi_ok && !g_error &&
-      !g_blocked && !g_stranded && (fetch_base == fast_index) && fetch_clear && fast_room;
+      !g_blocked && !g_stranded && avail_two && fetch_clear && fast_room;
   assign fast_units = (g1_req.inline_len == '0) ? '0 : DEBT_W'(1);
 
   always_comb begin
@@ -150,11 +189,14 @@ module qh_sq_decide
     do_retry = 1'b0;
     debt_clear = 1'b0;
     visit_done = is_visit;
+    fetch_step = '0;
 
     if (is_hit) begin
       g_new.sq_pi = pi_next;
       g_new.sq_fetch = fetch_base;
       g_new.skip_valid = g_old.skip_valid && !g_error && !consume_skip;
+      // Every hit writes, also one that changes nothing, so the write enable does not wait for
+      // the new group
       g_write = 1'b1;
 
       if (fast_take) begin
@@ -163,7 +205,7 @@ module qh_sq_decide
         if (has_work && (is_db ? old_idle : (g_old.state != SQ_LISTED))) begin
           // Activation fetches at once when there is room and then finds a place for the rest
           fetch_count = fast_count;
-          if (avail == WQE_IDX_W'(fast_count)) begin
+          if (avail_small[pick] && (avail_low == fast_count)) begin
             g_new.state  = SQ_IDLE;
             do_free_slot = is_promote;
           end else if (is_promote) begin
@@ -200,7 +242,7 @@ module qh_sq_decide
           end else begin
             fetch_count = burst_limit;
             finish_deficit = credit_kept;
-            if (avail == WQE_IDX_W'(burst_limit)) begin
+            if (avail_small[pick] && (avail_low == burst_limit)) begin
               finish_remove = 1'b1;
               g_new.state   = SQ_IDLE;
             end
@@ -208,7 +250,8 @@ module qh_sq_decide
         end
       end
 
-      g_new.sq_fetch = fetch_base + WQE_IDX_W'(fetch_count) + (fast_take ? WQE_IDX_W'(2) : '0);
+      fetch_step = BURST_W'(consume_skip) + fetch_count + (fast_take ? BURST_W'(2) : '0);
+      g_new.sq_fetch = g_error ? pi_next : fetch_plus[fetch_step];
       do_release = (fetch_count == '0) && !fast_take;
     end else if (is_visit) begin
       do_finish = 1'b1;
@@ -219,7 +262,6 @@ module qh_sq_decide
       do_retry = 1'b1;
     end
 
-    if (g_new == g_old) g_write = 1'b0;
   end
 
 endmodule

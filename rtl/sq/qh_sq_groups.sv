@@ -1,10 +1,10 @@
 // Send-queue group of every cache entry. The 16-bit indices sit in RAMs, one copy per reader (group
 // stage, emission and gather), and the state and skip flag, which every reader needs in the cycle
-// it asks, sit in flops. The group stage and emission read their copy in the cycle they load an
-// entry, and a forward register per reader holds whatever is written to that entry from the load
-// on. At most one RAM write happens per cycle: the caller holds group writes and skip sets while a
-// fill is written, and never lets a group write and a skip set meet. The two macro copies are
-// written one cycle after that write.
+// it asks, sit in flops. Each reader reads its copy in the cycle it loads an entry, and a forward
+// register holds whatever is written to that entry from the load on. The group stage reads in its
+// pick stage a cycle ahead and gets the word through a register. At most one RAM write happens per
+// cycle, written to both macro copies a cycle later: the caller holds group writes and skip sets
+// while a fill is written, and never lets a group write and a skip set meet.
 module qh_sq_groups
   import qh_pkg::*;
 (
@@ -18,9 +18,11 @@ module qh_sq_groups
     input qh_ctx_sq_t                 fill_sq,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Group stage: loaded entry, its group, and the stage's write
-    input  logic                       stage_load,
-    input  logic       [CTX_IDX_W-1:0] stage_load_idx,
+    // Pick and group stages: read entry, its group, and the stage's write
+    input  logic                       pick_read,
+    input  logic       [CTX_IDX_W-1:0] pick_read_idx,
+    input  logic                       pick_advance,
+    input  logic       [CTX_IDX_W-1:0] pick_idx,
     input  logic       [CTX_IDX_W-1:0] stage_idx,
     output qh_ctx_sq_t                 stage_sq,
     input  logic                       group_write,
@@ -128,8 +130,9 @@ module qh_sq_groups
 
   // Group stage copy
   index_word_t stage_ram;
-  index_word_t stage_fwd;
-  logic [WORD_BYTES-1:0] stage_fwd_be;
+  index_word_t pick_fwd;
+  logic [WORD_BYTES-1:0] pick_fwd_be;
+  index_word_t pick_word;
   index_word_t stage_word;
 
   qh_ram_1r1w_be #(
@@ -137,8 +140,8 @@ module qh_sq_groups
       .DEPTH(CTX_ENTRIES)
   ) u_stage_ram (
       .clk    (clk),
-      .rd_en  (stage_load),
-      .rd_addr(stage_load_idx),
+      .rd_en  (pick_read),
+      .rd_addr(pick_read_idx),
       .rd_data(stage_ram),
       .wr_en  (ram_wr_en),
       .wr_addr(ram_wr_idx),
@@ -146,37 +149,53 @@ module qh_sq_groups
       .wr_data(ram_wr_word)
   );
 
-  // A load misses both the write of its own cycle and the late RAM write of the one before
+  // A read misses both the write of its own cycle and the late RAM write of the one before
   logic late_hit;
   logic [WORD_BYTES-1:0] late_be;
 
-  assign late_hit = ram_wr_en && (ram_wr_idx == stage_load_idx);
-  assign late_be = late_hit ? ram_wr_be : '0;
+  assign late_hit = ram_wr_en && (ram_wr_idx == pick_read_idx);
+  assign late_be  = late_hit ? ram_wr_be : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_fwd_be <= '0;
-    end else if (stage_load) begin
-      stage_fwd_be <= late_be | ((wr_en && (wr_idx == stage_load_idx)) ? wr_be : '0);
-    end else if (wr_en && (wr_idx == stage_idx)) begin
-      stage_fwd_be <= stage_fwd_be | wr_be;
+      pick_fwd_be <= '0;
+    end else if (pick_read) begin
+      pick_fwd_be <= late_be | ((wr_en && (wr_idx == pick_read_idx)) ? wr_be : '0);
+    end else if (wr_en && (wr_idx == pick_idx)) begin
+      pick_fwd_be <= pick_fwd_be | wr_be;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < WORD_BYTES; b++) begin
-      if (wr_en && wr_be[b] && (wr_idx == (stage_load ? stage_load_idx : stage_idx))) begin
-        stage_fwd[b*8+:8] <= wr_word[b*8+:8];
-      end else if (stage_load && late_be[b]) begin
-        stage_fwd[b*8+:8] <= ram_wr_word[b*8+:8];
+      if (wr_en && wr_be[b] && (wr_idx == (pick_read ? pick_read_idx : pick_idx))) begin
+        pick_fwd[b*8+:8] <= wr_word[b*8+:8];
+      end else if (pick_read && late_be[b]) begin
+        pick_fwd[b*8+:8] <= ram_wr_word[b*8+:8];
+      end
+    end
+  end
+
+  // The RAM word is registered on its way into the group stage, so the stage decides from flops.
+  // The write of the cycle it moves in is merged there, and later writes go straight in.
+  always_comb begin
+    for (int b = 0; b < WORD_BYTES; b++) begin
+      pick_word[b*8+:8] = pick_fwd_be[b] ? pick_fwd[b*8+:8] : stage_ram[b*8+:8];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < WORD_BYTES; b++) begin
+      if (pick_advance) begin
+        if (wr_en && wr_be[b] && (wr_idx == pick_idx)) stage_word[b*8+:8] <= wr_word[b*8+:8];
+        else stage_word[b*8+:8] <= pick_word[b*8+:8];
+      end else if (wr_en && wr_be[b] && (wr_idx == stage_idx)) begin
+        stage_word[b*8+:8] <= wr_word[b*8+:8];
       end
     end
   end
 
   always_comb begin
-    for (int b = 0; b < WORD_BYTES; b++) begin
-      stage_word[b*8+:8] = stage_fwd_be[b] ? stage_fwd[b*8+:8] : stage_ram[b*8+:8];
-    end
     stage_sq = '0;
     stage_sq.sq_pi = stage_word.sq_pi;
     stage_sq.sq_fetch = stage_word.sq_fetch;

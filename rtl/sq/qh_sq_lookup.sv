@@ -1,8 +1,8 @@
 // Context lookups of qh_sq. Doorbells, promotions and DRR visits each take a tag and look up their
 // connection with a long pin, visits first, and a busy context is asked again 64 cycles later. The
-// answers wait in order for the group stage, whose input register is here. Doorbells and
-// promotions may hold only part of the tags, so that visits and promotions still get one while
-// every other tag waits on a busy set.
+// answers wait in order for a pick stage, which reads the group RAM, and then for the group stage,
+// whose input register is here. Doorbells and promotions may hold only part of the tags, so that
+// visits and promotions still get one while every other tag waits on a busy set.
 module qh_sq_lookup
   import qh_pkg::*;
   import qh_sq_pkg::*;
@@ -38,8 +38,10 @@ module qh_sq_lookup
     output logic           [          5:0] g1_page,
     output logic           [          8:0] g1_quantum,
     output qh_ctx_ro_t                     g1_ro,
-    output logic                           g1_load,
-    output logic           [CTX_IDX_W-1:0] g1_load_idx
+    output logic                           pick_read,
+    output logic           [CTX_IDX_W-1:0] pick_read_idx,
+    output logic                           pick_advance,
+    output logic           [CTX_IDX_W-1:0] pick_idx
 );
 
   localparam int unsigned RETRY_DELAY = 64;
@@ -102,7 +104,7 @@ module qh_sq_lookup
   logic shared_room;
 
   assign doorbell_room = doorbell_held < (TAG_W + 1)'(DOORBELL_TAGS);
-  assign shared_room = shared_held < (TAG_W + 1)'(SHARED_TAGS);
+  assign shared_room   = shared_held < (TAG_W + 1)'(SHARED_TAGS);
 
   qh_fifo #(
       .WIDTH(CONN_W + SLOT_W + DEST_W + DEFICIT_W),
@@ -200,15 +202,29 @@ module qh_sq_lookup
       .count    (ready_count)
   );
 
-  // Group stage input
+  // Pick stage and group stage input
+  logic pick_valid;
+  logic [TAG_W-1:0] pick_tag;
   logic [TAG_W-1:0] g1_tag;
 
+  // An answer that finds the queue empty and the pick stage free goes straight in
+  assign pick_advance = !g1_valid || g2_go;
+  assign ready_pop = ready_valid && (!pick_valid || pick_advance);
+  assign ready_bypass = lk.resp_valid && !ready_valid && (!pick_valid || pick_advance);
+  assign pick_read = ready_pop || ready_bypass;
+  assign pick_read_idx = ready_bypass ? lk.resp_idx : resp_idx[ready_tag];
 
-  // An answer that finds the queue empty and the group stage free goes straight in
-  assign ready_pop = ready_valid && (!g1_valid || g2_go);
-  assign ready_bypass = lk.resp_valid && !ready_valid && (!g1_valid || g2_go);
-  assign g1_load = ready_pop || ready_bypass;
-  assign g1_load_idx = ready_bypass ? lk.resp_idx : resp_idx[ready_tag];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+      pick_tag   <= '0;
+      pick_idx   <= '0;
+    end else if (!pick_valid || pick_advance) begin
+      pick_valid <= ready_valid || ready_bypass;
+      pick_tag   <= ready_bypass ? lk.resp_tag : ready_tag;
+      pick_idx   <= pick_read_idx;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -221,28 +237,16 @@ module qh_sq_lookup
       g1_log2 <= '0;
       g1_page <= '0;
       g1_quantum <= '0;
-    end else if (!g1_valid || g2_go) begin
-      g1_valid <= ready_valid || ready_bypass;
-      if (ready_bypass) begin
-        g1_tag <= lk.resp_tag;
-        g1_req <= req_table[lk.resp_tag];
-        g1_status <= lk.resp_status;
-        g1_idx <= lk.resp_idx;
-        g1_peer <= lk.resp_ro.peer_node;
-        g1_log2 <= (lk.resp_ro.sq_log2 > 5'd16) ? 5'd16 : lk.resp_ro.sq_log2;
-        g1_page <= lk.resp_ro.sq_base[11:6];
-        g1_quantum <= (lk.resp_ro.quantum == '0) ? 9'd64 : {1'b0, lk.resp_ro.quantum};
-      end else begin
-        g1_tag <= ready_tag;
-        g1_req <= req_table[ready_tag];
-        g1_status <= resp_status[ready_tag];
-        g1_idx <= resp_idx[ready_tag];
-        g1_peer <= resp_ro[ready_tag].peer_node;
-        g1_log2 <= (resp_ro[ready_tag].sq_log2 > 5'd16) ? 5'd16 : resp_ro[ready_tag].sq_log2;
-        g1_page <= resp_ro[ready_tag].sq_base[11:6];
-        g1_quantum <= (resp_ro[ready_tag].quantum == '0) ? 9'd64 :
-            {1'b0, resp_ro[ready_tag].quantum};
-      end
+    end else if (pick_advance) begin
+      g1_valid <= pick_valid;
+      g1_tag <= pick_tag;
+      g1_req <= req_table[pick_tag];
+      g1_status <= resp_status[pick_tag];
+      g1_idx <= pick_idx;
+      g1_peer <= resp_ro[pick_tag].peer_node;
+      g1_log2 <= (resp_ro[pick_tag].sq_log2 > 5'd16) ? 5'd16 : resp_ro[pick_tag].sq_log2;
+      g1_page <= resp_ro[pick_tag].sq_base[11:6];
+      g1_quantum <= (resp_ro[pick_tag].quantum == '0) ? 9'd64 : {1'b0, resp_ro[pick_tag].quantum};
     end
   end
 
@@ -281,7 +285,7 @@ module qh_sq_lookup
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       doorbell_held <= '0;
-      shared_held <= '0;
+      shared_held   <= '0;
     end else begin
       doorbell_held <= doorbell_held + (TAG_W + 1)'(load_db) - (TAG_W + 1)'(done_doorbell);
       shared_held <= shared_held + (TAG_W + 1)'(load_db || load_promote) -

@@ -3,6 +3,7 @@
 // one 64-bit word.
 module qh_sq_pending
   import qh_pkg::*;
+  import qh_sq_pkg::*;
 #(
     parameter int unsigned SET_DEPTH = 4
 ) (
@@ -42,16 +43,6 @@ module qh_sq_pending
     OP_SET,
     OP_TAKE
   } op_e;
-
-  // Lowest set bit of a 32-bit vector
-  function automatic logic [SLOT_IN_GROUP_W-1:0] lowest32(input logic [GROUP_W-1:0] vec);
-    logic [SLOT_IN_GROUP_W-1:0] pos;
-    pos = '0;
-    for (int i = GROUP_W - 1; i >= 0; i--) begin
-      if (vec[i]) pos = SLOT_IN_GROUP_W'(i);
-    end
-    return pos;
-  endfunction
 
   function automatic logic [BIT_W-1:0] lowest64(input logic [WORD_W-1:0] vec);
     logic [BIT_W-1:0] pos;

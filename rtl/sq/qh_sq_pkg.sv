@@ -26,6 +26,16 @@ package qh_sq_pkg;
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
+  // Lowest set bit of a 32-bit vector
+  function automatic logic [4:0] lowest32(input logic [31:0] vec);
+    logic [4:0] pos;
+    pos = '0;
+    for (int i = 31; i >= 0; i--) begin
+      if (vec[i]) pos = 5'(i);
+    end
+    return pos;
+  endfunction
+
   // Ring of active destinations
   typedef struct packed {
     logic [DEST_W-1:0] dest;

@@ -1,3 +1,4 @@
 -f rtl/common/common.f
+rtl/sq/qh_sq_pkg.sv
 rtl/sq/qh_sq_pending.sv
 dv/unit/sq_pending/tb_qh_sq_pending.sv

@@ -156,7 +156,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 49.7 Gb/s against 189.1 Gb/s (26.3 %), and 96.0 Gb/s against 191.5 Gb/s (50.1 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 193.8 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 42 resent for 37 lost (34 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
-| Inline send, doorbell to first flit, context hit | 30 cycles | worst 28 cycles, mean 28.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
+| Inline send, doorbell to first flit, context hit | 30 cycles | worst 30 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 37.6 cycles | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.3 % of branches for the design, every unit at 98.5 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 61 of 61 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,639,008 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 261,632, qh_rel 219,136, qh_sq 200,704, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). Macro bits were not measured on this tree (see Synthesis) | the elaboration step of `make synth` |
@@ -191,7 +191,7 @@ than the 1,800 s default. The slack is the worst setup slack at the slow corner 
 |---|---:|---:|---|---:|---:|---:|---|
 | qh_host | 79,665 | 13,099 | | 0 | +1,541 ps | 0 | before this round's changes |
 | qh_ctx | 101,269 | 9,583 | 3 x 128x64 | 24,576 | +833 ps | 0 | this tree |
-| qh_sq | 228,144 | 34,734 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | -638 ps | 14,059 | with the registered macro write port, before the other RTL changes of this tree |
+| qh_sq | 228,968 | 34,803 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | +735 ps | 0 | this tree |
 | qh_tx | 322,434 | 43,706 | 224 x 32x46, 2 x 64x64 | 337,920 | -1,174 ps | 708 | with a staging write register that was later removed |
 | qh_link | 115,229 | 20,286 | 64 x 128x64 | 524,288 | +1,300 ps | 0 | this tree |
 | qh_rx | 130,506 | 20,734 | | 0 | +1,087 ps | 0 | before the busy-NAK change of qh_rx_dispatch |
@@ -212,15 +212,23 @@ cone from 30,223 to 13,215 cells before mapping. The speed script of ABC was sti
 restructured qh_ctx after 26 minutes, against 400 s for the area script, so `ABC_AREA = 1` stays.
 qh_rel moved from -4,010 ps to +148 ps by registering its RAM writes with a two-deep merge and
 computing the entry matches and the PSN before the request a stage ahead.
+qh_sq moved from -638 ps to +735 ps. Its group stage now reads the stage copy of the group RAM a
+cycle early, in a pick stage, and takes the word through a register, and the decision works out
+the work left, the burst limits and the new `sq_fetch` for both producer indices and both skip
+choices before the late tests pick one. The worst path now runs from the emission register
+`e1_place` of the prefetch buffer into the DRR debt of a cache entry (1,757 ps).
 
 ## Known issues
 
 Targets and timing:
 
-- Synthesis: qh_sq misses 2.5 ns by 638 ps with 14,059 failing endpoints after two design
-  attempts (the pipelined list engine, then the registered macro write port of the RAM wrapper,
-  which removed the -6,405 ps write-mask paths). Its worst path now runs from the read of the
-  group stage's stage-copy RAM through about 45 gates into `stage_fwd`.
+- qh_sq: the read enable and address of the group stage's stage-copy RAM still come from logic,
+  the enable from the group stage's go signal and the address from a 16-way select of the lookup
+  answers. Its read data now goes through a byte select and a write merge into a register.
+- The pick stage of qh_sq adds a cycle to every doorbell, so the inline fast path takes 29 cycles
+  on average and 30 at worst, which is the target with no margin.
+- The qh_sq group stage writes its group on every hit, so an entry that a doorbell or promotion
+  left unchanged is still marked dirty and written back when it is evicted.
 - Synthesis: qh_tx missed by 1,174 ps (708 endpoints) on a snapshot with a registered staging
   write, from the frame stream's `rd_words` to the staging `free_map`. The committed qh_tx has
   not been measured, and the two bypasses of its intake were not checked on the netlist.
@@ -351,5 +359,10 @@ Other weaknesses:
 - `visit_busy_set` seed 126 was not shown to fail on the RTL before the tag split. qh_rx has no
   unit testbench, the `link` unit testbench ignores its seed, and the `sq_pending` testbench
   places its back-to-back unblocks with `force`.
-- Long files: qh_rx, qh_tx, qh_tx_chk, qh_sq and qh_rel are past the split guideline.
+- The DRR debt of a connection is kept in its cache entry and starts at zero on a fill, so units
+  still owed when the entry is evicted are never charged.
+- A listed connection that software drops and rewrites with `state` 0 and then rings again is
+  visited through both of its slots, twice a round, until one of those visits finds no work. No
+  test covers this case.
+- Long files: qh_rx, qh_tx, qh_tx_chk and qh_rel are past the split guideline.
 - The message model took 250 s of its 300 s limit on a loaded machine (`make model`).

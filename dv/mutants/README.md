@@ -74,7 +74,7 @@ Eleven rows left the table over time, eight when their line was rewritten, delet
 
 The "Survived then?" column comes from the table's history and the README of the time, and where nothing was recorded, from a rerun of the old fault on its own tree with that tree's unit testbench. Two rows cannot come back. M21's default was overwritten by a loop that set every bit of the vector, and the vector has had no default since. On the tree just before the line was deleted, `equiv.py M21` proved the fault equivalent in all 263 partitions of qh_reseq, which took 26.6 minutes on two cores, so that proof is not rerun in CI. The second M32 faulted the first-PSN RAM write of qh_rel, which went when first PSNs came to be taken from the last PSN of the slot before. The `head_first` write it was moved onto in the qh_rel split was a different line beside it, so that move rewrote the fault. Nothing does the original job today.
 
-Other changes to rows since they were drawn. M11, M13, M33 and M40 kept their text but followed it into the files their units were split into (M40 twice, the second time into qh_reseq_owed), and M45 and M46 follow their lines of qh_rel_decide and qh_reseq_ack by number, because their text sits on several lines. M40 and M41 to M44 were drawn because rows of their units had left or survived, and they stay in the table with the rows they were drawn beside. M11 runs against `pending` seed 121, because `shared_set` seed 41 no longer kills it once doorbells may hold only 11 of the 16 lookup tags.
+Other changes to rows since they were drawn. M11, M13, M33 and M40 kept their text but followed it into the files their units were split into (M40 twice, the second time into qh_reseq_owed), and M45 and M46 follow their lines of qh_rel_decide and qh_reseq_ack by number, because their text sits on several lines. M01 and M19 followed their lines into qh_sq_entries and qh_sq_slots when qh_sq was split, and M01 now names the port `fill_idx` where it named `fill.fill_idx`. M40 and M41 to M44 were drawn because rows of their units had left or survived, and they stay in the table with the rows they were drawn beside. M11 runs against `pending` seed 121, because `shared_set` seed 41 no longer kills it once doorbells may hold only 11 of the 16 lookup tags.
 
 ## Running
 
