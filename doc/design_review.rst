@@ -434,23 +434,23 @@ below are the cases the two documents get wrong or leave open around it.
    * - L1
      - Connection C is the only one of destination D and has ten WQEs posted under a window of four packets. Its reserved PSNs fill the window, ``qh_rel`` blocks it, and the next visit of D finds C held and finishes as a removal, which empties the list and keeps D out of the ring. The acknowledgment that opens the window brings the unblock, but the documents put a connection into a list only from a doorbell or a promotion, so C keeps six posted WQEs and is never visited again unless software rings once more. Neither document says where ``qh_sq`` keeps the hold, whether a block that arrives in the cycle the group stage decides a visit of C is seen by that decision, what an unblock does when it arrives after the removal is decided but before it issues, or whether a doorbell that activates a held connection may take the fast path.
      - critical
-     - Proposed: block and unblock are applied in the group stage, in order with the decisions on the same connection. A visit that finds the connection held finishes as a removal and sets ``state`` to 3 (held, off its list). An unblock of a connection in state 3 with posted work enters the group stage as a promotion, by connection number because a paced connection can lose its pin during the gap, and takes a free slot or the pending bitmap. An activation of a held connection goes to state 3 without the fast path.
-     - not yet covered: a qh_sq unit test that sends block and unblock in each cycle around a visit of the same connection, and a top-level test with ``cwnd`` 4 and ten WQEs posted by one doorbell
+     - No change was needed. ``qh_sq`` keeps the hold per cache entry in flops, written in the cycle after the block or unblock. A decision in the cycle a block arrives does not see it and may fetch one more burst. A visit that finds the connection held finishes as a removal and sets it idle, and a doorbell of a held connection only moves ``sq_pi`` and never takes a fast path. Every unblock also sets the connection's pending bit in any state, so the connection comes back through a promotion, which is decided after the removal whatever the order of the unblock and the removal's list operation. The microarchitecture now says so.
+     - top-level test hold_single (seed 127), and the existing pending_word (seed 125) with 32 connections of one bitmap word held the same way
    * - L2
      - Connection C of destination D1 posts four WQEs of 256 KB (4,096 units each) with one doorbell whenever it is idle. Each activation takes the fast path, fetches all four and leaves no posted work, so C never enters a list, is never visited and is never charged its 16,384 units. Nothing D1 sends is weighed against destination D2, whose backlogged connection with quantum 64 is charged for every 4 KB it sends, so deficit round robin no longer shares the links between the two. The same charge is lost when a listed connection is removed by the visit that fetched its last WQEs, because units are charged only at the connection's next visit.
      - major
-     - Proposed: the units sent since the last visit are kept with the connection's send-queue group across removals, fast paths and writebacks. An activation whose count is above zero enters its list instead of taking the fast path, and its first visit charges the count. The inline fast path is kept, because an inline send is one unit.
-     - not yet covered: a top-level test with two destinations, one fed bursts of four large WQEs and one backlogged, that compares their bytes sent
+     - The debt of the connection's cache entry is no longer dropped. An activation whose debt is above zero skips the fast path and enters its list, and its first visit charges the debt. The inline fast path is kept and adds its one unit. The debt starts at zero when an entry is filled, so units owed at an eviction are still lost.
+     - top-level test drr_burst (seed 128, four instances): a connection of quantum 1 that rings four 64 KB writes whenever it is idle against a backlogged one of quantum 64 towards another node. It fails, because the other connection leaves the DRR ring whenever it holds four messages, and its bound does not allow for that (README known issues).
    * - L3
      - Connection C is listed in slot 12 of destination D with posted work when software drops it with ``CTX_CMD`` and rewrites its record with ``state`` 0, for example to rebuild it after an error before the visit that would remove it. A listed connection holds no pin, so the command succeeds. The next doorbell activates C into slot 40 of D, and C is now visited twice a round. Once a visit through one slot removes C and sets it idle, the visit through the other slot meets a connection that is not listed, and neither document says what that visit does. If it rotates, the slot stays taken by an idle connection, and each later activation of C adds another slot.
      - minor
-     - Proposed: the send-queue group records the slot that lists the connection. A visit whose head slot differs from the recorded one, or whose connection is not listed, finishes as a removal and leaves the group as it is.
-     - not yet covered: a top-level test that drops and rewrites a listed connection and rings it again
+     - Not fixed. A visit whose connection is not listed already finishes as a removal and leaves the group as it is, so no slot stays taken by an idle connection. Until one of its visits finds no work, the connection is visited through both slots, twice a round. Recording the listing slot in the group, as proposed, was not built.
+     - none. A test needs a listed connection that holds no pin while software drops it, and in the top-level testbench its own visits keep pinning it.
    * - L4
      - An idle connection rings a doorbell for one WQE 100 cycles after ``rst_n`` rises. The specification says the scheduler clears its destination table in the 4,096 cycles after reset and the connection waits as pending, while the microarchitecture clears no RAM and takes inserts from the first cycle, so the documents give two different first fetches for the same case. Neither says how the pending bitmap reads a word left from before the reset. If connection 5 was pending at the reset and connection 7 of the same word is set afterwards, the read-modify-write keeps bit 5, and connection 5 is promoted with no doorbell since the reset.
      - minor
-     - Proposed: the specification takes the microarchitecture's rule, so work is taken from the first cycle after reset. The pending bitmap reads a word as zero while its summary bit is clear, as the destination bitmap does for a word not written since reset, and a promotion whose connection is not pending is dropped.
-     - not yet covered: a top-level reset test that rings a doorbell in the first cycles after ``rst_n`` and sets a pending bit in a word that held one before the reset
+     - The specification takes the microarchitecture's rule, so doorbells are taken and scheduled from the first cycle after reset. No RTL change was needed. The pending bitmap reads a word as zero while its summary bit is clear, and the summary is reset, so a bit left from before the reset is never promoted.
+     - unit testbench sq_pending (seeds 1 to 6), which sets a bit, resets the bitmap, sets another bit of the same word and expects only that one back. The doorbell in the first cycles after reset has no directed test.
 
 Pinned connections
 ------------------

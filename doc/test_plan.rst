@@ -358,6 +358,17 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        holds them, promotions long after those doorbells. Their writes must finish within 60,000
        cycles while the set is still held, and no connection of set 5 may finish before the drops
        stop.
+   * - hold_single
+     - One connection, the only one of its destination, is given ten writes of 1 to 4 KB behind a
+       single doorbell, in six rounds. ``qh_rel`` holds it at four messages, a visit then finds it
+       held and takes it off its list, so the rest can go only through its unblock and a
+       promotion. Each round must finish, and the stall limit is 20,000 cycles.
+   * - drr_burst
+     - Four instances (``+nodes=4``). Connection 300 of node 0, quantum 1 and towards node 1,
+       rings four 64 KB writes behind one doorbell whenever it is idle, while connection 301,
+       quantum 64 and towards node 2, works through 400 writes of 4 KB. Until 301 is done, 300 may
+       send no more than a 64th of the bytes of 301 plus one burst of 256 KB, so each of its
+       fast-path activations must be charged by a later visit.
    * - read_sizes
      - Reads of 1 byte to 64 KB on two connections, at random alignments of the remote source and
        the local sink across pages, with a random ``MAX_PAYLOAD`` of 10 to 12 on both instances.
@@ -498,7 +509,9 @@ not empty, and each of its 12 phases ends with a drain in which every connection
 A phase starts with eight updates of one word two cycles apart with an update of another word
 between them, the case where the RAM has not yet been written and the older forwarded write
 supplies the word. Then unblocks, queued sets and takes run at random for 3,000 cycles on one to
-four words out of eight, word 0 and word 1,023 among them.
+four words out of eight, word 0 and word 1,023 among them. At the end the bitmap is reset four
+times with one bit set in a word, and one more bit of that word is set after the reset. Only the
+later bit may come back.
 
 The ``qh_reseq`` testbench runs on every seed listed for it in ``dv/tests/cases/unit_seeds.list``.
 Besides its random traffic with evictions, chains and a phase that keeps the record pool full, it

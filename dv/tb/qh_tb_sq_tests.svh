@@ -127,3 +127,90 @@
     foreach (drops[i]) drops[i].count = drops[i].hits;
     env.wait_done(400000);
   endtask
+
+  // The only connection of its destination posts ten writes behind one doorbell, so qh_rel holds
+  // it at four messages and a visit takes it off its list. Only the unblock brings it back, and
+  // every round must finish well inside the stall limit.
+  task automatic test_hold_single();
+    start(12);
+    qh_tb_pkg::knobs.stall_limit = 20000;
+    env.connect(0, 77, 1, 78);
+    for (int round = 0; round < 6; round++) begin
+      for (int k = 0; k < 10; k++) post_held(0, 77, $urandom_range(4096, 1024), k == 9);
+      env.wait_done(100000);
+    end
+  endtask
+
+  // Set the DRR quantum of a connection in its host record and drop the cached copy
+  task automatic set_quantum(int n, int conn, int quantum);
+    qh_ctx_rec_t rec;
+    longint unsigned addr;
+    addr = model.nodes[n].ctx_base + longint'(conn) * CTX_REC_BYTES;
+    rec = qh_ctx_rec_t'($bits(qh_ctx_rec_t)'(
+        model.nodes[n].mem.read_vec(addr, CTX_REC_BYTES)));
+    rec.ro.quantum = 8'(quantum);
+    model.nodes[n].mem.write_vec(addr, 1024'(rec), CTX_REC_BYTES);
+    env.invalidate(n, conn);
+  endtask
+
+  // Connection a of node 0 (quantum 1, towards node 1) rings four 64 KB writes behind one doorbell
+  // whenever it is idle, while connection b (quantum 64, towards node 2) keeps a backlog of 4 KB
+  // writes. Deficit round robin must charge a for every burst, so until b is done a may send no
+  // more than one burst beyond a 64th of the bytes of b.
+  task automatic test_drr_burst();
+    localparam int BURST_BYTES = 4 * 65536;
+    localparam int B_WRITES = 400;
+    int a;
+    int b;
+    int a_bursts;
+    bit a_busy;
+    bit b_posted;
+    longint unsigned a_bytes;
+    longint unsigned b_bytes;
+    longint unsigned allowed;
+    start(12);
+    if (num_nodes != 4) begin
+      sb.error($sformatf("drr_burst runs with +nodes=4, not with %0d instances", num_nodes));
+      return;
+    end
+    qh_tb_pkg::knobs.stall_limit = 100000;
+    a = 300;
+    b = 301;
+    env.connect(0, a, 1, 300, 0, 0);
+    env.connect(0, b, 2, 301, 0, 0);
+    set_quantum(0, a, 1);
+
+    b_posted = 0;
+    fork
+      begin
+        for (int k = 0; k < B_WRITES; k++) env.post_std(0, b, 4096);
+        b_posted = 1;
+      end
+    join_none
+
+    a_bursts = 0;
+    a_busy = 0;
+    while (!(b_posted && model.nodes[0].conns[b].pending.size() == 0)) begin
+      if (model.nodes[0].conns[a].pending.size() == 0) begin
+        if (a_busy) a_bursts++;
+        // Past the limit the check below fails anyway, and the destination region stays in bounds
+        if (a_bursts < 8) begin
+          for (int k = 0; k < 4; k++) post_held(0, a, 65536, k == 3);
+          a_busy = 1;
+        end else begin
+          a_busy = 0;
+        end
+      end
+      env.cycles(16);
+    end
+
+    a_bytes = longint'(a_bursts) * BURST_BYTES;
+    b_bytes = longint'(B_WRITES) * 4096;
+    allowed = b_bytes / 64 + BURST_BYTES;
+    $display("drr burst: conn %0d sent %0d bytes in %0d bursts, conn %0d sent %0d, %0d allowed", a,
+             a_bytes, a_bursts, b, b_bytes, allowed);
+    if (a_bytes > allowed)
+      sb.error($sformatf("conn %0d sent %0d bytes against %0d allowed by its quantum", a, a_bytes,
+                         allowed));
+    env.wait_done(2000000);
+  endtask

@@ -696,6 +696,8 @@ class qh_tb_tests;
       "pending": test_pending();
       "pending_word": test_pending_word();
       "visit_busy_set": test_visit_busy_set();
+      "hold_single": test_hold_single();
+      "drr_burst": test_drr_burst();
       // 8 MB, as the throughput target is measured over at least that much
       "throughput": test_throughput(128, 190, 0);
       "loss_throughput": begin

@@ -54,6 +54,7 @@ module tb_qh_sq_pending;
   int set_pct;
   int take_pct;
   bit feeding;
+  bit hold_takes;
 
   function automatic void error(string text);
     errors++;
@@ -125,14 +126,26 @@ module tb_qh_sq_pending;
         end
         take_allowed <= $urandom_range(99, 0) < take_pct;
       end else begin
-        take_allowed <= 1'b1;
+        take_allowed <= !hold_takes;
       end
     end
   end
 
-  // Two updates of one word with exactly one other update between them, each an unblock so that
-  // it reaches the read-modify-write in the cycle it is given. The later update must see the
-  // earlier one, which by then is neither in the RAM nor in the write register.
+  // Unblocks in consecutive cycles, which reach the read-modify-write in the cycle they are given
+  task automatic unblock_run(int conns[$]);
+    @(negedge clk);
+    force unblock_valid = 1'b1;
+    foreach (conns[i]) begin
+      force unblock_conn = CONN_W'(conns[i]);
+      @(negedge clk);
+    end
+    release unblock_valid;
+    release unblock_conn;
+    unblock_valid = 1'b0;
+  endtask
+
+  // Two updates of one word with exactly one other update between them. The later update must
+  // see the earlier one, which by then is neither in the RAM nor in the write register.
   task automatic spaced_pair(int word, int other);
     int first;
     int second;
@@ -142,17 +155,31 @@ module tb_qh_sq_pending;
     middle = other * WORD_BITS + $urandom_range(WORD_BITS - 1, 0);
     if (pending.exists(first) || pending.exists(second) || pending.exists(middle)) return;
     directed++;
-    @(negedge clk);
-    force unblock_valid = 1'b1;
-    force unblock_conn = CONN_W'(first);
-    @(negedge clk);
-    force unblock_conn = CONN_W'(middle);
-    @(negedge clk);
-    force unblock_conn = CONN_W'(second);
-    @(negedge clk);
-    release unblock_valid;
-    release unblock_conn;
-    unblock_valid = 1'b0;
+    unblock_run('{first, middle, second});
+  endtask
+
+  // A word that holds a pending bit across a reset. After the reset only the connection set since
+  // then may come back, although the RAM still holds the older bit in the same word.
+  task automatic stale_word(int word);
+    int earlier;
+    int later;
+    earlier = word * WORD_BITS + $urandom_range(WORD_BITS / 2 - 1, 0);
+    later = word * WORD_BITS + $urandom_range(WORD_BITS - 1, WORD_BITS / 2);
+    hold_takes = 1'b1;
+    repeat (4) @(posedge clk);
+    unblock_run('{earlier});
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    pending.delete();
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    unblock_run('{later});
+    hold_takes = 1'b0;
+    repeat (40) @(posedge clk);
+    if (pending.num() != 0) error($sformatf("connection %0d not taken after the reset", later));
+    if (pending_any) error("pending_any stays high after the stale word was taken");
+    directed++;
   endtask
 
   initial begin
@@ -199,7 +226,9 @@ module tb_qh_sq_pending;
       repeat (5) @(posedge clk);
     end
 
-    $display("%0d connections entered, %0d taken, %0d takes found nothing, %0d spaced pairs",
+    for (int i = 0; i < 4; i++) stale_word(pool[$urandom_range(7, 0)]);
+
+    $display("%0d connections entered, %0d taken, %0d takes found nothing, %0d directed cases",
              entered, takes, empty_takes, directed);
     if (takes < MIN_TAKES) error($sformatf("only %0d takes", takes));
     if (errors == 0) $display("PASS");

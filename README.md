@@ -309,6 +309,12 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   not pinned to it fall from 15,836 to 3,202 bytes per 1,000 cycles, with one window of 0, and
   they placed only 15,836 of the 20,000 bytes offered per 1,000 cycles before the outage. Sprayed
   conn 1153 also sent request PSN `bdf3b5` a second time without the retrans flag. Not diagnosed.
+- `drr_burst` seed 128 (`+nodes=4`): conn 300 (quantum 1) finished two bursts, 524,288 bytes,
+  against 287,744 allowed while conn 301 sent 1,638,400. Conn 301 has one-packet messages and
+  reaches four messages in its table most of the time, so it leaves its list and the DRR ring, and
+  conn 300 is then visited alone and pays its 4,096-unit debt in about 4,096 visits. The test's
+  bound assumes that 301 stays listed, so it does not show whether fast-path units are charged.
+  The test was not run on the RTL before the debt change.
 
 Other weaknesses:
 
