@@ -1473,26 +1473,73 @@ Protocol models
 ~~~~~~~~~~~~~~~
 
 The reliability protocol is model-checked with rumur (``make model``). The message model has two
-nodes joined by two lossy paths that reorder, a 3-bit PSN and a window of 4. It checks that every
-packet is placed exactly once, that completions and parked records leave in order and only after
-their data, that every work request completes or fails, and that nothing deadlocks. Its receiver
-NAKs a chained predecessor that is neither received nor below ``epsn``, and its sender resends a
-NAKed packet, resends ``una`` on a timer expiry and counts the retry, and resends a refused PSN
-after the backoff, with one refused PSN waiting per connection as in qh_rel. The pipeline model
-follows the window update of qh_reseq and the sender update of qh_rel cycle by cycle.
+nodes joined by two lossy paths that reorder, a 5-bit PSN, a request window of 4 and a response
+window of 2. It checks that every packet is placed exactly once, that completions and parked
+records leave in order and only after their data, that every work request completes or fails, and
+that nothing deadlocks. Its receiver follows "Loss recovery" and "Response sequence":
+
+* A new packet NAKs a chained predecessor that is neither received, refused nor below ``epsn``.
+  Duplicates and refused packets NAK nothing.
+* A record packet is refused while the record pool is nearly full, and a request while the
+  responder is full. Either keeps a refused mark that the cumulative point does not pass and that
+  a copy clears.
+* The NAKs owed are kept per PSN and sent lost first, then retry later, the request sequence
+  before the response sequence and the lowest PSN first. A retry-later NAK of the request sequence
+  waits behind a lower refused mark whose NAK has gone.
+* A response PSN at or beyond ``resp_epsn`` plus the window is dropped without reply, and every
+  response is dropped while the requester's connection is in error. Every acknowledgment built
+  from a context carries both cumulative points.
+* A lookup may answer busy. Its NAK is built from the header with ``rack`` clear and the request
+  field set to ``nak_psn`` plus half the PSN space, and the PSN is kept for the chain check until a
+  copy is taken or the record expires.
+
+Its sender resends a NAKed packet once per NAK unless a retry-later resend of that PSN waits,
+resends ``una`` on a timer expiry and counts the retry, and resends a refused PSN after the
+backoff, with one refused PSN waiting per sequence as in qh_rel. Once per run,
+after an error and once every work request and response has completed or failed (so that
+``CTX_CMD`` succeeds on both ends), software may rebuild the pair while copies of the old pair are
+still in flight. Every sequence then restarts at ``E`` or at ``E + 3``, the two ends of the range
+that "Rebuilding a connection" allows, scaled as below. The model checks that no packet of the old
+pair is taken as new, and that no acknowledgment or NAK of the old pair moves ``una`` or starts a
+resend.
+
+The pipeline model follows the window update of qh_reseq and the sender update of qh_rel cycle by
+cycle.
 
 =============== ======================================================== ========= ====== ======
 Model           Scope                                                    States    Time   Result
 =============== ======================================================== ========= ====== ======
-qh_rel_msg      one connection per node pair, a write of two packets,    448,204   108 s  pass
+qh_rel_msg      one connection per node pair, a write of two packets,    270,325   56 s   pass
                 a read with a two-packet response, one responder entry
-qh_rel_pipe     three-stage window update and sender update, one entry,  52,490    4 s    pass
+qh_rel_pipe     three-stage window update and sender update, one entry,  155,965   1 s    pass
                 four checks, 4-bit PSN
 =============== ======================================================== ========= ====== ======
 
-The times are for two threads. No counterexample was found with the rules as built. The message
-model gives the same state count with and without the rule of one waiting refusal, so its runs
-never hold two refusals of one connection at once and that rule is not exercised.
+The times are from ``make model`` on eight threads of a loaded machine. No counterexample was
+found with the rules as built.
+
+The constants are reduced to keep the run under 300 s, and each covers a rule of the chip as
+follows. The two paths are symmetric in the model, so rumur explores one of each pair of states
+that only swap them. Two faults per run (lost packets, NAKs or acknowledgments, or a busy refusal)
+give a loss together with the loss of its NAK, its resend or the acknowledgment. The timer expires
+at any quiet point, and once per run while traffic still moves when that expiry reaches the retry
+limit, so a sequence can fail with copies in flight. A record pool of two with the other
+connections holding one record gives the case where only the packet at the cumulative point may
+take the last record. A PSN space of 32 with windows of 4 and 2 keeps the same order of sizes as
+the chip, where a window is far below a quarter of the space.
+
+The rebuilt pair posts its write only, which keeps request PSNs open for an old NAK to hit. Old
+copies lie at most 5 PSNs before ``E``, and the rebuilt pair moves ``una`` at most 2 past ``X``.
+A bound of 4 of 32 on ``X - E`` therefore leaves an old busy NAK's request field at least 6 after
+the new ``una``, past the window, as ``2^22`` of ``2^24`` does in the chip, and every old response
+below ``resp_epsn``. With the bound raised to 12 an old busy NAK moves the new ``una``, and with
+28 an old packet is taken as new.
+
+Two other configurations ran without a counterexample. With one fault per run, the early timer
+expiry at any point and the whole workload after a rebuild, the model took 967,167 states. With
+paths of one packet and no early expiry it took 136,749 states, but then no sequence fails with
+copies in flight and no rebuild is reached. Runs with two faults, the early expiry at any point
+and the whole workload after a rebuild were stopped past 1.6 million states without an error.
 
 The models settled these rules, which bind the parts not built yet:
 
@@ -1508,10 +1555,17 @@ The models settled these rules, which bind the parts not built yet:
 * A gathered window may hold placed bits at and above its cumulative point. They are passed on the
   first update after the refill.
 
-The models leave out congestion window changes, pacing, protection faults, message-table limits,
-eviction and more than two losses in a run. The message model keeps one pending resend per PSN, so
-two NAKs for one PSN before its resend give one resend there, and its timer expires at any quiet
-point (or once while traffic moves) rather than after a count of cycles.
+The models leave out congestion window changes, pacing, protection faults and access NAKs,
+message-table limits, receive rings, eviction and the NAKs sent at eviction, and more than two
+faults in a run. The message model never owes more than six NAKs, so the six-place limit and
+NAK_OVERFLOW are not reached, and it has no lost predecessor beyond the window. Its
+acknowledgments leave as they are built, so the rules for a NAK already built into an
+acknowledgment that the transmitter has not taken are not modelled. The responder has one entry
+and no waiter queue. A rebuild happens only after the old pair has resolved, and the two sequences
+start one PSN apart, so a busy NAK for a response never falls among the open request PSNs. The
+model keeps one pending resend per PSN, so two NAKs for one PSN before its resend give one resend
+there, and its timer expires at any quiet point (or once at the retry limit while traffic moves)
+rather than after a count of cycles.
 
 Completions
 -----------

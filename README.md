@@ -264,8 +264,12 @@ Targets and timing:
   two waivers. M37 is argued equivalent, but its proof ran out of memory and was not retried on a
   smaller harness. M21 and the second draw's M32 left the table with lines that nothing replaces
   (`dv/mutants/README.md`).
-- The protocol model does not yet have the pool-refusal rule of qh_reseq, the response sequence
-  with its own window or the rebuild rule.
+- The message model (`make model`) allows two faults per run, lets the timer expire while
+  traffic moves only at the retry limit, and gives the rebuilt pair a write alone. With the early
+  expiry at any point and the whole workload after a rebuild it passed 1.6 million states without
+  an error but does not finish in its 300 s. It leaves out eviction, the six-place limit of owed
+  NAKs, NAKs built into an acknowledgment not yet taken, the responder's waiter queue and busy NAKs
+  for responses whose request field falls among open request PSNs.
 - CI took 44 minutes on 8 cores in a clean clone, against the 30 wanted: 9 s for lint, 927 s for
   test (builds included), 87 s for elab, 4 s for coverage, 63 s for formal and 1,568 s for the 45
   mutant rows (42 killed, 1 proved, 2 waived, 0 failed), from `build/ci_times.txt`.
@@ -352,4 +356,5 @@ Other weaknesses:
   unit testbench, the `link` unit testbench ignores its seed, and the `sq_pending` testbench
   places its back-to-back unblocks with `force`.
 - Long files: qh_rx, qh_tx, qh_tx_chk, qh_sq and qh_rel are past the split guideline.
-- The message model took 250 s of its 300 s limit on a loaded machine (`make model`).
+- The message model took 56 s of its 300 s limit (270,325 states) on eight threads of a loaded
+  machine (`make model`).
