@@ -131,7 +131,7 @@ Responder review
 The responder design was reviewed before its RTL by working the cases below through it. Each row
 is a case that failed on the design as first written. The SRAM figures and the AXI caps of the
 design were recomputed and held, with 13,440 bits left under the limit once the fixes below are
-in. The tests named "planned" do not exist yet.
+in.
 
 .. list-table::
    :header-rows: 1
@@ -148,11 +148,11 @@ in. The tests named "planned" do not exist yet.
    * - A one-packet read completes at the responder, the requester acknowledges the response at once and the responder frees its entry and pin. A retried read of another connection of that set evicts the context before the coalesced acknowledgment of the request PSN is built, so the requester waits ``RETRY_TIMEOUT`` and resends the read to learn that it was received.
      - major
      - An answered read or atomic acknowledges its request PSN and every earlier one, because the responder runs it only after they are placed.
-     - planned: resp_evict_after_read
+     - rel unit testbench (Answer as acknowledgment: an answer for a read acknowledges its PSN and the write before it). No top-level test forces the eviction.
    * - The requester completes a read and releases its pin. Its context is evicted before the due response acknowledgment is built, the flag is lost, and the responder keeps its entry and the fourth way of its set until its own timer resends, 4,096 cycles later.
      - major
      - ``qh_reseq`` holds a short pin on an entry while a response acknowledgment is due.
-     - planned: resp_evict_after_read
+     - reseq unit testbench (the acknowledgment made due by the last packet of a response keeps its pin until it is taken). No top-level test forces the eviction.
    * - The responder is reset after running a fetch-add at PSN 10 of a connection created at PSN 0. The requester's timer resends the request, the responder fetches the record from host memory with ``epsn`` 0 and takes PSN 10 as new. It holds an entry and a pin for ever waiting for PSNs 0 to 9, and with the atomic at PSN 0 it would add a second time.
      - critical
      - Read and atomic requests are dropped while ``CTRL.enable`` is clear, which it is after ``rst_n`` until software has rewritten the records on both ends.
@@ -176,31 +176,31 @@ in. The tests named "planned" do not exist yet.
    * - Fetch-adds to one counter from two connections. The first finishes its write and waits for its response to be acknowledged, still holding ``line_tail``. The second becomes ready, chooses the first as the atomic to wait on, and is never released, because the first's write response has already come back.
      - critical
      - An atomic gives up ``line_tail`` in the cycle its write (or its read, if it writes nothing) completes.
-     - resp unit testbench (Atomics), fetch_add_line and cmp_swap_race; planned: resp_atomic_hot_line
+     - resp unit testbench (Atomics), top-level tests fetch_add_line and cmp_swap_race
    * - A connection's head response reaches the responder's retry limit while a later atomic of the connection has its AXI read open and a later read is still waiting for a hole. Both entries are freed at once. The atomic's read data returns to an entry that was given to another request, and the parked start record of the read later starts whatever request then holds its entry number.
      - critical
      - At the retry limit entries go to draining and are freed only once nothing of them is outstanding: after the last AXI response of a running atomic, and on the arrival of the start record of one not yet started.
-     - resp unit testbench (Retry limit); planned: resp_dead_path
+     - resp unit testbench (Retry limit: a started read and an atomic waiting on its line are drained and freed)
    * - An acknowledgment that frees the last live entry of a connection is applied in the cycle a new entry of that connection starts. The new entry copies the old ``una``, 32 or more below its ``first``, so its window is shut, it hands out no packet, no acknowledgment or timer can open it, and the read never completes.
      - critical
      - The ``una`` written by an acknowledgment in that cycle is bypassed into the copy.
-     - planned: resp_many_small_reads
+     - resp unit testbench (Reads of many sizes and Mixed with faults) and top-level test read_eight run entries of one connection back to back. Neither forces the acknowledgment into the cycle of the start.
    * - Fetch-adds to one line from two connections. Atomic A holds ``line_tail`` and its write response comes back in cycle ``b``. In ``b + 1`` A releases every entry whose ``wait_on`` names it, which is none, and gives up ``line_tail``, while atomic C enters its chain in the same cycle, still sees A's ``line_tail``, records A in ``wait_on`` and takes ``line_tail``. Nothing will release C, and every later atomic to that line waits behind it.
      - critical
      - The line compare ignores ``line_tail`` of an entry released in the same cycle, and the new atomic issues at once.
-     - resp unit testbench (Atomics), fetch_add_line; planned: resp_atomic_hot_line
+     - resp unit testbench (Atomics), top-level test fetch_add_line
    * - Sixteen fetch-adds to sixteen lines. The first eight reads return and their writes take all 8 atomic writes (or placement holds every free write ID). The ninth read's result is registered and waits for its write, and the tenth beat arrives one cycle later with no register to go to. The master must not lower ``rready``, so one result is lost.
      - critical
      - Each atomic holds one of 8 slots from its read to its last response. The slot holds the operands, then the original and new values, until the write is granted.
-     - planned: resp_atomic_write_stall
+     - resp unit testbench (Mixed with faults: 40 % atomics on 24 connections with AW ready 40 % and W ready 50 % of cycles, every result checked). The stall of the ninth result is not forced.
    * - A fetch-add whose line read gets an error response. The ALU adds to the beat's data, which is not the memory's value, and the sum is written over the 8 bytes.
      - critical
      - An atomic whose read fails writes nothing. It is placed and wakes its successor right after the read, and its response is an error packet.
-     - resp unit testbench (Mixed with faults); planned: resp_atomic_axi_error
+     - resp unit testbench (Mixed with faults: AXI error responses on 6 % of atomic reads and writes, each answered by an error packet and every host word checked at the end)
    * - Atomic A of connection 1 runs on a line, atomic B of connection 2 waits on A, and atomic C of connection 3 waits on B. Connection 2's head response reaches the retry limit. B has started and has no AXI transaction open, so it is freed at once and its entry is taken by a read. A's completion releases nobody, C waits for an entry that never completes, and the line is blocked for good.
      - critical
      - A draining atomic that waits on its line stays in the chain. When released it skips its read and write, wakes its successor and is freed.
-     - resp unit testbench (Retry limit); planned: resp_dead_path_line
+     - resp unit testbench (Retry limit: an atomic waiting on a line behind another connection's slow atomic never runs, and the atomic queued behind it does)
    * - The requester's record pool holds 64 records, 63 above holes and one at ``epsn``. A sprayed 4-packet read lands in a region of 8 KB. Response packet 2 arrives before packet 1, is not the last and has no ``nak``, so the check does not count it as a record packet. After the mark its local check fails on bounds, and its record of status 4 has no room. The record is lost and the read completes with status 0 over bytes that were never placed, or the placed reports stall.
      - critical
      - Every response packet is a record packet at the check, and one placed without a record gives its count back.
@@ -208,31 +208,31 @@ in. The tests named "planned" do not exist yet.
    * - The acknowledgment of a one-packet read response is lost, and the responder's timer hands a resend job to ``qh_tx``, which waits on the payload read. An acknowledgment for a write in the other direction then carries the response point and frees the entry, its pin is released, and a new read takes the entry. The resend's payload read fails, and its failure report sets ``error`` in the new read, which completes with status 1. Had the context been evicted, the resend's chain request would have changed another connection's VC 1 chain.
      - major
      - ``qh_tx`` reports the end of every response job, each entry counts its jobs not yet ended, and an entry is freed only when the count is zero.
-     - planned: resp_resend_after_free
+     - resp unit testbench (Mixed with faults: lost responses and acknowledgments with random back-pressure on jobs, and every entry and pin checked free at the end of the phase). No test forces the acknowledgment between the resend job and its payload read.
    * - 32 connections keep 6 fetch-adds each outstanding to one counter. The entries are full and one is freed per atomic, every 200 to 800 cycles. Each free goes to whichever refused request comes back first, so one connection can lose 41 frees in a row, pass the 32,768 cycles of the default retry settings without progress and fail with status 2 with nothing lost.
      - major
      - A connection refused at its ``epsn`` joins a 32-entry waiter queue, and free entries are kept for queued connections in order. The specification bounds the wait at 64 atomics on a hot line and says how to set ``RETRY_TIMEOUT`` for it.
-     - resp unit testbench (Admission, Waiter expiry); planned: resp_atomic_hot_line
+     - resp unit testbench (Admission, Waiter expiry and Waiter order). The 64-atomic bound on a hot line is not run.
    * - On the requester, ``ACK_COUNT`` writes received on a connection raise its flag and the acknowledgment builder reads the entry. One cycle later the last packet of a read response on that connection is placed. The flag is already up, so that report keeps no pin. The acknowledgment is taken with the old response point, the leftover progress only restarts the timer, the read completes and releases its long pin, and an eviction in the next 512 cycles loses the acknowledgment. The responder then holds its entry until its own timer resends.
      - major
      - A report that passes the last packet of a response sets a response-due bit and keeps its pin even when the flag is up, and the bit raises the flag again if an earlier acknowledgment is applied while it is set.
-     - reseq unit testbench (response-due acknowledgment); planned: resp_evict_after_read
+     - reseq unit testbench (response-due acknowledgment)
    * - An atomic becomes its connection's head when the response before it is acknowledged, and then waits 6,000 cycles for its line. Its ``stamp`` is already ``RETRY_TIMEOUT`` old when its packet is handed out, so the scan resends the response within 32 cycles of the first copy and counts a retry with nothing lost.
      - minor
      - The ``stamp`` also restarts when the head hands out a packet while no packet of its connection is outstanding.
-     - planned: resp_atomic_hot_line
+     - resp unit testbench (Timer: no timer resend earlier than ``RETRY_TIMEOUT`` after the packet was handed out)
    * - Write 9 of a connection is lost, and reads at PSNs 10 and 11 are taken into entries E1 and E2 and held. The resend of 9 arrives and both start records are released. E1 starts while E2 is live, so it copies E2's ``una``, which E2 has not set because it has not started. With ``una`` 0 from reset and E1's ``first`` at 500, E1's window is shut. It hands out nothing, it is never the head, so its timer never runs, and no acknowledgment comes because the requester has received nothing. The read fails at the requester, and E1 and its pin are never freed.
      - critical
      - An entry copies ``una`` only from started entries of its connection. With none, ``una`` is its own ``first`` and it is marked as the head.
-     - planned: resp_reads_behind_hole
+     - resp unit testbench (Reads of many sizes arriving behind holes, and Retry limit with a read held behind a hole). Each phase ends only when every read is answered and acknowledged.
    * - The SRAM table for reads and atomics leaves out the closed bit that ``qh_reseq`` keeps for each of its 256 entries.
      - minor
      - Added to the ``qh_reseq`` row.
-     - planned: ``make synth`` memory table
+     - the elaboration step of ``make synth`` (qh_reseq RAM bits in the README)
    * - Connection A posts a 1 MB read and then a write with ``fence``, and 15 other connections stream writes. The write's message start is refused and retried every 32 cycles in the intake of ``qh_tx``, which takes one work item at a time, so every other connection's work waits about 17,700 cycles, the length of the read, and write throughput drops to zero meanwhile.
      - major
      - A refused fenced work item and the later work items of its connection wait in a 4-entry fence buffer while ``qh_rel`` blocks the connection at ``qh_sq``, and the intake goes on with other connections. The buffer adds 2,176 bits, and 13,440 are left under the limit.
-     - planned: resp_fence_stall
+     - top-level test tx_fence_path (six rounds of fenced WQEs behind eight reads and atomics while two more pairs stream writes, which must all complete). The write rate during a fence wait is not measured.
    * - The collision tables say nothing about a read into local bytes followed on one connection by a write whose source is those bytes, nor about a read and a write or atomic of another connection on the same remote bytes.
      - minor
      - Rows added. The write may send old or new data byte by byte unless it has ``fence``, and across connections the order is free.
@@ -240,7 +240,7 @@ in. The tests named "planned" do not exist yet.
    * - The requester's record pool stands at 63. Response packet j is lost, and j + 1, the last of its response, is refused with retry later, so its retry-later resend takes the entry's one waiting place for ``BACKOFF`` and is refused again each time it is sent. The timer then expires for j while that place is taken, and the plan does not say which resend wins. If the timer's resend is dropped while its retry is counted, the entry reaches the retry limit without j being resent, though j alone would have been taken at ``resp_epsn``.
      - minor
      - A timer resend of ``una`` takes the waiting place unless ``una`` already waits there, and the later packet is left to its next NAK or the timer.
-     - planned: resp_pool_full_requester
+     - message model qh_rel_msg (response packets refused for the requester's record pool, one waiting refusal per sequence, and timer resends of the oldest response PSN meanwhile). No directed test.
 
 Review of the pipelined reliability stage, the wide striped path and the credit floor
 -------------------------------------------------------------------------------------
@@ -281,27 +281,27 @@ part in them, working concrete cases through the plan.
      - Answers from ``qh_rel`` move from two to three cycles after the handshake, and the wide stream adds two cycles from frame start to first flit. Against 27 cycles measured, the inline send budget of 30 cycles is used up.
      - minor
      - The latency of each change is stated and the inline fast path takes no other stage.
-     - top-level test inline_latency seed 121, which measures 31 cycles and is a known failure
+     - top-level test inline_latency seed 121 (28 cycles)
    * - S1
      - A 1 x 4 path of 4 KB writes charges every flit to link 0's 512-flit buffer of its VC. Two 260-flit frames never fit, so the second waits for the first to be placed and its credit to return, about 3 flits a cycle at best against the 3.8 needed, and much less behind host latency.
      - major
      - Per-lane buffers and credits on a striped path: flit j of a word is charged to and stored in link pW + j, and ``qh_rx`` takes the W flits of a word in lane order.
-     - planned: throughput_striped seed 99, throughput_2x2 seed 146 (the wide path is not built)
+     - top-level tests throughput_striped seed 99 and throughput_2x2 seed 146, both listed known failures because the wide path is not built
    * - S2
      - A path is busy from its grant until the trailer word is taken, and the next frame then needs its grant, the staging read and three stream stages. On a 1 x 4 path a frame is 65 words, so a 5-cycle gap costs 7 %, more than the 5 % allowed.
      - major
      - One waiting start per stream, and the path's busy clears at the last staging read, so back-to-back frames leave no gap.
-     - planned: throughput_striped seed 99
+     - top-level test throughput_striped seed 99, a listed known failure because the wide path is not built
    * - S3
      - With one stream active the staging port must return a word every cycle. Three queue words and a two-cycle read give full rate only if the room test counts words in flight and the same cycle's pop.
      - minor
      - The room test counts both.
-     - planned: throughput_striped seed 99
+     - top-level test throughput_striped seed 99, a listed known failure because the wide path is not built
    * - S4
      - A credit flit every 16 cycles on the first lane holds the whole wide path for a cycle, 6.25 % of a 1 x 4 path under traffic in both directions.
      - minor
      - The credit flits of a wide path go together on all its lanes at most every 64 cycles.
-     - planned: throughput_striped seed 99
+     - top-level test throughput_striped seed 99, a listed known failure because the wide path is not built
    * - C1
      - A frame the receiver frees before its end (an orphan, a frame cut by an init, a frame that meets a full buffer) was charged 35 credits at its start. Returning only its flits leaks credit until the next init.
      - major
@@ -338,17 +338,17 @@ working two-node cases through the specification and the microarchitecture.
      - A busy NAK of the old pair, with cumulative PSN ``nak_psn + 2^23``, reaches the rebuilt sender. With ``X`` near the top of a ``2^23`` bound that value falls inside the new pair's open PSNs, and ``una`` jumps over lost packets, which then complete without their data.
      - critical
      - The bound on ``X - E`` is ``2^22``, so an old busy NAK's cumulative PSN always lies after the new ``next_psn`` until the new pair has used about ``2^22`` PSNs.
-     - review only, no test
+     - message model qh_rel_msg (a rebuild at the top of the scaled bound with busy NAKs of the old pair in flight). No top-level test.
    * - B3
      - A busy NAK for a response packet carries ``nak_psn + 2^23`` of the response sequence in the cumulative field of the request sequence. When the peer's two sequences sit about ``2^23`` apart, its request ``una`` jumps. This was possible before the rebuild rule and is more likely now that software chooses both initial PSNs.
      - critical
      - ``qh_rx`` passes no request acknowledgment to ``qh_rel`` for an acknowledgment with ``rack`` clear and ``nak_rsp`` set, so the request ``una`` never moves on it.
-     - no directed test (the two sequences would have to sit about ``2^23`` apart); the read and loss tests run the changed path
+     - not covered. No test puts the two sequences about ``2^23`` apart, and in the message model they start one PSN apart, so its busy NAKs for responses never name open request PSNs. The reseq unit testbench checks ``rack`` clear and ``nak_rsp`` on every busy NAK it sends, but the guard in ``qh_rx`` is not checked by any test.
    * - B4
      - ``E`` of the response sequence counted at the responder's present ``MAX_PAYLOAD`` is too low when the register was smaller earlier in the old pair's life, and old responses then fall in the new window.
      - minor
      - ``E`` is counted at the smallest ``MAX_PAYLOAD`` in force while the old pair ran.
-     - review only, no test
+     - not covered by a test, because the rule binds software. The message model keeps ``X - E`` within the scaled bound and finds old packets taken as new past it.
 
 Review of the owed NAKs
 -----------------------
@@ -370,7 +370,7 @@ through them, before the RTL was tested.
      - Two packets of one connection are refused with retry later inside ``BACKOFF``. The set sends both NAKs back to back, the sender ignores the second while the first waits, and the second PSN keeps its refused mark, so it waits for the retry timer (n refusals cost about n x ``RETRY_TIMEOUT``).
      - major
      - A retry-later NAK of the request sequence waits while a lower PSN keeps a refused mark whose NAK has gone, and becomes due when a copy of that PSN is taken.
-     - qh_reseq unit testbench (random phase with retry-later NAKs); no directed case
+     - qh_reseq unit testbench (random phase with retry-later NAKs) and message model qh_rel_msg (the NAK of a second refused PSN waits for the copy of the first); no directed case
    * - N2
      - The owed-NAK RAM adds 160,256 bits, which takes the storage named in the documents to about 1.71 Mbit against 1.5 Mbit.
      - major
@@ -481,4 +481,4 @@ use and to wait at the send scheduler while its path is down.
      - A pinned connection with packets unacknowledged has its path go down. Each timer deadline rebuilds ``una`` into a packet slot, and the slot table fills with resends that cannot leave.
      - major
      - At most two resends of such a connection wait in slots, never two of one PSN. A further one is dropped and reported done, the timer sends it again, and the retry limit still ends the connection.
-     - none (no directed test keeps a packet unacknowledged across a path going down)
+     - top-level test link_down_pinned seed 408, whose writes pinned to the link that goes down are in flight when it does and wait out 20,000 cycles (about four timer deadlines). It is a listed known failure, because the other connections lose most of their rate during the outage.
