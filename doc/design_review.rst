@@ -180,7 +180,7 @@ in.
    * - A connection's head response reaches the responder's retry limit while a later atomic of the connection has its AXI read open and a later read is still waiting for a hole. Both entries are freed at once. The atomic's read data returns to an entry that was given to another request, and the parked start record of the read later starts whatever request then holds its entry number.
      - critical
      - At the retry limit entries go to draining and are freed only once nothing of them is outstanding: after the last AXI response of a running atomic, and on the arrival of the start record of one not yet started.
-     - resp unit testbench (Retry limit: a started read and an atomic waiting on its line are drained and freed)
+     - resp unit testbench (Retry limit: a started read, an atomic waiting on its line and a read held behind a hole are drained, and every entry and pin is freed). No test holds an atomic's AXI read open at the limit.
    * - An acknowledgment that frees the last live entry of a connection is applied in the cycle a new entry of that connection starts. The new entry copies the old ``una``, 32 or more below its ``first``, so its window is shut, it hands out no packet, no acknowledgment or timer can open it, and the read never completes.
      - critical
      - The ``una`` written by an acknowledgment in that cycle is bypassed into the copy.
