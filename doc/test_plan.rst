@@ -168,6 +168,13 @@ Top-level tests
        pinned connection must leave on its path modulo the paths of the grouping, connections
        pinned to paths 1 to 3 must send frames under one path, eight markers must cross each
        way, and nothing may be dropped or resent.
+   * - read_path_down
+     - A 1 MB read on a connection pinned to path 2, with a write behind it, ``RETRY_TIMEOUT``
+       1,500 and ``RETRY_LIMIT`` 3. Once part of the response is placed, link 2 of both nodes goes
+       down for 20,000 cycles, longer than the retry limit takes. The read must complete with
+       status 2 and the write with status 3, each node must count one RETRY_EXCEEDED (the
+       requester for the read, the responder for the responses it drops), the requester one
+       CONN_ERROR, and ``CTX_CMD`` must succeed on both ends afterwards.
    * - evict_holes
      - The middle one of three packets on a connection is lost and its NAK dropped, with
        RETRY_TIMEOUT at 20,000. Five newer connections of the receiver's context set then push

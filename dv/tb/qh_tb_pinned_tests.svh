@@ -242,3 +242,74 @@
                            g[n].markers_in, g[n].markers_out));
     expect_clean_links("pinned_regroup");
   endtask
+
+  // A 1 MB read on a connection pinned to path 2 loses link 2 of both nodes once part of its
+  // response is placed, for 20,000 cycles, longer than RETRY_TIMEOUT times RETRY_LIMIT + 1. The
+  // read must complete with status 2 and the write behind it with status 3. Both ends count one
+  // RETRY_EXCEEDED, the requester for the read and the responder for the responses it drops,
+  // and CTX_CMD must then succeed on both ends because nothing keeps the context pinned.
+  task automatic test_read_path_down();
+    localparam int OUTAGE = 20000;
+    qh_tb_lane_pkg::qh_lane_group g[2];
+    qh_msg read;
+    qh_msg behind;
+    bit [31:0] retry[2];
+    bit [31:0] conn_error;
+    bit [31:0] status;
+    bit seen_down;
+    longint unsigned started;
+    start_reads(12);
+    check_stats = 0;
+    fabric.strict_naks = 0;
+    set_reg_all(REG_RETRY_TIMEOUT, 1500);
+    set_reg_all(REG_RETRY_LIMIT, 3);
+    env.connect(0, 760, 1, 860, 0, 2);
+    for (int n = 0; n < 2; n++) begin
+      g[n] = qh_tb_lane_pkg::group_of(n);
+      read_stat(n, EV_RETRY_EXCEEDED, retry[n]);
+    end
+    read_stat(0, EV_CONN_ERROR, conn_error);
+
+    env.post_read(0, 760, 1024 * 1024);
+    read = last_msg();
+    env.post_std(0, 760, 3000);
+    behind = last_msg();
+
+    started = cycle;
+    while (read.bytes_landed == 0) begin
+      if (cycle - started > 200000) break;
+      env.cycles(1);
+    end
+    if (read.bytes_landed == 0 || read.bytes_landed >= read.bytes_required / 2)
+      sb.error("test setup: the read was not partly placed when the link went down");
+    $display("cycle %0d: link 2 down, %0d of %0d read bytes placed", cycle, read.bytes_landed,
+             read.bytes_required);
+
+    // From here the bytes not yet placed may stay so
+    read.exp_status = CQE_RETRY_EXCEEDED;
+    behind.exp_status = CQE_FLUSHED;
+    sb.release_message(read);
+    sb.release_message(behind);
+    model.nodes[0].conns[760].errored = 1;
+    for (int n = 0; n < 2; n++) g[n].peer_restart(2, OUTAGE);
+    seen_down = 0;
+    for (int i = 0; i < 50 && !seen_down; i++) begin
+      drv[1].read_ok(REG_STATUS, status);
+      seen_down = !status[2];
+    end
+    if (!seen_down) sb.error("node 1: link 2 still up after the switch port restarted");
+    env.cycles(OUTAGE);
+    for (int n = 0; n < 2; n++) env.wait_links(n);
+    wait_sends(400000);
+
+    if (read.seen_status != CQE_RETRY_EXCEEDED)
+      sb.error($sformatf("read completed with status %0d, expected %0d", read.seen_status,
+                         CQE_RETRY_EXCEEDED));
+    if (behind.seen_status != CQE_FLUSHED)
+      sb.error($sformatf("write behind the read completed with status %0d, expected %0d",
+                         behind.seen_status, CQE_FLUSHED));
+    for (int n = 0; n < 2; n++) stat_delta(n, EV_RETRY_EXCEEDED, retry[n], 1);
+    stat_delta(0, EV_CONN_ERROR, conn_error, 1);
+    env.invalidate(0, 760);
+    env.invalidate(1, 860);
+  endtask

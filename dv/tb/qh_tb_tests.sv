@@ -780,6 +780,7 @@ class qh_tb_tests;
       "init_groupings": test_init_groupings();
       "link_down_pinned": test_link_down_pinned();
       "pinned_regroup": test_pinned_regroup();
+      "read_path_down": test_read_path_down();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();

@@ -348,7 +348,8 @@ Other weaknesses:
   record of a busy refusal expires after 12,288 to 16,384 cycles.
 - Paced connections beyond eight wait for a pace entry.
 - A read whose responses wait for a path that is down keeps the requester's retry timer running,
-  so a path that stays down through the retry limit fails the read (read from the RTL, not run).
+  so a path that stays down through the retry limit fails the read with status 2, as the
+  specification says for any loss (`read_path_down` seed 410).
 - No WQE completes while a resend of its connection still has to read it, so a connection whose
   resends back up behind a slow host memory holds its completions, and a rebuilding CTX_CMD fails
   until they are built.
