@@ -10,9 +10,7 @@ in whatever order it arrives. A message completes in order once all of its bytes
 lost or corrupted packet is rebuilt from host memory and sent again.
 
 This document gives what is seen at the ports, in the registers, in host memory and on the links.
-The microarchitecture is described in the Qinghai-RNIC microarchitecture document. Features that
-are specified here but not built in this release are listed in the last section, and nothing
-else in this document depends on them.
+The microarchitecture is described in the Qinghai-RNIC microarchitecture document.
 
 All multi-byte fields are little-endian. In every layout table, bit ``i`` of a structure is bit
 ``i % 8`` of byte ``i / 8``. The same layouts are given as packed structures in the package
@@ -72,8 +70,11 @@ that host memory held at the reset, which can be older than the state the instan
 It can therefore be placed, acknowledged, or answered with a lost NAK that names a PSN of before
 the reset, even one whose packet had reached the instance before the reset. For example, a
 packet that arrives after the reset with the PSN one past the record's ``epsn`` is answered with
-a lost NAK for that ``epsn``. Such answers carry PSNs of the old connection state, and software
-that rewrites the records with new initial PSNs on both sides must expect them. Reads and
+a lost NAK for that ``epsn``. An answer built before software rewrote the record can still leave
+after the rewrite, because an acknowledgment already built is sent even when its context has been
+dropped. Such answers carry PSNs of the old connection state, and software that rewrites the
+records with new initial PSNs on both sides must expect them until the frames of before the reset
+have drained. Reads and
 atomics are kept out of this by ``CTRL.enable`` (see Reads and atomics).
 
 Ports
@@ -1138,9 +1139,7 @@ A connection whose context has ``sprayed`` clear is pinned to its ``path``. It s
 packets and the acknowledgments it owes. For example, while the links form two paths of two
 links, a connection pinned to path 3 sends on path 1, and under one path of four links every
 pinned connection sends on path 0. The sender starts new path chains at every switch of its
-grouping (see Grouping changes), so a pinned connection stays in order on its new path. A packet
-that waits for its grant across a switch may still leave on the path number it asked for, when
-that path exists in the new grouping.
+grouping (see Grouping changes), so a pinned connection stays in order on its new path.
 
 While the path of a pinned connection is down or not enabled, its packets wait, and packets of
 other connections go ahead of them. The send scheduler holds the connection (see Reliability) and
@@ -1509,9 +1508,9 @@ cycle.
 =============== ======================================================== ========= ====== ======
 Model           Scope                                                    States    Time   Result
 =============== ======================================================== ========= ====== ======
-qh_rel_msg      one connection per node pair, a write of two packets,    270,325   56 s   pass
+qh_rel_msg      one connection per node pair, a write of two packets,    270,325   79 s   pass
                 a read with a two-packet response, one responder entry
-qh_rel_pipe     three-stage window update and sender update, one entry,  155,965   1 s    pass
+qh_rel_pipe     three-stage window update and sender update, one entry,  155,965   2 s    pass
                 four checks, 4-bit PSN
 =============== ======================================================== ========= ====== ======
 
@@ -1541,7 +1540,7 @@ paths of one packet and no early expiry it took 136,749 states, but then no sequ
 copies in flight and no rebuild is reached. Runs with two faults, the early expiry at any point
 and the whole workload after a rebuild were stopped past 1.6 million states without an error.
 
-The models settled these rules, which bind the parts not built yet:
+The models settled these rules:
 
 * Read and atomic responses take their own PSN sequence with its own window and cumulative
   acknowledgment. With one shared sequence, reads in both directions stall with no packet lost.

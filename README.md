@@ -357,5 +357,5 @@ Other weaknesses:
   unit testbench, the `link` unit testbench ignores its seed, and the `sq_pending` testbench
   places its back-to-back unblocks with `force`.
 - Long files: qh_rx, qh_tx, qh_tx_chk, qh_sq and qh_rel are past the split guideline.
-- The message model took 56 s of its 300 s limit (270,325 states) on eight threads of a loaded
+- The message model took 79 s of its 300 s limit (270,325 states) on eight threads of a loaded
   machine (`make model`).
