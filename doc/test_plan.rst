@@ -68,7 +68,11 @@ Top-level tests
        connection, wrong source, out-of-window and duplicate PSNs, and a wrong key tag.
    * - reset_mid
      - Reset of both instances in mid-traffic, then an AXI4-Lite access and a link flit in the first
-       cycle after reset. The host memory is not reset.
+       cycle after reset. The host memory is not reset. Lost NAKs that the fabric cannot explain
+       are allowed from the reset until 4,000 cycles after the links are up again, because frames
+       of before the reset can meet the old records and an acknowledgment built then can still
+       leave after the rewrite. New traffic starts only after that, and from then on every lost
+       NAK must name a packet that the fabric lost.
    * - mode_change
      - Eight sprayed connection pairs in both directions while ``LINK_MODE`` steps through path
        widths 1, 2, 1, 0 and 2 and back to 0 on both instances, each write a little after the
@@ -415,7 +419,10 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        fetch-add into a sink without local-write right (status 4, PROT_FAULT at the requester, and
        the fetch-add still applied), and a read of 2^24 bytes (status 6). The good read completes
        with status 0, or with status 3 when the failure moves the connection to error before its
-       answer arrives.
+       answer arrives. The counters are read once the links are quiet, because the responder
+       keeps resending responses to the failed connections after the last WQE completes. The
+       responder checks every copy of a faulting request, so its PROT_FAULT must equal the
+       copies that the fabric carried to it.
    * - tx_requests
      - One pinned connection whose PSNs wrap posts long and short reads, fetch-adds and fenced
        compare-swaps to its peer, which answers them, and a second connection posts a read of

@@ -109,6 +109,30 @@ class qh_tb_tests;
   localparam int QUIET_CYCLES = 1000;
   localparam int QUIET_LIMIT = 200000;
 
+  // One counter of every node, read at a quiet point as in compare_stats
+  task automatic read_stat_quiet(qh_event_e e, output bit [31:0] value[MAX_NODES], output bit ok);
+    longint unsigned start_cycle;
+    longint unsigned mark;
+    start_cycle = cycle;
+    ok = 0;
+    forever begin
+      if (cycle - fabric.last_data_flit >= QUIET_CYCLES && !frames_in_fabric()) begin
+        mark = fabric.last_data_flit;
+        for (int n = 0; n < num_nodes; n++) read_stat(n, e, value[n]);
+        if (fabric.last_data_flit == mark) begin
+          ok = 1;
+          return;
+        end
+      end
+      if (cycle - start_cycle > QUIET_LIMIT) begin
+        sb.error($sformatf("%s not read: the links were never quiet for %0d cycles in %0d",
+                           e.name(), QUIET_CYCLES, QUIET_LIMIT));
+        return;
+      end
+      env.cycles(16);
+    end
+  endtask
+
   task automatic compare_stats();
     longint unsigned start_cycle;
     longint unsigned mark;
@@ -556,9 +580,13 @@ class qh_tb_tests;
     qh_tb_pkg::sb.abort_all();
     for (int n = 0; n < 2; n++) env.configure(n, 12);
     foreach (a[i]) env.connect(0, a[i], 1, b[i]);
-    for (int n = 0; n < 2; n++) fabric.stale_records[n] = 0;
     env.consumers_paused = 0;
     for (int n = 0; n < 2; n++) env.wait_links(n);
+
+    // Old frames and acknowledgments built from the old records can still leave after the
+    // records are rewritten, so their NAKs are allowed until the fabric has drained
+    env.cycles(4000);
+    for (int n = 0; n < 2; n++) fabric.stale_records[n] = 0;
     streams(a, b, 3, 100, 16384);
     env.wait_done(3000000);
   endtask

@@ -339,7 +339,9 @@ Other weaknesses:
   random initial value.
 - Frames still in the fabric when both ends are reset can meet the old context record and be
   placed, acknowledged or NAKed with pre-reset PSNs, as the reset section of the specification
-  says.
+  says. `reset_mid` allows such NAKs until 4,000 cycles after the links are up and rebuilds its
+  pairs with random initial PSNs, which the rule of "Rebuilding a connection" does not allow, so
+  an old packet can fall into a new window with a probability of about 2^-16 per connection.
 - A send waiting for its slot number in qh_place holds every placement command behind it, and
   when a third busy ring has to take a stream, that wait is one host round trip.
 - A frame whose start-of-frame mark is lost on the wire keeps its 35-credit floor charged until
