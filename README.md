@@ -272,8 +272,12 @@ Targets and timing:
   two waivers. M37 is argued equivalent, but its proof ran out of memory and was not retried on a
   smaller harness. M21 and the second draw's M32 left the table with lines that nothing replaces
   (`dv/mutants/README.md`).
-- The protocol model does not yet have the pool-refusal rule of qh_reseq, the response sequence
-  with its own window or the rebuild rule.
+- The message model (`make model`) allows two faults per run, lets the timer expire while
+  traffic moves only at the retry limit, and gives the rebuilt pair a write alone. With the early
+  expiry at any point and the whole workload after a rebuild it passed 1.6 million states without
+  an error but does not finish in its 300 s. It leaves out eviction, the six-place limit of owed
+  NAKs, NAKs built into an acknowledgment not yet taken, the responder's waiter queue and busy NAKs
+  for responses whose request field falls among open request PSNs.
 - CI took 44 minutes on 8 cores in a clean clone, against the 30 wanted: 9 s for lint, 927 s for
   test (builds included), 87 s for elab, 4 s for coverage, 63 s for formal and 1,568 s for the 45
   mutant rows (42 killed, 1 proved, 2 waived, 0 failed), from `build/ci_times.txt`.
@@ -349,7 +353,9 @@ Other weaknesses:
   random initial value.
 - Frames still in the fabric when both ends are reset can meet the old context record and be
   placed, acknowledged or NAKed with pre-reset PSNs, as the reset section of the specification
-  says.
+  says. `reset_mid` allows such NAKs until 4,000 cycles after the links are up and rebuilds its
+  pairs with random initial PSNs, which the rule of "Rebuilding a connection" does not allow, so
+  an old packet can fall into a new window with a probability of about 2^-16 per connection.
 - A send waiting for its slot number in qh_place holds every placement command behind it, and
   when a third busy ring has to take a stream, that wait is one host round trip.
 - A frame whose start-of-frame mark is lost on the wire keeps its 35-credit floor charged until
@@ -358,7 +364,8 @@ Other weaknesses:
   record of a busy refusal expires after 12,288 to 16,384 cycles.
 - Paced connections beyond eight wait for a pace entry.
 - A read whose responses wait for a path that is down keeps the requester's retry timer running,
-  so a path that stays down through the retry limit fails the read (read from the RTL, not run).
+  so a path that stays down through the retry limit fails the read with status 2, as the
+  specification says for any loss (`read_path_down` seed 410).
 - No WQE completes while a resend of its connection still has to read it, so a connection whose
   resends back up behind a slow host memory holds its completions, and a rebuilding CTX_CMD fails
   until they are built.
@@ -371,4 +378,5 @@ Other weaknesses:
   visited through both of its slots, twice a round, until one of those visits finds no work. No
   test covers this case.
 - Long files: qh_rx, qh_tx, qh_tx_chk and qh_rel are past the split guideline.
-- The message model took 250 s of its 300 s limit on a loaded machine (`make model`).
+- The message model took 79 s of its 300 s limit (270,325 states) on eight threads of a loaded
+  machine (`make model`).
