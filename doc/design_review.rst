@@ -482,3 +482,24 @@ use and to wait at the send scheduler while its path is down.
      - major
      - At most two resends of such a connection wait in slots, never two of one PSN. A further one is dropped and reported done, the timer sends it again, and the retry limit still ends the connection.
      - none (no directed test keeps a packet unacknowledged across a path going down)
+
+Send completions
+----------------
+
+The case below was worked through ``qh_rel`` and ``qh_cq`` when send completions began to read
+``wr_id`` and ``length`` back from the WQE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - ``qh_cq`` finds the send queue of a completion in a table kept per context cache entry, which is right only while the entry holds the connection. The read came before the pin was given back only because ``qh_rel`` released the pin of an emptied table at least a cycle after it pushed the last completion. A change of latency in either unit would let the entry be evicted and filled for another connection first, and the completion would carry ``wr_id`` and ``length`` from another send queue.
+     - critical
+     - ``qh_rel`` gives back the pin only when ``qh_cq`` takes the table's last completion, and ``qh_cq`` takes a completion only once its note is at the head of the note queue, so the order holds whatever the latencies. The specification says that a failed WQE read changes only the entry (status 0 becomes 5, ``wr_id`` and ``length`` zero) and leaves the connection as it is.
+     - top-level tests ctx_set_completions seed 325 and wqe_read_error seed 326
