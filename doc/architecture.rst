@@ -449,6 +449,16 @@ packet or acknowledgment is read: the grant request of the launch, the usable pa
 table, and the path checks of the intake and the resend unit. A pinned path is then never
 missing from the grouping, only down or disabled.
 
+The launch works out the path of a packet when it takes it, so a packet that waits for its grant
+across a switch still asks for the path number of the old grouping, and is granted there when
+that number exists in the new one. For a pinned connection this happens on a switch to more
+paths. For example, a connection pinned to path 2 asks for path 0 under two paths of two links,
+and after a switch to four one-link paths its waiting packet leaves on link 0 while the next ones
+go on link 2. We leave it so, because nothing depends on it. ``qh_rel`` clears every chain at the
+switch, so that packet goes out with ``chain_valid`` clear, and no later packet names it, since
+the rest of the connection goes to the new path. Paths keep order only within themselves, and the
+receiver places and completes packets of different paths in any arrival order.
+
 While its path is down, the connection is held at ``qh_sq``. ``qh_rel_paths`` keeps the pinned
 path of every cache entry in flops and marks the entry stranded while that path is down. A change
 of the stranded state, or a fill of a stranded connection, asks for a hold pass, a pipeline

@@ -320,7 +320,9 @@ Other weaknesses:
   limit on resends that wait in slots for paths that are down, and a pinned connection's resends
   beyond two while its path is down are dropped and left to the timer, with no directed test.
 - A packet that waits for its grant across a grouping switch can leave on its old path number if
-  that number exists in the new grouping.
+  that number exists in the new grouping. The specification allows it, and it is harmless (see
+  the pinned paths in the architecture), but the testbench's check of pinned paths would report
+  such a packet of a pinned connection as an error. It has not been seen in `pinned_regroup` 409.
 - A grouping change can still be draining after the traffic of `mode_cycle` and `one_path` is
   done, so those tests wait for its markers (up to 20,000 and 4,000 cycles). How long the drain
   takes was not measured.
