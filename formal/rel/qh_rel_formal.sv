@@ -1,5 +1,6 @@
 // One cache entry of qh_rel's decide stage, fed back its own writes, with a window of 8 and two
-// paths. The message task leaves out the chains, which do not touch the table.
+// paths. The message task leaves out the chains, which do not touch the table. Chain requests of
+// one VC keep within CHAIN_NEAR - 1 of each other, as the window keeps them on the chip.
 module qh_rel_formal
   import qh_pkg::*;
   import qh_rel_pkg::*;
@@ -91,7 +92,7 @@ module qh_rel_formal
   logic complete_go;
   logic adm_fits;
   logic chain_fits;
-  logic [PSN_W-1:0] chain_diff;
+  logic [CHAIN_KEEP_W-1:0] chain_diff;
   logic block_d;
   logic unblock_d;
 
@@ -183,19 +184,38 @@ module qh_rel_formal
     end
   end
 
-  // Reference: the last packet granted on each path and VC
+  // Reference: the last packet granted on each path and VC, and the last chain request of each VC
   logic [N_VCS-1:0][PATHS-1:0] sent_valid;
   logic [N_VCS-1:0][PATHS-1:0][PSN_W-1:0] sent_psn;
+  logic [N_VCS-1:0] last_valid;
+  logic [N_VCS-1:0][PSN_W-1:0] last_psn;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sent_valid <= '0;
       sent_psn   <= '0;
+      last_valid <= '0;
+      last_psn   <= '0;
     end else if (req.op == STEP_CHAIN) begin
       sent_valid[req.vc][path] <= 1'b1;
       sent_psn[req.vc][path]   <= psn;
+      last_valid[req.vc]       <= 1'b1;
+      last_psn[req.vc]         <= psn;
     end
   end
+
+  // Whole distances, and whether one is within the given span either way
+  function automatic logic close_by(input logic [PSN_W-1:0] diff, input int unsigned span);
+    return (diff + PSN_W'(span)) <= PSN_W'(2 * span);
+  endfunction
+
+  always_comb begin
+    if (choice == 3'd2 && last_valid[vc]) assume (close_by(psn - last_psn[vc], CHAIN_NEAR - 1));
+  end
+
+  logic [PSN_W-1:0] sent_diff;
+
+  assign sent_diff = psn - sent_psn[vc][path];
 
   // First PSN of each slot as written at its message start, kept beside the table. The table
   // links each slot to the one before it, and the owners of the probe PSN are found slot by slot.
@@ -235,9 +255,11 @@ module qh_rel_formal
 
   assign checking = rst_n && started;
 
+`ifndef CHAINS
   a_adm_window :
   assert property (@(posedge clk) !(checking && req.op == STEP_ADM && adm_fits && !st.snd.error) ||
                    ((psn - st.snd.una) < PSN_W'(WINDOW)));
+`endif
 
 `ifndef WINDOW_ONLY
   a_one_message :
@@ -245,11 +267,13 @@ module qh_rel_formal
                    (owner != '0 && (owner & (owner - 1'b1)) == '0));
 `endif
 
-`ifndef MESSAGE_ONLY
+`ifdef CHAINS
   a_chain_previous :
   assert property (@(posedge clk) !(checking && req.op == STEP_CHAIN && chain_has[vc][path] &&
                                     chain_fits && chain_diff != '0) ||
-                   (sent_valid[vc][path] && chain_diff == psn - sent_psn[vc][path]));
+                   (sent_valid[vc][path] &&
+                    (sent_diff[PSN_W-1:CHAIN_W-1] == '0 || sent_diff[PSN_W-1:CHAIN_W-1] == '1) &&
+                    chain_diff[CHAIN_W-1:0] == sent_diff[CHAIN_W-1:0]));
 
 `endif
 
@@ -265,13 +289,22 @@ module qh_rel_formal
                     (st.snd.next_psn - st.head_first) <= PSN_W'(3) * PSN_W'(cnt)));
 `endif
 
-`ifndef MESSAGE_ONLY
+`ifdef CHAINS
+  logic [N_VCS-1:0][PATHS-1:0] chain_ok;
+
+  always_comb begin
+    for (int v = 0; v < N_VCS; v++) begin
+      for (int p = 0; p < PATHS; p++) begin
+        chain_ok[v][p] = !chain_has[v][p] ||
+            (sent_valid[v][p] && last_valid[v] &&
+             chains[v][p].psn_low == sent_psn[v][p][CHAIN_KEEP_W-1:0] &&
+             (!chains[v][p].live || close_by(last_psn[v] - sent_psn[v][p], CHAIN_NEAR)));
+      end
+    end
+  end
+
   a_chain_kept :
-  assert property (@(posedge clk) !checking ||
-                   ((!chain_has[0][0] || (sent_valid[0][0] && chains[0][0] == sent_psn[0][0])) &&
-                    (!chain_has[0][1] || (sent_valid[0][1] && chains[0][1] == sent_psn[0][1])) &&
-                    (!chain_has[1][0] || (sent_valid[1][0] && chains[1][0] == sent_psn[1][0])) &&
-                    (!chain_has[1][1] || (sent_valid[1][1] && chains[1][1] == sent_psn[1][1]))));
+  assert property (@(posedge clk) !checking || chain_ok == '1);
 `endif
 
 endmodule

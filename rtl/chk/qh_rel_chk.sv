@@ -62,7 +62,7 @@ module qh_rel_chk
     input logic [PSN_W-1:0] lookup_psn,
     input logic chain_has_now,
     input logic chain_fits,
-    input logic [PSN_W-1:0] chain_diff,
+    input logic [CHAIN_KEEP_W-1:0] chain_diff,
 
     // Resends and the messages they read
     input logic msg_we,
@@ -212,11 +212,24 @@ module qh_rel_chk
     end
   end
 
+  logic [PSN_W-1:0] sent_diff;
+  logic sent_fits;
+
+  assign sent_diff = d_req.psn - sent_psn[d_req.idx][d_req.vc][d_req.path];
+  assign sent_fits = (sent_diff[PSN_W-1:CHAIN_W-1] == '0) || (sent_diff[PSN_W-1:CHAIN_W-1] == '1);
+
   a_chain_previous :
   assert property (@(posedge clk) disable iff (!rst_n)
                    d_req.op == STEP_CHAIN && chain_has_now && chain_fits && chain_diff != '0 |->
-                   sent_valid[d_req.idx][d_req.vc][d_req.path] &&
-                   chain_diff == d_req.psn - sent_psn[d_req.idx][d_req.vc][d_req.path]);
+                   sent_valid[d_req.idx][d_req.vc][d_req.path] && sent_fits &&
+                   chain_diff[CHAIN_W-1:0] == sent_diff[CHAIN_W-1:0]);
+
+  // Only the low bits of each chain are kept, and a far one is dropped. A chain that the whole PSN
+  // would still answer must never have been dropped.
+  a_chain_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   d_req.op == STEP_CHAIN && chain_has_now &&
+                   sent_valid[d_req.idx][d_req.vc][d_req.path] && sent_fits |-> chain_fits);
 
   // A resend pushed towards qh_tx names a PSN of the message in the slot whose WQE index it
   // carries, and that message's first PSN

@@ -283,7 +283,7 @@ module qh_rel
   end
 
   // Decisions
-  logic [PSN_W-1:0] chain_diff;
+  logic [CHAIN_KEEP_W-1:0] chain_diff;
   logic chain_fits;
   logic msg_fits;
   logic msg_fenced;

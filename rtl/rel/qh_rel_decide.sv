@@ -44,7 +44,7 @@ module qh_rel_decide
     output logic msg_fenced,
     output logic adm_fits,
     output logic chain_fits,
-    output logic [PSN_W-1:0] chain_diff,
+    output logic [CHAIN_KEEP_W-1:0] chain_diff,
     output logic pin_valid_d,
     output logic pin_acquire_d,
     output logic dirty_d,
@@ -95,9 +95,10 @@ module qh_rel_decide
 
   assign adm_offset = req.psn - st.snd.una;
   assign adm_fits = st.snd.error || (adm_offset < PSN_W'(window));
-  assign chain_diff = req.psn - chains[req.vc][req.path];
-  assign chain_fits = (chain_diff[PSN_W-1:CHAIN_W-1] == '0) ||
-      (chain_diff[PSN_W-1:CHAIN_W-1] == '1);
+  assign chain_diff = req.psn[CHAIN_KEEP_W-1:0] - chains[req.vc][req.path].psn_low;
+  assign chain_fits = chains[req.vc][req.path].live &&
+      ((chain_diff[CHAIN_KEEP_W-1:CHAIN_W-1] == '0) ||
+       (chain_diff[CHAIN_KEEP_W-1:CHAIN_W-1] == '1));
   assign ack_advances = psn_lt(st.snd.una, req.psn) && !psn_lt(st.snd.next_psn, req.psn);
 
   // Reads and atomics take at most MSG_TABLE_REQ slots, and a fenced start waits for all of them
@@ -485,7 +486,12 @@ module qh_rel_decide
       STEP_CHAIN: begin
         hold_update = (req.vc == 1'b0);
         chain_we = 1'b1;
-        chain_wr[req.vc][req.path] = req.psn;
+        for (int path = 0; path < N_PATHS; path++) begin
+          if (!chain_close(req.psn[CHAIN_KEEP_W-1:0] - chains[req.vc][path].psn_low)) begin
+            chain_wr[req.vc][path].live = 1'b0;
+          end
+        end
+        chain_wr[req.vc][req.path] = '{live: 1'b1, psn_low: req.psn[CHAIN_KEEP_W-1:0]};
         if (chain_new) begin
           state_we = 1'b1;
           state_wr.sent_next = req.psn + 1'b1;

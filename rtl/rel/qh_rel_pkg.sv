@@ -73,8 +73,19 @@ package qh_rel_pkg;
 
   typedef rel_msg_t [MSG_TABLE-1:0] msg_row_t;
 
+  // A chain keeps the low CHAIN_KEEP_W bits of the last PSN granted on its path and VC. Every
+  // chain request of an entry drops the chains of its VC that lie more than CHAIN_NEAR PSNs from
+  // its PSN, so the low bits of a kept chain always give its whole distance.
+  localparam int unsigned CHAIN_KEEP_W = 12;
+  localparam int unsigned CHAIN_NEAR = 2 ** (CHAIN_KEEP_W - 2);
+
+  typedef struct packed {
+    logic                    live;
+    logic [CHAIN_KEEP_W-1:0] psn_low;
+  } chain_t;
+
   // Chains of both VCs, the response sequence on VC 1
-  typedef logic [N_VCS-1:0][N_PATHS-1:0][PSN_W-1:0] chain_word_t;
+  typedef chain_t [N_VCS-1:0][N_PATHS-1:0] chain_word_t;
 
   // Answer state of one message-table slot. Only a read or atomic that was started outside an
   // error is open for answers.
@@ -154,6 +165,11 @@ package qh_rel_pkg;
     // A read or atomic request resent for its missing answer, already acknowledged
     logic                 unanswered;
   } resend_entry_t;
+
+  // A distance on the kept chain bits that stays within CHAIN_NEAR either way
+  function automatic logic chain_close(input logic [CHAIN_KEEP_W-1:0] diff);
+    return (diff + CHAIN_KEEP_W'(CHAIN_NEAR)) < CHAIN_KEEP_W'(2 * CHAIN_NEAR);
+  endfunction
 
   // Congestion window, or the configured one while cwnd is unset or above it
   function automatic logic [CWND_W-1:0] window_of(input logic [CWND_W-1:0] cwnd,
