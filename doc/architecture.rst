@@ -1016,6 +1016,8 @@ that no PSN is owed twice and that each record pick of a release job is the lowe
 
 At a gather the entry's places go with its state into the queue of acknowledgments due at
 eviction, less a NAK the builder has already read, and the gather frees them in the RAM. The
+rule is the one of the ack-sent update, so a refusal written over the read NAK after the read
+stays in the queue, unless the read NAK was a lost one. The
 builder sends the head from that state, then one acknowledgment for each other place, in the
 order above but without the retry-later wait, since the window is gone. ``qh_rx`` gives its pin
 back as it pushes a clear, NAK, re-acknowledgment or mark, so a gather can overtake these in the
@@ -1058,11 +1060,13 @@ the body RAM takes its addresses from registers. No record in an advance's range
 the advance is loaded, because every PSN it passes was placed, and its record parked, before the
 advance was queued.
 
-Reads and atomics add a second window per entry, for the response sequence. Its received and
-placed bitmaps of 32 PSNs sit in a 256 x 64 RAM beside the request window, and ``resp_epsn``, the
-count of response PSNs not yet reported and the NAK's sequence bit sit in the state word next to
-``epsn``, so the acknowledgment builder reads them from its own copy. Together that is the 88 bits
-per entry of the plan. A check, a clear or a placed report names its sequence, and both windows go
+Reads and atomics add a second window per entry, for the response sequence. Its received and placed
+bitmaps of 32 PSNs sit in a 256 x 64 RAM beside the request window, and ``resp_epsn``, the count of
+response PSNs not yet reported and the NAK's sequence bit sit in the state word next to ``epsn``.
+Together that is the 88 bits per entry of the plan. The acknowledgment builder keeps its own copy of
+the fields it reports, written with every write of the state word. It leaves out the two counts of
+unreported progress, which only the pipeline reads, so the copy is 256 x 129 bits against 256 x 143
+for the state word. A check, a clear or a placed report names its sequence, and both windows go
 through the same stages, so the cycle-level behaviour and the hold on an entry in the apply stage
 carry over. The response advance is a find-first-zero over 32 bits. The check answer's flag of
 whether the PSN equalled its cumulative point, built for sends, also serves the responder's last
@@ -1354,16 +1358,32 @@ progress events of ``qh_reseq``. When it expires with every request PSN acknowle
 the oldest unanswered read or atomic request, which the responder takes as a duplicate, and at the
 retry limit that message completes with status 2. When a connection moves to error, ``qh_rel``
 sets the closed bit of its entry in ``qh_reseq``. Chain requests for response packets use the
-VC 1 chain state and leave the request sequence alone. The chain RAM word holds both VCs
-(256 x 192), because a chain is kept as a whole PSN. Storing only the low 9 bits would mistake a
-predecessor more than 256 PSNs back for a near one.
+VC 1 chain state and leave the request sequence alone. The chain RAM word holds both VCs.
+
+A chain keeps the low 12 bits of its PSN and a live bit, 13 bits where a whole PSN would take 24, so
+the chain word is 256 x 104. Every chain request of an entry compares its PSN with all four chains
+of its VC on the kept bits and clears the live bit of each chain more than 1,024 PSNs away, before
+it writes its own. The PSNs of two chain requests of one VC are less than 1,024 apart, because a
+packet only leaves inside the window of 256 (32 for responses) above ``una`` and a resend names an
+open packet. In error only the rest of the messages already started leaves, in PSN order. A live
+chain is therefore less than 2,048 PSNs from the next request, and its 12-bit distance is the whole
+distance. For example, with a chain at PSN 0x000F00 on path 2, a request for 0x001005 on path 0
+finds 0x005 - 0xF00 = 0x105 modulo 4,096 on the kept bits, the true distance of 261, so path 2's
+chain stays live. A later request for 0x001010 on path 2 finds 272, which does not fit in 9 signed
+bits, and leaves without a chain. A chain that was cleared was more than 1,024 PSNs behind a PSN
+that had already been sent, and no later packet can come back within 256 of it, so the answer is the
+one a whole PSN would give. Storing only the low 9 bits with no live bit would mistake a predecessor
+more than 256 PSNs back for a near one. ``a_chain_not_dropped`` in ``qh_rel_chk`` compares every
+answer with a copy of the whole PSNs in simulation.
 
 Three properties are checked twice, as concurrent assertions in ``qh_rel_chk`` during simulation
 and by a SymbiYosys run in ``formal/rel`` on the decide stage of one entry fed back its own writes,
 with a window of 8 and two paths. An admission is never answered beyond ``una`` plus the window,
 a reserved PSN belongs to exactly one message of the table, and a chain answer names the last
 packet granted on its path and VC. The formal run has two tasks. The window task proves the
-admission and chain properties in full with PDR, using the kept-chain invariant. The message task
+admission and chain properties in full with PDR, using the kept-chain invariant (the kept bits
+match the last PSN granted, and a live chain lies within 1,024 of the last request of its VC).
+It assumes that two chain requests of one VC are less than 1,024 PSNs apart. The message task
 leaves the chains out and checks the one-message property on the 20 kept bits of each PSN, with
 an invariant that links each live slot to the one before it through the first PSN recorded at its
 start, to depth 8 from a filled entry. A 2-step induction of that invariant did not finish within
@@ -1375,9 +1395,13 @@ tables of 30 bits a slot, 9-bit chains and the wheel. The first-PSN RAM (256 x 1
 gone, because first PSNs are worked out from the last PSNs of the row, and a message slot keeps 20
 bits of its last PSN and 5 of its WQE index instead of 24 and 16, which takes the table from 49 to
 34 bits a slot. The slot is four bits over the plan because the opcode is kept whole, since a
-completion reports the opcode byte of an invalid WQE as it was written. The rest of the excess is
-the state word, which the plan did not count against ``qh_rel``, and the whole-PSN chains of both
-VCs. The plan is changed to the figures below (see Storage).
+completion reports the opcode byte of an invalid WQE as it was written. A chain takes 13 bits
+against the plan's 9, because the live bit and the three bits above the 9-bit distance are what
+lets a far chain be told from a near one. Most of the excess is the state word, which the plan
+did not count against ``qh_rel``. Its fields follow the sender group of the context record, the
+timer starts take the 24 bits of ``RETRY_TIMEOUT``, and the PSNs are whole, because the decide
+stage compares them with no room for an adder in front.
+The plan is changed to the figures below (see Storage).
 
 =================== ============= =========== ===========================================
 Array               Words x bits  Bits        Contents
@@ -1387,10 +1411,11 @@ state word          256 x 328     83,968      sender group, timer starts, error 
 message table       8 x 256 x 34  69,632      low 20 bits of the last PSN, opcode, low 5
                                               bits of the WQE index, flushed bit, one RAM
                                               per slot
-chain word          256 x 192     49,152      last PSN per VC and path
+chain word          256 x 104     26,624      low 12 bits of the last PSN and a live bit
+                                              per VC and path
 answer word         256 x 32      8,192       open, answered and two error bits per slot
 timer wheel         32 x 256      8,192       one bit per entry and wheel slot
-Total                             219,136
+Total                             196,608
 =================== ============= =========== ===========================================
 
 qh_cq
@@ -1845,8 +1870,8 @@ qh_sq       tails 4,096 x 11, slots 1,024 x 80, DRR ring 1,024 x 26,   236,544
             pending bitmap and summary, 32 prefetched WQEs
 qh_ctx      256 contexts (groups held by their owners), tags, state    139,264
 qh_reseq    256 x 2 x 256-bit bitmaps, 64 parked records of 184 bits   142,848
-qh_rel      message tables 256 x 8 x 30, path chains 256 x 8 x 9,      88,064
-            timer wheel
+qh_rel      message tables 256 x 8 x 34, chains 256 x 8 x 13, state    188,416
+            words 256 x 328, timer wheel
 qh_tpt      region cache 64 x 256, TLB 256 x 96                        40,960
 qh_cq       64 CQs of 133 bits and 32 NQs of 294 bits in flops, the    40,576
             send queue table 256 x 79 and 16 WQE read slots of 152
@@ -1856,14 +1881,16 @@ qh_place    64 receive rings of 170 bits in flops, with four slot      14,976
             of 2,048 bits each
 qh_host,    inline buffers, ID tables, counters, responder table       18,432
 qh_resp
-Total                                                                  1,540,864
+Total                                                                  1,641,216
 =========== ========================================================== ===========
 
 Reads and atomics add the arrays below. Flops are counted with the RAMs,
 as in the table above. The limit is taken as 1.5 x 2^20 = 1,572,864 bits. The receive rings of
 ``qh_place`` and the send queue table and WQE read slots of ``qh_cq`` (24,704 bits) came after
-this plan, and with them the plan is 22,824 bits over the limit once reads and atomics are
-built, so that much has to come out of an existing array.
+this plan, and with them the plan is 123,176 bits over the limit once reads and atomics are
+built, so that much has to come out of existing arrays. Of that, 100,352 bits are the ``qh_rel``
+row, which first counted only message tables of 30 bits a slot and 9-bit chains and now also holds
+the state words (see qh_rel).
 
 =========== ========================================================== ===========
 Unit        Added or changed arrays                                    Bits added
@@ -1885,4 +1912,4 @@ qh_tx       fence buffer, 4 work items of 610 bits, operands and       5,928
 Total                                                                  54,824
 =========== ========================================================== ===========
 
-The new total is 1,595,688 bits.
+The new total is 1,696,040 bits.

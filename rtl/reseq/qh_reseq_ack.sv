@@ -343,9 +343,12 @@ module qh_reseq_ack
     if (flight_head.valid && !flight_head.rsp && gather_owed.far_valid &&
         gather_owed.far_psn == flight_head.psn)
       final_owed.far_valid = 1'b0;
+    // A refusal written over the read NAK after the read is still owed, as at an ack-sent update
     if (flight_head.valid) begin
       for (int i = 0; i < OWED_SLOTS; i++) begin
-        if (hit[i]) final_owed.slot[i].valid = 1'b0;
+        if (hit[i] && (flight_head.reason == NAK_LOST ||
+                       gather_owed.slot[i].reason == 2'(flight_head.reason)))
+          final_owed.slot[i].valid = 1'b0;
       end
     end
   end
@@ -507,18 +510,22 @@ module qh_reseq_ack
       .done_rsp  (s2.rsp)
   );
 
+  ack_word_t build_word;
+
   qh_ram_1r1w #(
-      .WIDTH($bits(rcv_state_t)),
+      .WIDTH($bits(ack_word_t)),
       .DEPTH(CTX_ENTRIES)
   ) u_ack_ram (
       .clk    (clk),
       .rd_en  (build_read),
       .rd_addr(build_pick),
-      .rd_data(build_state),
+      .rd_data(build_word),
       .wr_en  (s2_we),
       .wr_addr(s2.idx),
-      .wr_data(state_wr)
+      .wr_data(ack_word_of(state_wr))
   );
+
+  assign build_state = state_of_ack(build_word);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

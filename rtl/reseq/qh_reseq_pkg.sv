@@ -25,7 +25,8 @@ package qh_reseq_pkg;
     STEP_CHECK
   } reseq_step_e;
 
-  // Per-entry state, kept twice: once for the pipeline and once for the acknowledgment builder
+  // Per-entry state of the pipeline. The acknowledgment builder keeps its own copy of the fields it
+  // reports (ack_word_t).
   typedef struct packed {
     logic [CONN_W-1:0]        conn;
     logic [NODE_W-1:0]        peer_node;
@@ -42,6 +43,60 @@ package qh_reseq_pkg;
     qh_nak_e                  nak_reason;
     logic [PSN_W-1:0]         nak_psn;
   } rcv_state_t;
+
+  typedef struct packed {
+    logic [CONN_W-1:0]  conn;
+    logic [NODE_W-1:0]  peer_node;
+    logic [CONN_W-1:0]  peer_conn;
+    logic               sprayed;
+    logic [PATH_W-1:0]  path;
+    logic [PSN_W-1:0]   epsn;
+    logic [PSN_W-1:0]   resp_epsn;
+    logic [N_PATHS-1:0] marks;
+    logic               nak;
+    logic               nak_rsp;
+    qh_nak_e            nak_reason;
+    logic [PSN_W-1:0]   nak_psn;
+  } ack_word_t;
+
+  // The unreported counts are the pipeline's own
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ack_word_t ack_word_of(input rcv_state_t state);
+    ack_word_t word;
+    word.conn = state.conn;
+    word.peer_node = state.peer_node;
+    word.peer_conn = state.peer_conn;
+    word.sprayed = state.sprayed;
+    word.path = state.path;
+    word.epsn = state.epsn;
+    word.resp_epsn = state.resp_epsn;
+    word.marks = state.marks;
+    word.nak = state.nak;
+    word.nak_rsp = state.nak_rsp;
+    word.nak_reason = state.nak_reason;
+    word.nak_psn = state.nak_psn;
+    return word;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The counts of unreported progress are not kept in the builder's copy and read as zero
+  function automatic rcv_state_t state_of_ack(input ack_word_t word);
+    rcv_state_t state;
+    state = '0;
+    state.conn = word.conn;
+    state.peer_node = word.peer_node;
+    state.peer_conn = word.peer_conn;
+    state.sprayed = word.sprayed;
+    state.path = word.path;
+    state.epsn = word.epsn;
+    state.resp_epsn = word.resp_epsn;
+    state.marks = word.marks;
+    state.nak = word.nak;
+    state.nak_rsp = word.nak_rsp;
+    state.nak_reason = word.nak_reason;
+    state.nak_psn = word.nak_psn;
+    return state;
+  endfunction
 
   // NAKs owed by an entry: a few slots, each naming a PSN of either window by its low bits, and the
   // lowest lost predecessor past each window

@@ -159,7 +159,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 28 cycles, mean 28.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 37.6 cycles | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.3 % of branches for the design, every unit at 98.5 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 61 of 61 cover points hit | `make coverage` after `make test` |
-| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,639,008 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 261,632, qh_rel 219,136, qh_sq 200,704, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). Macro bits were not measured on this tree (see Synthesis) | the elaboration step of `make synth` |
+| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). Macro bits were not measured on this tree (see Synthesis) | the elaboration step of `make synth` |
 
 ### Synthesis
 
@@ -197,21 +197,22 @@ than the 1,800 s default. The slack is the worst setup slack at the slow corner 
 | qh_rx | 130,506 | 20,734 | | 0 | +1,087 ps | 0 | before the busy-NAK change of qh_rx_dispatch |
 | qh_tpt | 124,071 | 21,996 | 7 x 32x46 | 10,304 | +1,328 ps | 0 | this tree |
 | qh_place | 173,456 | 24,640 | | 0 | +1,023 ps | 0 | before the second free-list stream |
-| qh_reseq | | | | | not measured | | both runs killed for memory in ABC |
-| qh_rel | 82,667 | 9,741 | 5 x 128x64, 110 x 32x46, 1 x 64x64 | 206,976 | +148 ps | 0 | this tree |
+| qh_reseq | 198,689 | 25,845 | 21 x 128x64, 57 x 32x46, 1 x 64x64 | 260,032 | -167 ps | 1,773 | with a clear mask at the gather that was later removed |
+| qh_rel | 109,869 | 16,363 | 5 x 128x64, 86 x 32x46, 1 x 64x64 | 171,648 | +233 ps | 0 | this tree |
 | qh_cq | 129,998 | 23,400 | 2 x 128x64 | 16,384 | +1,044 ps | 0 | before the completion handshake of qh_cq_wqe |
 | qh_resp | 154,891 | 17,693 | 13 x 32x46, 1 x 64x64 | 23,232 | +576 ps | 0 | this tree |
 
-The macro bits measured add up to 1,347,712 without qh_reseq. Its last measured netlist held
-231,040 macro bits before the owed-NAK RAM (now 256 x 122 bits) was added, so the design is over
-the 1,572,864-bit limit (see the known issues).
+The macro bits measured add up to 1,572,416, 448 under the 1,572,864-bit limit, but the units
+were measured on different trees and qh_tx and qh_sq have changed since (see the known issues).
 
 qh_ctx blew up in ABC because each of its 256 entries compared and added seven pin changes every
 cycle. Ports that name the same entry are now merged into one change first, which took the
 cone from 30,223 to 13,215 cells before mapping. The speed script of ABC was still running on the
 restructured qh_ctx after 26 minutes, against 400 s for the area script, so `ABC_AREA = 1` stays.
 qh_rel moved from -4,010 ps to +148 ps by registering its RAM writes with a two-deep merge and
-computing the entry matches and the PSN before the request a stage ahead.
+computing the entry matches and the PSN before the request a stage ahead. With 13-bit chains and
+the registered macro write port of the RAM wrapper it shows +233 ps, and its worst path runs from
+a read of the state RAM to the insert queue of the timer wheel.
 
 ## Known issues
 
@@ -224,20 +225,26 @@ Targets and timing:
 - Synthesis: qh_tx missed by 1,174 ps (708 endpoints) on a snapshot with a registered staging
   write, from the frame stream's `rd_words` to the staging `free_map`. The committed qh_tx has
   not been measured, and the two bypasses of its intake were not checked on the netlist.
-- Synthesis: qh_reseq is not measured, because its runs were killed for memory in ABC on a shared
-  machine. Its state, window and owed-NAK RAMs still take their read address from the stage-0 pick
-  and their write data from stage-2 logic.
+- Synthesis: qh_reseq misses 2.5 ns by 167 ps with 1,773 failing endpoints. Its worst path runs
+  from the builder's `build_last` through the round-robin pick and the owed-NAK drop of a gather
+  into the 8-entry queue of acknowledgments due at eviction. Its state, window and owed-NAK RAMs
+  still take their read address from the stage-0 pick, and their read data pass through stage 1
+  before a flop.
 - The read data of the qh_rel state, chain, answer and message RAMs still pass through the
   two-deep write merge and the decide stage before a flop. A read register would add three cycles
   to the inline fast path and a cycle to the gather answer, which must come two cycles after its
-  request. The timer wheel RAM now takes every input from a flop. qh_rel, qh_tx and qh_reseq have
+  request. The timer wheel RAM now takes every input from a flop. qh_tx has
   not been synthesized since this tree's changes, and a run of every unit on this tree was stopped
   for memory while eight simulator builds shared the machine.
-- SRAM: the RAM wrappers over 4,096 bits hold 1,639,008 data bits in the elaborated design,
-  66,144 over the 1,572,864-bit limit. qh_rel holds 219,136 of them against its 88,064-bit plan
-  (the 328-bit state word per entry and the whole-PSN chains of 256 x 192 bits are most of the
-  excess), and qh_reseq 261,632, of which its owed-NAK places are 31,232. No hierarchical run of
-  `make synth` was made, so macro bits were not measured on this tree.
+- SRAM: the RAM wrappers over 4,096 bits hold 1,612,896 data bits in the elaborated design,
+  40,032 over the 1,572,864-bit limit. qh_rel holds 196,608 of them, most of the excess over its
+  first plan of 88,064 being the 328-bit state word per entry (83,968 bits), which that plan did
+  not count. qh_reseq holds 258,048, of which its owed-NAK places are 31,232 and the builder's
+  copy of the entry state 33,024. Elaborated with the macro models, qh_reseq instantiates
+  21 x 128x64, 57 x 32x46 and 1 x 64x64 (260,032 macro bits) and qh_rel 8 x 128x64, 88 x 32x46
+  and 1 x 64x64 (199,168), against 171,648 in the qh_rel netlist above. With the elaborated
+  qh_rel figure the total is 1,599,936 macro bits, 27,072 over the limit. No hierarchical run of
+  `make synth` was made.
 - Striped paths still take one flit a cycle from qh_tx and charge and fill the buffer of their
   first link, against the specification's `W` flits a cycle and per-lane buffers: 49.7 Gb/s
   against 189.1 Gb/s (26.3 %) in `throughput_striped` seed 99 and 95.7 Gb/s against 192.4 Gb/s
@@ -324,7 +331,10 @@ Other weaknesses:
   that qh_rx pushes just before its entry is gathered can reach the window after the gather, so
   the written-back record can hold that PSN as received and not placed (found by reasoning, not
   seen in a test). An evicted entry stays in the eviction queue for one acknowledgment per owed
-  NAK.
+  NAK. A lost NAK for a PSN whose lost NAK qh_tx has just taken, found in the few cycles before
+  that acknowledgment's ack-sent update lands, is merged into the NAK already sent and not sent
+  again, although the specification owes it once the first has been taken (seen in the qh_reseq
+  unit testbench, which accepts it within 16 cycles of the first).
 - qh_rel message slots keep the low 20 bits of their last PSN and the low 5 bits of their WQE
   index. That relies on messages starting in send-queue order within 31 WQEs of `sq_comp`, which
   the checker asserts in simulation only.
