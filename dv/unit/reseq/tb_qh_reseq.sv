@@ -102,6 +102,7 @@ module tb_qh_reseq;
   int ack_offer = 0;
   int stale_seen = 0;
   logic [PSN_W-1:0] s_final_epsn[N_SLOTS];
+  int s_evict_cycle[N_SLOTS];
   int evicted_seen = 0;
   logic [PSN_W-1:0] evicted_cum;
   int cfg_time = 0;
@@ -337,11 +338,12 @@ module tb_qh_reseq;
         return;
       end
     end
-    // A refusal that replaces a lost NAK already built is left to the resend that NAK asks for,
-    // also when that NAK has just been taken and its ack-sent update has not yet landed
+    // A refusal or a second lost NAK for a PSN whose lost NAK is already built is left to the
+    // resend that NAK asks for, also when that NAK has just been taken and its ack-sent update has
+    // not yet landed
     maybe = !certain;
-    if (reason != NAK_LOST && a_last_nak[s] && a_last_reason[s] == NAK_LOST &&
-        a_last_nak_psn[s] == psn && at - a_last[s] < 16)
+    if (a_last_nak[s] && a_last_reason[s] == NAK_LOST && a_last_nak_psn[s] == psn &&
+        at - a_last[s] < 16)
       maybe = 1'b1;
     for (int i = 0; i < n_reason[s].size(); i++) begin
       if (n_psn[s][i] != psn) continue;
@@ -442,6 +444,7 @@ module tb_qh_reseq;
       clear_slot(s);
       s_last_evicted[s] = -1;
       s_final_epsn[s] = PSN_W'(0);
+      s_evict_cycle[s] = 0;
     end
     x_slot.delete();
     x_psn.delete();
@@ -807,8 +810,11 @@ module tb_qh_reseq;
       fail($sformatf("NAK overflow on idx %0d never filled", dut.u_apply.s1_idx));
       return;
     end
+    // A check's NAK is noted from its answer, which comes after this stage, so an older NAK for
+    // the same PSN must not be taken for it. Other NAKs were noted when they were given.
     k = -1;
-    for (int i = 0; i < n_psn[s].size(); i++) if (n_psn[s][i] == psn) k = i;
+    if (dut.u_apply.s1_op != qh_reseq_pkg::STEP_CHECK)
+      for (int i = 0; i < n_psn[s].size(); i++) if (n_psn[s][i] == psn) k = i;
     if (trace) $display("%0d nak overflow idx %0d psn %06h noted %0d", cycle, slot_idx[s], psn, k);
     if (k >= 0) begin
       n_reason[s].delete(k);
@@ -889,13 +895,21 @@ module tb_qh_reseq;
     // An acknowledgment read before the fill of the entry's next connection arrived reports the
     // connection that left. It was offered at most two cycles after the fill.
     if (s < 0) begin
+      // A connection may have left two entries, and only its latest eviction still owes
+      int latest;
+      latest = -1;
+      for (int i = 0; i < N_SLOTS; i++) begin
+        c = s_last_evicted[i];
+        if (c >= 0 && conn_num[c] == ackreq.conn &&
+            (s_conn[i] < 0 || ack_offer <= s_fill_edge[i] + 2 || ackreq.cum_psn == s_final_epsn[i]) &&
+            (latest < 0 || s_evict_cycle[i] > s_evict_cycle[latest]))
+          latest = i;
+      end
       for (int i = 0; i < N_SLOTS; i++) begin
         c = s_last_evicted[i];
         // The last acknowledgment of a gathered entry reports the state the gather returned and
         // may come after the refill
-        if (c >= 0 && conn_num[c] == ackreq.conn &&
-            (s_conn[i] < 0 || ack_offer <= s_fill_edge[i] + 2 || ackreq.cum_psn == s_final_epsn[i]))
-        begin
+        if (i == latest) begin
           if (ackreq.peer_node != c_ro[c].peer_node || ackreq.peer_conn != c_ro[c].peer_conn ||
               !ackreq.rack || ackreq.resp_epsn != c_resp_epsn[c])
             fail($sformatf("acknowledgment for evicted conn %04h carries wrong peer fields",
@@ -1098,6 +1112,7 @@ module tb_qh_reseq;
     c_slot[c] = -1;
     s_last_evicted[s] = c;
     s_final_epsn[s] = c_epsn[c];
+    s_evict_cycle[s] = cycle;
     s_conn[s] = -1;
     s_mode[s] = MODE_EMPTY;
   endfunction
