@@ -338,12 +338,11 @@ module tb_qh_reseq;
         return;
       end
     end
-    // A refusal or a second lost NAK for a PSN whose lost NAK is already built is left to the
-    // resend that NAK asks for, also when that NAK has just been taken and its ack-sent update has
-    // not yet landed
+    // A refusal that replaces a lost NAK already built is left to the resend that NAK asks for,
+    // also when that NAK has just been taken and its ack-sent update has not yet landed
     maybe = !certain;
-    if (a_last_nak[s] && a_last_reason[s] == NAK_LOST && a_last_nak_psn[s] == psn &&
-        at - a_last[s] < 16)
+    if (reason != NAK_LOST && a_last_nak[s] && a_last_reason[s] == NAK_LOST &&
+        a_last_nak_psn[s] == psn && at - a_last[s] < 16)
       maybe = 1'b1;
     for (int i = 0; i < n_reason[s].size(); i++) begin
       if (n_psn[s][i] != psn) continue;

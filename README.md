@@ -363,8 +363,8 @@ Other weaknesses:
   seen in a test). An evicted entry stays in the eviction queue for one acknowledgment per owed
   NAK. A lost NAK for a PSN whose lost NAK qh_tx has just taken, found in the few cycles before
   that acknowledgment's ack-sent update lands, is merged into the NAK already sent and not sent
-  again, although the specification owes it once the first has been taken (seen at seed 8 of the
-  qh_reseq unit testbench).
+  again, although the specification owes it once the first has been taken. Seed 8 of the qh_reseq
+  unit testbench fails on it and is listed in `known_fail.list`.
 - qh_rel message slots keep the low 20 bits of their last PSN and the low 5 bits of their WQE
   index. That relies on messages starting in send-queue order within 31 WQEs of `sq_comp`, which
   the checker asserts in simulation only.
