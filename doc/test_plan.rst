@@ -453,7 +453,7 @@ Unit testbenches
 
 ``qh_ctx``, ``qh_link``, ``qh_tpt``, ``qh_place``, ``qh_rel``, ``qh_reseq``, ``qh_resp`` and
 ``qh_host`` (with ``qh_cq``) have testbenches of their own in ``dv/unit``, each against a model of its unit's rules.
-The list engine of ``qh_sq`` has one too (``sq_lists``).
+The list engine and the pending bitmap of ``qh_sq`` have one each (``sq_lists`` and ``sq_pending``).
 
 The ``sq_lists`` testbench keeps the lists and the DRR ring as queues and follows the engine's
 choice of operation at issue. It checks the destination and deficit of every visit against the
@@ -461,6 +461,14 @@ ring order, its head slot and connection against the list, and every freed slot 
 removed head. Inserts, finishes (30 % removals while the lists fill, 70 % after) and visits with up
 to three in flight run for 80,000 cycles on 1, 2, 3, 8, 64 or 200 destinations, picked by the seed.
 With few destinations, operations on one list meet in the pipeline at every distance.
+
+The ``sq_pending`` testbench keeps the set of connections given to the bitmap and not yet taken.
+Every connection a take returns must be in the set, ``pending_any`` must be high while the set is
+not empty, and each of its 12 phases ends with a drain in which every connection must come back.
+A phase starts with eight updates of one word two cycles apart with an update of another word
+between them, the case where the RAM has not yet been written and the older forwarded write
+supplies the word. Then unblocks, queued sets and takes run at random for 3,000 cycles on one to
+four words out of eight, word 0 and word 1,023 among them.
 
 The ``qh_reseq`` testbench runs on every seed listed for it in ``dv/tests/cases/unit_seeds.list``.
 Besides its random traffic with evictions, chains and a phase that keeps the record pool full, it

@@ -78,7 +78,7 @@ Other changes to rows since they were drawn. M11, M13, M33 and M40 kept their te
 
 ## Running
 
-`make mutants` runs every row of the table. A row of a unit with its own testbench runs that testbench on seed 1. A row of a unit without one (qh_sq, qh_tx, qh_rx, qh_place) runs the one top-level run named for it in `runs.txt`, the shortest found that kills it, and a row whose table test is still `top-all` with no named run fails as `no-run`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, `--all-runs` to let a `top-all` row try the whole list when its killing run is being looked for, and `--check` only confirms that every row still applies.
+`make mutants` runs every row of the table. A row of a unit with its own testbench runs that testbench on seed 1. A row of a unit without one (qh_sq, qh_tx, qh_rx, qh_place) runs the one test named for it in `runs.txt`, a top-level run or a testbench of one module of the unit (M31 runs `unit-sq_pending`), the shortest found that kills it, and a row whose table test is still `top-all` with no named run fails as `no-run`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, `--all-runs` to let a `top-all` row try the whole list when its killing run is being looked for, and `--check` only confirms that every row still applies.
 
 For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile to `build/mutants/<id>/`, puts the new text on the row's line, builds the row's simulator there with the Makefile's own rule and runs the test. `--jobs` rows are built at once, each with `--build-jobs` compiler jobs (4 and 2 by default, which fills 8 cores), top-level rows first because they take longest. Every row is compiled at the same `-O0` (`--opt`), because the chosen runs are short and compile time dominates. When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone, and its line number must be brought up to date.
 
@@ -135,7 +135,7 @@ M39 fills the job defaults of qh_resp_jobs with ones instead of zeros. The only 
 
 The other survivors of earlier landings are killed now:
 
-- M31 forces `last_wr_word` of qh_sq_pending to zero, so an operation on a bitmap word written in the cycle before reads the stale RAM word and loses the earlier bit. The `pending_word` test puts 32 connections on one bitmap word of each node past connection 1,024, each posting its writes behind one doorbell, so a connection moves on through the unblocks of qh_rel and promotions from the bitmap, which come in consecutive cycles. Under M31, seed 125 leaves two connections with their writes never completed, and the run ends at its watchdog.
+- M31 forces `last_wr_word` of qh_sq_pending to zero. The bitmap RAM is written a cycle after the read-modify-write, so an update reads a word that misses the write of its own cycle and of the cycle before, and those two come from the write register and `last_wr_word`. Under M31 the second forwarding only matches word 0, so an update of another word two cycles after the previous update of that word, with exactly one other update between, reads the stale RAM word. The top-level runs `pending_word` seed 125 and `pending` seed 121 stopped making that pattern, so the unit testbench `sq_pending` drives it directly. Every phase starts with eight such spaced pairs, given as unblocks so that each reaches the read-modify-write in the cycle it is given, and then sets, unblocks and takes run at random on one to four words. A reference set of pending connections checks every take, and each phase ends with a drain that must give back every connection. On seed 1 M31 takes a connection that was never pending in cycle 13, and the unmodified tree passes seeds 1 to 6.
 - M41 turns the backoff test of a refused response into one that never comes due. The resp testbench case `retry_later_resend` sends one retry-later NAK and expects the resend within `BACKOFF` + 32 cycles of it.
 - M43 makes an expired waiter of qh_resp_intake remove the oldest waiter instead. The case `waiter_order` fills every entry, lets a younger waiter expire while an older one, refused again, still waits, and checks which connections are then refused and accepted.
 
