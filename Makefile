@@ -102,7 +102,7 @@ model:
 .PHONY: mutants
 
 mutants:
-	python3 dv/mutants/run.py --build $(BUILD)/mutants
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --test-logs $(DV_BUILD)/logs
 
 # ASAP7 synthesis through the OpenROAD flow, one flat run per unit with a wall-clock limit, then
 # SRAM, cell and timing tables (outside CI)

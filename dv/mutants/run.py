@@ -157,10 +157,13 @@ def make_env(build, cache):
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     if cache and shutil.which("ccache"):
         # Every copy sits at the same depth under the build folder and gets the same flags, so a
-        # C++ file that the row's fault leaves alone hits the cache that the unmodified copy filled
+        # C++ file that the row's fault leaves alone hits the cache that the unmodified copy filled.
+        # The caller's store is used when it names one (CI keeps one for all its builds).
         root = build.resolve()
-        env.update(OBJCACHE="ccache", CCACHE_DIR=str(root / "ccache"), CCACHE_BASEDIR=str(root),
-                   CCACHE_NOHASHDIR="1", CCACHE_MAXSIZE="8G", CCACHE_TEMPDIR=str(root / "ccache" / "tmp"))
+        store = Path(os.environ.get("CCACHE_DIR") or root / "ccache").resolve()
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(store), CCACHE_BASEDIR=str(root),
+                   CCACHE_NOHASHDIR="1", CCACHE_TEMPDIR=str(store / "tmp"))
+        env.setdefault("CCACHE_MAXSIZE", "8G")
     return env
 
 
@@ -169,7 +172,7 @@ def make_sim(copy, sim, jobs, opt, env):
     make = ["make", "-C", str(copy), "BUILD=build", f"JOBS={jobs}", f"DV_OPT={opt}", f"DV_EXTRA={STABLE}",
             "DV_COV=", sim]
     if Path("/usr/bin/time").exists():
-        make = ["/usr/bin/time", "-f", "build cpu %U s user %S s system"] + make
+        make = ["/usr/bin/time", "-f", "build cpu %U s user %S s system, %M KB peak"] + make
     built = subprocess.run(make, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, env=env)
     (copy / f"build-{Path(sim).parent.name}.log").write_bytes(built.stdout)
     return built.returncode == 0 and (copy / sim).exists()
@@ -236,6 +239,21 @@ def timed(function, *args):
     return status, f"{note} {time.time() - start:.0f} s".strip()
 
 
+def test_results(logs):
+    """Results that make test left for the unmodified tree, kept only when newer than every source."""
+    logs = Path(logs)
+    results = {}
+    if not logs.is_dir():
+        return results
+    sources = [path for name in TREE for path in ([Path(name)] if Path(name).is_file() else Path(name).rglob("*"))
+               if path.is_file() and Path("dv/mutants") not in path.parents]
+    newest = max(path.stat().st_mtime for path in sources)
+    for path in logs.glob("*.result"):
+        if path.stat().st_mtime > newest:
+            results[path.stem] = "pass" if path.read_text().strip() == "PASS" else "fail"
+    return results
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -245,13 +263,17 @@ def main():
     parser.add_argument("--runs", default="dv/mutants/runs.txt")
     parser.add_argument("--proofs", default="dv/mutants/proofs.tsv")
     parser.add_argument("--known", default="dv/mutants/known_survivors.tsv")
-    parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() // 2), help="rows built at once")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count(),
+                        help="rows, base runs and base compile jobs at once (default: every core)")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each row's build")
     parser.add_argument("--opt", default="-O0",
                         help="C++ optimization of the row builds; compile time dominates a short test")
     parser.add_argument("--no-cache", action="store_true",
                         help="build every row from scratch, without ccache or the unmodified copy")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--test-logs", default="build/dv/logs",
+                        help="logs of make test, whose results for the unmodified tree are used when newer "
+                        "than the sources")
     parser.add_argument("--check", action="store_true", help="only check that each row still applies")
     parser.add_argument("--all-runs", action="store_true",
                         help="let a row without a named run try every run of top.list (to find its killing run)")
@@ -282,57 +304,96 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     start = time.time()
     env = make_env(build, not args.no_cache)
-    if not args.check and "OBJCACHE" in env:
-        # Top-level build first with every core, the unit builds alongside it
-        copy_tree(build / "base")
-        sims = sorted({plan(row, {})[0] for row in rows}, key=lambda sim: "unit" in sim)
-        total = args.jobs * args.build_jobs
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {pool.submit(build_base, sim, build, total if "top" in sim else args.build_jobs,
-                                   args.opt, env): sim for sim in sims}
-            for future in concurrent.futures.as_completed(futures):
-                ok, seconds = future.result()
-                print(f"base   {'built' if ok else 'no-build':9} {futures[future]} {seconds:.0f} s", flush=True)
-                if not ok:
-                    print("the unmodified tree does not build")
-                    return 1
-
+    cached = not args.check and "OBJCACHE" in env
+    tested = {} if args.check else test_results(args.test_logs)
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # A row's one named run must pass on the unmodified copy, or its kill would mean nothing
-        base_runs = {}
-        if not args.check and "OBJCACHE" in env:
-            for row in rows:
-                sim, runs, limit = plan(row, {})
-                if len(runs) == 1 and runs[0][0] not in base_runs:
-                    base_runs[runs[0][0]] = pool.submit(run_test, build / "base", sim, *runs[0], limit)
-        if args.check:
+
+    proof_runs = {}
+
+    def report(row, status, note, base_runs):
+        if status == "survived" and row["id"] in proofs and not args.check:
+            status, proof_note = proof_runs[row["id"]]() if row["id"] in proof_runs else \
+                run_proof(row, proofs[row["id"]], build)
+            note = f"{note}, {proof_note}"
+        if status == "survived" and row["id"] in waivers:
+            status = "waived"
+        elif status == "survived" and row["id"] in known:
+            status = "known"
+        first_run = note.split()[0] if note else ""
+        if status == "killed" and first_run in base_runs and base_runs[first_run]() != "pass":
+            status, note = "no-run", f"{first_run} does not pass on the unmodified tree"
+        results[row["id"]] = (status, note)
+        print(f"{row['id']} {row['unit']:6} {status:9} {row['test']:12} "
+              f"{row['file']}:{row['line']} {note}".rstrip(), flush=True)
+
+    if args.check:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = {pool.submit(check_row, row, build): row for row in rows}
-        else:
-            # Top-level rows take longest, so they start first and the unit rows fill the gaps
-            queue = sorted(rows, key=lambda row: not row["test"].startswith("top-"))
-            futures = {pool.submit(timed, run_row, row, build, args.build_jobs, args.order, args.opt, env,
-                                   args.all_runs): row
-                       for row in queue}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            try:
-                status, note = future.result()
-            except Exception as error:
-                status, note = "no-run", str(error)
-            if status == "survived" and row["id"] in proofs and not args.check:
-                status, proof_note = run_proof(row, proofs[row["id"]], build)
-                note = f"{note}, {proof_note}"
-            if status == "survived" and row["id"] in waivers:
-                status = "waived"
-            elif status == "survived" and row["id"] in known:
-                status = "known"
-            first_run = note.split()[0] if note else ""
-            if status == "killed" and first_run in base_runs and base_runs[first_run].result() != "pass":
-                status, note = "no-run", f"{first_run} does not pass on the unmodified tree"
-            results[row["id"]] = (status, note)
-            print(f"{row['id']} {row['unit']:6} {status:9} {row['test']:12} "
-                  f"{row['file']}:{row['line']} {note}".rstrip(), flush=True)
+            for future in concurrent.futures.as_completed(futures):
+                report(futures[future], *future.result(), {})
+    else:
+        # Rows wait only for the unmodified build of their own simulator, so the unit rows run
+        # while the top-level copy still compiles. Every row, base run and base build takes from
+        # one pool of cores.
+        by_sim = {}
+        for row in rows:
+            by_sim.setdefault(plan(row, {})[0], []).append(row)
+        base_runs = {}
+        row_futures = {}
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
+                concurrent.futures.ThreadPoolExecutor(max_workers=len(by_sim) + len(proofs)) as base_pool:
+
+            def start_rows(sim):
+                # A row's one named run must pass on the unmodified tree, or its kill would mean
+                # nothing. What make test already ran there is not run again.
+                for row in by_sim[sim]:
+                    _, runs, limit = plan(row, {})
+                    if len(runs) != 1 or runs[0][0] in base_runs:
+                        continue
+                    name = runs[0][0]
+                    if name in tested:
+                        base_runs[name] = (lambda outcome: lambda: outcome)(tested[name])
+                    elif cached:
+                        future = pool.submit(run_test, build / "base", sim, *runs[0], limit)
+                        base_runs[name] = future.result
+                for row in by_sim[sim]:
+                    future = pool.submit(timed, run_row, row, build, args.build_jobs, args.order, args.opt,
+                                         env, args.all_runs)
+                    row_futures[future] = row
+
+            # A proof takes minutes, so it starts at once and its result is used if the row survives
+            for row in rows:
+                if row["id"] in proofs:
+                    proof_runs[row["id"]] = base_pool.submit(run_proof, row, proofs[row["id"]], build).result
+
+            if cached:
+                copy_tree(build / "base")
+                # Top-level build first with every core, the unit builds alongside it
+                base_futures = {base_pool.submit(build_base, sim, build,
+                                                 args.jobs if "top" in sim else args.build_jobs,
+                                                 args.opt, env): sim
+                                for sim in sorted(by_sim, key=lambda sim: "unit" in sim)}
+                for future in concurrent.futures.as_completed(base_futures):
+                    ok, seconds = future.result()
+                    sim = base_futures[future]
+                    print(f"base   {'built' if ok else 'no-build':9} {sim} {seconds:.0f} s", flush=True)
+                    if not ok:
+                        print("the unmodified tree does not build")
+                        for pending in row_futures:
+                            pending.cancel()
+                        return 1
+                    start_rows(sim)
+            else:
+                for sim in by_sim:
+                    start_rows(sim)
+
+            for future in concurrent.futures.as_completed(list(row_futures)):
+                row = row_futures[future]
+                try:
+                    status, note = future.result()
+                except Exception as error:
+                    status, note = "no-run", str(error)
+                report(row, status, note, base_runs)
 
     summary = build / "results.tsv"
     summary.write_text("".join(f"{row['id']}\t{row['unit']}\t{results[row['id']][0]}\t{row['test']}\t"

@@ -80,15 +80,13 @@ Other changes to rows since they were drawn. M11, M13, M33 and M40 kept their te
 
 `make mutants` runs every row of the table. A row of a unit with its own testbench runs that testbench on seed 1. A row of a unit without one (qh_sq, qh_tx, qh_rx, qh_place) runs the one test named for it in `runs.txt`, a top-level run or a testbench of one module of the unit (M31 runs `unit-sq_pending`), the shortest found that kills it, and a row whose table test is still `top-all` with no named run fails as `no-run`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, `--all-runs` to let a `top-all` row try the whole list when its killing run is being looked for, and `--check` only confirms that every row still applies.
 
-For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile to `build/mutants/<id>/`, puts the new text on the row's line, builds the row's simulator there with the Makefile's own rule and runs the test. `--jobs` rows are built at once, each with `--build-jobs` compiler jobs (4 and 2 by default, which fills 8 cores), top-level rows first because they take longest. Every row is compiled at the same `-O0` (`--opt`), because the chosen runs are short and compile time dominates. When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone, and its line number must be brought up to date.
+For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile to `build/mutants/<id>/`, puts the new text on the row's line, builds the row's simulator there with the Makefile's own rule and runs the test. `--jobs` (every core by default) bounds the rows, base runs and base compile jobs at once, and each row builds with `--build-jobs` compiler jobs (2 by default). Every row is compiled at the same `-O0` (`--opt`), because the chosen runs are short and compile time dominates. When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone, and its line number must be brought up to date.
 
-Before the rows, the runner builds the unmodified tree in `build/mutants/base/` in the same way, the top-level simulator with every core. Each row's named run is also run there, and a row whose run fails on the unmodified tree is reported as `no-run` rather than killed.
-
-A row that survives its test and is listed in `proofs.tsv` then runs the command given there, which must prove the row equivalent to the original without a bound. A row that survives and is listed in `waivers.tsv` is waived, and at most two rows may be listed there. A row that survives and is listed in `known_survivors.tsv` is counted apart as a known issue, which the README's known-issues list must name. That list is empty today.
+Before the rows, the runner builds the unmodified tree in `build/mutants/base/` in the same way, the top-level simulator with every core and each unit testbench beside it. A row waits only for the unmodified build of its own simulator, so the unit rows build and run while the top-level copy still compiles. Each row's named run must pass on the unmodified tree, or the row is reported as `no-run` rather than killed. That run is taken from the results `make test` left in `build/dv/logs` when they are newer than every source file, and is run on the unmodified copy otherwise. The proofs of `proofs.tsv` start at once beside the builds, and a proof's result is used only if its row survives.
 
 ## Build cache
 
-The compiler runs through ccache (`OBJCACHE=ccache`), and its store is `build/mutants/ccache`, so nothing depends on the home directory. Every copy sits at the same depth under `build/mutants` and is built with the same flags, so a C++ file that a row's fault leaves alone is found in the cache that the unmodified build filled. Two Verilator settings are needed for that, passed through `DV_EXTRA`:
+The compiler runs through ccache (`OBJCACHE=ccache`). Its store is the one `CCACHE_DIR` names (CI sets `build/ccache` for all its builds), or `build/mutants/ccache` when none is set, so nothing depends on the home directory. Every copy sits at the same depth under `build/mutants` and is built with the same flags, so a C++ file that a row's fault leaves alone is found in the cache that the unmodified build filled. Two Verilator settings are needed for that, passed through `DV_EXTRA`:
 
 - `-fno-dfg`, because the DFG pass numbers its temporaries across the whole design, so one changed line renumbers them in every C++ file.
 - `--output-groups 8`, because Verilator otherwise concatenates its small C++ files into as many groups as there are compile jobs, and the groups would differ between the unmodified build and the rows.
@@ -130,6 +128,8 @@ Every row of the table is killed today except three. M18 is proved, M37 and M39 
 M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read beat for a fetch that was never issued could tell the two apart. A reset in mid-traffic does not make one, because the master shim of qh_host drops the read data of transactions issued before the reset. `formal/mutants/m18.sby` proves M18 equivalent by k-induction. Its miter runs qh_sq_fetch beside the mutant copy, on shared inputs and one reset, from the same power-up state, and asserts that every output is equal. The assumptions are the rules of the environment: a read beat comes only for an issued read with beats still to come, a reset closes every open read, and a request carries 1 to 4 WQEs and comes only while a fetch is free. The step is made inductive by three invariants. Every register but `f_beat` is equal in the two copies, an entry given a fetch since reset holds the same `f_beat` in both, and an entry not given one has no read queued, issued or open. With the beat assumption removed the miter fails at step 2, and a cover run reaches a fetched WQE leaving at step 6. With bitwuzla the proof took 155 to 270 s of wall time on two cores of a machine shared with other builds.
 
 M37 resets the time counter `now` of qh_resp to all ones instead of zero. Every reader of `now` compares it with a stamp taken from `now` itself, and each stamp is written before it is read: an entry's stamp only once the entry has started with its head set (a dropped atomic starts without one but drains), `resend_due` only while `resend_later` is set, and a waiter stamp only while the waiter is valid. The mutant therefore runs exactly one count behind the original at every stamp. Seeds 1 to 3 of the resp testbench match the unmodified run count for count (97,388 cycles and 12,427 jobs on seed 1). A Yosys induction that paired the mutant's counter and stamps with the original's at an offset of one, with the job, start and atomic blocks cut off, ran out of memory at 12 GB, and yosys-smtbmc with yices at 8 GB, so M37 is waived without a finished proof.
+
+A second attempt on a smaller harness was asked for, qh_resp at the sizes of `formal/resp` (4 entries, 4 waiters, 2 atomic slots) with the mutant as a miter beside the original under a 6 GB cap. It was not made. A plain k-induction cannot prove this row, because a state where the two counters differ by any amount and every stamp differs by the same amount gives equal outputs forever, so the miter needs invariants that pair every stamp of a valid entry, `resend_due` while `resend_later` is set and every valid waiter stamp at an offset of one, and every other register equal. That miter has not been written, so M37 stays waived.
 
 M39 fills the job defaults of qh_resp_jobs with ones instead of zeros. The only fields left at the default are the result of a read-response job and `src_key` and `src_offset` of an atomic-response job, which qh_tx does not read for those kinds, and which neither the specification nor the microarchitecture defines. The two versions differ at the `tx.job` port, so M39 is not equivalent, but nothing specified can see it, and it is the second waiver.
 
