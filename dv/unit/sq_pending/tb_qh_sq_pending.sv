@@ -65,8 +65,10 @@ module tb_qh_sq_pending;
   function automatic int pick_conn(int taken);
     for (int i = 0; i < 16; i++) begin
       int conn;
-      conn = words[$urandom_range(words.size() - 1, 0)] * WORD_BITS + $urandom_range(WORD_BITS - 1, 0);
-      if (!pending.exists(conn) && !(set_valid && int'(set_conn) == conn) && conn != taken) return conn;
+      conn = words[$urandom_range(words.size()-1, 0)] * WORD_BITS +
+          $urandom_range(WORD_BITS - 1, 0);
+      if (!pending.exists(conn) && !(set_valid && int'(set_conn) == conn) && conn != taken)
+        return conn;
     end
     return -1;
   endfunction
@@ -135,7 +137,7 @@ module tb_qh_sq_pending;
     int first;
     int second;
     int middle;
-    first = word * WORD_BITS + $urandom_range(WORD_BITS / 2 - 1, 0);
+    first  = word * WORD_BITS + $urandom_range(WORD_BITS / 2 - 1, 0);
     second = word * WORD_BITS + $urandom_range(WORD_BITS - 1, WORD_BITS / 2);
     middle = other * WORD_BITS + $urandom_range(WORD_BITS - 1, 0);
     if (pending.exists(first) || pending.exists(second) || pending.exists(middle)) return;
@@ -181,7 +183,7 @@ module tb_qh_sq_pending;
       feeding = 1'b0;
 
       // Every connection must come back once nothing new arrives
-      limit = DRAIN_LIMIT;
+      limit   = DRAIN_LIMIT;
       while (limit != 0 && (pending.num() != 0 || pending_any || set_valid)) begin
         @(posedge clk);
         limit--;
@@ -189,8 +191,8 @@ module tb_qh_sq_pending;
       if (pending.num() != 0) begin
         int first;
         void'(pending.first(first));
-        error($sformatf("phase %0d: %0d connections never taken, first %0d", phase, pending.num(),
-                        first));
+        error($sformatf(
+              "phase %0d: %0d connections never taken, first %0d", phase, pending.num(), first));
       end
       if (pending_any) error($sformatf("phase %0d: pending_any stays high after the drain", phase));
       pending.delete();
