@@ -697,27 +697,39 @@ first frame flit accepted on the path                     g + 1 or later
 that flit valid on ``link_tx``                            one cycle after it is accepted
 ========================================================= =====================================
 
-The credit loop of one link is checked with SymbiYosys in ``formal/link``. The wrapper joins a
-sending port to a receiving port and its ``qh_link_frame``, with a buffer of 2 flits per VC, a
-credit period of 16 cycles and a gap of 2 so that the interesting states come early. Both fabric
-directions stall at random, the sender offers arbitrary flits on either VC, and the consumer
-frees any amount the buffer holds. Three properties are asserted:
+The credit loop of one link is proved with SymbiYosys in ``formal/link``. The wrapper joins a
+sending port to a receiving port and its ``qh_link_frame``, with a buffer of 80 flits per VC, an
+init period of 8 cycles, a credit period of 16 and a gap of 2. Both fabric directions stall at
+random and reset can come in any cycle. The sender follows the floor: a frame start needs 35
+credits and is charged 35, flits 2 to 35 are free, and every later flit needs and is charged one.
+A frame is at most 80 flits long, and the consumer frees whole frames, oldest first. Each data
+flit carries its place in the frame, so the wrapper can follow every frame in flight.
+
+The proof is full, by k-induction of depth 2 (about 70 s with Bitwuzla, which finishes where Yices
+did not). These properties are proved:
 
 ============================ ===============================================================
 Property                     Meaning
 ============================ ===============================================================
-``a_data_has_credit``        a data flit leaves the sender only while the credit count it has
-                             received exceeds the flits it sent since the last restart
-``a_credit_within_space_*``  every credit count sent back, less the flits received since the
-                             restart, fits in the free space of that VC's buffer
+``a_data_has_credit``        a data flit leaves the sender only with the credit it is charged
+``a_credit_within_space``    the credit handed out beyond what has reached the buffer fits in
+                             its free space
 ``a_no_overrun``             no data flit reaches a full buffer
+``a_frames_fit``             the buffer never holds more than two frames (80 / 35, rounded
+                             down), so its order queue cannot overflow
 ============================ ===============================================================
 
-The proof is bounded, not full. ``link.sby`` checks every property to depth 20 from reset. A cover
-run of the same wrapper (``mode cover``) reaches a full buffer, and at step 20 a credit returned
-after the buffer has been filled and emptied once, so the bound covers one refill. ``qh_link_chk`` carries the same three properties as
-concurrent assertions over all four links of the full unit (``a_data_has_credit``,
-``a_credit_within_space`` and ``a_no_overrun``), where the buffers are 512 flits.
+They hold because of the strengthening invariants next to them in the wrapper. The main one is
+conservation: for each VC, the credit the sender may still spend, the charge of the flits in
+flight and the charge ``held`` by the frames in the buffer add up to the buffer size. The others
+tie ``occ`` and ``held`` to the frames the consumer model keeps, keep the flits on the wires in
+frame order, order the credit counts in flight between the sender's limit and ``avail``, and
+describe the handshake (no data or credit in flight from before a restart, and an empty buffer
+until the sender is up). The cover task reaches two frames held, a frame start held back by the
+floor while the buffer still has free flits, and a credit returned after a free, within 24
+cycles. A full buffer takes more than 80 cycles and is not covered. ``qh_link_chk`` carries
+``a_data_has_credit``, ``a_credit_within_space`` and ``a_no_overrun`` as concurrent assertions
+over all four links of the full unit, where the buffers are 512 flits.
 
 qh_rx
 -----

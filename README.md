@@ -256,9 +256,9 @@ Targets and timing:
   covers one entry and one watched PSN, bounded to depth 7 (depth 8 ran past 6 minutes). The
   qh_rel one-content-per-PSN task is bounded to depth 8, because a 2-step induction did not finish
   in 900 s on the table walk or with each slot linked to the one before it. The window task is a
-  full proof. The qh_link proof is bounded to 20 cycles and runs its buffer at one credit a flit;
-  a harness with the 35-credit floor and frame charges reached its base case but not its
-  induction step, and is not committed. The queue of acknowledgments due at eviction and the PSN
+  full proof. The qh_link proof is full (k-induction) with the 35-credit floor and frame charges, but
+  on one link with an 80-flit buffer, so the 512-flit buffers and striped paths are checked in
+  simulation only. The queue of acknowledgments due at eviction and the PSN
   order of completions are asserted in simulation only (`a_final_room`, `a_release_order`).
 - Mutants: M37 (reset value of the qh_resp time counter) and M39 (qh_resp job defaults) are the
   two waivers. M37 is argued equivalent, but its proof ran out of memory and was not retried on a
