@@ -260,9 +260,9 @@ Targets and timing:
   on one link with an 80-flit buffer, so the 512-flit buffers and striped paths are checked in
   simulation only. The queue of acknowledgments due at eviction and the PSN
   order of completions are asserted in simulation only (`a_final_room`, `a_release_order`).
-- Mutants: M37 (reset value of the qh_resp time counter) and M39 (qh_resp job defaults) are the
-  two waivers. M37 is argued equivalent, but its proof ran out of memory and was not retried on a
-  smaller harness. M21 and the second draw's M32 left the table with lines that nothing replaces
+- Mutants: M39 (qh_resp job defaults) is the one waiver. M37 (reset value of the qh_resp time
+  counter) is proved equivalent by induction, but only at 4 entries, 4 waiters and 2 atomic
+  slots. M21 and the second draw's M32 left the table with lines that nothing replaces
   (`dv/mutants/README.md`).
 - The protocol model does not yet have the pool-refusal rule of qh_reseq, the response sequence
   with its own window or the rebuild rule.

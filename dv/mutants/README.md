@@ -78,11 +78,23 @@ Other changes to rows since they were drawn. M11, M13, M33 and M40 kept their te
 
 ## Running
 
-`make mutants` runs every row of the table. A row of a unit with its own testbench runs that testbench on seed 1. A row of a unit without one (qh_sq, qh_tx, qh_rx, qh_place) runs the one test named for it in `runs.txt`, a top-level run or a testbench of one module of the unit (M31 runs `unit-sq_pending`), the shortest found that kills it, and a row whose table test is still `top-all` with no named run fails as `no-run`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. `run.py` also takes `--ids` or `--units` to pick rows, `--all-runs` to let a `top-all` row try the whole list when its killing run is being looked for, and `--check` only confirms that every row still applies.
+`make mutants` runs every row of the table. A row of a unit with its own testbench runs that testbench on seed 1. A row of a unit without one (qh_sq, qh_tx, qh_rx, qh_place) runs the one test named for it in `runs.txt`, a top-level run or a testbench of one module of the unit (M31 runs `unit-sq_pending`), the shortest found that kills it, and a row whose table test is still `top-all` with no named run fails as `no-run`. A test `top-<name>.<seed>` is one run of `dv/tests/cases/top.list`. Plusargs after the test in `runs.txt` go on the row's run and on the run of the unmodified design it is compared with. M01 and M15 stop every completion, and `+stall_limit=20000` lets the testbench's own progress watchdog fail them after 20,000 quiet cycles rather than the default 200,000, which took over 500 s each at `-O0`. `run.py` also takes `--ids` or `--units` to pick rows, `--all-runs` to let a `top-all` row try the whole list when its killing run is being looked for, and `--check` only confirms that every row still applies.
 
-For each row the runner copies `rtl`, `dv`, `syn`, `include` and the Makefile to `build/mutants/<id>/`, puts the new text on the row's line, builds the row's simulator there with the Makefile's own rule and runs the test. `--jobs` (every core by default) bounds the rows, base runs and base compile jobs at once, and each row builds with `--build-jobs` compiler jobs (2 by default). Every row is compiled at the same `-O0` (`--opt`), because the chosen runs are short and compile time dominates. When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone, and its line number must be brought up to date.
+### Shared builds
 
-Before the rows, the runner builds the unmodified tree in `build/mutants/base/` in the same way, the top-level simulator with every core and each unit testbench beside it. A row waits only for the unmodified build of its own simulator, so the unit rows build and run while the top-level copy still compiles. Each row's named run must pass on the unmodified tree, or the row is reported as `no-run` rather than killed. That run is taken from the results `make test` left in `build/dv/logs` when they are newer than every source file, and is run on the unmodified copy otherwise. The proofs of `proofs.tsv` start at once beside the builds, and a proof's result is used only if its row survives.
+All rows that run on one simulator are built into one copy of the tree, `build/mutants/sim-<name>/` (`sim-top` for the top-level rows, `sim-resp` for the resp testbench and so on). On its line each row becomes a choice between its new and its old expression,
+
+```
+now <= (qh_mutant_pkg::active == 32'd37) ? ('1) : ('0);
+```
+
+and `qh_mutant_pkg.sv`, compiled only into these copies, sets `active` once from `+mutant=<number>` before time zero. A run with `+mutant=37` is then the design with M37 and nothing else, and a run without the plusarg is the unmodified design. The switched expression is the right-hand side of an assignment or the condition of an `if`, so old and new keep the width their context gives them. `--check` says for every row whether it fits. A row that does not fit, and every row with `--separate`, gets a copy of its own under `build/mutants/<id>/` with the plain fault, and its kills are checked against an unmodified copy in `build/mutants/base/`. If a shared copy does not build, its rows fall back to copies of their own.
+
+Every run of a shared copy is compared with the same run without a row: a row counts as killed only if that run passes on the same simulator. This replaces the separate build of the unmodified tree. The top-level copy is built with `--jobs` compile jobs (every core by default) and the unit copies beside it with `--build-jobs` (2). Runs start as soon as their copy is built, `--jobs` at once, longest first by `dv/tests/cases/times.list`. Everything but the top-level build and its runs runs at `nice` 10, so the top-level copy, which is the longest chain, keeps its cores. Proofs of `proofs.tsv` start at once and are used only if their row survives. Builds are compiled at `-O0` (`--opt`), because compile time dominates the short runs, and `--build-wrapper` puts a command such as a lock in front of every build.
+
+When the recorded line no longer holds the old text, the one line of the file that does is used. If no line or more than one line holds it, the row fails as line gone, and its line number must be brought up to date.
+
+A row that survives its test and is listed in `proofs.tsv` then needs its command there to prove it equivalent to the original without a bound. A row that survives and is listed in `waivers.tsv` is waived, and at most two rows may be listed there. Every other survivor fails `make mutants`. One listed in `known_survivors.tsv` is printed as `known`, so that the README's known-issues list can point at it, but it fails the run all the same. That list is empty today.
 
 ## Build cache
 
@@ -109,7 +121,7 @@ Runs listed in `dv/tests/cases/known_fail.list` are never used, because they wou
 | killed | the test printed FAIL, gave no PASS or exited non-zero (cycle watchdogs and assertions included) | passed |
 | proved | survived its test, and its command in `proofs.tsv` proved it equivalent | passed |
 | waived | survived, and is listed in `waivers.tsv` | passed |
-| known | survived, and is listed in `known_survivors.tsv` | counted apart, does not fail the run |
+| known | survived, and is listed in `known_survivors.tsv` | failed, printed apart |
 | survived | the test passed | failed |
 | not-proved | survived, and its proof failed or was left undecided | failed |
 | no-build | the copy did not build | failed |
@@ -123,15 +135,17 @@ A build error or a wall-clock timeout is never counted as a kill. The runner pri
 
 A survivor either gets a new test or a new check in its unit's checker, or is proved equivalent to the original by a tool. `equiv.py <id> --nomatch <net>` runs eqy on the row's unit against the unmodified RTL. The `--nomatch` nets are the one the mutant changes and the conditions that guard its readers, so that each guard is compared together with what it guards rather than as a free input. `equiv.py <id> --method induct` instead flattens both copies of the unit, pairs their registers and nets by name except the `--nomatch` nets, and has Yosys prove by induction that one step keeps every pair equal. It cannot prove a row that changes a reset value, because the two copies then start from different states. For such a row, a SymbiYosys miter with invariants of its own is written under `formal/mutants/`, and `formal/mutants/mutant_copy.py` makes its mutant copy from the row of this table.
 
-Every row of the table is killed today except three. M18 is proved, M37 and M39 are waived, and no row is a known survivor.
+Every row of the table is killed today except three. M18 and M37 are proved, M39 is waived, and no row is a known survivor.
 
 M18 puts `'1` instead of `'0` into the reset value of `f_beat` in qh_sq_fetch. Every fetch clears its own entry of `f_beat` when it starts, before its first read beat can arrive, so only a read beat for a fetch that was never issued could tell the two apart. A reset in mid-traffic does not make one, because the master shim of qh_host drops the read data of transactions issued before the reset. `formal/mutants/m18.sby` proves M18 equivalent by k-induction. Its miter runs qh_sq_fetch beside the mutant copy, on shared inputs and one reset, from the same power-up state, and asserts that every output is equal. The assumptions are the rules of the environment: a read beat comes only for an issued read with beats still to come, a reset closes every open read, and a request carries 1 to 4 WQEs and comes only while a fetch is free. The step is made inductive by three invariants. Every register but `f_beat` is equal in the two copies, an entry given a fetch since reset holds the same `f_beat` in both, and an entry not given one has no read queued, issued or open. With the beat assumption removed the miter fails at step 2, and a cover run reaches a fetched WQE leaving at step 6. With bitwuzla the proof took 155 to 270 s of wall time on two cores of a machine shared with other builds.
 
-M37 resets the time counter `now` of qh_resp to all ones instead of zero. Every reader of `now` compares it with a stamp taken from `now` itself, and each stamp is written before it is read: an entry's stamp only once the entry has started with its head set (a dropped atomic starts without one but drains), `resend_due` only while `resend_later` is set, and a waiter stamp only while the waiter is valid. The mutant therefore runs exactly one count behind the original at every stamp. Seeds 1 to 3 of the resp testbench match the unmodified run count for count (97,388 cycles and 12,427 jobs on seed 1). A Yosys induction that paired the mutant's counter and stamps with the original's at an offset of one, with the job, start and atomic blocks cut off, ran out of memory at 12 GB, and yosys-smtbmc with yices at 8 GB, so M37 is waived without a finished proof.
+M37 resets the time counter `now` of qh_resp to all ones instead of zero. Every reader of `now` compares it with a stamp taken from `now` itself, by a wrapping difference (`now - stamp`, `psn_lt`), and each stamp is written before it is read: an entry's stamp whenever its head is set, `resend_due` together with `resend_later`, and a waiter stamp together with its valid bit. The mutant therefore runs exactly one count behind the original at every stamp that is read. Seeds 1 to 3 of the resp testbench match the unmodified run count for count (97,388 cycles and 12,427 jobs on seed 1).
 
-A second attempt on a smaller harness was asked for, qh_resp at the sizes of `formal/resp` (4 entries, 4 waiters, 2 atomic slots) with the mutant as a miter beside the original under a 6 GB cap. It was not made. A plain k-induction cannot prove this row, because a state where the two counters differ by any amount and every stamp differs by the same amount gives equal outputs forever, so the miter needs invariants that pair every stamp of a valid entry, `resend_due` while `resend_later` is set and every valid waiter stamp at an offset of one, and every other register equal. That miter has not been written, so M37 stays waived.
+`formal/mutants/m37.sby` proves this by k-induction of depth 2, at the sizes of `formal/resp` (4 entries, 4 waiters, 2 atomic slots, 16 context entries). The miter `qh_resp_m37_miter.sv` runs qh_resp beside the mutant copy on shared inputs and one reset, from the same power-up state, with no other assumption, and asserts that every output is equal. A plain induction cannot prove the row, because two states whose counters and stamps differ by the same amount give equal outputs forever. The step is made inductive by pairing the registers: the mutant's `now` is one behind, an entry's `stamp` is one behind while its head is set and `resend_due` while `resend_later` is set, a waiter's stamp is one behind while the waiter is valid, and every other register and memory word, including the other fields of each entry, is equal. `formal/mutants/state_list.py` writes that last list (159 terms) from the netlist of the miter each time the proof runs, so a register added to qh_resp is compared without an edit. The proof took 75 s of wall time and 464 MB at its peak. With the timer resend in the mutant copy changed to take its stamp from `now + 1`, the induction step fails on the stamp pairing and the proof does not pass. At the full 32 entries the proof was not run. The invariants are per entry and per waiter, so the sizes should not matter, but that is an argument, not a result.
 
-M39 fills the job defaults of qh_resp_jobs with ones instead of zeros. The only fields left at the default are the result of a read-response job and `src_key` and `src_offset` of an atomic-response job, which qh_tx does not read for those kinds, and which neither the specification nor the microarchitecture defines. The two versions differ at the `tx.job` port, so M39 is not equivalent, but nothing specified can see it, and it is the second waiver.
+The earlier attempts at full size ran out of memory: a Yosys induction with the job, start and atomic blocks cut off at 12 GB, and yosys-smtbmc with yices at 8 GB.
+
+M39 fills the job defaults of qh_resp_jobs with ones instead of zeros. The only fields left at the default are the result of a read-response job and `src_key` and `src_offset` of an atomic-response job, which qh_tx does not read for those kinds, and which neither the specification nor the microarchitecture defines. The two versions differ at the `tx.job` port, so M39 is not equivalent, but nothing specified can see it, and it is the only waiver.
 
 The other survivors of earlier landings are killed now:
 
