@@ -31,7 +31,7 @@ module qh_tx_stage
     input logic [AXI_SW-1:0] wr_odd_be,
     input logic [AXI_DW-1:0] wr_data,
 
-    // Frame reads, data one cycle later
+    // Frame reads, data two cycles later
     input  logic              rd_valid,
     input  logic [SLOT_W-1:0] rd_slot,
     input  logic [WORD_W-1:0] rd_word,
@@ -119,8 +119,35 @@ module qh_tx_stage
   logic [STAGE_CHUNKS-1:0] release_mask;
   logic read_free;
 
-  assign read_chunk = chunk_map[rd_slot][rd_word[WORD_W-1:2]];
-  assign read_free  = rd_valid && rd_free;
+  // Read request register
+  // The chunk is looked up in the cycle of the grant and the macro is read from registers in the
+  // next, so the frame pick and the chunk table do not lie in front of the macro address. The
+  // chunk is freed with the read, a cycle after the grant.
+  logic rq_valid;
+  logic rq_free;
+  logic [CHUNK_W-1:0] rq_chunk;
+  logic [1:0] rq_word;
+  logic [PATH_W-1:0] rq_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rq_valid <= 1'b0;
+    end else begin
+      rq_valid <= rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid) begin
+      rq_free  <= rd_free;
+      rq_chunk <= chunk_map[rd_slot][rd_word[WORD_W-1:2]];
+      rq_word  <= rd_word[1:0];
+      rq_tag   <= rd_tag;
+    end
+  end
+
+  assign read_chunk = rq_chunk;
+  assign read_free  = rq_valid && rq_free;
 
   always_comb begin
     release_mask = '0;
@@ -167,9 +194,9 @@ module qh_tx_stage
   assign bank_wr_be[0] = wr_even_be;
   assign bank_wr_be[1] = wr_odd_be;
 
-  assign bank_rd_en[0] = rd_valid && !rd_word[0];
-  assign bank_rd_en[1] = rd_valid && rd_word[0];
-  assign bank_rd_addr = {read_chunk, rd_word[1]};
+  assign bank_rd_en[0] = rq_valid && !rq_word[0];
+  assign bank_rd_en[1] = rq_valid && rq_word[0];
+  assign bank_rd_addr = {rq_chunk, rq_word[1]};
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     qh_ram_1r1w_be #(
@@ -191,14 +218,14 @@ module qh_tx_stage
     if (!rst_n) begin
       rdata_valid <= 1'b0;
     end else begin
-      rdata_valid <= rd_valid;
+      rdata_valid <= rq_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_valid) begin
-      rdata_tag <= rd_tag;
-      rd_bank_q <= rd_word[0];
+    if (rq_valid) begin
+      rdata_tag <= rq_tag;
+      rd_bank_q <= rq_word[0];
     end
   end
 
