@@ -288,6 +288,12 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        of 0 to 4,096 bytes share the ring. Software hands each reported slot back after up to 400
        cycles, a random share at a time in a random order, and writes junk above ``SIZE`` in
        every free list entry.
+   * - ring_send_rate
+     - Four instances. Nodes 1, 2 and 3 send into one 256-slot ring of node 0 on two connections
+       each, 40 sends of 1 to 64 bytes per connection, all posted before one doorbell per
+       connection. Software hands every reported slot back after 16 to 40 cycles. Over the takes
+       that left at least two handed-over slots besides the kept one, the ring must take a send
+       every 4 cycles or less on average.
    * - ring_full
      - A ring of 8 slots with 4 handed over, three connections sending 12 sends each of up to 1 KB,
        and slots handed back up to 2,000 cycles after their entries, out of order. RING_FULL must
