@@ -820,10 +820,13 @@ qh_tpt
 Both request ports share one five-stage pipeline that reads the region cache and then the TLB,
 taking one request a cycle and alternating between ports. The region cache holds 64 entries,
 direct-mapped on the region index. The TLB holds 256 entries in 8 banks of 32 sets: the bank is
-page bits 2:0, the set is page bits 7:3 XOR index bits 4:0, and the tag is the index with page
-bits 36:8. A request that misses parks in one of 8 slots and joins a walk already fetching the
-same 64-byte line, or starts one of four walks. A page walk fills all eight TLB entries of its
-line, so a sequential stream misses once per 32 KB. A parked request replays with the data its
+page bits 2:0, the set is page bits 7:3 XOR page bits 12:8 XOR index bits 4:0, and the tag is the
+index with page bits 36:8. Page bits 12:8 are folded into the set because buffers that lie a power
+of two apart would otherwise share one set. For example, the 16 connections of ``throughput``
+read buffers 512 KB apart, and with the set taken from page bits 7:3 alone the eight even
+connections shared one set and evicted each other's lines. A request that misses parks in one of
+8 slots and joins a walk already fetching the same 64-byte line, or starts one of four walks. A
+page walk fills all eight TLB entries of its line, so a sequential stream misses once per 32 KB. A parked request replays with the data its
 walk fetched, whatever the caches hold by then, and a hit is never held up by another request's
 miss. A flush clears every valid bit at once, and walks in flight then answer their parked
 requests without filling.

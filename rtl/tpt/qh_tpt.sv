@@ -297,7 +297,7 @@ module qh_tpt
   end
 
   // Stage 4: bounds, alignment, page-list line address and TLB read
-  assign tlb_raddr = p3.va[LINE_SHIFT+:TLB_SET_W] ^ p3.key.index[TLB_SET_W-1:0];
+  assign tlb_raddr = tlb_set(p3.va[VA_W-1:LINE_SHIFT], p3.key.index);
 
   always_ff @(posedge clk) begin
     p4 <= p3;
@@ -506,7 +506,7 @@ module qh_tpt
       walk_beat[fill_walk][2*REGION_BITS-1:REGION_BITS] : walk_beat[fill_walk][REGION_BITS-1:0])
   );
   assign tlb_we = fill_enable && walk_kind[fill_walk] == KIND_PAGE;
-  assign tlb_waddr = walk_line[fill_walk][TLB_SET_W-1:0] ^ walk_index[fill_walk][TLB_SET_W-1:0];
+  assign tlb_waddr = tlb_set(walk_line[fill_walk], walk_index[fill_walk]);
 
   always_comb begin
     for (int b = 0; b < TLB_BANKS; b++) begin

@@ -81,6 +81,15 @@ package qh_tpt_pkg;
     logic [LINE_ADDR_W-1:0] page_list;
   } op_t;
 
+  // The set folds in page bits 12:8 as well, so that buffers a power of two apart do not all
+  // land in one set
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [TLB_SET_W-1:0] tlb_set(input logic [LINE_W-1:0] line,
+                                                   input logic [REGION_IDX_W-1:0] index);
+    return line[TLB_SET_W-1:0] ^ line[2*TLB_SET_W-1:TLB_SET_W] ^ index[TLB_SET_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Reserved fields of a table entry are ignored
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic rc_entry_t region_fields(input qh_region_t region);
