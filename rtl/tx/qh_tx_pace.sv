@@ -54,7 +54,6 @@ module qh_tx_pace
   logic [SLOTS-1:0] hold_now;
   logic [SLOTS-1:0] hold_q;
   logic [SLOTS-1:0] paced;
-  logic take_paced_q;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -82,21 +81,16 @@ module qh_tx_pace
   assign return_paced = return_valid && (slot_gap[return_slot] != '0);
   assign return_hit = hit[return_slot] & busy;
 
-  // The registered hold lags the entries by a cycle. Releases only come a cycle late, but a take
-  // can make an entry busy or use up the last free one, so every paced slot is held in the cycle
-  // after a paced take. A slot filled with a new packet is not ready for at least two cycles, by
-  // which time the register has seen its connection.
+  // The hold register lags the entries by a cycle. A release is seen a cycle late, which only
+  // lengthens a gap. A take can make an entry busy or use up the last free one, so every paced slot
+  // is held in the cycle after a paced take. The paced flag is taken from the slot's packet of the
+  // take cycle, and a slot that is filled then is not ready for at least two cycles.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_q <= '0;
-      take_paced_q <= 1'b0;
-    end else begin
-      hold_q <= hold_now;
-      take_paced_q <= take_paced;
-    end
+    if (!rst_n) hold_q <= '0;
+    else hold_q <= hold_now | (paced & {SLOTS{take_paced}});
   end
 
-  assign hold = hold_q | (paced & {SLOTS{take_paced_q}});
+  assign hold = hold_q;
 
   always_comb begin
     take_set = '0;
