@@ -152,12 +152,12 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 190.5, 189.7, 191.0, 189.4 and 191.6 Gb/s on five seeds | `make test`, test `throughput` seeds 71 to 75 |
-| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 49.7 Gb/s against 189.1 Gb/s (26.3 %), and 96.0 Gb/s against 191.5 Gb/s (50.1 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
-| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 193.8 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
-| Packets resent over packets lost | at most 2 | 42 resent for 37 lost (34 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
-| Inline send, doorbell to first flit, context hit | 30 cycles | worst 30 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
-| Sends into one ring from many senders | one every 4 cycles | one every 37.6 cycles | `make test`, test `ring_send_rate` seed 324 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 193.3, 190.6, 191.3, 190.4 and 192.5 Gb/s on five seeds | `make test`, test `throughput` seeds 71 to 75 |
+| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.4 Gb/s against 190.8 Gb/s (26.4 %), and 100.0 Gb/s against 189.0 Gb/s (52.9 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
+| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 191.3 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
+| Packets resent over packets lost | at most 2 | 38 resent for 34 lost (30 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
+| Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
+| Sends into one ring from many senders | one every 4 cycles | one every 38.5 cycles | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.3 % of branches for the design, every unit at 98.5 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 61 of 61 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). Macro bits were not measured on this tree (see Synthesis) | the elaboration step of `make synth` |
 
@@ -227,7 +227,7 @@ Targets and timing:
   the enable from the group stage's go signal and the address from a 16-way select of the lookup
   answers. Its read data now goes through a byte select and a write merge into a register.
 - The pick stage of qh_sq adds a cycle to every doorbell, so the inline fast path takes 29 cycles
-  on average and 30 at worst, which is the target with no margin.
+  (`inline_latency` seed 121), one under the 30-cycle target.
 - The qh_sq group stage writes its group on every hit, so an entry that a doorbell or promotion
   left unchanged is still marked dirty and written back when it is evicted.
 - Synthesis: qh_tx missed by 1,174 ps (708 endpoints) on a snapshot with a registered staging
@@ -254,14 +254,14 @@ Targets and timing:
   qh_rel figure the total is 1,599,936 macro bits, 27,072 over the limit. No hierarchical run of
   `make synth` was made.
 - Striped paths still take one flit a cycle from qh_tx and charge and fill the buffer of their
-  first link, against the specification's `W` flits a cycle and per-lane buffers: 49.7 Gb/s
-  against 189.1 Gb/s (26.3 %) in `throughput_striped` seed 99 and 95.7 Gb/s against 192.4 Gb/s
-  (49.7 %) in `throughput_2x2` seed 146. A per-lane trial (flit k of a frame charged to and
+  first link, against the specification's `W` flits a cycle and per-lane buffers: 50.4 Gb/s
+  against 190.8 Gb/s (26.4 %) in `throughput_striped` seed 99 and 100.0 Gb/s against 189.0 Gb/s
+  (52.9 %) in `throughput_2x2` seed 146. A per-lane trial (flit k of a frame charged to and
   written into lane k mod W) passed `lane_skew` 151, `lane_padding` 152 and `throughput` 71, but
   sent a lost NAK in `mode_cycle` 147 after the first switch to two-link paths, so it was not
   merged. The word streams out of qh_tx, the CRC over `W` lanes and the deskew of `W` flits a
   cycle are not built.
-- One ring takes a send every 37.6 cycles against 4 (`ring_send_rate` seed 324). A fabric trace
+- One ring takes a send every 38.5 cycles against 4 (`ring_send_rate` seed 324). A fabric trace
   shows each sender launching a frame only every 50 to 100 cycles while it waits for
   acknowledgments, so the limit is on the sending side (read from the trace, not profiled).
 - Coverage: NAK reason 4 is never sent, because no receive check calls for it, so its cover point
@@ -291,9 +291,7 @@ Targets and timing:
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
-- `throughput` seeds 72 to 75 and `ring_send_rate` seed 324: the targets above. Seeds 72 and 74
-  gave 189.7 and 189.4 Gb/s in the last clean-clone run. Seeds 73 and 75 passed there (191.0 and
-  191.6 Gb/s) but gave 188.5 and 189.9 Gb/s on the tree before, so they stay listed.
+- `ring_send_rate` seed 324: the target above.
 - `throughput_striped` seed 99 and `throughput_2x2` seed 146: the striped paths above.
 - `lane_credit_stall` 150, `lane_skew` 151 and `lane_padding` 152: a striped path still charges
   and fills the buffer of its first link. `lane_credit_stall` also holds one lane's credit for
@@ -307,6 +305,8 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   frame granted on path 1 before the init, with no frame padded wrongly and DROP_FRAMING 0, but
   the fabric does not yet take a frame that the design started after the fabric restarted, and
   then swallowed at its own init, as cut.
+- `resp_reset_requester` seed 315 and `resp_resend_after_failure` seed 331 passed in the last
+  clean-clone run, but only because the timing moved. Their causes, below, are not fixed.
 - `resp_reset_requester` seed 315: the responder's retry timer counts from the moment a job is
   handed to qh_tx, not from the packet's start. The first copy of response PSN 200000 of conn
   48356 waited in qh_tx longer than the 1,500-cycle `RETRY_TIMEOUT` of this test, so the timer's
@@ -316,7 +316,7 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   4 KB payload two cycles before the error packet of packet 6 starts on another path. The error
   frame is 0 bytes long and ends first, so the data frame ends after it on the wire. qh_tx orders
   response packets after a failure by frame start only.
-- `mode_cycle` seeds 152 and 157: the receiver NAKs as lost a sprayed packet it has received, and
+- `mode_cycle` seeds 144, 152 and 157: the receiver NAKs as lost a sprayed packet it has received, and
   the sender resends it. In seed 157 node 0 sent PSN `02d983` and `02d984` of conn 34644 on path 1
   of two-link paths, the second chained to the first, while node 1 had not yet switched to the
   same grouping (its `LINK_MODE` write comes up to 300 cycles later). The fabric groups each port
@@ -325,7 +325,10 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   The new path chains at a switch cover the sender's own switch only. Seed 152 shows the same
   around a switch of the receiving node. This is read from the fabric trace, which shows when
   frames leave a node but not when they reach the other. Both seeds pass with
-  `+lane_skew=16 +credit_hold=20`, and seeds 140 to 159 pass otherwise. Not fixed.
+  `+lane_skew=16 +credit_hold=20`. Which seeds meet the race moves with the timing of the design:
+  in the last clean-clone run seeds 152 and 157 passed and seed 144 failed the same way (one lost
+  NAK for a received packet and one resend with nothing lost), and every other seed of 140 to 159
+  passed. Not fixed.
 - `link_down_pinned` seed 408: while link 1 of node 0 is down for 20,000 cycles, the connections
   not pinned to it fall from 15,836 to 3,202 bytes per 1,000 cycles, with one window of 0, and
   they placed only 15,836 of the 20,000 bytes offered per 1,000 cycles before the outage. Sprayed
@@ -336,6 +339,9 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   conn 300 is then visited alone and pays its 4,096-unit debt in about 4,096 visits. The test's
   bound assumes that 301 stays listed, so it does not show whether fast-path units are charged.
   The test was not run on the RTL before the debt change.
+- Unit testbench `rel` seed 9 stops on `a_table_span` in qh_rel_chk. It was seen on the tree
+  with the 13-bit chains, was not run on the tree before them, and has not been diagnosed.
+- Unit testbench `reseq` seed 8: the lost NAK described under the owed-NAK weakness below.
 
 Other weaknesses:
 
