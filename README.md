@@ -192,18 +192,19 @@ than the 1,800 s default. The slack is the worst setup slack at the slow corner 
 | qh_host | 79,665 | 13,099 | | 0 | +1,541 ps | 0 | before this round's changes |
 | qh_ctx | 101,269 | 9,583 | 3 x 128x64 | 24,576 | +833 ps | 0 | this tree |
 | qh_sq | 228,968 | 34,803 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | +735 ps | 0 | this tree |
-| qh_tx | 322,434 | 43,706 | 224 x 32x46, 2 x 64x64 | 337,920 | -1,174 ps | 708 | with a staging write register that was later removed |
+| qh_tx | 367,930 | 57,289 | 224 x 32x46, 2 x 64x64 | 337,920 | -155 ps | 134 | this tree before the registered pace hold |
 | qh_link | 115,229 | 20,286 | 64 x 128x64 | 524,288 | +1,300 ps | 0 | this tree |
 | qh_rx | 130,506 | 20,734 | | 0 | +1,087 ps | 0 | before the busy-NAK change of qh_rx_dispatch |
 | qh_tpt | 124,071 | 21,996 | 7 x 32x46 | 10,304 | +1,328 ps | 0 | this tree |
 | qh_place | 173,456 | 24,640 | | 0 | +1,023 ps | 0 | before the second free-list stream |
-| qh_reseq | 198,689 | 25,845 | 21 x 128x64, 57 x 32x46, 1 x 64x64 | 260,032 | -167 ps | 1,773 | with a clear mask at the gather that was later removed |
+| qh_reseq | 196,230 | 25,593 | 21 x 128x64, 57 x 32x46, 1 x 64x64 | 260,032 | -133 ps | 293 | this tree |
 | qh_rel | 109,869 | 16,363 | 5 x 128x64, 86 x 32x46, 1 x 64x64 | 171,648 | +233 ps | 0 | this tree |
 | qh_cq | 129,998 | 23,400 | 2 x 128x64 | 16,384 | +1,044 ps | 0 | before the completion handshake of qh_cq_wqe |
 | qh_resp | 154,891 | 17,693 | 13 x 32x46, 1 x 64x64 | 23,232 | +576 ps | 0 | this tree |
 
-The macro bits measured add up to 1,572,416, 448 under the 1,572,864-bit limit, but the units
-were measured on different trees and qh_tx and qh_sq have changed since (see the known issues).
+The macro bits measured add up to 1,572,416, 448 under the 1,572,864-bit limit. qh_sq, qh_tx,
+qh_reseq and qh_rel were measured on this tree (qh_tx without the registered pace hold, which adds
+flops only), the other units on the earlier trees named in the table.
 
 qh_ctx blew up in ABC because each of its 256 entries compared and added seven pin changes every
 cycle. Ports that name the same entry are now merged into one change first, which took the
@@ -230,29 +231,34 @@ Targets and timing:
   (`inline_latency` seed 121), one under the 30-cycle target.
 - The qh_sq group stage writes its group on every hit, so an entry that a doorbell or promotion
   left unchanged is still marked dirty and written back when it is evicted.
-- Synthesis: qh_tx missed by 1,174 ps (708 endpoints) on a snapshot with a registered staging
-  write, from the frame stream's `rd_words` to the staging `free_map`. The committed qh_tx has
-  not been measured, and the two bypasses of its intake were not checked on the netlist.
-- Synthesis: qh_reseq misses 2.5 ns by 167 ps with 1,773 failing endpoints. Its worst path runs
-  from the builder's `build_last` through the round-robin pick and the owed-NAK drop of a gather
-  into the 8-entry queue of acknowledgments due at eviction. Its state, window and owed-NAK RAMs
-  still take their read address from the stage-0 pick, and their read data pass through stage 1
-  before a flop.
+- Synthesis: qh_tx misses 2.5 ns by 155 ps with 134 failing endpoints after two design attempts
+  (a staging write register, since removed, then a staging read request register). Before the
+  read register the frame pick drove the staging macro addresses and missed by 932 ps with 937
+  endpoints. Every failing path now starts at the read request's chunk register, whose net of
+  about 200 loads (the macro addresses and the decode of the chunk to free) `repair_design` leaves
+  unbuffered before placement, at 1.7 ns. The logic behind it takes under 1 ns. The two bypasses
+  of the intake were not checked on the netlist.
+- Synthesis: qh_reseq misses 2.5 ns by 133 ps with 293 failing endpoints after two design
+  attempts. Testing the builder's pick per entry instead of comparing the searched index took the
+  worst path from -558 ps to +38 ps with no failing endpoint, on the tree before the builder's copy
+  was narrowed to the reported fields. On this tree the worst path runs from `build_last` through
+  the read decision into the flag clear of `ack_flag`, which still decodes the searched index.
+  Its state, window and owed-NAK RAMs still take their read address from the stage-0 pick, and
+  their read data pass through stage 1 before a flop.
 - The read data of the qh_rel state, chain, answer and message RAMs still pass through the
   two-deep write merge and the decide stage before a flop. A read register would add three cycles
   to the inline fast path and a cycle to the gather answer, which must come two cycles after its
-  request. The timer wheel RAM now takes every input from a flop. qh_tx has
-  not been synthesized since this tree's changes, and a run of every unit on this tree was stopped
-  for memory while eight simulator builds shared the machine.
-- SRAM: the RAM wrappers over 4,096 bits hold 1,612,896 data bits in the elaborated design,
-  40,032 over the 1,572,864-bit limit. qh_rel holds 196,608 of them, most of the excess over its
-  first plan of 88,064 being the 328-bit state word per entry (83,968 bits), which that plan did
-  not count. qh_reseq holds 258,048, of which its owed-NAK places are 31,232 and the builder's
-  copy of the entry state 33,024. Elaborated with the macro models, qh_reseq instantiates
-  21 x 128x64, 57 x 32x46 and 1 x 64x64 (260,032 macro bits) and qh_rel 8 x 128x64, 88 x 32x46
-  and 1 x 64x64 (199,168), against 171,648 in the qh_rel netlist above. With the elaborated
-  qh_rel figure the total is 1,599,936 macro bits, 27,072 over the limit. No hierarchical run of
-  `make synth` was made.
+  request. The timer wheel RAM now takes every input from a flop.
+- No hierarchical run of `make synth` over every unit was made on this tree. The units were run
+  one to three at a time, and the table names the tree of each.
+- SRAM: the netlists hold 1,572,416 macro bits, 448 under the 1,572,864-bit limit, so the design
+  meets it with no margin. The RAM wrappers over 4,096 bits hold 1,612,896 data bits in the
+  elaborated design, 40,032 over the limit, because synthesis trims words and macros that nothing
+  reads. qh_rel holds 196,608 data bits, most of the excess over its first plan of 88,064 being
+  the 328-bit state word per entry (83,968 bits), which that plan did not count. Elaborated with
+  the macro models it instantiates 8 x 128x64, 88 x 32x46 and 1 x 64x64 (199,168 macro bits),
+  while its netlist, synthesized twice on this tree, keeps 171,648. qh_reseq holds 258,048 data
+  bits, of which its owed-NAK places are 31,232 and the builder's copy of the entry state 33,024.
 - Striped paths still take one flit a cycle from qh_tx and charge and fill the buffer of their
   first link, against the specification's `W` flits a cycle and per-lane buffers: 50.4 Gb/s
   against 190.8 Gb/s (26.4 %) in `throughput_striped` seed 99 and 100.0 Gb/s against 189.0 Gb/s
