@@ -158,7 +158,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Packets resent over packets lost | at most 2 | 38 resent for 34 lost (30 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 38.5 cycles | `make test`, test `ring_send_rate` seed 324 |
-| Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.3 % of branches for the design, every unit at 98.5 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 61 of 61 cover points hit | `make coverage` after `make test` |
+| Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.4 % of branches for the design, every unit at 98.5 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 61 of 61 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). Macro bits were not measured on this tree (see Synthesis) | the elaboration step of `make synth` |
 
 ### Synthesis
