@@ -15,6 +15,8 @@ module qh_rx_capture_chk
     input logic [       N_VCS-1:0][PTR_W-1:0] wait_ptr,
     input logic [       N_VCS-1:0][CNT_W-1:0] count,
     input logic [       N_VCS-1:0][CNT_W-1:0] settled,
+    input logic [       N_VCS-1:0][CNT_W-1:0] older,
+    input logic                               regroup,
     input logic [       N_VCS-1:0][USE_W-1:0] slot_used,
     input logic [       N_VCS-1:0]            waiting_ready,
     input logic [       N_VCS-1:0]            pop,
@@ -46,6 +48,10 @@ module qh_rx_capture_chk
 
     a_pop_head :
     assert property (@(posedge clk) disable iff (!rst_n) pop[v] |-> head_valid[v]);
+
+    // Frames queued before a regrouping are the oldest of the queue
+    a_older_inside :
+    assert property (@(posedge clk) disable iff (!rst_n) older[v] <= count[v]);
   end
 
   a_one_slot_taken :
@@ -67,15 +73,20 @@ module qh_rx_capture_chk
   a_fetch_answered :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_take |-> ##[1:4] late_valid);
 
-  // Read-backs seen, printed with +cover
+  // Read-backs and regroupings that found frames queued, printed with +cover
   int unsigned fetches = 0;
+  int unsigned held_regroups = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n && fetch_take) fetches <= fetches + 1;
+    if (rst_n && regroup && (count != '0)) held_regroups <= held_regroups + 1;
   end
 
   final begin
-    if ($test$plusargs("cover")) $display("%m: %0d header read-backs", fetches);
+    if ($test$plusargs("cover")) begin
+      $display("%m: %0d header read-backs, %0d regroupings with frames queued", fetches,
+               held_regroups);
+    end
   end
 
 endmodule
@@ -90,6 +101,8 @@ bind qh_rx_capture qh_rx_capture_chk #(
     .wait_ptr        (wait_ptr),
     .count           (count),
     .settled         (settled),
+    .older           (older),
+    .regroup         (regroup),
     .slot_used       (slot_used),
     .waiting_ready   (waiting_ready),
     .pop             (pop),

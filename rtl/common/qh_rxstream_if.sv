@@ -10,6 +10,9 @@ interface qh_rxstream_if;
   logic [N_LINKS-1:0][RXBUF_ADDR_W-1:0] addr;
   logic [N_LINKS-1:0][1:0]              width_log2;
 
-  modport link(output valid, data, sop, eop, vc, addr, width_log2);
-  modport rx(input valid, data, sop, eop, vc, addr, width_log2);
+  // Pulse after a change of the receive grouping, later than every flit of the old grouping
+  logic                                 regroup;
+
+  modport link(output valid, data, sop, eop, vc, addr, width_log2, regroup);
+  modport rx(input valid, data, sop, eop, vc, addr, width_log2, regroup);
 endinterface

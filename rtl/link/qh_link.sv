@@ -337,6 +337,19 @@ module qh_link
       .overflow  (overflow)
   );
 
+  // Receive grouping switch, for the chain hold of qh_rx
+  logic [1:0] rx_mode_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_mode_q <= '0;
+      rxs.regroup <= 1'b0;
+    end else begin
+      rx_mode_q <= rx_mode;
+      rxs.regroup <= (rx_mode != rx_mode_q);
+    end
+  end
+
   for (genvar l = 0; l < N_LINKS; l++) begin : g_frame
     logic free_here;
 

@@ -32,6 +32,7 @@ module qh_rx
 );
 
   localparam int unsigned QUEUE_DEPTH = 16;
+  localparam int unsigned REGROUP_LAG = 2;
 
   // ---------------------------------------------------------------------------
   // Capture per link
@@ -83,6 +84,9 @@ module qh_rx
   logic [N_RXBUF-1:0][RXBUF_ADDR_W-1:0] head_start;
   logic [N_RXBUF-1:0][FRAME_FLITS_W-1:0] head_flits;
   logic [N_RXBUF-1:0] pop;
+  logic [REGROUP_LAG-1:0] regroup_q;
+  logic [N_RXBUF-1:0] older_queued;
+  logic chain_hold;
 
   for (genvar l = 0; l < N_LINKS; l++) begin : g_cap
     qh_rx_capture #(
@@ -138,8 +142,27 @@ module qh_rx
         .head_start      (head_start[l*N_VCS+:N_VCS]),
         .head_flits      (head_flits[l*N_VCS+:N_VCS]),
         .pop             (pop[l*N_VCS+:N_VCS]),
+        .regroup         (regroup_q[REGROUP_LAG-1]),
+        .older_queued    (older_queued[l*N_VCS+:N_VCS]),
         .ev_busy         (cap_busy[l])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chain hold across a receive regrouping
+  // ---------------------------------------------------------------------------
+
+  // A chain may span a regrouping of our links, with its older frame queued in another buffer
+  // than the newer one. Chain checks are held until every frame queued at the switch has left
+  // its buffer, and the pulse is delayed first so that the old grouping's last frames are queued.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regroup_q  <= '0;
+      chain_hold <= 1'b0;
+    end else begin
+      regroup_q  <= {regroup_q[REGROUP_LAG-2:0], rxs.regroup};
+      chain_hold <= rxs.regroup || (regroup_q != '0) || (older_queued != '0);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -676,6 +699,7 @@ module qh_rx
       .head_start   (head_start),
       .head_flits   (head_flits),
       .pop          (pop),
+      .chain_hold   (chain_hold),
       .view         (view),
       .act          (act),
       .act_slot     (act_slot),

@@ -76,6 +76,10 @@ module qh_rx_capture
     output logic [N_VCS-1:0][FRAME_FLITS_W-1:0] head_flits,
     input  logic [N_VCS-1:0]                    pop,
 
+    // Frames queued before the last receive regrouping
+    input  logic             regroup,
+    output logic [N_VCS-1:0] older_queued,
+
     output logic ev_busy
 );
 
@@ -128,6 +132,8 @@ module qh_rx_capture
   logic [N_VCS-1:0][PTR_W-1:0] wait_ptr;
   logic [N_VCS-1:0][CNT_W-1:0] count;
   logic [N_VCS-1:0][CNT_W-1:0] settled;
+  logic [N_VCS-1:0][CNT_W-1:0] count_next;
+  logic [N_VCS-1:0][CNT_W-1:0] older;
   logic [N_VCS-1:0] open;
   logic [N_VCS-1:0] broken;
   logic [N_VCS-1:0] ending;
@@ -205,6 +211,11 @@ module qh_rx_capture
     closing = valid_q && eop_q && (sop_q || open[vc_q]);
     cut = push && open[vc_q];
 
+    for (int v = 0; v < N_VCS; v++) begin
+      count_next[v]   = count[v] + CNT_W'(push && (vc_q == 1'(v))) - CNT_W'(pop[v]);
+      older_queued[v] = (older[v] != '0);
+    end
+
     crc_data = data_q;
     if (sop_q) crc_data[HDR_CMARK_BIT] = 1'b0;
     crc_next = crc32_step128(sop_q ? CRC_INIT : crc, crc_data);
@@ -249,6 +260,7 @@ module qh_rx_capture
       tail_ptr <= '0;
       wait_ptr <= '0;
       count <= '0;
+      older <= '0;
       settled <= '0;
       open <= '0;
       broken <= '0;
@@ -263,7 +275,11 @@ module qh_rx_capture
         pushed = push && (vc_q == 1'(v));
         if (pop[v]) head_ptr[v] <= head_ptr[v] + 1'b1;
         if (pushed) tail_ptr[v] <= tail_ptr[v] + 1'b1;
-        count[v] <= count[v] + CNT_W'(pushed) - CNT_W'(pop[v]);
+        count[v] <= count_next[v];
+
+        // Every frame queued now leaves before the chain hold ends
+        if (regroup) older[v] <= count_next[v];
+        else if (pop[v] && (older[v] != '0)) older[v] <= older[v] - 1'b1;
 
         // Frames that got a slot at their sop leave nothing waiting
         if (pushed && push_slotted) begin

@@ -18,6 +18,7 @@ module qh_rx_dispatch
     input  logic [N_RXBUF-1:0][ RXBUF_ADDR_W-1:0] head_start,
     input  logic [N_RXBUF-1:0][FRAME_FLITS_W-1:0] head_flits,
     output logic [N_RXBUF-1:0]                    pop,
+    input  logic                                  chain_hold,
 
     input slot_view_t [N_SLOTS-1:0] view,
 
@@ -412,7 +413,7 @@ module qh_rx_dispatch
     rack_entry.nak_psn = aux.nak_psn;
     chk_entry.idx = sv.idx;
     chk_entry.psn = pkt.psn;
-    chk_entry.chain_valid = pkt.chain_valid;
+    chk_entry.chain_valid = pkt.chain_valid && !chain_hold;
     chk_entry.chain = pkt.chain;
     chk_entry.record = needs_record;
     chk_entry.rsp_seq = is_rsp;
