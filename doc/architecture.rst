@@ -727,6 +727,15 @@ In the first cycle of a new transmit grouping ``qh_link`` raises ``regroup`` for
 happens when MARK switches, and when an init drops a grouping wider than one link or a change that
 was already sending markers. ``qh_rel`` uses the pulse to start new path chains.
 
+The receive side has a pulse of its own. ``qh_link`` raises ``regroup`` on ``qh_rxstream_if`` in
+the cycle after the deskew stage changes the receive grouping, when every flit of the old grouping
+is already on the stream. ``qh_rx`` delays it two more cycles and then loads a counter for each of
+its eight order queues with the frames queued there, and each pop lowers it. While a counter is
+above zero or the pulse is on its way, the dispatch clears ``chain_valid`` in the check requests
+it pushes to ``qh_reseq`` (the chain hold). A frame leaves its order queue only after its check
+has been answered, so a packet checked once the hold is over finds every older frame of the
+switch already marked. The hold costs eight 5-bit counters and four flops.
+
 The grant logic keeps an 8-bit congestion score per path and orders the eligible paths by
 {idle, enough credit, inverted score, credit}, so a two-level compare tree over four 20-bit keys
 picks the winner within the cycle. Each path counts its frames from grant to the ``eop`` handshake,

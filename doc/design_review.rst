@@ -503,3 +503,24 @@ The case below was worked through ``qh_rel`` and ``qh_cq`` when send completions
      - critical
      - ``qh_rel`` gives back the pin only when ``qh_cq`` takes the table's last completion, and ``qh_cq`` takes a completion only once its note is at the head of the note queue, so the order holds whatever the latencies. The specification says that a failed WQE read changes only the entry (status 0 becomes 5, ``wr_id`` and ``length`` zero) and leaves the connection as it is.
      - top-level tests ctx_set_completions seed 325 and wqe_read_error seed 326
+
+Chains across a grouping change
+-------------------------------
+
+The case below was worked through both orders of switching and an init, with two nodes joined
+by a switch that groups each port after the markers of the block on that port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - Node A has switched to two paths of two links and sends PSN 40 and 41 of a sprayed connection on path 1, 41 chained to 40, while node B still has one path of four links. PSN 40 reaches B before B's markers and is queued in the buffer of link 0, and PSN 41 after them in the buffer of link 2. Frames of different buffers are checked in any order, so 41 can be checked first and NAK 40 as lost, and A resends a packet that B has. The same happens when B switches first, with a chain A sent on one link landing in two buffers of B. A's new path chains cover only A's own switch.
+     - minor
+     - The receiver holds its chain checks from every switch of its receive grouping (markers or an init from a wider grouping) until every frame queued in its eight buffers at the switch has left its buffer, and a packet checked meanwhile NAKs no predecessor. A chain that spans the receiver's switch then has its older packet marked before the newer one is checked, and a chain never spans the sender's switch. A loss whose successor is checked during the hold is left to the retry timer. Three other rules were rejected. Checking only frames that arrive in the buffer the sender meant fails here, because 41 is the frame in the intended buffer and 40 the one that moved. Marking packets unchained until the sender has seen the peer's markers does not work through a switch, because the markers a node receives follow its own switch and not the peer's. A fixed hold after a switch is not enough, because a frame can wait in its buffer for a packet slot or a context lookup for any time.
+     - top-level tests mode_cycle seeds 140 to 159, mode_change seeds 91 to 95 and one_path seed 403, and loss_ratio seed 113 and loss_throughput seed 81 for the speed of loss recovery

@@ -1218,7 +1218,8 @@ predecessor that still waits in another buffer, and the receiver would NAK that 
 lost. The first packet on each path and VC of every connection granted after the switch goes out
 with ``chain_valid`` clear, and the packets behind it chain to it as usual. For example, if
 connection 5 sent PSN 40 on path 1 before a change from width 1 to width 2, its next packet on
-path 1 (now links 2 and 3) carries no chain, and the one after that names it.
+path 1 (now links 2 and 3) carries no chain, and the one after that names it. The receiver covers
+a switch of its own grouping (see Chains across a change).
 
 The change holds the grants for as long as the longest frame in progress takes to leave, plus
 a few cycles for the markers. A frame is padded for the width of the grouping its first flit
@@ -1245,6 +1246,43 @@ on the one-link path of the same number, padded for one link. For example, a 32-
 granted on path 1 of a two-link grouping would leave on links 2 and 3 as 6 flits. If an init
 arrives before its first flit, it leaves on link 1 as 5 flits, which a receiver takes in any
 grouping. Padded for two links it would be a framing drop in the buffer of link 1.
+
+Chains across a change
+^^^^^^^^^^^^^^^^^^^^^^
+
+A chain check is sound only when both packets of the chain went through one receive buffer,
+because frames of one buffer are checked in arrival order and frames of different buffers in any
+order. The buffer a frame lands in depends on two groupings. The sender's grouping decides the
+link it leaves on, and the receiver's grouping when it arrives decides which buffer of the
+receiver's path takes it. The sender's new path chains cover a switch of the first. The receiver
+covers a switch of the second with a chain hold.
+
+At every switch of its receive grouping, the receiver notes the frames queued in each of its
+eight receive buffers at that moment. Until every one of those frames has left its buffer, the
+chain check is held. A packet checked meanwhile is taken as if ``chain_valid`` were clear, so it
+is marked and placed as usual but NAKs no predecessor. A switch of the receive grouping is the
+drop of four markers whose width differs from the one in use, or an init while the receive
+grouping is wider than one link. A switch during a hold notes the queued frames again, and these
+include every frame still left from the earlier switch.
+
+The two orders of switching come out the same at the receiver. For example, node A switches first
+from one path of four links to two paths of two and sends PSN 40 and 41 of connection 5 on path
+1 (link 2), with 41 chained to 40, while node B still has one path of four links. PSN 40 reaches B
+before B's own markers and is queued in the buffer of link 0. B then switches, and PSN 41 is queued
+in the buffer of link 2 and may be checked first. PSN 40 was queued at the switch, so the hold is
+on when 41 is checked, and 40 is not NAKed. Had PSN 40 already left its buffer, it would have been
+marked before PSN 41 was checked. If B switches first instead, from four paths of one link to two
+of two, a chain that A sends on its path 1 (link 1) puts PSN 40 in the buffer of link 1 before B's
+markers and PSN 41 in that of link 0 after them, which is the same case. A's own switch comes
+later and starts new chains, so no chain spans it. An init starts new chains at the sender and is
+a switch of the receive grouping when that was wider than one link, and the frames left whole in
+the buffers are noted like those of any switch.
+
+The hold costs recovery time only. A packet lost just before a switch, whose chained successor is
+checked during the hold, is not NAKed, and the packet chained to that successor names the
+successor. The lost packet stays unacknowledged and is resent by the retry timer after
+``RETRY_TIMEOUT``. A hold lasts as long as the buffers take to pass on the frames queued at the
+switch, at most 16 a buffer, and chain checks resume as before once it ends.
 
 Transmit order
 ~~~~~~~~~~~~~~
@@ -1320,7 +1358,8 @@ the window and not received) and that has ``chain_valid`` set. The predecessor i
 ``p`` differs from ``psn``, is not below ``epsn``, and is either at or beyond ``epsn + 256`` or
 neither marked received nor refused by this receiver (see below). The packet itself is marked and
 placed as usual. Duplicates, packets out of
-the window, refused packets and packets without ``chain_valid`` never NAK a predecessor. With
+the window, refused packets, packets without ``chain_valid`` and packets checked during a chain
+hold (see Chains across a change) never NAK a predecessor. With
 ``epsn`` 100 and PSN 101 received, for example, PSN 103 with chain 1 NAKs 102, PSN 102 with chain 1
 NAKs nothing, and a resend of 100 with chain -5 NAKs 105 unless 105 has arrived.
 

@@ -44,12 +44,13 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   polynomial, congestion mark taken as zero).
 - Four links grouped by `LINK_MODE` into four paths of one link, two of two or one of four, with
   byte striping and lane deskew on paths of several links. A grouping change takes effect through
-  markers while traffic drains, and senders start new path chains after it. Sprayed connections
-  pick a path per packet by credit and by a congestion score kept from echoed marks. A busy path
-  takes its next frame in the last 12 flits of the one going out, so frames on a path leave back
-  to back. Frames are padded for the grouping their header leaves in, and the receiver takes the
-  padding of a two-link path in the buffers of links 0 and 2 and of a four-link path in link 0's,
-  so the two ends may change at different times.
+  markers while traffic drains. Senders start new path chains after it, and a receiver holds its
+  chain checks until the frames queued at its own switch have left their buffers. Sprayed
+  connections pick a path per packet by credit and by a congestion score kept from echoed marks. A
+  busy path takes its next frame in the last 12 flits of the one going out, so frames on a path
+  leave back to back. Frames are padded for the grouping their header leaves in, and the receiver
+  takes the padding of a two-link path in the buffers of links 0 and 2 and of a four-link path in
+  link 0's, so the two ends may change at different times.
 - Per-link, per-VC flit credits, control flits and the initialisation handshake after reset.
   Every frame costs at least 35 credits, so a receive buffer never holds more frames than its
   16-entry order queue keeps.
