@@ -323,19 +323,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   4 KB payload two cycles before the error packet of packet 6 starts on another path. The error
   frame is 0 bytes long and ends first, so the data frame ends after it on the wire. qh_tx orders
   response packets after a failure by frame start only.
-- `mode_cycle` seeds 144, 152 and 157: the receiver NAKs as lost a sprayed packet it has received, and
-  the sender resends it. In seed 157 node 0 sent PSN `02d983` and `02d984` of conn 34644 on path 1
-  of two-link paths, the second chained to the first, while node 1 had not yet switched to the
-  same grouping (its `LINK_MODE` write comes up to 300 cycles later). The fabric groups each port
-  at the markers of the block on that port, so the first frame can land in the buffer of link 0
-  and the second in that of link 2, and frames of different buffers are checked in any order.
-  The new path chains at a switch cover the sender's own switch only. Seed 152 shows the same
-  around a switch of the receiving node. This is read from the fabric trace, which shows when
-  frames leave a node but not when they reach the other. Both seeds pass with
-  `+lane_skew=16 +credit_hold=20`. Which seeds meet the race moves with the timing of the design:
-  in the last clean-clone run seeds 152 and 157 passed and seed 144 failed the same way (one lost
-  NAK for a received packet and one resend with nothing lost), and every other seed of 140 to 159
-  passed. Not fixed.
 - `link_down_pinned` seed 408: while link 1 of node 0 is down for 20,000 cycles, the connections
   not pinned to it fall from 15,836 to 3,202 bytes per 1,000 cycles, with one window of 0, and
   they placed only 15,836 of the 20,000 bytes offered per 1,000 cycles before the outage. Sprayed
@@ -395,6 +382,12 @@ Other weaknesses:
   when a third busy ring has to take a stream, that wait is one host round trip.
 - A frame whose start-of-frame mark is lost on the wire keeps its 35-credit floor charged until
   the next init, and a peer that breaks the credit floor leaks credit until the next init.
+- A packet lost just before a switch of the receiver's grouping, whose chained successor is
+  checked during the chain hold that follows, is left to the sender's timer. How long the holds
+  of `mode_cycle` last was not measured.
+- A frame cut short by an init stays open in its order queue of `qh_rx` until the next frame on
+  its link and VC closes it, and a chain hold that counted it lasts as long. Losses in that time
+  are left to the sender's timer (found by reasoning, not seen in a test).
 - A refused PSN keeps a refused mark, so a lost resend of it is recovered only by the timer. A
   record of a busy refusal expires after 12,288 to 16,384 cycles.
 - Paced connections beyond eight wait for a pace entry.
