@@ -54,6 +54,8 @@ module qh_sq_chk
     input logic                 emit_group_write,
     input logic                 g2_go,
     input logic                 do_alloc,
+    input logic                 do_insert,
+    input logic                 slot_ok,
     input logic                 take_start,
     input logic                 set_valid,
     input logic                 set_ready,
@@ -186,6 +188,10 @@ module qh_sq_chk
   a_one_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) !(g2_go && do_alloc && take_start));
 
+  // A slot taken from the free map goes to a list insert in the same decision, or it is lost
+  a_alloc_inserted :
+  assert property (@(posedge clk) disable iff (!rst_n) g2_go && do_alloc |-> do_insert && slot_ok);
+
   a_set_room :
   assert property (@(posedge clk) disable iff (!rst_n) set_valid |-> set_ready);
 
@@ -262,6 +268,8 @@ bind qh_sq qh_sq_chk u_sq_chk (
     .emit_group_write(skip_set || skip_clear),
     .g2_go           (g2_go),
     .do_alloc        (do_alloc),
+    .do_insert       (do_insert),
+    .slot_ok         (slot_ok),
     .take_start      (take_start),
     .set_valid       (g2_go && do_set_pending),
     .set_ready       (set_ready),
