@@ -1567,7 +1567,7 @@ module tb_qh_reseq;
     else if (a_last[s] < start + 300 - 8 || a_last[s] > start + 300 + 256 + 40)
       fail($sformatf("directed timer: acknowledgment %0d cycles after the first advance (timer 300)",
                      a_last[s] - start));
-    else if (a_cum[s] != epsn + 3) fail("directed timer: wrong cumulative PSN");
+    else if (a_cum[s] != PSN_W'(epsn + 3)) fail("directed timer: wrong cumulative PSN");
 
     // Count, placed in reverse order
     cfg.ack_count = 8'd4;
@@ -1584,7 +1584,7 @@ module tb_qh_reseq;
     wait_ack(s, seen, 200);
     if (a_seen[s] == seen || a_last[s] - start > COUNT_SLACK)
       fail("directed count: acknowledgment late or missing");
-    else if (a_cum[s] != epsn + 4) fail("directed count: wrong cumulative PSN");
+    else if (a_cum[s] != PSN_W'(epsn + 4)) fail("directed count: wrong cumulative PSN");
 
     // Reack and NAK
     seen = a_seen[s];
@@ -1665,7 +1665,7 @@ module tb_qh_reseq;
     check_one(s, epsn, 1'b0, 1'b0, 0, EXPECT_NEW);
     check_one(s, epsn + 1, 1'b0, 1'b0, 0, EXPECT_NEW);
     for (int k = 0; k < s_new_psn[s].size(); k++)
-      if (s_new_psn[s][k] == epsn + 1) begin
+      if (s_new_psn[s][k] == PSN_W'(epsn + 1)) begin
         give_clr(s, k);
         break;
       end
@@ -1776,7 +1776,7 @@ module tb_qh_reseq;
     seen = evicted_seen;
     give_gather(s);
     repeat (60) step();
-    if (evicted_seen == seen || evicted_cum != epsn + 1)
+    if (evicted_seen == seen || evicted_cum != PSN_W'(epsn + 1))
       fail("directed eviction: the acknowledgment due was not sent");
     begin
       int next;
@@ -1918,7 +1918,7 @@ module tb_qh_reseq;
     seen = r_ack_count;
     rsp_check(resp + 5, 1'b1, 1'b1, 1'b1, 1, EXPECT_NEW, 1'b0, "response with a lost predecessor");
     wait_rsp_ack(seen, 100);
-    if (r_ack_count == seen || !r_ack_nak || r_ack_reason != NAK_LOST || r_ack_nak_psn != resp + 4 ||
+    if (r_ack_count == seen || !r_ack_nak || r_ack_reason != NAK_LOST || r_ack_nak_psn != PSN_W'(resp + 4) ||
         !r_ack_nak_rsp || !r_ack_rack || r_ack_resp != resp || r_ack_cum != epsn)
       fail($sformatf("directed response chain: ack nak %0d reason %0d psn %06h nak_rsp %0d rack %0d resp %06h cum %06h",
                      r_ack_nak, r_ack_reason, r_ack_nak_psn, r_ack_nak_rsp, r_ack_rack, r_ack_resp,
@@ -1979,7 +1979,7 @@ module tb_qh_reseq;
     rsp_check(resp + 15, 1'b1, 1'b1, 1'b0, 0, EXPECT_NEW, 1'b1, "16th counted response");
     rsp_place(resp + 15, 1'b1, 1'b0, none, 1'b0);
     wait_rsp_ack(seen, 60);
-    if (r_ack_count == seen || r_ack_resp != resp + 16)
+    if (r_ack_count == seen || r_ack_resp != PSN_W'(resp + 16))
       fail("directed response count: no acknowledgment after 16 PSNs");
     resp = resp + 16;
 
@@ -2004,7 +2004,7 @@ module tb_qh_reseq;
     rsp_check(resp + 24, 1'b1, 1'b1, 1'b0, 0, EXPECT_RETRY, 1'b0, "response refused for the pool");
     wait_rsp_ack(seen, 100);
     if (r_ack_count == seen || !r_ack_nak || r_ack_reason != NAK_RETRY_LATER ||
-        r_ack_nak_psn != resp + 24 || !r_ack_nak_rsp || !r_ack_rack)
+        r_ack_nak_psn != PSN_W'(resp + 24) || !r_ack_nak_rsp || !r_ack_rack)
       fail($sformatf("directed response pool: ack nak %0d reason %0d psn %06h nak_rsp %0d rack %0d",
                      r_ack_nak, r_ack_reason, r_ack_nak_psn, r_ack_nak_rsp, r_ack_rack));
     repeat (NAK_SETTLE) step();
