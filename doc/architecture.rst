@@ -1066,6 +1066,16 @@ built or is waiting in ``qh_tx`` is written into the set, and the flag raised by
 update carries it in the next acknowledgment. The owed NAKs therefore never wait on transmit,
 and placement and ``qh_rx`` never wait on them.
 
+The ack-sent update lands a few cycles after ``qh_tx`` takes the acknowledgment, and until then
+the reported PSN keeps its place. A NAK for that PSN raised in between merges into the place, and
+the update would then free it, although the NAK came after the take. The builder therefore keeps
+a taken bit from the take to the update, and a keep bit that stage 2 sets when an operation raises
+a NAK for the reported PSN after the take. A check counts as raised in its stage 2, where its
+answer is decided. A NAK from ``qh_rx`` or a ring refusal counts from when it was given, so
+``qh_reseq`` notes how many entries of the NAK queue were there at the take. With the keep bit set
+the update leaves the place owed, and a gather before the update keeps that NAK for the eviction
+queue.
+
 ``formal/reseq`` checks stages 1 and 2 on one entry that is fed back its own writes, with one
 operation every other cycle as the busy test of stage 0 gives, and watches one free PSN. It
 asserts that the PSN is marked at most once until it is cleared, refused or passed, that the

@@ -386,6 +386,11 @@ through them, before the RTL was tested.
      - minor
      - The specification gives all three: it keeps its place, ranks after the lost PSNs in the window, and a copy clears it.
      - formal/reseq (no NAK names a marked PSN)
+   * - N5
+     - A lost NAK for a PSN is found in the few cycles between qh_tx taking the acknowledgment that names that PSN and the ack-sent update of that acknowledgment. It merges into the place the PSN still holds, the update then frees the place, and the second NAK is never sent.
+     - major
+     - ``qh_reseq_ack`` notes the take until the update lands. A NAK for the reported PSN raised after the take (a check in its stage 2, a NAK from ``qh_rx`` or a refusal when it was given) sets a keep bit, and the update then leaves the place owed. An eviction in between also sends it.
+     - qh_reseq unit testbench seed 8 (cover point ``c_nak_after_take``)
 
 Link initialisation under striped groupings
 -------------------------------------------

@@ -33,6 +33,8 @@ module qh_reseq_chk
     input logic [N_PATHS-1:0] ack_marks,
     input logic [N_PATHS-1:0] late_marks,
     input logic pending_apply,
+    input logic sent_taken,
+    input logic sent_renew,
     input logic start_valid,
     input logic start_ready,
     input logic [RSP_ENTRY_W-1:0] start_entry,
@@ -223,6 +225,13 @@ module qh_reseq_chk
   a_late_marks_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) late_marks != '0 |-> pending_apply);
 
+  // A NAK keeps the place of a taken one only between the take and the ack-sent update
+  a_renew_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) sent_renew |-> sent_taken && pending_apply);
+
+  c_nak_after_take :
+  cover property (@(posedge clk) disable iff (!rst_n) sent_renew && s1_op == STEP_ACKSENT);
+
   a_direct_is_retry :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ack_valid && ack_direct |-> ack_nak && ack_nak_reason == NAK_RETRY_LATER &&
@@ -281,6 +290,8 @@ bind qh_reseq qh_reseq_chk u_reseq_chk (
     .ack_marks          (ackreq.marks),
     .late_marks         (late_marks),
     .pending_apply      (u_ack.pending_apply),
+    .sent_taken         (sent_taken),
+    .sent_renew         (sent_renew),
     .start_valid        (rstart.start_valid),
     .start_ready        (rstart.start_ready),
     .start_entry        (rstart.start_entry),

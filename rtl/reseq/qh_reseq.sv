@@ -48,6 +48,8 @@ module qh_reseq
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                   acksent_push;
   sent_t                                  acksent_in;
+  logic                                   sent_taken;
+  logic                                   sent_renew;
 
   // Read only by the bound checker, apart from the ack-sent room
   /* verilator lint_off UNUSEDSIGNAL */
@@ -191,6 +193,21 @@ module qh_reseq
     end
   end
 
+  // NAKs from qh_rx that were queued when qh_tx took the acknowledgment in flight came before the
+  // take. Those queued later come after it, and may be owed again for the PSN it named.
+  logic [$clog2(SIDE_DEPTH+1)-1:0] naks_before_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      naks_before_take <= '0;
+    end else if (acksent_push) begin
+      naks_before_take <= fifo_level_4 + ($clog2(SIDE_DEPTH + 1))'(chk.nak_valid && side_room[3]) -
+          ($clog2(SIDE_DEPTH + 1))'(nak_q_ready);
+    end else if (nak_q_ready && naks_before_take != '0) begin
+      naks_before_take <= naks_before_take - 1'b1;
+    end
+  end
+
   function automatic logic busy_entry(input reseq_step_e op, input logic [CTX_IDX_W-1:0] op_idx,
                                       input logic [CTX_IDX_W-1:0] idx);
     return op != STEP_NONE && op_idx == idx;
@@ -273,6 +290,7 @@ module qh_reseq
     s0_req.rsp = chk.chk_rsp_seq;
     s0_req.from_resp = s0_from_resp;
     s0_req.closed = closed[s0_idx];
+    s0_req.after_take = sent_taken && !((s0_op == STEP_NAK) && (naks_before_take != '0));
     unique case (s0_op)
       STEP_CLEAR: begin
         s0_req.psn = clear_q.psn;
@@ -390,6 +408,7 @@ module qh_reseq
       .late_marks      (late_marks),
       .pool_held       (pool_held),
       .s1_busy_refused (s1_busy_refused),
+      .sent_renew      (sent_renew),
       .s1_op           (s1_op),
       .s1_idx          (s1_idx),
       .s1_state        (s1_state),
@@ -451,7 +470,9 @@ module qh_reseq
       .late_marks         (late_marks),
       .due_release_pending(due_release_pending),
       .acksent_push       (acksent_push),
-      .acksent_in         (acksent_in)
+      .acksent_in         (acksent_in),
+      .sent_taken         (sent_taken),
+      .sent_renew         (sent_renew)
   );
 
   // Gather answers two cycles after its request, seeing the write of the stage ahead

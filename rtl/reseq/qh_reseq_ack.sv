@@ -51,7 +51,9 @@ module qh_reseq_ack
     output logic  [N_PATHS-1:0] late_marks,
     output logic                due_release_pending,
     output logic                acksent_push,
-    output sent_t               acksent_in
+    output sent_t               acksent_in,
+    output logic                sent_taken,
+    output logic                sent_renew
 );
 
   logic [RSP_UNACKED_W-1:0] rsp_ack_count;
@@ -348,7 +350,7 @@ module qh_reseq_ack
       flight_head.rsp = build_state.nak_rsp;
       flight_head.reason = build_state.nak_reason;
       flight_head.psn = build_state.nak_psn;
-    end else if (pending_apply && (build_idx == s2.idx)) begin
+    end else if (pending_apply && (build_idx == s2.idx) && !sent_renew) begin
       flight_head = flight_q;
     end
   end
@@ -462,6 +464,28 @@ module qh_reseq_ack
                                             (build_read && pick_at_s2))) begin
         late_marks <= late_marks | (N_PATHS'(1) << s2.path);
       end
+    end
+  end
+
+  // A taken acknowledgment keeps its NAK owed until the ack-sent update lands, and a NAK for the
+  // same PSN raised after the take merges into it. The update then leaves that place owed. A check
+  // counts as raised in stage 2, where its answer is decided, and any other NAK when it was given.
+  logic renew_now;
+
+  assign renew_now = s2.nak_set && pending_apply && (s2.idx == build_idx) && flight_q.valid &&
+      (flight_q.rsp == s2.nak_rsp) && (flight_q.psn == s2.nak_psn) &&
+      ((s2.op == STEP_CHECK) ? (sent_taken || acksent_push) : s2.after_take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_taken <= 1'b0;
+      sent_renew <= 1'b0;
+    end else begin
+      if (acksent_push) sent_taken <= 1'b1;
+      else if (s1_op == STEP_ACKSENT) sent_taken <= 1'b0;
+
+      if (s1_op == STEP_ACKSENT) sent_renew <= 1'b0;
+      else if (renew_now) sent_renew <= 1'b1;
     end
   end
 

@@ -24,6 +24,7 @@ module qh_reseq_apply
     input logic [N_PATHS-1:0] late_marks,
     input logic [ HELD_W-1:0] pool_held,
     input logic               s1_busy_refused,
+    input logic               sent_renew,
 
     // Stage 1, for the hold of stage 0, the gather and the refusal query
     output reseq_step_e                 s1_op,
@@ -81,6 +82,7 @@ module qh_reseq_apply
   logic                               s1_hold;
   logic                               s1_from_resp;
   logic                               s1_closed;
+  logic                               s1_after_take;
   /* verilator lint_off UNUSEDSIGNAL */
   fill_entry_t                        s1_fill;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -142,6 +144,7 @@ module qh_reseq_apply
   assign s1_hold = s1_req.hold;
   assign s1_from_resp = s1_req.from_resp;
   assign s1_closed = s1_req.closed;
+  assign s1_after_take = s1_req.after_take;
 
   assign s1_state = (byp_valid && byp_idx == s1_idx) ? byp_state : state_rd;
   assign s1_win = (byp_valid && byp_idx == s1_idx) ? byp_win : win_rd;
@@ -319,6 +322,9 @@ module qh_reseq_apply
   logic           [   RSP_SPAN_W-1:0] s2_rsp_span;
   logic           [   RSP_WINDOW-1:0] s2_rsp_pass_mask;
   logic           [RSP_UNACKED_W-1:0] s2_rsp_unacked;
+  logic                               s2_nak_rsp;
+  logic           [        PSN_W-1:0] s2_nak_psn;
+  logic                               s2_after_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -348,6 +354,9 @@ module qh_reseq_apply
     s2_hold <= s1_hold;
     s2_from_resp <= s1_from_resp;
     s2_record <= s1_record;
+    s2_nak_rsp <= (s1_op == STEP_CHECK) && s1_rsp;
+    s2_nak_psn <= ((s1_op == STEP_CHECK) && (s1_result == CHK_NEW)) ? s1_pred : s1_psn;
+    s2_after_take <= s1_after_take;
   end
 
   // Length of the run of placed PSNs from each cumulative point. The request map of a response
@@ -413,6 +422,7 @@ module qh_reseq_apply
       .s1_sent_nak_rsp   (s1_sent_nak_rsp),
       .s1_sent_reason    (s1_sent_reason),
       .s1_sent_nak_psn   (s1_sent_nak_psn),
+      .s1_sent_renew     (sent_renew),
       .s1_epsn           (s1_state.epsn),
       .s1_resp_epsn      (s1_state.resp_epsn),
       .s1_owed           (s1_owed),
@@ -514,7 +524,10 @@ module qh_reseq_apply
           span: s2_span,
           rsp_span: s2_rsp_span,
           unacked: s2_unacked,
-          rsp_unacked: s2_rsp_unacked
+          rsp_unacked: s2_rsp_unacked,
+          nak_rsp: s2_nak_rsp,
+          nak_psn: s2_nak_psn,
+          after_take: s2_after_take
       };
 
   // Check answers, in request order

@@ -25,6 +25,7 @@ module qh_reseq_owed
     input  logic                        s1_sent_nak_rsp,
     input  qh_nak_e                     s1_sent_reason,
     input  logic           [ PSN_W-1:0] s1_sent_nak_psn,
+    input  logic                        s1_sent_renew,
     input  logic           [ PSN_W-1:0] s1_epsn,
     input  logic           [ PSN_W-1:0] s1_resp_epsn,
     input  owed_t                       s1_owed,
@@ -170,9 +171,10 @@ module qh_reseq_owed
 
       // The reported NAK is done. A refusal that replaced a reported lost NAK is done as well,
       // because the resend that lost NAK asks for also answers the refusal. A refusal that
-      // replaced another refusal after the read is still owed.
+      // replaced another refusal after the read is still owed. A NAK for the reported PSN that
+      // came after the take was merged into the same place, and keeps it.
       STEP_ACKSENT: begin
-        if (s1_sent_match && s1_sent_nak) begin
+        if (s1_sent_match && s1_sent_nak && !s1_sent_renew) begin
           if (s1_sent_nak_rsp) begin
             if (s1_owed.rsp_far_valid && s1_owed.rsp_far_psn == s1_sent_nak_psn)
               s1_owed_new.rsp_far_valid = 1'b0;

@@ -194,6 +194,7 @@ package qh_reseq_pkg;
     logic               hold;
     logic               from_resp;
     logic               closed;
+    logic               after_take;
   } op_req_t;
 
   // What stage 2 shows the acknowledgment builder and the record pool
@@ -217,6 +218,9 @@ package qh_reseq_pkg;
     logic [RSP_SPAN_W-1:0]    rsp_span;
     logic [7:0]               unacked;
     logic [RSP_UNACKED_W-1:0] rsp_unacked;
+    logic                     nak_rsp;
+    logic [PSN_W-1:0]         nak_psn;
+    logic                     after_take;
   } stage2_t;
 
   // First set bit of 256 in two levels of 16, so that synthesis sees two short priority chains

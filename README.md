@@ -373,10 +373,7 @@ Other weaknesses:
   that qh_rx pushes just before its entry is gathered can reach the window after the gather, so
   the written-back record can hold that PSN as received and not placed (found by reasoning, not
   seen in a test). An evicted entry stays in the eviction queue for one acknowledgment per owed
-  NAK. A lost NAK for a PSN whose lost NAK qh_tx has just taken, found in the few cycles before
-  that acknowledgment's ack-sent update lands, is merged into the NAK already sent and not sent
-  again, although the specification owes it once the first has been taken. Seed 8 of the qh_reseq
-  unit testbench fails on it and is listed in `known_fail.list`.
+  NAK.
 - qh_rel message slots keep the low 20 bits of their last PSN and the low 5 bits of their WQE
   index. That relies on messages starting in send-queue order within 31 WQEs of `sq_comp`, which
   the checker asserts in simulation only.
