@@ -209,6 +209,7 @@ module qh_reseq_ack
   logic       [               CTX_IDX_W-1:0] build_idx;
   logic                                      build_pick_valid;
   logic       [               CTX_IDX_W-1:0] build_pick;
+  logic       [             CTX_ENTRIES-1:0] build_grant;
   logic                                      build_read;
   logic                                      build_ready;
   rcv_state_t                                build_state;
@@ -244,7 +245,7 @@ module qh_reseq_ack
         waiting[scan_idx_q]  <= 1'b0;
         ack_flag[scan_idx_q] <= 1'b1;
       end
-      if (build_read) ack_flag[build_pick] <= 1'b0;
+      for (int p = 0; p < CTX_ENTRIES; p++) if (build_read && build_grant[p]) ack_flag[p] <= 1'b0;
       if (s2.op == STEP_ACKSENT && s2.sent_match && state_wr.unacked == '0 &&
           state_wr.rsp_unacked == '0)
         waiting[s2.idx] <= 1'b0;
@@ -265,45 +266,60 @@ module qh_reseq_ack
     end
   end
 
-  // Round-robin pick among flagged entries
-  // The none-found bit of the search is not used, because build_pick_valid is the OR of the flags.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Round-robin pick among flagged entries, as a one-hot grant: the first flag after the last
+  // pick, or failing that the first flag of all. The flag clear and the due bit use the grant
+  // directly, and only the RAM address and the registers of the pick take its index.
+  logic [CTX_ENTRIES-1:0] after_last;
+
   always_comb begin
-    logic [CTX_ENTRIES-1:0] masked;
-    logic [            8:0] first;
-    masked = CTX_ENTRIES'({ack_flag, ack_flag} >> (build_last + 1'b1));
-    first = first_one_256(masked);
-    build_pick = first[CTX_IDX_W-1:0] + build_last + 1'b1;
+    for (int p = 0; p < CTX_ENTRIES; p++) after_last[p] = (CTX_IDX_W'(p) > build_last);
   end
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Bit p is the OR of the bits below p, in log2(CTX_ENTRIES) levels
+  function automatic logic [CTX_ENTRIES-1:0] any_below(input logic [CTX_ENTRIES-1:0] bits);
+    logic [CTX_ENTRIES-1:0] acc;
+    acc = bits << 1;
+    for (int step = 1; step < CTX_ENTRIES; step = step * 2) acc = acc | (acc << step);
+    return acc;
+  endfunction
+
+  always_comb begin
+    logic [CTX_ENTRIES-1:0] upper;
+    upper = ack_flag & after_last;
+    if (upper != '0) build_grant = upper & ~any_below(upper);
+    else build_grant = ack_flag & ~any_below(ack_flag);
+  end
+
+  always_comb begin
+    logic [CTX_ENTRIES-1:0] column;
+    for (int b = 0; b < CTX_IDX_W; b++) begin
+      for (int p = 0; p < CTX_ENTRIES; p++) column[p] = p[b];
+      build_pick[b] = |(build_grant & column);
+    end
+  end
 
   assign build_pick_valid = (ack_flag != '0);
 
-  // Whether the pick is a given entry, found without the search: the entry is flagged and no
-  // flag lies between it and the last pick. The read decision and the gather compare use this,
-  // because the search and its adder would otherwise come first on their path.
+  // Whether the pick is a given entry, found without the grant: the entry is flagged and no flag
+  // lies between it and the last pick. The read decision and the gather compare use this, so that
+  // the grant is not on their path.
   function automatic logic pick_is(input logic [CTX_ENTRIES-1:0] flags,
-                                   input logic [CTX_IDX_W-1:0] low, input logic [CTX_IDX_W-1:0] idx);
-    logic [CTX_ENTRIES-1:0] from_low;
+                                   input logic [CTX_ENTRIES-1:0] after,
+                                   input logic [CTX_IDX_W-1:0] idx);
     logic [CTX_ENTRIES-1:0] below_idx;
     logic [CTX_ENTRIES-1:0] ahead;
-    for (int p = 0; p < CTX_ENTRIES; p++) begin
-      from_low[p]  = (CTX_IDX_W'(p) >= low);
-      below_idx[p] = (CTX_IDX_W'(p) < idx);
-    end
-    ahead = (low <= idx) ? (from_low & below_idx) : (from_low | below_idx);
+    for (int p = 0; p < CTX_ENTRIES; p++) below_idx[p] = (CTX_IDX_W'(p) < idx);
+    ahead = after[idx] ? (after & below_idx) : (after | below_idx);
     return flags[idx] && ((flags & ahead) == '0);
   endfunction
 
-  logic [CTX_IDX_W-1:0] pick_low;
-  logic                 pick_at_s1;
-  logic                 pick_at_s2;
-  logic                 pick_at_fill;
+  logic pick_at_s1;
+  logic pick_at_s2;
+  logic pick_at_fill;
 
-  assign pick_low = build_last + 1'b1;
-  assign pick_at_s1 = pick_is(ack_flag, pick_low, s1_idx);
-  assign pick_at_s2 = pick_is(ack_flag, pick_low, s2.idx);
-  assign pick_at_fill = pick_is(ack_flag, pick_low, fill_q_idx);
+  assign pick_at_s1 = pick_is(ack_flag, after_last, s1_idx);
+  assign pick_at_s2 = pick_is(ack_flag, after_last, s2.idx);
+  assign pick_at_fill = pick_is(ack_flag, after_last, fill_q_idx);
 
   // One acknowledgment is read at a time, and the ack-sent queue keeps room for it. A new one is
   // read only after the update of the last one has landed, so that one NAK or mark is never
@@ -498,8 +514,8 @@ module qh_reseq_ack
       due_renew <= 1'b0;
     end else begin
       if (build_read) begin
-        build_due <= rsp_due[build_pick];
-        due_renew <= s3_passes_last && (s3_idx == build_pick);
+        build_due <= |(rsp_due & build_grant);
+        due_renew <= s3_passes_last && build_grant[s3_idx];
       end else if (s3_passes_last && (s3_idx == build_idx)) begin
         due_renew <= 1'b1;
       end
