@@ -23,6 +23,7 @@ module qh_reseq_formal
     input logic               sent_nak_rsp,
     input logic               sent_lost,
     input logic [  PSN_W-1:0] sent_nak_psn,
+    input logic               sent_renew,
 
     // Watched PSN, held for the whole trace, and the entry's first cumulative points
     input logic [PSN_W-1:0] watch,
@@ -155,6 +156,7 @@ module qh_reseq_formal
       .late_marks      (late_marks),
       .pool_held       (pool_held),
       .s1_busy_refused (busy_refused),
+      .sent_renew      (sent_renew),
       .s1_op           (s1_op),
       .s1_idx          (s1_idx),
       .s1_state        (s1_state),
