@@ -1009,6 +1009,13 @@ acknowledgment in flight already reports is kept in a separate register until th
 applied, because clearing the reported bit would otherwise clear it too. Busy NAKs from ``qh_rx`` wait in their
 own 4-entry queue and take turns with the built acknowledgments.
 
+Flagged entries are picked round robin. The pick is a one-hot grant, the first flag after the last
+pick or else the first flag of all, found with prefix ORs over the 256 flags. The grant clears the
+picked flag directly, and only the read address of the builder's RAM and the registers of the
+pick take its encoded index. The read decision asks whether the entry in stage 1, in stage 2 or at
+the head of the fill queue is the pick, by testing that entry's flag against the flags between it
+and the last pick, so neither the grant nor its index is on that path.
+
 A send refused by its ring comes back from ``qh_place`` as a placed report with its refuse bit set.
 That report clears the received bit and sets the placed bit, gives back the record it reserved,
 adds the NAK it carries to the entry's owed NAKs, and releases the short pin like any placed

@@ -197,7 +197,7 @@ than the 1,800 s default. The slack is the worst setup slack at the slow corner 
 | qh_rx | 130,506 | 20,734 | | 0 | +1,087 ps | 0 | before the busy-NAK change of qh_rx_dispatch |
 | qh_tpt | 124,071 | 21,996 | 7 x 32x46 | 10,304 | +1,328 ps | 0 | this tree |
 | qh_place | 173,456 | 24,640 | | 0 | +1,023 ps | 0 | before the second free-list stream |
-| qh_reseq | 196,230 | 25,593 | 21 x 128x64, 57 x 32x46, 1 x 64x64 | 260,032 | -133 ps | 293 | this tree |
+| qh_reseq | 194,941 | 25,626 | 21 x 128x64, 57 x 32x46, 1 x 64x64 | 260,032 | +120 ps | 0 | this tree |
 | qh_rel | 109,869 | 16,363 | 5 x 128x64, 86 x 32x46, 1 x 64x64 | 171,648 | +233 ps | 0 | this tree |
 | qh_cq | 129,998 | 23,400 | 2 x 128x64 | 16,384 | +1,044 ps | 0 | before the completion handshake of qh_cq_wqe |
 | qh_resp | 154,891 | 17,693 | 13 x 32x46, 1 x 64x64 | 23,232 | +576 ps | 0 | this tree |
@@ -238,11 +238,10 @@ Targets and timing:
   about 200 loads (the macro addresses and the decode of the chunk to free) `repair_design` leaves
   unbuffered before placement, at 1.7 ns. The logic behind it takes under 1 ns. The two bypasses
   of the intake were not checked on the netlist.
-- Synthesis: qh_reseq misses 2.5 ns by 133 ps with 293 failing endpoints after two design
-  attempts. Testing the builder's pick per entry instead of comparing the searched index took the
-  worst path from -558 ps to +38 ps with no failing endpoint, on the tree before the builder's copy
-  was narrowed to the reported fields. On this tree the worst path runs from `build_last` through
-  the read decision into the flag clear of `ack_flag`, which still decodes the searched index.
+- Synthesis: qh_reseq meets 2.5 ns with +120 ps on this tree. It missed by 133 ps with 293
+  failing endpoints while the flag clear of `ack_flag` still decoded the searched index of the
+  builder's pick, and that clear now takes a one-hot grant. Its ten worst paths now run from the
+  candidate offsets of the record pool (`cand_offset_q`) into its pick (`pick_kind`, `cand_q`).
   Its state, window and owed-NAK RAMs still take their read address from the stage-0 pick, and
   their read data pass through stage 1 before a flop.
 - The read data of the qh_rel state, chain, answer and message RAMs still pass through the
