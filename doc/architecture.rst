@@ -1018,6 +1018,13 @@ acknowledgment in flight already reports is kept in a separate register until th
 applied, because clearing the reported bit would otherwise clear it too. Busy NAKs from ``qh_rx`` wait in their
 own 4-entry queue and take turns with the built acknowledgments.
 
+Flagged entries are picked round robin. The pick is a one-hot grant, the first flag after the last
+pick or else the first flag of all, found with prefix ORs over the 256 flags. The grant clears the
+picked flag directly, and only the read address of the builder's RAM and the registers of the
+pick take its encoded index. The read decision asks whether the entry in stage 1, in stage 2 or at
+the head of the fill queue is the pick, by testing that entry's flag against the flags between it
+and the last pick, so neither the grant nor its index is on that path.
+
 A send refused by its ring comes back from ``qh_place`` as a placed report with its refuse bit set.
 That report clears the received bit and sets the placed bit, gives back the record it reserved,
 adds the NAK it carries to the entry's owed NAKs, and releases the short pin like any placed
@@ -1074,6 +1081,16 @@ usual rule raises the flag again at once. A NAK that arrives while an acknowledg
 built or is waiting in ``qh_tx`` is written into the set, and the flag raised by that ack-sent
 update carries it in the next acknowledgment. The owed NAKs therefore never wait on transmit,
 and placement and ``qh_rx`` never wait on them.
+
+The ack-sent update lands a few cycles after ``qh_tx`` takes the acknowledgment, and until then
+the reported PSN keeps its place. A NAK for that PSN raised in between merges into the place, and
+the update would then free it, although the NAK came after the take. The builder therefore keeps
+a taken bit from the take to the update, and a keep bit that stage 2 sets when an operation raises
+a NAK for the reported PSN after the take. A check counts as raised in its stage 2, where its
+answer is decided. A NAK from ``qh_rx`` or a ring refusal counts from when it was given, so
+``qh_reseq`` notes how many entries of the NAK queue were there at the take. With the keep bit set
+the update leaves the place owed, and a gather before the update keeps that NAK for the eviction
+queue.
 
 ``formal/reseq`` checks stages 1 and 2 on one entry that is fed back its own writes, with one
 operation every other cycle as the busy test of stage 0 gives, and watches one free PSN. It
