@@ -1240,7 +1240,11 @@ after the first PSN of a slot exactly when it is after the last PSN of the slot 
 adder sits in front of the compares. A flushed message takes no PSN but records ``next_psn`` as
 its last PSN. The first PSN worked out for the message after it is then one too high, which is
 harmless because every message after a flushed one is flushed too and lookups only run below the
-failed PSN.
+failed PSN. The completion of a flushed message sets ``head_first`` to ``next_psn`` and not to one
+past its last PSN. Otherwise ``head_first`` would pass ``next_psn``, and the next flushed
+completion would rebuild its last PSN 2^20 too high from the kept bits, because they are then below
+the low 20 bits of ``head_first``. ``a_head_first_kept`` checks on every completion that
+``head_first`` stays at or below ``next_psn``.
 
 The head pointer, the message count, the open read count, the fence flag, the hold flag and the
 chain valid bit of the request's path are flops per entry. The read stage selects them at the

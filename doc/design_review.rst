@@ -503,3 +503,24 @@ The case below was worked through ``qh_rel`` and ``qh_cq`` when send completions
      - critical
      - ``qh_rel`` gives back the pin only when ``qh_cq`` takes the table's last completion, and ``qh_cq`` takes a completion only once its note is at the head of the note queue, so the order holds whatever the latencies. The specification says that a failed WQE read changes only the entry (status 0 becomes 5, ``wr_id`` and ``length`` zero) and leaves the connection as it is.
      - top-level tests ctx_set_completions seed 325 and wqe_read_error seed 326
+
+Message table of qh_rel
+-----------------------
+
+The case below was found by ``a_table_span`` in the ``qh_rel`` unit testbench and worked through
+the microarchitecture's rules for the kept low bits of the message table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A connection in error holds two flushed messages, each recording ``next_psn`` as its last PSN. The first completes and sets ``head_first`` to ``next_psn`` plus one, past every reserved PSN, and the next message start finds ``next_psn`` below ``head_first``. When the second completes, its last PSN is rebuilt from its 20 kept bits, which are now below the low 20 bits of ``head_first``, so the upper bits gain one and ``head_first`` moves 2^20 past ``next_psn``. No completion carries a PSN, and a resend in error only names a message ahead of the flushed ones, so nothing wrong left the block, but the span that the table's compares rely on was broken.
+     - minor
+     - The completion of a flushed message sets ``head_first`` to ``next_psn``, so ``head_first`` never passes ``next_psn``.
+     - rel unit testbench seed 9, whose random phase starts a message behind a completed flushed one and stops on ``a_table_span`` without the fix

@@ -52,6 +52,7 @@ module qh_rel_chk
     input logic [PSN_W-1:0] una,
     input logic [PSN_W-1:0] next_psn,
     input logic [PSN_W-1:0] head_first,
+    input logic [PSN_W-1:0] head_first_wr,
     input logic [WQE_IDX_W-1:0] sq_comp,
     input logic error,
     input logic [CWND_W-1:0] window,
@@ -164,6 +165,12 @@ module qh_rel_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    msg_we && cnt != '0 |->
                    (next_psn - head_first) < PSN_W'(1 << (LAST_W - 1)));
+
+  // Every completion, a flushed one too, leaves head_first at or below next_psn
+  a_head_first_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   d_req.op == STEP_COMPLETE && complete_go |->
+                   (next_psn - head_first_wr) < PSN_W'(1 << (LAST_W - 1)));
 
   // A reserved PSN belongs to exactly one message of the table. Flushed messages take no PSNs, so
   // the check is left out in error.
@@ -419,6 +426,7 @@ bind qh_rel qh_rel_chk u_rel_chk (
     .una             (st.snd.una),
     .next_psn        (st.snd.next_psn),
     .head_first      (st.head_first),
+    .head_first_wr   (state_wr.head_first),
     .sq_comp         (st.snd.sq_comp),
     .error           (st.snd.error),
     .window          (u_decide.window),

@@ -452,7 +452,9 @@ module qh_rel_decide
           hold_update = 1'b1;
           count_next = cnt - 1'b1;
           state_wr.snd.sq_comp = msg_wqe + 1'b1;
-          state_wr.head_first = msg_last + 1'b1;
+          // A flushed message records next_psn as its last PSN but takes none. Setting head_first
+          // one past it would move the upper bits rebuilt for the next flushed message by 2^20.
+          state_wr.head_first = msg_rd.flushed ? st.snd.next_psn : msg_last + 1'b1;
           if (!msg_rd.flushed && !st.err_done && head_failed) state_wr.err_done = 1'b1;
           if (is_request(msg_rd.opcode)) reads_next = reads - 1'b1;
           cqe_push = 1'b1;

@@ -301,7 +301,7 @@ module tb_qh_rel;
       end else break;
       if (m.request) requests_done++;
       void'(table_q[e].pop_front());
-      ent[e].head_first = m.last + 1'b1;
+      ent[e].head_first = m.flushed ? ent[e].next_psn : m.last + 1'b1;
       expect_q[e].push_back(c);
       ent[e].sq_comp = m.wqe + 1'b1;
     end

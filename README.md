@@ -345,8 +345,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   conn 300 is then visited alone and pays its 4,096-unit debt in about 4,096 visits. The test's
   bound assumes that 301 stays listed, so it does not show whether fast-path units are charged.
   The test was not run on the RTL before the debt change.
-- Unit testbench `rel` seed 9 stops on `a_table_span` in qh_rel_chk. It was seen on the tree
-  with the 13-bit chains, was not run on the tree before them, and has not been diagnosed.
 - Unit testbench `reseq` seed 8: the lost NAK described under the owed-NAK weakness below.
 
 Other weaknesses:
