@@ -62,6 +62,7 @@ module tb_qh_rel;
     logic [PSN_W-1:0]     recover;
     int                   acked;
     int                   timer_start;
+    int                   lerr_at;
   } entry_t;
 
   typedef struct {
@@ -183,6 +184,8 @@ module tb_qh_rel;
     logic       deferred;
     logic       fence;
     logic       fence_possible;
+    logic       in_window;
+    logic       lerr_race;
   } resp_t;
 
   typedef struct {
@@ -193,6 +196,7 @@ module tb_qh_rel;
 
   hold_t hold_log[$];
   int deferred_msgs = 0;
+  int adm_races = 0;
   int timeout_entry = 0;
   int timeout_events = 0;
   int resends_total = 0;
@@ -461,6 +465,7 @@ module tb_qh_rel;
         int e;
         e = find(tx.lerr_idx);
         lerr_cycle = cycle;
+        ent[e].lerr_at = cycle;
         if (!ent[e].error) go_error(e, tx.lerr_status, tx.lerr_psn);
         settle(e);
       end
@@ -516,7 +521,11 @@ module tb_qh_rel;
         r = '{kind: R_ADM, snd: '0, default: 0};
         r.due = cycle + 3;
         r.idx = e;
-        r.ok = ent[e].error || ((tx.adm_psn - ent[e].una) < PSN_W'(window(e)));
+        r.in_window = (tx.adm_psn - ent[e].una) < PSN_W'(window(e));
+        r.ok = ent[e].error || r.in_window;
+        // A local error waits in the design's queue, and an admission taken in the same or the
+        // next cycle can be picked ahead of it, so it may still be answered by the window
+        r.lerr_race = ent[e].error && (cycle - ent[e].lerr_at) <= 1;
         resp_q.push_back(r);
       end
 
@@ -579,7 +588,10 @@ module tb_qh_rel;
               fail($sformatf("first PSN %0h expected %0h", tx.msg_resp_psn, r.psn));
           end
           R_ADM: begin
-            if (!tx.adm_resp_valid || tx.adm_resp_ok != r.ok) fail($sformatf("admission answer %0b expected %0b (error %0b una %h)", tx.adm_resp_ok, r.ok, ent[r.idx].error, ent[r.idx].una));
+            if (tx.adm_resp_valid && tx.adm_resp_ok != r.ok && r.lerr_race &&
+                tx.adm_resp_ok == r.in_window)
+              adm_races++;
+            else if (!tx.adm_resp_valid || tx.adm_resp_ok != r.ok) fail($sformatf("admission answer %0b expected %0b (error %0b una %h)", tx.adm_resp_ok, r.ok, ent[r.idx].error, ent[r.idx].una));
           end
           R_CHAIN: begin
             chain_log.push_back('{has: tx.chain_resp_has, distance: tx.chain_resp_dist});
@@ -1086,6 +1098,7 @@ module tb_qh_rel;
     for (int i = 0; i < N_IDX; i++) begin
       ent[i].idx = CTX_IDX_W'(i * 37 + 5);
       ent[i].pins = 0;
+      ent[i].lerr_at = -100;
       msg_busy[i] = 0;
       closes_expected[i] = 0;
       closes_seen[i] = 0;
@@ -1121,6 +1134,10 @@ module tb_qh_rel;
     tx.msg_fence <= 1'b0;
     cqe.ready <= 1'b1;
     @(posedge clk);
+    // A refill cut off by the end of the stimulus leaves its fill valid, and a fill goes ahead of
+    // every other source. It was taken once by now.
+    fill.fill_valid <= 1'b0;
+    refilling = 1'b0;
 
     // Drain: acknowledge everything that was sent, then flush what was never sent
     for (int round = 0; round < 4; round++) begin
@@ -1180,8 +1197,8 @@ module tb_qh_rel;
     $display("random phase: %0d answers matched, %0d ignored, %0d reads and atomics completed, %0d fence refusals, %0d refusals past six requests, %0d VC 1 chains",
              answers_matched, answers_ignored, requests_done, fence_refusals, request_refusals,
              rsp_chains);
-    $display("random phase: %0d NAK resends, %0d excused by a later acknowledgment, %0d cuts, %0d growths",
-             nak_resends, naks_excused, cuts, growths);
+    $display("random phase: %0d NAK resends, %0d excused by a later acknowledgment, %0d cuts, %0d growths, %0d admissions answered ahead of a local error",
+             nak_resends, naks_excused, cuts, growths, adm_races);
 
     // Lost NAKs give one resend each, and an unsent or acknowledged PSN is ignored
     begin
