@@ -186,6 +186,7 @@ module tb_qh_rel;
     logic       fence_possible;
     logic       in_window;
     logic       lerr_race;
+    logic [WQE_IDX_W-1:0] wqe_span;
   } resp_t;
 
   typedef struct {
@@ -197,6 +198,7 @@ module tb_qh_rel;
   hold_t hold_log[$];
   int deferred_msgs = 0;
   int adm_races = 0;
+  logic [WQE_IDX_W-1:0] wqe_span = '0;
   int timeout_entry = 0;
   int timeout_events = 0;
   int resends_total = 0;
@@ -484,6 +486,7 @@ module tb_qh_rel;
         r.idx = e;
         r.opcode = tx.msg_opcode;
         r.wqe = tx.msg_wqe_index;
+        r.wqe_span = tx.msg_wqe_index - ent[e].sq_comp;
         r.npkts = tx.msg_npkts;
         begin
           // Bounds from the completions the design may not have made yet
@@ -566,6 +569,7 @@ module tb_qh_rel;
             msg_busy[r.idx] = 0;
             if (rewind_refused && tx.msg_resp_valid && !tx.msg_resp_ok) ent[r.idx].wqe_next = r.wqe;
             last_msg_ok = tx.msg_resp_ok;
+            if (tx.msg_resp_valid && tx.msg_resp_ok && r.wqe_span > wqe_span) wqe_span = r.wqe_span;
             last_msg_fence = tx.msg_resp_fence;
             if (tx.msg_resp_valid && tx.msg_resp_fence) fence_refusals++;
             if (tx.msg_resp_valid && !tx.msg_resp_ok && !tx.msg_resp_fence && is_request(r.opcode))
@@ -946,7 +950,10 @@ module tb_qh_rel;
         tx.msg_wqe_index <= ent[e].wqe_next;
         tx.msg_npkts <= is_request(opcode) ? 16'd1 : 16'($urandom_range(1, 6));
         tx.msg_cq <= 6'(e);
-        ent[e].wqe_next = ent[e].wqe_next + 1'b1;
+        // An inline WQE takes two send-queue slots
+        if (!is_request(opcode) && $urandom_range(0, 2) == 0)
+          ent[e].wqe_next = ent[e].wqe_next + 2'd2;
+        else ent[e].wqe_next = ent[e].wqe_next + 1'b1;
         msg_busy[e] = 1;
         do @(posedge clk); while (!tx.msg_ready);
       end else if (want_adm) begin
@@ -1199,6 +1206,9 @@ module tb_qh_rel;
              rsp_chains);
     $display("random phase: %0d NAK resends, %0d excused by a later acknowledgment, %0d cuts, %0d growths, %0d admissions answered ahead of a local error",
              nak_resends, naks_excused, cuts, growths, adm_races);
+    $display("random phase: a message started %0d WQE slots past the next to complete", wqe_span);
+    // The table allows 15 at most, and stride-one work would stop at 7
+    if (wqe_span < 10) fail($sformatf("messages started at most %0d WQE slots ahead", wqe_span));
 
     // Lost NAKs give one resend each, and an unsent or acknowledged PSN is ignored
     begin

@@ -376,8 +376,12 @@ Other weaknesses:
   again, although the specification owes it once the first has been taken. Seed 8 of the qh_reseq
   unit testbench fails on it and is listed in `known_fail.list`.
 - qh_rel message slots keep the low 20 bits of their last PSN and the low 5 bits of their WQE
-  index. That relies on messages starting in send-queue order within 31 WQEs of `sq_comp`, which
-  the checker asserts in simulation only.
+  index. That relies on qh_tx starting every work item of a connection in send-queue order,
+  invalid and flushed ones included, which qh_rel cannot check by itself. A start is taken only
+  while the table holds fewer than eight messages, each of at most two send-queue slots, so a
+  start lies at most 15 WQE indices past `sq_comp` against the 31 the kept bits allow. The rel unit
+  testbench, which gives a third of its writes two slots, reaches 11 to 14 on seeds 1 to 20. The
+  checker asserts both spans in simulation only.
 - Why holding the responder's retry-later NAK made `read_loss` seed 311 hang in an earlier trial
   was not found. The design no longer holds any NAK.
 - The zero-initial-value repeats of `make test` do not vary the X-assign values, which Verilator
