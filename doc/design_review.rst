@@ -523,4 +523,4 @@ the microarchitecture's rules for the kept low bits of the message table.
      - A connection in error holds two flushed messages, each recording ``next_psn`` as its last PSN. The first completes and sets ``head_first`` to ``next_psn`` plus one, past every reserved PSN, and the next message start finds ``next_psn`` below ``head_first``. When the second completes, its last PSN is rebuilt from its 20 kept bits, which are now below the low 20 bits of ``head_first``, so the upper bits gain one and ``head_first`` moves 2^20 past ``next_psn``. No completion carries a PSN, and a resend in error only names a message ahead of the flushed ones, so nothing wrong left the block, but the span that the table's compares rely on was broken.
      - minor
      - The completion of a flushed message sets ``head_first`` to ``next_psn``, so ``head_first`` never passes ``next_psn``.
-     - rel unit testbench seed 9, whose random phase starts a message behind a completed flushed one and stops on ``a_table_span`` without the fix
+     - rel unit testbench, where ``a_head_first_kept`` checks every completion. Without the fix it stops seeds 1, 2 and 9 within 2,700 cycles, and seed 9 first showed the case on ``a_table_span``.
