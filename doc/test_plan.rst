@@ -647,7 +647,11 @@ cases compare it with numbers worked by hand.
        order, WQE index), the gathered sender group including ``cwnd``, and pins. Lost NAKs on half
        the acknowledgments sent while packets are outstanding, and marks on an eighth. Every NAK
        resend names its PSN and the first PSN and WQE index of its message, in NAK order, and a
-       NAK resend may be missing only if its PSN was acknowledged since.
+       NAK resend may be missing only if its PSN was acknowledged since. A third of the writes
+       take two send-queue slots, as inline WQEs do, and some start must lie at least 10 slots past
+       the next WQE to complete (the table allows 15). An admission taken in the cycle of a local
+       error of its entry, or the next, may be answered by the window as if the error had not
+       arrived, because the error waits in the design's queue.
    * - Lost NAKs
      - Six NAKs on three messages of three packets, one for an unsent PSN and one acknowledged by
        its own acknowledgment. Exactly the six expected resends, in order, with their first PSNs
