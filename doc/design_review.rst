@@ -529,3 +529,24 @@ by a switch that groups each port after the markers of the block on that port.
      - minor
      - The receiver holds its chain checks from every switch of its receive grouping (markers or an init from a wider grouping) until every frame queued in its eight buffers at the switch has left its buffer, and a packet checked meanwhile NAKs no predecessor. A chain that spans the receiver's switch then has its older packet marked before the newer one is checked, and a chain never spans the sender's switch. A loss whose successor is checked during the hold is left to the retry timer. Three other rules were rejected. Checking only frames that arrive in the buffer the sender meant fails here, because 41 is the frame in the intended buffer and 40 the one that moved. Marking packets unchained until the sender has seen the peer's markers does not work through a switch, because the markers a node receives follow its own switch and not the peer's. A fixed hold after a switch is not enough, because a frame can wait in its buffer for a packet slot or a context lookup for any time.
      - top-level tests mode_cycle seeds 140 to 159, mode_change seeds 91 to 95 and one_path seed 403, and loss_ratio seed 113 and loss_throughput seed 81 for the speed of loss recovery
+
+Message table of qh_rel
+-----------------------
+
+The case below was found by ``a_table_span`` in the ``qh_rel`` unit testbench and worked through
+the microarchitecture's rules for the kept low bits of the message table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A connection in error holds two flushed messages, each recording ``next_psn`` as its last PSN. The first completes and sets ``head_first`` to ``next_psn`` plus one, past every reserved PSN, and the next message start finds ``next_psn`` below ``head_first``. When the second completes, its last PSN is rebuilt from its 20 kept bits, which are now below the low 20 bits of ``head_first``, so the upper bits gain one and ``head_first`` moves 2^20 past ``next_psn``. No completion carries a PSN, and a resend in error only names a message ahead of the flushed ones, so nothing wrong left the block, but the span that the table's compares rely on was broken.
+     - minor
+     - The completion of a flushed message sets ``head_first`` to ``next_psn``, so ``head_first`` never passes ``next_psn``.
+     - rel unit testbench, where ``a_head_first_kept`` checks every completion. Without the fix it stops seeds 1, 2 and 9 within 2,700 cycles, and seed 9 first showed the case on ``a_table_span``.

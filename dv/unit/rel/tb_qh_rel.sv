@@ -62,6 +62,7 @@ module tb_qh_rel;
     logic [PSN_W-1:0]     recover;
     int                   acked;
     int                   timer_start;
+    int                   lerr_at;
   } entry_t;
 
   typedef struct {
@@ -183,6 +184,9 @@ module tb_qh_rel;
     logic       deferred;
     logic       fence;
     logic       fence_possible;
+    logic       in_window;
+    logic       lerr_race;
+    logic [WQE_IDX_W-1:0] wqe_span;
   } resp_t;
 
   typedef struct {
@@ -193,6 +197,8 @@ module tb_qh_rel;
 
   hold_t hold_log[$];
   int deferred_msgs = 0;
+  int adm_races = 0;
+  logic [WQE_IDX_W-1:0] wqe_span = '0;
   int timeout_entry = 0;
   int timeout_events = 0;
   int resends_total = 0;
@@ -301,7 +307,7 @@ module tb_qh_rel;
       end else break;
       if (m.request) requests_done++;
       void'(table_q[e].pop_front());
-      ent[e].head_first = m.last + 1'b1;
+      ent[e].head_first = m.flushed ? ent[e].next_psn : m.last + 1'b1;
       expect_q[e].push_back(c);
       ent[e].sq_comp = m.wqe + 1'b1;
     end
@@ -461,6 +467,7 @@ module tb_qh_rel;
         int e;
         e = find(tx.lerr_idx);
         lerr_cycle = cycle;
+        ent[e].lerr_at = cycle;
         if (!ent[e].error) go_error(e, tx.lerr_status, tx.lerr_psn);
         settle(e);
       end
@@ -479,6 +486,7 @@ module tb_qh_rel;
         r.idx = e;
         r.opcode = tx.msg_opcode;
         r.wqe = tx.msg_wqe_index;
+        r.wqe_span = tx.msg_wqe_index - ent[e].sq_comp;
         r.npkts = tx.msg_npkts;
         begin
           // Bounds from the completions the design may not have made yet
@@ -516,7 +524,11 @@ module tb_qh_rel;
         r = '{kind: R_ADM, snd: '0, default: 0};
         r.due = cycle + 3;
         r.idx = e;
-        r.ok = ent[e].error || ((tx.adm_psn - ent[e].una) < PSN_W'(window(e)));
+        r.in_window = (tx.adm_psn - ent[e].una) < PSN_W'(window(e));
+        r.ok = ent[e].error || r.in_window;
+        // A local error waits in the design's queue, and an admission taken in the same or the
+        // next cycle can be picked ahead of it, so it may still be answered by the window
+        r.lerr_race = ent[e].error && (cycle - ent[e].lerr_at) <= 1;
         resp_q.push_back(r);
       end
 
@@ -557,6 +569,7 @@ module tb_qh_rel;
             msg_busy[r.idx] = 0;
             if (rewind_refused && tx.msg_resp_valid && !tx.msg_resp_ok) ent[r.idx].wqe_next = r.wqe;
             last_msg_ok = tx.msg_resp_ok;
+            if (tx.msg_resp_valid && tx.msg_resp_ok && r.wqe_span > wqe_span) wqe_span = r.wqe_span;
             last_msg_fence = tx.msg_resp_fence;
             if (tx.msg_resp_valid && tx.msg_resp_fence) fence_refusals++;
             if (tx.msg_resp_valid && !tx.msg_resp_ok && !tx.msg_resp_fence && is_request(r.opcode))
@@ -579,7 +592,10 @@ module tb_qh_rel;
               fail($sformatf("first PSN %0h expected %0h", tx.msg_resp_psn, r.psn));
           end
           R_ADM: begin
-            if (!tx.adm_resp_valid || tx.adm_resp_ok != r.ok) fail($sformatf("admission answer %0b expected %0b (error %0b una %h)", tx.adm_resp_ok, r.ok, ent[r.idx].error, ent[r.idx].una));
+            if (tx.adm_resp_valid && tx.adm_resp_ok != r.ok && r.lerr_race &&
+                tx.adm_resp_ok == r.in_window)
+              adm_races++;
+            else if (!tx.adm_resp_valid || tx.adm_resp_ok != r.ok) fail($sformatf("admission answer %0b expected %0b (error %0b una %h)", tx.adm_resp_ok, r.ok, ent[r.idx].error, ent[r.idx].una));
           end
           R_CHAIN: begin
             chain_log.push_back('{has: tx.chain_resp_has, distance: tx.chain_resp_dist});
@@ -934,7 +950,10 @@ module tb_qh_rel;
         tx.msg_wqe_index <= ent[e].wqe_next;
         tx.msg_npkts <= is_request(opcode) ? 16'd1 : 16'($urandom_range(1, 6));
         tx.msg_cq <= 6'(e);
-        ent[e].wqe_next = ent[e].wqe_next + 1'b1;
+        // An inline WQE takes two send-queue slots
+        if (!is_request(opcode) && $urandom_range(0, 2) == 0)
+          ent[e].wqe_next = ent[e].wqe_next + 2'd2;
+        else ent[e].wqe_next = ent[e].wqe_next + 1'b1;
         msg_busy[e] = 1;
         do @(posedge clk); while (!tx.msg_ready);
       end else if (want_adm) begin
@@ -1086,6 +1105,7 @@ module tb_qh_rel;
     for (int i = 0; i < N_IDX; i++) begin
       ent[i].idx = CTX_IDX_W'(i * 37 + 5);
       ent[i].pins = 0;
+      ent[i].lerr_at = -100;
       msg_busy[i] = 0;
       closes_expected[i] = 0;
       closes_seen[i] = 0;
@@ -1121,6 +1141,10 @@ module tb_qh_rel;
     tx.msg_fence <= 1'b0;
     cqe.ready <= 1'b1;
     @(posedge clk);
+    // A refill cut off by the end of the stimulus leaves its fill valid, and a fill goes ahead of
+    // every other source. It was taken once by now.
+    fill.fill_valid <= 1'b0;
+    refilling = 1'b0;
 
     // Drain: acknowledge everything that was sent, then flush what was never sent
     for (int round = 0; round < 4; round++) begin
@@ -1180,8 +1204,11 @@ module tb_qh_rel;
     $display("random phase: %0d answers matched, %0d ignored, %0d reads and atomics completed, %0d fence refusals, %0d refusals past six requests, %0d VC 1 chains",
              answers_matched, answers_ignored, requests_done, fence_refusals, request_refusals,
              rsp_chains);
-    $display("random phase: %0d NAK resends, %0d excused by a later acknowledgment, %0d cuts, %0d growths",
-             nak_resends, naks_excused, cuts, growths);
+    $display("random phase: %0d NAK resends, %0d excused by a later acknowledgment, %0d cuts, %0d growths, %0d admissions answered ahead of a local error",
+             nak_resends, naks_excused, cuts, growths, adm_races);
+    $display("random phase: a message started %0d WQE slots past the next to complete", wqe_span);
+    // The table allows 15 at most, and stride-one work would stop at 7
+    if (wqe_span < 10) fail($sformatf("messages started at most %0d WQE slots ahead", wqe_span));
 
     // Lost NAKs give one resend each, and an unsent or acknowledged PSN is ignored
     begin

@@ -332,8 +332,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   conn 300 is then visited alone and pays its 4,096-unit debt in about 4,096 visits. The test's
   bound assumes that 301 stays listed, so it does not show whether fast-path units are charged.
   The test was not run on the RTL before the debt change.
-- Unit testbench `rel` seed 9 stops on `a_table_span` in qh_rel_chk. It was seen on the tree
-  with the 13-bit chains, was not run on the tree before them, and has not been diagnosed.
 - Unit testbench `reseq` seed 8: the lost NAK described under the owed-NAK weakness below.
 
 Other weaknesses:
@@ -362,8 +360,12 @@ Other weaknesses:
   seen in a test). An evicted entry stays in the eviction queue for one acknowledgment per owed
   NAK.
 - qh_rel message slots keep the low 20 bits of their last PSN and the low 5 bits of their WQE
-  index. That relies on messages starting in send-queue order within 31 WQEs of `sq_comp`, which
-  the checker asserts in simulation only.
+  index. That relies on qh_tx starting every work item of a connection in send-queue order,
+  invalid and flushed ones included, which qh_rel cannot check by itself. A start is taken only
+  while the table holds fewer than eight messages, each of at most two send-queue slots, so a
+  start lies at most 15 WQE indices past `sq_comp` against the 31 the kept bits allow. The rel unit
+  testbench, which gives a third of its writes two slots, reaches 11 to 14 on seeds 1 to 20. The
+  checker asserts both spans in simulation only.
 - Why holding the responder's retry-later NAK made `read_loss` seed 311 hang in an earlier trial
   was not found. The design no longer holds any NAK.
 - The zero-initial-value repeats of `make test` do not vary the X-assign values, which Verilator
