@@ -88,6 +88,8 @@ module tb_qh_sq_lists;
   int visits_seen;
   int frees_seen;
   int cycle;
+  int phase_start;
+  bit fresh;
 
   function automatic void error(string text);
     errors++;
@@ -168,6 +170,14 @@ module tb_qh_sq_lists;
       finish_valid <= 1'b0;
       visit_allowed <= 1'b0;
       outstanding = 0;
+      // An insert waits for the first cycle after the reset
+      if (fresh) begin
+        insert_valid <= 1'b1;
+        insert_slot <= SLOT_W'(free_slots.pop_front());
+        insert_conn <= CONN_W'($urandom);
+        insert_dest <= DEST_W'($urandom_range(dests - 1, 0));
+        fresh = 0;
+      end
     end else begin
       if (visit_start) outstanding++;
       if (insert_valid && insert_ready) insert_valid <= 1'b0;
@@ -176,8 +186,8 @@ module tb_qh_sq_lists;
         outstanding--;
       end
 
-      if ((!insert_valid || insert_ready) && free_slots.size() > 16 && cycle < FILL_CYCLES &&
-          $urandom_range(99, 0) < 40) begin
+      if ((!insert_valid || insert_ready) && free_slots.size() > 16 &&
+          cycle - phase_start < FILL_CYCLES && $urandom_range(99, 0) < 40) begin
         insert_valid <= 1'b1;
         insert_slot <= SLOT_W'(free_slots.pop_front());
         insert_conn <= CONN_W'($urandom);
@@ -192,7 +202,7 @@ module tb_qh_sq_lists;
         finish_dest <= DEST_W'(done.dest);
         finish_head <= SLOT_W'(done.head);
         finish_deficit <= deficit_t'($urandom_range(200, 0) - 100);
-        finish_remove <= $urandom_range(99, 0) < ((cycle < FILL_CYCLES) ? 30 : 70);
+        finish_remove <= $urandom_range(99, 0) < ((cycle - phase_start < FILL_CYCLES) ? 30 : 70);
       end
 
       // Registered here, so a start in this cycle counts as well
@@ -201,18 +211,45 @@ module tb_qh_sq_lists;
     end
   end
 
-  initial begin
-    int choices[6] = '{1, 2, 3, 8, 64, 200};
-    dests = choices[$urandom_range(5, 0)];
+  function automatic void restart_reference();
+    lists.delete();
+    ring_dest.delete();
+    ring_deficit.delete();
+    expected_visits.delete();
+    expected_frees.delete();
+    returned.delete();
+    free_slots.delete();
     for (int i = 0; i < N_SLOTS; i++) free_slots.push_back(i);
     free_slots.shuffle();
-    $display("%0d destinations", dests);
+  endfunction
+
+  // The engine is reset once in the middle of its fill, with lists, tails and bitmap words left
+  // in the RAMs, and must then start from empty lists and take an insert in the first cycle
+  initial begin
+    int choices[6] = '{1, 2, 3, 8, 64, 200};
+    int reset_at;
+    int visits_before;
+    dests = choices[$urandom_range(5, 0)];
+    reset_at = $urandom_range(20000, 5000);
+    restart_reference();
+    $display("%0d destinations, reset after %0d cycles", dests, reset_at);
     repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (reset_at) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    restart_reference();
+    $display("reset with %0d operations and %0d visits done", operations, visits_seen);
+    phase_start = cycle;
+    visits_before = visits_seen;
+    fresh = 1;
+    @(posedge clk);
     rst_n <= 1'b1;
     repeat (CYCLES) @(posedge clk);
     $display("%0d operations, %0d visits, %0d slots freed, %0d errors", operations, visits_seen,
              frees_seen, errors);
-    if (visits_seen < MIN_VISITS) error($sformatf("only %0d visits", visits_seen));
+    if (visits_seen - visits_before < MIN_VISITS)
+      error($sformatf("only %0d visits after the reset", visits_seen - visits_before));
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;
