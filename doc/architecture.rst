@@ -246,26 +246,29 @@ word. The new word is written from flops a cycle later, so the next two operatio
 those flops rather than the RAM. A word whose summary bit is clear is taken as zero, so a bit
 left in the RAM from before a reset is never promoted.
 
-An inline doorbell is decided in the same stage. When its context hits, its connection is not
-held and no earlier WQE is left to fetch, the stage moves ``sq_fetch`` over both slots of the
-inline WQE and hands the prefetcher a ready work item that names the window. That item goes into
-the work queue ahead of the emission stage, straight away when there is room. It cannot overtake
-an earlier WQE of its connection, because the stage takes this path only while no descriptor read
-of that cache entry is in flight. Any other inline doorbell is applied as a plain one, and its
-window is given back to ``qh_host`` one cycle later. A lookup answer that finds the answer queue
-empty and the group stage free goes straight into the stage.
+An inline doorbell is decided in the same stage. When its context hits, its connection is not held,
+owes less than its quantum and has no earlier WQE left to fetch, the stage moves ``sq_fetch`` over
+both slots of the inline WQE and hands the prefetcher a ready work item that names the window. That
+item goes into the work queue ahead of the emission stage, straight away when there is room. It
+cannot overtake an earlier WQE of its connection, because the stage takes this path only while no
+descriptor read of that cache entry is in flight. Any other inline doorbell is applied as a plain
+one, and its window is given back to ``qh_host`` one cycle later. A lookup answer that finds the
+answer queue empty and the group stage free goes straight into the stage.
 
 A connection that becomes active first tries a fast path, fetching up to four WQEs at once, and
-enters a list only if posted work remains. The units of the WQEs it sends are added to its
-entry's debt as their work items leave, and each visit charges and clears the debt. A
-connection that still owes units when it becomes active skips the fast path and enters its list,
-so its first visit charges them. Without this, a connection that posts a few large WQEs whenever
-it is idle would never be visited and never charged. The inline fast path adds its one unit to
-the debt and is kept. The debt starts at zero when an entry is filled, so units still owed at an
-eviction are not charged. Descriptor reads of 1 to 4 beats go into reserved,
-consecutive places of a 32-entry prefetch buffer with up to 8 reads in flight. The buffer is
-emitted strictly in reservation order, so work items leave in scheduling order. Each place holds
-one long pin that leaves with its work item, and data slots of inline WQEs are skipped or dropped.
+enters a list only if posted work remains. The units of the WQEs it sends are added to its entry's
+debt as their work items leave, and each visit charges and clears the debt. A connection that still
+owes units when it becomes active skips the fast path and enters its list, so its first visit
+charges them. Without this, a connection that posts a few large WQEs whenever it is idle would
+never be visited and never charged. The inline fast path adds its one unit to the debt, and it is
+taken only while the debt is below the connection's quantum. A connection that sends nothing but
+inline WQEs therefore still enters its list once it owes a quantum, and pays at its next visit. The
+debt starts at zero when an entry is filled, so units still owed at an eviction are not charged.
+
+Descriptor reads of 1 to 4 beats go into reserved, consecutive places of a 32-entry prefetch buffer
+with up to 8 reads in flight. The buffer is emitted strictly in reservation order, so work items
+leave in scheduling order. Each place holds one long pin that leaves with its work item, and data
+slots of inline WQEs are skipped or dropped.
 
 ================================================ ============================================
 Path                                             Cycles

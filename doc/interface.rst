@@ -629,8 +629,9 @@ before the doorbell, with opcode 3, the same length as ``INLINE_LEN`` and the sa
 
 The doorbell takes the fast path when the context lookup of its connection returns the record (a
 hit, or a miss once the record has been fetched), no earlier WQE is left to fetch (``sq_fetch``
-equals ``i``), and the connection is not held at the scheduler by its window, its message table,
-pacing, its path or an error. The latency target applies to a hit. The block then moves ``sq_fetch`` over
+equals ``i``), the connection owes fewer DRR units than its quantum (see Send scheduling), and it
+is not held at the scheduler by its window, its message table, pacing, its path or an error. The
+latency target applies to a hit. The block then moves ``sq_fetch`` over
 both slots without reading them and copies the window straight into the packet, with no read of
 host memory and no translation. The first transmission never looks at the send queue, so the block
 takes whatever the two slots before the doorbell's producer index hold as this send. Neither slot
@@ -663,11 +664,14 @@ are served round robin, and destinations are served by deficit round robin in 64
 quantum ``quantum`` (0 means 64 units, 4,096 bytes). At each visit the credit is the deficit plus
 the quantum minus the units of the WQEs the connection has sent since its previous visit
 (``ceil(length / 64)`` per WQE, at most 8,191). A connection that still owes such units when it
-becomes active is fetched from only by visits, so its first visit charges them. With credit above
-zero the visit fetches up to four consecutive WQEs of the connection, and the deficit becomes the
-smaller of credit and quantum. Otherwise nothing is fetched and the deficit becomes the larger of
-credit and -8,192. Up to 1,024 connections are active in the lists. A connection that finds them
-full waits and gets the next free place in order of connection number from a rotating start.
+becomes active is fetched from only by visits, so its first visit charges them. The one exception
+is an inline doorbell, which may still take the fast path while the connection owes fewer units
+than its quantum. Units still owed when the context of the connection is evicted are not charged.
+With credit above zero the visit fetches up to four consecutive WQEs of the connection, and the
+deficit becomes the smaller of credit and quantum. Otherwise nothing is fetched and the deficit
+becomes the larger of credit and -8,192. Up to 1,024 connections are active in the lists. A
+connection that finds them full waits and gets the next free place in order of connection number
+from a rotating start.
 
 Work of one connection is sent in WQE index order. A WQE whose descriptor read returns an AXI
 error completes with status 5.

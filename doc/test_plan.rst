@@ -386,6 +386,12 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        quantum 64 and towards node 2, works through 400 writes of 4 KB. Until 301 is done, 300 may
        send no more than a 64th of the bytes of 301 plus one burst of 256 KB, so each of its
        fast-path activations must be charged by a later visit.
+   * - inline_owed
+     - Connection 120 (quantum 1) and connection 121 (quantum 64) are each cached by a 64-byte
+       write, which leaves one unit owed on both, and then make three inline sends of 64 bytes in
+       turn. A probe counts the descriptor reads of ``qh_sq`` from each send queue. Every send of
+       120 must be read from its send queue, because it owes its quantum, and no send of 121 may
+       be, each within the 30-cycle latency target.
    * - read_sizes
      - Reads of 1 byte to 64 KB on two connections, at random alignments of the remote source and
        the local sink across pages, with a random ``MAX_PAYLOAD`` of 10 to 12 on both instances.

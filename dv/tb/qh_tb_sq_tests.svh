@@ -214,3 +214,59 @@
                          allowed));
     env.wait_done(2000000);
   endtask
+
+  // Descriptor reads of qh_sq from the send queue of one connection so far
+  function automatic int unsigned sq_reads_of(int n, int conn);
+    longint key;
+    key = qh_tb_sq_pkg::read_key(n, model.nodes[n].conns[conn].sq_base);
+    return qh_tb_sq_pkg::descriptor_reads.exists(key) ? qh_tb_sq_pkg::descriptor_reads[key] : 0;
+  endfunction
+
+  // Connection owed (quantum 1) and connection spare (quantum 64) are each cached by a 64-byte
+  // write, which leaves one unit owed on both. An inline doorbell takes the fast path only while
+  // its connection owes less than its quantum, so every inline send of owed is read from its
+  // send queue and fetched by a visit, and those of spare take the fast path and read nothing.
+  task automatic test_inline_owed();
+    localparam int SENDS = 3;
+    int owed;
+    int spare;
+    int latency;
+    int unsigned reads_before;
+    start(12);
+    inline_start();
+    owed = 120;
+    spare = 121;
+    env.connect(0, owed, 1, 320, 0, 0);
+    env.connect(0, spare, 1, 321, 0, 1);
+    set_quantum(0, owed, 1);
+    env.post_std(0, owed, 64);
+    env.post_std(0, spare, 64);
+    env.wait_done(100000);
+    env.cycles(500);
+
+    for (int i = 0; i < SENDS; i++) begin
+      reads_before = sq_reads_of(0, owed);
+      inline_one(0, owed, 0, 64, latency);
+      $display("inline owed: conn %0d send %0d, %0d cycles, %0d descriptor reads", owed, i,
+               latency, sq_reads_of(0, owed) - reads_before);
+      if (sq_reads_of(0, owed) == reads_before)
+        sb.error($sformatf("conn %0d owes its quantum, yet inline send %0d read no descriptor",
+                           owed, i));
+      env.cycles(200);
+
+      reads_before = sq_reads_of(0, spare);
+      inline_one(0, spare, 1, 64, latency);
+      $display("inline owed: conn %0d send %0d, %0d cycles, %0d descriptor reads", spare, i,
+               latency, sq_reads_of(0, spare) - reads_before);
+      if (sq_reads_of(0, spare) != reads_before)
+        sb.error($sformatf("conn %0d owes less than its quantum, yet inline send %0d read %0d descriptors",
+                           spare, i, sq_reads_of(0, spare) - reads_before));
+      if (latency < 0 || latency > INLINE_LATENCY_LIMIT)
+        sb.error($sformatf("conn %0d: fast-path inline send %0d took %0d cycles", spare, i,
+                           latency));
+      env.cycles(200);
+    end
+    wait_sends(400000);
+    inline_final();
+    inline_stats(0);
+  endtask

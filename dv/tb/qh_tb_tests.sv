@@ -726,6 +726,7 @@ class qh_tb_tests;
       "visit_busy_set": test_visit_busy_set();
       "hold_single": test_hold_single();
       "drr_burst": test_drr_burst();
+      "inline_owed": test_inline_owed();
       // 8 MB, as the throughput target is measured over at least that much
       "throughput": test_throughput(128, 190, 0);
       "loss_throughput": begin

@@ -88,6 +88,7 @@ module qh_sq_decide
   logic signed [DRR_W-1:0] credit;
   deficit_t credit_kept;
   deficit_t credit_carried;
+  logic owes_little;
 
   assign is_hit = (g1_status == CTX_HIT);
   assign is_db = (g1_req.kind == REQ_DOORBELL);
@@ -167,10 +168,13 @@ module qh_sq_decide
       deficit_t'(credit);
 
   // Inline fast path: the doorbell's WQE is the only one left to fetch, so the two slots before pi
-  // are taken without a read and the work item names the window
+  // are taken without a read and the work item names the window. Its unit is charged at a later
+  // visit, so a connection that owes a quantum or more goes through its list instead. Without
+  // this, a connection sending only inline WQEs would never be visited and never charged.
+  assign owes_little = (g_debt < DEBT_W'(g1_quantum));
   assign fast_index = g1_req.pi - WQE_IDX_W'(2);
   assign fast_take = is_hit && is_db && g1_req.is_inline && enable && pi_ok && !g_error &&
-      !g_blocked && !g_stranded && avail_two && fetch_clear && fast_room;
+      !g_blocked && !g_stranded && owes_little && avail_two && fetch_clear && fast_room;
   assign fast_units = (g1_req.inline_len == '0) ? '0 : DEBT_W'(1);
 
   always_comb begin
