@@ -669,9 +669,12 @@ is an inline doorbell, which may still take the fast path while the connection o
 than its quantum. Units still owed when the context of the connection is evicted are not charged.
 With credit above zero the visit fetches up to four consecutive WQEs of the connection, and the
 deficit becomes the smaller of credit and quantum. Otherwise nothing is fetched and the deficit
-becomes the larger of credit and -8,192. Up to 1,024 connections are active in the lists. A
-connection that finds them full waits and gets the next free place in order of connection number
-from a rotating start.
+becomes the larger of credit and -8,192. A held connection leaves its list (see Reliability), and a
+destination whose list is empty leaves the DRR ring and comes back with a deficit of zero. Deficit
+round robin therefore shares the links only among destinations that have a connection in their
+list, and a destination visited alone gains its quantum at every visit. Up to 1,024 connections are
+active in the lists. A connection that finds them full waits and gets the next free place in order
+of connection number from a rotating start.
 
 Work of one connection is sent in WQE index order. A WQE whose descriptor read returns an AXI
 error completes with status 5.

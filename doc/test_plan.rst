@@ -382,10 +382,13 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        promotion. Each round must finish, and the stall limit is 20,000 cycles.
    * - drr_burst
      - Four instances (``+nodes=4``). Connection 300 of node 0, quantum 1 and towards node 1,
-       rings four 64 KB writes behind one doorbell whenever it is idle, while connection 301,
-       quantum 64 and towards node 2, works through 400 writes of 4 KB. Until 301 is done, 300 may
-       send no more than a 64th of the bytes of 301 plus one burst of 256 KB, so each of its
-       fast-path activations must be charged by a later visit.
+       rings four 64 KB writes behind one doorbell whenever it is idle, while eight connections
+       towards node 2, quantum 64, work through 48 writes of 4 KB each posted behind one doorbell.
+       Until they are done, 300 may send no more than a 64th of their bytes plus one burst of
+       256 KB, so the burst its first activation fetches on the fast path must be charged by its
+       later visits. A held connection leaves its list, and the bound holds only while node 2 has
+       a connection in its list. Eight connections keep it there, and a probe counts the cycles in
+       which qh_rel held all eight, which a failure reports.
    * - inline_owed
      - Connection 120 (quantum 1) and connection 121 (quantum 64) are each cached by a 64-byte
        write, which leaves one unit owed on both, and then make three inline sends of 64 bytes in
@@ -527,7 +530,10 @@ choice of operation at issue. It checks the destination and deficit of every vis
 ring order, its head slot and connection against the list, and every freed slot against the
 removed head. Inserts, finishes (30 % removals while the lists fill, 70 % after) and visits with up
 to three in flight run for 80,000 cycles on 1, 2, 3, 8, 64 or 200 destinations, picked by the seed.
-With few destinations, operations on one list meet in the pipeline at every distance.
+With few destinations, operations on one list meet in the pipeline at every distance. Before that
+run the engine is reset 5,000 to 20,000 cycles into a fill, with its RAMs left as they are, and the
+reference starts again from empty lists. An insert is presented in the first cycle after the
+reset, and at least 1,000 visits must follow it.
 
 The ``sq_pending`` testbench keeps the set of connections given to the bitmap and not yet taken.
 Every connection a take returns must be in the set, ``pending_any`` must be high while the set is

@@ -154,17 +154,21 @@
   endtask
 
   // Connection a of node 0 (quantum 1, towards node 1) rings four 64 KB writes behind one doorbell
-  // whenever it is idle, while connection b (quantum 64, towards node 2) keeps a backlog of 4 KB
-  // writes. Deficit round robin must charge a for every burst, so until b is done a may send no
-  // more than one burst beyond a 64th of the bytes of b.
+  // whenever it is idle, while eight connections towards node 2 (quantum 64) work through a
+  // backlog of 4 KB writes posted behind one doorbell each. A held connection leaves its list, so
+  // node 2 stays in the DRR ring only while one of the eight is not held, and the probe counts the
+  // cycles in which all of them were. Deficit round robin must charge a for every burst, its
+  // fast-path burst included, so until the backlog is done a may send no more than one burst
+  // beyond a 64th of the bytes sent towards node 2.
   task automatic test_drr_burst();
     localparam int BURST_BYTES = 4 * 65536;
-    localparam int B_WRITES = 400;
+    localparam int B_CONNS = 8;
+    localparam int B_WRITES = 48;
     int a;
-    int b;
+    int b[$];
     int a_bursts;
     bit a_busy;
-    bit b_posted;
+    bit b_done;
     longint unsigned a_bytes;
     longint unsigned b_bytes;
     longint unsigned allowed;
@@ -175,22 +179,22 @@
     end
     qh_tb_pkg::knobs.stall_limit = 100000;
     a = 300;
-    b = 301;
     env.connect(0, a, 1, 300, 0, 0);
-    env.connect(0, b, 2, 301, 0, 0);
     set_quantum(0, a, 1);
+    for (int i = 0; i < B_CONNS; i++) begin
+      b.push_back(301 + i);
+      env.connect(0, b[i], 2, 301 + i, 0, i % N_PATHS);
+    end
+    qh_tb_sq_pkg::watch_set(0, b);
 
-    b_posted = 0;
-    fork
-      begin
-        for (int k = 0; k < B_WRITES; k++) env.post_std(0, b, 4096);
-        b_posted = 1;
-      end
-    join_none
+    foreach (b[i]) begin
+      for (int k = 0; k < B_WRITES; k++) post_held(0, b[i], 4096, k == B_WRITES - 1);
+    end
 
     a_bursts = 0;
     a_busy = 0;
-    while (!(b_posted && model.nodes[0].conns[b].pending.size() == 0)) begin
+    b_done = 0;
+    while (!b_done) begin
       if (model.nodes[0].conns[a].pending.size() == 0) begin
         if (a_busy) a_bursts++;
         // Past the limit the check below fails anyway, and the destination region stays in bounds
@@ -202,16 +206,21 @@
         end
       end
       env.cycles(16);
+      b_done = 1;
+      foreach (b[i]) if (model.nodes[0].conns[b[i]].pending.size() != 0) b_done = 0;
     end
 
     a_bytes = longint'(a_bursts) * BURST_BYTES;
-    b_bytes = longint'(B_WRITES) * 4096;
+    b_bytes = longint'(B_CONNS) * B_WRITES * 4096;
     allowed = b_bytes / 64 + BURST_BYTES;
-    $display("drr burst: conn %0d sent %0d bytes in %0d bursts, conn %0d sent %0d, %0d allowed", a,
-             a_bytes, a_bursts, b, b_bytes, allowed);
+    $display("drr burst: conn %0d sent %0d bytes in %0d bursts, %0d connections to node 2 sent %0d, %0d allowed, all held for %0d cycles",
+             a, a_bytes, a_bursts, B_CONNS, b_bytes, allowed, qh_tb_sq_pkg::all_held_cycles);
+    // Node 2 out of the ring would let a be visited alone, which the bound does not allow for
     if (a_bytes > allowed)
-      sb.error($sformatf("conn %0d sent %0d bytes against %0d allowed by its quantum", a, a_bytes,
-                         allowed));
+      sb.error($sformatf("conn %0d sent %0d bytes against %0d allowed by its quantum (all connections towards node 2 held for %0d cycles)",
+                         a, a_bytes, allowed, qh_tb_sq_pkg::all_held_cycles));
+    b.delete();
+    qh_tb_sq_pkg::watch_set(-1, b);
     env.wait_done(2000000);
   endtask
 
