@@ -439,8 +439,8 @@ below are the cases the two documents get wrong or leave open around it.
    * - L2
      - Connection C of destination D1 posts four WQEs of 256 KB (4,096 units each) with one doorbell whenever it is idle. Each activation takes the fast path, fetches all four and leaves no posted work, so C never enters a list, is never visited and is never charged its 16,384 units. Nothing D1 sends is weighed against destination D2, whose backlogged connection with quantum 64 is charged for every 4 KB it sends, so deficit round robin no longer shares the links between the two. The same charge is lost when a listed connection is removed by the visit that fetched its last WQEs, because units are charged only at the connection's next visit.
      - major
-     - The debt of the connection's cache entry is no longer dropped. An activation whose debt is above zero skips the fast path and enters its list, and its first visit charges the debt. The inline fast path is kept and adds its one unit. The debt starts at zero when an entry is filled, so units owed at an eviction are still lost.
-     - top-level test drr_burst (seed 128, four instances): a connection of quantum 1 that rings four 64 KB writes whenever it is idle against a backlogged one of quantum 64 towards another node. It fails, because the other connection leaves the DRR ring whenever it holds four messages, and its bound does not allow for that (README known issues).
+     - The debt of the connection's cache entry is no longer dropped. An activation whose debt is above zero skips the fast path and enters its list, and its first visit charges the debt. The inline fast path adds its one unit and is taken only while the debt is below the connection's quantum, so a connection that sends nothing but inline WQEs still enters its list once it owes a quantum. The debt starts at zero when an entry is filled, so units owed at an eviction are still lost, which the specification now says.
+     - top-level test drr_burst (seed 128, four instances): a connection of quantum 1 that rings four 64 KB writes whenever it is idle against eight backlogged connections of quantum 64 towards another node, eight so that a hold of one does not take that node out of the DRR ring. Top-level test inline_owed (seed 129): inline sends of a connection that owes its quantum must be read from the send queue.
    * - L3
      - Connection C is listed in slot 12 of destination D with posted work when software drops it with ``CTX_CMD`` and rewrites its record with ``state`` 0, for example to rebuild it after an error before the visit that would remove it. A listed connection holds no pin, so the command succeeds. The next doorbell activates C into slot 40 of D, and C is now visited twice a round. Once a visit through one slot removes C and sets it idle, the visit through the other slot meets a connection that is not listed, and neither document says what that visit does. If it rotates, the slot stays taken by an idle connection, and each later activation of C adds another slot.
      - minor
@@ -450,7 +450,7 @@ below are the cases the two documents get wrong or leave open around it.
      - An idle connection rings a doorbell for one WQE 100 cycles after ``rst_n`` rises. The specification says the scheduler clears its destination table in the 4,096 cycles after reset and the connection waits as pending, while the microarchitecture clears no RAM and takes inserts from the first cycle, so the documents give two different first fetches for the same case. Neither says how the pending bitmap reads a word left from before the reset. If connection 5 was pending at the reset and connection 7 of the same word is set afterwards, the read-modify-write keeps bit 5, and connection 5 is promoted with no doorbell since the reset.
      - minor
      - The specification takes the microarchitecture's rule, so doorbells are taken and scheduled from the first cycle after reset. No RTL change was needed. The pending bitmap reads a word as zero while its summary bit is clear, and the summary is reset, so a bit left from before the reset is never promoted.
-     - unit testbench sq_pending (seeds 1 to 6), which sets a bit, resets the bitmap, sets another bit of the same word and expects only that one back. The doorbell in the first cycles after reset has no directed test.
+     - unit testbench sq_pending (seeds 1 to 6), which sets a bit, resets the bitmap, sets another bit of the same word and expects only that one back. Unit testbench sq_lists (seeds 1 to 6), which resets the list engine in the middle of a fill with its RAMs left as they are and inserts in the first cycle after the reset. A doorbell in the first cycles after reset has no directed top-level test.
 
 Pinned connections
 ------------------

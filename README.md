@@ -218,7 +218,9 @@ qh_sq moved from -638 ps to +735 ps. Its group stage now reads the stage copy of
 cycle early, in a pick stage, and takes the word through a register, and the decision works out
 the work left, the burst limits and the new `sq_fetch` for both producer indices and both skip
 choices before the late tests pick one. The worst path now runs from the emission register
-`e1_place` of the prefetch buffer into the DRR debt of a cache entry (1,757 ps).
+`e1_place` of the prefetch buffer into the DRR debt of a cache entry (1,757 ps). The compare of
+the debt against the quantum that the inline fast path now makes was added after that run and has
+not been synthesized.
 
 ## Known issues
 
@@ -339,12 +341,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   not pinned to it fall from 15,836 to 3,202 bytes per 1,000 cycles, with one window of 0, and
   they placed only 15,836 of the 20,000 bytes offered per 1,000 cycles before the outage. Sprayed
   conn 1153 also sent request PSN `bdf3b5` a second time without the retrans flag. Not diagnosed.
-- `drr_burst` seed 128 (`+nodes=4`): conn 300 (quantum 1) finished two bursts, 524,288 bytes,
-  against 287,744 allowed while conn 301 sent 1,638,400. Conn 301 has one-packet messages and
-  reaches four messages in its table most of the time, so it leaves its list and the DRR ring, and
-  conn 300 is then visited alone and pays its 4,096-unit debt in about 4,096 visits. The test's
-  bound assumes that 301 stays listed, so it does not show whether fast-path units are charged.
-  The test was not run on the RTL before the debt change.
 - Unit testbench `rel` seed 9 stops on `a_table_span` in qh_rel_chk. It was seen on the tree
   with the 13-bit chains, was not run on the tree before them, and has not been diagnosed.
 - Unit testbench `reseq` seed 8: the lost NAK described under the owed-NAK weakness below.
@@ -363,10 +359,12 @@ Other weaknesses:
 - A grouping change can still be draining after the traffic of `mode_cycle` and `one_path` is
   done, so those tests wait for its markers (up to 20,000 and 4,000 cycles). How long the drain
   takes was not measured.
-- The review of the list engine (design review rows L1 to L4) found a connection removed from its
-  list for a hold that no unblock brings back, a fast path that bypasses deficit round robin, a
-  connection that can be listed twice after a rebuild, and two documents that disagree on the
-  scheduler after reset. None is fixed or tested yet.
+- Of the list-engine review (design review rows L1 to L4), row L3 is still open. A listed
+  connection that software drops and rewrites with `state` 0 and then rings again is visited
+  through both of its slots, twice a round, until one of those visits finds no work. No test
+  covers this case. Rows L1 and L4 needed no RTL change and are covered by `hold_single` and the
+  reset cases of the `sq_lists` and `sq_pending` testbenches, and row L2 by `drr_burst` and
+  `inline_owed`.
 - Owed NAKs: each cached connection keeps six owed places. In the record-pool phase of the
   qh_reseq unit testbench about 640 NAKs per run found no free place and were left to the
   sender's timer, because retry-later NAKs that wait behind a refused PSN hold places. A clear
@@ -408,9 +406,6 @@ Other weaknesses:
   places its back-to-back unblocks with `force`.
 - The DRR debt of a connection is kept in its cache entry and starts at zero on a fill, so units
   still owed when the entry is evicted are never charged.
-- A listed connection that software drops and rewrites with `state` 0 and then rings again is
-  visited through both of its slots, twice a round, until one of those visits finds no work. No
-  test covers this case.
 - Long files: qh_rx, qh_tx, qh_tx_chk and qh_rel are past the split guideline.
 - The message model took 79 s of its 300 s limit (270,325 states) on eight threads of a loaded
   machine (`make model`).
