@@ -154,17 +154,21 @@
   endtask
 
   // Connection a of node 0 (quantum 1, towards node 1) rings four 64 KB writes behind one doorbell
-  // whenever it is idle, while connection b (quantum 64, towards node 2) keeps a backlog of 4 KB
-  // writes. Deficit round robin must charge a for every burst, so until b is done a may send no
-  // more than one burst beyond a 64th of the bytes of b.
+  // whenever it is idle, while eight connections towards node 2 (quantum 64) work through a
+  // backlog of 4 KB writes posted behind one doorbell each. A held connection leaves its list, so
+  // node 2 stays in the DRR ring only while one of the eight is not held, and the probe counts the
+  // cycles in which all of them were. Deficit round robin must charge a for every burst, its
+  // fast-path burst included, so until the backlog is done a may send no more than one burst
+  // beyond a 64th of the bytes sent towards node 2.
   task automatic test_drr_burst();
     localparam int BURST_BYTES = 4 * 65536;
-    localparam int B_WRITES = 400;
+    localparam int B_CONNS = 8;
+    localparam int B_WRITES = 48;
     int a;
-    int b;
+    int b[$];
     int a_bursts;
     bit a_busy;
-    bit b_posted;
+    bit b_done;
     longint unsigned a_bytes;
     longint unsigned b_bytes;
     longint unsigned allowed;
@@ -175,22 +179,22 @@
     end
     qh_tb_pkg::knobs.stall_limit = 100000;
     a = 300;
-    b = 301;
     env.connect(0, a, 1, 300, 0, 0);
-    env.connect(0, b, 2, 301, 0, 0);
     set_quantum(0, a, 1);
+    for (int i = 0; i < B_CONNS; i++) begin
+      b.push_back(301 + i);
+      env.connect(0, b[i], 2, 301 + i, 0, i % N_PATHS);
+    end
+    qh_tb_sq_pkg::watch_set(0, b);
 
-    b_posted = 0;
-    fork
-      begin
-        for (int k = 0; k < B_WRITES; k++) env.post_std(0, b, 4096);
-        b_posted = 1;
-      end
-    join_none
+    foreach (b[i]) begin
+      for (int k = 0; k < B_WRITES; k++) post_held(0, b[i], 4096, k == B_WRITES - 1);
+    end
 
     a_bursts = 0;
     a_busy = 0;
-    while (!(b_posted && model.nodes[0].conns[b].pending.size() == 0)) begin
+    b_done = 0;
+    while (!b_done) begin
       if (model.nodes[0].conns[a].pending.size() == 0) begin
         if (a_busy) a_bursts++;
         // Past the limit the check below fails anyway, and the destination region stays in bounds
@@ -202,15 +206,76 @@
         end
       end
       env.cycles(16);
+      b_done = 1;
+      foreach (b[i]) if (model.nodes[0].conns[b[i]].pending.size() != 0) b_done = 0;
     end
 
     a_bytes = longint'(a_bursts) * BURST_BYTES;
-    b_bytes = longint'(B_WRITES) * 4096;
+    b_bytes = longint'(B_CONNS) * B_WRITES * 4096;
     allowed = b_bytes / 64 + BURST_BYTES;
-    $display("drr burst: conn %0d sent %0d bytes in %0d bursts, conn %0d sent %0d, %0d allowed", a,
-             a_bytes, a_bursts, b, b_bytes, allowed);
+    $display("drr burst: conn %0d sent %0d bytes in %0d bursts, %0d connections to node 2 sent %0d, %0d allowed, all held for %0d cycles",
+             a, a_bytes, a_bursts, B_CONNS, b_bytes, allowed, qh_tb_sq_pkg::all_held_cycles);
+    // Node 2 out of the ring would let a be visited alone, which the bound does not allow for
     if (a_bytes > allowed)
-      sb.error($sformatf("conn %0d sent %0d bytes against %0d allowed by its quantum", a, a_bytes,
-                         allowed));
+      sb.error($sformatf("conn %0d sent %0d bytes against %0d allowed by its quantum (all connections towards node 2 held for %0d cycles)",
+                         a, a_bytes, allowed, qh_tb_sq_pkg::all_held_cycles));
+    b.delete();
+    qh_tb_sq_pkg::watch_set(-1, b);
     env.wait_done(2000000);
+  endtask
+
+  // Descriptor reads of qh_sq from the send queue of one connection so far
+  function automatic int unsigned sq_reads_of(int n, int conn);
+    longint key;
+    key = qh_tb_sq_pkg::read_key(n, model.nodes[n].conns[conn].sq_base);
+    return qh_tb_sq_pkg::descriptor_reads.exists(key) ? qh_tb_sq_pkg::descriptor_reads[key] : 0;
+  endfunction
+
+  // Connection owed (quantum 1) and connection spare (quantum 64) are each cached by a 64-byte
+  // write, which leaves one unit owed on both. An inline doorbell takes the fast path only while
+  // its connection owes less than its quantum, so every inline send of owed is read from its
+  // send queue and fetched by a visit, and those of spare take the fast path and read nothing.
+  task automatic test_inline_owed();
+    localparam int SENDS = 3;
+    int owed;
+    int spare;
+    int latency;
+    int unsigned reads_before;
+    start(12);
+    inline_start();
+    owed = 120;
+    spare = 121;
+    env.connect(0, owed, 1, 320, 0, 0);
+    env.connect(0, spare, 1, 321, 0, 1);
+    set_quantum(0, owed, 1);
+    env.post_std(0, owed, 64);
+    env.post_std(0, spare, 64);
+    env.wait_done(100000);
+    env.cycles(500);
+
+    for (int i = 0; i < SENDS; i++) begin
+      reads_before = sq_reads_of(0, owed);
+      inline_one(0, owed, 0, 64, latency);
+      $display("inline owed: conn %0d send %0d, %0d cycles, %0d descriptor reads", owed, i,
+               latency, sq_reads_of(0, owed) - reads_before);
+      if (sq_reads_of(0, owed) == reads_before)
+        sb.error($sformatf("conn %0d owes its quantum, yet inline send %0d read no descriptor",
+                           owed, i));
+      env.cycles(200);
+
+      reads_before = sq_reads_of(0, spare);
+      inline_one(0, spare, 1, 64, latency);
+      $display("inline owed: conn %0d send %0d, %0d cycles, %0d descriptor reads", spare, i,
+               latency, sq_reads_of(0, spare) - reads_before);
+      if (sq_reads_of(0, spare) != reads_before)
+        sb.error($sformatf("conn %0d owes less than its quantum, yet inline send %0d read %0d descriptors",
+                           spare, i, sq_reads_of(0, spare) - reads_before));
+      if (latency < 0 || latency > INLINE_LATENCY_LIMIT)
+        sb.error($sformatf("conn %0d: fast-path inline send %0d took %0d cycles", spare, i,
+                           latency));
+      env.cycles(200);
+    end
+    wait_sends(400000);
+    inline_final();
+    inline_stats(0);
   endtask
