@@ -406,12 +406,12 @@ of one link under every grouping while writes run.
      - Under one path of four links the test posted writes on two connections pinned to path 1, which that grouping does not have. Their packets wait as the specification requires. In a run of that traffic all 24 writes of each node on those connections stayed outstanding, and so did every write of a connection pinned to path 0 and the last ones of the sprayed connections, with no frame granted on either node, which fits the ``pinned_hold`` weakness. The test could not pass on a correct design.
      - critical (test)
      - The test pins one connection to every path of the grouping under way and posts to those only, and runs writes on every path again after the init.
-     - top-level test init_groupings seed 155 (``+init_width=0``), and seed 153, which now runs all three groupings to the end and is a listed known failure for its statistics comparison
+     - top-level test init_groupings seeds 155 and 158 (``+init_width=0``), and seed 153, which runs all three groupings
    * - I2
      - An init arrives while a frame granted on path 1 of a two-link grouping waits for its header to leave. The frame leaves on link 1 padded for two links, and a receiver with one-link paths drops it as DROP_FRAMING, so it is lost and resent.
      - minor
      - The frame stream pads again with the width in use in every cycle until its header is taken, so the frame leaves on link 1 padded for one link.
-     - top-level test init_groupings seed 154 (``+init_width=1``), where one such frame left with no frame padded wrongly and no framing drop, a listed known failure for fabric errors on a frame the init cut
+     - top-level test init_groupings seeds 154 and 156 (``+init_width=1``), where one such frame left with no frame padded wrongly. Seed 154 is a listed known failure for a whole frame of path 1 that the receiver dropped as a CRC error after the init (README).
 
 Review of the pipelined list engine
 -----------------------------------

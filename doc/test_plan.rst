@@ -17,6 +17,14 @@ end, so both are read once no data flit has crossed any link for 1,000 cycles, a
 one crossed while the counters were read. A run whose links do not stay quiet that long within
 200,000 cycles fails.
 
+A frame counts as sent when its first flit leaves, so a frame that a restart of a switch port
+cuts still counts in TX_PKT or TX_ACK of the instance that started it. A frame cut on its way to
+an instance counts DROP_FRAMING there and not RX_PKT. After its own restart the fabric takes its
+paths as single at once, while the instance goes on in its old grouping until the init reaches
+it. A frame the instance starts in that time on a path of several links, no later than its init
+acknowledge, is taken as cut when the next start of frame, a marker or the end of the run finds
+it open. Every other frame an instance starts must have ended by the end of the run.
+
 Read responses that fail are checked against the packet order of the specification. The first
 error packet of a response must not come before the packet whose payload read fails, as the model
 predicts it from the host memory errors the test sets. After it has left, neither the failed
@@ -205,11 +213,12 @@ Top-level tests
    * - init_groupings
      - Under each grouping (four, two and one path) both switch ports of one link restart in
        mid-traffic, with sprayed connections and one connection pinned to every path of the
-       grouping. Under two paths of two links the restart waits until path 1 has a frame going
-       out and the next one granted behind it. Writes then run again on every path.
-       ``+init_width`` runs one grouping only.
+       grouping. The restart waits until every path has carried a frame each way, and under
+       two paths of two links also until path 1 has a frame going out and the next one granted
+       behind it. Writes then run again on every path. ``+init_width`` runs one grouping only.
      - One init acknowledge per port, all links up and the configured grouping back after the
-       restart, every byte placed once, frames on every path after the init and no CRC drop.
+       restart, every byte placed once, frames on every path before and after the init, no CRC
+       drop, and the counters matched with the frames the restart cut as described above.
        Under two paths of two links some frame granted on path 1 must have left after the init,
        and no frame may be padded for more links than the number of its link allows (one
        that the receiver would drop as DROP_FRAMING).

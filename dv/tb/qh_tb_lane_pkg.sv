@@ -24,6 +24,7 @@ package qh_tb_lane_pkg;
     int mode;
     lane_flit_t flit;
     int charge;
+    longint unsigned taken;
   } rx_entry_t;
 
   typedef struct {
@@ -65,6 +66,20 @@ package qh_tb_lane_pkg;
     int misfits;
     // Frames towards the design that our restarts cut
     int cut_frames;
+    // Frames from the design that our restarts cut, whose start reached a pending port, or that
+    // the design began in its old grouping after our restart (see stale)
+    int cut_out;
+    int pending_starts;
+    int stale_frames;
+    // Our last restart, the grouping the design sent in until then, and the design's init
+    // acknowledge of it
+    longint unsigned restart_at;
+    int restart_mode;
+    longint unsigned init_ack_at;
+    // Cycle the start of the frame on each link was taken from the design
+    longint unsigned open_at[N_LINKS];
+    // With +lane_trace, the flits of the design are printed for a while after our restart
+    longint unsigned trace_until;
     // Charging of the frame each buffer is taking, to give back what an init cuts
     bit in_open[N_LINKS];
     int in_vc[N_LINKS];
@@ -146,6 +161,8 @@ package qh_tb_lane_pkg;
         for (int v = 0; v < N_VCS; v++) in_count[l][v] = CREDIT_W'(RXBUF_FLITS);
       end
       tx_state = TX_RUN;
+      restart_at = '1;
+      init_ack_at = '1;
     endfunction
 
     function automatic int first_of(int lane, int mode);
@@ -167,12 +184,22 @@ package qh_tb_lane_pkg;
         end
         if (rx_mode != 0 || k == l) in_open[k] = 0;
         if (rx_mode != 0 || k == l) begin
+          if (rx_open[k] && rx_frame[k].size() != 0) begin
+            fabric.cut_from(node, rx_frame[k][0]);
+            cut_out++;
+          end
+          foreach (rx_q[k][i])
+            if (!rx_q[k][i].marker && rx_q[k][i].flit.sop) begin
+              fabric.cut_from(node, rx_q[k][i].flit.data);
+              cut_out++;
+            end
           rx_q[k].delete();
           rx_frame[k].delete();
           rx_open[k] = 0;
           rx_ptr[k] = 0;
         end
         if ((tx_mode != 0 || k == l) && cur[k] != null && cur_pos[k] != 0) begin
+          fabric.cut_towards(node, cur[k]);
           cur[k] = null;
           cut_frames++;
         end
@@ -200,6 +227,15 @@ package qh_tb_lane_pkg;
     // every 64 cycles until the design acknowledges one, and its first credit follows hold
     // cycles after that acknowledgment, so that the link stays down long enough to be seen.
     function automatic void peer_restart(int l, int hold);
+      restart_mode = rx_mode;
+      restart_at = cycle;
+      init_ack_at = '1;
+      if ($test$plusargs("lane_trace")) trace_until = cycle + 600;
+      if (cycle < trace_until)
+        for (int k = 0; k < N_LINKS; k++)
+          $display("lane @%0d: node %0d restart of link %0d, link %0d sending %s at flit %0d, receiving %0d flits%s",
+                   cycle, node, l, k, cur[k] == null ? "nothing" : "a frame", cur_pos[k],
+                   rx_frame[k].size(), rx_open[k] ? " open" : "");
       restart(l);
       orphans_until = cycle + 2000;
       inits--;
@@ -207,6 +243,47 @@ package qh_tb_lane_pkg;
       peer_pending[l] = 1;
       next_init[l] = cycle;
       hold_until[l] = cycle + hold;
+    endfunction
+
+    // After our restart the design goes on sending in its old grouping until our init reaches
+    // it, and then swallows the frames it is sending on paths of several links. Our own paths
+    // are single from the restart on, so a frame it starts in that time on a path of several
+    // links opens here on the path's first link, takes only that link's flits and never ends.
+    // Such a frame, started between our restart and the design's init acknowledge, is taken as
+    // cut when the next start of frame, a marker or the end of the run finds it open. The design
+    // counted it sent.
+    function automatic bit stale(int f);
+      return restart_mode != 0 && open_at[f] >= restart_at && open_at[f] <= init_ack_at;
+    endfunction
+
+    function automatic void close_stale(int f);
+      free_t fr;
+      if (cycle < trace_until)
+        $display("lane @%0d: node %0d link %0d frame started at %0d in the old grouping, %0d flits here",
+                 cycle, node, f, open_at[f], rx_frame[f].size());
+      fabric.cut_from(node, rx_frame[f][0]);
+      stale_frames++;
+      fr.due = cycle;
+      fr.lane = f;
+      fr.vc = rx_vc[f];
+      fr.flits = rx_frame[f].size();
+      fr.epoch = epoch[f];
+      fr.exact = 0;
+      free_q.push_back(fr);
+      rx_open[f] = 0;
+      rx_frame[f].delete();
+      in_open[f] = 0;
+    endfunction
+
+    // At a quiet point: stale frames left open, and then any frame still open, which the design
+    // started and never ended
+    function automatic void settle();
+      for (int f = 0; f < N_LINKS; f++) begin
+        if (rx_open[f] && stale(f)) close_stale(f);
+        if (rx_open[f])
+          sb.error($sformatf("node %0d link %0d: frame started at cycle %0d never ended", node, f,
+                             open_at[f]));
+      end
     endfunction
 
     function automatic void check_pinned_path(qh_conn_state c, qh_hdr_t hdr);
@@ -319,6 +396,20 @@ package qh_tb_lane_pkg;
     // Flit from the design, checked against what it had seen of our credit
     function automatic void take_tx_flit(int l, lane_flit_t t);
       rx_entry_t e;
+      if (cycle < trace_until) begin
+        qh_hdr_t hdr;
+        qh_ctrl_flit_t c;
+        hdr = qh_hdr_t'({128'd0, t.data});
+        c = qh_ctrl_flit_t'(t.data);
+        if (t.ctrl)
+          $display("lane @%0d: node %0d link %0d control kind %0d", cycle, node, l, c.kind);
+        else if (t.sop)
+          $display("lane @%0d: node %0d link %0d sop vc %0d opcode %h conn %0d psn %h%s%s", cycle,
+                   node, l, t.vc, hdr.opcode, hdr.src_conn, hdr.psn, t.eop ? " eop" : "",
+                   peer_pending[l] ? " (pending)" : "");
+        else if (t.eop)
+          $display("lane @%0d: node %0d link %0d eop", cycle, node, l);
+      end
       if (t.ctrl) begin
         qh_ctrl_flit_t c;
         c = qh_ctrl_flit_t'(t.data);
@@ -341,6 +432,7 @@ package qh_tb_lane_pkg;
           CTRL_INIT_ACK: begin
             if (!peer_pending[l])
               sb.error($sformatf("node %0d link %0d: init acknowledge without an init", node, l));
+            if (peer_pending[l]) init_ack_at = cycle;
             peer_pending[l] = 0;
             need_credit[l] = 1;
             init_acks_in++;
@@ -361,8 +453,16 @@ package qh_tb_lane_pkg;
         return;
       end
 
+      if (t.sop) fabric.started(node, t.data);
+
       // Data flits reaching a pending port are dropped without credit
-      if (peer_pending[l]) return;
+      if (peer_pending[l]) begin
+        if (t.sop) begin
+          fabric.cut_from(node, t.data);
+          pending_starts++;
+        end
+        return;
+      end
 
       begin
         int f;
@@ -396,6 +496,7 @@ package qh_tb_lane_pkg;
       end
       e.marker = 0;
       e.flit = t;
+      e.taken = cycle;
       rx_q[l].push_back(e);
     endfunction
 
@@ -413,9 +514,11 @@ package qh_tb_lane_pkg;
           progress = 1;
           rx_ptr[f] = e.flit.eop ? 0 : (rx_ptr[f] + 1) % (1 << rx_mode);
           if (e.flit.sop) begin
+            if (rx_open[f] && stale(f)) close_stale(f);
             if (rx_open[f]) sb.error($sformatf("node %0d link %0d: sop inside a frame", node, f));
             rx_frame[f].delete();
             rx_open[f] = 1;
+            open_at[f] = e.taken;
             rx_vc[f] = int'(e.flit.vc);
           end else if (!rx_open[f]) begin
             // The rest of a frame that our restart cut, given back as an orphan
@@ -459,8 +562,10 @@ package qh_tb_lane_pkg;
         // Every lane at a marker: the design's new grouping starts, and ours follows it
         if (rx_q[0].size() != 0 && rx_q[0][0].marker && rx_q[1].size() != 0 && rx_q[1][0].marker &&
             rx_q[2].size() != 0 && rx_q[2][0].marker && rx_q[3].size() != 0 && rx_q[3][0].marker) begin
-          for (int k = 0; k < N_LINKS; k++) if (rx_open[k]) sb.error($sformatf(
-                "node %0d link %0d: marker inside a frame", node, k));
+          for (int k = 0; k < N_LINKS; k++) begin
+            if (rx_open[k] && stale(k)) close_stale(k);
+            if (rx_open[k]) sb.error($sformatf("node %0d link %0d: marker inside a frame", node, k));
+          end
           rx_mode = rx_q[0][0].mode;
           for (int k = 0; k < N_LINKS; k++) begin
             if (rx_q[k][0].mode != rx_mode)

@@ -165,7 +165,8 @@
   // one-link paths, and the configured grouping comes back through markers. Under two paths of
   // two links the restart is timed for a frame granted on path 1 behind the one going out, so
   // that it leaves on link 1 after the init and must be padded for one link there. Every path
-  // then carries writes again. +init_width runs one grouping only.
+  // carries writes before the init and again after it. The frames the restart cuts are matched
+  // against the counters at the end (see compare_stats). +init_width runs one grouping only.
   task automatic test_init_groupings();
     int sprayed[$] = '{430, 431};
     int widths[$] = '{0, 1, 2};
@@ -190,10 +191,22 @@
       set_grouping(w);
       for (int n = 0; n < 2; n++) acks_before[n] = g[n].init_acks_in;
       moved_before = fabric.regrouped[0][1] + fabric.regrouped[1][1];
+      for (int n = 0; n < 2; n++)
+        for (int p = 0; p < paths; p++) flits_before[n][p] = fabric.link_flits[n][p << w];
       fork
         init_traffic(sprayed, paths, 6, 9000);
         begin
-          env.cycles($urandom_range(1200, 500));
+          // Every path carries writes both ways before the init
+          for (int waited = 0; waited < 40000; waited += 16) begin
+            bit all;
+            all = 1;
+            for (int n = 0; n < 2; n++)
+              for (int p = 0; p < paths; p++)
+                if (fabric.link_flits[n][p << w] == flits_before[n][p]) all = 0;
+            if (all) break;
+            env.cycles(16);
+          end
+          env.cycles($urandom_range(300, 0));
           // Path 1 going out with the next frame granted behind it
           if (w == 1)
             for (int waited = 0; waited < 20000; waited++) begin
@@ -204,6 +217,11 @@
             end
           $display("cycle %0d: width log2 %0d, switch ports of link %0d restart", cycle, w,
                    restart_link[w]);
+          for (int n = 0; n < 2; n++)
+            for (int p = 0; p < paths; p++)
+              if (fabric.link_flits[n][p << w] == flits_before[n][p])
+                sb.error($sformatf("test setup: node %0d sent no frame on path %0d before the init under width log2 %0d",
+                                   n, p, w));
           for (int n = 0; n < 2; n++) g[n].peer_restart(restart_link[w], 300);
         end
       join
@@ -241,8 +259,12 @@
     end
     for (int n = 0; n < 2; n++) begin
       read_stat(n, EV_DROP_FRAMING, framing);
-      $display("node %0d: DROP_FRAMING %0d, %0d frames cut towards it, node %0d resent %0d packets",
-               n, framing, g[n].cut_frames, 1 - n, fabric.retrans_from[1 - n]);
+      $display("%s", $sformatf({"node %0d: DROP_FRAMING %0d, %0d frames cut towards it, node %0d ",
+                                "resent %0d packets. Of its own frames our restarts cut %0d, %0d ",
+                                "started at a pending port and %0d in its old grouping after our ",
+                                "restart."}, n, framing, g[n].cut_frames, 1 - n,
+                               fabric.retrans_from[1 - n], g[n].cut_out, g[n].pending_starts,
+                               g[n].stale_frames));
       // A frame the design sent whole must fit the buffer it lands in
       if (g[n].misfits != 0)
         sb.error($sformatf("node %0d: %0d frames padded for more links than their link takes", n,

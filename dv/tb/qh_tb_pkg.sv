@@ -136,6 +136,14 @@ package qh_tb_pkg;
     int data_from[MAX_NODES];
     int ack_from[MAX_NODES];
     int data_to[MAX_NODES];
+    // Start-of-frame flits each node put on a link, and the frames a link restart took before
+    // their end, from a node and towards it
+    int data_started[MAX_NODES];
+    int ack_started[MAX_NODES];
+    int data_cut_from[MAX_NODES];
+    int ack_cut_from[MAX_NODES];
+    int cut_to[MAX_NODES];
+    int data_cut_to[MAX_NODES];
     int injected;
     longint unsigned link_flits[MAX_NODES][N_LINKS];
 
@@ -262,6 +270,43 @@ package qh_tb_pkg;
       if (!lost_of.exists(key)) lost_of[key] = 0;
       lost_of[key]++;
       lost_at[key][int'(psn)] = 1;
+    endfunction
+
+    function int key_of(int src, qh_hdr_t hdr);
+      return is_response(hdr) ? rsp_key(src, int'(hdr.src_conn)) : conn_key(src, int'(hdr.src_conn));
+    endfunction
+
+    function void started(int src, bit [127:0] sop_flit);
+      qh_hdr_t hdr;
+      hdr = qh_hdr_t'({128'd0, sop_flit});
+      if (hdr.opcode == OP_ACK) ack_started[src]++;
+      else data_started[src]++;
+    endfunction
+
+    // A frame of node src that a link restart took before its end, known by its first flit,
+    // which holds the opcode, the source connection and the PSN
+    function void cut_from(int src, bit [127:0] sop_flit);
+      qh_hdr_t hdr;
+      hdr = qh_hdr_t'({128'd0, sop_flit});
+      if (hdr.opcode == OP_ACK) begin
+        ack_cut_from[src]++;
+        return;
+      end
+      data_cut_from[src]++;
+      note_lost(key_of(src, hdr), hdr.psn);
+    endfunction
+
+    // A frame towards node dst that our restart cut after its first flit, which dst drops as a
+    // framing drop
+    function void cut_towards(int dst, qh_frame f);
+      qh_hdr_t hdr;
+      hdr = qh_hdr_t'({f.flit[1], f.flit[0]});
+      cut_to[dst]++;
+      if (hdr.opcode == OP_ACK) return;
+      data_cut_to[dst]++;
+      if (f.src < 0) return;
+      note_lost(key_of(f.src, hdr), hdr.psn);
+      if (board != null) board.on_data_lost(f.src, f.flit);
     endfunction
 
     // Accounting seen at the switch input, before any fault

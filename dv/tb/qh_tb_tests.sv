@@ -142,9 +142,9 @@ class qh_tb_tests;
     bit [31:0] busy[MAX_NODES];
     bit [31:0] dup[MAX_NODES];
     bit [31:0] ring_full[MAX_NODES];
-    bit [31:0] zero_values[MAX_NODES][$];
-    qh_event_e zero_events[$];
-    zero_events = '{EV_DROP_CRC, EV_DROP_FRAMING, EV_DROP_FIELD, EV_DROP_NODE, EV_DROP_CONN,
+    bit [31:0] drop_values[MAX_NODES][$];
+    qh_event_e drop_events[$];
+    drop_events = '{EV_DROP_CRC, EV_DROP_FRAMING, EV_DROP_FIELD, EV_DROP_NODE, EV_DROP_CONN,
                     EV_DROP_SOURCE, EV_DROP_WINDOW, EV_AXI_RD_ERROR, EV_AXI_WR_ERROR};
     start_cycle = cycle;
     forever begin
@@ -157,11 +157,11 @@ class qh_tb_tests;
           read_stat(n, EV_DROP_BUSY, busy[n]);
           read_stat(n, EV_DROP_DUP, dup[n]);
           read_stat(n, EV_RING_FULL, ring_full[n]);
-          zero_values[n].delete();
-          foreach (zero_events[i]) begin
+          drop_values[n].delete();
+          foreach (drop_events[i]) begin
             bit [31:0] value;
-            read_stat(n, zero_events[i], value);
-            zero_values[n].push_back(value);
+            read_stat(n, drop_events[i], value);
+            drop_values[n].push_back(value);
           end
         end
         if (fabric.last_data_flit == mark) break;
@@ -174,22 +174,37 @@ class qh_tb_tests;
       env.cycles(16);
     end
 
+    // A frame counts as sent at its start. One that a link restart cut, in either direction,
+    // reaches no receiver whole, and one cut on its way to a node is a framing drop there.
+    for (int n = 0; n < num_nodes; n++) qh_tb_lane_pkg::group_of(n).settle();
     for (int n = 0; n < num_nodes; n++) begin
-      if (tx_pkt[n] != 32'(fabric.data_from[n]))
-        sb.error($sformatf("node %0d: STAT TX_PKT %0d, fabric saw %0d", n, tx_pkt[n],
-                           fabric.data_from[n]));
-      if (tx_ack[n] != 32'(fabric.ack_from[n]))
-        sb.error($sformatf("node %0d: STAT TX_ACK %0d, fabric saw %0d", n, tx_ack[n],
-                           fabric.ack_from[n]));
+      int sent;
+      int acks_sent;
+      sent = fabric.data_from[n] + fabric.data_cut_from[n];
+      acks_sent = fabric.ack_from[n] + fabric.ack_cut_from[n];
+      if (sent != fabric.data_started[n] || acks_sent != fabric.ack_started[n])
+        sb.error($sformatf({"node %0d: %0d data frames and %0d acknowledgments started, %0d and %0d ",
+                            "ended or cut"}, n, fabric.data_started[n], fabric.ack_started[n],
+                           sent, acks_sent));
+      if (tx_pkt[n] != 32'(sent))
+        sb.error($sformatf("node %0d: STAT TX_PKT %0d, fabric saw %0d whole and %0d cut", n,
+                           tx_pkt[n], fabric.data_from[n], fabric.data_cut_from[n]));
+      if (tx_ack[n] != 32'(acks_sent))
+        sb.error($sformatf("node %0d: STAT TX_ACK %0d, fabric saw %0d whole and %0d cut", n,
+                           tx_ack[n], fabric.ack_from[n], fabric.ack_cut_from[n]));
       if (!check_rx_stats) continue;
-      if (rx_pkt[n] + busy[n] + dup[n] + ring_full[n] != 32'(fabric.data_to[n]))
+      if (rx_pkt[n] + busy[n] + dup[n] + ring_full[n] !=
+          32'(fabric.data_to[n] - fabric.data_cut_to[n]))
         sb.error($sformatf({"node %0d: STAT RX_PKT %0d, DROP_BUSY %0d, DROP_DUP %0d, RING_FULL %0d, ",
-                            "fabric delivered %0d"}, n, rx_pkt[n], busy[n], dup[n], ring_full[n],
-                           fabric.data_to[n]));
-      foreach (zero_events[i])
-        if (zero_values[n][i] != 0)
-          sb.error($sformatf("node %0d: STAT %s is %0d", n, zero_events[i].name(),
-                             zero_values[n][i]));
+                            "fabric delivered %0d whole"}, n, rx_pkt[n], busy[n], dup[n],
+                           ring_full[n], fabric.data_to[n] - fabric.data_cut_to[n]));
+      foreach (drop_events[i]) begin
+        int expected;
+        expected = drop_events[i] == EV_DROP_FRAMING ? fabric.cut_to[n] : 0;
+        if (drop_values[n][i] != 32'(expected))
+          sb.error($sformatf("node %0d: STAT %s is %0d, expected %0d", n, drop_events[i].name(),
+                             drop_values[n][i], expected));
+      end
     end
   endtask
 

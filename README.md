@@ -303,14 +303,14 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   and fills the buffer of its first link. `lane_credit_stall` also holds one lane's credit for
   6,000 cycles, longer than `RETRY_TIMEOUT` (4,096), so the timer resends two packets there even
   with per-lane credit.
-- `init_groupings` seeds 153 and 154 (`+init_width=1`). The hang of seed 153 came from the test,
-  which posted writes on connections pinned to a path missing from the grouping. Seed 153 now runs
-  all three groupings in 62,063 cycles, but fails the closing comparison of statistics with the
-  fabric: each node counts 2 TX_PKT more than the fabric saw (frames its own init swallowed), and
-  DROP_FRAMING is 1 and 2, one for each frame the fabric cut towards that node. Seed 154 reaches a
-  frame granted on path 1 before the init, with no frame padded wrongly and DROP_FRAMING 0, but
-  the fabric does not yet take a frame that the design started after the fabric restarted, and
-  then swallowed at its own init, as cut.
+- `init_groupings` seed 154 (`+init_width=1`): under two paths of two links the switch ports of
+  link 0 restart at cycle 2,306 while the fabric sends node 1 a write of conn 430 on each path,
+  PSN `d17cfc` on path 0 and one of `d17cfd` and `d17cfa` on path 1 (links 2 and 3), and cuts
+  both. Node 1 counts DROP_FRAMING 1 where the two cut frames call for 2, and DROP_CRC 1, and its
+  RX_PKT is one below the frames the fabric delivered whole. So the other of `d17cfd` and
+  `d17cfa`, which reached node 1 whole with a good CRC on path 1, was dropped as a CRC error, and
+  node 0's timer resent both. Path 1 does not contain link 0, which carried the init. Not
+  diagnosed inside the design.
 - `resp_reset_requester` seed 315 and `resp_resend_after_failure` seed 331 passed in the last
   clean-clone run, but only because the timing moved. Their causes, below, are not fixed.
 - `resp_reset_requester` seed 315: the responder's retry timer counts from the moment a job is
