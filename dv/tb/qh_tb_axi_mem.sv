@@ -75,8 +75,6 @@ module qh_tb_axi_mem
   int wr_open[1<<AXI_IDW];
   int max_rd_open;
   int max_wr_open;
-  // With +sq_trace, every read of a send queue ring is printed
-  bit sq_trace;
 
   function automatic int open_ids(int open[1<<AXI_IDW]);
     int count;
@@ -133,7 +131,6 @@ module qh_tb_axi_mem
 
   initial begin
     make_globals();
-    sq_trace = $test$plusargs("sq_trace");
     awready = 0;
     wready = 0;
     arready = 0;
@@ -212,10 +209,6 @@ module qh_tb_axi_mem
           sb.on_ctx_read(NODE, int'((araddr - CTX_BASE) / CTX_REC_BYTES));
         end
         if (araddr >= PGL_BASE && araddr < SQ_BASE) counts.pgl_reads++;
-        if (sq_trace && araddr >= SQ_BASE && araddr < CQ_RING_BASE)
-          $display("sq @%0d: node %0d conn %0d reads %0d WQEs from slot %0d", cycle, NODE,
-                   int'((araddr - SQ_BASE) >> 16), ((int'(arlen) + 1) << int'(arsize)) / 64,
-                   int'(((araddr - SQ_BASE) & 64'hFFFF) >> 6));
         t.due = cycle + latency();
         if (t.due <= r_last_due[t.id]) t.due = r_last_due[t.id] + 1;
         r_last_due[t.id] = t.due;

@@ -335,10 +335,15 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   in the last clean-clone run seeds 152 and 157 passed and seed 144 failed the same way (one lost
   NAK for a received packet and one resend with nothing lost), and every other seed of 140 to 159
   passed. Not fixed.
-- `link_down_pinned` seed 408: while link 1 of node 0 is down for 20,000 cycles, the connections
-  not pinned to it fall from 15,836 to 3,202 bytes per 1,000 cycles, with one window of 0, and
-  they placed only 15,836 of the 20,000 bytes offered per 1,000 cycles before the outage. Sprayed
-  conn 1153 also sent request PSN `bdf3b5` a second time without the retrans flag. Not diagnosed.
+- `link_down_pinned` seed 408: the switch port of link 1 of node 0 restarts at cycle 22,550 and
+  withholds its credit for 20,000 cycles. The connections not pinned to link 1 fall from 15,821 to
+  1,428 bytes per 1,000 cycles, and node 0 sends no data frame at all from cycle 24,765 until
+  link 1 is back at 42,630, although nothing was in flight on link 1 and no timer fired. The
+  specification has the packets of other connections go ahead of a held one, so the test's
+  expectation stands. This fits the intake weakness below, but the fetches of the held
+  connections during the outage have not been traced. The connections also placed only 15,821 of
+  the 20,000 bytes offered per 1,000 cycles before the outage. The resend of PSN `bdf3b5` of conn
+  1153 without the retrans flag, seen on an earlier tree, does not occur on this one.
 - `drr_burst` seed 128 (`+nodes=4`): conn 300 (quantum 1) finished two bursts, 524,288 bytes,
   against 287,744 allowed while conn 301 sent 1,638,400. Conn 301 has one-packet messages and
   reaches four messages in its table most of the time, so it leaves its list and the DRR ring, and
