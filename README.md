@@ -305,14 +305,14 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   and fills the buffer of its first link. `lane_credit_stall` also holds one lane's credit for
   6,000 cycles, longer than `RETRY_TIMEOUT` (4,096), so the timer resends two packets there even
   with per-lane credit.
-- `init_groupings` seeds 153 and 154 (`+init_width=1`). The hang of seed 153 came from the test,
-  which posted writes on connections pinned to a path missing from the grouping. Seed 153 now runs
-  all three groupings in 62,063 cycles, but fails the closing comparison of statistics with the
-  fabric: each node counts 2 TX_PKT more than the fabric saw (frames its own init swallowed), and
-  DROP_FRAMING is 1 and 2, one for each frame the fabric cut towards that node. Seed 154 reaches a
-  frame granted on path 1 before the init, with no frame padded wrongly and DROP_FRAMING 0, but
-  the fabric does not yet take a frame that the design started after the fabric restarted, and
-  then swallowed at its own init, as cut.
+- `init_groupings` seed 154 (`+init_width=1`): under two paths of two links the switch ports of
+  link 0 restart at cycle 2,306 while the fabric sends node 1 a write of conn 430 on each path,
+  PSN `d17cfc` on path 0 and one of `d17cfd` and `d17cfa` on path 1 (links 2 and 3), and cuts
+  both. Node 1 counts DROP_FRAMING 1 where the two cut frames call for 2, and DROP_CRC 1, and its
+  RX_PKT is one below the frames the fabric delivered whole. So the other of `d17cfd` and
+  `d17cfa`, which reached node 1 whole with a good CRC on path 1, was dropped as a CRC error, and
+  node 0's timer resent both. Path 1 does not contain link 0, which carried the init. Not
+  diagnosed inside the design.
 - `resp_reset_requester` seed 315 and `resp_resend_after_failure` seed 331 passed in the last
   clean-clone run, but only because the timing moved. Their causes, below, are not fixed.
 - `resp_reset_requester` seed 315: the responder's retry timer counts from the moment a job is
@@ -324,10 +324,15 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   4 KB payload two cycles before the error packet of packet 6 starts on another path. The error
   frame is 0 bytes long and ends first, so the data frame ends after it on the wire. qh_tx orders
   response packets after a failure by frame start only.
-- `link_down_pinned` seed 408: while link 1 of node 0 is down for 20,000 cycles, the connections
-  not pinned to it fall from 15,836 to 3,202 bytes per 1,000 cycles, with one window of 0, and
-  they placed only 15,836 of the 20,000 bytes offered per 1,000 cycles before the outage. Sprayed
-  conn 1153 also sent request PSN `bdf3b5` a second time without the retrans flag. Not diagnosed.
+- `link_down_pinned` seed 408: the switch port of link 1 of node 0 restarts at cycle 22,550 and
+  withholds its credit for 20,000 cycles. The connections not pinned to link 1 fall from 15,821 to
+  1,428 bytes per 1,000 cycles, and node 0 sends no data frame at all from cycle 24,765 until
+  link 1 is back at 42,630, although nothing was in flight on link 1 and no timer fired. The
+  specification has the packets of other connections go ahead of a held one, so the test's
+  expectation stands. This fits the intake weakness below, but the fetches of the held
+  connections during the outage have not been traced. The connections also placed only 15,821 of
+  the 20,000 bytes offered per 1,000 cycles before the outage. The resend of PSN `bdf3b5` of conn
+  1153 without the retrans flag, seen on an earlier tree, does not occur on this one.
 
 Other weaknesses:
 
