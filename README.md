@@ -181,31 +181,44 @@ there takes its bits from a bypass. `syn/ram_check` compares this with plain arr
 with the bypass removed. The change took qh_sq from -6,405 ps to -638 ps.
 
 `make synth` runs at the flow's default `SYNTH_MEMORY_MAX_BITS` of 4,096, so every array over
-4,096 bits sits behind a RAM wrapper. It was not run whole on this design. The figures below come
-from its unit targets (`make synth SYN_UNITS=<unit>`), one or a few units at a time on a machine
-shared with many simulator builds, each on the tree named in the last column. qh_ctx, qh_resp and
-qh_sq ran with `SYN_LIMIT` raised (5,400 and 3,600 s), because under that load ABC took longer
-than the 1,800 s default. The slack is the worst setup slack at the slow corner after
+4,096 bits sits behind a RAM wrapper. The table below comes from one run of `make synth` over all
+twelve units (`SYN_JOBS=3 SYN_LIMIT=3600`) on the tree before the receive chain hold, the
+owed-NAK keep bit and the ack-flag pick of qh_reseq, the `head_first` rule of qh_rel and the
+fast-path debt compare of qh_sq. qh_tx and qh_reseq were killed by the machine's out-of-memory
+killer in that run and were run again on the same tree, and qh_reseq was run once more on the
+tree with its own changes, which is the row given. Every unit finished. No single run of the whole
+design as one netlist was made. The slack is the worst setup slack at the slow corner after
 `repair_design`.
 
-| Unit | Cells | Flops | Macros | Macro bits | Slack | Failing endpoints | Tree |
-|---|---:|---:|---|---:|---:|---:|---|
-| qh_host | 79,665 | 13,099 | | 0 | +1,541 ps | 0 | before this round's changes |
-| qh_ctx | 101,269 | 9,583 | 3 x 128x64 | 24,576 | +833 ps | 0 | this tree |
-| qh_sq | 228,968 | 34,803 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | +735 ps | 0 | this tree |
-| qh_tx | 367,930 | 57,289 | 224 x 32x46, 2 x 64x64 | 337,920 | -155 ps | 134 | this tree before the registered pace hold |
-| qh_link | 115,229 | 20,286 | 64 x 128x64 | 524,288 | +1,300 ps | 0 | this tree |
-| qh_rx | 130,506 | 20,734 | | 0 | +1,087 ps | 0 | before the busy-NAK change of qh_rx_dispatch |
-| qh_tpt | 124,071 | 21,996 | 7 x 32x46 | 10,304 | +1,328 ps | 0 | this tree |
-| qh_place | 173,456 | 24,640 | | 0 | +1,023 ps | 0 | before the second free-list stream |
-| qh_reseq | 194,941 | 25,626 | 21 x 128x64, 57 x 32x46, 1 x 64x64 | 260,032 | +120 ps | 0 | this tree |
-| qh_rel | 109,869 | 16,363 | 5 x 128x64, 86 x 32x46, 1 x 64x64 | 171,648 | +233 ps | 0 | this tree |
-| qh_cq | 129,998 | 23,400 | 2 x 128x64 | 16,384 | +1,044 ps | 0 | before the completion handshake of qh_cq_wqe |
-| qh_resp | 154,891 | 17,693 | 13 x 32x46, 1 x 64x64 | 23,232 | +576 ps | 0 | this tree |
+| Unit | Cells | Flops | Macros | Macro bits | Slack | Failing endpoints |
+|---|---:|---:|---|---:|---:|---:|
+| qh_host | 79,665 | 13,099 | | 0 | +1,541 ps | 0 |
+| qh_ctx | 98,018 | 9,583 | 3 x 128x64 | 24,576 | +878 ps | 0 |
+| qh_sq | 228,968 | 34,803 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | +735 ps | 0 |
+| qh_tx | 369,342 | 57,432 | 224 x 32x46, 2 x 64x64 | 337,920 | +36 ps | 0 |
+| qh_link | 150,583 | 28,766 | 64 x 128x64 | 524,288 | +1,355 ps | 0 |
+| qh_rx | 130,947 | 20,734 | | 0 | +1,043 ps | 0 |
+| qh_tpt | 121,465 | 22,610 | 7 x 32x46 | 10,304 | +1,332 ps | 0 |
+| qh_place | 193,228 | 26,788 | | 0 | +183 ps | 0 |
+| qh_reseq | 194,941 | 25,626 | 21 x 128x64, 57 x 32x46, 1 x 64x64 | 260,032 | +120 ps | 0 |
+| qh_rel | 109,869 | 16,363 | 5 x 128x64, 86 x 32x46, 1 x 64x64 | 171,648 | +233 ps | 0 |
+| qh_cq | 131,203 | 23,680 | 2 x 128x64 | 16,384 | +1,084 ps | 0 |
+| qh_resp | 160,905 | 18,730 | 13 x 32x46, 1 x 64x64 | 23,232 | +593 ps | 0 |
 
-The macro bits measured add up to 1,572,416, 448 under the 1,572,864-bit limit. qh_sq, qh_tx,
-qh_reseq and qh_rel were measured on this tree (qh_tx without the registered pace hold, which adds
-flops only), the other units on the earlier trees named in the table.
+The macro bits add up to 1,572,416, 448 under the 1,572,864-bit limit, and the units hold
+1,970,423 cells and 298,181 flops in all. The worst paths of the units with the least slack run
+in qh_tx from the slot state to the segment offsets of the intake (`u_slots.state` to
+`u_seg.next_off`, 2,442 ps), in qh_reseq within the record pool (`u_pool.cand_offset_q` to
+`u_pool.pick_kind`), in qh_place from the free-list stream ring to the read address of a ring
+line (`u_ring.stream_ring` to `u_ring.rd.ar_addr`, 2,296 ps) and in qh_rel from a read of the
+state RAM to the insert queue of the timer wheel (2,245 ps).
+
+qh_tx met 2.5 ns after a third change. A staging read now frees its chunk through a one-hot mask
+decoded in the grant cycle, so the chunk register drives only the macro addresses, where before it
+also fed the decode of the chunk to free through a net of about 200 loads (-155 ps, 134 failing
+endpoints). qh_reseq moved from -133 ps to +120 ps once the flag clear of `ack_flag` took a
+one-hot grant instead of decoding the searched index, and the read decision compared entries
+against a mask of those after the last pick.
 
 qh_ctx blew up in ABC because each of its 256 entries compared and added seven pin changes every
 cycle. Ports that name the same entry are now merged into one change first, which took the
