@@ -115,38 +115,44 @@ module qh_tx_stage
   end
 
   // Frees from reads and from killed slots
-  logic [CHUNK_W-1:0] read_chunk;
   logic [STAGE_CHUNKS-1:0] release_mask;
   logic read_free;
 
   // Read request register
   // The chunk is looked up in the cycle of the grant and the macro is read from registers in the
   // next, so the frame pick and the chunk table do not lie in front of the macro address. The
-  // chunk is freed with the read, a cycle after the grant.
+  // chunk is freed with the read, a cycle after the grant, from a one-hot mask decoded in the grant
+  // cycle, because the chunk register already drives every macro address.
   logic rq_valid;
   logic rq_free;
   logic [CHUNK_W-1:0] rq_chunk;
   logic [1:0] rq_word;
   logic [PATH_W-1:0] rq_tag;
+  logic [STAGE_CHUNKS-1:0] rq_free_mask;
+  logic [CHUNK_W-1:0] grant_chunk;
+
+  assign grant_chunk = chunk_map[rd_slot][rd_word[WORD_W-1:2]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rq_valid <= 1'b0;
+      rq_free_mask <= '0;
     end else begin
       rq_valid <= rd_valid;
+      rq_free_mask <= '0;
+      if (rd_valid && rd_free) rq_free_mask[grant_chunk] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (rd_valid) begin
       rq_free  <= rd_free;
-      rq_chunk <= chunk_map[rd_slot][rd_word[WORD_W-1:2]];
+      rq_chunk <= grant_chunk;
       rq_word  <= rd_word[1:0];
       rq_tag   <= rd_tag;
     end
   end
 
-  assign read_chunk = rq_chunk;
   assign read_free  = rq_valid && rq_free;
 
   always_comb begin
@@ -164,8 +170,7 @@ module qh_tx_stage
       free_count <= CHUNK_W'(STAGE_CHUNKS);
     end else begin
       logic [STAGE_CHUNKS-1:0] next_map;
-      next_map = free_map | release_mask;
-      if (read_free) next_map[read_chunk] = 1'b1;
+      next_map = free_map | release_mask | rq_free_mask;
       if (claim_take) next_map[claim_chunk] = 1'b0;
       free_map <= next_map;
       free_count <= free_count + CHUNK_W'(read_free) - CHUNK_W'(claim_take) +
