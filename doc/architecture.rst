@@ -533,7 +533,7 @@ request that names the response sequence. An atomic response copies its 8-byte r
 operands of a request. A response slot whose translation or payload read fails is not killed. It
 gives its chunks back, waits for its outstanding bursts, and leaves as an error packet (``len``
 zero, ``nak`` set, status 1 in ``aux``). Every job's end is reported to ``qh_resp`` when its packet
-starts on a path, with the failure flag of that packet.
+starts on a path, with its PSN, its resend flag and the failure flag of that packet.
 
 The failure also reaches the other packets of the response that are already in ``qh_tx``. Slots of
 one response (the same ``qh_resp`` entry) are ordered by PSN, not by age, because a resend of an
@@ -1565,6 +1565,7 @@ req_psn           RAM     request PSN, sent back in ``aux`` of every response pa
 first, last       flops   response PSNs of the response, set when the entry starts
 una               flops   the connection's oldest unacknowledged response PSN
 next              flops   next packet to hand to ``qh_tx``
+sent              flops   packet after the last first copy that ``qh_tx`` reported started
 jobs              flops   jobs handed to ``qh_tx`` and not yet ended, 0 to 20
 head              flops   the entry holds ``una`` of its connection
 line, line_tail,  flops   64-byte line of an atomic and its place in the line's chain
@@ -1762,9 +1763,14 @@ cumulative PSN), moves ``una`` of every entry of the connection when the cumulat
 after ``una`` and not after ``last + 1`` of one of them, marks the entry that now contains ``una`` as the head,
 and frees every entry whose response is wholly acknowledged. Freed entries release their pins one
 per cycle from a pending vector before they return to the free list. Cumulative progress also
-clears the head's ``retries`` and restarts its ``stamp``. The ``stamp`` restarts too when the head
-hands out a packet while no packet of its connection is outstanding, because an atomic can be
-the head for longer than ``RETRY_TIMEOUT`` before it has anything to send.
+clears the head's ``retries`` and restarts its ``stamp``. The ``stamp`` restarts too when
+``qh_tx`` reports that the first copy of ``una`` has started on a path, and the timer does not run
+before that report (``una`` not before ``sent``). A job can wait in ``qh_tx`` for longer than
+``RETRY_TIMEOUT``, behind staging, slow reads of other packets or a path that is down. If the timer
+counted from the hand-out, its resend would be filled while the first copy still sat in its slot,
+and because resends launch first, the first copy would then leave after the resend without the
+retrans flag. An atomic can also be the head for longer than ``RETRY_TIMEOUT`` before it has
+anything to send, which the same rule covers.
 
 A NAK that names a response PSN goes through the same compare to find the entry whose range contains
 it. A lost NAK sets the entry's waiting resend at once, a retry-later NAK sets it with a due time
@@ -1774,8 +1780,8 @@ takes the waiting place unless ``una`` already waits there, and a retry-later re
 packet that waited there is left to its next NAK or to the timer. A dropped timer resend would still
 count its retry, and the entry could reach the retry limit without ``una`` ever being sent again.
 
-A scan visits one entry per cycle. A head entry with packets handed out and not acknowledged
-whose ``stamp`` is ``RETRY_TIMEOUT`` old resends its ``una`` packet and counts a retry. At
+A scan visits one entry per cycle. A head entry whose ``una`` packet has started and is not
+acknowledged and whose ``stamp`` is ``RETRY_TIMEOUT`` old resends its ``una`` packet and counts a retry. At
 ``RETRY_LIMIT`` retries every entry of the connection goes to draining, ``resp_psn`` is left as it
 is, and RETRY_EXCEEDED is counted. A draining entry sends nothing more and is freed once nothing
 of it is outstanding: at once if it has started and has no AXI transaction open, after its last

@@ -1987,10 +1987,13 @@ recovery", with these differences.
   unacknowledged, it resends ``resp_una``, and at ``RETRY_LIMIT`` resends it drops every response
   of the connection and counts RETRY_EXCEEDED. An atomic of that connection that has not issued
   its read by then is never run. A resent packet is rebuilt, and a resent read packet reads host
-  memory again. A timer resend starts between ``RETRY_TIMEOUT`` and ``RETRY_TIMEOUT + 288`` cycles
-  after the last response progress, or after the first response packet sent while none was
-  outstanding if that is later, and a retry-later resend between ``BACKOFF`` and ``BACKOFF + 32``
-  cycles after its NAK arrived.
+  memory again. The timer counts from the start of the first copy of ``resp_una`` on a path, not
+  from the moment the packet is built, and it does not run while that first copy still waits in
+  the responder, for example for staging or for a path that is down. A timer resend therefore
+  never overtakes the first copy of its packet. A timer resend starts between ``RETRY_TIMEOUT``
+  and ``RETRY_TIMEOUT + 288`` cycles after the last response progress or after the first copy of
+  ``resp_una`` started on a path, whichever is later, and a retry-later resend between
+  ``BACKOFF`` and ``BACKOFF + 32`` cycles after its NAK arrived.
 * A requester whose connection is in error drops every response packet of that connection
   (DROP_CONN).
 

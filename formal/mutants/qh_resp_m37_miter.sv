@@ -34,6 +34,8 @@ module qh_resp_m37_miter
     input logic                   end_valid,
     input logic [RSP_ENTRY_W-1:0] end_entry,
     input logic                   end_failed,
+    input logic [      PSN_W-1:0] end_psn,
+    input logic                   end_retrans,
 
     input logic                 fill_valid,
     input logic [CTX_IDX_W-1:0] fill_idx,
@@ -111,6 +113,8 @@ module qh_resp_m37_miter
   assign tx_gold.end_valid = end_valid;
   assign tx_gold.end_entry = end_entry;
   assign tx_gold.end_failed = end_failed;
+  assign tx_gold.end_psn = end_psn;
+  assign tx_gold.end_retrans = end_retrans;
   assign fill_gold.fill_valid = fill_valid;
   assign fill_gold.fill_idx = fill_idx;
   assign fill_gold.fill_conn = fill_conn;
@@ -153,6 +157,8 @@ module qh_resp_m37_miter
   assign tx_gate.end_valid = end_valid;
   assign tx_gate.end_entry = end_entry;
   assign tx_gate.end_failed = end_failed;
+  assign tx_gate.end_psn = end_psn;
+  assign tx_gate.end_retrans = end_retrans;
   assign fill_gate.fill_valid = fill_valid;
   assign fill_gate.fill_idx = fill_idx;
   assign fill_gate.fill_conn = fill_conn;

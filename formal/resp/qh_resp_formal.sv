@@ -34,6 +34,8 @@ module qh_resp_formal
     input logic                   end_valid,
     input logic [RSP_ENTRY_W-1:0] end_entry,
     input logic                   end_failed,
+    input logic [      PSN_W-1:0] end_psn,
+    input logic                   end_retrans,
 
     input logic                 fill_valid,
     input logic [CTX_IDX_W-1:0] fill_idx,
@@ -108,6 +110,8 @@ module qh_resp_formal
   assign tx.end_valid = end_valid;
   assign tx.end_entry = end_entry;
   assign tx.end_failed = end_failed;
+  assign tx.end_psn = end_psn;
+  assign tx.end_retrans = end_retrans;
 
   assign fill.fill_valid = fill_valid;
   assign fill.fill_idx = fill_idx;

@@ -719,6 +719,7 @@ package qh_pkg;
     logic [PSN_W-1:0]       last;
     logic [PSN_W-1:0]       una;
     logic [PSN_W-1:0]       next;
+    logic [PSN_W-1:0]       sent;
     logic [RSP_JOBS_W-1:0]  jobs;
     logic                   picked;
     logic                   head;

@@ -10,7 +10,15 @@ interface qh_rsp_tx_if;
   logic                          end_valid;
   logic        [RSP_ENTRY_W-1:0] end_entry;
   logic                          end_failed;
+  logic        [      PSN_W-1:0] end_psn;
+  logic                          end_retrans;
 
-  modport resp(output job_valid, job, input job_ready, end_valid, end_entry, end_failed);
-  modport tx(input job_valid, job, output job_ready, end_valid, end_entry, end_failed);
+  modport resp(
+      output job_valid, job,
+      input job_ready, end_valid, end_entry, end_failed, end_psn, end_retrans
+  );
+  modport tx(
+      input job_valid, job,
+      output job_ready, end_valid, end_entry, end_failed, end_psn, end_retrans
+  );
 endinterface

@@ -378,12 +378,14 @@ module qh_resp
     advance = ack.cum_valid && (|ack_range);
   end
 
-  // Retry timer, one entry per cycle
+  // Retry timer, one entry per cycle. It runs only once the first copy of una has started on a
+  // path, because a job can wait in qh_tx for longer than the timeout, and a timer resend would
+  // then overtake the first copy.
   always_comb begin
     logic [RSP_TIME_W-1:0] age;
     age = now - entries[scan].stamp;
     timeout = started[scan] && entries[scan].head && !entries[scan].drain &&
-        psn_lt(entries[scan].una, entries[scan].next) && (age >= cfg.retry_timeout);
+        psn_lt(entries[scan].una, entries[scan].sent) && (age >= cfg.retry_timeout);
     exceeded = timeout && (entries[scan].retries >= cfg.retry_limit);
     for (int unsigned e = 0; e < RSP_ENTRIES; e++) begin
       drain_now[e] = exceeded && (entries[e].state != RSP_FREE) &&
@@ -457,6 +459,7 @@ module qh_resp
           entries[start_entry].first <= start_first;
           entries[start_entry].last <= start_last;
           entries[start_entry].next <= start_first;
+          entries[start_entry].sent <= start_first;
           entries[start_entry].plog2 <= start_plog2;
           entries[start_entry].una <= start_una;
           entries[start_entry].head <= (start_una == start_first);
@@ -497,9 +500,6 @@ module qh_resp
           entries[pick_entry].resend <= 1'b0;
         end else begin
           entries[pick_entry].next <= entries[pick_entry].next + 1'b1;
-          if (entries[pick_entry].head && (entries[pick_entry].next == entries[pick_entry].una)) begin
-            entries[pick_entry].stamp <= now;
-          end
         end
       end
       if (push_valid) entries[push_entry].picked <= 1'b0;
@@ -510,6 +510,16 @@ module qh_resp
             RSP_JOBS_W'(tx.end_valid && (tx.end_entry == RSP_ENTRY_W'(e)));
       end
       if (tx.end_valid && tx.end_failed) entries[tx.end_entry].error <= 1'b1;
+
+      // First copies started, and the timer starts again with the first copy of una
+      if (tx.end_valid && !tx.end_retrans) begin
+        if (!psn_lt(tx.end_psn, entries[tx.end_entry].sent)) begin
+          entries[tx.end_entry].sent <= tx.end_psn + 1'b1;
+        end
+        if (entries[tx.end_entry].head && (tx.end_psn == entries[tx.end_entry].una)) begin
+          entries[tx.end_entry].stamp <= now;
+        end
+      end
 
       // NAKs of response PSNs, dropped while a resend already waits
       for (int unsigned e = 0; e < RSP_ENTRIES; e++) begin

@@ -89,6 +89,8 @@ module qh_tx
   logic rsp_end_valid;
   logic [RSP_ENTRY_W-1:0] rsp_end_entry;
   logic rsp_end_failed;
+  logic [PSN_W-1:0] rsp_end_psn;
+  logic rsp_end_retrans;
 
   // Resends
   logic rtx_emit_valid;
@@ -327,23 +329,27 @@ module qh_tx
   assign rsp_slot_ok = rtx_slot_ok && !rtx_emit_valid;
 
   qh_tx_rsp u_rsp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .running      (running),
-      .job_valid    (rsp.job_valid),
-      .job_ready    (rsp.job_ready),
-      .job          (rsp.job),
-      .slot_ok      (rsp_slot_ok),
-      .intake_wait  (walk_wait),
-      .intake_load  (walk_load),
-      .emit_valid   (rsp_emit_valid),
-      .emit_pkt     (rsp_emit_pkt),
-      .end_in_valid (rsp_end_valid),
-      .end_in_entry (rsp_end_entry),
-      .end_in_failed(rsp_end_failed),
-      .end_valid    (rsp.end_valid),
-      .end_entry    (rsp.end_entry),
-      .end_failed   (rsp.end_failed)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .running       (running),
+      .job_valid     (rsp.job_valid),
+      .job_ready     (rsp.job_ready),
+      .job           (rsp.job),
+      .slot_ok       (rsp_slot_ok),
+      .intake_wait   (walk_wait),
+      .intake_load   (walk_load),
+      .emit_valid    (rsp_emit_valid),
+      .emit_pkt      (rsp_emit_pkt),
+      .end_in_valid  (rsp_end_valid),
+      .end_in_entry  (rsp_end_entry),
+      .end_in_failed (rsp_end_failed),
+      .end_in_psn    (rsp_end_psn),
+      .end_in_retrans(rsp_end_retrans),
+      .end_valid     (rsp.end_valid),
+      .end_entry     (rsp.end_entry),
+      .end_failed    (rsp.end_failed),
+      .end_psn       (rsp.end_psn),
+      .end_retrans   (rsp.end_retrans)
   );
 
   assign fill_valid = rtx_emit_valid || seg_emit_valid || rsp_emit_valid;
@@ -679,6 +685,8 @@ module qh_tx
       .rsp_end_valid   (rsp_end_valid),
       .rsp_end_entry   (rsp_end_entry),
       .rsp_end_failed  (rsp_end_failed),
+      .rsp_end_psn     (rsp_end_psn),
+      .rsp_end_retrans (rsp_end_retrans),
       .ev_pkt          (ev_pkt),
       .ev_ack          (ev_ack),
       .ev_rtx          (ev_rtx),

@@ -82,6 +82,8 @@ module qh_tx_launch
     output logic                   rsp_end_valid,
     output logic [RSP_ENTRY_W-1:0] rsp_end_entry,
     output logic                   rsp_end_failed,
+    output logic [      PSN_W-1:0] rsp_end_psn,
+    output logic                   rsp_end_retrans,
 
     output logic ev_pkt,
     output logic ev_ack,
@@ -333,6 +335,8 @@ module qh_tx_launch
   assign rsp_end_valid = go && !head.is_ack && pkt_table[head.slot].response;
   assign rsp_end_entry = pkt_table[head.slot].entry;
   assign rsp_end_failed = pkt_table[head.slot].failed;
+  assign rsp_end_psn = pkt_table[head.slot].psn;
+  assign rsp_end_retrans = pkt_table[head.slot].retrans;
 
   assign ev_pkt = go && !head.is_ack;
   assign ev_rtx = go && !head.is_ack && pkt_table[head.slot].retrans;

@@ -1,6 +1,7 @@
 // Response packet jobs from qh_resp. A job waits in one register until it can take a free packet
 // slot that no admission request has been promised. When the intake also waits for a slot, the two
-// take turns. Each job's end is reported back when its packet starts on a path.
+// take turns. Each job's end is reported back with its PSN when its packet starts on a path,
+// which starts the responder's retry timer.
 module qh_tx_rsp
   import qh_pkg::*;
   import qh_tx_pkg::*;
@@ -25,9 +26,13 @@ module qh_tx_rsp
     input  logic                   end_in_valid,
     input  logic [RSP_ENTRY_W-1:0] end_in_entry,
     input  logic                   end_in_failed,
+    input  logic [      PSN_W-1:0] end_in_psn,
+    input  logic                   end_in_retrans,
     output logic                   end_valid,
     output logic [RSP_ENTRY_W-1:0] end_entry,
-    output logic                   end_failed
+    output logic                   end_failed,
+    output logic [      PSN_W-1:0] end_psn,
+    output logic                   end_retrans
 );
 
   logic held;
@@ -94,8 +99,10 @@ module qh_tx_rsp
 
   always_ff @(posedge clk) begin
     if (end_in_valid) begin
-      end_entry  <= end_in_entry;
+      end_entry <= end_in_entry;
       end_failed <= end_in_failed;
+      end_psn <= end_in_psn;
+      end_retrans <= end_in_retrans;
     end
   end
 

@@ -176,6 +176,7 @@ module tb_qh_resp;
   int eq_time[$];
   int eq_entry[$];
   logic [PSN_W-1:0] eq_psn[$];
+  bit eq_retrans[$];
   int eq_req[$];
   int nq_time[$];
   int nq_conn[$];
@@ -437,6 +438,7 @@ module tb_qh_resp;
     eq_time.push_back(cycle + urand(1, end_delay_max));
     eq_entry.push_back(int'(job.entry));
     eq_psn.push_back(job.psn);
+    eq_retrans.push_back(job.retrans);
     eq_req.push_back(id);
   endtask
 
@@ -747,6 +749,8 @@ module tb_qh_resp;
         tx.end_valid <= 1'b1;
         tx.end_entry <= RSP_ENTRY_W'(eq_entry[pick]);
         tx.end_failed <= failed;
+        tx.end_psn <= eq_psn[pick];
+        tx.end_retrans <= eq_retrans[pick];
         if (failed && !r[q].failed) begin
           r[q].failed = 1'b1;
           r[q].fail_time = cycle;
@@ -756,6 +760,7 @@ module tb_qh_resp;
         eq_time.delete(pick);
         eq_entry.delete(pick);
         eq_psn.delete(pick);
+        eq_retrans.delete(pick);
         eq_req.delete(pick);
       end
     end
