@@ -551,7 +551,14 @@ Jobs that were already built in ``qh_resp`` reach ``qh_tx`` without the entry's 
 because that bit is set only when the error packet launches. To catch them we keep a per-entry
 mark with the lowest failed PSN in ``qh_tx``, written before the failed slot may launch, and a
 flag that is set once an error packet of the entry has been taken for launch. Everything taken
-after it leaves after it, so the flag stands for an error packet that has left. A job that
+after it leaves after it, so the flag stands for an error packet that has left. That holds only
+because an error packet is not taken while a data frame of its response is between its take and
+the end of its trailer in a stream. Packets of one response go out on several paths, and a
+packet leaves when its frame ends on the wire, so a 0-byte error packet started two cycles after
+a 4 KB resend on another path would otherwise end first. Each stream keeps the response entry of
+its frame going out, of its waiting frame and of the flit in its output register, and the union
+over the streams is registered before the launch pick reads it. Slots taken and not yet started
+are covered by their own state, because a slot stays in launch until its last staging read. A job that
 arrives for a marked entry becomes an error packet if its PSN is not below the mark, or if it is
 a resend and the flag is set. A resend below the mark that arrives before that still carries its
 payload, as the interface specification requires, so it can never leave as an error packet ahead
@@ -580,6 +587,8 @@ Assertion                        Rule
                                  it has started
 ``a_rsp_first_error_in_order``   the first failed packet of an entry to leave is at or after the
                                  lowest failed PSN
+``a_rsp_data_ends_before_error`` no data frame of a response ends (its trailer taken by
+                                 ``qh_link``) after an error packet of it has ended
 ================================ =============================================================
 
 The first rule is checked at the take rather than at the start, because a packet that was taken

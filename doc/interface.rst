@@ -1951,6 +1951,11 @@ packet of the response that leaves after it, first copy or resend, is an error p
 packet before the failed one carries its payload until then, so a resend recorded after the
 failure never leaves as an error packet ahead of the first one. Packets after the failed one can
 have left with their payload before the failure, for example when the failure is in a resend.
+A packet leaves when its frame ends on the wire, and packets of one response may go out on
+different paths, so an error packet does not start while a packet of its response with payload
+that was granted a path before it is still going out. For example, a 0-byte error packet waits
+for a 4 KB resend of an earlier packet of its response that started two cycles before it on
+another path.
 
 Response sequence
 ~~~~~~~~~~~~~~~~~

@@ -138,7 +138,13 @@ module qh_tx_chk
     input logic                    done_valid,
     input logic       [SLOT_W-1:0] done_slot,
     input logic                    done_err,
-    input logic                    rsp_start
+    input logic                    rsp_start,
+
+    // Response frame of each stream's output flit, and error packets held for a data frame
+    input logic                                rsp_error_wait,
+    input logic [N_PATHS-1:0]                  s_rsp_data,
+    input logic [N_PATHS-1:0]                  s_rsp_error,
+    input logic [N_PATHS-1:0][RSP_ENTRY_W-1:0] s_rsp_entry
 );
 
   qh_hs_chk #(
@@ -618,6 +624,42 @@ module qh_tx_chk
   c_rsp_error_sent :
   cover property (@(posedge clk) disable iff (!rst_n) rsp_start && start_pkt.failed);
 
+  // Frames end on the wire in the order their trailers leave qh_tx, so no data frame of a response
+  // ends after an error packet of that response has ended, on any path
+  logic [RSP_ENTRIES-1:0] rsp_err_ended;
+  logic [N_PATHS-1:0] trailer_out;
+
+  assign trailer_out = s_valid & s_ready & s_eop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_err_ended <= '0;
+    end else begin
+      for (int e = 0; e < RSP_ENTRIES; e++) begin
+        if (job_valid && job_ready && job.first && !job.retrans && (32'(job.entry) == e)) begin
+          rsp_err_ended[e] <= 1'b0;
+        end
+        for (int p = 0; p < N_PATHS; p++) begin
+          if (trailer_out[p] && s_rsp_error[p] && (32'(s_rsp_entry[p]) == e)) begin
+            rsp_err_ended[e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < N_PATHS; p++) begin : g_rsp_end
+    a_rsp_data_ends_before_error :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     trailer_out[p] && s_rsp_data[p] |-> !rsp_err_ended[s_rsp_entry[p]]);
+  end
+
+  c_rsp_error_ended :
+  cover property (@(posedge clk) disable iff (!rst_n) |(trailer_out & s_rsp_error));
+
+  c_rsp_error_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_error_wait);
+
   a_jobs_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) jobs_open <= (SLOT_W + 2)'(SLOTS + 2));
 
@@ -737,5 +779,9 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .done_valid        (done_valid),
     .done_slot         (done_slot),
     .done_err          (done_err),
-    .rsp_start         (rsp_end_valid)
+    .rsp_start         (rsp_end_valid),
+    .rsp_error_wait    (|(u_slots.error_wait & u_slots.slot_ready & u_slots.usable_vec)),
+    .s_rsp_data        (s_rsp_data),
+    .s_rsp_error       (s_rsp_error),
+    .s_rsp_entry       (s_rsp_entry)
 );

@@ -148,6 +148,7 @@ module qh_tx
   logic take_valid;
   logic [SLOT_W-1:0] take_slot;
   logic [SLOTS-1:0] free_mask;
+  logic [RSP_ENTRIES-1:0] rsp_streaming;
   qh_tx_pkt_t pkt_table[SLOTS];
   logic [SLOTS-1:0] slot_live;
   logic [SLOTS-1:0] pace_hold;
@@ -409,6 +410,7 @@ module qh_tx
       .return_valid    (return_valid),
       .return_slot     (return_slot),
       .free_mask       (free_mask),
+      .rsp_streaming   (rsp_streaming),
       .pkt_table       (pkt_table),
       .release_valid   (release_valid),
       .release_slot    (release_slot),
@@ -575,36 +577,67 @@ module qh_tx
   end
 
   // Frame streams
+  logic start_rsp;
+  logic [N_PATHS-1:0][RSP_ENTRIES-1:0] path_rsp_data;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [N_PATHS-1:0] s_rsp_data;
+  logic [N_PATHS-1:0] s_rsp_error;
+  logic [N_PATHS-1:0][RSP_ENTRY_W-1:0] s_rsp_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign start_rsp = start_hdr.opcode inside {OP_READ_RESP, OP_ATOMIC_RESP};
+
   for (genvar p = 0; p < N_PATHS; p++) begin : g_path
     qh_tx_frame u_frame (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .start_valid(start_valid[p]),
-        .start_hdr  (start_hdr),
-        .start_slot (start_slot),
-        .start_len  (start_len),
-        .start_flits(start_flits),
-        .start_vc   (start_vc),
-        .width_log2 (path.width_log2),
-        .active     (stream_active[p]),
-        .waiting    (stream_waiting[p]),
-        .ending     (stream_ending[p]),
-        .rd_req     (rd_req[p]),
-        .rd_gnt     (rd_gnt[p]),
-        .rd_slot    (rd_slot[p]),
-        .rd_word    (rd_word[p]),
-        .rd_free    (rd_free[p]),
-        .rd_last    (rd_last[p]),
-        .rdata_valid(rdata_valid && (rdata_tag == PATH_W'(p))),
-        .rdata      (rdata),
-        .slot_done  (slot_done[p]),
-        .s_valid    (path.s_valid[p]),
-        .s_ready    (path.s_ready[p]),
-        .s_data     (path.s_data[p]),
-        .s_sop      (path.s_sop[p]),
-        .s_eop      (path.s_eop[p]),
-        .s_vc       (path.s_vc[p])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .start_valid    (start_valid[p]),
+        .start_hdr      (start_hdr),
+        .start_slot     (start_slot),
+        .start_len      (start_len),
+        .start_flits    (start_flits),
+        .start_vc       (start_vc),
+        .start_rsp_data (start_rsp && !start_hdr.flags.nak),
+        .start_rsp_error(start_rsp && start_hdr.flags.nak),
+        .start_entry    (pkt_table[start_slot].entry),
+        .width_log2     (path.width_log2),
+        .active         (stream_active[p]),
+        .waiting        (stream_waiting[p]),
+        .ending         (stream_ending[p]),
+        .rsp_data_busy  (path_rsp_data[p]),
+        .rd_req         (rd_req[p]),
+        .rd_gnt         (rd_gnt[p]),
+        .rd_slot        (rd_slot[p]),
+        .rd_word        (rd_word[p]),
+        .rd_free        (rd_free[p]),
+        .rd_last        (rd_last[p]),
+        .rdata_valid    (rdata_valid && (rdata_tag == PATH_W'(p))),
+        .rdata          (rdata),
+        .slot_done      (slot_done[p]),
+        .s_valid        (path.s_valid[p]),
+        .s_ready        (path.s_ready[p]),
+        .s_data         (path.s_data[p]),
+        .s_sop          (path.s_sop[p]),
+        .s_eop          (path.s_eop[p]),
+        .s_vc           (path.s_vc[p]),
+        .s_rsp_data     (s_rsp_data[p]),
+        .s_rsp_error    (s_rsp_error[p]),
+        .s_entry        (s_rsp_entry[p])
     );
+  end
+
+  // Response entries with a data frame on a path, registered off the launch pick
+  logic [RSP_ENTRIES-1:0] rsp_data_any;
+
+  always_comb begin
+    rsp_data_any = '0;
+    for (int p = 0; p < N_PATHS; p++) rsp_data_any = rsp_data_any | path_rsp_data[p];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rsp_streaming <= '0;
+    else rsp_streaming <= rsp_data_any;
   end
 
   assign path.path_open = usable_paths;

@@ -18,10 +18,16 @@ module qh_tx_frame
     input  logic    [       PLEN_W-1:0] start_len,
     input  logic    [FRAME_FLITS_W-1:0] start_flits,
     input  logic                        start_vc,
+    input  logic                        start_rsp_data,
+    input  logic                        start_rsp_error,
+    input  logic    [  RSP_ENTRY_W-1:0] start_entry,
     input  logic    [              1:0] width_log2,
     output logic                        active,
     output logic                        waiting,
     output logic                        ending,
+
+    // Response entries with a data frame here, from its start until its trailer is taken
+    output logic [RSP_ENTRIES-1:0] rsp_data_busy,
 
     // Staging reads
     output logic              rd_req,
@@ -40,7 +46,12 @@ module qh_tx_frame
     output logic [FLIT_W-1:0] s_data,
     output logic              s_sop,
     output logic              s_eop,
-    output logic              s_vc
+    output logic              s_vc,
+
+    // Response frame of the flit in the output register, for the checker
+    output logic                   s_rsp_data,
+    output logic                   s_rsp_error,
+    output logic [RSP_ENTRY_W-1:0] s_entry
 );
 
   localparam int unsigned QW = 2;
@@ -65,6 +76,14 @@ module qh_tx_frame
   logic [FRAME_FLITS_W-1:0] next_flits;
   logic next_vc;
   logic next_read;
+
+  // Response entry of the frame going out and of the waiting one
+  logic cur_rsp_data;
+  logic cur_rsp_error;
+  logic [RSP_ENTRY_W-1:0] cur_entry;
+  logic next_rsp_data;
+  logic next_rsp_error;
+  logic [RSP_ENTRY_W-1:0] next_entry;
 
   // Frame being read
   logic [WORD_W:0] rd_words;
@@ -219,6 +238,47 @@ module qh_tx_frame
       q_count  <= q_count + QW'(rdata_valid) - QW'(word_pop);
       inflight <= inflight + QW'(rd_req && rd_gnt) - QW'(rdata_valid);
     end
+  end
+
+  always_comb begin
+    rsp_data_busy = '0;
+    if (active && cur_rsp_data) rsp_data_busy[cur_entry] = 1'b1;
+    if (waiting && next_rsp_data) rsp_data_busy[next_entry] = 1'b1;
+    if (s_valid && s_rsp_data) rsp_data_busy[s_entry] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_rsp_data <= 1'b0;
+      cur_rsp_error <= 1'b0;
+      next_rsp_data <= 1'b0;
+      next_rsp_error <= 1'b0;
+      s_rsp_data <= 1'b0;
+      s_rsp_error <= 1'b0;
+    end else begin
+      if (load_next) begin
+        cur_rsp_data  <= next_rsp_data;
+        cur_rsp_error <= next_rsp_error;
+      end else if (load_start) begin
+        cur_rsp_data  <= start_rsp_data;
+        cur_rsp_error <= start_rsp_error;
+      end
+      if (hold_start) begin
+        next_rsp_data  <= start_rsp_data;
+        next_rsp_error <= start_rsp_error;
+      end
+      if (flit_load) begin
+        s_rsp_data  <= cur_rsp_data;
+        s_rsp_error <= cur_rsp_error;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_next) cur_entry <= next_entry;
+    else if (load_start) cur_entry <= start_entry;
+    if (hold_start) next_entry <= start_entry;
+    if (flit_load) s_entry <= cur_entry;
   end
 
   always_ff @(posedge clk) begin

@@ -75,6 +75,7 @@ module qh_tx_slots
     input  logic                     return_valid,
     input  logic       [ SLOT_W-1:0] return_slot,
     input  logic       [  SLOTS-1:0] free_mask,
+    input  logic       [RSP_ENTRIES-1:0] rsp_streaming,
     output qh_tx_pkt_t               pkt_table   [SLOTS],
 
     // Chunks of a killed slot go back to staging
@@ -430,9 +431,26 @@ module qh_tx_slots
   logic [SLOTS-1:0] launch_vec;
   logic [SLOTS-1:0] go_vec;
 
+  // An error packet waits while a data frame of its response is between its take and the end of
+  // its trailer in the stream. Frames end on the wire in the order their trailers leave qh_tx, and
+  // a 0-byte error packet started on another path two cycles after a 4 KB frame would otherwise
+  // end first.
+  logic [SLOTS-1:0] rsp_data_launch;
+  logic [SLOTS-1:0] error_wait;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      rsp_data_launch[i] = (state[i] == SL_LAUNCH) && pkt_table[i].response && !pkt_table[i].nak;
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      error_wait[i] = pkt[i].response && pkt_table[i].nak &&
+          (rsp_streaming[pkt[i].entry] || (|(same_rsp[i] & rsp_data_launch)));
+    end
+  end
+
   // A slot about to take a failure waits, because its length changes in the next cycle
   assign go_vec = ready_vec & usable_vec & ~pace_hold & ~rsp_behind & ~(rsp_fail & ~err) &
-      ~(rsp_resend_vec & {SLOTS{|resend_hold}});
+      ~(rsp_resend_vec & {SLOTS{|resend_hold}}) & ~error_wait;
   assign launch_vec = (|(go_vec & rtx_vec)) ? (go_vec & rtx_vec) : (go_vec & ~behind_vec);
   assign slot_live = live_vec;
   assign launch_pick = oldest(launch_vec, older);
