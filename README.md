@@ -237,7 +237,10 @@ Targets and timing:
   endpoints. Every failing path now starts at the read request's chunk register, whose net of
   about 200 loads (the macro addresses and the decode of the chunk to free) `repair_design` leaves
   unbuffered before placement, at 1.7 ns. The logic behind it takes under 1 ns. The two bypasses
-  of the intake were not checked on the netlist.
+  of the intake were not checked on the netlist. The chunk free of a staging read now comes from
+  a one-hot mask decoded in the grant cycle instead of from that register, and the launch pick
+  also holds an error packet while a data frame of its response is going out. Neither change was
+  synthesized.
 - Synthesis: qh_reseq misses 2.5 ns by 133 ps with 293 failing endpoints after two design
   attempts. Testing the builder's pick per entry instead of comparing the searched index took the
   worst path from -558 ps to +38 ps with no failing endpoint, on the tree before the builder's copy
@@ -312,16 +315,18 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   the fabric does not yet take a frame that the design started after the fabric restarted, and
   then swallowed at its own init, as cut.
 - `resp_reset_requester` seed 315 and `resp_resend_after_failure` seed 331 passed in the last
-  clean-clone run, but only because the timing moved. Their causes, below, are not fixed.
-- `resp_reset_requester` seed 315: the responder's retry timer counts from the moment a job is
-  handed to qh_tx, not from the packet's start. The first copy of response PSN 200000 of conn
-  48356 waited in qh_tx longer than the 1,500-cycle `RETRY_TIMEOUT` of this test, so the timer's
-  resend was filled while the first copy still sat in its slot. Resends go first, so the first
-  copy left after the resend without the retrans flag. Not fixed.
-- `resp_resend_after_failure` seed 331: the resend of response PSN 2 of conn 193 starts with its
-  4 KB payload two cycles before the error packet of packet 6 starts on another path. The error
-  frame is 0 bytes long and ends first, so the data frame ends after it on the wire. qh_tx orders
-  response packets after a failure by frame start only.
+  clean-clone run, but only because the timing moved. The fixes of their causes, below, are in
+  the design but have not been run at top level, so both stay listed.
+- `resp_reset_requester` seed 315: the responder's retry timer counted from the moment a job was
+  handed to qh_tx, and a first copy that waited in qh_tx longer than `RETRY_TIMEOUT` left after
+  the timer's resend without the retrans flag. qh_tx now reports the PSN and resend flag of each
+  job when its packet starts, and the timer runs only once the first copy of `resp_una` has
+  started. Only the qh_resp unit testbench (seeds 1 to 6) and `formal/resp` were run on it.
+- `resp_resend_after_failure` seed 331: a 4 KB resend of response PSN 2 started two cycles before
+  the 0-byte error packet of packet 6 on another path and ended after it. An error packet now
+  waits while a data frame of its response is between its take and the end of its trailer, and
+  `a_rsp_data_ends_before_error` in qh_tx_chk checks the order at the ends of frames. Not yet
+  simulated.
 - `mode_cycle` seeds 144, 152 and 157: the receiver NAKs as lost a sprayed packet it has received, and
   the sender resends it. In seed 157 node 0 sent PSN `02d983` and `02d984` of conn 34644 on path 1
   of two-link paths, the second chained to the first, while node 1 had not yet switched to the
