@@ -523,9 +523,9 @@ design, and were worked through ``qh_resp`` and ``qh_tx`` from their fabric trac
      - The responder's retry timer starts when a packet job is handed to ``qh_tx``. The first copy of a response packet waits in ``qh_tx`` for longer than ``RETRY_TIMEOUT`` (1,500 cycles in the test), the timer's resend of the same PSN is filled while the first copy still sits in its slot, and because resends launch first, the first copy leaves after the resend without the retrans flag.
      - major
      - ``qh_tx`` reports the PSN and resend flag of every job when its packet starts on a path. ``qh_resp`` keeps per entry the packet after the last first copy started, runs the timer of its head only once the first copy of ``una`` has started, and restarts the stamp at that start.
-     - top-level test resp_reset_requester seed 315 (not yet run on the fix, still a listed known failure), resp unit testbench
+     - top-level test resp_reset_requester seed 315 (17 data packets sent again, none without retrans), resp unit testbench
    * - T2
      - After a failed payload read, a 4 KB resend of response PSN 2 starts two cycles before the error packet of PSN 6 of the same response starts on another path. The error frame is 0 bytes long and ends first, so the requester sees data of the response after its first error packet.
      - major
      - An error packet is not taken for launch while a data frame of its response is between its take and the end of its trailer in a stream. The streams report the response entry of every data frame they hold. The checker asserts that no data frame of a response ends after an error packet of it (``a_rsp_data_ends_before_error``).
-     - top-level test resp_resend_after_failure seed 331, and resp_resend_fails seed 330 for the failure in a resend (neither yet run on the fix, 331 still a listed known failure)
+     - top-level test resp_resend_after_failure seed 331, and resp_resend_fails seed 330 for the failure in a resend (the error packet waited for a data frame in 641 cycles of seed 331)

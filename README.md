@@ -121,7 +121,10 @@ Reads, fetch-adds and compare-swaps run end to end between instances:
   within `2^22` after the old pair's, so no packet of the old pair is accepted.
 - When a response packet fails its payload read, every live packet of that response at or after
   its PSN becomes an error packet, and no later packet or resend of it leaves with data after the
-  first error packet.
+  first error packet. An error packet does not start while a data frame of its response is still
+  going out on any path, so the order holds for the ends of frames on the wire.
+- The responder's retry timer counts from the start of the first copy of `resp_una` on a path,
+  which qh_tx reports back, so a timer resend never overtakes a first copy still waiting in qh_tx.
 - Remote checks of the region, rights, bounds and atomic alignment answer access NAKs.
 
 ## Building and testing
@@ -314,19 +317,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   frame granted on path 1 before the init, with no frame padded wrongly and DROP_FRAMING 0, but
   the fabric does not yet take a frame that the design started after the fabric restarted, and
   then swallowed at its own init, as cut.
-- `resp_reset_requester` seed 315 and `resp_resend_after_failure` seed 331 passed in the last
-  clean-clone run, but only because the timing moved. The fixes of their causes, below, are in
-  the design but have not been run at top level, so both stay listed.
-- `resp_reset_requester` seed 315: the responder's retry timer counted from the moment a job was
-  handed to qh_tx, and a first copy that waited in qh_tx longer than `RETRY_TIMEOUT` left after
-  the timer's resend without the retrans flag. qh_tx now reports the PSN and resend flag of each
-  job when its packet starts, and the timer runs only once the first copy of `resp_una` has
-  started. Only the qh_resp unit testbench (seeds 1 to 6) and `formal/resp` were run on it.
-- `resp_resend_after_failure` seed 331: a 4 KB resend of response PSN 2 started two cycles before
-  the 0-byte error packet of packet 6 on another path and ended after it. An error packet now
-  waits while a data frame of its response is between its take and the end of its trailer, and
-  `a_rsp_data_ends_before_error` in qh_tx_chk checks the order at the ends of frames. Not yet
-  simulated.
 - `mode_cycle` seeds 144, 152 and 157: the receiver NAKs as lost a sprayed packet it has received, and
   the sender resends it. In seed 157 node 0 sent PSN `02d983` and `02d984` of conn 34644 on path 1
   of two-link paths, the second chained to the first, while node 1 had not yet switched to the
