@@ -536,7 +536,7 @@ request that names the response sequence. An atomic response copies its 8-byte r
 operands of a request. A response slot whose translation or payload read fails is not killed. It
 gives its chunks back, waits for its outstanding bursts, and leaves as an error packet (``len``
 zero, ``nak`` set, status 1 in ``aux``). Every job's end is reported to ``qh_resp`` when its packet
-starts on a path, with the failure flag of that packet.
+starts on a path, with its PSN, its resend flag and the failure flag of that packet.
 
 The failure also reaches the other packets of the response that are already in ``qh_tx``. Slots of
 one response (the same ``qh_resp`` entry) are ordered by PSN, not by age, because a resend of an
@@ -554,7 +554,14 @@ Jobs that were already built in ``qh_resp`` reach ``qh_tx`` without the entry's 
 because that bit is set only when the error packet launches. To catch them we keep a per-entry
 mark with the lowest failed PSN in ``qh_tx``, written before the failed slot may launch, and a
 flag that is set once an error packet of the entry has been taken for launch. Everything taken
-after it leaves after it, so the flag stands for an error packet that has left. A job that
+after it leaves after it, so the flag stands for an error packet that has left. That holds only
+because an error packet is not taken while a data frame of its response is between its take and
+the end of its trailer in a stream. Packets of one response go out on several paths, and a
+packet leaves when its frame ends on the wire, so a 0-byte error packet started two cycles after
+a 4 KB resend on another path would otherwise end first. Each stream keeps the response entry of
+its frame going out, of its waiting frame and of the flit in its output register, and the union
+over the streams is registered before the launch pick reads it. Slots taken and not yet started
+are covered by their own state, because a slot stays in launch until its last staging read. A job that
 arrives for a marked entry becomes an error packet if its PSN is not below the mark, or if it is
 a resend and the flag is set. A resend below the mark that arrives before that still carries its
 payload, as the interface specification requires, so it can never leave as an error packet ahead
@@ -583,6 +590,8 @@ Assertion                        Rule
                                  it has started
 ``a_rsp_first_error_in_order``   the first failed packet of an entry to leave is at or after the
                                  lowest failed PSN
+``a_rsp_data_ends_before_error`` no data frame of a response ends (its trailer taken by
+                                 ``qh_link``) after an error packet of it has ended
 ================================ =============================================================
 
 The first rule is checked at the take rather than at the start, because a packet that was taken
@@ -1598,6 +1607,7 @@ req_psn           RAM     request PSN, sent back in ``aux`` of every response pa
 first, last       flops   response PSNs of the response, set when the entry starts
 una               flops   the connection's oldest unacknowledged response PSN
 next              flops   next packet to hand to ``qh_tx``
+sent              flops   packet after the last first copy that ``qh_tx`` reported started
 jobs              flops   jobs handed to ``qh_tx`` and not yet ended, 0 to 20
 head              flops   the entry holds ``una`` of its connection
 line, line_tail,  flops   64-byte line of an atomic and its place in the line's chain
@@ -1795,9 +1805,14 @@ cumulative PSN), moves ``una`` of every entry of the connection when the cumulat
 after ``una`` and not after ``last + 1`` of one of them, marks the entry that now contains ``una`` as the head,
 and frees every entry whose response is wholly acknowledged. Freed entries release their pins one
 per cycle from a pending vector before they return to the free list. Cumulative progress also
-clears the head's ``retries`` and restarts its ``stamp``. The ``stamp`` restarts too when the head
-hands out a packet while no packet of its connection is outstanding, because an atomic can be
-the head for longer than ``RETRY_TIMEOUT`` before it has anything to send.
+clears the head's ``retries`` and restarts its ``stamp``. The ``stamp`` restarts too when
+``qh_tx`` reports that the first copy of ``una`` has started on a path, and the timer does not run
+before that report (``una`` not before ``sent``). A job can wait in ``qh_tx`` for longer than
+``RETRY_TIMEOUT``, behind staging, slow reads of other packets or a path that is down. If the timer
+counted from the hand-out, its resend would be filled while the first copy still sat in its slot,
+and because resends launch first, the first copy would then leave after the resend without the
+retrans flag. An atomic can also be the head for longer than ``RETRY_TIMEOUT`` before it has
+anything to send, which the same rule covers.
 
 A NAK that names a response PSN goes through the same compare to find the entry whose range contains
 it. A lost NAK sets the entry's waiting resend at once, a retry-later NAK sets it with a due time
@@ -1807,8 +1822,8 @@ takes the waiting place unless ``una`` already waits there, and a retry-later re
 packet that waited there is left to its next NAK or to the timer. A dropped timer resend would still
 count its retry, and the entry could reach the retry limit without ``una`` ever being sent again.
 
-A scan visits one entry per cycle. A head entry with packets handed out and not acknowledged
-whose ``stamp`` is ``RETRY_TIMEOUT`` old resends its ``una`` packet and counts a retry. At
+A scan visits one entry per cycle. A head entry whose ``una`` packet has started and is not
+acknowledged and whose ``stamp`` is ``RETRY_TIMEOUT`` old resends its ``una`` packet and counts a retry. At
 ``RETRY_LIMIT`` retries every entry of the connection goes to draining, ``resp_psn`` is left as it
 is, and RETRY_EXCEEDED is counted. A draining entry sends nothing more and is freed once nothing
 of it is outstanding: at once if it has started and has no AXI transaction open, after its last

@@ -122,7 +122,10 @@ Reads, fetch-adds and compare-swaps run end to end between instances:
   within `2^22` after the old pair's, so no packet of the old pair is accepted.
 - When a response packet fails its payload read, every live packet of that response at or after
   its PSN becomes an error packet, and no later packet or resend of it leaves with data after the
-  first error packet.
+  first error packet. An error packet does not start while a data frame of its response is still
+  going out on any path, so the order holds for the ends of frames on the wire.
+- The responder's retry timer counts from the start of the first copy of `resp_una` on a path,
+  which qh_tx reports back, so a timer resend never overtakes a first copy still waiting in qh_tx.
 - Remote checks of the region, rights, bounds and atomic alignment answer access NAKs.
 
 ## Building and testing
@@ -247,13 +250,10 @@ Targets and timing:
   (`inline_latency` seed 121), one under the 30-cycle target.
 - The qh_sq group stage writes its group on every hit, so an entry that a doorbell or promotion
   left unchanged is still marked dirty and written back when it is evicted.
-- Synthesis: qh_tx misses 2.5 ns by 155 ps with 134 failing endpoints after two design attempts
-  (a staging write register, since removed, then a staging read request register). Before the
-  read register the frame pick drove the staging macro addresses and missed by 932 ps with 937
-  endpoints. Every failing path now starts at the read request's chunk register, whose net of
-  about 200 loads (the macro addresses and the decode of the chunk to free) `repair_design` leaves
-  unbuffered before placement, at 1.7 ns. The logic behind it takes under 1 ns. The two bypasses
-  of the intake were not checked on the netlist.
+- Synthesis: the launch hold of qh_tx that keeps an error packet of a response until a data
+  frame of that response has left, and the `head_first` rule of qh_rel, were added after the
+  synthesis run and were not synthesized. The two bypasses of the qh_tx intake (admission from the
+  message answer, chunk claim at fill) were not checked on the netlist.
 - Synthesis: qh_reseq meets 2.5 ns with +120 ps on this tree. It missed by 133 ps with 293
   failing endpoints while the flag clear of `ack_flag` still decoded the searched index of the
   builder's pick, and that clear now takes a one-hot grant. Its ten worst paths now run from the
@@ -264,8 +264,8 @@ Targets and timing:
   two-deep write merge and the decide stage before a flop. A read register would add three cycles
   to the inline fast path and a cycle to the gather answer, which must come two cycles after its
   request. The timer wheel RAM now takes every input from a flop.
-- No hierarchical run of `make synth` over every unit was made on this tree. The units were run
-  one to three at a time, and the table names the tree of each.
+- `make synth` synthesizes each unit as its own flat netlist. No netlist of the whole design was
+  made, so paths between units are not timed.
 - SRAM: the netlists hold 1,572,416 macro bits, 448 under the 1,572,864-bit limit, so the design
   meets it with no margin. The RAM wrappers over 4,096 bits hold 1,612,896 data bits in the
   elaborated design, 40,032 over the limit, because synthesis trims words and macros that nothing
@@ -326,17 +326,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   `d17cfa`, which reached node 1 whole with a good CRC on path 1, was dropped as a CRC error, and
   node 0's timer resent both. Path 1 does not contain link 0, which carried the init. Not
   diagnosed inside the design.
-- `resp_reset_requester` seed 315 and `resp_resend_after_failure` seed 331 passed in the last
-  clean-clone run, but only because the timing moved. Their causes, below, are not fixed.
-- `resp_reset_requester` seed 315: the responder's retry timer counts from the moment a job is
-  handed to qh_tx, not from the packet's start. The first copy of response PSN 200000 of conn
-  48356 waited in qh_tx longer than the 1,500-cycle `RETRY_TIMEOUT` of this test, so the timer's
-  resend was filled while the first copy still sat in its slot. Resends go first, so the first
-  copy left after the resend without the retrans flag. Not fixed.
-- `resp_resend_after_failure` seed 331: the resend of response PSN 2 of conn 193 starts with its
-  4 KB payload two cycles before the error packet of packet 6 starts on another path. The error
-  frame is 0 bytes long and ends first, so the data frame ends after it on the wire. qh_tx orders
-  response packets after a failure by frame start only.
 - `link_down_pinned` seed 408: the switch port of link 1 of node 0 restarts at cycle 22,550 and
   withholds its credit for 20,000 cycles. The connections not pinned to link 1 fall from 15,821 to
   1,428 bytes per 1,000 cycles, and node 0 sends no data frame at all from cycle 24,765 until
