@@ -188,8 +188,9 @@ with the bypass removed. The change took qh_sq from -6,405 ps to -638 ps.
 twelve units (`SYN_JOBS=3 SYN_LIMIT=3600`) on the tree before the receive chain hold, the
 owed-NAK keep bit and the ack-flag pick of qh_reseq, the `head_first` rule of qh_rel and the
 fast-path debt compare of qh_sq. qh_tx and qh_reseq were killed by the machine's out-of-memory
-killer in that run and were run again on the same tree, and qh_reseq was run once more on the
-tree with its own changes, which is the row given. Every unit finished. No single run of the whole
+killer in that run and were run again on the same tree. qh_reseq was run once more on the tree
+with its own changes, and qh_tx on the tree with the launch hold of response packets, and those
+are the rows given. Every unit finished. No single run of the whole
 design as one netlist was made. The slack is the worst setup slack at the slow corner after
 `repair_design`.
 
@@ -198,7 +199,7 @@ design as one netlist was made. The slack is the worst setup slack at the slow c
 | qh_host | 79,665 | 13,099 | | 0 | +1,541 ps | 0 |
 | qh_ctx | 98,018 | 9,583 | 3 x 128x64 | 24,576 | +878 ps | 0 |
 | qh_sq | 228,968 | 34,803 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | +735 ps | 0 |
-| qh_tx | 369,342 | 57,432 | 224 x 32x46, 2 x 64x64 | 337,920 | +36 ps | 0 |
+| qh_tx | 371,601 | 57,561 | 224 x 32x46, 2 x 64x64 | 337,920 | +42 ps | 0 |
 | qh_link | 150,583 | 28,766 | 64 x 128x64 | 524,288 | +1,355 ps | 0 |
 | qh_rx | 130,947 | 20,734 | | 0 | +1,043 ps | 0 |
 | qh_tpt | 121,465 | 22,610 | 7 x 32x46 | 10,304 | +1,332 ps | 0 |
@@ -209,9 +210,9 @@ design as one netlist was made. The slack is the worst setup slack at the slow c
 | qh_resp | 160,905 | 18,730 | 13 x 32x46, 1 x 64x64 | 23,232 | +593 ps | 0 |
 
 The macro bits add up to 1,572,416, 448 under the 1,572,864-bit limit, and the units hold
-1,970,423 cells and 298,181 flops in all. The worst paths of the units with the least slack run
+1,972,682 cells and 298,310 flops in all. The worst paths of the units with the least slack run
 in qh_tx from the slot state to the segment offsets of the intake (`u_slots.state` to
-`u_seg.next_off`, 2,442 ps), in qh_reseq within the record pool (`u_pool.cand_offset_q` to
+`u_seg.next_off`, 2,436 ps), in qh_reseq within the record pool (`u_pool.cand_offset_q` to
 `u_pool.pick_kind`), in qh_place from the free-list stream ring to the read address of a ring
 line (`u_ring.stream_ring` to `u_ring.rd.ar_addr`, 2,296 ps) and in qh_rel from a read of the
 state RAM to the insert queue of the timer wheel (2,245 ps).
@@ -250,9 +251,9 @@ Targets and timing:
   (`inline_latency` seed 121), one under the 30-cycle target.
 - The qh_sq group stage writes its group on every hit, so an entry that a doorbell or promotion
   left unchanged is still marked dirty and written back when it is evicted.
-- Synthesis: the launch hold of qh_tx that keeps an error packet of a response until a data
-  frame of that response has left, and the `head_first` rule of qh_rel, were added after the
-  synthesis run and were not synthesized. The two bypasses of the qh_tx intake (admission from the
+- Synthesis: the `head_first` rule of qh_rel, the debt compare of the qh_sq fast path and the
+  receive chain hold of qh_rx and qh_link were added after the synthesis run and were not
+  synthesized. The two bypasses of the qh_tx intake (admission from the
   message answer, chunk claim at fill) were not checked on the netlist.
 - Synthesis: qh_reseq meets 2.5 ns with +120 ps on this tree. It missed by 133 ps with 293
   failing endpoints while the flag clear of `ack_flag` still decoded the searched index of the
