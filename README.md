@@ -162,7 +162,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Packets resent over packets lost | at most 2 | 38 resent for 34 lost (30 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 38.5 cycles | `make test`, test `ring_send_rate` seed 324 |
-| Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.4 % of branches for the design, every unit at 98.5 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 61 of 61 cover points hit | `make coverage` after `make test` |
+| Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.5 % of branches for the design, every unit at 98.5 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 64 of 64 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). Macro bits were not measured on this tree (see Synthesis) | the elaboration step of `make synth` |
 
 ### Synthesis
@@ -307,9 +307,14 @@ Targets and timing:
   an error but does not finish in its 300 s. It leaves out eviction, the six-place limit of owed
   NAKs, NAKs built into an acknowledgment not yet taken, the responder's waiter queue and busy NAKs
   for responses whose request field falls among open request PSNs.
-- CI took 44 minutes on 8 cores in a clean clone, against the 30 wanted: 9 s for lint, 927 s for
-  test (builds included), 87 s for elab, 4 s for coverage, 63 s for formal and 1,568 s for the 45
-  mutant rows (42 killed, 1 proved, 2 waived, 0 failed), from `build/ci_times.txt`.
+- CI took 32 minutes on 8 idle cores in a clean clone, against the 30 wanted: 7 s for lint,
+  953 s for test (builds included, 196 runs passed and 8 known failures), 90 s for elab, 4 s for
+  coverage, 46 s for formal and 826 s for the 45 mutant rows (42 killed, 2 proved, 1 waived,
+  0 failed), from `build/ci_times.txt`. A run on the tree before, on a machine shared with four simulator
+  builds and a synthesis run took 115 minutes, and there the unit-testbench rows of qh_rel and
+  qh_resp ran past their 300 s wall-clock limit before their cycle watchdogs fired, and two proofs
+  past their 600 s limit, so `make mutants` failed. The rel testbench's watchdog is set at 20 times
+  its stimulus length.
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
