@@ -399,6 +399,12 @@ Other weaknesses:
 - A refused PSN keeps a refused mark, so a lost resend of it is recovered only by the timer. A
   record of a busy refusal expires after 12,288 to 16,384 cycles.
 - Paced connections beyond eight wait for a pace entry.
+- The responder's retry timer runs only once the first copy of `una` has started on a path, so
+  a response entry whose first copy waits in qh_tx for a path that is down is held for as long as
+  that path is down, with no timer resend and no retry limit meanwhile. A lost NAK for a PSN of a
+  response entry whose first copy has not started could be resent ahead of that first copy if the
+  first copies of two entries of one connection started out of PSN order (found by reasoning, not
+  seen in a test).
 - A read whose responses wait for a path that is down keeps the requester's retry timer running,
   so a path that stays down through the retry limit fails the read with status 2, as the
   specification says for any loss (`read_path_down` seed 410).
