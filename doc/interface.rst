@@ -140,7 +140,7 @@ context record writebacks            context cache            16 writes
 completion and notification entry     completion queues        16 writes
 writes
 payload writes                       placement                40 writes
-free list reads                      placement                8 reads, counted in
+free list reads                      placement                12 reads, counted in
                                                               the 16 of translation
 interrupt writes                     interrupt writer         4 writes
 ==================================== ======================== ===========
@@ -153,7 +153,8 @@ Signal              Dir   Width      Notes
 =================== ===== ========== =====================================================
 ``link_tx_valid``   out   4          one bit per link
 ``link_tx_ready``   in    4          the link layer takes the flit when valid and ready,
-                                     and may hold ready low in any cycle
+                                     and may hold ready low in any cycle. A flit stays on
+                                     the port unchanged until it is taken
 ``link_tx_data``    out   4 x 128    flit, byte 0 in bits 7:0
 ``link_tx_sop``     out   4          first flit of a frame
 ``link_tx_eop``     out   4          last flit of a frame
@@ -272,7 +273,8 @@ Register map
      - WINDOW
      - RW
      - 256
-     - bits 8:0 largest window in packets. Writing 0 gives 1, and values above 256 give 256.
+     - bits 8:0 largest window in packets. The whole written value is clamped: 0 gives 1, and
+       values above 256 give 256.
    * - 0x0044
      - CTX_CMD
      - RW
@@ -344,7 +346,7 @@ Register map
      - INLINE_LEN[w]
      - WO
      - 0
-     - bits 6:0 inline length. Values above 64 give 64.
+     - bits 6:0 inline length. The whole written value is clamped: values above 64 give 64.
    * - +0x44
      - INLINE_DB[w]
      - WO
@@ -565,7 +567,8 @@ e   Name                  Counted when
 16  DROP_BUSY             receive check 6, a write refused for the record pool, or a
                           frame that found its buffer's order queue full
 17  PROT_FAULT            receive check 11, or a send refused by its ring
-18  TIMEOUT               the retransmission timer fired
+18  TIMEOUT               the retransmission timer fired, the deadline that ends a message at
+                          the retry limit included
 19  RETRY_EXCEEDED        a connection reached its retry limit
 20  CQ_OVERFLOW           a completion was dropped on a disabled or full CQ
 21  NQ_OVERFLOW           a notification was dropped on a disabled or full NQ
@@ -900,7 +903,7 @@ Bits      Field        Meaning
 
 The block writes each entry as one beat at the 64-byte line address with ``wstrb`` on the 32
 bytes of its half, at ``BASE + (n mod 2^SIZE) * 32`` where ``n`` counts the entries issued to the
-queue. An entry is dropped, counted in ``OVF`` and CQ_OVERFLOW, and sets ``INT_STATUS`` bit 0
+queue. A dropped entry does not advance ``n``. An entry is dropped, counted in ``OVF`` and CQ_OVERFLOW, and sets ``INT_STATUS`` bit 0
 when the queue is disabled or ``n - CI`` (mod 2^16) is at least ``2^SIZE``. Entries still in
 flight count as used. A full queue never stalls, because other connections share it.
 
@@ -921,7 +924,8 @@ Bits      Field        Meaning
 ========= ============ ===================================================================
 
 Each entry is one beat at its 64-byte line address with ``wstrb`` on its 8 bytes, at
-``BASE + (n mod 2^SIZE) * 8`` where ``n`` counts the entries issued to the queue. A queue that is
+``BASE + (n mod 2^SIZE) * 8`` where ``n`` counts the entries issued to the queue. A dropped entry
+does not advance ``n``. A queue that is
 disabled, or full with ``n - CI`` (mod 2^16) at least ``2^SIZE``, drops the entry. The drop is
 counted in ``OVF`` and NQ_OVERFLOW, sets ``OVF`` bit 31 and ``INT_STATUS`` bit 1, and raises
 the error interrupt when that bit is enabled. Entries still in flight count as used. ``PI`` moves
@@ -971,8 +975,8 @@ Bits      Field        Meaning
 ========= ============ ===================================================================
 
 Other header bits are sent as zero and ignored on receipt. ``chain_valid`` is clear for the
-first packet of a connection on a path and VC, and when the distance does not fit in 9 signed
-bits.
+first packet of a connection on a path and VC, also after its context record has been read again,
+and when the distance is zero or does not fit in 9 signed bits.
 
 Requests (write, write with notification, read request, send, atomics) travel on VC 0.
 Responses and acknowledgments travel on VC 1, so a full request buffer never holds back the
@@ -1008,7 +1012,8 @@ A flit with ``ctrl`` set is a control flit. It may be sent between any two flits
 Bits      Field        Meaning
 ========= ============ ===================================================================
 3:0       kind         0 idle, 1 credit, 2 init, 3 init acknowledge, 4 bundling marker
-5:4       lane         lane number within a bundled path (marker)
+5:4       lane         lane of the link in a path of the new width, link number modulo
+                       ``W`` (marker)
 7:6       mode         new path width log2 (marker)
 31:16     credit_req   cumulative credit count of VC 0
 47:32     credit_rsp   cumulative credit count of VC 1
@@ -1147,7 +1152,9 @@ A connection whose context has ``sprayed`` clear is pinned to its ``path``. It s
 packets and the acknowledgments it owes. For example, while the links form two paths of two
 links, a connection pinned to path 3 sends on path 1, and under one path of four links every
 pinned connection sends on path 0. The sender starts new path chains at every switch of its
-grouping (see Grouping changes), so a pinned connection stays in order on its new path.
+grouping (see Grouping changes), so a pinned connection stays in order on its new path. A
+packet that asked for its path before a switch may still leave on that path number when the new
+grouping has it.
 
 While the path of a pinned connection is down or not enabled, its packets wait, and packets of
 other connections go ahead of them. The send scheduler holds the connection (see Reliability) and
@@ -1781,8 +1788,7 @@ With ``free = PI - CI`` (mod 2^16), a send may take a slot when
 * the ring's enable is set and ``len`` is at most ``2^SLOT`` (otherwise receive check 11 refuses
   it with an access NAK),
 * ``free`` is at least 2, or ``free`` is 1 and the send's PSN equalled ``epsn`` when its sequence
-  was checked, and
-* the entry at ``CI`` has been read ahead.
+  was checked.
 
 Otherwise it is refused with retry later (receive check 12). The last free slot is kept this way
 for the send at a connection's cumulative point, because later sends of that connection that
@@ -1792,6 +1798,9 @@ which 10 is lost. PSNs 11, 12 and 13 take three slots, PSN 14 finds one free slo
 and the resend of 10 takes the last slot. The cumulative point then passes 10 to 13, their four
 entries are written in PSN order, and PSN 14 takes a slot once software hands one back.
 
+A send that may take a slot but whose entry at ``CI`` is still being read waits for it, and the
+placement commands behind it wait too.
+
 Sends take slots in the order they reach placement. Sends of one receive buffer reach it in
 arrival order, and the order between buffers is free. Because completions follow PSN order per
 connection, the slots named by successive entries of a CQ need not ascend.
@@ -1799,15 +1808,15 @@ connection, the slots named by successive entries of a CQ need not ascend.
 The block keeps up to 4 entries of each enabled ring read ahead. It scans the rings, one per
 cycle, and reads entry ``CI + k`` once ``PI - CI`` exceeds ``k`` and fewer than 4 entries are
 held or in flight. With the master idle, the read of an entry is presented on AR within 70
-cycles of the PI write or of the slot take that makes room for it. One ring at a time is also
-streamed. Its entries are read a 64-byte line at a time, up to 128 entries past CI and never past
-PI, with four line reads in flight at most. The stream moves to a ring when a send to it is
-refused for want of an entry read ahead while ``PI - CI`` is at least 2, once the stream's line
-reads in flight are back. A streamed ring can take a send every 2 cycles, and one every 4 cycles
-on average with host latency of up to 400 cycles, as long as software hands slots back at least
-128 entries ahead of CI. A
-send that arrives before its entry is back is refused with retry later even though ``PI - CI``
-shows a free slot, so software should hand slots back well ahead of need. An AXI error on a free list read clears the ring's
+cycles of the PI write or of the slot take that makes room for it. Two rings at a time are also
+streamed, each by a stream of its own. A stream reads its ring's entries a 64-byte line at a time,
+up to 128 entries past CI and never past PI, with four line reads in flight at most. An idle
+stream goes to the ring of the next PI write or slot take. A send that waits for its entry brings
+a stream to its ring, an idle one or else the one that served the older slot take, once that
+stream's line reads are back. The entries the stream held for its old ring are dropped and read
+again later. A streamed ring can take a send every 2 cycles, and one every 4 cycles on average
+with host latency of up to 400 cycles, as long as software hands slots back at least 128 entries
+ahead of CI. An AXI error on a free list read clears the ring's
 enable, and later sends to the ring get access NAKs until software writes CFG again.
 
 A send that took a slot keeps it even if its completion entry is dropped on a full CQ, and software then finds the slot
@@ -1887,8 +1896,9 @@ Where requests meet on one address or resource, the outcome is as follows.
        receive buffer and free between buffers. Each slot goes to exactly one send until
        software hands it back.
    * - Send arriving while software hands a slot back (PI write)
-     - the slot can be taken once its free list entry has been read ahead. Until then the send
-       is refused with retry later.
+     - a send decided before the write sees the old ``PI`` and may be refused with retry later.
+       A send decided after it may take the new slot, and waits until its free list entry has
+       been read.
    * - Send whose original arrives after its resend took a slot
      - the later copy is a duplicate and takes no slot.
    * - Send refused by its ring, then resent
@@ -2242,11 +2252,15 @@ Target                            Required     How it is measured
 ================================= ============ =============================================
 Write payload throughput between  190 Gb/s     ``make test`` (test ``throughput``): two
 two instances                                  instances, 16 connections sprayed over four
-                                               paths, 4,096-byte writes, host latency random
-                                               from 100 to 400 cycles, 8 MB. Payload bits
-                                               placed at the receiver between the first and
-                                               last placement, over the elapsed cycles at
-                                               2.5 ns.
+                                               paths, writes of any length and source
+                                               alignment, cut into 4,096-byte payloads, host
+                                               latency random from 100 to 400 cycles, 8 MB.
+                                               The far end is the other instance with
+                                               ``ACK_COUNT`` at its reset value of 8, and
+                                               the links delay 4, 9, 15 and 22 cycles.
+                                               Payload bits placed at the receiver between
+                                               the first and last placement, over the
+                                               elapsed cycles at 2.5 ns.
 Throughput with loss              150 Gb/s     as above with 1 in 1,000 packets dropped and
                                                1 in 10,000 corrupted, about 124 MB (``make
                                                perf``, test ``loss_perf``). ``make test``

@@ -55,9 +55,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   Every frame costs at least 35 credits, so a receive buffer never holds more frames than its
   16-entry order queue keeps.
 - Inline sends from the eight inline windows. On a cached context with nothing else to fetch, the
-  doorbell skips the descriptor read and the window is copied straight into staging, 28 cycles
-  from the `INLINE_DB` write to the first flit, and carry the immediate of the window's
-  `INLINE_IMM` register. Other inline doorbells read the send queue, and every window is released
+  doorbell skips the descriptor read and the window is copied straight into staging (latency
+  under Measured results). Inline sends carry the immediate of the window's `INLINE_IMM`
+  register. Other inline doorbells read the send queue, and every window is released
   once it is copied or its doorbell is applied.
 - Receive checks in a fixed order, each drop counted by cause. A receiver keeps up to six NAKs it
   owes per connection (lost, retry later, access) and sends each one, lowest first by reason, also
@@ -247,8 +247,8 @@ Targets and timing:
 - qh_sq: the read enable and address of the group stage's stage-copy RAM still come from logic,
   the enable from the group stage's go signal and the address from a 16-way select of the lookup
   answers. Its read data now goes through a byte select and a write merge into a register.
-- The pick stage of qh_sq adds a cycle to every doorbell, so the inline fast path takes 29 cycles
-  (`inline_latency` seed 121), one under the 30-cycle target.
+- The pick stage of qh_sq adds a cycle to every doorbell, which leaves the inline fast path one
+  cycle under the 30-cycle target.
 - The qh_sq group stage writes its group on every hit, so an entry that a doorbell or promotion
   left unchanged is still marked dirty and written back when it is evicted.
 - Synthesis: the `head_first` rule of qh_rel, the debt compare of the qh_sq fast path and the
