@@ -52,6 +52,20 @@ $(DV_BUILD)/top/sim: $(DV_SRC)
 	  --Mdir $(DV_BUILD)/top -o sim > $(DV_BUILD)/top.build.log 2>&1 || \
 	  { tail -30 $(DV_BUILD)/top.build.log; exit 1; }
 
+# The top-level testbench with every RAM over 4,096 bits on the macro models of syn/ram_check, whose
+# output is garbage after a cycle without a read. No coverage is recorded.
+MACRO_SRC := rtl/common/qh_ram_tiled.sv rtl/common/qh_ram_slice.sv \
+	syn/ram_check/fakeregfile_128x64.sv syn/ram_check/fakeregfile_64x64.sv \
+	syn/ram_check/fakeregfile_32x46.sv
+
+$(DV_BUILD)/top_macro/sim: $(DV_SRC) $(MACRO_SRC)
+	rm -f $@
+	mkdir -p $(DV_BUILD)/top_macro
+	MAKEFLAGS= $(VERILATOR) $(filter-out $(DV_COV),$(DV_FLAGS)) +define+QH_FAKERAM \
+	  -f $(RTL_F) $(MACRO_SRC) -f $(CHK_F) -f dv/tb/tb.f --top-module qh_tb_top \
+	  --Mdir $(DV_BUILD)/top_macro -o sim > $(DV_BUILD)/top_macro.build.log 2>&1 || \
+	  { tail -30 $(DV_BUILD)/top_macro.build.log; exit 1; }
+
 $(DV_BUILD)/unit/%/sim: $(DV_SRC)
 	rm -f $@
 	mkdir -p $(DV_BUILD)/unit/$*
@@ -117,9 +131,9 @@ SYN_FLOW = env MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDI
 
 synth:
 	mkdir -p $(SYN_BUILD)
-	sh syn/ram_check/run.sh $(SYN_BUILD)/ram_check > $(SYN_BUILD)/ram_check.log 2>&1
 	yosys -q -l $(SYN_BUILD)/rams.log -p "read_slang -f rtl/qh_rnic.f --top qh_rnic \
 	  --keep-hierarchy; hierarchy -top qh_rnic; memory_collect; write_json $(SYN_BUILD)/rams.json"
+	sh syn/ram_check/run.sh $(SYN_BUILD)/ram_check $(SYN_BUILD)/rams.json > $(SYN_BUILD)/ram_check.log 2>&1
 	$(MAKE) -j$(SYN_JOBS) $(foreach unit,$(SYN_UNITS),$(SYN_BUILD)/$(unit)/status)
 	python3 syn/tables.py --build $(SYN_BUILD) --rams $(SYN_BUILD)/rams.json \
 	  --out $(SYN_BUILD)/tables.md $(SYN_UNITS)

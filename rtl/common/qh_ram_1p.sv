@@ -1,5 +1,6 @@
-// One-port RAM. Read data follows a read by one cycle. Arrays over 4,096 bits map to
-// fakeram7_256x256 tiles when QH_FAKERAM is defined.
+// One-port RAM. rdata is valid in the cycle after a read and undefined after a cycle without one,
+// as on the macros. Arrays over 4,096 bits map to fakeram7_256x256 tiles when QH_FAKERAM is
+// defined.
 module qh_ram_1p #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 256,
@@ -56,13 +57,18 @@ module qh_ram_1p #(
 `endif
   end else begin : g_model
     logic [WIDTH-1:0] mem[DEPTH];
+    logic read_q;
 
     always_ff @(posedge clk) begin
       if (en && we) mem[addr] <= wdata;
     end
 
+    // The word is inverted after the first cycle without a read and stays so until the next
+    // read. The macros hold nothing, so a unit that uses the word late must fail here too.
     always_ff @(posedge clk) begin
+      read_q <= en && !we;
       if (en && !we) rdata <= mem[addr];
+      else if (read_q) rdata <= ~rdata;
     end
   end
 

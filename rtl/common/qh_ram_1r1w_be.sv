@@ -1,7 +1,7 @@
-// One-read one-write RAM with byte write enables. Read data follows rd_en by one cycle; a read of
-// the address being written returns the old word. Arrays over 4,096 bits map to
-// register-file macros through qh_ram_tiled when QH_FAKERAM is defined, with the byte enables
-// spread over the bit masks of the macros.
+// One-read one-write RAM with byte write enables. rd_data is valid in the cycle after rd_en and
+// undefined after a cycle without a read, as on the register-file macros. A read of the address
+// being written returns the old word. Arrays over 4,096 bits map to the macros through
+// qh_ram_tiled when QH_FAKERAM is defined, with the byte enables spread over the bit masks.
 module qh_ram_1r1w_be #(
     parameter int unsigned WIDTH = 512,
     parameter int unsigned DEPTH = 128,
@@ -49,6 +49,7 @@ module qh_ram_1r1w_be #(
 `endif
   end else begin : g_model
     logic [WIDTH-1:0] mem[DEPTH];
+    logic read_q;
 
     always_ff @(posedge clk) begin
       if (wr_en) begin
@@ -58,8 +59,12 @@ module qh_ram_1r1w_be #(
       end
     end
 
+    // The word is inverted after the first cycle without a read and stays so until the next
+    // read. The macros hold nothing, so a unit that uses the word late must fail here too.
     always_ff @(posedge clk) begin
+      read_q <= rd_en;
       if (rd_en) rd_data <= mem[rd_addr];
+      else if (read_q) rd_data <= ~rd_data;
     end
   end
 

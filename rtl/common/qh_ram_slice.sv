@@ -93,10 +93,11 @@ module qh_ram_slice #(
     end
   end
 
-  // Read of the waiting line
+  // Read of the waiting line. The bypass drops after a cycle without a read, so the output is then
+  // the macro's own garbage and holds none of the waiting bits.
   always_ff @(posedge clk) begin
+    bypass_q <= rd_en && wr_pend && (rd_line == wr_pend_line);
     if (rd_en) begin
-      bypass_q <= wr_pend && (rd_line == wr_pend_line);
       bypass_data_q <= wr_pend_data;
       bypass_mask_q <= wr_pend_mask;
     end

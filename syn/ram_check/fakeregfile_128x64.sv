@@ -12,15 +12,18 @@ module fakeregfile_128x64 (
 );
 
   logic [63:0] mem[128];
+  logic read_q;
 
   always_ff @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
   end
 
-  // Without a read the output is garbage, as the macro gives no hold
+  // The macro gives no hold. Its garbage here is the word read, inverted after the first cycle
+  // without a read and kept so, because a toggle would give the word back every second cycle.
   always_ff @(posedge rclk) begin
+    read_q <= ren_in;
     if (ren_in) rdata_out <= mem[raddr_in];
-    else rdata_out <= {64{1'b1}} ^ rdata_out;
+    else if (read_q) rdata_out <= ~rdata_out;
   end
 
 endmodule

@@ -1,4 +1,6 @@
-// Random reads and writes on one wrapper shape against a plain array
+// Random reads and writes on one wrapper shape against a plain array. In a cycle without a read
+// the output must be the macro garbage of the last read word, so that a wrapper that holds data
+// fails.
 module ram_check_shape #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 128,
@@ -27,7 +29,21 @@ module ram_check_shape #(
   int               reads = 0;
   int               mismatches = 0;
 
-  assign errors = mismatches;
+  // The macros see each write a cycle late, and their garbage is the inverse of the word they
+  // read. A read of a line with a write still on its way gets the new bits from the bypass, but
+  // the garbage after it comes from the macro alone.
+  localparam bit USE_MACRO = (WIDTH * DEPTH) > 4096;
+  logic [WIDTH-1:0] macro_mem           [DEPTH];
+  logic             late_wr_en = 1'b0;
+  logic [   AW-1:0] late_wr_addr;
+  logic [WIDTH-1:0] late_wr_data;
+  logic [   BW-1:0] late_wr_be;
+  logic [WIDTH-1:0] garbage;
+  logic             read_seen = 1'b0;
+  int               idle_checks = 0;
+  int               idle_mismatches = 0;
+
+  assign errors = mismatches + idle_mismatches;
 
   if (BYTES) begin : g_be
     qh_ram_1r1w_be #(
@@ -99,9 +115,45 @@ module ram_check_shape #(
     end
   end
 
+  // Cycles without a read
+  always_ff @(posedge clk) begin
+    late_wr_en   <= wr_en;
+    late_wr_addr <= wr_addr;
+    late_wr_data <= wr_data;
+    late_wr_be   <= wr_be;
+    if (late_wr_en) begin
+      for (int b = 0; b < WIDTH; b++) begin
+        if (late_wr_be[b/8]) macro_mem[late_wr_addr][b] <= late_wr_data[b];
+      end
+    end
+    if (rd_en) garbage <= ~(USE_MACRO ? macro_mem[rd_addr] : expect_mem[rd_addr]);
+    if (check_q) read_seen <= 1'b1;
+    if (read_seen && !check_q && !done) begin
+      idle_checks <= idle_checks + 1;
+      if (rd_data !== garbage) begin
+        idle_mismatches <= idle_mismatches + 1;
+        if (idle_mismatches < 4)
+          $display(
+              "%0d x %0d: %h after a cycle without a read, expected the garbage %h",
+              DEPTH,
+              WIDTH,
+              rd_data,
+              garbage
+          );
+      end
+    end
+  end
+
   final
     $display(
-        "%0d x %0d%s: %0d reads, %0d errors", DEPTH, WIDTH, BYTES ? " bytes" : "", reads, mismatches
+        "%0d x %0d%s: %0d reads, %0d errors, %0d cycles without a read, %0d errors",
+        DEPTH,
+        WIDTH,
+        BYTES ? " bytes" : "",
+        reads,
+        mismatches,
+        idle_checks,
+        idle_mismatches
     );
 
 endmodule
