@@ -195,7 +195,23 @@ module qh_sq_fetch
     error_wqe.opcode = WQE_HOST_ERROR;
   end
 
-  assign wqe = p_error[e1_place] ? error_wqe : qh_wqe_t'(wqe_data);
+  // The RAM word is valid only in the cycle after e0_go, and E1 can be held longer, so the word is
+  // kept in a register from then on
+  logic e1_fresh;
+  logic [AXI_DW-1:0] wqe_kept;
+  logic [AXI_DW-1:0] wqe_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) e1_fresh <= 1'b0;
+    else e1_fresh <= e0_go;
+  end
+
+  always_ff @(posedge clk) begin
+    if (e1_fresh) wqe_kept <= wqe_data;
+  end
+
+  assign wqe_word = e1_fresh ? wqe_data : wqe_kept;
+  assign wqe = p_error[e1_place] ? error_wqe : qh_wqe_t'(wqe_word);
   assign emit_load = e0_go;
   assign emit_load_idx = f_idx[p_fid[head]];
   assign emit_valid = e1_valid;

@@ -152,15 +152,26 @@ module qh_sq_groups
   // A read misses both the write of its own cycle and the late RAM write of the one before
   logic late_hit;
   logic [WORD_BYTES-1:0] late_be;
+  logic pick_read_q;
 
   assign late_hit = ram_wr_en && (ram_wr_idx == pick_read_idx);
   assign late_be  = late_hit ? ram_wr_be : '0;
 
   always_ff @(posedge clk) begin
+    if (!rst_n) pick_read_q <= 1'b0;
+    else pick_read_q <= pick_read;
+  end
+
+  // The RAM word is valid only in the cycle after the read, while the pick stage can wait longer
+  // for the group stage. The forward register takes the whole word in that cycle and serves the
+  // pick stage from then on.
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_fwd_be <= '0;
     end else if (pick_read) begin
       pick_fwd_be <= late_be | ((wr_en && (wr_idx == pick_read_idx)) ? wr_be : '0);
+    end else if (pick_read_q) begin
+      pick_fwd_be <= '1;
     end else if (wr_en && (wr_idx == pick_idx)) begin
       pick_fwd_be <= pick_fwd_be | wr_be;
     end
@@ -172,6 +183,8 @@ module qh_sq_groups
         pick_fwd[b*8+:8] <= wr_word[b*8+:8];
       end else if (pick_read && late_be[b]) begin
         pick_fwd[b*8+:8] <= ram_wr_word[b*8+:8];
+      end else if (!pick_read && pick_read_q) begin
+        pick_fwd[b*8+:8] <= pick_word[b*8+:8];
       end
     end
   end
@@ -229,12 +242,21 @@ module qh_sq_groups
       .wr_data(skip_wr_data)
   );
 
+  // Emission can be held past the cycle after the load, so the forward register takes the RAM
+  // word in that cycle and serves emission from then on
+  logic emit_load_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) emit_load_q <= 1'b0;
+    else emit_load_q <= emit_load;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       emit_fwd_valid <= 1'b0;
     end else if (emit_load) begin
       emit_fwd_valid <= skip_wr_en && (skip_wr_idx == emit_load_idx);
-    end else if (skip_wr_en && (skip_wr_idx == emit_idx)) begin
+    end else if (emit_load_q || (skip_wr_en && (skip_wr_idx == emit_idx))) begin
       emit_fwd_valid <= 1'b1;
     end
   end
@@ -242,6 +264,8 @@ module qh_sq_groups
   always_ff @(posedge clk) begin
     if (skip_wr_en && (skip_wr_idx == (emit_load ? emit_load_idx : emit_idx))) begin
       emit_fwd <= skip_wr_data;
+    end else if (!emit_load && emit_load_q) begin
+      emit_fwd <= emit_skip_index;
     end
   end
 

@@ -146,14 +146,27 @@ module qh_tx_rtx
 
   assign note = fwd ? note_fwd : note_ram;
 
+  // The RAM gives the note only in the lookup cycle, and the build comes after the WQE read from
+  // host memory, so the note is kept in a register for it. Its connection was checked in the
+  // lookup and is not used again.
+  /* verilator lint_off UNUSEDSIGNAL */
+  qh_tx_note_t note_kept;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (state == RTX_LOOKUP) note_kept <= note;
+  end
+
   // WQE and data slot addresses
-  logic [31:0] sq_mask;
+  logic [31:0] wqe_mask;
+  logic [31:0] data_mask;
   logic [AXI_AW-1:0] wqe_addr;
   logic [AXI_AW-1:0] data_addr;
 
-  assign sq_mask   = (32'd1 << note.sq_log2) - 1'b1;
-  assign wqe_addr  = note.sq_base + AXI_AW'({(32'(wqe_index) & sq_mask), 6'b0});
-  assign data_addr = note.sq_base + AXI_AW'({((32'(wqe_index) + 1) & sq_mask), 6'b0});
+  assign wqe_mask  = (32'd1 << note.sq_log2) - 1'b1;
+  assign data_mask = (32'd1 << note_kept.sq_log2) - 1'b1;
+  assign wqe_addr  = note.sq_base + AXI_AW'({(32'(wqe_index) & wqe_mask), 6'b0});
+  assign data_addr = note_kept.sq_base + AXI_AW'({((32'(wqe_index) + 1) & data_mask), 6'b0});
 
   // The packet as the segmenter cut it
   logic [3:0] payload_log2;
@@ -198,13 +211,13 @@ module qh_tx_rtx
     rebuilt.imm = wqe_imm;
     rebuilt.idx = idx;
     rebuilt.conn = conn;
-    rebuilt.peer_node = note.peer_node;
-    rebuilt.peer_conn = note.peer_conn;
-    rebuilt.sprayed = note.sprayed;
-    rebuilt.path = note.path;
-    rebuilt.pace_gap = note.pace_gap;
+    rebuilt.peer_node = note_kept.peer_node;
+    rebuilt.peer_conn = note_kept.peer_conn;
+    rebuilt.sprayed = note_kept.sprayed;
+    rebuilt.path = note_kept.path;
+    rebuilt.pace_gap = note_kept.pace_gap;
     rebuilt.lkey = wqe_lkey;
-    rebuilt.pd = note.pd;
+    rebuilt.pd = note_kept.pd;
     rebuilt.loffset = wqe_loffset + ROFF_W'(offset);
     rebuilt.is_inline = wqe_inline;
     rebuilt.inline_addr = data_addr;
