@@ -1970,6 +1970,11 @@ packs a slice narrower than half a macro row several words to a row under the wr
 picks the cut with the fewest macro bits. The 4,096 x 11 tail table of ``qh_sq``, for example,
 packs four words to a 46-bit row and takes 32 macros of 32 x 46 (47,104 bits). The single-port
 fakeram macros are not used for these arrays, because both ports can be busy in the same cycle. The plan's budget against the 1.5 Mbit limit is below.
+
+Read data of every wrapper is valid in the cycle after the read and undefined after a cycle
+without one, because the macros do not hold their output. A unit that uses the word later keeps
+it in a register of its own, as the resend unit of ``qh_tx`` does with the context note, or reads
+again.
 The measured figures come from ``make synth`` and are tabled in the README.
 
 =========== ========================================================== ===========

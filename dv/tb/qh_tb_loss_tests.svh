@@ -243,6 +243,37 @@
     check_lost_resent();
   endtask
 
+  // The second packet of a write is lost, and so is its first resend, so it must go out twice more.
+  // Random writes with 1 % of their packets dropped follow on eight connections.
+  task automatic test_resend_twice();
+    qh_fault_rule twice;
+    bit [PSN_W-1:0] lost;
+    int a[$];
+    int b[$];
+    start(10);
+    check_stats = 0;
+    env.connect(0, 71, 1, 171, 0, 1);
+    lost = first_psn(0, 71) + 1;
+    twice = data_rule(FAULT_DROP, 0, 71, lost);
+    twice.retrans = -1;
+    twice.count = 2;
+    env.post_std(0, 71, 6000);
+    env.wait_done(300000);
+    expect_resends(0, 71, lost, 2);
+
+    qh_tb_pkg::knobs.drop_ppm = 10000;
+    for (int i = 0; i < 8; i++) begin
+      a.push_back(72 + i);
+      b.push_back(172 + i);
+      env.connect(0, a[i], 1, b[i], i % 2, i % 4);
+    end
+    streams(a, b, 8, 300, 32768);
+    env.wait_done(3000000);
+    check_faults(2);
+    check_lost_resent();
+    check_resend_counts();
+  endtask
+
   // The second acknowledgment of a stream is covered by the next one. The only acknowledgment of
   // a single packet is not, and the resend meets a receiver that already has it.
   task automatic test_lost_ack();

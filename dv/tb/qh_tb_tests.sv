@@ -753,6 +753,7 @@ class qh_tb_tests;
       "orig_after_retrans": test_orig_after_retrans();
       "psn_wrap": test_psn_wrap();
       "lost_nak": test_lost_nak();
+      "resend_twice": test_resend_twice();
       "lost_ack": test_lost_ack();
       "two_losses_one_path": test_two_losses_one_path();
       "corrupt_header": test_corrupt_header();

@@ -145,6 +145,7 @@ of each to `build/ci_times.txt` and fails if any target fails. Verilator 5.052, 
 | `make mutants` | every deliberate one-line fault of `dv/mutants/mutants.tsv`, each with its unit testbench or the top-level run named in `dv/mutants/runs.txt`, and the equivalence proofs of `dv/mutants/proofs.tsv`, closing with the counts killed, proved, waived, known and failed |
 | `make model` | rumur on the protocol models in `model/` (outside CI) |
 | `make synth` | RAM macro mapping check, then ASAP7 synthesis of each unit through the OpenROAD flow (`$FLOW_HOME`) and the SRAM, cell and timing tables in `build/synth/` (outside CI) |
+| `make build/dv/top_macro/sim` | the top-level testbench on the register-file macro models, with `QH_FAKERAM` (outside CI) |
 | `make perf` | the loss target run, test `loss_perf` seed 87: about 30,000 packets of 4 KB at 1 in 1,000 dropped and 1 in 10,000 corrupted (outside CI) |
 
 A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+<n>` after
@@ -167,21 +168,38 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 ### Synthesis
 
-`make synth` first checks the RAM macro mapping (`syn/ram_check`: every RAM shape of the design and
-a few odd ones, mapped to macro models and compared with plain arrays over 20,000 random cycles),
-then elaborates the design to count the data bits of each RAM wrapper, and then synthesizes each
+`make synth` first elaborates the design with Yosys to `build/synth/rams.json`, which gives the
+data bits of each RAM wrapper, then checks the RAM macro mapping (`syn/ram_check`: every RAM shape
+of that elaborated design and a few odd ones, mapped to macro models and compared with plain arrays
+over 20,000 random cycles), and then synthesizes each
 unit on its own and flat with the OpenROAD flow for ASAP7 (`SYN_UNIT=<unit>`, three units at a
 time, each stopped after `SYN_LIMIT` seconds, 1,800 by default). Each finished netlist is timed
 at 2.5 ns at the slow corner with ideal clocks after `repair_design` (`syn/timing.tcl`), and
 `syn/tables.py` writes the tables to `build/synth/tables.md`. The target fails when a unit does
 not finish, a report is missing, a path is negative or the macro bits pass the limit.
 
+The RAM wrappers (`qh_ram_1p`, `qh_ram_1r1w`, `qh_ram_1r1w_be`) keep one read contract:
+"`rd_data` is valid in the cycle after `rd_en` and undefined after a cycle without a read." The
+register-file macros do not hold their output, so a unit that needs the word longer must register
+it or read again. The behavioural wrappers that every simulation uses invert the word after the
+first cycle without a read and keep it inverted until the next read, so a late use fails in any
+test that depends on it. The macro models of `syn/ram_check` give the same garbage.
+
 A one-read one-write RAM over 4,096 bits maps through `qh_ram_tiled` to up to three slices on the
 128 x 64, 64 x 64 and 32 x 46 register files, with narrow words packed several to a macro row.
 Every macro write pin (enable, address, data and mask) is driven from a flop of its own stack and
 column, so a write lands a cycle after the caller gives it, and a read of the line still waiting
-there takes its bits from a bypass. `syn/ram_check` compares this with plain arrays, and fails
-with the bypass removed. The change took qh_sq from -6,405 ps to -638 ps.
+there takes its bits from a bypass. The change took qh_sq from -6,405 ps to -638 ps. The bypass
+is dropped after a cycle without a read. `syn/ram_check` compares the read data with plain arrays
+in the cycle after each read, and in every cycle without a read it expects the garbage of the
+macro's last read, so a wrapper that holds data fails. It fails with the bypass removed, and with
+the bypass kept through cycles without a read (585 errors in 30 shapes).
+
+`build/dv/top_macro/sim` is the top-level testbench built with `QH_FAKERAM`, so that every RAM over
+4,096 bits runs on `qh_ram_tiled`, `qh_ram_slice` and the three macro models. It takes about as
+long to build as `build/dv/top/sim`, so it is a target of its own and not part of `make test`.
+Run `make build/dv/top_macro/sim`, then `build/dv/top_macro/sim +test=resend_twice
++verilator+seed+171 +verilator+rand+reset+2`.
 
 `make synth` runs at the flow's default `SYNTH_MEMORY_MAX_BITS` of 4,096, so every array over
 4,096 bits sits behind a RAM wrapper. The table below comes from one run of `make synth` over all
@@ -255,6 +273,14 @@ Targets and timing:
   receive chain hold of qh_rx and qh_link were added after the synthesis run and were not
   synthesized. The two bypasses of the qh_tx intake (admission from the
   message answer, chunk claim at fill) were not checked on the netlist.
+- Synthesis: the registers that keep RAM read data past the cycle after the read (the context
+  note of qh_tx_rtx, the pick and emission words of qh_sq_groups, the WQE word of qh_sq_fetch)
+  and the read flag of the behavioural wrappers were added after the synthesis run and were not
+  synthesized. The WQE word of qh_sq_fetch now passes a 2:1 select on its way into the DRR
+  debt, where the worst path of qh_sq ends.
+- The inverted read data of the wrappers shows a late use only in a run that takes the late path
+  and whose outcome the inverse changes. Every RAM consumer was also read for the pattern, but
+  that reading is no proof.
 - Synthesis: qh_reseq meets 2.5 ns with +120 ps on this tree. It missed by 133 ps with 293
   failing endpoints while the flag clear of `ack_flag` still decoded the searched index of the
   builder's pick, and that clear now takes a one-hot grant. Its ten worst paths now run from the
