@@ -180,6 +180,15 @@ module qh_link_chk
     a_deskew_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) !overflow[l]);
 
+    // Marker lane in the new grouping
+    qh_ctrl_flit_t tx_ctrl_flit;
+    assign tx_ctrl_flit = qh_ctrl_flit_t'(link_tx_data[l]);
+
+    a_marker_lane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     link_tx_valid[l] && link_tx_ctrl[l] && tx_ctrl_flit.kind == CTRL_MARKER |->
+                     tx_ctrl_flit.lane == (2'(l) & 2'((1 << tx_ctrl_flit.mode) - 1)));
+
     a_marker_while_draining :
     assert property (@(posedge clk) disable iff (!rst_n)
                      marker_sent[l] |-> mode_state == 2'd2 && !send_data[l]);

@@ -253,7 +253,8 @@ module qh_link
 
   for (genvar l = 0; l < N_LINKS; l++) begin : g_port
     qh_link_port #(
-        .SCORE_W(SCORE_W)
+        .SCORE_W(SCORE_W),
+        .LINK   (l)
     ) u_port (
         .clk          (clk),
         .rst_n        (rst_n),

@@ -7,6 +7,7 @@ module qh_link_port
   import qh_pkg::*;
 #(
     parameter int unsigned SCORE_W = 10,
+    parameter int unsigned LINK = 0,
     // Shorter only in the formal proofs
     parameter int unsigned INIT_PERIOD = 64,
     parameter int unsigned CREDIT_PERIOD = 256,
@@ -193,6 +194,7 @@ module qh_link_port
     end else if (marker_wait) begin
       ctrl_out.kind = CTRL_MARKER;
       ctrl_out.mode = marker_mode_q;
+      ctrl_out.lane = 2'(LINK) & 2'((1 << marker_mode_q) - 1);
     end else begin
       ctrl_out.kind = CTRL_CREDIT;
       ctrl_out.credit_req = avail[VC_REQ];
