@@ -711,6 +711,14 @@ The 32-cycle wait is there because a peer that was pending can still have a repe
 flight on one lane, and the skew could let it overtake a marker on another lane. An init from
 the peer would empty the deskew FIFOs, so a marker must never be in one at that point.
 
+An init decoded on any link while the receive grouping is striped empties all four deskew FIFOs
+in that cycle. A flit that arrives on another link in the same cycle goes into its emptied FIFO,
+as do the flits after it. Without skew it is the first flit the peer sent after its restart,
+often the start of a one-link frame. Dropping it would join the rest of that frame to the frame
+the restart cut on the same link, which the frame stage of that link still holds open, and the
+joined frame would fail its CRC. With the new start kept, the cut frame ends at that start as a
+framing drop.
+
 Frames are padded for the grouping their header leaves in. ``qh_tx`` keeps the unpadded length
 of the frame it is asking for and pads it with the width that ``qh_link`` shows on
 ``qh_txpath_if``. Markers change that width only while no frame is granted, but an init drops it

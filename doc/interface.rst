@@ -1246,13 +1246,14 @@ with surplus flits on another link is a framing drop even when its CRC is good. 
 or 6 flits in the buffer of link 2, and only as 5 flits in the buffers of links 1 and 3.
 
 An init received on any link sends both directions back to four one-link paths at once. The
-frames in progress on a path of several links are swallowed, every deskew FIFO is emptied, and
-the configured width is reached again through markers. A frame that was granted on a path of
-several links but had not sent its first flit when the init arrived is not swallowed. It leaves
-on the one-link path of the same number, padded for one link. For example, a 32-byte write
-granted on path 1 of a two-link grouping would leave on links 2 and 3 as 6 flits. If an init
-arrives before its first flit, it leaves on link 1 as 5 flits, which a receiver takes in any
-grouping. Padded for two links it would be a framing drop in the buffer of link 1.
+frames in progress on a path of several links are swallowed, every deskew FIFO is emptied of the
+flits that arrived before the init, and the configured width is reached again through markers. A
+frame that was granted on a path of several links but had not sent its first flit when the init
+arrived is not swallowed. It leaves on the one-link path of the same number, padded for one
+link. For example, a 32-byte write granted on path 1 of a two-link grouping would leave on links
+2 and 3 as 6 flits. If an init arrives before its first flit, it leaves on link 1 as 5 flits,
+which a receiver takes in any grouping. Padded for two links it would be a framing drop in the
+buffer of link 1.
 
 Chains across a change
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -49,6 +49,7 @@ module qh_link_deskew
   entry_t [N_LINKS-1:0][DEPTH-1:0] mem;
   logic [N_LINKS-1:0][PTR_W-1:0] wr_ptr;
   logic [N_LINKS-1:0][PTR_W-1:0] rd_ptr;
+  logic [N_LINKS-1:0][PTR_W-1:0] wr_at;
   logic [N_LINKS-1:0][CNT_W-1:0] count;
   entry_t [N_LINKS-1:0] head;
   logic [N_LINKS-1:0] push;
@@ -60,8 +61,9 @@ module qh_link_deskew
   always_comb begin
     for (int l = 0; l < N_LINKS; l++) begin
       full[l] = (count[l] == CNT_W'(DEPTH));
-      push[l] = (d_valid[l] || m_valid[l]) && !full[l] && !flush[l];
+      push[l] = (d_valid[l] || m_valid[l]) && (!full[l] || flush[l]);
       overflow[l] = (d_valid[l] || m_valid[l]) && full[l] && !flush[l];
+      wr_at[l] = flush[l] ? '0 : wr_ptr[l];
       head[l] = mem[l][rd_ptr[l]];
       at_marker[l] = (count[l] != '0) && head[l].marker;
     end
@@ -70,7 +72,7 @@ module qh_link_deskew
   always_ff @(posedge clk) begin
     for (int l = 0; l < N_LINKS; l++) begin
       if (push[l]) begin
-        mem[l][wr_ptr[l]] <= entry_t'({
+        mem[l][wr_at[l]] <= entry_t'({
           m_valid[l], m_mode[l], d_sop[l], d_eop[l], d_vc[l], d_data[l]
         });
       end
@@ -84,10 +86,12 @@ module qh_link_deskew
       count  <= '0;
     end else begin
       for (int l = 0; l < N_LINKS; l++) begin
+        // The flit that arrives in the flush cycle is kept like those after it. Without skew it
+        // is the first flit the peer sent after its restart, often the start of a frame.
         if (flush[l]) begin
-          wr_ptr[l] <= '0;
+          wr_ptr[l] <= PTR_W'(push[l]);
           rd_ptr[l] <= '0;
-          count[l]  <= '0;
+          count[l]  <= CNT_W'(push[l]);
         end else begin
           if (push[l]) wr_ptr[l] <= (wr_ptr[l] == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr[l] + 1'b1;
           if (pop[l]) rd_ptr[l] <= (rd_ptr[l] == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr[l] + 1'b1;

@@ -44,8 +44,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   polynomial, congestion mark taken as zero).
 - Four links grouped by `LINK_MODE` into four paths of one link, two of two or one of four, with
   byte striping and lane deskew on paths of several links. A grouping change takes effect through
-  markers while traffic drains. Senders start new path chains after it, and a receiver holds its
-  chain checks until the frames queued at its own switch have left their buffers. Sprayed
+  markers while traffic drains, and each marker carries its link number modulo the new width as
+  its lane. Senders start new path chains after it, and a receiver holds its chain checks until
+  the frames queued at its own switch have left their buffers. Sprayed
   connections pick a path per packet by credit and by a congestion score kept from echoed marks. A
   busy path takes its next frame in the last 12 flits of the one going out, so frames on a path
   leave back to back. Frames are padded for the grouping their header leaves in, and the receiver
@@ -324,14 +325,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   and fills the buffer of its first link. `lane_credit_stall` also holds one lane's credit for
   6,000 cycles, longer than `RETRY_TIMEOUT` (4,096), so the timer resends two packets there even
   with per-lane credit.
-- `init_groupings` seed 154 (`+init_width=1`): under two paths of two links the switch ports of
-  link 0 restart at cycle 2,306 while the fabric sends node 1 a write of conn 430 on each path,
-  PSN `d17cfc` on path 0 and one of `d17cfd` and `d17cfa` on path 1 (links 2 and 3), and cuts
-  both. Node 1 counts DROP_FRAMING 1 where the two cut frames call for 2, and DROP_CRC 1, and its
-  RX_PKT is one below the frames the fabric delivered whole. So the other of `d17cfd` and
-  `d17cfa`, which reached node 1 whole with a good CRC on path 1, was dropped as a CRC error, and
-  node 0's timer resent both. Path 1 does not contain link 0, which carried the init. Not
-  diagnosed inside the design.
 - `link_down_pinned` seed 408: the switch port of link 1 of node 0 restarts at cycle 22,550 and
   withholds its credit for 20,000 cycles. The connections not pinned to link 1 fall from 15,821 to
   1,428 bytes per 1,000 cycles, and node 0 sends no data frame at all from cycle 24,765 until
@@ -393,6 +386,13 @@ Other weaknesses:
 - A packet lost just before a switch of the receiver's grouping, whose chained successor is
   checked during the chain hold that follows, is left to the sender's timer. How long the holds
   of `mode_cycle` last was not measured.
+- An init empties the deskew FIFOs of a striped receive grouping of the flits that arrived before
+  it. With skew between the links, a one-link frame that a restarted peer sends on another link
+  and that arrives ahead of its init loses its first flits there and is left to the sender's
+  timer. Flits of the old grouping that arrive after the init on a link other than the first of
+  their path are orphans on that link. When the last frame that link took on its own was 35 flits
+  or longer, each of them returns a credit on that link which the peer charged to the first link
+  (both found by reasoning, not seen in a test).
 - A frame cut short by an init stays open in its order queue of `qh_rx` until the next frame on
   its link and VC closes it, and a chain hold that counted it lasts as long. Losses in that time
   are left to the sender's timer (found by reasoning, not seen in a test).
