@@ -704,6 +704,17 @@ the deskew needs no timing alignment, and the FIFO depth only has to cover the 1
 bound plus the transmitter's output FIFO. We keep the FIFOs in flops (4 x 30 x 134 bits) to
 stay under the RAM wrapper threshold.
 
+Two cases break the single base address of that mapping, and the per-lane buffers must cover
+both. First, the lanes of a path are not at one write address when the path forms, because each
+lane's buffer may still hold frames of the one-link path it was, and a frame padded for fewer
+links than the path it arrives on (see Grouping changes) leaves them apart again. Every frame
+therefore needs a base per lane, kept in its order entry or in a table that its address names.
+Second, after a change a lane's buffer holds frames of two order queues, those of its old path
+and those of the new one, and ``qh_rx`` frees the two queues in any order. The lane buffer is then
+no longer freed from its oldest flit. A lane must give its credit back in write order, holding
+the credit of a frame freed ahead of an older one, or the writes of the new path can wrap onto a
+frame of the old path that is still held.
+
 A grouping change runs through a small state machine. RUN moves to DRAIN once the target width
 differs and all links have been up for 32 cycles. DRAIN blocks grants and waits for every path to
 be idle. MARK queues one marker per port and switches the grouping when the last one has left.

@@ -283,7 +283,10 @@ Targets and timing:
   written into lane k mod W) passed `lane_skew` 151, `lane_padding` 152 and `throughput` 71, but
   sent a lost NAK in `mode_cycle` 147 after the first switch to two-link paths, so it was not
   merged. The word streams out of qh_tx, the CRC over `W` lanes and the deskew of `W` flits a
-  cycle are not built.
+  cycle are not built. Per-lane buffers are not built either. They need a base address per lane
+  for every frame and credit given back in write order on each lane, because after a grouping
+  change one lane buffer holds frames of two order queues, which are freed in any order
+  (microarchitecture, qh_link).
 - One ring takes a send every 38.5 cycles against 4 (`ring_send_rate` seed 324). A fabric trace
   shows each sender launching a frame only every 50 to 100 cycles while it waits for
   acknowledgments, so the limit is on the sending side (read from the trace, not profiled).
