@@ -47,6 +47,8 @@ module qh_tb_axi_mem
     int beats;
     int beat;
     bit error;
+    int once_beat = -1;
+    bit [1:0] once_resp;
     longint unsigned due;
     longint unsigned aw_cycle;
     longint unsigned line_no[$];
@@ -200,6 +202,12 @@ module qh_tb_axi_mem
         t.addr = araddr;
         t.beats = int'(arlen) + 1;
         check_burst("read", araddr, int'(arlen), int'(arsize), int'(arburst));
+        if (knobs.rd_once_line[NODE] != 0 && knobs.rd_once_line[NODE] >= (araddr & ~64'd63) &&
+            knobs.rd_once_line[NODE] < (araddr & ~64'd63) + longint'(t.beats) * 64) begin
+          t.once_beat = int'((knobs.rd_once_line[NODE] - (araddr & ~64'd63)) >> 6);
+          t.once_resp = knobs.rd_once_resp[NODE];
+          knobs.rd_once_line[NODE] = 0;
+        end
         if (UNIQUE_IDS && rd_open[t.id] != 0)
           sb.error($sformatf("node %0d: read ID %0d reused while open", NODE, t.id));
         rd_open[t.id]++;
@@ -298,7 +306,8 @@ module qh_tb_axi_mem
         rvalid <= 1;
         rid <= AXI_IDW'(r_cur.id);
         rdata <= node_state.mem.read_line((r_cur.addr >> 6) + r_cur.beat);
-        rresp <= in_error(((r_cur.addr >> 6) + r_cur.beat) << 6, 1) ? AXI_SLVERR : AXI_OKAY;
+        if (r_cur.beat == r_cur.once_beat) rresp <= r_cur.once_resp;
+        else rresp <= in_error(((r_cur.addr >> 6) + r_cur.beat) << 6, 1) ? AXI_SLVERR : AXI_OKAY;
         rlast <= r_cur.beat + 1 == r_cur.beats;
       end else rvalid <= 0;
 

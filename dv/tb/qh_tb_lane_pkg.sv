@@ -91,6 +91,15 @@ package qh_tb_lane_pkg;
     // grouping. Set by a test, which also reads the counts by grouping and pinned path.
     bit pinned_paths;
     int pinned_frames[3][N_LINKS];
+    // Markers from the design must carry their link number modulo the new path width in lane.
+    // Set by a test.
+    bit check_marker_lanes;
+    int marker_lanes_checked;
+    // With +stripe_partner a path of several links sends us a word of W flits a cycle, one per
+    // lane in dealing order, and stops at the first flit that cannot go. Lane credits are on from
+    // reset. Cycles in which a path sent a whole word are counted.
+    bit wide_tx;
+    longint unsigned wide_words;
 
     // Captured at the rising edge by the ports
     bit cap_valid[N_LINKS];
@@ -163,6 +172,10 @@ package qh_tb_lane_pkg;
       tx_state = TX_RUN;
       restart_at = '1;
       init_ack_at = '1;
+      if ($test$plusargs("stripe_partner")) begin
+        lane_credits = 1;
+        wide_tx = 1;
+      end
     endfunction
 
     function automatic int first_of(int lane, int mode);
@@ -439,6 +452,14 @@ package qh_tb_lane_pkg;
           end
           CTRL_MARKER: begin
             if (c.mode > 2) sb.error($sformatf("node %0d link %0d: marker mode %0d", node, l, c.mode));
+            if (check_marker_lanes) begin
+              int width;
+              width = c.mode >= 2 ? 4 : 1 << c.mode;
+              marker_lanes_checked++;
+              if (int'(c.lane) != l % width)
+                sb.error($sformatf("node %0d link %0d: marker for width log2 %0d carries lane %0d, expected %0d",
+                                   node, l, c.mode, c.lane, l % width));
+            end
             e.marker = 1;
             e.mode = int'(c.mode);
             lane_mode_in[l] = int'(c.mode);
@@ -598,6 +619,21 @@ package qh_tb_lane_pkg;
           CREDIT_W'(dut_count[l][vc] - out_sent[l][vc]) >= CREDIT_W'(charge_of(pos));
     endfunction
 
+    // At a quiet point every frame we sent has been freed, so the credit each link of the design
+    // advertises must be exactly its buffer
+    function automatic void check_credit_balance(string what);
+      for (int l = 0; l < N_LINKS; l++)
+        for (int v = 0; v < N_VCS; v++) begin
+          int left;
+          left = int'(CREDIT_W'(dut_count[l][v] - out_sent[l][v]));
+          if (!dut_valid[l])
+            sb.error($sformatf("%s: node %0d link %0d sent no credit since its init", what, node, l));
+          else if (left != RXBUF_FLITS)
+            sb.error($sformatf("%s: node %0d link %0d vc %0d advertises %0d credits left, its buffer holds %0d",
+                               what, node, l, v, left, RXBUF_FLITS));
+        end
+    endfunction
+
     function automatic bit credit_due(int l);
       if (peer_pending[l] || cycle < hold_until[l]) return 0;
       return need_credit[l] || (in_count[l] != in_generated[l] &&
@@ -704,10 +740,11 @@ package qh_tb_lane_pkg;
         end
       end
 
-      // Data, one flit per path, dealt to its lanes in turn
+      // Data, one flit per path or with wide_tx one word, dealt to its lanes in turn
       for (int f = 0; f < N_LINKS; f += (1 << tx_mode)) begin
         int width;
         int l;
+        int sent;
         width = 1 << tx_mode;
         if (cur[f] == null && tx_state == TX_RUN) begin
           int best_link;
@@ -731,11 +768,13 @@ package qh_tb_lane_pkg;
             cur_pos[f] = 0;
           end
         end
-        if (cur[f] == null) continue;
-        l = f + cur_pos[f] % width;
-        if (!used[l] && out_credit(f, cur[f].vc, cur_pos[f]) &&
-            (force_flit[l] || !($urandom_range(99, 0) < knobs.rx_bubble_pct))) begin
+        sent = 0;
+        while (cur[f] != null && sent < (wide_tx ? width : 1)) begin
           lane_flit_t t;
+          l = f + cur_pos[f] % width;
+          if (!(!used[l] && out_credit(f, cur[f].vc, cur_pos[f]) &&
+                (force_flit[l] || !($urandom_range(99, 0) < knobs.rx_bubble_pct))))
+            break;
           t.data = cur[f].flit[cur_pos[f]];
           t.sop = cur_pos[f] == 0;
           t.eop = cur_pos[f] == cur[f].flit.size() - 1;
@@ -748,7 +787,9 @@ package qh_tb_lane_pkg;
           cur_pos[f]++;
           if (cur_pos[f] == cur[f].flit.size()) cur[f] = null;
           force_flit[l] = 0;
+          sent++;
         end
+        if (width > 1 && sent == width) wide_words++;
       end
 
       // Lane delays, the same for every flit of a lane so that each lane keeps its order

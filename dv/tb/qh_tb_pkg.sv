@@ -37,6 +37,10 @@ package qh_tb_pkg;
     int b_bubble_pct[MAX_NODES];
     longint unsigned err_lo[MAX_NODES];
     longint unsigned err_hi[MAX_NODES];
+    // The next read burst that covers this line address gets rd_once_resp on that line's beat,
+    // and the knob clears itself. Zero for none.
+    longint unsigned rd_once_line[MAX_NODES];
+    bit [1:0] rd_once_resp[MAX_NODES];
 
     // Fabric, per link
     int path_delay[N_LINKS] = '{4, 9, 15, 22};
@@ -159,6 +163,10 @@ package qh_tb_pkg;
     int unexplained_by[MAX_NODES];
     string first_unexplained[MAX_NODES];
     bit strict_naks = 1;
+    // Acknowledgments without nak must carry zero in aux bits 27:0. Set by a test.
+    bit check_ack_aux;
+    int acks_checked;
+    int acks_bad_aux;
     // Set from an instance's reset until software has rewritten its context records
     bit stale_records[MAX_NODES] = '{default: 0};
     int naks_stale = 0;
@@ -332,6 +340,15 @@ package qh_tb_pkg;
           end
           frame_ends[key].push_back(cycle);
           in_flight[key].push_back(int'(PSN_W'(sent_end[key] - acked_to[key])));
+        end
+      end
+      if (frame_kind == FRAME_ACK && check_ack_aux) begin
+        acks_checked++;
+        if (hdr.aux[27:0] != 28'd0) begin
+          acks_bad_aux++;
+          if (acks_bad_aux == 1 && board != null)
+            board.error($sformatf("node %0d conn %0d: acknowledgment of psn %h without nak has aux %h",
+                                  src, hdr.src_conn, hdr.psn, hdr.aux));
         end
       end
       // A packet refused with retry later was never marked, so a later packet may name it lost

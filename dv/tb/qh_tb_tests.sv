@@ -708,6 +708,9 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_lane_tests.svh"
 `include "dv/tb/qh_tb_corner_tests.svh"
 `include "dv/tb/qh_tb_pinned_tests.svh"
+`include "dv/tb/qh_tb_axil_reset_tests.svh"
+`include "dv/tb/qh_tb_field_tests.svh"
+`include "dv/tb/qh_tb_stripe_tests.svh"
 
   task automatic run();
     int value;
@@ -827,6 +830,11 @@ class qh_tb_tests;
       "link_down_pinned": test_link_down_pinned();
       "pinned_regroup": test_pinned_regroup();
       "read_path_down": test_read_path_down();
+      "axil_reset": test_axil_reset();
+      "marker_lane": test_marker_lane();
+      "ack_aux": test_ack_aux();
+      "desc_read_error": test_desc_read_error();
+      "stripe_partner": test_stripe_partner();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();
