@@ -33,7 +33,8 @@ before the read was posted, no packet after the failed one may leave with data a
 of a response packet before the failed one that was lost or resent are not required, because a
 resend may leave after the error packet and place nothing. A read that a test makes fail after it
 was posted also makes every later message of its connection complete flushed, with none of its
-bytes required.
+bytes required. So does a write that the test posts with a local fault (status 4 or 5), and the
+bytes of such a write that pass its local check must carry its source data if they are placed.
 
 Top-level tests
 ---------------
@@ -228,6 +229,33 @@ Top-level tests
        the scan. Both must read back with enable clear, and one send to each must complete with
        status 1 after an access NAK. Ring 3 is then written again with the error gone and takes
        its sends.
+   * - staging_deadlock, staging_deadlock_burst
+     - Node 0 sends on 16 sprayed connections to node 1 with ``MAX_PAYLOAD`` 12, each posting
+       64 KB writes (16 packets of 4,096 bytes) from random source byte offsets and keeping three
+       open, ringing a new one as each completes. ``staging_deadlock`` posts 8 writes per
+       connection, and ``staging_deadlock_burst`` posts 12, the first eight at once. Every write's
+       bytes and completion are checked against the model, and the run fails when nothing has
+       completed for 50,000 cycles.
+   * - local_fault_next
+     - On four sprayed connections, one doorbell for three writes at ``MAX_PAYLOAD`` 8. W0 has
+       100 bytes, W1 has 300 bytes and an ``lkey`` that fails one local check (key tag,
+       protection domain, local-read right, bounds by one byte), and W2 has 100 bytes. W0 must
+       complete with status 0, W1 with 4 and W2 with 3. No data frame of W2 may reach the links
+       and no write may reach its destination lines.
+   * - local_fault_last
+     - Eight sprayed connections, each with a write W0 of 2 to 6 packets at ``MAX_PAYLOAD`` 8
+       whose last packet fails, and two writes of 100 bytes behind it in the same doorbell. The
+       fault alternates between a source region that ends one byte before the end of W0 (status
+       4) and an SLVERR on one read beat that lies wholly inside the last packet (status 5). The
+       two later writes must complete with status 3, with no data frame on the links and no
+       write at their destinations.
+   * - tx_throughput
+     - Node 0 writes 8 MB to node 1 on 16 sprayed connections in 64 KB writes from random source
+       byte offsets to line-aligned destinations, six open per connection, host latency 100 to
+       400 cycles. The payload placed at node 1 over the cycles from its first to its last
+       placement must reach 190 Gb/s. A cycle account of node 0 taken at its ports is printed at
+       the end: per link the cycles with a data flit, idle with request credit for a 4 KB frame
+       and idle without, and the AXI read bursts and beats open over the run.
 
 Every loss test also checks that each fault rule of the fabric acted as often as asked, that
 every held frame was released by its retransmission, and that every lost packet of a message

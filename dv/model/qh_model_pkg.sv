@@ -473,8 +473,10 @@ package qh_model_pkg;
           k_byte = c.errored ? 1 : 0;
           if (check_region(d, m.rkey, pc.pd, ACC_REMOTE_WRITE, m.roffset + first, plen) != TPT_OK)
             k_byte = 2;
-          data.push_back((m.local_status == CQE_LOCAL_ACCESS) ? 8'h00 :
-                         s.mem.read_byte(translate(s, m.lkey, m.loffset + i)));
+          // A source byte the local check refuses has no address to read
+          data.push_back((m.local_status == CQE_LOCAL_ACCESS &&
+                          check_region(s, m.lkey, c.pd, ACC_LOCAL_READ, m.loffset + i, 1) != TPT_OK) ?
+                         8'h00 : s.mem.read_byte(translate(s, m.lkey, m.loffset + i)));
           addr.push_back((k_byte == 2) ? 0 : translate(d, m.rkey, m.roffset + i));
           kind.push_back(k_byte);
         end
@@ -487,10 +489,12 @@ package qh_model_pkg;
         return;
       end
 
-      // A source the sender cannot read: nothing of the message is required
+      // A source the sender cannot read: nothing of the message is required, and the connection
+      // moves to error
       if (m.local_status >= 0 && !c.errored) begin
         m.exp_status = m.local_status;
         foreach (kind[i]) if (kind[i] == 0) kind[i] = 1;
+        c.errored = 1;
         return;
       end
       if (fault && !c.errored) begin

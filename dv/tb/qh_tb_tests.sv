@@ -708,6 +708,7 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_lane_tests.svh"
 `include "dv/tb/qh_tb_corner_tests.svh"
 `include "dv/tb/qh_tb_pinned_tests.svh"
+`include "dv/tb/qh_tb_tx_tests.svh"
 
   task automatic run();
     int value;
@@ -827,6 +828,11 @@ class qh_tb_tests;
       "link_down_pinned": test_link_down_pinned();
       "pinned_regroup": test_pinned_regroup();
       "read_path_down": test_read_path_down();
+      "staging_deadlock": test_staging_deadlock(3);
+      "staging_deadlock_burst": test_staging_deadlock(8);
+      "local_fault_next": test_local_fault_next();
+      "local_fault_last": test_local_fault_last();
+      "tx_throughput": test_tx_throughput();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();

@@ -7,6 +7,7 @@ dv/tb/qh_tb_lane_pkg.sv
 dv/tb/qh_tb_inline_probe.sv
 dv/tb/qh_tb_sq_probe.sv
 dv/tb/qh_tb_account.sv
+dv/tb/qh_tb_port_account.sv
 dv/tb/qh_tb_tests.sv
 dv/tb/qh_tb_axi_mem.sv
 dv/tb/qh_tb_link_port.sv
