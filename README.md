@@ -318,6 +318,14 @@ Targets and timing:
   past their 600 s limit, so `make mutants` failed. The rel testbench's watchdog is set at 20 times
   its stimulus length.
 
+- A write that fails its local check or a payload read (status 4 or 5) does not hold back the
+  later WQEs of its connection that have already started. They leave, are placed at the peer and
+  complete with status 3, because a sprayed packet waits at launch only for earlier packets of its
+  own message. `local_fault_next` and `local_fault_last` seed 1 fail for this reason (15 and 55
+  errors) and are not yet in `dv/tests/cases/top.list`. Holding every new packet at launch behind
+  the earlier new packets of its connection mends it, but took `throughput` to 189.5 Gb/s on seed
+  71 and 187.2 Gb/s on seed 74, under the 190 Gb/s target, so it is not in this tree.
+
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 - `ring_send_rate` seed 324: the target above.
