@@ -711,6 +711,7 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_axil_reset_tests.svh"
 `include "dv/tb/qh_tb_field_tests.svh"
 `include "dv/tb/qh_tb_stripe_tests.svh"
+`include "dv/tb/qh_tb_tx_tests.svh"
 
   task automatic run();
     int value;
@@ -836,6 +837,11 @@ class qh_tb_tests;
       "ack_aux": test_ack_aux();
       "desc_read_error": test_desc_read_error();
       "stripe_partner": test_stripe_partner();
+      "staging_deadlock": test_staging_deadlock(3);
+      "staging_deadlock_burst": test_staging_deadlock(8);
+      "local_fault_next": test_local_fault_next();
+      "local_fault_last": test_local_fault_last();
+      "tx_throughput": test_tx_throughput();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();
