@@ -141,6 +141,59 @@ $(SYN_BUILD)/%/status: $$(wildcard $(SYN_SRC) rtl/$$*/*)
 	elif [ $$rc -eq 124 ]; then echo "stopped at the limit of $(SYN_LIMIT) s" > $@; \
 	else echo "failed with exit status $$rc" > $@; fi
 
+# Place and route of one unit or submodule through the stock flow at 2.5 ns with the same
+# constraints, then the release checks of syn/pnr_check.tcl (outside CI). PNR_UNIT names the
+# module without its qh_ prefix.
+.PHONY: pnr
+PNR_UNIT ?= host_regs
+PNR_CORES ?= 2
+PNR_BUILD := $(abspath $(BUILD))/pnr/$(PNR_UNIT)
+PNR_FLOW = env MAKEFLAGS= TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_BUILD) SYN_UNIT=$(PNR_UNIT) \
+  NUM_CORES=$(PNR_CORES)
+
+pnr:
+	mkdir -p $(PNR_BUILD)
+	$(PNR_FLOW) finish > $(PNR_BUILD)/flow.log 2>&1
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl > $(PNR_BUILD)/check.log 2>&1; \
+	  rc=$$?; cat $(PNR_BUILD)/pnr.tsv; exit $$rc
+
+# Gate-level checks of one unit's synthesized netlist (outside CI): the reset check from unknown
+# state in Icarus, then the netlist in place of the unit's RTL in one top-level test
+.PHONY: gates
+GATE_UNIT ?= host
+GATE_TEST ?= single_write
+GATE_SEED ?= 1
+GATE_BUILD := $(abspath $(BUILD))/gates/$(GATE_UNIT)
+GATE_TOP := qh_$(GATE_UNIT)
+GATE_NETLIST := $(GATE_BUILD)/$(GATE_TOP)_gates.v
+GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
+
+$(GATE_NETLIST): $(wildcard $(SYN_SRC) rtl/$(GATE_UNIT)/*)
+	mkdir -p $(GATE_BUILD)
+	TMPDIR=/tmp env MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(GATE_BUILD)/synth SYN_UNIT=$(GATE_UNIT) synth > $(GATE_BUILD)/synth.log 2>&1
+	sed 's/^module $(GATE_TOP)(/module $(GATE_TOP)_gates(/' \
+	  $(GATE_BUILD)/synth/results/asap7/$(GATE_TOP)/base/1_2_yosys.v > $@
+
+gates: $(GATE_NETLIST)
+	python3 dv/gates/gates.py reset_tb --unit $(GATE_TOP) --netlist $< --out $(GATE_BUILD)/reset_tb.v
+	iverilog -g2012 -o $(GATE_BUILD)/reset_sim $(GATE_BUILD)/reset_tb.v $< $(GATE_CELLS) \
+	  > $(GATE_BUILD)/iverilog.log 2>&1
+	vvp -n $(GATE_BUILD)/reset_sim | tee $(GATE_BUILD)/reset.log
+	grep -q "^PASS" $(GATE_BUILD)/reset.log
+	python3 dv/gates/gates.py wrapper --unit $(GATE_TOP) --netlist $< \
+	  --rtl rtl/$(GATE_UNIT)/$(GATE_TOP).sv --out $(GATE_BUILD)/wrapper.sv
+	python3 dv/gates/gates.py files --out $(GATE_BUILD)/files.f $(RTL_F) $(CHK_F) dv/tb/tb.f \
+	  --drop rtl/$(GATE_UNIT)/$(GATE_TOP).sv rtl/chk/$(GATE_TOP)_chk.sv
+	MAKEFLAGS= $(VERILATOR) $(filter-out $(DV_COV),$(DV_FLAGS)) -f $(GATE_BUILD)/files.f \
+	  $(GATE_BUILD)/wrapper.sv $< $(GATE_CELLS) --top-module qh_tb_top --Mdir $(GATE_BUILD)/top \
+	  -o sim > $(GATE_BUILD)/top.build.log 2>&1 || { tail -30 $(GATE_BUILD)/top.build.log; exit 1; }
+	$(GATE_BUILD)/top/sim +test=$(GATE_TEST) +verilator+seed+$(GATE_SEED) \
+	  +verilator+rand+reset+2 < /dev/null | tee $(GATE_BUILD)/top.log
+	grep -q "^PASS" $(GATE_BUILD)/top.log
+
 # Loss target run of about 30,000 packets, too long for CI
 .PHONY: perf
 

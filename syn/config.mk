@@ -48,3 +48,8 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # The asap7 adder map is not used
 export ADDER_MAP_FILE =
+
+# Floorplan and placement for make pnr
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export PLACE_DENSITY ?= 0.60

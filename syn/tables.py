@@ -80,7 +80,7 @@ def main():
             problems.append(f"{top}: {status}")
             shown = status if status == "not run" else f"not finished ({status})"
             sram.append(f"| {top} | {data_bits[unit]:,} | {shown} | | | |")
-            paths.append(f"| {top} | {shown} | | | | |")
+            paths.append(f"| {top} | | | {shown} | | | | |")
             continue
         base = build / unit
         stat = base / "reports" / "asap7" / top / "base" / "synth_stat.txt"
@@ -107,10 +107,16 @@ def main():
         if len(lines) < 2 or not lines[0].startswith("unit\t"):
             problems.append(f"{top}: no path in {tsv}")
             continue
-        _, start, end, arrival, slack, failing = lines[1].split("\t")
-        if float(slack) < 0:
-            problems.append(f"{top}: worst setup slack {slack} ps, {failing} failing endpoints")
-        paths.append(f"| {top} | `{start}` | `{end}` | {arrival} | {slack} | {failing} |")
+        checks = [line.split("\t") for line in lines[1:]]
+        for required in ("setup", "hold"):
+            if required not in (check for _, check, *_rest in checks):
+                problems.append(f"{top}: no {required} path in {tsv}")
+        for _, check, corner, start, end, arrival, slack, failing in checks:
+            if float(slack) < 0:
+                problems.append(f"{top}: worst {check} slack {slack} ps at {corner}, "
+                                f"{failing} failing endpoints")
+            paths.append(f"| {top} | {check} | {corner} | `{start}` | `{end}` | {arrival} | "
+                         f"{slack} | {failing} |")
 
         for module, cell, rows, width in memories(mem):
             if rows * width > FLOP_ARRAY_BITS:
@@ -136,8 +142,8 @@ def main():
                f"{total_cells:,} | {total_flops:,} |")
     if len(finished) == len(args.units) and total_bits > SRAM_LIMIT:
         problems.append(f"macro bits {total_bits:,} over the limit of {SRAM_LIMIT:,}")
-    out += ["", "| Unit | Start | End | Arrival (ps) | Slack (ps) | Failing endpoints |",
-            "|---|---|---|---:|---:|---:|"] + paths
+    out += ["", "| Unit | Check | Corner | Start | End | Arrival (ps) | Slack (ps) | "
+            "Failing endpoints |", "|---|---|---|---|---|---:|---:|---:|"] + paths
     out += ["", f"| Unit | Flop array over {FLOP_ARRAY_BITS:,} bits | Rows | Width | Bits |",
             "|---|---|---:|---:|---:|"] + arrays
     Path(args.out).write_text("\n".join(out) + "\n")
