@@ -145,6 +145,8 @@ of each to `build/ci_times.txt` and fails if any target fails. Verilator 5.052, 
 | `make mutants` | every deliberate one-line fault of `dv/mutants/mutants.tsv`, each with its unit testbench or the top-level run named in `dv/mutants/runs.txt`, and the equivalence proofs of `dv/mutants/proofs.tsv`, closing with the counts killed, proved, waived, known and failed |
 | `make model` | rumur on the protocol models in `model/` (outside CI) |
 | `make synth` | RAM macro mapping check, then ASAP7 synthesis of each unit through the OpenROAD flow (`$FLOW_HOME`) and the SRAM, cell and timing tables in `build/synth/` (outside CI) |
+| `make pnr` | place and route of one unit or submodule (`PNR_UNIT`, `host_regs` by default) through the OpenROAD flow at 2.5 ns with the constraints of `make synth`, then the release checks of `syn/pnr_check.tcl`: unrouted nets, router DRC violations, and setup and hold slack at both corners, in `build/pnr/<unit>/pnr.tsv` (outside CI) |
+| `make gates` | gate-level checks of one unit's synthesized netlist (`GATE_UNIT`, `host` by default): the reset check from unknown state in Icarus with the ASAP7 cell models, then one top-level test (`GATE_TEST` and `GATE_SEED`, `single_write` seed 1 by default) with the netlist in place of the unit's RTL (outside CI) |
 | `make perf` | the loss target run, test `loss_perf` seed 87: about 30,000 packets of 4 KB at 1 in 1,000 dropped and 1 in 10,000 corrupted (outside CI) |
 
 A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+<n>` after
@@ -172,9 +174,11 @@ a few odd ones, mapped to macro models and compared with plain arrays over 20,00
 then elaborates the design to count the data bits of each RAM wrapper, and then synthesizes each
 unit on its own and flat with the OpenROAD flow for ASAP7 (`SYN_UNIT=<unit>`, three units at a
 time, each stopped after `SYN_LIMIT` seconds, 1,800 by default). Each finished netlist is timed
-at 2.5 ns at the slow corner with ideal clocks after `repair_design` (`syn/timing.tcl`), and
-`syn/tables.py` writes the tables to `build/synth/tables.md`. The target fails when a unit does
-not finish, a report is missing, a path is negative or the macro bits pass the limit.
+at 2.5 ns with ideal clocks after `repair_design` (`syn/timing.tcl`), setup at the slow corner
+(WC) and hold at the fast corner (BC), and the paths that start at each reset are reported on
+their own. `syn/tables.py` writes the tables to `build/synth/tables.md`. The target fails when a
+unit does not finish, a report is missing, a setup or hold path is negative or the macro bits
+pass the limit.
 
 A one-read one-write RAM over 4,096 bits maps through `qh_ram_tiled` to up to three slices on the
 128 x 64, 64 x 64 and 32 x 46 register files, with narrow words packed several to a macro row.
@@ -192,7 +196,8 @@ killer in that run and were run again on the same tree. qh_reseq was run once mo
 with its own changes, and qh_tx on the tree with the launch hold of response packets, and those
 are the rows given. Every unit finished. No single run of the whole
 design as one netlist was made. The slack is the worst setup slack at the slow corner after
-`repair_design`.
+`repair_design`, measured before the port budgets and reset timing below were in the
+constraints, with every port delay at zero and both resets left out of timing.
 
 | Unit | Cells | Flops | Macros | Macro bits | Slack | Failing endpoints |
 |---|---:|---:|---|---:|---:|---:|
@@ -239,6 +244,51 @@ choices before the late tests pick one. The worst path now runs from the emissio
 `e1_place` of the prefetch buffer into the DRR debt of a cache entry (1,757 ps). The compare of
 the debt against the quantum that the inline fast path now makes was added after that run and has
 not been synthesized.
+
+### Timing constraints
+
+`syn/constraint.sdc` is used by `make synth`, `make pnr` and `make gates`. It holds the 2.5 ns
+clock and one budget for every port of the unit being built, the two resets included. Outside the
+block we allow 30 % of the period on either side for setup. For hold we count on at least 50 ps
+of logic before an input and give the receiver 20 ps after an output.
+
+| Ports | Maximum delay | Minimum delay |
+|---|---:|---:|
+| Inputs, `rst_n` and `por_n` included | 750 ps | 50 ps |
+| Outputs | 750 ps | -20 ps |
+
+There is no timing exception. Both resets are synchronous and reach every control flop, and
+`s_axil_awready`, `s_axil_wready`, `s_axil_arready`, every `link_tx_valid` and the master's valids
+are gated by them in the same cycle, so the reset tree and these port-to-port paths are timed like
+any other path. The RTL has no reset pipeline that a multicycle path could describe, and the runs
+below did not need one: in the routed qh_host_regs the worst setup path from `rst_n` (to
+`s_axil_awready`) has +713 ps at the slow corner.
+
+### Place and route
+
+The units hold 79,000 to 372,000 cells each, more than the build machine can lay out in its
+memory and time, so `make pnr` lays out one unit or submodule at a time from
+the same `syn/config.mk` and `syn/constraint.sdc`, at full parameters, with `PNR_UNIT` naming the
+module. We run it on qh_host_regs, the AXI4-Lite slave with the block's registers and doorbells,
+because it holds the reset-gated AXI4-Lite readys. The flow runs to the end (`finish`) with a core
+utilization of 40 % and a placement density of 0.6, and `syn/pnr_check.tcl` then reads the final
+database with the extracted parasitics and propagated clocks.
+
+| Check (qh_host_regs, `make pnr`) | Result |
+|---|---:|
+| Cells without fill and tap cells | 11,253 |
+| Signal nets, unrouted | 11,695, 0 |
+| Router DRC violations | 0 |
+| Setup slack, slow corner (WC) | +684 ps |
+| Hold slack, slow corner (WC) | +22 ps |
+| Setup slack, fast corner (BC) | +857 ps |
+| Hold slack, fast corner (BC) | +21 ps |
+| Setup slack from `rst_n`, WC | +713 ps |
+| Hold slack from `rst_n`, BC | +22 ps |
+
+No endpoint fails at either corner. The run took about 90 minutes on a machine shared with several
+simulator builds (2,608 s summed over the flow steps, `NUM_CORES=2`) and peaked at 3.9 GB in
+detailed routing.
 
 ## Known issues
 
