@@ -261,8 +261,31 @@ There is no timing exception. Both resets are synchronous and reach every contro
 `s_axil_awready`, `s_axil_wready`, `s_axil_arready`, every `link_tx_valid` and the master's valids
 are gated by them in the same cycle, so the reset tree and these port-to-port paths are timed like
 any other path. The RTL has no reset pipeline that a multicycle path could describe, and the runs
-below did not need one: in the routed qh_host_regs the worst setup path from `rst_n` (to
-`s_axil_awready`) has +713 ps at the slow corner.
+below did not need one.
+
+qh_host and qh_link are the units synthesized and timed with these constraints, each by its unit
+run of `make synth` (`make build/synth/<unit>/status`, at ideal clocks after `repair_design`).
+qh_host (79,665 cells) meets 2.5 ns at both corners. qh_link (151,232 cells) meets setup but
+fails hold at the fast corner by 2 ps on 4,096 endpoints, the write pins of its receive buffer
+macros (see the known issues).
+
+| Unit | Check | Corner | Worst path | Slack | Failing endpoints |
+|---|---|---|---|---:|---:|
+| qh_host | Setup | WC | `wr_place.aw_valid` to `wr_resp.aw_ready` (1,460 ps) | +290 ps | 0 |
+| qh_host | Hold | BC | `u_regs.tpt_flush` to `tpt_flush` | +23 ps | 0 |
+| qh_host | Setup from `rst_n` | WC | `rst_n` to `wr_resp.aw_ready` | +535 ps | 0 |
+| qh_host | Hold from `rst_n` | BC | `rst_n` to `u_regs.live` | +42 ps | 0 |
+| qh_host | Setup from `por_n` | WC | `por_n` to `m_axi_arvalid` | +779 ps | 0 |
+| qh_host | Hold from `por_n` | BC | `por_n` to `u_rd_arb.rready_q` | +42 ps | 0 |
+| qh_link | Setup | WC | `path.req_vc` to `path.gnt_path[0]` (1,681 ps) | +69 ps | 0 |
+| qh_link | Hold | BC | `u_slice.wr_pend_data` to a macro `wdata_in` pin of `u_rxbuf` | -2 ps | 4,096 |
+| qh_link | Setup from `rst_n` | WC | `rst_n` to `link_tx_valid[0]` | +806 ps | 0 |
+| qh_link | Hold from `rst_n` | BC | `rst_n` to `g_port[3].u_port.live` | +42 ps | 0 |
+
+The synthesis table gives qh_host +1,541 ps and qh_link +1,355 ps with every port delay at zero.
+Under the budget the worst path of each is a port-to-port one. In qh_host it runs from one write
+client's address valid through the write arbitration to another client's ready, 19 cells deep,
+and in qh_link from the path request that qh_tx makes to the grant it gets back.
 
 ### Place and route
 
