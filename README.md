@@ -166,6 +166,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Sends into one ring from many senders | one every 4 cycles | one every 38.5 cycles | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.5 % of branches for the design, every unit at 98.5 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 64 of 64 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). Macro bits were not measured on this tree (see Synthesis) | the elaboration step of `make synth` |
+| Place and route at 2.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met by qh_host_regs alone (11,253 cells): 0 unrouted nets, 0 DRC violations, setup +684 ps and hold +22 ps at WC, setup +857 ps and hold +21 ps at BC. No unit was laid out whole (see Place and route) | `make pnr` |
 
 ### Synthesis
 
@@ -340,6 +341,20 @@ Targets and timing:
   request. The timer wheel RAM now takes every input from a flop.
 - `make synth` synthesizes each unit as its own flat netlist. No netlist of the whole design was
   made, so paths between units are not timed.
+- Port budgets: only qh_host and qh_link were synthesized and timed with the 750 ps port budgets,
+  the minimum delays and the resets in timing. The slacks of the other ten units in the synthesis
+  table were measured with every port delay at zero and both resets left out, and those units
+  were not run again, so their port-to-port and reset paths under the budgets are not known.
+  qh_tx (+42 ps), qh_reseq (+120 ps) and qh_place (+183 ps) had the least slack then.
+- qh_link misses hold at the fast corner by 2 ps on 4,096 endpoints at ideal clocks (`make
+  build/synth/link/status`). The flops that drive the write pins of its receive buffer register
+  files (`wr_pend_data`, `wdata_q` in `qh_ram_slice`) have 48 ps from clock to output against the
+  50 ps hold time of the macro model. The hold repair that the flow runs after clock tree
+  synthesis would pad these paths, but qh_link was not placed and routed, so this is not shown.
+- Place and route: `make pnr` was run on qh_host_regs alone (11,253 cells), which passes every
+  release check. No unit was placed and routed whole and no other block was laid out, so routing,
+  DRC and slack at both corners are shown for that block only. Its ports take the same 750 ps
+  budgets although most of them face other parts of qh_host.
 - SRAM: the netlists hold 1,572,416 macro bits, 448 under the 1,572,864-bit limit, so the design
   meets it with no margin. The RAM wrappers over 4,096 bits hold 1,612,896 data bits in the
   elaborated design, 40,032 over the limit, because synthesis trims words and macros that nothing
