@@ -314,6 +314,33 @@ No endpoint fails at either corner. The run took about 90 minutes on a machine s
 simulator builds (2,608 s summed over the flow steps, `NUM_CORES=2`) and peaked at 3.9 GB in
 detailed routing.
 
+### Gate-level checks
+
+Each unit is synthesized flat on its own, so no netlist of the whole design exists. `make gates`
+synthesizes one unit (`GATE_UNIT`, qh_host by default) as the unit run of `make synth` does and
+checks its netlist with the ASAP7 cell models of the flow (`*RVT*.v` and `empty.v`).
+
+The reset check starts the netlist in Icarus with every flop unknown, holds `rst_n` and `por_n`
+low for 16 cycles with every other input at zero, and then releases both. `dv/gates/gates.py`
+writes the testbench from the netlist's port list. While the resets are low, every output that
+the specification gates with them must be 0 in every cycle, and in each of the 8 cycles after
+they rise, every valid, every ready, `cfg` and `tpt_flush` must be known. Other outputs are only
+counted.
+
+| Check (qh_host netlist, `make gates`) | Result |
+|---|---|
+| Gated outputs low in each of the 16 reset cycles | pass |
+| Control outputs known in each of the 8 cycles after reset | pass |
+| Data outputs still holding unknown bits after 8 cycles | 57, all payload of idle channels (read data, tags, responses, addresses, `wlast` and `rlast`) |
+
+With the netlist's internal `rst_n` tied high on a copy of it, the same testbench reports 241
+errors (a probe by hand, not part of the target).
+
+For the top-level test, `dv/gates/gates.py` wraps the netlist in the unit's own RTL header, so it
+drops into the RTL hierarchy in place of the unit, and the unit's bound checker is left out
+because it reads internal signals. Verilator builds the testbench with the cell models and runs
+`GATE_TEST` on `GATE_SEED`.
+
 ## Known issues
 
 Targets and timing:
