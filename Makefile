@@ -141,6 +141,10 @@ $(SYN_BUILD)/%/status: $$(wildcard $(SYN_SRC) rtl/$$*/*)
 	elif [ $$rc -eq 124 ]; then echo "stopped at the limit of $(SYN_LIMIT) s" > $@; \
 	else echo "failed with exit status $$rc" > $@; fi
 
+# One unit's synthesis and timing alone, for example make synth-host
+synth-%: $(SYN_BUILD)/%/status
+	cat $< $(SYN_BUILD)/$*/paths.tsv
+
 # Place and route of one unit or submodule through the stock flow at 2.5 ns with the same
 # constraints, then the release checks of syn/pnr_check.tcl (outside CI). PNR_UNIT names the
 # module without its qh_ prefix.

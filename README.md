@@ -144,7 +144,7 @@ of each to `build/ci_times.txt` and fails if any target fails. Verilator 5.052, 
 | `make formal` | the SymbiYosys proofs in `formal/` except the mutant proofs of `formal/mutants`, each full or bounded with its depth |
 | `make mutants` | every deliberate one-line fault of `dv/mutants/mutants.tsv`, each with its unit testbench or the top-level run named in `dv/mutants/runs.txt`, and the equivalence proofs of `dv/mutants/proofs.tsv`, closing with the counts killed, proved, waived, known and failed |
 | `make model` | rumur on the protocol models in `model/` (outside CI) |
-| `make synth` | RAM macro mapping check, then ASAP7 synthesis of each unit through the OpenROAD flow (`$FLOW_HOME`) and the SRAM, cell and timing tables in `build/synth/` (outside CI) |
+| `make synth` | RAM macro mapping check, then ASAP7 synthesis of each unit through the OpenROAD flow (`$FLOW_HOME`) and the SRAM, cell and timing tables in `build/synth/` (outside CI). `make synth-<unit>` synthesizes and times one unit alone |
 | `make pnr` | place and route of one unit or submodule (`PNR_UNIT`, `host_regs` by default) through the OpenROAD flow at 2.5 ns with the constraints of `make synth`, then the release checks of `syn/pnr_check.tcl`: unrouted nets, router DRC violations, and setup and hold slack at both corners, in `build/pnr/<unit>/pnr.tsv` (outside CI) |
 | `make gates` | gate-level checks of one unit's synthesized netlist (`GATE_UNIT`, `host` by default): the reset check from unknown state in Icarus with the ASAP7 cell models, then one top-level test (`GATE_TEST` and `GATE_SEED`, `single_write` seed 1 by default) with the netlist in place of the unit's RTL (outside CI) |
 | `make perf` | the loss target run, test `loss_perf` seed 87: about 30,000 packets of 4 KB at 1 in 1,000 dropped and 1 in 10,000 corrupted (outside CI) |
@@ -265,7 +265,8 @@ any other path. The RTL has no reset pipeline that a multicycle path could descr
 below did not need one.
 
 qh_host and qh_link are the units synthesized and timed with these constraints, each by its unit
-run of `make synth` (`make build/synth/<unit>/status`, at ideal clocks after `repair_design`).
+run of `make synth` (`make synth-host` and `make synth-link`, at ideal clocks after
+`repair_design`).
 qh_host (79,665 cells) meets 2.5 ns at both corners. qh_link (151,232 cells) meets setup but
 fails hold at the fast corner by 2 ps on 4,096 endpoints, the write pins of its receive buffer
 macros (see the known issues).
@@ -374,7 +375,7 @@ Targets and timing:
   were not run again, so their port-to-port and reset paths under the budgets are not known.
   qh_tx (+42 ps), qh_reseq (+120 ps) and qh_place (+183 ps) had the least slack then.
 - qh_link misses hold at the fast corner by 2 ps on 4,096 endpoints at ideal clocks (`make
-  build/synth/link/status`). The flops that drive the write pins of its receive buffer register
+  synth-link`). The flops that drive the write pins of its receive buffer register
   files (`wr_pend_data`, `wdata_q` in `qh_ram_slice`) have 48 ps from clock to output against the
   50 ps hold time of the macro model. The hold repair that the flow runs after clock tree
   synthesis would pad these paths, but qh_link was not placed and routed, so this is not shown.
