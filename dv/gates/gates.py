@@ -6,13 +6,15 @@ import sys
 from pathlib import Path
 
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;", re.M)
-CONTROL = re.compile(r"(valid|ready)$|^cfg$|^tpt_flush$")
+CONTROL = re.compile(r"(valid|ready)$")
+CONTROL_PORTS = {"cfg", "tpt_flush"}
 # Outputs that the specification gates with a reset in the same cycle, and the reset that gates
 # them
 GATED = {
     "s_axil_awready": "rst_n",
     "s_axil_wready": "rst_n",
     "s_axil_arready": "rst_n",
+    "link_tx_valid": "rst_n",
     "m_axi_awvalid": "por_n",
     "m_axi_wvalid": "por_n",
     "m_axi_arvalid": "por_n",
@@ -81,7 +83,7 @@ def reset_tb(args):
               "  task check_gated;", "    begin"]
     for name, reset in GATED.items():
         if name in names:
-            lines += [f"      if ({local(name)} !== 1'b0) begin",
+            lines += [f"      if ({local(name)} !== '0) begin",
                       f"        $display(\"ERROR: {name} is %b while {reset} is low\", "
                       f"{local(name)});",
                       "        errors = errors + 1;", "      end"]
@@ -91,7 +93,7 @@ def reset_tb(args):
         if direction != "output":
             continue
         short = name.split(".")[-1]
-        if CONTROL.search(short) or name in ("cfg", "tpt_flush"):
+        if CONTROL.search(short) or name in CONTROL_PORTS:
             lines += [f"      if (^{local(name)} === 1'bx) begin",
                       f"        $display(\"ERROR: control output {name} is %b in cycle %0d "
                       f"after reset\", {local(name)}, cycle);",
