@@ -66,7 +66,6 @@ def reset_tb(args):
     module = f"{args.unit}_gates"
     found = ports(args.netlist, module)
     names = {name for _direction, _width, name in found}
-    missing = [name for name in GATED if name not in names]
     lines = ["`timescale 1ns/1ps", f"module {args.unit}_reset_tb;", "",
              "  reg clk = 1'b0;", "  always #1.25 clk = !clk;", ""]
     for direction, width, name in found:
@@ -121,8 +120,8 @@ def reset_tb(args):
               "    else $display(\"FAIL: %0d errors\", errors);",
               "    $finish;",
               "  end", "", "endmodule", ""]
-    if missing:
-        print(f"gates.py: {args.unit} has none of {', '.join(missing)}")
+    if not names & GATED.keys():
+        print(f"gates.py: {args.unit} has none of the reset-gated outputs")
     Path(args.out).write_text("\n".join(lines))
 
 
