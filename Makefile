@@ -191,9 +191,12 @@ gates: $(GATE_NETLIST)
 	  --rtl rtl/$(GATE_UNIT)/$(GATE_TOP).sv --out $(GATE_BUILD)/wrapper.sv
 	python3 dv/gates/gates.py files --out $(GATE_BUILD)/files.f $(RTL_F) $(CHK_F) dv/tb/tb.f \
 	  --drop rtl/$(GATE_UNIT)/$(GATE_TOP).sv rtl/chk/$(GATE_TOP)_chk.sv
-	MAKEFLAGS= $(VERILATOR) $(filter-out $(DV_COV),$(DV_FLAGS)) -f $(GATE_BUILD)/files.f \
-	  $(GATE_BUILD)/wrapper.sv $< $(GATE_CELLS) --top-module qh_tb_top --Mdir $(GATE_BUILD)/top \
-	  -o sim > $(GATE_BUILD)/top.build.log 2>&1 || { tail -30 $(GATE_BUILD)/top.build.log; exit 1; }
+	MAKEFLAGS= $(VERILATOR) $(filter-out --binary $(DV_COV),$(DV_FLAGS)) --main --exe \
+	  -f $(GATE_BUILD)/files.f $(GATE_BUILD)/wrapper.sv $< $(GATE_CELLS) --top-module qh_tb_top \
+	  --Mdir $(GATE_BUILD)/top -o sim > $(GATE_BUILD)/top.build.log 2>&1 || \
+	  { tail -30 $(GATE_BUILD)/top.build.log; exit 1; }
+	python3 dv/gates/gates.py compile --out $(GATE_BUILD)/top --jobs $(JOBS) \
+	  >> $(GATE_BUILD)/top.build.log 2>&1 || { tail -30 $(GATE_BUILD)/top.build.log; exit 1; }
 	$(GATE_BUILD)/top/sim +test=$(GATE_TEST) +verilator+seed+$(GATE_SEED) \
 	  +verilator+rand+reset+2 < /dev/null | tee $(GATE_BUILD)/top.log
 	grep -q "^PASS" $(GATE_BUILD)/top.log

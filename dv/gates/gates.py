@@ -2,6 +2,7 @@
 """Wrapper and reset testbench around a unit's synthesized netlist."""
 import argparse
 import re
+import subprocess
 import sys
 from pathlib import Path
 
@@ -144,18 +145,40 @@ def files(args):
     Path(args.out).write_text("\n".join(found) + "\n")
 
 
+def compile_model(args):
+    """Builds the Verilated testbench one class file at a time at -O0.
+
+    Verilator groups the class files into one file per build job, and with a netlist inside, one
+    such group took close to 6 GB in the compiler. Compiled one by one they stay under 0.5 GB.
+    """
+    mdir = Path(args.out)
+    prefix = "Vqh_tb_top"
+    overrides = []
+    for speed, variable in (("", "VM_CLASSES_FAST"), ("_Slow", "VM_CLASSES_SLOW")):
+        groups = sorted(mdir.glob(f"{prefix}_vm_classes{speed}_[0-9]*.cpp"))
+        members = [include for group in groups
+                   for include in re.findall(r'^#include "(.+)\.cpp"', group.read_text(), re.M)]
+        if members:
+            overrides.append(f"{variable}={' '.join(members)}")
+    speed_flags = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0",
+                   "VM_USER_CFLAGS=-O0 -DVL_TIME_CONTEXT"]
+    command = ["make", "-f", f"{prefix}.mk", f"-j{args.jobs}"] + speed_flags + overrides
+    return subprocess.run(command, cwd=mdir, check=False).returncode
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("kind", choices=["wrapper", "reset_tb", "files"])
+    parser.add_argument("kind", choices=["wrapper", "reset_tb", "files", "compile"])
     parser.add_argument("--unit", help="module name, for example qh_host")
     parser.add_argument("--netlist", help="netlist with the module renamed _gates")
     parser.add_argument("--rtl", help="RTL source of the unit, for the wrapper")
     parser.add_argument("--drop", nargs="*", default=[], help="files left out of the list")
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--out", required=True, help="output file, or the Verilator folder")
+    parser.add_argument("--jobs", default="2", help="compile jobs")
     parser.add_argument("lists", nargs="*", help="Verilator file lists")
     args = parser.parse_intermixed_args()
-    {"wrapper": wrapper, "reset_tb": reset_tb, "files": files}[args.kind](args)
-    return 0
+    kinds = {"wrapper": wrapper, "reset_tb": reset_tb, "files": files, "compile": compile_model}
+    return kinds[args.kind](args) or 0
 
 
 if __name__ == "__main__":
