@@ -166,6 +166,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Sends into one ring from many senders | one every 4 cycles | one every 38.5 cycles | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.5 % of branches for the design, every unit at 98.5 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 64 of 64 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). Macro bits were not measured on this tree (see Synthesis) | the elaboration step of `make synth` |
+| Gate-level run of the synthesized netlist | passes one top-level test and leaves reset from X with every control output known | the qh_host netlist passes `single_write` seed 1 in place of the unit, and from X in Icarus every valid, ready, `cfg` and `tpt_flush` is known in each of the 8 cycles after reset. No other unit's netlist was run (see Gate-level checks) | `make gates` |
 | Place and route at 2.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met by qh_host_regs alone (11,253 cells): 0 unrouted nets, 0 DRC violations, setup +684 ps and hold +22 ps at WC, setup +857 ps and hold +21 ps at BC. No unit was laid out whole (see Place and route) | `make pnr` |
 
 ### Synthesis
@@ -340,7 +341,10 @@ errors (a probe by hand, not part of the target).
 For the top-level test, `dv/gates/gates.py` wraps the netlist in the unit's own RTL header, so it
 drops into the RTL hierarchy in place of the unit, and the unit's bound checker is left out
 because it reads internal signals. Verilator builds the testbench with the cell models and runs
-`GATE_TEST` on `GATE_SEED`.
+`GATE_TEST` on `GATE_SEED`. With the qh_host netlist in both instances, `single_write` seed 1
+passes (4 completions, 12,097 payload bytes placed in 6,846 cycles, no resend), in 124 s of
+simulation. The Verilated class files are compiled one at a time at `-O0`, because the two
+grouped files that Verilator writes for two build jobs took close to 6 GB each in the compiler.
 
 ## Known issues
 
@@ -379,6 +383,10 @@ Targets and timing:
   files (`wr_pend_data`, `wdata_q` in `qh_ram_slice`) have 48 ps from clock to output against the
   50 ps hold time of the macro model. The hold repair that the flow runs after clock tree
   synthesis would pad these paths, but qh_link was not placed and routed, so this is not shown.
+- Gate-level: only the qh_host netlist was simulated, in the reset check and in one top-level
+  test (`single_write` seed 1, `make gates`). It is the synthesized netlist at zero delay, not a
+  routed one, and no other unit's netlist was run. The Verilator step of the build took about
+  20 minutes and 5.8 GB on a loaded machine.
 - Place and route: `make pnr` was run on qh_host_regs alone (11,253 cells), which passes every
   release check. No unit was placed and routed whole and no other block was laid out, so routing,
   DRC and slack at both corners are shown for that block only. Its ports take the same 750 ps
