@@ -386,7 +386,10 @@ Targets and timing:
 - Gate-level: only the qh_host netlist was simulated, in the reset check and in one top-level
   test (`single_write` seed 1, `make gates`). It is the synthesized netlist at zero delay, not a
   routed one, and no other unit's netlist was run. The Verilator step of the build took about
-  20 minutes and 5.8 GB on a loaded machine.
+  20 minutes and 5.8 GB on a loaded machine. The target as it stands (Verilator without its own
+  build, then the class files compiled one by one) was not run end to end. The passing run
+  Verilated with `--binary`, had its build stopped, and compiled the same class files one by one
+  with the same settings.
 - Place and route: `make pnr` was run on qh_host_regs alone (11,253 cells), which passes every
   release check. No unit was placed and routed whole and no other block was laid out, so routing,
   DRC and slack at both corners are shown for that block only. Its ports take the same 750 ps
