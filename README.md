@@ -147,8 +147,10 @@ of each to `build/ci_times.txt` and fails if any target fails. Verilator 5.052, 
 | `make formal` | the SymbiYosys proofs in `formal/` except the mutant proofs of `formal/mutants`, each full or bounded with its depth |
 | `make mutants` | every deliberate one-line fault of `dv/mutants/mutants.tsv`, each with its unit testbench or the top-level run named in `dv/mutants/runs.txt`, and the equivalence proofs of `dv/mutants/proofs.tsv`, closing with the counts killed, proved, waived, known and failed |
 | `make model` | rumur on the protocol models in `model/` (outside CI) |
-| `make synth` | RAM macro mapping check, then ASAP7 synthesis of each unit through the OpenROAD flow (`$FLOW_HOME`) and the SRAM, cell and timing tables in `build/synth/` (outside CI) |
+| `make synth` | RAM macro mapping check, then ASAP7 synthesis of each unit through the OpenROAD flow (`$FLOW_HOME`) and the SRAM, cell and timing tables in `build/synth/` (outside CI). `make synth-<unit>` synthesizes and times one unit alone |
 | `make build/dv/top_macro/sim` | the top-level testbench on the register-file macro models, with `QH_FAKERAM` (outside CI) |
+| `make pnr` | place and route of one unit or submodule (`PNR_UNIT`, `host_regs` by default) through the OpenROAD flow at 2.5 ns with the constraints of `make synth`, then the release checks of `syn/pnr_check.tcl`: unrouted nets, router DRC violations, and setup and hold slack at both corners, in `build/pnr/<unit>/pnr.tsv` (outside CI) |
+| `make gates` | gate-level checks of one unit's synthesized netlist (`GATE_UNIT`, `host` by default): the reset check from unknown state in Icarus with the ASAP7 cell models, then one top-level test (`GATE_TEST` and `GATE_SEED`, `single_write` seed 1 by default) with the netlist in place of the unit's RTL (outside CI) |
 | `make perf` | the loss target run, test `loss_perf` seed 87: about 30,000 packets of 4 KB at 1 in 1,000 dropped and 1 in 10,000 corrupted (outside CI) |
 
 A top-level test runs by hand as `build/dv/top/sim +test=<name> +verilator+seed+<n>` after
@@ -168,6 +170,8 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Sends into one ring from many senders | one every 4 cycles | one every 38.5 cycles | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.5 % of branches for the design, every unit at 98.5 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 64 of 64 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). Macro bits were not measured on this tree (see Synthesis) | the elaboration step of `make synth` |
+| Gate-level run of the synthesized netlist | passes one top-level test and leaves reset from X with every control output known | the qh_host netlist passes `single_write` seed 1 in place of the unit, and from X in Icarus every valid, ready, `cfg` and `tpt_flush` is known in each of the 8 cycles after reset. No other unit's netlist was run (see Gate-level checks) | `make gates` |
+| Place and route at 2.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met by qh_host_regs alone (11,253 cells): 0 unrouted nets, 0 DRC violations, setup +684 ps and hold +22 ps at WC, setup +857 ps and hold +21 ps at BC. No unit was laid out whole (see Place and route) | `make pnr` |
 
 ### Synthesis
 
@@ -177,9 +181,11 @@ of that elaborated design and a few odd ones, mapped to macro models and compare
 over 20,000 random cycles), and then synthesizes each
 unit on its own and flat with the OpenROAD flow for ASAP7 (`SYN_UNIT=<unit>`, three units at a
 time, each stopped after `SYN_LIMIT` seconds, 1,800 by default). Each finished netlist is timed
-at 2.5 ns at the slow corner with ideal clocks after `repair_design` (`syn/timing.tcl`), and
-`syn/tables.py` writes the tables to `build/synth/tables.md`. The target fails when a unit does
-not finish, a report is missing, a path is negative or the macro bits pass the limit.
+at 2.5 ns with ideal clocks after `repair_design` (`syn/timing.tcl`), setup at the slow corner
+(WC) and hold at the fast corner (BC), and the paths that start at each reset are reported on
+their own. `syn/tables.py` writes the tables to `build/synth/tables.md`. The target fails when a
+unit does not finish, a report is missing, a setup or hold path is negative or the macro bits
+pass the limit.
 
 The RAM wrappers (`qh_ram_1p`, `qh_ram_1r1w`, `qh_ram_1r1w_be`) keep one read contract:
 "`rd_data` is valid in the cycle after `rd_en` and undefined after a cycle without a read." The
@@ -213,7 +219,8 @@ killer in that run and were run again on the same tree. qh_reseq was run once mo
 with its own changes, and qh_tx on the tree with the launch hold of response packets, and those
 are the rows given. Every unit finished. No single run of the whole
 design as one netlist was made. The slack is the worst setup slack at the slow corner after
-`repair_design`.
+`repair_design`, measured before the port budgets and reset timing below were in the
+constraints, with every port delay at zero and both resets left out of timing.
 
 | Unit | Cells | Flops | Macros | Macro bits | Slack | Failing endpoints |
 |---|---:|---:|---|---:|---:|---:|
@@ -261,6 +268,105 @@ choices before the late tests pick one. The worst path now runs from the emissio
 the debt against the quantum that the inline fast path now makes was added after that run and has
 not been synthesized.
 
+### Timing constraints
+
+`syn/constraint.sdc` is used by `make synth`, `make pnr` and `make gates`. It holds the 2.5 ns
+clock and one budget for every port of the unit being built, the two resets included. Outside the
+block we allow 30 % of the period on either side for setup. For hold we count on at least 50 ps
+of logic before an input and give the receiver 20 ps after an output.
+
+| Ports | Maximum delay | Minimum delay |
+|---|---:|---:|
+| Inputs, `rst_n` and `por_n` included | 750 ps | 50 ps |
+| Outputs | 750 ps | -20 ps |
+
+There is no timing exception. Both resets are synchronous and reach every control flop, and
+`s_axil_awready`, `s_axil_wready`, `s_axil_arready`, every `link_tx_valid` and the master's valids
+are gated by them in the same cycle, so the reset tree and these port-to-port paths are timed like
+any other path. The RTL has no reset pipeline that a multicycle path could describe, and the runs
+below did not need one.
+
+qh_host and qh_link are the units synthesized and timed with these constraints, each by its unit
+run of `make synth` (`make synth-host` and `make synth-link`, at ideal clocks after
+`repair_design`).
+qh_host (79,665 cells) meets 2.5 ns at both corners. qh_link (151,232 cells) meets setup but
+fails hold at the fast corner by 2 ps on 4,096 endpoints, the write pins of its receive buffer
+macros (see the known issues).
+
+| Unit | Check | Corner | Worst path | Slack | Failing endpoints |
+|---|---|---|---|---:|---:|
+| qh_host | Setup | WC | `wr_place.aw_valid` to `wr_resp.aw_ready` (1,460 ps) | +290 ps | 0 |
+| qh_host | Hold | BC | `u_regs.tpt_flush` to `tpt_flush` | +23 ps | 0 |
+| qh_host | Setup from `rst_n` | WC | `rst_n` to `wr_resp.aw_ready` | +535 ps | 0 |
+| qh_host | Hold from `rst_n` | BC | `rst_n` to `u_regs.live` | +42 ps | 0 |
+| qh_host | Setup from `por_n` | WC | `por_n` to `m_axi_arvalid` | +779 ps | 0 |
+| qh_host | Hold from `por_n` | BC | `por_n` to `u_rd_arb.rready_q` | +42 ps | 0 |
+| qh_link | Setup | WC | `path.req_vc` to `path.gnt_path[0]` (1,681 ps) | +69 ps | 0 |
+| qh_link | Hold | BC | `u_slice.wr_pend_data` to a macro `wdata_in` pin of `u_rxbuf` | -2 ps | 4,096 |
+| qh_link | Setup from `rst_n` | WC | `rst_n` to `link_tx_valid[0]` | +806 ps | 0 |
+| qh_link | Hold from `rst_n` | BC | `rst_n` to `g_port[3].u_port.live` | +42 ps | 0 |
+
+The synthesis table gives qh_host +1,541 ps and qh_link +1,355 ps with every port delay at zero.
+Under the budget the worst path of each is a port-to-port one. In qh_host it runs from one write
+client's address valid through the write arbitration to another client's ready, 19 cells deep,
+and in qh_link from the path request that qh_tx makes to the grant it gets back.
+
+### Place and route
+
+The units hold 79,000 to 372,000 cells each, more than the build machine can lay out in its
+memory and time, so `make pnr` lays out one unit or submodule at a time from
+the same `syn/config.mk` and `syn/constraint.sdc`, at full parameters, with `PNR_UNIT` naming the
+module. We run it on qh_host_regs, the AXI4-Lite slave with the block's registers and doorbells,
+because it holds the reset-gated AXI4-Lite readys. The flow runs to the end (`finish`) with a core
+utilization of 40 % and a placement density of 0.6, and `syn/pnr_check.tcl` then reads the final
+database with the extracted parasitics and propagated clocks.
+
+| Check (qh_host_regs, `make pnr`) | Result |
+|---|---:|
+| Cells without fill and tap cells | 11,253 |
+| Signal nets, unrouted | 11,695, 0 |
+| Router DRC violations | 0 |
+| Setup slack, slow corner (WC) | +684 ps |
+| Hold slack, slow corner (WC) | +22 ps |
+| Setup slack, fast corner (BC) | +857 ps |
+| Hold slack, fast corner (BC) | +21 ps |
+| Setup slack from `rst_n`, WC | +713 ps |
+| Hold slack from `rst_n`, BC | +22 ps |
+
+No endpoint fails at either corner. The run took about 90 minutes on a machine shared with several
+simulator builds (2,608 s summed over the flow steps, `NUM_CORES=2`) and peaked at 3.9 GB in
+detailed routing.
+
+### Gate-level checks
+
+Each unit is synthesized flat on its own, so no netlist of the whole design exists. `make gates`
+synthesizes one unit (`GATE_UNIT`, qh_host by default) as the unit run of `make synth` does and
+checks its netlist with the ASAP7 cell models of the flow (`*RVT*.v` and `empty.v`).
+
+The reset check starts the netlist in Icarus with every flop unknown, holds `rst_n` and `por_n`
+low for 16 cycles with every other input at zero, and then releases both. `dv/gates/gates.py`
+writes the testbench from the netlist's port list. While the resets are low, every output that
+the specification gates with them must be 0 in every cycle, and in each of the 8 cycles after
+they rise, every valid, every ready, `cfg` and `tpt_flush` must be known. Other outputs are only
+counted.
+
+| Check (qh_host netlist, `make gates`) | Result |
+|---|---|
+| Gated outputs low in each of the 16 reset cycles | pass |
+| Control outputs known in each of the 8 cycles after reset | pass |
+| Data outputs still holding unknown bits after 8 cycles | 57, all payload of idle channels (read data, tags, responses, addresses, `wlast` and `rlast`) |
+
+With the netlist's internal `rst_n` tied high on a copy of it, the same testbench reports 241
+errors (a probe by hand, not part of the target).
+
+For the top-level test, `dv/gates/gates.py` wraps the netlist in the unit's own RTL header, so it
+drops into the RTL hierarchy in place of the unit, and the unit's bound checker is left out
+because it reads internal signals. Verilator builds the testbench with the cell models and runs
+`GATE_TEST` on `GATE_SEED`. With the qh_host netlist in both instances, `single_write` seed 1
+passes (4 completions, 12,097 payload bytes placed in 6,846 cycles, no resend), in 124 s of
+simulation. The Verilated class files are compiled one at a time at `-O0`, because the two
+grouped files that Verilator writes for two build jobs took close to 6 GB each in the compiler.
+
 ## Known issues
 
 Targets and timing:
@@ -296,6 +402,27 @@ Targets and timing:
   request. The timer wheel RAM now takes every input from a flop.
 - `make synth` synthesizes each unit as its own flat netlist. No netlist of the whole design was
   made, so paths between units are not timed.
+- Port budgets: only qh_host and qh_link were synthesized and timed with the 750 ps port budgets,
+  the minimum delays and the resets in timing. The slacks of the other ten units in the synthesis
+  table were measured with every port delay at zero and both resets left out, and those units
+  were not run again, so their port-to-port and reset paths under the budgets are not known.
+  qh_tx (+42 ps), qh_reseq (+120 ps) and qh_place (+183 ps) had the least slack then.
+- qh_link misses hold at the fast corner by 2 ps on 4,096 endpoints at ideal clocks (`make
+  synth-link`). The flops that drive the write pins of its receive buffer register
+  files (`wr_pend_data`, `wdata_q` in `qh_ram_slice`) have 48 ps from clock to output against the
+  50 ps hold time of the macro model. The hold repair that the flow runs after clock tree
+  synthesis would pad these paths, but qh_link was not placed and routed, so this is not shown.
+- Gate-level: only the qh_host netlist was simulated, in the reset check and in one top-level
+  test (`single_write` seed 1, `make gates`). It is the synthesized netlist at zero delay, not a
+  routed one, and no other unit's netlist was run. The Verilator step of the build took about
+  20 minutes and 5.8 GB on a loaded machine. The target as it stands (Verilator without its own
+  build, then the class files compiled one by one) was not run end to end. The passing run
+  Verilated with `--binary`, had its build stopped, and compiled the same class files one by one
+  with the same settings.
+- Place and route: `make pnr` was run on qh_host_regs alone (11,253 cells), which passes every
+  release check. No unit was placed and routed whole and no other block was laid out, so routing,
+  DRC and slack at both corners are shown for that block only. Its ports take the same 750 ps
+  budgets although most of them face other parts of qh_host.
 - SRAM: the netlists hold 1,572,416 macro bits, 448 under the 1,572,864-bit limit, so the design
   meets it with no margin. The RAM wrappers over 4,096 bits hold 1,612,896 data bits in the
   elaborated design, 40,032 over the limit, because synthesis trims words and macros that nothing
