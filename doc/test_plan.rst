@@ -228,6 +228,44 @@ Top-level tests
        the scan. Both must read back with enable clear, and one send to each must complete with
        status 1 after an access NAK. Ring 3 is then written again with the error gone and takes
        its sends.
+   * - stripe_partner
+     - Run with ``+stripe_partner``, under which the switch ports charge every data flit to the
+       link that carries it, count the flits of a frame on each link like a frame of their own,
+       and send a striped path's frames a word of ``W`` flits a cycle, stopping at the first flit
+       without credit or lane. ``+lane_skew=16`` skews the lanes by up to 16 cycles. Eight
+       sprayed connections write 4 KB both ways on two paths of two links (``+stripe_width=1``)
+       or one path of four (``+stripe_width=2``). ``+stripe_change`` then moves to the other
+       grouping under traffic, and ``+stripe_init`` restarts the switch ports of one link of both
+       nodes in mid-traffic and waits for the configured grouping to come back.
+     - Every byte placed once, no flit without credit on its own link, no credit count granting
+       more than 512 flits, and frames padded for their path. After each phase, once the links
+       are quiet, every link and VC of both nodes must advertise exactly 512 credits left, the
+       switch must have sent whole words in one cycle, and the design must have sent striped
+       frames. Without an init nothing may be dropped or resent.
+   * - axil_reset
+     - ``rst_n`` of node 0 pulsed for 1 to 6 cycles, each length once in random order, in three
+       cases: with the B and R of a write of ``INT_DATA`` and a read of ``VERSION`` presented
+       while ``bready`` and ``rready`` are low, in the cycle after the slave took both addresses
+       and the write data with the readies high, and with a write and a read presented in the
+       first cycle after the one in which ``rst_n`` rises. Node 0 then sends and receives a write.
+     - Exactly one B and one R per case within 400 cycles of ``rst_n`` rising, OKAY, and
+       ``VERSION`` read as its value. A response presented must stay, unchanged, until its
+       handshake, also while ``rst_n`` is low. In the third case all three readies must be high in
+       that first cycle, and ``INT_DATA`` must read back the value written.
+   * - marker_lane
+     - ``LINK_MODE`` from 0xF0 to 0xF1, then 0xF2 and 0xF0 on both nodes, with writes before and
+       after.
+     - Every marker from the design carries its link number modulo the new path width in bits
+       5:4, and four markers per change per node are checked.
+   * - ack_aux
+     - Writes with and without notification both ways on six sprayed pairs, also with 2 % of
+       data frames dropped.
+     - Every acknowledgment without ``nak`` has ``aux`` bits 27:0 zero.
+   * - desc_read_error
+     - A write on a fresh connection whose descriptor read gets SLVERR on its beat once, then
+       one on another connection with DECERR, while a third connection writes alongside.
+     - Each completes with status 5 and the opcode, ``wr_id`` and ``length`` of its WQE, and
+       AXI_RD_ERROR goes up by exactly two.
 
 Every loss test also checks that each fault rule of the fabric acted as often as asked, that
 every held frame was released by its retransmission, and that every lost packet of a message
