@@ -140,7 +140,8 @@
     $display("cycle %0d: node %0d rst_n low for %0d cycles with B and R presented", cycle, n, hold);
     axil_pulse(n, hold);
     axil_collect(n, b_start + 1, r_start + 1, 400, $sformatf("responses presented, rst_n low %0d cycles", hold));
-    if (axil_b_seen > b_start && axil_r_seen > r_start && axil_last_bresp != AXI_OKAY || axil_last_rresp != AXI_OKAY || axil_last_rdata != QH_VERSION)
+    if (axil_b_seen > b_start && axil_r_seen > r_start &&
+        (axil_last_bresp != AXI_OKAY || axil_last_rresp != AXI_OKAY || axil_last_rdata != QH_VERSION))
       sb.error($sformatf("node %0d: after the reset BRESP %0d, RRESP %0d, VERSION %h", n,
                          axil_last_bresp, axil_last_rresp, axil_last_rdata));
   endtask
@@ -205,7 +206,8 @@
     vif.wvalid = 0;
     vif.arvalid = 0;
     axil_collect(n, b_start + 1, r_start + 1, 400, $sformatf("presented after rst_n low %0d cycles", hold));
-    if (axil_b_seen > b_start && axil_r_seen > r_start && axil_last_bresp != AXI_OKAY || axil_last_rresp != AXI_OKAY || axil_last_rdata != QH_VERSION)
+    if (axil_b_seen > b_start && axil_r_seen > r_start &&
+        (axil_last_bresp != AXI_OKAY || axil_last_rresp != AXI_OKAY || axil_last_rdata != QH_VERSION))
       sb.error($sformatf("node %0d: access after the reset answered BRESP %0d, RRESP %0d, VERSION %h",
                          n, axil_last_bresp, axil_last_rresp, axil_last_rdata));
     drv[n].read_raw_ok(REG_INT_DATA, readback);
@@ -214,7 +216,7 @@
                          n, readback, value));
   endtask
 
-  // Node 0 only; node 1 keeps its links up throughout
+  // Node 0 only, while node 1 keeps its links up
   task automatic test_axil_reset();
     int holds[6] = '{1, 2, 3, 4, 5, 6};
     env.power_on();

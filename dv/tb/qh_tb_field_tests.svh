@@ -1,5 +1,4 @@
-// Field values of markers, acknowledgments and failed descriptor reads, included in the
-// qh_tb_tests class
+// Marker lanes, acknowledgment aux and failed descriptor reads, included in qh_tb_tests
 
   // LINK_MODE from 0xF0 to 0xF1, then to 0xF2 and back to 0xF0 on both nodes, with writes before
   // and after. Every marker from the design must carry its link number modulo the new width.

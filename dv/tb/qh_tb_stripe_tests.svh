@@ -1,5 +1,4 @@
-// Striped paths against a link partner that charges every flit to its own link and sends a word
-// a cycle (+stripe_partner), included in the qh_tb_tests class
+// Striped paths against a per-lane link partner (+stripe_partner), included in qh_tb_tests
 
   // No data flit on any link for 1,000 cycles and nothing left in the fabric, then long enough
   // for a credit flit on every link
