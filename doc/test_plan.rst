@@ -198,17 +198,20 @@ Top-level tests
        flits of lane 2, then on two paths of two links with lane 1 held, 6,000 cycles each. The
        fabric charges flit ``j`` of a word to link ``pW + j`` (the wide stream of the
        microarchitecture) and checks every flit against its own lane's credit.
-     - No flit without credit on its lane, and each held lane must have come below the 35-credit
+
+       No flit without credit on its lane, and each held lane must have come below the 35-credit
        floor, so the path waited for it.
    * - lane_skew
      - Writes of up to 9,000 bytes both ways on two paths of two links and on one of four, with
        lane delays of 16, 0, 9 and 16 cycles towards node 0 and rotated by one towards node 1.
-     - Per-lane credit as in lane_credit_stall, frames padded for their path, nothing dropped or
+
+       Per-lane credit as in lane_credit_stall, frames padded for their path, nothing dropped or
        resent.
    * - lane_padding
      - Writes of 0 to 272 bytes in 16-byte steps, less 0 or 1, so frames of every flit count
        modulo 4, on two paths of two links and on one of four.
-     - Every frame padded to a multiple of its path width with zero flits, per-lane credit,
+
+       Every frame padded to a multiple of its path width with zero flits, per-lane credit,
        nothing dropped or resent.
    * - init_groupings
      - Under each grouping (four, two and one path) both switch ports of one link restart in
@@ -216,7 +219,8 @@ Top-level tests
        grouping. The restart waits until every path has carried a frame each way, and under
        two paths of two links also until path 1 has a frame going out and the next one granted
        behind it. Writes then run again on every path. ``+init_width`` runs one grouping only.
-     - One init acknowledge per port, all links up and the configured grouping back after the
+
+       One init acknowledge per port, all links up and the configured grouping back after the
        restart, every byte placed once, frames on every path before and after the init, no CRC
        drop, and the counters matched with the frames the restart cut as described above.
        Under two paths of two links some frame granted on path 1 must have left after the init,
@@ -237,7 +241,8 @@ Top-level tests
        or one path of four (``+stripe_width=2``). ``+stripe_change`` then moves to the other
        grouping under traffic, and ``+stripe_init`` restarts the switch ports of one link of both
        nodes in mid-traffic and waits for the configured grouping to come back.
-     - Every byte placed once, no flit without credit on its own link, no credit count granting
+
+       Every byte placed once, no flit without credit on its own link, no credit count granting
        more than 512 flits, and frames padded for their path. After each phase, once the links
        are quiet, every link and VC of both nodes must advertise exactly 512 credits left, the
        switch must have sent whole words in one cycle, and the design must have sent striped
@@ -248,23 +253,27 @@ Top-level tests
        while ``bready`` and ``rready`` are low, in the cycle after the slave took both addresses
        and the write data with the readies high, and with a write and a read presented in the
        first cycle after the one in which ``rst_n`` rises. Node 0 then sends and receives a write.
-     - Exactly one B and one R per case within 400 cycles of ``rst_n`` rising, OKAY, and
+
+       Exactly one B and one R per case within 400 cycles of ``rst_n`` rising, OKAY, and
        ``VERSION`` read as its value. A response presented must stay, unchanged, until its
        handshake, also while ``rst_n`` is low. In the third case all three readies must be high in
        that first cycle, and ``INT_DATA`` must read back the value written.
    * - marker_lane
      - ``LINK_MODE`` from 0xF0 to 0xF1, then 0xF2 and 0xF0 on both nodes, with writes before and
        after.
-     - Every marker from the design carries its link number modulo the new path width in bits
+
+       Every marker from the design carries its link number modulo the new path width in bits
        5:4, and four markers per change per node are checked.
    * - ack_aux
      - Writes with and without notification both ways on six sprayed pairs, also with 2 % of
        data frames dropped.
-     - Every acknowledgment without ``nak`` has ``aux`` bits 27:0 zero.
+
+       Every acknowledgment without ``nak`` has ``aux`` bits 27:0 zero.
    * - desc_read_error
      - A write on a fresh connection whose descriptor read gets SLVERR on its beat once, then
        one on another connection with DECERR, while a third connection writes alongside.
-     - Each completes with status 5 and the opcode, ``wr_id`` and ``length`` of its WQE, and
+
+       Each completes with status 5 and the opcode, ``wr_id`` and ``length`` of its WQE, and
        AXI_RD_ERROR goes up by exactly two.
 
 Every loss test also checks that each fault rule of the fabric acted as often as asked, that
