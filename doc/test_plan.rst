@@ -199,17 +199,20 @@ Top-level tests
        flits of lane 2, then on two paths of two links with lane 1 held, 6,000 cycles each. The
        fabric charges flit ``j`` of a word to link ``pW + j`` (the wide stream of the
        microarchitecture) and checks every flit against its own lane's credit.
-     - No flit without credit on its lane, and each held lane must have come below the 35-credit
+
+       No flit without credit on its lane, and each held lane must have come below the 35-credit
        floor, so the path waited for it.
    * - lane_skew
      - Writes of up to 9,000 bytes both ways on two paths of two links and on one of four, with
        lane delays of 16, 0, 9 and 16 cycles towards node 0 and rotated by one towards node 1.
-     - Per-lane credit as in lane_credit_stall, frames padded for their path, nothing dropped or
+
+       Per-lane credit as in lane_credit_stall, frames padded for their path, nothing dropped or
        resent.
    * - lane_padding
      - Writes of 0 to 272 bytes in 16-byte steps, less 0 or 1, so frames of every flit count
        modulo 4, on two paths of two links and on one of four.
-     - Every frame padded to a multiple of its path width with zero flits, per-lane credit,
+
+       Every frame padded to a multiple of its path width with zero flits, per-lane credit,
        nothing dropped or resent.
    * - init_groupings
      - Under each grouping (four, two and one path) both switch ports of one link restart in
@@ -217,7 +220,8 @@ Top-level tests
        grouping. The restart waits until every path has carried a frame each way, and under
        two paths of two links also until path 1 has a frame going out and the next one granted
        behind it. Writes then run again on every path. ``+init_width`` runs one grouping only.
-     - One init acknowledge per port, all links up and the configured grouping back after the
+
+       One init acknowledge per port, all links up and the configured grouping back after the
        restart, every byte placed once, frames on every path before and after the init, no CRC
        drop, and the counters matched with the frames the restart cut as described above.
        Under two paths of two links some frame granted on path 1 must have left after the init,
@@ -256,6 +260,49 @@ Top-level tests
        placement must reach 190 Gb/s. A cycle account of node 0 taken at its ports is printed at
        the end: per link the cycles with a data flit, idle with request credit for a 4 KB frame
        and idle without, and the AXI read bursts and beats open over the run.
+   * - stripe_partner
+     - Run with ``+stripe_partner``, under which the switch ports charge every data flit to the
+       link that carries it, count the flits of a frame on each link like a frame of their own,
+       and send a striped path's frames a word of ``W`` flits a cycle, stopping at the first flit
+       without credit or lane. ``+lane_skew=16`` skews the lanes by up to 16 cycles. Eight
+       sprayed connections write 4 KB both ways on two paths of two links (``+stripe_width=1``)
+       or one path of four (``+stripe_width=2``). ``+stripe_change`` then moves to the other
+       grouping under traffic, and ``+stripe_init`` restarts the switch ports of one link of both
+       nodes in mid-traffic and waits for the configured grouping to come back.
+
+       Every byte placed once, no flit without credit on its own link, no credit count granting
+       more than 512 flits, and frames padded for their path. After each phase, once the links
+       are quiet, every link and VC of both nodes must advertise exactly 512 credits left, the
+       switch must have sent whole words in one cycle, and the design must have sent striped
+       frames. Without an init nothing may be dropped or resent.
+   * - axil_reset
+     - ``rst_n`` of node 0 pulsed for 1 to 6 cycles, each length once in random order, in three
+       cases: with the B and R of a write of ``INT_DATA`` and a read of ``VERSION`` presented
+       while ``bready`` and ``rready`` are low, in the cycle after the slave took both addresses
+       and the write data with the readies high, and with a write and a read presented in the
+       first cycle after the one in which ``rst_n`` rises. Node 0 then sends and receives a write.
+
+       Exactly one B and one R per case within 400 cycles of ``rst_n`` rising, OKAY, and
+       ``VERSION`` read as its value. A response presented must stay, unchanged, until its
+       handshake, also while ``rst_n`` is low. In the third case all three readies must be high in
+       that first cycle, and ``INT_DATA`` must read back the value written.
+   * - marker_lane
+     - ``LINK_MODE`` from 0xF0 to 0xF1, then 0xF2 and 0xF0 on both nodes, with writes before and
+       after.
+
+       Every marker from the design carries its link number modulo the new path width in bits
+       5:4, and four markers per change per node are checked.
+   * - ack_aux
+     - Writes with and without notification both ways on six sprayed pairs, also with 2 % of
+       data frames dropped.
+
+       Every acknowledgment without ``nak`` has ``aux`` bits 27:0 zero.
+   * - desc_read_error
+     - A write on a fresh connection whose descriptor read gets SLVERR on its beat once, then
+       one on another connection with DECERR, while a third connection writes alongside.
+
+       Each completes with status 5 and the opcode, ``wr_id`` and ``length`` of its WQE, and
+       AXI_RD_ERROR goes up by exactly two.
 
 Every loss test also checks that each fault rule of the fabric acted as often as asked, that
 every held frame was released by its retransmission, and that every lost packet of a message
