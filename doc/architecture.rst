@@ -510,10 +510,24 @@ fetches nothing when it activates a stranded connection and lists it instead. It
 then finds the block. Visits do not look at the path themselves, because a connection in error
 is not held and must still fetch the work it flushes.
 
-Work items fetched before the path went down still arrive. Their entries ask for no admission,
-so their new packets take no slots, but they keep their message entries until the path comes up.
-How many entries one connection holds this way is not bounded by the hold, and a connection with
-eight items fetched when its link goes down still fills the intake.
+WQEs that are still in the prefetch buffer of ``qh_sq`` when the hold arrives are given back
+rather than handed on. The emission drops a place whose connection is held there and pinned to a
+path that is down, writes ``sq_fetch`` back to that place's WQE index, and marks every fetch of
+the same cache entry still in flight, so that their later places are dropped too. The pins of
+the dropped places go back as for a connection in error. The unblock sets the connection pending,
+and its promotion, or its next visit if it is still listed, fetches the WQEs again from the
+rewound index, so the order of its work items is kept. We wait for the hold before dropping anything, because only a held connection is sure to
+be promoted again. The rewind uses the group RAMs' write port like a skip write, so it waits for
+group writes and fills, and a fetch never starts in the cycle of a rewind.
+
+For example, a connection pinned to path 1 with WQEs 40 to 43 in one fetch is held while WQE 40
+is being emitted. WQE 40 is dropped, ``sq_fetch`` goes back to 40, and 41 to 43 are dropped as
+they come up. When path 1 is up again the promotion fetches 40 to 43 anew.
+
+Work items that reached ``qh_tx`` before the hold keep their message entries until the path
+comes up. Their entries ask for no admission, so their new packets take no slots. Those items
+are what a held connection can keep in the intake, and their number is not bounded below the
+eight entries.
 
 The timer of such a connection still resends ``una`` every ``RETRY_TIMEOUT`` cycles, and each
 resend would wait in a slot until the path came back. The resend unit therefore drops a resend of

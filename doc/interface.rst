@@ -1154,9 +1154,17 @@ other connections go ahead of them. The send scheduler holds the connection (see
 takes it back when the path comes up. The acknowledgments it owes go on any enabled path that is
 up meanwhile. They must not wait, because the peer's retry timer would run out on packets that
 have arrived. Its retry timer keeps running while packets are unacknowledged, so a path that
-stays down through the retry limit ends the connection with status 2, as in any other loss. Its resends wait in packet slots, at
-most two of them and never two of one PSN. A further resend is dropped, and the timer sends that
-PSN again if it is still unacknowledged at the next deadline.
+stays down through the retry limit ends the connection with status 2, as in any other loss.
+
+While its path is down, a pinned connection holds no more than this in the transmitter:
+
+* the message entries of the work items handed to the transmitter before the hold began. WQEs
+  that were read from the send queue but not yet handed on are read again once the path is up.
+* the packet slots of packets admitted before the path went down. Its other packets are not
+  admitted until the path is up.
+* at most two resends in packet slots, never two of one PSN. A further resend is dropped and
+  left to the timer, which resends ``una`` at every deadline while it is unacknowledged, so every
+  lost packet is still resent once the path is back.
 
 Striping
 ^^^^^^^^
@@ -1346,7 +1354,9 @@ connection leaves its list until the last of them ends:
 * it is paced (see Congestion window and pacing)
 * it is pinned, not in error, and its path is down or not enabled (see Paths)
 
-Work items already fetched are not recalled. Their packets still wait for admission.
+Work items already handed to the transmitter are not recalled, and their packets still wait for
+admission. Only a pinned connection whose path is down gives back the WQEs it has read but not
+yet handed on (see Paths).
 
 Loss recovery
 ~~~~~~~~~~~~~

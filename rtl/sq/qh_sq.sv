@@ -341,16 +341,18 @@ module qh_sq
   logic acq_ready;
   logic [CTX_IDX_W-1:0] emit_idx;
   logic emit_error;
-  // Emission and queue details are read by the bound checker only
+  logic [WQE_IDX_W-1:0] emit_index;
+  // Emission details are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic emit_valid;
-  logic [WQE_IDX_W-1:0] emit_index;
   /* verilator lint_on UNUSEDSIGNAL */
   logic emit_writes_group;
   logic emit_hold;
   logic skip_set;
   logic skip_clear;
   logic [WQE_IDX_W-1:0] skip_index;
+  logic fetch_rewind;
+  logic emit_blocked;
   logic debt_add;
   logic [DEBT_W-1:0] debt_units;
   logic e1_release_valid;
@@ -423,11 +425,14 @@ module qh_sq
       .emit_skip_valid  (emit_skip_valid),
       .emit_skip_index  (emit_skip_index),
       .emit_conn_error  (emit_error),
+      .emit_conn_blocked(emit_blocked),
+      .pinned_down      (pinned_down),
       .emit_writes_group(emit_writes_group),
       .emit_hold        (emit_hold),
       .skip_set         (skip_set),
       .skip_clear       (skip_clear),
       .skip_index       (skip_index),
+      .fetch_rewind     (fetch_rewind),
       .debt_add         (debt_add),
       .debt_units       (debt_units),
       .release_valid    (e1_release_valid),
@@ -500,6 +505,8 @@ module qh_sq
       .skip_set       (skip_set),
       .skip_clear     (skip_clear),
       .skip_index     (skip_index),
+      .fetch_rewind   (fetch_rewind),
+      .rewind_index   (emit_index),
       .gather_valid   (fill.gather_valid),
       .gather_idx     (fill.gather_idx),
       .gather_sq      (fill.gather_sq),
@@ -528,6 +535,7 @@ module qh_sq
       .fast_units   (fast_units),
       .emit_idx     (emit_idx),
       .emit_error   (emit_error),
+      .emit_blocked (emit_blocked),
       .debt_add     (debt_add),
       .debt_units   (debt_units)
   );

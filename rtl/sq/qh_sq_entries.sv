@@ -31,6 +31,7 @@ module qh_sq_entries
     // Emission
     input  logic [CTX_IDX_W-1:0] emit_idx,
     output logic                 emit_error,
+    output logic                 emit_blocked,
     input  logic                 debt_add,
     input  logic [   DEBT_W-1:0] debt_units
 );
@@ -65,6 +66,7 @@ module qh_sq_entries
   assign stage_error = entry_error[stage_idx];
   assign stage_debt = entry_debt[stage_idx];
   assign emit_error = entry_error[emit_idx];
+  assign emit_blocked = entry_blocked[emit_idx];
   assign debt_sum = {1'b0, entry_debt[emit_idx]} + {1'b0, debt_units};
 
   always_ff @(posedge clk) begin

@@ -32,6 +32,8 @@ module qh_sq_fetch
     input  logic                 emit_skip_valid,
     input  logic [WQE_IDX_W-1:0] emit_skip_index,
     input  logic                 emit_conn_error,
+    input  logic                 emit_conn_blocked,
+    input  logic [  N_PATHS-1:0] pinned_down,
     output logic                 emit_writes_group,
     input  logic                 emit_hold,
 
@@ -39,6 +41,7 @@ module qh_sq_fetch
     output logic                 skip_set,
     output logic                 skip_clear,
     output logic [WQE_IDX_W-1:0] skip_index,
+    output logic                 fetch_rewind,
     output logic                 debt_add,
     output logic [   DEBT_W-1:0] debt_units,
 
@@ -77,6 +80,7 @@ module qh_sq_fetch
   logic [PF_FETCHES-1:0][BURST_W-1:0] f_count;
   logic [PF_FETCHES-1:0][PF_W-1:0] f_base;
   logic [PF_FETCHES-1:0][1:0] f_beat;
+  logic [PF_FETCHES-1:0] f_recalled;
   logic [FID_W-1:0] new_fid;
 
   always_comb begin
@@ -204,13 +208,28 @@ module qh_sq_fetch
   // The place after an inline WQE holds its data, not a descriptor. It is dropped here when it was
   // fetched, and the group stage steps over it when it was not.
   assign drop_skip = emit_skip_valid && (emit_skip_index == emit_index);
-  assign drop = emit_conn_error || drop_skip;
+
+  // Recall of a pinned connection whose path is down. Once qh_sq holds such a connection, its
+  // places still in the buffer are dropped and sq_fetch is set back to the first of them, so
+  // that they are fetched again after the unblock instead of filling the transmit intake. The
+  // later places of every fetch of the entry that is in flight go with it. We wait for the hold,
+  // because only a held connection is sure to be promoted again.
+  logic stranded;
+  logic recall_first;
+  logic recall_drop;
+
+  assign stranded = !f_ro[e1_fid].sprayed && pinned_down[f_ro[e1_fid].path];
+  assign recall_first = !f_recalled[e1_fid] && !emit_conn_error && !drop_skip &&
+      emit_conn_blocked && stranded;
+  assign recall_drop = f_recalled[e1_fid] || recall_first;
+  assign drop = emit_conn_error || drop_skip || recall_drop;
 
   assign skip_set = e1_go && !drop && wqe.inline_data;
   assign skip_clear = e1_go && !emit_conn_error && drop_skip;
   assign skip_index = emit_index + 1'b1;
+  assign fetch_rewind = e1_go && recall_first;
   assign emit_writes_group = e1_valid &&
-      ((!drop && wqe.inline_data) || (!emit_conn_error && drop_skip));
+      ((!drop && wqe.inline_data) || (!emit_conn_error && drop_skip) || recall_first);
 
   assign units_full = (MSG_LEN_W - UNIT_LOG2 + 1)'(({1'b0, wqe.length} + 33'd63) >> UNIT_LOG2);
   assign debt_add = e1_go && !drop;
@@ -351,6 +370,18 @@ module qh_sq_fetch
       end
     end
     if (rd.r_valid) p_error[beat_place] <= (rd.r_resp != AXI_OKAY);
+  end
+
+  // A fetch never starts in the cycle of a recall, because the emission waits for group writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f_recalled <= '0;
+    end else begin
+      for (int i = 0; i < PF_FETCHES; i++) begin
+        if (fetch_rewind && fid_busy[i] && (f_idx[i] == emit_idx)) f_recalled[i] <= 1'b1;
+      end
+      if (req_valid) f_recalled[new_fid] <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -3,8 +3,8 @@
 // it asks, sit in flops. Each reader reads its copy in the cycle it loads an entry, and a forward
 // register holds whatever is written to that entry from the load on. The group stage reads in its
 // pick stage a cycle ahead and gets the word through a register. At most one RAM write happens per
-// cycle, written to both macro copies a cycle later: the caller holds group writes and skip sets
-// while a fill is written, and never lets a group write and a skip set meet.
+// cycle, written to both macro copies a cycle later: the caller holds group writes and emission
+// writes while a fill is written, and never lets a group write and an emission write meet.
 module qh_sq_groups
   import qh_pkg::*;
 (
@@ -40,6 +40,8 @@ module qh_sq_groups
     input  logic                 skip_set,
     input  logic                 skip_clear,
     input  logic [WQE_IDX_W-1:0] skip_index,
+    input  logic                 fetch_rewind,
+    input  logic [WQE_IDX_W-1:0] rewind_index,
 
     // Writeback
     input  logic                       gather_valid,
@@ -106,6 +108,10 @@ module qh_sq_groups
       wr_idx  = emit_idx;
       wr_be   = BE_SKIP;
       wr_word = '{skip_index: skip_index, sq_fetch: '0, sq_pi: '0};
+    end else if (fetch_rewind) begin
+      wr_idx  = emit_idx;
+      wr_be   = BE_FETCH;
+      wr_word = '{skip_index: '0, sq_fetch: rewind_index, sq_pi: '0};
     end else begin
       wr_en = 1'b0;
     end
@@ -297,7 +303,7 @@ module qh_sq_groups
       dirty <= 1'b0;
       dirty_idx <= '0;
     end else begin
-      dirty <= group_write || skip_set || skip_clear;
+      dirty <= group_write || skip_set || skip_clear || fetch_rewind;
       dirty_idx <= group_write ? stage_idx : emit_idx;
     end
   end
