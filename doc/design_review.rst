@@ -486,7 +486,12 @@ use and to wait at the send scheduler while its path is down.
      - A pinned connection with packets unacknowledged has its path go down. Each timer deadline rebuilds ``una`` into a packet slot, and the slot table fills with resends that cannot leave.
      - major
      - At most two resends of such a connection wait in slots, never two of one PSN. A further one is dropped and reported done, the timer sends it again, and the retry limit still ends the connection.
-     - top-level test link_down_pinned seed 408, whose writes pinned to the link that goes down are in flight when it does and wait out 20,000 cycles (about four timer deadlines). It is a listed known failure, because the other connections lose most of their rate during the outage.
+     - top-level test link_down_pinned seed 408, whose writes pinned to the link that goes down are in flight when it does and wait out 20,000 cycles (about four timer deadlines), and pinned_resend_down seed 411, where five NAK resends and the timer fall due while the path is down.
+   * - K4
+     - A pinned connection has WQEs in the prefetch buffer of ``qh_sq`` when its path goes down. They are still handed to the intake after the hold and keep message entries that other connections need. In link_down_pinned seed 408, whose sender was behind its offer with WQEs queued, no data frame left node 0 from about 2,200 cycles into the outage until the link was back.
+     - critical
+     - The emission of ``qh_sq`` drops the places of a held connection whose pinned path is down, sets ``sq_fetch`` back to the first of them and drops the later places of every fetch of that entry in flight. The promotion after the unblock fetches them again in order.
+     - top-level tests link_down_pinned (seed 408) and pinned_resend_down (seed 411)
 
 Send completions
 ----------------

@@ -165,15 +165,23 @@ Top-level tests
        leave on link 0 in that time, and exactly one init acknowledgment must come back. Afterwards
        every write completes with nothing dropped or resent.
    * - link_down_pinned
-     - Node 0 writes 1 KB every 666 cycles on three connections pinned to each path and on four
-       sprayed ones, and node 1 writes back on one pinned connection per path. The switch port
-       of one link of node 0, drawn from the seed, restarts and withholds its credit for 20,000
-       cycles. STATUS must show the link down and no flit may leave on it. The other connections
-       of node 0 offer 20 bytes a cycle, under half of what three links carry at the 190 Gb/s of
-       four, so their bytes placed per 1,000 cycles must keep their rate: the mean over the
+     - Node 0 writes 1 KB every 666 cycles from a 1 MB source region, whose pages all fit the TLB,
+       on three connections pinned to each path and on four sprayed ones, and node 1 writes back
+       on one pinned connection per path. The switch port of one link of node 0, drawn from the
+       seed, restarts and withholds its credit for 20,000 cycles. STATUS must show the link down
+       and no flit may leave on it. The other connections of node 0 offer 20 bytes a cycle, under
+       half of what three links carry at the 190 Gb/s of four, so their bytes placed per 1,000 cycles must keep their rate: the mean over the
        outage within 10 % of the mean over the 10,000 cycles before it, and no outage window
        under half of that mean. Every frame of a pinned connection must leave on its path, and
        every write completes once the link is back.
+   * - pinned_resend_down
+     - A connection pinned to the path of one link writes 48 KB, and the fabric drops its packets
+       1, 3, 5, 7 and 9. Once its eleventh packet has left, that link of both nodes goes down for
+       20,000 cycles, while the other connections of link_down_pinned write beside it. The NAKs
+       come back on the links that are up, so more than two resends fall due while the path is
+       down. The other connections must keep their rate as in link_down_pinned, the timer must
+       fire at least once in the outage, every dropped PSN must be resent once the link is back,
+       and the write must complete with status 0.
    * - pinned_regroup
      - Two connections pinned to each path and four sprayed ones write both ways while both
        instances go to one path of four links for 16,000 cycles and back. Every frame of a

@@ -79,7 +79,8 @@
     bit [31:0] status;
     bit seen_down;
     qh_tb_lane_pkg::qh_lane_group g[2];
-    start(12, 4 * 1024 * 1024);
+    // The TLB holds every page of a 1 MB source, so translation does not set the rate
+    start(12, 1024 * 1024);
     // The restart cuts frames in flight without the fabric seeing them lost, so their NAKs and
     // the frame counts cannot be matched
     check_stats = 0;
@@ -166,6 +167,135 @@
     env.wait_links(0);
     wait (cycle >= stop);
     env.wait_done(1000000);
+  endtask
+
+  // Mean and lowest of a set of windows against the rate before them, for the other connections
+  function automatic void check_rate(string what, longint unsigned earlier[$],
+                                     longint unsigned during[$], int down);
+    real before_mean;
+    real during_mean;
+    longint unsigned lowest;
+    before_mean = mean_of(earlier);
+    during_mean = mean_of(during);
+    lowest = during[0];
+    foreach (during[i]) if (during[i] < lowest) lowest = during[i];
+    $display("%s: bytes placed per 1,000 cycles for the other connections: %.0f before, %.0f during the outage, lowest window %0d",
+             what, before_mean, during_mean, lowest);
+    if (before_mean < 0.8 * 20.0 * 1000.0)
+      sb.error($sformatf("the other connections placed %.0f bytes per 1,000 cycles before the outage, of 20,000 offered",
+                         before_mean));
+    if (during_mean < 0.9 * before_mean)
+      sb.error($sformatf("the other connections fell from %.0f to %.0f bytes per 1,000 cycles while link %0d was down",
+                         before_mean, during_mean, down));
+    if (real'(lowest) < 0.5 * before_mean)
+      sb.error($sformatf("a window of 1,000 cycles placed %0d bytes for the other connections while link %0d was down, against %.0f before",
+                         lowest, down, before_mean));
+  endfunction
+
+  // A connection pinned to one path sends a 48 KB write whose packets 1, 3, 5, 7 and 9 the
+  // fabric drops, and that link of both nodes goes down for 20,000 cycles as soon as its eleventh
+  // packet has left, while the connections of link_down_pinned that are not on that path write
+  // beside it. The NAKs of the lost
+  // packets come back on the links that are up, so more resends fall due than the two the
+  // connection may keep while its path is down, and its timer falls due too. Once the link is back
+  // every lost packet must be resent, the write must complete, and the other connections must
+  // keep their rate throughout.
+  task automatic test_pinned_resend_down();
+    localparam int PERIOD = 666;
+    localparam int OUTAGE = 20000;
+    localparam int PINNED = 1170;
+    int down;
+    int others[$];
+    int key;
+    longint unsigned stop;
+    longint unsigned started;
+    longint unsigned earlier[$];
+    longint unsigned during[$];
+    bit [PSN_W-1:0] psn0;
+    bit [31:0] timeouts;
+    bit [31:0] status;
+    bit seen_down;
+    qh_msg burst;
+    qh_fault_rule rule[5];
+    qh_tb_lane_pkg::qh_lane_group g[2];
+    start(12, 1024 * 1024);
+    check_stats = 0;
+    fabric.strict_naks = 0;
+    down = $urandom_range(N_LINKS - 1, 0);
+    for (int n = 0; n < 2; n++) g[n] = qh_tb_lane_pkg::group_of(n);
+    env.connect(0, PINNED, 1, PINNED + 1000, 0, down);
+    for (int p = 0; p < N_LINKS; p++)
+      for (int k = 0; k < 3; k++) begin
+        int conn;
+        conn = 1100 + 10 * p + k;
+        if (p == down) continue;
+        env.connect(0, conn, 1, conn + 1000, 0, p);
+        others.push_back(conn);
+      end
+    for (int k = 0; k < 4; k++) begin
+      env.connect(0, 1150 + k, 1, 2150 + k, 1);
+      others.push_back(1150 + k);
+    end
+
+    stop = cycle + 12000 + 10000 + OUTAGE + 8000;
+    foreach (others[i]) begin
+      automatic int conn = others[i];
+      fork
+        timed_writes(0, conn, 1024, PERIOD, stop);
+      join_none
+    end
+
+    env.cycles(12000);
+    placed_windows(0, others, 10, earlier);
+
+    key = conn_key(0, PINNED);
+    psn0 = first_psn(0, PINNED);
+    for (int i = 0; i < 5; i++) begin
+      rule[i] = fabric.add_rule(FAULT_DROP);
+      rule[i].kind = FRAME_DATA;
+      rule[i].node = 0;
+      rule[i].conn = PINNED;
+      rule[i].retrans = 0;
+      rule[i].psn = longint'(PSN_W'(psn0 + PSN_W'(2 * i + 1)));
+    end
+    read_stat(0, EV_TIMEOUT, timeouts);
+    env.post_std(0, PINNED, 48 * 1024);
+    burst = last_msg();
+    started = cycle;
+    while (!(fabric.sent_end.exists(key) && PSN_W'(fabric.sent_end[key] - psn0) >= PSN_W'(11))) begin
+      if (cycle - started > 20000) break;
+      env.cycles(1);
+    end
+    if (!fabric.sent_end.exists(key) || PSN_W'(fabric.sent_end[key] - psn0) < PSN_W'(11))
+      sb.error("test setup: the pinned write did not send eleven packets");
+
+    $display("cycle %0d: link %0d of both nodes restarts for %0d cycles", cycle, down, OUTAGE);
+    for (int n = 0; n < 2; n++) g[n].peer_restart(down, OUTAGE);
+    seen_down = 0;
+    for (int i = 0; i < 50 && !seen_down; i++) begin
+      drv[0].read_ok(REG_STATUS, status);
+      seen_down = !status[down];
+    end
+    if (!seen_down)
+      sb.error($sformatf("node 0: link %0d still up after its switch port restarted", down));
+    placed_windows(0, others, OUTAGE / 1000 - 1, during);
+    check_rate("pinned_resend_down", earlier, during, down);
+    stat_delta(0, EV_TIMEOUT, timeouts, 1, 1);
+
+    for (int n = 0; n < 2; n++) env.wait_links(n);
+    wait (cycle >= stop);
+    env.wait_done(1000000);
+    for (int i = 0; i < 5; i++) begin
+      int psn;
+      psn = int'(PSN_W'(psn0 + PSN_W'(2 * i + 1)));
+      if (rule[i].hits != 1)
+        sb.error($sformatf("test setup: PSN %h of the pinned write was dropped %0d times", psn,
+                           rule[i].hits));
+      if (!fabric.resends_at[key].exists(psn))
+        sb.error($sformatf("lost PSN %h of the pinned write was never resent", psn));
+    end
+    if (burst.seen_status != CQE_OK)
+      sb.error($sformatf("pinned write completed with status %0d", burst.seen_status));
   endtask
 
   // Connections pinned to every path write both ways beside sprayed ones while both nodes go to

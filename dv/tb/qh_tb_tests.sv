@@ -825,6 +825,7 @@ class qh_tb_tests;
       "lane_padding": test_lane_padding();
       "init_groupings": test_init_groupings();
       "link_down_pinned": test_link_down_pinned();
+      "pinned_resend_down": test_pinned_resend_down();
       "pinned_regroup": test_pinned_regroup();
       "read_path_down": test_read_path_down();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
