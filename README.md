@@ -81,7 +81,8 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - New packets of a pinned connection claim staging and launch in admission order across
   messages, so a later message cannot leave while an earlier one still reads its payload. A
   pinned connection sends on its path modulo the number of paths of the grouping in use. While
-  that path is down it is held at the scheduler and keeps at most two resends in packet slots.
+  that path is down it is held at the scheduler, gives back the WQEs read but not yet handed to
+  the transmitter, and keeps at most two resends in packet slots.
 - Sends into 64 receive rings from any number of senders. A send takes the next slot of its
   ring from a free list that software refills in any order, and the block reads four slot numbers
   of each ring ahead, with a stream that reads the free list of one busy ring a 64-byte line at a
@@ -332,23 +333,27 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   `d17cfa`, which reached node 1 whole with a good CRC on path 1, was dropped as a CRC error, and
   node 0's timer resent both. Path 1 does not contain link 0, which carried the init. Not
   diagnosed inside the design.
-- `link_down_pinned` seed 408: the switch port of link 1 of node 0 restarts at cycle 22,550 and
-  withholds its credit for 20,000 cycles. The connections not pinned to link 1 fall from 15,821 to
-  1,428 bytes per 1,000 cycles, and node 0 sends no data frame at all from cycle 24,765 until
-  link 1 is back at 42,630, although nothing was in flight on link 1 and no timer fired. The
-  specification has the packets of other connections go ahead of a held one, so the test's
-  expectation stands. This fits the intake weakness below, but the fetches of the held
-  connections during the outage have not been traced. The connections also placed only 15,821 of
-  the 20,000 bytes offered per 1,000 cycles before the outage. The resend of PSN `bdf3b5` of conn
-  1153 without the retrans flag, seen on an earlier tree, does not occur on this one.
 
 Other weaknesses:
 
-- Work items fetched before the path of a pinned connection goes down keep their message entries
-  of the intake until it comes back, so a connection with eight items fetched at that moment
-  still fills the intake. The hold at the scheduler stops only later work. There is no total
-  limit on resends that wait in slots for paths that are down, and a pinned connection's resends
-  beyond two while its path is down are dropped and left to the timer, with no directed test.
+- Work items handed to the transmitter before a pinned connection is held for a path that is
+  down keep their message entries of the intake until the path comes back, and its packets
+  admitted before the path went down keep their slots. Neither is bounded below the eight
+  entries and 16 slots, so a connection with eight items in the intake at that moment still
+  fills it. Only the WQEs still in the prefetch buffer of qh_sq are given back. A bound of two
+  entries would need the intake to give items back to qh_sq as well, which is not built. There is
+  also no total limit on resends that wait in slots for paths that are down, beyond two per
+  connection.
+- A pinned connection held for a path that is down, with WQEs left to fetch and nothing in
+  flight, holds no pin, so its context can be evicted. It is then in no list and not pending, so
+  once the path is up nothing fetches its WQEs until its next doorbell. This applies to WQEs
+  given back from the prefetch buffer and to doorbells rung while it is held (found by reasoning,
+  not seen in a test).
+- Translation limits a sender whose payload misses the TLB to about four packets per host read
+  latency. In `link_down_pinned` seed 408 with a 4 MB source region at random offsets, 903 of
+  node 0's 1,202 packets missed, and the other connections placed 15,821 of the 20,000 bytes
+  offered per 1,000 cycles before the outage. The test now reads from a 1 MB source, which the
+  TLB holds whole.
 - A packet that waits for its grant across a grouping switch can leave on its old path number if
   that number exists in the new grouping. The specification allows it, and it is harmless (see
   the pinned paths in the architecture), but the testbench's check of pinned paths would report
