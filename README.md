@@ -343,7 +343,10 @@ Other weaknesses:
   fills it. Only the WQEs still in the prefetch buffer of qh_sq are given back. A bound of two
   entries would need the intake to give items back to qh_sq as well, which is not built. There is
   also no total limit on resends that wait in slots for paths that are down, beyond two per
-  connection.
+  connection. With the 4 MB source that `link_down_pinned` seed 408 used before (link 1 down),
+  conn 1112 kept 4 of the 8 entries through the outage and the other connections fell from
+  15,821 to 12,917 bytes per 1,000 cycles (lowest window 7,666). Without the give-back the held
+  connections took every entry and the rate fell to 1,428 (lowest window 0).
 - A pinned connection held for a path that is down, with WQEs left to fetch and nothing in
   flight, holds no pin, so its context can be evicted. It is then in no list and not pending, so
   once the path is up nothing fetches its WQEs until its next doorbell. This applies to WQEs
@@ -352,8 +355,8 @@ Other weaknesses:
 - Translation limits a sender whose payload misses the TLB to about four packets per host read
   latency. In `link_down_pinned` seed 408 with a 4 MB source region at random offsets, 903 of
   node 0's 1,202 packets missed, and the other connections placed 15,821 of the 20,000 bytes
-  offered per 1,000 cycles before the outage. The test now reads from a 1 MB source, which the
-  TLB holds whole.
+  offered per 1,000 cycles before the outage, with the slot table full and every intake entry
+  waiting for a slot. The test now reads from a 1 MB source, which the TLB holds whole.
 - A packet that waits for its grant across a grouping switch can leave on its old path number if
   that number exists in the new grouping. The specification allows it, and it is harmless (see
   the pinned paths in the architecture), but the testbench's check of pinned paths would report
