@@ -491,7 +491,7 @@ use and to wait at the send scheduler while its path is down.
      - A pinned connection has WQEs in the prefetch buffer of ``qh_sq`` when its path goes down. They are still handed to the intake after the hold and keep message entries that other connections need. In link_down_pinned seed 408, whose sender was behind its offer with WQEs queued, no data frame left node 0 from about 2,200 cycles into the outage until the link was back.
      - critical
      - The emission of ``qh_sq`` drops the places of a held connection whose pinned path is down, sets ``sq_fetch`` back to the first of them and drops the later places of every fetch of that entry in flight. The promotion after the unblock fetches them again in order.
-     - top-level tests link_down_pinned (seed 408) and pinned_resend_down (seed 411)
+     - top-level test link_down_pinned (seed 408), where the give-back happens once. The entries still kept by work items handed over before the hold are a listed weakness.
 
 Send completions
 ----------------
