@@ -830,6 +830,7 @@ class qh_tb_tests;
       "lane_padding": test_lane_padding();
       "init_groupings": test_init_groupings();
       "link_down_pinned": test_link_down_pinned();
+      "pinned_resend_down": test_pinned_resend_down();
       "pinned_regroup": test_pinned_regroup();
       "read_path_down": test_read_path_down();
       "axil_reset": test_axil_reset();

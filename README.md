@@ -84,7 +84,8 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - New packets of a pinned connection claim staging and launch in admission order across
   messages, so a later message cannot leave while an earlier one still reads its payload. A
   pinned connection sends on its path modulo the number of paths of the grouping in use. While
-  that path is down it is held at the scheduler and keeps at most two resends in packet slots.
+  that path is down it is held at the scheduler, gives back the WQEs read but not yet handed to
+  the transmitter, and keeps at most two resends in packet slots.
 - Sends into 64 receive rings from any number of senders. A send takes the next slot of its
   ring from a free list that software refills in any order, and the block reads four slot numbers
   of each ring ahead, with a stream that reads the free list of one busy ring a 64-byte line at a
@@ -491,15 +492,14 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   and fills the buffer of its first link. `lane_credit_stall` also holds one lane's credit for
   6,000 cycles, longer than `RETRY_TIMEOUT` (4,096), so the timer resends two packets there even
   with per-lane credit.
-- `link_down_pinned` seed 408: the switch port of link 1 of node 0 restarts at cycle 22,550 and
-  withholds its credit for 20,000 cycles. The connections not pinned to link 1 fall from 15,821 to
-  1,428 bytes per 1,000 cycles, and node 0 sends no data frame at all from cycle 24,765 until
-  link 1 is back at 42,630, although nothing was in flight on link 1 and no timer fired. The
-  specification has the packets of other connections go ahead of a held one, so the test's
-  expectation stands. This fits the intake weakness below, but the fetches of the held
-  connections during the outage have not been traced. The connections also placed only 15,821 of
-  the 20,000 bytes offered per 1,000 cycles before the outage. The resend of PSN `bdf3b5` of conn
-  1153 without the retrans flag, seen on an earlier tree, does not occur on this one.
+- `link_down_pinned` seed 408: the switch port of link 1 of node 0 restarts and withholds its
+  credit for 20,000 cycles, while the other connections write from a 4 MB source at random
+  offsets. Most of node 0's packets then miss the 256-entry TLB (903 of 1,202 in a traced run), so
+  the four page-list walks hold the sender below the 20,000 bytes offered per 1,000 cycles before
+  the outage. During it, work items of a held connection fetched before the hold keep intake
+  entries (conn 1112 keeps 4 of the 8 for the whole outage), and the other connections fall to
+  12,917 bytes per 1,000 cycles with a lowest window of 7,666, against the test's 90 % and 50 %.
+  The same test with a 1 MB source (`+src_kb=1024`, seeds 412 and 413) passes.
 - `stripe_partner` seeds 511 to 518: against a switch that charges every flit to its own link
   and sends a word of `W` flits a cycle, `a_deskew_no_overflow` fires on one of links 1 to 3
   between cycles 1,860 and 2,280, on two paths of two links and on one path of four, with the
@@ -519,11 +519,27 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 Other weaknesses:
 
-- Work items fetched before the path of a pinned connection goes down keep their message entries
-  of the intake until it comes back, so a connection with eight items fetched at that moment
-  still fills the intake. The hold at the scheduler stops only later work. There is no total
-  limit on resends that wait in slots for paths that are down, and a pinned connection's resends
-  beyond two while its path is down are dropped and left to the timer, with no directed test.
+- Work items handed to the transmitter before a pinned connection is held for a path that is
+  down keep their message entries of the intake until the path comes back, and its packets
+  admitted before the path went down keep their slots. Neither is bounded below the eight
+  entries and 16 slots, so a connection with eight items in the intake at that moment still
+  fills it. Only the WQEs still in the prefetch buffer of qh_sq are given back. A bound of two
+  entries would need the intake to give items back to qh_sq as well, which is not built. There is
+  also no total limit on resends that wait in slots for paths that are down, beyond two per
+  connection. With the 4 MB source that `link_down_pinned` seed 408 used before (link 1 down),
+  conn 1112 kept 4 of the 8 entries through the outage and the other connections fell from
+  15,821 to 12,917 bytes per 1,000 cycles (lowest window 7,666). Without the give-back the held
+  connections took every entry and the rate fell to 1,428 (lowest window 0).
+- A pinned connection held for a path that is down, with WQEs left to fetch and nothing in
+  flight, holds no pin, so its context can be evicted. It is then in no list and not pending, so
+  once the path is up nothing fetches its WQEs until its next doorbell. This applies to WQEs
+  given back from the prefetch buffer and to doorbells rung while it is held (found by reasoning,
+  not seen in a test).
+- Translation limits a sender whose payload misses the TLB to about four packets per host read
+  latency. In `link_down_pinned` seed 408 with a 4 MB source region at random offsets, 903 of
+  node 0's 1,202 packets missed, and the other connections placed 15,821 of the 20,000 bytes
+  offered per 1,000 cycles before the outage, with the slot table full and every intake entry
+  waiting for a slot. The test now reads from a 1 MB source, which the TLB holds whole.
 - A packet that waits for its grant across a grouping switch can leave on its old path number if
   that number exists in the new grouping. The specification allows it, and it is harmless (see
   the pinned paths in the architecture), but the testbench's check of pinned paths would report
