@@ -166,8 +166,8 @@ Top-level tests
        leave on link 0 in that time, and exactly one init acknowledgment must come back. Afterwards
        every write completes with nothing dropped or resent.
    * - link_down_pinned
-     - Node 0 writes 1 KB every 666 cycles from a 1 MB source region, whose pages all fit the TLB,
-       on three connections pinned to each path and on four sprayed ones, and node 1 writes back
+     - Node 0 writes 1 KB every 666 cycles from a 4 MB source region (seed 408), or a 1 MB one
+       whose pages all fit the TLB (``+src_kb=1024``, seeds 412 and 413), on three connections pinned to each path and on four sprayed ones, and node 1 writes back
        on one pinned connection per path. The switch port of one link of node 0, drawn from the
        seed, restarts and withholds its credit for 20,000 cycles. STATUS must show the link down
        and no flit may leave on it. The other connections of node 0 offer 20 bytes a cycle, under
