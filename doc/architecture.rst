@@ -89,6 +89,14 @@ FIFO and leave on ``qh_db_if`` one cycle after the W handshake. The eight inline
 bytes each. A window is busy from its doorbell until ``qh_tx`` releases it after the copy, or
 ``qh_sq`` releases it when the doorbell does not take the fast path.
 
+The holding registers, the read stage and the two response queues run on ``por_n``, so an
+``rst_n`` pulse neither drops a response nor splits a write from its other half. A ``drop`` flag
+is set while ``rst_n`` is low and either half of a write is held, and the write it marks is
+answered without effect, also when its other half arrives after the reset. Reads are not issued
+while ``rst_n`` is low or in the cycle it rises, because the units that answer them are in reset,
+so a held read waits and reads the state after the reset. No forwarded access reaches a unit while
+``rst_n`` is low.
+
 Each unit brings its own ``qh_events_t`` to ``qh_host``, and a unit that can raise one kind on
 several links in a cycle brings a ``qh_link_events_t`` as well, one bit per kind and link. All of
 them are registered on arrival. The next stage counts, per kind, how many sources raised it (at

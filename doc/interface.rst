@@ -27,9 +27,11 @@ Reset     Effect
 ========= ===========================================================================
 ``rst_n`` Resets every unit. Cached contexts, queued doorbells and work, link state,
           configuration registers and counters are lost. The AXI master shim in
-          ``qh_host`` is not reset by it.
-``por_n`` Power-on reset of the AXI master shim alone. It must be asserted together with
-          ``rst_n`` at power-up, and may stay deasserted across later ``rst_n`` pulses.
+          ``qh_host`` and the AXI4-Lite holding registers and response queues are not
+          reset by it.
+``por_n`` Power-on reset of the AXI master shim and of the AXI4-Lite holding registers
+          and response queues. It must be asserted together with ``rst_n`` at power-up,
+          and may stay deasserted across later ``rst_n`` pulses.
 ========= ===========================================================================
 
 In every cycle in which ``rst_n`` is low, and in the cycle in which it rises,
@@ -37,6 +39,27 @@ In every cycle in which ``rst_n`` is low, and in the cycle in which it rises,
 and flits on the receive links are ignored. These outputs are gated by ``rst_n`` itself, so they
 are already low in the first cycle in which ``rst_n`` is sampled low. An AXI4-Lite access
 presented in the first cycle after that is accepted normally.
+
+The AXI4-Lite slave keeps its holding registers and its response queues on ``por_n``, so every
+access accepted before ``rst_n`` is sampled low is still answered, in the usual order. A B or R
+response already presented stays valid and unchanged until its handshake, however long ``rst_n``
+is low, and a response can also be presented while ``rst_n`` is low. The effect of an access
+accepted before the reset is as follows.
+
+* A write of which the address, the data or both were accepted before the cycle in which
+  ``rst_n`` is sampled low gets its usual response (OKAY, or DECERR for an unmapped address) and
+  leaves no state in the block after the reset. The register keeps its reset value, and a
+  doorbell or inline window write is dropped. When only one half was accepted before the reset,
+  the other half is accepted after ``rst_n`` rises and completes that write, not the next one.
+* A read accepted before the reset returns either the register's value before the reset or its
+  value after it. A read still held in the slave in the cycle in which ``rst_n`` is sampled low
+  is carried out after ``rst_n`` rises. Registers that the reset does not change, such as
+  ``VERSION``, read the same either way.
+
+For example, with ``s_axil_bready`` and ``s_axil_rready`` low, a write of ``INT_DATA`` and a read
+of ``VERSION`` are accepted and both responses are presented. ``rst_n`` is then held low for a
+few cycles. Both responses stay presented through the reset, OKAY and the version, and a read of
+``INT_DATA`` after the reset returns 0.
 
 While ``por_n`` is low, every valid of the AXI4 master is low and so are ``m_axi_rready`` and
 ``m_axi_bready``. From the cycle after ``por_n`` rises, ``m_axi_rready`` and ``m_axi_bready``

@@ -7,8 +7,11 @@ module qh_host_chk
     input logic por_n,
 
     // AXI4-Lite slave
+    input logic        s_axil_awvalid,
     input logic        s_axil_awready,
+    input logic        s_axil_wvalid,
     input logic        s_axil_wready,
+    input logic        s_axil_arvalid,
     input logic        s_axil_arready,
     input logic        s_axil_bvalid,
     input logic        s_axil_bready,
@@ -91,11 +94,12 @@ module qh_host_chk
   assert property (@(posedge clk) disable iff (!por_n)
                    !rst_n ##1 rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 
+  // Responses are held across rst_n pulses
   qh_hs_chk #(
       .WIDTH(2)
   ) u_bresp_hs (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (por_n),
       .valid  (s_axil_bvalid),
       .ready  (s_axil_bready),
       .payload(s_axil_bresp)
@@ -105,11 +109,42 @@ module qh_host_chk
       .WIDTH(34)
   ) u_rresp_hs (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (por_n),
       .valid  (s_axil_rvalid),
       .ready  (s_axil_rready),
       .payload(s_axil_r)
   );
+
+  // Accepted accesses against responses
+  logic [7:0] lite_aw_open;
+  logic [7:0] lite_w_open;
+  logic [7:0] lite_ar_open;
+
+  always_ff @(posedge clk) begin
+    if (!por_n) begin
+      lite_aw_open <= '0;
+      lite_w_open  <= '0;
+      lite_ar_open <= '0;
+    end else begin
+      lite_aw_open <= lite_aw_open + 8'(s_axil_awvalid && s_axil_awready) -
+          8'(s_axil_bvalid && s_axil_bready);
+      lite_w_open <= lite_w_open + 8'(s_axil_wvalid && s_axil_wready) -
+          8'(s_axil_bvalid && s_axil_bready);
+      lite_ar_open <= lite_ar_open + 8'(s_axil_arvalid && s_axil_arready) -
+          8'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  a_lite_b_accepted :
+  assert property (@(posedge clk) disable iff (!por_n)
+                   s_axil_bvalid |-> lite_aw_open != '0 && lite_w_open != '0);
+
+  a_lite_r_accepted :
+  assert property (@(posedge clk) disable iff (!por_n) s_axil_rvalid |-> lite_ar_open != '0);
+
+  a_lite_open_bounded :
+  assert property (@(posedge clk) disable iff (!por_n)
+                   lite_aw_open <= 8'd3 && lite_w_open <= 8'd3 && lite_ar_open <= 8'd6);
 
   // AXI4 master handshakes, which span rst_n pulses
   qh_hs_chk #(
@@ -249,6 +284,9 @@ module qh_host_chk
   a_queued_window_busy :
   assert property (@(posedge clk) disable iff (!rst_n) db_valid && db_inline |-> inline_busy[db_window]);
 
+  a_regbus_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (!por_n) !rst_n |-> regbus_wr == '0 && regbus_rd == '0);
+
   a_regbus_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) (regbus_wr & regbus_rd) == '0);
 
@@ -258,8 +296,11 @@ bind qh_host qh_host_chk u_host_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .por_n          (por_n),
+    .s_axil_awvalid (s_axil_awvalid),
     .s_axil_awready (s_axil_awready),
+    .s_axil_wvalid  (s_axil_wvalid),
     .s_axil_wready  (s_axil_wready),
+    .s_axil_arvalid (s_axil_arvalid),
     .s_axil_arready (s_axil_arready),
     .s_axil_bvalid  (s_axil_bvalid),
     .s_axil_bready  (s_axil_bready),

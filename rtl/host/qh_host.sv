@@ -1,7 +1,8 @@
 // Host side of the block: registers, doorbells, inline windows, statistics, interrupt writer and
-// the AXI4 master. Everything runs on rst_n except the two arbiters, which run on por_n. After an
-// rst_n pulse alone we hold new requests off (drain) until every ID that was open at the reset has
-// come back, so the interconnect only ever sees complete bursts.
+// the AXI4 master. Everything runs on rst_n except the two arbiters and the AXI4-Lite holding
+// registers and responses, which run on por_n. After an rst_n pulse alone we hold new requests
+// off (drain) until every ID that was open at the reset has come back, so the interconnect only
+// ever sees complete bursts.
 module qh_host
   import qh_pkg::*;
 (
@@ -216,6 +217,7 @@ module qh_host
   qh_host_regs u_regs (
       .clk              (clk),
       .rst_n            (rst_n),
+      .por_n            (por_n),
       .s_axil_awaddr    (s_axil_awaddr),
       .s_axil_awvalid   (s_axil_awvalid),
       .s_axil_awready   (s_axil_awready),

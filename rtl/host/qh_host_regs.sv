@@ -2,12 +2,14 @@
 // AW and W are each caught in a holding register and a write is carried out once both are held,
 // so one write per cycle goes through whatever order the two channels arrive in. Reads are issued
 // from their own holding register and collect their data one cycle later, from the local mux, the
-// statistics counters or the unit that owns the address.
+// statistics counters or the unit that owns the address. The holding registers and the response
+// path run on por_n, so an access accepted before an rst_n pulse is still answered across it.
 module qh_host_regs
   import qh_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+    input logic por_n,
 
     // AXI4-Lite slave
     input  logic [AXIL_AW-1:0] s_axil_awaddr,
@@ -117,6 +119,7 @@ module qh_host_regs
   logic aw_held;
   logic w_held;
   logic ar_held;
+  logic drop;
   logic [AXIL_AW-1:0] aw_addr;
   logic [AXIL_AW-1:0] ar_addr;
   logic [31:0] wdata;
@@ -174,7 +177,7 @@ module qh_host_regs
   assign s_axil_arready = rst_n && live && (!ar_held || rd_issue);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!por_n) begin
       aw_held <= 1'b0;
       w_held  <= 1'b0;
       ar_held <= 1'b0;
@@ -197,6 +200,14 @@ module qh_host_regs
     if (s_axil_arvalid && s_axil_arready) ar_addr <= {s_axil_araddr[AXIL_AW-1:2], 2'b00};
   end
 
+  // A write with either half held at an rst_n pulse is answered but never carried out. Its other
+  // half can still arrive after rst_n rises, and it must not pair with the next write.
+  always_ff @(posedge clk) begin
+    if (!por_n) drop <= 1'b0;
+    else if (exec) drop <= 1'b0;
+    else if (!rst_n && (aw_held || w_held)) drop <= 1'b1;
+  end
+
   assign w_target = decode(aw_addr);
   assign r_target = decode(ar_addr);
 
@@ -208,15 +219,15 @@ module qh_host_regs
   assign is_doorbell = inline_doorbell || (w_target == TARGET_LOCAL && aw_addr == REG_DOORBELL);
 
   // Issue, one forwarded access per unit per cycle
-  assign write_candidate = aw_held && w_held && b_room && !(is_doorbell && !db_room);
-  assign read_candidate = ar_held && r_room;
+  assign write_candidate = aw_held && w_held && b_room && (drop || !is_doorbell || db_room);
+  assign read_candidate = ar_held && r_room && rst_n && live;
   assign w_unit = unit_of(w_target);
   assign r_unit = unit_of(r_target);
   assign conflict = write_candidate && read_candidate && ((w_unit & r_unit) != '0);
   assign exec = write_candidate && !(conflict && read_first);
 
   // A partial-word write is answered but changes nothing, except in inline data words
-  assign act = exec && ((wstrb == 4'hF) ||
+  assign act = exec && rst_n && !drop && ((wstrb == 4'hF) ||
                         (w_target == TARGET_INLINE && window_offset < 7'(INLINE_LEN_OFF)));
   assign rd_issue = read_candidate && !(conflict && !read_first);
 
@@ -246,7 +257,7 @@ module qh_host_regs
       .DEPTH(2)
   ) u_bresp (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (por_n),
       .in_valid (exec),
       .in_ready (b_room),
       .in_data  ((w_target == TARGET_NONE) ? AXI_DECERR : AXI_OKAY),
@@ -412,7 +423,7 @@ module qh_host_regs
   assign r_room = (r_count + R_CW'(stage_valid)) < R_CW'(R_DEPTH);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) stage_valid <= 1'b0;
+    if (!por_n) stage_valid <= 1'b0;
     else stage_valid <= rd_issue;
   end
 
@@ -441,7 +452,7 @@ module qh_host_regs
       .DEPTH(R_DEPTH)
   ) u_rresp (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (por_n),
       .in_valid (stage_valid),
       .in_ready (),
       .in_data  ({(stage_target == TARGET_NONE) ? AXI_DECERR : AXI_OKAY, stage_data}),

@@ -621,9 +621,28 @@ module tb_qh_host;
 
   // Random ready on the slave response channels
   bit lite_random_ready = 1'b0;
+  bit lite_hold_ready = 1'b0;
   always @(negedge clk) begin
-    bready <= !lite_random_ready || ($urandom % 3 != 0);
-    rready <= !lite_random_ready || ($urandom % 3 != 0);
+    bready <= !lite_hold_ready && (!lite_random_ready || ($urandom % 3 != 0));
+    rready <= !lite_hold_ready && (!lite_random_ready || ($urandom % 3 != 0));
+  end
+
+  // Responses taken, and responses dropped without their handshake
+  int unsigned b_taken = 0;
+  int unsigned r_taken = 0;
+  int unsigned lite_lost = 0;
+  logic bvalid_q = 1'b0;
+  logic rvalid_q = 1'b0;
+  logic bready_q = 1'b0;
+  logic rready_q = 1'b0;
+  always @(posedge clk) begin
+    if (bvalid && bready) b_taken++;
+    if (rvalid && rready) r_taken++;
+    if ((bvalid_q && !bready_q && !bvalid) || (rvalid_q && !rready_q && !rvalid)) lite_lost++;
+    bvalid_q <= bvalid;
+    rvalid_q <= rvalid;
+    bready_q <= bready;
+    rready_q <= rready;
   end
 
   // ---------------------------------------------------------------------------

@@ -1065,6 +1065,7 @@
     test_event_counts();
     test_traffic();
     test_reset_in_traffic();
+    test_lite_reset();
 
     if (errors == 0) $display("PASS tb_qh_host");
     else $display("FAIL tb_qh_host: %0d errors", errors);
@@ -1076,3 +1077,113 @@
     $display("FAIL tb_qh_host: timeout");
     $finish;
   end
+
+// ---------------------------------------------------------------------------
+// AXI4-Lite accesses across an rst_n pulse
+// ---------------------------------------------------------------------------
+
+  task automatic pulse_rst(input int unsigned low_cycles);
+    rst_n = 1'b0;
+    wait_cycles(low_cycles);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // Drives the channels asked for until each is accepted
+  task automatic present(input bit aw, input bit w, input bit ar, input logic [31:0] data);
+    bit aw_done = !aw;
+    bit w_done = !w;
+    bit ar_done = !ar;
+    bit aw_hs;
+    bit w_hs;
+    bit ar_hs;
+    awaddr = REG_INT_DATA;
+    wdata = data;
+    wstrb = 4'hF;
+    araddr = REG_VERSION;
+    while (!(aw_done && w_done && ar_done)) begin
+      awvalid = !aw_done;
+      wvalid = !w_done;
+      arvalid = !ar_done;
+      #0.5;
+      aw_hs = awvalid && awready;
+      w_hs = wvalid && wready;
+      ar_hs = arvalid && arready;
+      @(negedge clk);
+      if (aw_hs) aw_done = 1;
+      if (w_hs) w_done = 1;
+      if (ar_hs) ar_done = 1;
+    end
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+  endtask
+
+  task automatic wait_responses(input int unsigned b_before, input int unsigned r_before,
+                                input int unsigned b_count, input int unsigned r_count,
+                                input string what);
+    int unsigned guard = 0;
+    while ((b_taken - b_before < b_count || r_taken - r_before < r_count) && guard < 400) begin
+      @(negedge clk);
+      guard++;
+    end
+    wait_cycles(20);
+    if (b_taken - b_before != b_count || r_taken - r_before != r_count) begin
+      $display("ERROR: %s: %0d B and %0d R taken, expected %0d and %0d", what,
+               b_taken - b_before, r_taken - r_before, b_count, r_count);
+      errors++;
+    end
+  endtask
+
+  // Responses waiting at the reset, accesses accepted in the cycle before it, and a write whose
+  // data comes after it
+  task automatic test_lite_reset();
+    int unsigned b_before;
+    int unsigned r_before;
+    int unsigned lost_before;
+    $display("AXI4-Lite accesses across rst_n");
+    lite_random_ready = 1'b0;
+    lost_before = lite_lost;
+
+    for (int unsigned low_cycles = 1; low_cycles <= 6; low_cycles++) begin
+      b_before = b_taken;
+      r_before = r_taken;
+      lite_hold_ready = 1'b1;
+      wait_cycles(2);
+      present(1, 1, 1, 32'hC0DE_0000 + low_cycles);
+      while (!(bvalid && rvalid)) @(negedge clk);
+      rst_n = 1'b0;
+      repeat (low_cycles) begin
+        #0.5;
+        check(bvalid && rvalid && bresp == 2'b00 && rresp == 2'b00 && rdata == 32'h5148_0100,
+              "responses held while rst_n is low");
+        @(negedge clk);
+      end
+      rst_n = 1'b1;
+      @(negedge clk);
+      lite_hold_ready = 1'b0;
+      wait_responses(b_before, r_before, 1, 1, "responses presented before the reset");
+      expect_reg(REG_INT_DATA, 32'h0);
+    end
+
+    for (int unsigned low_cycles = 1; low_cycles <= 6; low_cycles++) begin
+      b_before = b_taken;
+      r_before = r_taken;
+      present(1, 1, 1, 32'hFACE_0000 + low_cycles);
+      pulse_rst(low_cycles);
+      wait_responses(b_before, r_before, 1, 1, "accesses accepted just before the reset");
+      expect_reg(REG_INT_DATA, 32'h0);
+    end
+
+    b_before = b_taken;
+    r_before = r_taken;
+    present(1, 0, 0, '0);
+    pulse_rst(3);
+    present(0, 1, 0, 32'hDEAD_BEEF);
+    wait_responses(b_before, r_before, 1, 0, "write split across the reset");
+    expect_reg(REG_INT_DATA, 32'h0);
+    write_reg(REG_INT_DATA, 32'h1234_5678);
+    expect_reg(REG_INT_DATA, 32'h1234_5678);
+
+    check(lite_lost == lost_before, "no response withdrawn without its handshake");
+  endtask

@@ -100,7 +100,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - A 4-way write-back context cache with 8 miss slots, pins and a three-way limit on long pins.
   Every lookup of a line being filled joins its miss slot. An acknowledgment due when an entry is
   gathered is sent from the gathered state.
-- An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse.
+- An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse,
+  and an AXI4-Lite slave that answers every access it accepted before the pulse and keeps a
+  presented response until its handshake.
 
 Reads, fetch-adds and compare-swaps run end to end between instances:
 
