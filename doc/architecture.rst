@@ -1565,6 +1565,13 @@ the fifth read client of ``qh_host``, tagged with the slot. R data fills the slo
 in order once filled, so up to 16 WQE reads overlap host latency while the entries of every CQ
 keep their order. An error response leaves ``wr_id`` and ``length`` zero and turns status 0 into 5.
 
+A work item whose descriptor read failed leaves ``qh_sq`` with opcode ``WQE_HOST_ERROR`` (0xFF)
+and passes ``qh_tx`` as an invalid request, so ``qh_rel`` queues its completion with that opcode and
+status 6, or status 3 when the connection was already in error. ``qh_cq_wqe`` recognises the opcode
+and writes the opcode of its own WQE read instead, 0 when that read fails, and turns status 6 into
+5. We do this here rather than in ``qh_tx`` because this read is the only place where the WQE is
+known again.
+
 When an entry retires and its CQ is armed, the CQ disarms and its number goes into a 4-entry
 queue to ``qh_cq_nq``, the notification side. Retiring waits while that queue is full, whatever
 the arm bit, so that the 64-way arm lookup stays off the ready path. ``qh_cq_nq`` runs the same

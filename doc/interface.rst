@@ -902,7 +902,9 @@ WQE in its slot until the completion entry for it has been written. If that read
 response, the entry is written with ``wr_id`` and ``length`` zero, and status 0 becomes 5. Every
 other status is kept. Apart from the count of host memory errors, a failed WQE read has no other
 effect. The connection does not move to error, and its later WQEs are sent and completed as usual. The WQE is read for every send-queue entry, whatever has become of the
-connection's context cache entry since its messages were sent. Entries of one send queue keep their
+connection's context cache entry since its messages were sent. After a descriptor read error the
+entry takes ``opcode``, ``wr_id`` and ``length`` from this WQE read, and ``opcode`` is 0 when that
+read fails too. Entries of one send queue keep their
 order, and at most 16 completions wait for their WQE reads at once.
 
 The entry of a received send (opcode 0x83) says where its payload lies. Fields not listed are

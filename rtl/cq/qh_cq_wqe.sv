@@ -61,6 +61,7 @@ module qh_cq_wqe
   record_t head_record;
   logic [DEPTH-1:0][63:0] wr_id;
   logic [DEPTH-1:0][31:0] length;
+  logic [DEPTH-1:0][7:0] opcode;
   logic [DEPTH-1:0] failed;
 
   // Intake
@@ -80,7 +81,7 @@ module qh_cq_wqe
   // Completion
   logic [SLOT_W-1:0] r_slot;
 
-  // Only wr_id and length are taken from the WQE
+  // Only wr_id, length and opcode are taken from the WQE
   /* verilator lint_off UNUSEDSIGNAL */
   qh_wqe_t r_wqe;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -184,6 +185,7 @@ module qh_cq_wqe
     if (rd.r_valid) begin
       wr_id[r_slot]  <= rd.r_resp[1] ? '0 : r_wqe.wr_id;
       length[r_slot] <= rd.r_resp[1] ? '0 : 32'(r_wqe.length);
+      opcode[r_slot] <= rd.r_resp[1] ? '0 : r_wqe.opcode;
       failed[r_slot] <= rd.r_resp[1];
     end
   end
@@ -226,6 +228,13 @@ module qh_cq_wqe
     out.cqe.wqe_index = head_record.wqe_index;
     // A failed WQE read turns a good completion into a host error
     if (failed[head] && (head_record.status == 8'(CQE_OK))) out.cqe.status = 8'(CQE_HOST_ERROR);
+    // A work item whose descriptor read failed keeps opcode WQE_HOST_ERROR through qh_tx and
+    // qh_rel and leaves qh_tx as an invalid request. Its entry takes the opcode of this read and
+    // status 5 in place of 6, and a flush keeps its status 3.
+    if (head_record.opcode == 8'(WQE_HOST_ERROR)) begin
+      out.cqe.opcode = opcode[head];
+      if (head_record.status == 8'(CQE_INVALID)) out.cqe.status = 8'(CQE_HOST_ERROR);
+    end
   end
 
   // Only the send queue of the work item is kept, and the fields filled here arrive as zero. The

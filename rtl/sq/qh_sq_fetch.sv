@@ -188,8 +188,8 @@ module qh_sq_fetch
   logic [MSG_LEN_W-UNIT_LOG2:0] units_full;
   qh_work_t item;
 
-  // A descriptor read that failed leaves as a work item with an opcode no WQE uses, so that qh_tx
-  // completes it with a host error instead of losing it
+  // A failed descriptor read leaves as a work item with an opcode no WQE uses. qh_tx completes it
+  // as an invalid request, and qh_cq gives its entry status 5 and the opcode of its own WQE read.
   always_comb begin
     error_wqe = '0;
     error_wqe.opcode = WQE_HOST_ERROR;
