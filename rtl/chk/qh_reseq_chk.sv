@@ -237,6 +237,10 @@ module qh_reseq_chk
                    ack_valid && ack_direct |-> ack_nak && ack_nak_reason == NAK_RETRY_LATER &&
                    ack_marks == '0 && ack_cum_psn == (ack_nak_psn ^ 24'h800000));
 
+  a_ack_plain_fields_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ack_valid && !ack_nak |-> ack_nak_reason == NAK_NONE && ack_nak_psn == '0);
+
   a_ack_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ack_valid && !ack_ready |=> ack_valid && $stable(

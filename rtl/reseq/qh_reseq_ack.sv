@@ -443,7 +443,7 @@ module qh_reseq_ack
     final_rest = owed_drop(final_more_valid ? final_more_owed : final_q_owed, final_head);
     final_state.nak = final_head.valid;
     final_state.nak_rsp = final_head.valid && final_head.rsp;
-    final_state.nak_reason = final_head.valid ? final_head.reason : NAK_LOST;
+    final_state.nak_reason = final_head.valid ? final_head.reason : NAK_NONE;
     final_state.nak_psn = final_head.valid ? final_head.psn : '0;
   end
 

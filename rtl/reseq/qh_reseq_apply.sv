@@ -445,7 +445,7 @@ module qh_reseq_apply
     rwin_wr = s2_rwin;
     state_wr.nak = s2_head.valid;
     state_wr.nak_rsp = s2_head.valid && s2_head.rsp;
-    state_wr.nak_reason = s2_head.valid ? s2_head.reason : NAK_LOST;
+    state_wr.nak_reason = s2_head.valid ? s2_head.reason : NAK_NONE;
     state_wr.nak_psn = s2_head.valid ? s2_head.psn : '0;
     s2_we = 1'b0;
     unique case (s2_op)
@@ -462,7 +462,7 @@ module qh_reseq_apply
         end
         state_wr.nak = 1'b0;
         state_wr.nak_rsp = 1'b0;
-        state_wr.nak_reason = NAK_LOST;
+        state_wr.nak_reason = NAK_NONE;
         state_wr.nak_psn = '0;
       end
       STEP_CHECK: s2_we = (s2_result == CHK_NEW) || (s2_result == CHK_RETRY) || s2_nak_set;
