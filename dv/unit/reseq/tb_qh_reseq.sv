@@ -136,7 +136,8 @@ module tb_qh_reseq;
   int a_last[N_SLOTS];
   int a_prev[N_SLOTS];
   int a_seen[N_SLOTS];
-  int a_credit[N_SLOTS];
+  // Cycles of the events that may raise an acknowledgment with nothing new in it
+  int a_credit[N_SLOTS][$];
   logic a_last_nak[N_SLOTS];
   qh_nak_e a_last_reason[N_SLOTS];
   logic [PSN_W-1:0] a_last_nak_psn[N_SLOTS];
@@ -334,7 +335,7 @@ module tb_qh_reseq;
         d_psn.delete(i);
         if (trace) $display("%0d nak idx %0d psn %06h dropped", at, slot_idx[s], psn);
         // It still raises an acknowledgment
-        a_credit[s]++;
+        a_credit[s].push_back(at);
         return;
       end
     end
@@ -363,8 +364,8 @@ module tb_qh_reseq;
     if (trace)
       $display("%0d nak idx %0d reason %0d psn %06h maybe %0d waits %0d", at, slot_idx[s], reason,
                psn, maybe, waits);
-    if (maybe || waits) a_credit[s]++;
-    else arm_force(s);
+    if (maybe || waits) a_credit[s].push_back(at);
+    else arm_force(s, at);
   endfunction
 
   function automatic void design_nak(input int s, input qh_nak_e reason, input logic [PSN_W-1:0] psn,
@@ -424,7 +425,7 @@ module tb_qh_reseq;
     a_count_budget[s] = -1;
     a_timer_budget[s] = -1;
     a_force_budget[s] = -1;
-    a_credit[s] = 0;
+    a_credit[s].delete();
     n_reason[s].delete();
     n_psn[s].delete();
     n_time[s].delete();
@@ -549,8 +550,8 @@ module tb_qh_reseq;
     s_clr[s] = cycle + 1;
   endfunction
 
-  function automatic void arm_force(input int s);
-    a_credit[s]++;
+  function automatic void arm_force(input int s, input int at);
+    a_credit[s].push_back(at);
     if (a_force_budget[s] < 0) begin
       a_force_budget[s] = FORCE_SLACK;
       a_force_time[s] = cycle + 1;
@@ -561,7 +562,7 @@ module tb_qh_reseq;
     chk.reack_valid = 1'b1;
     chk.reack_idx = slot_idx[s];
     if (trace) $display("%0d reack idx %0d", cycle + 1, slot_idx[s]);
-    arm_force(s);
+    arm_force(s, cycle + 1);
   endfunction
 
   function automatic void give_nak(input int s, input qh_nak_e reason, input logic [PSN_W-1:0] psn);
@@ -860,6 +861,16 @@ module tb_qh_reseq;
                placed.has_record, c_epsn[c]);
   endfunction
 
+  function automatic logic take_credit(input int s);
+    foreach (a_credit[s][i]) begin
+      if (a_credit[s][i] < ack_offer) begin
+        a_credit[s].delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void take_ack();
     int s;
     int c;
@@ -1029,11 +1040,11 @@ module tb_qh_reseq;
 
     // Cause
     // A mark explains the acknowledgment first, so that a reack raised after the read keeps its
-    // credit for the acknowledgment it raises
+    // credit for the acknowledgment it raises. A credit of the cycle the acknowledgment was
+    // offered in, or later, was raised after the read and stays for a later one.
     if (same) begin
       if (mark_cause) mark_only_seen++;
-      else if (a_credit[s] > 0) a_credit[s]--;
-      else if (!nak_cause)
+      else if (!take_credit(s) && !nak_cause)
         fail($sformatf("acknowledgment for conn %04h without new progress, reack, NAK or mark",
                        ackreq.conn));
     end
