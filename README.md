@@ -359,6 +359,18 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 - `desc_read_error` seed 505: a write whose descriptor read gets SLVERR or DECERR completes with
   status 6 and opcode 0xFF, which the scoreboard takes for a receive completion, so the message
   never completes.
+- Unit testbench reseq seed 46: the mark given on path 2 of conn 0145 (entry 20) at cycle 42,582,
+  in the phase with `ack_timer` 60, arms the entry's timer in the cycle after, but the timer never
+  fires and no acknowledgment of that connection goes out before the testbench's limit at
+  42,987. The entry is not gathered or refilled in that time, and two placements that advance its
+  `epsn` arm it again. Why the scan does not fire was not found, so it is not known whether the
+  RTL or the testbench is wrong.
+- Unit testbench reseq seed 50: a retry-later NAK of conn 0045 (entry 21) that waited behind a
+  refusal becomes the head in a check at cycle 29,473, which raises an acknowledgment. The builder
+  reads the entry only at 29,646, when the state holds no NAK any more, so the acknowledgment goes
+  out at 29,650 with nothing new in it, and the testbench finds no cause. How the NAK left the head
+  in between was not traced, so it is not settled whether the design should send that
+  acknowledgment or the testbench should allow it.
 
 Other weaknesses:
 
