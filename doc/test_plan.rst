@@ -682,6 +682,13 @@ AW, first W beat and B response. Its notification and statistics cases are below
    * - simultaneous events
      - Nine units and two per-link sources raising one kind in the same cycle, then 400 cycles of
        random events on every source, against a count kept by the testbench.
+   * - AXI4-Lite accesses across rst_n
+     - A write of ``INT_DATA`` and a read of ``VERSION`` with both responses presented and the
+       readies low while ``rst_n`` is low for 1 to 6 cycles, the same pair with ``rst_n`` low in
+       the cycle after acceptance, and a write whose address comes before the pulse and its data
+       after it. Every access must get exactly one response within 400 cycles, no presented
+       response may fall before its handshake, and ``INT_DATA`` must read 0 afterwards. A later
+       write must then take effect.
 
 The ``qh_link`` testbench joins two instances through a channel with a common delay and a skew of
 up to 16 cycles per lane. One run covers resets of either side and of both at once with round
