@@ -349,16 +349,8 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   lanes in step or skewed by up to 16 cycles. The grouping change, init and credit balance
   phases after it are not reached on this tree. With one-link paths (`+stripe_width=0`, not a
   listed run) the same partner passes the credit balance, also after an init.
-- `axil_reset` seed 501: with a B and an R presented and the readies low, `s_axil_bvalid` and
-  `s_axil_rvalid` fall in the first cycle with `rst_n` low and no B or R follows. A write and a
-  read accepted in the cycle before `rst_n` goes low get no response within 400 cycles. An
-  access in the first cycle after the rise is accepted and answered normally.
 - `marker_lane` seed 502: every marker carries lane 0, so the markers of links 1 and 3 under two
   paths of two links and of links 1 to 3 under one path of four are wrong.
-- `ack_aux` seeds 503 and 504: every acknowledgment without `nak` carries `aux` 0x01000000.
-- `desc_read_error` seed 505: a write whose descriptor read gets SLVERR or DECERR completes with
-  status 6 and opcode 0xFF, which the scoreboard takes for a receive completion, so the message
-  never completes.
 - Unit testbench reseq seed 46: the mark given on path 2 of conn 0145 (entry 20) at cycle 42,582,
   in the phase with `ack_timer` 60, arms the entry's timer in the cycle after, but the timer never
   fires and no acknowledgment of that connection goes out before the testbench's limit at
