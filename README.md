@@ -378,6 +378,9 @@ Other weaknesses:
 - A grouping change can still be draining after the traffic of `mode_cycle` and `one_path` is
   done, so those tests wait for its markers (up to 20,000 and 4,000 cycles). How long the drain
   takes was not measured.
+- `desc_read_error` fails descriptor reads of writes only, whose opcode is 0, so it cannot tell
+  the opcode that the completion's own WQE read returns from the 0 written when that read fails
+  too. A failed descriptor read of a send, read or atomic is not tested.
 - Of the list-engine review (design review rows L1 to L4), row L3 is still open. A listed
   connection that software drops and rewrites with `state` 0 and then rings again is visited
   through both of its slots, twice a round, until one of those visits finds no work. No test
