@@ -89,6 +89,14 @@ FIFO and leave on ``qh_db_if`` one cycle after the W handshake. The eight inline
 bytes each. A window is busy from its doorbell until ``qh_tx`` releases it after the copy, or
 ``qh_sq`` releases it when the doorbell does not take the fast path.
 
+The holding registers, the read stage and the two response queues run on ``por_n``, so an
+``rst_n`` pulse neither drops a response nor splits a write from its other half. A ``drop`` flag
+is set while ``rst_n`` is low and either half of a write is held, and the write it marks is
+answered without effect, also when its other half arrives after the reset. Reads are not issued
+while ``rst_n`` is low or in the cycle it rises, because the units that answer them are in reset,
+so a held read waits and reads the state after the reset. No forwarded access reaches a unit while
+``rst_n`` is low.
+
 Each unit brings its own ``qh_events_t`` to ``qh_host``, and a unit that can raise one kind on
 several links in a cycle brings a ``qh_link_events_t`` as well, one bit per kind and link. All of
 them are registered on arrival. The next stage counts, per kind, how many sources raised it (at
@@ -1605,6 +1613,13 @@ slots of an in-order buffer, adds its slot offset in the next stage and issues a
 the fifth read client of ``qh_host``, tagged with the slot. R data fills the slot, and slots leave
 in order once filled, so up to 16 WQE reads overlap host latency while the entries of every CQ
 keep their order. An error response leaves ``wr_id`` and ``length`` zero and turns status 0 into 5.
+
+A work item whose descriptor read failed leaves ``qh_sq`` with opcode ``WQE_HOST_ERROR`` (0xFF)
+and passes ``qh_tx`` as an invalid request, so ``qh_rel`` queues its completion with that opcode and
+status 6, or status 3 when the connection was already in error. ``qh_cq_wqe`` recognises the opcode
+and writes the opcode of its own WQE read instead, 0 when that read fails, and turns status 6 into
+5. We do this here rather than in ``qh_tx`` because this read is the only place where the WQE is
+known again.
 
 When an entry retires and its CQ is armed, the CQ disarms and its number goes into a 4-entry
 queue to ``qh_cq_nq``, the notification side. Retiring waits while that queue is full, whatever

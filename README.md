@@ -104,7 +104,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - A 4-way write-back context cache with 8 miss slots, pins and a three-way limit on long pins.
   Every lookup of a line being filled joins its miss slot. An acknowledgment due when an entry is
   gathered is sent from the gathered state.
-- An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse.
+- An AXI master shim that finishes open bursts and drains old responses across an `rst_n` pulse,
+  and an AXI4-Lite slave that answers every access it accepted before the pulse and keeps a
+  presented response until its handshake.
 
 Reads, fetch-adds and compare-swaps run end to end between instances:
 
@@ -506,16 +508,20 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   lanes in step or skewed by up to 16 cycles. The grouping change, init and credit balance
   phases after it are not reached on this tree. With one-link paths (`+stripe_width=0`, not a
   listed run) the same partner passes the credit balance, also after an init.
-- `axil_reset` seed 501: with a B and an R presented and the readies low, `s_axil_bvalid` and
-  `s_axil_rvalid` fall in the first cycle with `rst_n` low and no B or R follows. A write and a
-  read accepted in the cycle before `rst_n` goes low get no response within 400 cycles. An
-  access in the first cycle after the rise is accepted and answered normally.
 - `marker_lane` seed 502: every marker carries lane 0, so the markers of links 1 and 3 under two
   paths of two links and of links 1 to 3 under one path of four are wrong.
-- `ack_aux` seeds 503 and 504: every acknowledgment without `nak` carries `aux` 0x01000000.
-- `desc_read_error` seed 505: a write whose descriptor read gets SLVERR or DECERR completes with
-  status 6 and opcode 0xFF, which the scoreboard takes for a receive completion, so the message
-  never completes.
+- Unit testbench reseq seed 46: the mark given on path 2 of conn 0145 (entry 20) at cycle 42,582,
+  in the phase with `ack_timer` 60, arms the entry's timer in the cycle after, but the timer never
+  fires and no acknowledgment of that connection goes out before the testbench's limit at
+  42,987. The entry is not gathered or refilled in that time, and two placements that advance its
+  `epsn` arm it again. Why the scan does not fire was not found, so it is not known whether the
+  RTL or the testbench is wrong.
+- Unit testbench reseq seed 50: a retry-later NAK of conn 0045 (entry 21) that waited behind a
+  refusal becomes the head in a check at cycle 29,473, which raises an acknowledgment. The builder
+  reads the entry only at 29,646, when the state holds no NAK any more, so the acknowledgment goes
+  out at 29,650 with nothing new in it, and the testbench finds no cause. How the NAK left the head
+  in between was not traced, so it is not settled whether the design should send that
+  acknowledgment or the testbench should allow it.
 
 Other weaknesses:
 
@@ -547,6 +553,9 @@ Other weaknesses:
 - A grouping change can still be draining after the traffic of `mode_cycle` and `one_path` is
   done, so those tests wait for its markers (up to 20,000 and 4,000 cycles). How long the drain
   takes was not measured.
+- `desc_read_error` fails descriptor reads of writes only, whose opcode is 0, so it cannot tell
+  the opcode that the completion's own WQE read returns from the 0 written when that read fails
+  too. A failed descriptor read of a send, read or atomic is not tested.
 - Of the list-engine review (design review rows L1 to L4), row L3 is still open. A listed
   connection that software drops and rewrites with `state` 0 and then rings again is visited
   through both of its slots, twice a round, until one of those visits finds no work. No test
