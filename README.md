@@ -508,8 +508,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   lanes in step or skewed by up to 16 cycles. The grouping change, init and credit balance
   phases after it are not reached on this tree. With one-link paths (`+stripe_width=0`, not a
   listed run) the same partner passes the credit balance, also after an init.
-- `marker_lane` seed 502: every marker carries lane 0, so the markers of links 1 and 3 under two
-  paths of two links and of links 1 to 3 under one path of four are wrong.
 - Unit testbench reseq seed 46: the mark given on path 2 of conn 0145 (entry 20) at cycle 42,582,
   in the phase with `ack_timer` 60, arms the entry's timer in the cycle after, but the timer never
   fires and no acknowledgment of that connection goes out before the testbench's limit at
