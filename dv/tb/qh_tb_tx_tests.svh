@@ -66,13 +66,21 @@
     for (int i = 0; i < 16; i++) conns.push_back(100 + i);
   endfunction
 
+  // Source region of node 0 in MB, from +src_mb. A large one spreads the sources over more pages
+  // than the TLB holds.
+  function automatic longint unsigned source_bytes();
+    int megabytes;
+    if (!$value$plusargs("src_mb=%d", megabytes)) megabytes = 2;
+    return longint'(megabytes) * 1024 * 1024;
+  endfunction
+
   // 16 sprayed connections of node 0 keep three 64 KB writes each open, after a first batch of
   // first_batch. The far end is node 1.
   task automatic test_staging_deadlock(int first_batch);
     int conns[$];
     int writes;
     if (!$value$plusargs("writes=%d", writes)) writes = (first_batch > 3) ? 12 : 8;
-    start(12);
+    start(12, source_bytes());
     sprayed_conns(conns);
     foreach (conns[i]) env.connect(0, conns[i], 1, 200 + 3 * i, 1);
     run_writers(conns, first_batch, 3, writes, -1);
@@ -82,7 +90,7 @@
   // destinations at node 1
   task automatic test_tx_throughput();
     int conns[$];
-    start(12);
+    start(12, source_bytes());
     sprayed_conns(conns);
     foreach (conns[i]) env.connect(0, conns[i], 1, 200 + 3 * i, 1);
     run_writers(conns, 0, 6, 8, 0);
