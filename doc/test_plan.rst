@@ -235,7 +235,8 @@ Top-level tests
        open, ringing a new one as each completes. ``staging_deadlock`` posts 8 writes per
        connection, and ``staging_deadlock_burst`` posts 12, the first eight at once. Every write's
        bytes and completion are checked against the model, and the run fails when nothing has
-       completed for 50,000 cycles.
+       completed for 50,000 cycles. The listed runs take their sources from a 16 MB region
+       (``+src_mb=16``), more pages than the TLB holds.
    * - local_fault_next
      - On four sprayed connections, one doorbell for three writes at ``MAX_PAYLOAD`` 8. W0 has
        100 bytes, W1 has 300 bytes and an ``lkey`` that fails one local check (key tag,

@@ -341,6 +341,20 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   connections during the outage have not been traced. The connections also placed only 15,821 of
   the 20,000 bytes offered per 1,000 cycles before the outage. The resend of PSN `bdf3b5` of conn
   1153 without the retrans flag, seen on an earlier tree, does not occur on this one.
+- `local_fault_next` seed 411: on each of four connections W0 (100 bytes), W1 (300 bytes, an
+  `lkey` that fails the key tag, protection domain, local-read right or bounds by one byte) and W2
+  (100 bytes) are rung with one doorbell. W0 completes with 0, W1 with 4 and W2 with 3, but W2
+  leaves on the links and is placed at the peer. The specification has a
+  fault the requester finds itself take effect before the next WQE of the connection starts.
+- `local_fault_last` seed 412: a write of 2 to 6 packets at `MAX_PAYLOAD` 8 whose last packet
+  fails (region end one byte short, status 4, or an SLVERR read beat, status 5), then two writes
+  of 100 bytes. In all eight cases both later writes leave, are placed at the peer and complete
+  with status 3.
+- `tx_throughput` seed 1: node 0 writes 8 MB to node 1 in 64 KB writes from random source byte
+  offsets on 16 sprayed connections, six open per connection, and node 1 places 187.8 Gb/s
+  against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
+  91.7 % to 93.3 % of the cycles, idle with credit for a 4 KB frame in 6.0 % to 7.6 % and idle
+  without it in under 1 %, with 21.7 read bursts (268 beats) open on average.
 
 Other weaknesses:
 
