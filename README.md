@@ -359,10 +359,10 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 Other weaknesses:
 
 - `staging_deadlock` and `staging_deadlock_burst` have not hung on this tree. With node 1 as the
-  far end they passed seeds 1 to 8 and 1 to 6 with a 2 MB source region, and seeds 1 to 9 and 1
-  to 4 with a 16 MB one, each run placing all 8 MB (12 MB in the burst variant) in about 151,000
-  (224,000) cycles. So the stall of the transmit intake when a claiming packet heads the segment
-  FIFO of the payload read engine is not shown by any listed run.
+  far end they passed seeds 1 to 8 and 1 to 6 with a 2 MB source region, and seeds 1 to 10 and 1
+  to 6 with a 16 MB one, each run placing all 8 MB (12 MB in the burst variant) in about 151,000
+  (224,000) cycles. So no listed run shows the transmit staging deadlock, and a mend of it is
+  not checked by these runs.
 - Work items fetched before the path of a pinned connection goes down keep their message entries
   of the intake until it comes back, so a connection with eight items fetched at that moment
   still fills the intake. The hold at the scheduler stops only later work. There is no total
