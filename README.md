@@ -477,12 +477,10 @@ Targets and timing:
   qh_resp ran past their 300 s wall-clock limit before their cycle watchdogs fired, and two proofs
   past their 600 s limit, so `make mutants` failed. The rel testbench's watchdog is set at 20 times
   its stimulus length.
-
 - A write that fails its local check or a payload read (status 4 or 5) does not hold back the
   later WQEs of its connection that have already started. They leave, are placed at the peer and
   complete with status 3, because a sprayed packet waits at launch only for earlier packets of its
-  own message. `local_fault_next` and `local_fault_last` seed 1 fail for this reason (15 and 55
-  errors) and are not yet in `dv/tests/cases/top.list`. Holding every new packet at launch behind
+  own message (`local_fault_next` 411 and `local_fault_last` 412 below). Holding every new packet at launch behind
   the earlier new packets of its connection mends it, but took `throughput` to 189.5 Gb/s on seed
   71 and 187.2 Gb/s on seed 74, under the 190 Gb/s target, so it is not in this tree.
 
@@ -521,8 +519,28 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   in between was not traced, so it is not settled whether the design should send that
   acknowledgment or the testbench should allow it.
 
+- `local_fault_next` seed 411: on each of four connections W0 (100 bytes), W1 (300 bytes, an
+  `lkey` that fails the key tag, protection domain, local-read right or bounds by one byte) and W2
+  (100 bytes) are rung with one doorbell. W0 completes with 0, W1 with 4 and W2 with 3, but W2
+  leaves on the links and is placed at the peer. The specification has a
+  fault the requester finds itself take effect before the next WQE of the connection starts.
+- `local_fault_last` seed 412: a write of 2 to 6 packets at `MAX_PAYLOAD` 8 whose last packet
+  fails (region end one byte short, status 4, or an SLVERR read beat, status 5), then two writes
+  of 100 bytes. In all eight cases both later writes leave, are placed at the peer and complete
+  with status 3.
+- `tx_throughput` seed 1: node 0 writes 8 MB to node 1 in 64 KB writes from random source byte
+  offsets on 16 sprayed connections, six open per connection, and node 1 places 187.8 Gb/s
+  against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
+  91.7 % to 93.3 % of the cycles, idle with credit for a 4 KB frame in 6.0 % to 7.6 % and idle
+  without it in under 1 %, with 21.7 read bursts (268 beats) open on average.
+
 Other weaknesses:
 
+- `staging_deadlock` and `staging_deadlock_burst` have not hung on this tree. With node 1 as the
+  far end they passed seeds 1 to 8 and 1 to 6 with a 2 MB source region, and seeds 1 to 10 and 1
+  to 6 with a 16 MB one, each run placing all 8 MB (12 MB in the burst variant) in about 151,000
+  (224,000) cycles. So no listed run shows the transmit staging deadlock, and a mend of it is
+  not checked by these runs.
 - Work items handed to the transmitter before a pinned connection is held for a path that is
   down keep their message entries of the intake until the path comes back, and its packets
   admitted before the path went down keep their slots. Neither is bounded below the eight
