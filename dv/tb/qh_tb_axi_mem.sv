@@ -312,4 +312,17 @@ module qh_tb_axi_mem
     end
   end
 
+  // First cycle of every read address, before the handshake
+  logic ar_waiting;
+
+  initial ar_waiting = 0;
+
+  always @(posedge clk) begin
+    if (mem_counts[NODE] != null && mem_counts[NODE].keep_ar && arvalid && !ar_waiting) begin
+      mem_counts[NODE].ar_at.push_back(cycle);
+      mem_counts[NODE].ar_addr.push_back(araddr);
+    end
+    ar_waiting <= arvalid && !arready;
+  end
+
 endmodule

@@ -157,6 +157,129 @@
     expect_resends(0, 22, sprayed.hit_psn, 1);
   endtask
 
+  // Cycle at which the first flit of a data packet was first presented on a link, or -1
+  function automatic longint first_sop(int node, int conn, bit [PSN_W-1:0] psn, bit retrans);
+    foreach (qh_tb_pkg::fabric.sop_at[node][i]) begin
+      qh_hdr_t hdr;
+      hdr = qh_hdr_t'({128'h0, qh_tb_pkg::fabric.sop_flit[node][i]});
+      if (hdr.opcode == OP_ACK || int'(hdr.src_conn) != conn) continue;
+      if (hdr.psn == psn && hdr.flags.retrans == retrans)
+        return longint'(qh_tb_pkg::fabric.sop_at[node][i]);
+    end
+    return -1;
+  endfunction
+
+  // First read address presented at addr after cycle from, or -1
+  function automatic longint first_ar(int node, longint unsigned addr, longint unsigned from);
+    foreach (qh_tb_pkg::mem_counts[node].ar_at[i])
+      if (qh_tb_pkg::mem_counts[node].ar_addr[i] == addr &&
+          qh_tb_pkg::mem_counts[node].ar_at[i] > from)
+        return longint'(qh_tb_pkg::mem_counts[node].ar_at[i]);
+    return -1;
+  endfunction
+
+  // Single-packet writes whose only packet is dropped, so the timer starts at its launch and its
+  // deadline is RETRY_TIMEOUT after the first flit. The resend shows at the master as a new read
+  // of the WQE slot. Eight connections fall due alone, then two and then four together.
+  localparam int TIMER_GROUPS[3] = '{1, 2, 4};
+  localparam int TIMER_HOST_LATENCY = 200;
+  localparam int TIMER_LATE = 32;
+
+  // Within a wheel slot the WQE reads of the resends come one host read apart, so the read with
+  // r reads of its slot before it gets r read latencies on top of the two cycles per connection
+  function automatic int timer_limit(int others, int earlier);
+    return 160 + 2 * others + TIMER_LATE + earlier * (TIMER_HOST_LATENCY + TIMER_LATE);
+  endfunction
+
+  task automatic test_timer_bound();
+    int conns[$];
+    longint unsigned wqe_at[int];
+    longint nominal[int];
+    longint read_at[int];
+    bit [31:0] timeout;
+    int least;
+    int most;
+    int conn;
+    for (int n = 0; n < 2; n++) begin
+      qh_tb_pkg::knobs.lat_min[n] = TIMER_HOST_LATENCY;
+      qh_tb_pkg::knobs.lat_max[n] = TIMER_HOST_LATENCY;
+    end
+    start(10);
+    check_stats = 0;
+    qh_tb_pkg::fabric.keep_frames = 1;
+    qh_tb_pkg::mem_counts[0].keep_ar = 1;
+    drv[0].read_ok(REG_RETRY_TIMEOUT, timeout);
+
+    // Posting, group by group
+    conn = 25;
+    for (int g = 0; g < 3; g++) begin
+      int count;
+      count = (g == 0) ? 8 : 1;
+      for (int k = 0; k < count; k++) begin
+        int group[$];
+        for (int j = 0; j < TIMER_GROUPS[g]; j++) begin
+          qh_conn_state c;
+          env.connect(0, conn, 1, conn + 100, conn % 2, conn % 4);
+          void'(data_rule(FAULT_DROP, 0, conn, first_psn(0, conn)));
+          c = model.nodes[0].conns[conn];
+          wqe_at[conn] = c.sq_base + longint'(c.posted % (1 << c.sq_log2)) * 64;
+          conns.push_back(conn);
+          group.push_back(conn);
+          conn++;
+        end
+        foreach (group[j]) env.post_std(0, group[j], $urandom_range(1024, 64));
+        env.cycles(900 + $urandom_range(300, 0));
+      end
+    end
+    env.wait_done(300000);
+    check_faults(2);
+    check_lost_resent();
+
+    // First flit and resend read of every connection
+    foreach (conns[i]) begin
+      longint sop;
+      longint ar;
+      expect_resends(0, conns[i], first_psn(0, conns[i]), 1);
+      sop = first_sop(0, conns[i], first_psn(0, conns[i]), 0);
+      ar = (sop < 0) ? -1 : first_ar(0, wqe_at[conns[i]], longint'(sop));
+      if (sop < 0 || ar < 0) begin
+        sb.error($sformatf("node 0 conn %0d: no first flit (%0d) or no resend WQE read (%0d)",
+                           conns[i], sop, ar));
+        continue;
+      end
+      nominal[conns[i]] = sop + longint'(timeout);
+      read_at[conns[i]] = ar;
+    end
+
+    // Delays against the bound
+    least = 1 << 30;
+    most = -(1 << 30);
+    foreach (read_at[c]) begin
+      int delay;
+      int others;
+      int earlier;
+      delay = int'(read_at[c] - nominal[c]);
+      others = 0;
+      earlier = 0;
+      foreach (nominal[other])
+        if (other != c && nominal[other] < nominal[c] + 64 && nominal[other] + 64 > nominal[c]) begin
+          others++;
+          if (read_at.exists(other) && read_at[other] < read_at[c]) earlier++;
+        end
+      $display("timer_bound: conn %0d nominal %0d, resend WQE read %0d cycles later, %0d others due near it, %0d read before it",
+               c, nominal[c], delay, others, earlier);
+      if (delay < least) least = delay;
+      if (delay > most) most = delay;
+      if (delay < 0 || delay > timer_limit(others, earlier))
+        sb.error($sformatf("node 0 conn %0d: resend WQE read %0d cycles after its nominal cycle, bound 0 to %0d",
+                           c, delay, timer_limit(others, earlier)));
+    end
+    $display("timer_bound: RETRY_TIMEOUT %0d, host latency %0d, %0d samples, %0d to %0d cycles late",
+             timeout, TIMER_HOST_LATENCY, read_at.size(), least, most);
+    if (read_at.size() != conns.size())
+      sb.error($sformatf("only %0d of %0d connections measured", read_at.size(), conns.size()));
+  endtask
+
   // An original held in the fabric arrives after its retransmission and must be taken as a
   // duplicate
   task automatic test_orig_after_retrans();
@@ -525,6 +648,34 @@
     end
   endfunction
 
+  // Least and most cycles between the first flits of successive data packets of a connection of
+  // node 0, as first presented on any link
+  function automatic void paced_starts(int conn, output int least, output int most,
+                                       output int count);
+    longint unsigned last;
+    least = 1 << 30;
+    most = 0;
+    count = 0;
+    foreach (qh_tb_pkg::fabric.sop_at[0][i]) begin
+      qh_hdr_t hdr;
+      int gap;
+      hdr = qh_hdr_t'({128'h0, qh_tb_pkg::fabric.sop_flit[0][i]});
+      if (hdr.opcode == OP_ACK || int'(hdr.src_conn) != conn) continue;
+      if (count > 0) begin
+        gap = int'(qh_tb_pkg::fabric.sop_at[0][i] - last);
+        if (gap < least) least = gap;
+        if (gap > most) most = gap;
+      end
+      last = qh_tb_pkg::fabric.sop_at[0][i];
+      count++;
+    end
+  endfunction
+
+  // A granted packet may wait on its link for the frame going out, one 1 KB frame of 67 flits
+  // plus the control flits slipped into it, so its first flit can come that much less than
+  // pace_gap after the one before
+  localparam int PACE_SLACK = 67 + 16;
+
   // The paced connection is sprayed over every link, and the unpaced one is pinned to path 2.
   // The unpaced one first runs alone and then beside the paced one, and must take as long.
   task automatic test_pacing();
@@ -534,6 +685,9 @@
     int free_mean;
     int pace_gap = 600;
     int free_key;
+    int sop_least;
+    int sop_most;
+    int sop_count;
     longint unsigned alone;
     longint unsigned beside;
     int count;
@@ -544,6 +698,7 @@
     qh_tb_pkg::fabric.watch(0, 13, first_psn(0, 13));
     qh_tb_pkg::fabric.watch(0, 14, first_psn(0, 14));
     free_key = conn_key(0, 14);
+    qh_tb_pkg::fabric.keep_frames = 1;
 
     // Unpaced alone
     for (int i = 0; i < 6; i++) env.post_std(0, 14, 4096);
@@ -562,6 +717,7 @@
 
     message_gaps(conn_key(0, 13), 0, qh_tb_pkg::fabric.frame_ends[conn_key(0, 13)].size() - 1,
                  paced_inner, paced_outer);
+    paced_starts(13, sop_least, sop_most, sop_count);
     gaps(free_key, free_least, free_mean);
     $display("pacing: gap %0d cycles, paced packets at least %0d apart inside a message and %0d between messages, unpaced at least %0d (mean %0d)",
              pace_gap, paced_inner, paced_outer, free_least, free_mean);
@@ -572,6 +728,14 @@
                          paced_inner, pace_gap));
     if (paced_outer < pace_gap - 16)
       sb.error($sformatf("paced messages %0d cycles apart, pace_gap is %0d", paced_outer,
+                         pace_gap));
+    $display("pacing: %0d paced first flits at least %0d and at most %0d cycles apart",
+             sop_count, sop_least, sop_most);
+    if (sop_count != 24)
+      sb.error($sformatf("%0d first flits of the paced connection seen, 24 packets sent",
+                         sop_count));
+    if (sop_least < pace_gap - PACE_SLACK)
+      sb.error($sformatf("paced first flits %0d cycles apart, pace_gap is %0d", sop_least,
                          pace_gap));
     if (free_least >= pace_gap - 16)
       sb.error($sformatf("test setup: the unpaced connection is spaced %0d cycles too", free_least));

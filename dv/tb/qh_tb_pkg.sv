@@ -572,6 +572,10 @@ package qh_tb_pkg;
     int wr_error_resps;
     int aw_count;
     int ar_count;
+    // Read addresses as first presented, kept for tests that time them
+    bit keep_ar;
+    longint unsigned ar_at[$];
+    longint unsigned ar_addr[$];
   endclass
 
   qh_knobs knobs;

@@ -750,6 +750,7 @@ class qh_tb_tests;
         test_throughput(24, 150, 2);
       end
       "tail_loss": test_tail_loss();
+      "timer_bound": test_timer_bound();
       "orig_after_retrans": test_orig_after_retrans();
       "psn_wrap": test_psn_wrap();
       "lost_nak": test_lost_nak();

@@ -344,6 +344,11 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 Other weaknesses:
 
+- Timer resends of connections that fall due in one wheel slot issue their WQE reads one host
+  read apart. With host latency 200 (`timer_bound` seed 114), the read of a resend alone comes
+  69 to 128 cycles after `RETRY_TIMEOUT` from the first flit of the lost packet, while the second
+  and third of a slot come about 314 and 511 cycles after it. Many connections timing out
+  together after a path failure therefore resend about one host latency apart.
 - Work items fetched before the path of a pinned connection goes down keep their message entries
   of the intake until it comes back, so a connection with eight items fetched at that moment
   still fills the intake. The hold at the scheduler stops only later work. There is no total
