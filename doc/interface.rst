@@ -1525,9 +1525,13 @@ messages before the failure still need their acknowledgments to complete. Its de
 ``una`` as above. At the retry limit the message holding ``una`` completes with status 2, and
 every later one, the failed one included, with status 3.
 
-Deadlines are kept on a wheel of 32 slots, one visited every 64 cycles. A timer resend, a
-retry-later resend and the end of a pacing hold come at or after their nominal cycle and at most
-160 cycles later, plus two cycles for every other connection that falls due in the same slot.
+Deadlines are kept on a wheel of 32 slots, one visited every 64 cycles. At the ports a timer
+resend first shows as the read of its WQE on the master. When a packet that was sent while
+nothing else of its connection was unacknowledged is lost, that read is presented between
+``RETRY_TIMEOUT`` and ``RETRY_TIMEOUT + 192`` cycles after the packet's first flit was presented
+on a link, with host memory otherwise idle. Resends that fall due in one slot read their WQEs one
+after another, each at most one host read latency plus 32 cycles after the one before. A
+retry-later resend and the end of a pacing hold are timed by the same wheel.
 
 Congestion window and pacing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1553,7 +1557,11 @@ acknowledgment of 18 then gives 5.
 A connection whose ``pace_gap`` is not zero is paced. Each of its packets on VC 0, resends
 included, holds it from the packet's path grant until ``pace_gap`` cycles later, both at the send
 scheduler and in the transmitter, so no two of its packets are granted a path less than
-``pace_gap`` cycles apart, whether they belong to one message or to two. The transmitter keeps at
+``pace_gap`` cycles apart, whether they belong to one message or to two. A granted packet may
+still wait on its link behind one frame, so while the links have credit the first flits of two
+successive packets of a paced connection are presented at least ``pace_gap - 16`` cycles apart,
+less the flits of one frame of ``MAX_PAYLOAD`` bytes (``3 + 2^MAX_PAYLOAD / 16``, so
+``pace_gap - 83`` at a ``MAX_PAYLOAD`` of 10). The transmitter keeps at
 most one packet of a paced connection between admission and launch, so that packets waiting out
 their gap leave the slot table to the other connections. It tracks 8 paced connections at once,
 and a ninth waits until one of them has been idle for its gap.
