@@ -407,13 +407,17 @@
     env.post_std(0, 760, 3000);
     behind = last_msg();
 
+    // The write must be placed before the outage, so that the read alone holds the retry limit.
+    // A write still unsent would hold una instead, and the read would then complete flushed.
     started = cycle;
-    while (read.bytes_landed == 0) begin
+    while (read.bytes_landed == 0 || behind.bytes_landed < behind.bytes_required) begin
       if (cycle - started > 200000) break;
       env.cycles(1);
     end
     if (read.bytes_landed == 0 || read.bytes_landed >= read.bytes_required / 2)
       sb.error("test setup: the read was not partly placed when the link went down");
+    if (behind.bytes_landed < behind.bytes_required)
+      sb.error("test setup: the write behind the read was not placed when the link went down");
     $display("cycle %0d: link 2 down, %0d of %0d read bytes placed", cycle, read.bytes_landed,
              read.bytes_required);
 
