@@ -123,6 +123,8 @@ package qh_tb_lane_pkg;
     int lane_mode_in[N_LINKS];
     rx_entry_t rx_q[N_LINKS][$];
     int rx_mode;
+    int rx_mode_before;
+    longint unsigned rx_mode_at;
     int rx_ptr[N_LINKS];
     bit [FLIT_W-1:0] rx_frame[N_LINKS][$];
     bit rx_open[N_LINKS];
@@ -218,6 +220,8 @@ package qh_tb_lane_pkg;
         end
         lane_mode_in[k] = 0;
       end
+      rx_mode_before = rx_mode;
+      rx_mode_at = cycle;
       rx_mode = 0;
       tx_mode = 0;
       tx_next = 0;
@@ -299,11 +303,16 @@ package qh_tb_lane_pkg;
       end
     endfunction
 
+    // A packet that asked for its path before a switch may leave on that path number when the new
+    // grouping has it, so the path of the grouping before is taken for a while after the markers
     function automatic void check_pinned_path(qh_conn_state c, qh_hdr_t hdr);
+      localparam longint unsigned LATE_GRANT = 4096;
       int paths;
+      bit late;
       if (c.sprayed) return;
       paths = N_LINKS >> rx_mode;
-      if (int'(hdr.path) != c.path % paths)
+      late = (cycle - rx_mode_at < LATE_GRANT) && (int'(hdr.path) == c.path % (N_LINKS >> rx_mode_before));
+      if (int'(hdr.path) != c.path % paths && !late)
         sb.error($sformatf("node %0d conn %0d psn %h: on path %0d of %0d, pinned to path %0d",
                            node, c.conn, hdr.psn, hdr.path, paths, c.path));
       pinned_frames[rx_mode][c.path]++;
@@ -587,6 +596,8 @@ package qh_tb_lane_pkg;
             if (rx_open[k] && stale(k)) close_stale(k);
             if (rx_open[k]) sb.error($sformatf("node %0d link %0d: marker inside a frame", node, k));
           end
+          rx_mode_before = rx_mode;
+          rx_mode_at = cycle;
           rx_mode = rx_q[0][0].mode;
           for (int k = 0; k < N_LINKS; k++) begin
             if (rx_q[k][0].mode != rx_mode)

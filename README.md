@@ -568,9 +568,10 @@ Other weaknesses:
   and third of a slot come about 314 and 511 cycles after it. Many connections timing out
   together after a path failure therefore resend about one host latency apart.
 - A packet that waits for its grant across a grouping switch can leave on its old path number if
-  that number exists in the new grouping. The specification allows it, and it is harmless (see
-  the pinned paths in the architecture), but the testbench's check of pinned paths would report
-  such a packet of a pinned connection as an error. It has not been seen in `pinned_regroup` 409.
+  that number exists in the new grouping, as the specification allows (seen in `pinned_regroup`
+  409, a packet of a connection pinned to path 1 granted path 0 under one path and leaving on it
+  under four). The testbench's check of pinned paths accepts the path number of the grouping
+  before for 4,096 cycles after the markers, a bound chosen for the test, not derived.
 - A grouping change can still be draining after the traffic of `mode_cycle` and `one_path` is
   done, so those tests wait for its markers (up to 20,000 and 4,000 cycles). How long the drain
   takes was not measured.
