@@ -191,8 +191,8 @@ Top-level tests
        way, and nothing may be dropped or resent.
    * - read_path_down
      - A 1 MB read on a connection pinned to path 2, with a write behind it, ``RETRY_TIMEOUT``
-       1,500 and ``RETRY_LIMIT`` 3. Once part of the response and the whole write are placed, link 2
-       of both nodes goes
+       1,500 and ``RETRY_LIMIT`` 3. Once part of the response and the whole write are placed, and
+       1,000 cycles later for the write's acknowledgment, link 2 of both nodes goes
        down for 20,000 cycles, longer than the retry limit takes. The read must complete with
        status 2 and the write with status 3, each node must count one RETRY_EXCEEDED (the
        requester for the read, the responder for the responses it drops), the requester one

@@ -407,13 +407,15 @@
     env.post_std(0, 760, 3000);
     behind = last_msg();
 
-    // The write must be placed before the outage, so that the read alone holds the retry limit.
-    // A write still unsent would hold una instead, and the read would then complete flushed.
+    // The write must be placed and acknowledged before the outage, so that the read alone holds
+    // the retry limit. A write still unacknowledged would hold una instead, and the read would then
+    // complete flushed. The wait covers ACK_TIMER and the link delays.
     started = cycle;
     while (read.bytes_landed == 0 || behind.bytes_landed < behind.bytes_required) begin
       if (cycle - started > 200000) break;
       env.cycles(1);
     end
+    env.cycles(1000);
     if (read.bytes_landed == 0 || read.bytes_landed >= read.bytes_required / 2)
       sb.error("test setup: the read was not partly placed when the link went down");
     if (behind.bytes_landed < behind.bytes_required)
