@@ -392,22 +392,6 @@ where its bytes go. A rotator stage turns each host beat into up to two byte-mas
 A failed translation or read kills every packet of its message not yet launched and reports the
 message once to ``qh_rel``. Chunks return to the free map as soon as their last word is read out.
 
-The read engine keeps two segment queues. Segments of the one packet that is claiming its chunks
-go to the claim queue, where a burst waits until its chunks are claimed. Segments of packets that
-hold all of their chunks go to the ready queue, which is served first and never waits for a claim.
-With a single queue, a claiming packet's first burst stood in front of the last bursts of older
-packets that held all of their chunks. The claim waited for chunks that only the launches of those
-packets, or of the packets waiting behind them, could free, and the block stopped sending.
-
-Staging cannot deadlock, because a waiting packet holds only resources that the packets it waits
-for already have. Packet slots are loaded in work order per connection, and a packet in a slot
-waits only for older packets already in slots. Chunks are claimed by one packet at a time, and a
-packet claims only after every older packet it may wait for at launch (the earlier packets of its
-message, or of its connection when it is pinned) has claimed. Any packet that holds all of its
-chunks therefore waits at most for older packets that also hold all of theirs. Their reads go
-through the ready queue, so they complete, launch and free their chunks, and the claiming packet,
-or a resend drawing on the four reserved chunks, gets the chunks it needs.
-
 The launch pipeline picks a frame (acknowledgments first, then the oldest ready packet), asks
 ``qh_link`` for a path, records the packet as sent through ``qh_rel``'s chain request and starts
 the frame on the granted path. Up to four packets wait for their chain answers, which come back

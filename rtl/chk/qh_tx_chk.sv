@@ -144,11 +144,7 @@ module qh_tx_chk
     input logic                                rsp_error_wait,
     input logic [N_PATHS-1:0]                  s_rsp_data,
     input logic [N_PATHS-1:0]                  s_rsp_error,
-    input logic [N_PATHS-1:0][RSP_ENTRY_W-1:0] s_rsp_entry,
-
-    // Head of the read engine's ready queue and whether its burst may go
-    input logic ready_head_valid,
-    input logic ready_head_go
+    input logic [N_PATHS-1:0][RSP_ENTRY_W-1:0] s_rsp_entry
 );
 
   qh_hs_chk #(
@@ -664,11 +660,6 @@ module qh_tx_chk
   c_rsp_error_waits :
   cover property (@(posedge clk) disable iff (!rst_n) rsp_error_wait);
 
-  // The ready queue of the read engine holds segments of slots that have all of their chunks, so
-  // its head never waits for a claim
-  a_ready_queue_claimed :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_head_valid |-> ready_head_go);
-
   a_jobs_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) jobs_open <= (SLOT_W + 2)'(SLOTS + 2));
 
@@ -736,7 +727,7 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .burst_busy        (burst_busy),
     .free_count        (free_count),
     .seg_valid         (seg_valid),
-    .seg_in_ready      (seg_claim ? claim_in_ready : seg_in_ready),
+    .seg_in_ready      (seg_in_ready),
     .chain_fifo_ready  (chain_fifo_ready),
     .start_valid       (start_valid),
     .stream_active     (stream_active),
@@ -792,7 +783,5 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .rsp_error_wait    (|(u_slots.error_wait & u_slots.slot_ready & u_slots.usable_vec)),
     .s_rsp_data        (s_rsp_data),
     .s_rsp_error       (s_rsp_error),
-    .s_rsp_entry       (s_rsp_entry),
-    .ready_head_valid  (u_fetch.q_valid[0]),
-    .ready_head_go     (u_fetch.q_go[0])
+    .s_rsp_entry       (s_rsp_entry)
 );

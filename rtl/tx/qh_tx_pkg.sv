@@ -26,8 +26,6 @@ package qh_tx_pkg;
   localparam logic [7:0] WQE_TAG = 8'h80;
   localparam int unsigned SEG_DEPTH = 8;
   localparam int unsigned SEG_CNT_W = 4;
-  localparam int unsigned CLAIM_SEG_DEPTH = 4;
-  localparam int unsigned CLAIM_CNT_W = 3;
   localparam int unsigned STREAM_WORDS = 3;
 
   // Gap before a refused message start or admission is asked again

@@ -43,12 +43,10 @@ module qh_tx_slots
     input  logic           [AXI_AW-1:0] tpt_resp_paddr,
     input  logic           [PLEN_W-1:0] tpt_resp_seg_len,
 
-    // Segments towards the read engine, on the claim queue while the slot is claiming
+    // Segments towards the read engine
     output logic       seg_valid,
     output qh_tx_seg_t seg_data,
-    output logic       seg_claim,
     input  logic       seg_in_ready,
-    input  logic       claim_in_ready,
 
     // Inline window copies, one at a time, when the beat path is free in the next cycle
     input  logic                win_ok,
@@ -385,31 +383,17 @@ module qh_tx_slots
   assign xlate_slot = slot_index(xlate_pick);
   assign xlate_load = |xlate_cand;
 
-  // Translated pieces go to the read engine once their slot is claiming or has its chunks. The
-  // one slot that is claiming uses the claim queue, so its bursts, which wait for chunks, never
-  // stand in front of those of slots that hold all of theirs.
+  // Translated pieces go to the read engine once their slot is claiming or has its chunks
   logic resp_ok;
-  logic [SLOTS-1:0] push_ready;
-  logic [SLOTS-1:0] push_claim;
-  logic push_to_ready;
   logic [SLOTS-1:0] push_cand;
   logic [SLOTS-1:0] push_pick;
   logic [SLOT_W-1:0] push_slot;
 
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      push_ready[i] = held[i] && (state[i] == SL_FETCH) && !killed[i] && !failed[i];
-      push_claim[i] = held[i] && (state[i] == SL_CLAIM) && !killed[i] && !failed[i];
-    end
-  end
-
   assign resp_ok = tpt_resp_valid && (tpt_resp_status == TPT_OK) && !killed[tpt_resp_tag];
-  assign push_to_ready = (|push_ready) && seg_in_ready;
-  assign push_cand = push_to_ready ? push_ready : push_claim;
+  assign push_cand = held & claimed_vec & ~killed & ~failed;
   assign push_pick = oldest(push_cand, older);
   assign push_slot = slot_index(push_pick);
-  assign seg_valid = push_to_ready || ((|push_claim) && claim_in_ready);
-  assign seg_claim = !push_to_ready;
+  assign seg_valid = (|push_cand) && seg_in_ready;
 
   assign seg_data.slot = push_slot;
   assign seg_data.pkt_off = held_off[push_slot];

@@ -40,9 +40,7 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   Doorbells hold at most 11 of the 16 lookup tags, so visits of cached connections go on while
   lookups wait on a busy set.
 - A transmit intake that holds eight work items, pipelines admissions, translates before it claims
-  staging and keeps four chunks of the 36 KB staging buffer for resends. The payload reads of
-  packets that hold all of their chunks never queue behind those of the packet still claiming.
-  Frames carry CRC-32 (zlib
+  staging and keeps four chunks of the 36 KB staging buffer for resends. Frames carry CRC-32 (zlib
   polynomial, congestion mark taken as zero).
 - Four links grouped by `LINK_MODE` into four paths of one link, two of two or one of four, with
   byte striping and lane deskew on paths of several links. A grouping change takes effect through
