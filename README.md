@@ -534,11 +534,15 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 Other weaknesses:
 
-- `staging_deadlock` and `staging_deadlock_burst` have not hung on this tree. With node 1 as the
-  far end they passed seeds 1 to 8 and 1 to 6 with a 2 MB source region, and seeds 1 to 10 and 1
-  to 6 with a 16 MB one, each run placing all 8 MB (12 MB in the burst variant) in about 151,000
-  (224,000) cycles. So no listed run shows the transmit staging deadlock, and a mend of it is
-  not checked by these runs.
+- Transmit staging can deadlock under many large writes from unaligned sources: a claiming
+  packet's first burst heads the segment FIFO of the payload read engine and holds back the last
+  bursts of older packets that own all of their chunks, while the claim waits for chunks that
+  only their launches can free (seen with an ideal far end, not in this testbench). A mend with a
+  separate queue for the claiming packet's segments was built, but it delayed the first read
+  response of `read_path_down` 410 by 500 cycles and gave `mode_cycle` 145 a timer resend with
+  nothing lost, so it is not in this tree. `staging_deadlock` and `staging_deadlock_burst`, with
+  node 1 as the far end, have not hung (seeds 1 to 10 and 1 to 6 with a 16 MB source region, 1 to
+  8 and 1 to 6 with 2 MB), so no listed run shows the deadlock.
 - Work items handed to the transmitter before a pinned connection is held for a path that is
   down keep their message entries of the intake until the path comes back, and its packets
   admitted before the path went down keep their slots. Neither is bounded below the eight
