@@ -17,6 +17,8 @@ module qh_sq_fetch_m18_miter
     input logic                    emit_skip_valid,
     input logic [   WQE_IDX_W-1:0] emit_skip_index,
     input logic                    emit_conn_error,
+    input logic                    emit_conn_blocked,
+    input logic [     N_PATHS-1:0] pinned_down,
     input logic                    emit_hold,
     input logic                    release_ready,
     input logic                    fast_valid,
@@ -68,6 +70,7 @@ module qh_sq_fetch_m18_miter
     logic                  skip_set;
     logic                  skip_clear;
     logic [WQE_IDX_W-1:0]  skip_index;
+    logic                  fetch_rewind;
     logic                  debt_add;
     logic [DEBT_W-1:0]     debt_units;
     logic                  release_valid;
@@ -104,11 +107,14 @@ module qh_sq_fetch_m18_miter
       .emit_skip_valid  (emit_skip_valid),
       .emit_skip_index  (emit_skip_index),
       .emit_conn_error  (emit_conn_error),
+      .emit_conn_blocked(emit_conn_blocked),
+      .pinned_down      (pinned_down),
       .emit_writes_group(out_gold.emit_writes_group),
       .emit_hold        (emit_hold),
       .skip_set         (out_gold.skip_set),
       .skip_clear       (out_gold.skip_clear),
       .skip_index       (out_gold.skip_index),
+      .fetch_rewind     (out_gold.fetch_rewind),
       .debt_add         (out_gold.debt_add),
       .debt_units       (out_gold.debt_units),
       .release_valid    (out_gold.release_valid),
@@ -141,11 +147,14 @@ module qh_sq_fetch_m18_miter
       .emit_skip_valid  (emit_skip_valid),
       .emit_skip_index  (emit_skip_index),
       .emit_conn_error  (emit_conn_error),
+      .emit_conn_blocked(emit_conn_blocked),
+      .pinned_down      (pinned_down),
       .emit_writes_group(out_gate.emit_writes_group),
       .emit_hold        (emit_hold),
       .skip_set         (out_gate.skip_set),
       .skip_clear       (out_gate.skip_clear),
       .skip_index       (out_gate.skip_index),
+      .fetch_rewind     (out_gate.fetch_rewind),
       .debt_add         (out_gate.debt_add),
       .debt_units       (out_gate.debt_units),
       .release_valid    (out_gate.release_valid),
@@ -235,6 +244,10 @@ module qh_sq_fetch_m18_miter
         (u_gold.e1_valid == u_gate.e1_valid) &&
         (u_gold.e1_place == u_gate.e1_place) &&
         (u_gold.e1_fid == u_gate.e1_fid) &&
+        (u_gold.e1_fresh == u_gate.e1_fresh) &&
+        (u_gold.wqe_kept == u_gate.wqe_kept) &&
+        (u_gold.f_recalled == u_gate.f_recalled) &&
+        (u_gold.u_wqe_ram.g_model.read_q == u_gate.u_wqe_ram.g_model.read_q) &&
         (u_gold.fast_q_valid == u_gate.fast_q_valid) &&
         (u_gold.fast_q == u_gate.fast_q) &&
         (u_gold.fstate == u_gate.fstate) &&
