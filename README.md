@@ -169,7 +169,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Packets resent over packets lost | at most 2 | 38 resent for 34 lost (30 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 38.5 cycles | `make test`, test `ring_send_rate` seed 324 |
-| Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.5 % of branches for the design, every unit at 98.5 % or more of its lines and 95.5 % or more of its branches, with each unit testbench merged into its unit's instance. 64 of 64 cover points hit | `make coverage` after `make test` |
+| Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.4 % of branches for the design, every unit at 98.6 % or more of its lines and 94.9 % or more of its branches (qh_cq the lowest), with each unit testbench merged into its unit's instance. 64 of 64 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). Macro bits were not measured on this tree (see Synthesis) | the elaboration step of `make synth` |
 | Gate-level run of the synthesized netlist | passes one top-level test and leaves reset from X with every control output known | the qh_host netlist passes `single_write` seed 1 in place of the unit, and from X in Icarus every valid, ready, `cfg` and `tpt_flush` is known in each of the 8 cycles after reset. No other unit's netlist was run (see Gate-level checks) | `make gates` |
 | Place and route at 2.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met by qh_host_regs alone (11,253 cells): 0 unrouted nets, 0 DRC violations, setup +684 ps and hold +22 ps at WC, setup +857 ps and hold +21 ps at BC. No unit was laid out whole (see Place and route) | `make pnr` |
@@ -467,14 +467,14 @@ Targets and timing:
   an error but does not finish in its 300 s. It leaves out eviction, the six-place limit of owed
   NAKs, NAKs built into an acknowledgment not yet taken, the responder's waiter queue and busy NAKs
   for responses whose request field falls among open request PSNs.
-- CI took 32 minutes on 8 idle cores in a clean clone, against the 30 wanted: 7 s for lint,
-  953 s for test (builds included, 196 runs passed and 8 known failures), 90 s for elab, 4 s for
-  coverage, 46 s for formal and 826 s for the 45 mutant rows (42 killed, 2 proved, 1 waived,
-  0 failed), from `build/ci_times.txt`. A run on the tree before, on a machine shared with four simulator
-  builds and a synthesis run took 115 minutes, and there the unit-testbench rows of qh_rel and
-  qh_resp ran past their 300 s wall-clock limit before their cycle watchdogs fired, and two proofs
-  past their 600 s limit, so `make mutants` failed. The rel testbench's watchdog is set at 20 times
-  its stimulus length.
+- CI took 40 minutes on 8 cores in a clean clone of this tree, against the 30 wanted: 8 s for
+  lint, 1,002 s for test (builds included, 211 runs passed and 20 known failures), 132 s for elab,
+  6 s for coverage, 85 s for formal and 1,187 s for the 45 mutant rows (42 killed, 2 proved,
+  1 waived, 0 failed), from `build/ci_times.txt`. On a machine shared with simulator builds and
+  a synthesis run the unit-testbench rows of qh_rel and qh_resp have run past their 300 s
+  wall-clock limit before their cycle watchdogs fired, and proofs past their 600 s limit, so
+  `make mutants` failed there. The rel testbench's watchdog is set at 20 times its stimulus
+  length.
 - A write that fails its local check or a payload read (status 4 or 5) does not hold back the
   later WQEs of its connection that have already started. They leave, are placed at the peer and
   complete with status 3, because a sprayed packet waits at launch only for earlier packets of its
