@@ -458,9 +458,7 @@ Stage O updates the register (``A^W(s) xor T``, from all ones at the first word)
 register. The running register is the only loop, and no stage holds more than an xor tree and a
 3-to-1 mux on ``W``.
 
-The RTL does not follow this plan yet. Every stream still sends one flit per cycle, the deskew
-takes one flit per cycle per path, and a striped path still charges and fills its first link's
-buffer.
+The RTL does not follow this plan yet. Every stream still sends one flit per cycle.
 
 Compared with the one-flit stream this adds two cycles from the frame start to its first flit on
 the link, which the inline send budget absorbs (28 to 30 cycles).
@@ -698,7 +696,9 @@ consecutive flits. The framing and the available count of each link's pair of bu
 
 On transmit, the word of a path of ``W`` links goes to its lanes in one cycle, flit ``j`` to
 link ``pW + j``. Each lane keeps its own credit and its own buffer at the peer, as a one-link path
-does, so flit ``j`` is charged to link ``pW + j`` and stored in that link's buffer. A striped path
+does, so flit ``j`` is charged to link ``pW + j`` and stored in that link's buffer. Each lane
+counts its own place in the frame, restarted by the start of frame, and pays the 35-credit floor
+at its first flit and one credit for each of its flits past the 35th. A striped path
 then has ``W`` buffers of 512 flits, the same as ``W`` one-link paths. With one shared buffer a
 4 KB frame of 260 flits would leave room for only one frame in flight, and a four-link path would
 carry about 3 flits a cycle at best. The word is taken only when every lane of the path has room
@@ -709,33 +709,55 @@ ahead of it. We send the credit flits of a wide path on all its lanes in the sam
 lane is due, and space them at least 64 cycles apart while the counts keep changing. The counts
 are cumulative, so a late flit loses nothing, and the cost stays below 2 % in both directions.
 
-The grant works as before on the padded frame length, with the credit of the path's first lane
-standing for the path.
+The grant works on the padded frame length, with the credit of the path's first lane standing
+for the path.
 
 On receive, ``qh_link_deskew`` pushes every data flit and marker into a 30-entry lane FIFO. Each
-path takes a word from its lanes once every lane from its pointer to the last lane, or to the
-first lane whose head has ``eop``, shows a data flit. The pointer is zero at every word boundary
-when the peer pads its frames, and it only moves inside a word when a frame ends short of the
-last lane. Flit ``j`` of the word goes to ``qh_link_frame`` of lane ``pW + j`` and is written into
-that link's buffer at the lane's next address, so logical flit ``k`` of a frame sits in lane
-``k mod W`` at the frame's base address plus ``k / W`` (a mask and a shift). ``qh_rxbuf_if`` reads
-keep their meaning of four consecutive logical flits, and the buffer wrapper maps them to one
-read per lane. ``qh_rxstream_if`` carries the word on the lanes of the path to ``qh_rx``, whose
-capture stage takes the ``W`` flits in lane order and checks the CRC with the terms above. Because the take follows the dealing order,
+path takes up to a word a cycle from its lanes: starting at its pointer, it takes every lane that
+shows a data flit, up to the last lane of the path or the first flit with ``eop``, and it stops
+short of a start of frame or a change of VC so that a take never holds two frames. The pointer
+is zero at every start of frame when the peer pads its frames, and a late lane only shortens the
+take, because the next cycle starts at the late lane. Because the take follows the dealing order,
 the deskew needs no timing alignment, and the FIFO depth only has to cover the 16-cycle skew
-bound plus the transmitter's output FIFO. We keep the FIFOs in flops (4 x 30 x 134 bits) to
-stay under the RAM wrapper threshold.
+bound plus the transmitter's output FIFO. We keep the FIFOs in flops (4 x 30 x 134 bits) to stay
+under the RAM wrapper threshold.
 
-Two cases break the single base address of that mapping, and the per-lane buffers must cover
-both. First, the lanes of a path are not at one write address when the path forms, because each
-lane's buffer may still hold frames of the one-link path it was, and a frame padded for fewer
-links than the path it arrives on (see Grouping changes) leaves them apart again. Every frame
-therefore needs a base per lane, kept in its order entry or in a table that its address names.
-Second, after a change a lane's buffer holds frames of two order queues, those of its old path
-and those of the new one, and ``qh_rx`` frees the two queues in any order. The lane buffer is then
-no longer freed from its oldest flit. A lane must give its credit back in write order, holding
-the credit of a frame freed ahead of an older one, or the writes of the new path can wrap onto a
-frame of the old path that is still held.
+Every flit goes to the ``qh_link_frame`` of its own lane and is written into that lane's buffer at
+the lane's next address. The deskew marks the flits at the first ``W`` places of a frame as the
+first of the frame on their lane, and each lane applies the frame rules and the 35-credit floor
+to its share of the frame as if it were a frame of its own, so the charges match those the peer
+made on that lane. The frame limit of a lane is 260 / ``W`` flits. When a path's ``eop`` is taken,
+every lane of the path closes its share, also the lanes that carried no flit in that word, so an
+orphan is dropped on every lane alike.
+
+``qh_link_order`` keeps a frame record for every frame, 16 per buffer, in the buffer of the path's
+first lane and the frame's VC. The record holds the path width, the lane of the frame's first flit
+and the start of its share in each lane. ``qh_rx`` and ``qh_place`` address a frame by its record
+number and flit number (``RXBUF_ADDR_W`` is 13 bits, record in the top 4), so the usual frame
+start plus offset arithmetic still works. A read of four flits from flit ``k`` looks up the record
+and reads from every lane of the path at the lane's start plus ``k / W``, plus one on the lanes
+below ``k mod W``. The wrapper then puts the flits back in frame order, still two cycles after the
+request. For example, on a path of two links flits 3 to 6 come from lane 1 at its start plus 1
+(flits 3 and 5) and lane 0 at its start plus 2 (flits 4 and 6).
+
+The records are needed because the lanes of a path are not at one write address. A lane's buffer
+may still hold frames of the one-link path it was before a change, and a frame padded for fewer
+links than the path it arrives on leaves the lanes apart again. After a change a lane's buffer
+also holds frames of two order queues, those of its old path and those of the new one, and
+``qh_rx`` frees the two queues in any order. Each lane therefore keeps its shares in write order,
+16 per lane and VC. A free marks the shares named in the frame's record, and a lane gives a share
+back to ``qh_link_frame`` only once every older share of the lane is back. Otherwise the writes of
+the new path could wrap onto a frame of the old path that is still held. A share freed at the head
+of its lane goes back in the cycle of the free, so a one-link path returns credit exactly as
+without the records. The records and shares are in flops (about 8,400 bits) because four lanes
+write them, and frees and reads look them up, in the same cycle.
+
+``qh_rxstream_if`` carries each lane's flits to ``qh_rx``, and the capture stage of the path's
+first lane takes the valid lanes in order, up to four flits a cycle. It runs the CRC over them as
+a chain of four 128-bit steps and takes the header and operands by their place in the frame, so a
+word can bring the start, the header, both operands and the end of a short frame at once. An init
+that empties the deskew FIFOs of a striped grouping also raises ``cut`` on every lane, and the
+frames open there end as if cut by the next start of frame.
 
 A grouping change runs through a small state machine. RUN moves to DRAIN once the target width
 differs and all links have been up for 32 cycles. DRAIN blocks grants and waits for every path to

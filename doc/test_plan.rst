@@ -210,7 +210,9 @@ Top-level tests
        microarchitecture) and checks every flit against its own lane's credit.
 
        No flit without credit on its lane, and each held lane must have come below the 35-credit
-       floor, so the path waited for it.
+       floor, so the path waited for it. Nothing may be dropped or NAKed as lost. The held lane
+       stalls its path for longer than ``RETRY_TIMEOUT``, so timer resends and the duplicates
+       they bring are allowed.
    * - lane_skew
      - Writes of up to 9,000 bytes both ways on two paths of two links and on one of four, with
        lane delays of 16, 0, 9 and 16 cycles towards node 0 and rotated by one towards node 1.
@@ -271,10 +273,10 @@ Top-level tests
        the end: per link the cycles with a data flit, idle with request credit for a 4 KB frame
        and idle without, and the AXI read bursts and beats open over the run.
    * - stripe_partner
-     - Run with ``+stripe_partner``, under which the switch ports charge every data flit to the
-       link that carries it, count the flits of a frame on each link like a frame of their own,
-       and send a striped path's frames a word of ``W`` flits a cycle, stopping at the first flit
-       without credit or lane. ``+lane_skew=16`` skews the lanes by up to 16 cycles. Eight
+     - Run with ``+stripe_partner``, under which the switch ports send a striped path's frames a
+       word of ``W`` flits a cycle, stopping at the first flit without credit or lane. As in every
+       run, they charge every data flit to the link that carries it and count the flits of a
+       frame on each link like a frame of their own. ``+lane_skew=16`` skews the lanes by up to 16 cycles. Eight
        sprayed connections write 4 KB both ways on two paths of two links (``+stripe_width=1``)
        or one path of four (``+stripe_width=2``). ``+stripe_change`` then moves to the other
        grouping under traffic, and ``+stripe_init`` restarts the switch ports of one link of both

@@ -54,8 +54,8 @@ package qh_tb_lane_pkg;
     int credit_hold_per_10k;
     int credit_hold_max;
 
-    // Wide striped paths: flit j of a word is charged to and stored in link pW + j, and each
-    // lane's share of a frame is charged like a frame on a one-link path. Set by a test.
+    // Striped paths: flit j of a word is charged to and stored in link pW + j, and each lane's
+    // share of a frame is charged like a frame on a one-link path
     bit lane_credits;
     // Frames must be padded for the grouping they arrive in. Set by a test once both ends keep
     // one grouping.
@@ -166,6 +166,7 @@ package qh_tb_lane_pkg;
       if (!$value$plusargs("lane_skew=%d", max_skew)) max_skew = 0;
       if (!$value$plusargs("credit_hold=%d", credit_hold_per_10k)) credit_hold_per_10k = 0;
       if (!$value$plusargs("credit_hold_max=%d", credit_hold_max)) credit_hold_max = 200;
+      lane_credits = 1;
       for (int l = 0; l < N_LINKS; l++) begin
         least_credit[l] = RXBUF_FLITS;
         skew[l] = $urandom_range(max_skew, 0);
@@ -174,10 +175,7 @@ package qh_tb_lane_pkg;
       tx_state = TX_RUN;
       restart_at = '1;
       init_ack_at = '1;
-      if ($test$plusargs("stripe_partner")) begin
-        lane_credits = 1;
-        wide_tx = 1;
-      end
+      if ($test$plusargs("stripe_partner")) wide_tx = 1;
     endfunction
 
     function automatic int first_of(int lane, int mode);
@@ -555,7 +553,7 @@ package qh_tb_lane_pkg;
             if (cycle < orphans_until) begin
               free_t fr;
               fr.due = cycle;
-              fr.lane = first_of(l, lane_mode_in[l]);
+              fr.lane = lane_credits ? l : first_of(l, lane_mode_in[l]);
               fr.vc = int'(e.flit.vc);
               fr.flits = e.charge;
               fr.epoch = epoch[fr.lane];

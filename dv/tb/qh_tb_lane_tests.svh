@@ -30,7 +30,6 @@
     for (int n = 0; n < 2; n++) begin
       qh_tb_lane_pkg::qh_lane_group g;
       g = qh_tb_lane_pkg::group_of(n);
-      g.lane_credits = on;
       g.exact_padding = on;
     end
   endtask
@@ -92,7 +91,8 @@
       lane_rules(0);
     end
     set_grouping(0);
-    expect_clean_links("lane_credit_stall");
+    // The held lane stalls its path for longer than RETRY_TIMEOUT, so the timer may resend
+    expect_clean_links("lane_credit_stall", 1);
   endtask
 
   // 16 cycles of skew between the lanes towards each node, on two paths of two links and on one

@@ -4,10 +4,13 @@
                                  EV_DROP_WINDOW, EV_DROP_DUP, EV_TX_RETRANS, EV_TIMEOUT};
 
   // Nothing refused, dropped or resent on a fabric that loses nothing
-  task automatic expect_clean_links(string what);
+  // A run that stalls a link past RETRY_TIMEOUT may see timer resends, which it allows
+  task automatic expect_clean_links(string what, bit allow_resends = 0);
     bit [31:0] value;
     for (int n = 0; n < num_nodes; n++) begin
       foreach (clean_events[i]) begin
+        if (allow_resends && clean_events[i] inside {EV_TX_RETRANS, EV_TIMEOUT, EV_DROP_DUP})
+          continue;
         read_stat(n, clean_events[i], value);
         if (value != 0)
           sb.error($sformatf("%s: node %0d STAT %s is %0d", what, n, clean_events[i].name(), value));
@@ -16,7 +19,9 @@
         sb.error($sformatf("%s: node %0d sent %0d lost NAKs", what, n,
                            fabric.nak_reason_from[n][NAK_LOST]));
     end
-    if (fabric.retrans_frames != 0)
+    if (allow_resends)
+      $display("%s: %0d packets resent by the timer", what, fabric.retrans_frames);
+    else if (fabric.retrans_frames != 0)
       sb.error($sformatf("%s: %0d packets resent with nothing lost", what, fabric.retrans_frames));
   endtask
 

@@ -23,7 +23,7 @@ module qh_link_formal
   localparam int unsigned CREDIT_PERIOD = 16;
   localparam int unsigned CREDIT_GAP = 2;
   localparam int unsigned INIT_PERIOD = 8;
-  localparam int unsigned OCC_W = RXBUF_ADDR_W + 1;
+  localparam int unsigned OCC_W = RXBUF_PTR_W + 1;
   localparam int unsigned POS_W = FRAME_FLITS_W;
   localparam int unsigned OUT_W = FLIT_W + 4;
   // Frames the buffer can hold at the floor's charge
@@ -227,13 +227,18 @@ module qh_link_formal
       .in_sop    (far_d_sop),
       .in_eop    (far_d_eop),
       .in_vc     (far_d_vc),
+      .in_first  (far_d_sop),
       .in_width  (2'd0),
       .restart   (far_restart),
+      .in_end    (1'b0),
+      .in_end_vc (1'b0),
+      .cut       (1'b0),
       .wr_valid  (),
       .wr_data   (),
       .wr_sop    (),
       .wr_eop    (),
       .wr_vc     (),
+      .wr_first  (),
       .wr_addr   (),
       .wr_width  (),
       .free_valid(free_valid),

@@ -36,7 +36,7 @@ module qh_link_chk
     input logic [N_LINKS-1:0]                            lane_vc,
     input logic [N_LINKS-1:0][             CHARGE_W-1:0] charge_amount,
     input logic [N_LINKS-1:0][N_VCS-1:0][  CREDIT_W-1:0] credit_left,
-    input logic [N_LINKS-1:0][N_VCS-1:0][RXBUF_ADDR_W:0] occupancy,
+    input logic [N_LINKS-1:0][N_VCS-1:0][ RXBUF_PTR_W:0] occupancy,
     input logic [        1:0]                            tx_mode,
     input logic [        1:0]                            mode_state,
     input logic [N_LINKS-1:0]                            marker_sent,
@@ -47,17 +47,24 @@ module qh_link_chk
     // Deskewed flits into the framing stage, and the space advertised back
     input logic [N_LINKS-1:0]                          frame_in_valid,
     input logic [N_LINKS-1:0]                          frame_in_vc,
-    input logic [N_LINKS-1:0]                          frame_in_sop,
+    input logic [N_LINKS-1:0]                          frame_in_first,
     input logic [N_LINKS-1:0][N_VCS-1:0][CREDIT_W-1:0] avail,
 
-    // Buffer writes and frees
-    input logic [      N_LINKS-1:0]                   wr_valid,
-    input logic [      N_LINKS-1:0]                   wr_sop,
-    input logic [      N_LINKS-1:0]                   wr_vc,
-    input logic [      N_LINKS-1:0][RXBUF_ADDR_W-1:0] wr_addr,
-    input logic                                       free_valid,
-    input logic [   RXBUF_ID_W-1:0]                   free_buf,
-    input logic [FRAME_FLITS_W-1:0]                   free_flits
+    // Lane buffer writes and frees, and the fill of the frame records and lane shares
+    input logic [N_LINKS-1:0]                                     wr_valid,
+    input logic [N_LINKS-1:0]                                     wr_first,
+    input logic [N_LINKS-1:0]                                     wr_vc,
+    input logic [N_LINKS-1:0][RXBUF_PTR_W-1:0]                    wr_addr,
+    input logic [N_LINKS-1:0]                                     free_valid,
+    input logic [N_LINKS-1:0]                                     free_vc,
+    input logic [N_LINKS-1:0][FRAME_FLITS_W-1:0]                  free_flits,
+    input logic [N_RXBUF-1:0][RXBUF_RECORD_W-1:0]                 rec_head,
+    input logic [N_RXBUF-1:0][RXBUF_RECORD_W-1:0]                 rec_tail,
+    input logic [N_RXBUF-1:0][RXBUF_RECORD_W-1:0]                 share_head,
+    input logic [N_RXBUF-1:0][RXBUF_RECORD_W-1:0]                 share_tail,
+    input logic [N_RXBUF-1:0][(1<<RXBUF_RECORD_W)-1:0]            share_freed,
+    input logic                                                   buf_free_valid,
+    input logic [RXBUF_ID_W-1:0]                                  buf_free_buf
 );
 
   // Grouping switch pulse
@@ -146,7 +153,7 @@ module qh_link_chk
 
   for (genvar l = 0; l < N_LINKS; l++) begin : g_link
     logic [N_VCS-1:0] seen;
-    logic [N_VCS-1:0][RXBUF_ADDR_W-1:0] last_addr;
+    logic [N_VCS-1:0][RXBUF_PTR_W-1:0] last_addr;
 
     qh_hs_chk #(
         .WIDTH(FLIT_W + 4)
@@ -167,15 +174,12 @@ module qh_link_chk
     a_data_when_up :
     assert property (@(posedge clk) disable iff (!rst_n) send_data[l] |-> link_up[l]);
 
-    // Every lane of a striped path spends the credit of its first lane's buffer, and a flit goes
-    // only with the credit it is charged (35 at a start of frame, none up to the 35th flit)
-    logic [1:0] first;
-    assign first = 2'(l) & ~2'((1 << tx_mode) - 1);
-
+    // A flit goes only with the credit of its own lane that it is charged (35 for the first flit
+    // of the frame on the lane, none up to its 35th)
     a_data_has_credit :
     assert property (@(posedge clk) disable iff (!rst_n)
                      send_data[l] |->
-                     credit_left[first][lane_vc[l]] >= CREDIT_W'(charge_amount[first]));
+                     credit_left[l][lane_vc[l]] >= CREDIT_W'(charge_amount[l]));
 
     a_deskew_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) !overflow[l]);
@@ -206,11 +210,11 @@ module qh_link_chk
     a_addr_consecutive :
     assert property (@(posedge clk) disable iff (!rst_n)
                      wr_valid[l] && seen[wr_vc[l]] |->
-                     wr_addr[l] == RXBUF_ADDR_W'(last_addr[wr_vc[l]] + 1'b1));
+                     wr_addr[l] == RXBUF_PTR_W'(last_addr[wr_vc[l]] + 1'b1));
 
-    a_first_is_sop :
+    a_first_opens_share :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     wr_valid[l] && !seen[wr_vc[l]] |-> wr_sop[l]);
+                     wr_valid[l] && !seen[wr_vc[l]] |-> wr_first[l]);
 
     // Credit the peer has spent since the last restart, a frame costing FRAME_CREDIT_MIN at its
     // start and one for every flit past that many
@@ -222,7 +226,7 @@ module qh_link_chk
         received  <= '0;
         frame_pos <= '0;
       end else if (frame_in_valid[l]) begin
-        if (frame_in_sop[l]) begin
+        if (frame_in_first[l]) begin
           received[frame_in_vc[l]]  <= received[frame_in_vc[l]] + CREDIT_W'(FRAME_CREDIT_MIN);
           frame_pos[frame_in_vc[l]] <= (CHARGE_W + 1)'(1);
         end else if (frame_pos[frame_in_vc[l]] >= (CHARGE_W + 1)'(FRAME_CREDIT_MIN)) begin
@@ -237,7 +241,7 @@ module qh_link_chk
       a_no_overrun :
       assert property (@(posedge clk) disable iff (!rst_n)
                        frame_in_valid[l] && frame_in_vc[l] == 1'(v) |->
-                       occupancy[l][v] < (RXBUF_ADDR_W + 1)'(RXBUF_FLITS));
+                       occupancy[l][v] < (RXBUF_PTR_W + 1)'(RXBUF_FLITS));
 
       // What the peer may still spend is never more than the free space, because no flit costs
       // less than nothing and a start of frame costs more than one flit
@@ -248,12 +252,32 @@ module qh_link_chk
 
       a_occupancy_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       occupancy[l][v] <= (RXBUF_ADDR_W + 1)'(RXBUF_FLITS));
+                       occupancy[l][v] <= (RXBUF_PTR_W + 1)'(RXBUF_FLITS));
 
       a_free_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       free_valid && (free_buf == RXBUF_ID_W'(l * N_VCS + v)) |->
-                       (RXBUF_ADDR_W + 1)'(free_flits) <= occupancy[l][v]);
+                       free_valid[l] && free_vc[l] == 1'(v) |->
+                       (RXBUF_PTR_W + 1)'(free_flits[l]) <= occupancy[l][v]);
+
+      // The floor keeps a lane's shares and a buffer's frame records within their 16 places
+      a_share_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       wr_valid[l] && wr_first[l] && wr_vc[l] == 1'(v) |->
+                       RXBUF_RECORD_W'(share_tail[l*N_VCS+v] - share_head[l*N_VCS+v]) !=
+                       '1);
+
+      a_share_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       !share_freed[l*N_VCS+v][share_tail[l*N_VCS+v]]);
+
+      a_record_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       RXBUF_RECORD_W'(rec_tail[l*N_VCS+v] - rec_head[l*N_VCS+v]) != '1);
+
+      a_free_has_record :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       buf_free_valid && buf_free_buf == RXBUF_ID_W'(l * N_VCS + v) |->
+                       rec_tail[l*N_VCS+v] != rec_head[l*N_VCS+v]);
     end
   end
 
@@ -303,13 +327,20 @@ bind qh_link qh_link_chk u_link_chk (
     .occupancy(occ),
     .frame_in_valid(ds_valid),
     .frame_in_vc(ds_vc),
-    .frame_in_sop(ds_sop),
+    .frame_in_first(ds_first),
     .avail(avail),
-    .wr_valid(rxs.valid),
-    .wr_sop(rxs.sop),
-    .wr_vc(rxs.vc),
-    .wr_addr(rxs.addr),
-    .free_valid(rxbuf.free_valid),
-    .free_buf(rxbuf.free_buf),
-    .free_flits(rxbuf.free_flits)
+    .wr_valid(wr_valid),
+    .wr_first(wr_first),
+    .wr_vc(wr_vc),
+    .wr_addr(wr_addr),
+    .free_valid(lane_free_valid),
+    .free_vc(lane_free_vc),
+    .free_flits(lane_free_flits),
+    .rec_head(u_order.rec_head),
+    .rec_tail(u_order.rec_tail),
+    .share_head(u_order.share_head),
+    .share_tail(u_order.share_tail),
+    .share_freed(u_order.share_freed),
+    .buf_free_valid(rxbuf.free_valid),
+    .buf_free_buf(rxbuf.free_buf)
 );

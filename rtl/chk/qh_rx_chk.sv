@@ -175,7 +175,7 @@ module qh_rx_chk
                    ((PLEN_W + 1)'(plc_cmd.src_offset) + (PLEN_W + 1)'(plc_cmd.len) <=
                     (PLEN_W + 1)'(MAX_PAYLOAD)) && (plc_cmd.report == plc_cmd.last_seg));
 
-  // Frames of one buffer follow each other without a gap
+  // Frames of one buffer leave in the order of their frame records
   logic [N_RXBUF-1:0] seen;
   logic [N_RXBUF-1:0][RXBUF_ADDR_W-1:0] next_start;
   logic frame_done;
@@ -187,7 +187,9 @@ module qh_rx_chk
       seen <= '0;
     end else if (frame_done) begin
       seen[plc_cmd.buf_id] <= 1'b1;
-      next_start[plc_cmd.buf_id] <= plc_cmd.frame_start + RXBUF_ADDR_W'(plc_cmd.frame_flits);
+      next_start[plc_cmd.buf_id] <= {
+        plc_cmd.frame_start[RXBUF_ADDR_W-1:RXBUF_PTR_W] + 1'b1, RXBUF_PTR_W'(0)
+      };
     end
   end
 

@@ -86,11 +86,14 @@ package qh_pkg;
   localparam int unsigned AXIL_AW = 16;
   localparam int unsigned AXIL_DW = 32;
 
-  // Receive buffers, one per link and VC, addressed in flits
+  // Receive buffers, one per link and VC. A frame is addressed by its frame record in qh_link
+  // and its flit number, since a striped frame lies in the buffers of several lanes.
   localparam int unsigned N_RXBUF = N_LINKS * N_VCS;
   localparam int unsigned RXBUF_ID_W = 3;
   localparam int unsigned RXBUF_FLITS = 512;
-  localparam int unsigned RXBUF_ADDR_W = 9;
+  localparam int unsigned RXBUF_PTR_W = 9;
+  localparam int unsigned RXBUF_RECORD_W = 4;
+  localparam int unsigned RXBUF_ADDR_W = RXBUF_RECORD_W + RXBUF_PTR_W;
   localparam int unsigned RXBUF_RD_LAT = 2;
   localparam int unsigned CREDIT_W = 16;
 

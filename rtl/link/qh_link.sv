@@ -1,9 +1,10 @@
 // Link layer of the block: four links with credits and the initialisation handshake, lane
 // deskew, the eight receive buffers and the path grants. LINK_MODE groups the links into paths of
 // 1, 2 or 4 lanes. A path's frame stream is dealt out one flit per cycle to its lanes in turn,
-// lane 0 first, and all its flits are charged to the credit of its first lane's buffer, where the
-// receiver writes the deskewed frame. A change of grouping drains the paths and sends a marker on
-// every lane before the new grouping is used.
+// lane 0 first, and every flit is charged to the credit of the lane that carries it. The receiver
+// takes up to a word of W flits a cycle from a path and writes each flit into its own lane's
+// buffer. A change of grouping drains the paths and sends a marker on every lane before the new
+// grouping is used.
 module qh_link
   import qh_pkg::*;
 (
@@ -66,7 +67,7 @@ module qh_link
   logic [N_LINKS-1:0][CHARGE_W-1:0] charge_amount;
   logic [N_LINKS-1:0][N_VCS-1:0] has_credit;
   logic [N_LINKS-1:0][N_VCS-1:0] has_frame_credit;
-  logic [N_PATHS-1:0][CHARGE_W-1:0] tx_pos;
+  logic [N_LINKS-1:0][CHARGE_W-1:0] lane_pos;
   logic [N_LINKS-1:0][N_VCS-1:0][SCORE_W-1:0] credit_score;
   logic [N_LINKS-1:0][FLIT_W-1:0] lane_data;
   logic [N_LINKS-1:0] lane_sop;
@@ -85,7 +86,7 @@ module qh_link
   logic [N_LINKS-1:0][N_VCS-1:0][CREDIT_W-1:0] avail;
   // Read by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [N_LINKS-1:0][N_VCS-1:0][RXBUF_ADDR_W:0] occ;
+  logic [N_LINKS-1:0][N_VCS-1:0][RXBUF_PTR_W:0] occ;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [N_LINKS-1:0] ev_framing;
 
@@ -128,39 +129,30 @@ module qh_link
   always_comb begin
     for (int l = 0; l < N_LINKS; l++) begin
       logic [1:0] p;
-      logic [1:0] first;
+      logic lane_start;
       p = 2'(l) >> tx_mode;
-      first = 2'(l) & ~tx_mask;
       lane_valid[l] = path.s_valid[p] && !discard[p] && (next_lane[p] == (2'(l) & tx_mask));
       lane_data[l] = path.s_data[p];
       lane_sop[l] = path.s_sop[p];
       lane_eop[l] = path.s_eop[p];
       lane_vc[l] = path.s_vc[p];
 
-      // Credit floor: a start of frame takes the whole floor, and only flits past it need more
-      if (path.s_sop[p]) begin
-        lane_credit_ok[l] = has_frame_credit[first][path.s_vc[p]];
-      end else if (tx_pos[p] == CHARGE_W'(FRAME_CREDIT_MIN)) begin
-        lane_credit_ok[l] = has_credit[first][path.s_vc[p]];
+      // Each lane's share of a frame pays the floor at its first flit, and only flits past the
+      // floor need more
+      lane_start = path.s_sop[p] || (lane_pos[l] == '0);
+      if (lane_start) begin
+        lane_credit_ok[l] = has_frame_credit[l][path.s_vc[p]];
+      end else if (lane_pos[l] == CHARGE_W'(FRAME_CREDIT_MIN)) begin
+        lane_credit_ok[l] = has_credit[l][path.s_vc[p]];
       end else begin
         lane_credit_ok[l] = 1'b1;
       end
-    end
 
-    charge_valid = '0;
-    charge_vc = '0;
-    charge_amount = '0;
-    for (int l = 0; l < N_LINKS; l++) begin
-      logic [1:0] p;
-      logic [1:0] first;
-      p = 2'(l) >> tx_mode;
-      first = 2'(l) & ~tx_mask;
-      if (send_data[l]) begin
-        charge_valid[first] = 1'b1;
-        charge_vc[first] = path.s_vc[p];
-        if (path.s_sop[p]) charge_amount[first] = CHARGE_W'(FRAME_CREDIT_MIN);
-        else if (tx_pos[p] == CHARGE_W'(FRAME_CREDIT_MIN)) charge_amount[first] = CHARGE_W'(1);
-      end
+      charge_valid[l] = send_data[l];
+      charge_vc[l] = path.s_vc[p];
+      if (lane_start) charge_amount[l] = CHARGE_W'(FRAME_CREDIT_MIN);
+      else if (lane_pos[l] == CHARGE_W'(FRAME_CREDIT_MIN)) charge_amount[l] = CHARGE_W'(1);
+      else charge_amount[l] = '0;
     end
 
     for (int p = 0; p < N_PATHS; p++) begin
@@ -178,15 +170,10 @@ module qh_link
       next_lane <= '0;
       in_frame  <= '0;
       discard   <= '0;
-      tx_pos    <= '0;
     end else begin
       for (int p = 0; p < N_PATHS; p++) begin
-        logic cut;
-        cut = (tx_mode != '0) ? any_restart : restart[p];
-        if (take[p] && !discard[p]) begin
-          if (path.s_sop[p]) tx_pos[p] <= CHARGE_W'(1);
-          else if (tx_pos[p] != CHARGE_W'(FRAME_CREDIT_MIN)) tx_pos[p] <= tx_pos[p] + 1'b1;
-        end
+        logic swallow;
+        swallow = (tx_mode != '0) ? any_restart : restart[p];
         if (take[p]) begin
           in_frame[p]  <= !path.s_eop[p];
           next_lane[p] <= path.s_eop[p] ? '0 : (next_lane[p] + 1'b1) & tx_mask;
@@ -194,9 +181,28 @@ module qh_link
         end
 
         // A frame cut short by a peer INIT is swallowed up to its eop so that the path frees up
-        if (cut) begin
+        if (swallow) begin
           discard[p]   <= take[p] ? !path.s_eop[p] : in_frame[p];
           next_lane[p] <= '0;
+        end
+      end
+    end
+  end
+
+  // Lane positions in the frame, for the floor. A start of frame restarts every lane of its path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_pos <= '0;
+    end else begin
+      for (int l = 0; l < N_LINKS; l++) begin
+        logic [1:0] p;
+        logic [1:0] first;
+        p = 2'(l) >> tx_mode;
+        first = 2'(l) & ~tx_mask;
+        if (take[p] && !discard[p] && path.s_sop[p]) begin
+          lane_pos[l] <= (2'(l) == first) ? CHARGE_W'(1) : '0;
+        end else if (send_data[l] && (lane_pos[l] != CHARGE_W'(FRAME_CREDIT_MIN))) begin
+          lane_pos[l] <= lane_pos[l] + 1'b1;
         end
       end
     end
@@ -304,6 +310,7 @@ module qh_link
 
   // Receive side
   logic [N_LINKS-1:0] flush;
+  logic [N_LINKS-1:0] cut;
   logic [1:0] rx_mode;
   logic [N_LINKS-1:0] overflow;
   logic [N_LINKS-1:0] ds_valid;
@@ -311,10 +318,15 @@ module qh_link
   logic [N_LINKS-1:0] ds_sop;
   logic [N_LINKS-1:0] ds_eop;
   logic [N_LINKS-1:0] ds_vc;
+  logic [N_LINKS-1:0] ds_first;
+  logic [N_LINKS-1:0] ds_end;
+  logic [N_LINKS-1:0] ds_end_vc;
   logic [N_LINKS-1:0][1:0] ds_width;
 
-  // Flits held for a striped path would come out as garbage once the grouping falls back to one link
+  // Flits held for a striped path would come out as garbage once the grouping falls back to one
+  // link, and the frames open on its lanes end there
   assign flush = (rx_mode != '0 && any_restart) ? '1 : restart;
+  assign cut = (rx_mode != '0 && any_restart) ? '1 : '0;
 
   qh_link_deskew u_deskew (
       .clk       (clk),
@@ -333,6 +345,9 @@ module qh_link
       .out_sop   (ds_sop),
       .out_eop   (ds_eop),
       .out_vc    (ds_vc),
+      .out_first (ds_first),
+      .out_end   (ds_end),
+      .out_end_vc(ds_end_vc),
       .out_width (ds_width),
       .rx_mode   (rx_mode),
       .overflow  (overflow)
@@ -351,11 +366,18 @@ module qh_link
     end
   end
 
+  logic [N_LINKS-1:0] wr_valid;
+  logic [N_LINKS-1:0] wr_sop;
+  logic [N_LINKS-1:0] wr_vc;
+  logic [N_LINKS-1:0] wr_first;
+  logic [N_LINKS-1:0][RXBUF_PTR_W-1:0] wr_addr;
+  logic [N_LINKS-1:0][1:0] wr_width;
+  logic [N_LINKS-1:0] lane_free_valid;
+  logic [N_LINKS-1:0] lane_free_vc;
+  logic [N_LINKS-1:0][FRAME_FLITS_W-1:0] lane_free_flits;
+  logic [N_LINKS-1:0] cut_q;
+
   for (genvar l = 0; l < N_LINKS; l++) begin : g_frame
-    logic free_here;
-
-    assign free_here = rxbuf.free_valid && (rxbuf.free_buf[RXBUF_ID_W-1:1] == 2'(l));
-
     qh_link_frame u_frame (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -364,34 +386,84 @@ module qh_link
         .in_sop    (ds_sop[l]),
         .in_eop    (ds_eop[l]),
         .in_vc     (ds_vc[l]),
+        .in_first  (ds_first[l]),
         .in_width  (ds_width[l]),
         .restart   (restart[l]),
-        .wr_valid  (rxs.valid[l]),
+        .in_end    (ds_end[l]),
+        .in_end_vc (ds_end_vc[l]),
+        .cut       (cut[l]),
+        .wr_valid  (wr_valid[l]),
         .wr_data   (rxs.data[l]),
-        .wr_sop    (rxs.sop[l]),
+        .wr_sop    (wr_sop[l]),
         .wr_eop    (rxs.eop[l]),
-        .wr_vc     (rxs.vc[l]),
-        .wr_addr   (rxs.addr[l]),
-        .wr_width  (rxs.width_log2[l]),
-        .free_valid(free_here),
-        .free_vc   (rxbuf.free_buf[0]),
-        .free_flits(rxbuf.free_flits),
+        .wr_vc     (wr_vc[l]),
+        .wr_first  (wr_first[l]),
+        .wr_addr   (wr_addr[l]),
+        .wr_width  (wr_width[l]),
+        .free_valid(lane_free_valid[l]),
+        .free_vc   (lane_free_vc[l]),
+        .free_flits(lane_free_flits[l]),
         .avail     (avail[l]),
         .occ       (occ[l]),
         .ev_framing(ev_framing[l])
     );
   end
 
+  // The cut reaches qh_rx with the flits written before it
+  always_ff @(posedge clk) begin
+    if (!rst_n) cut_q <= '0;
+    else cut_q <= cut;
+  end
+
+  assign rxs.valid = wr_valid;
+  assign rxs.sop = wr_sop;
+  assign rxs.vc = wr_vc;
+  assign rxs.width_log2 = wr_width;
+  assign rxs.cut = cut_q;
+
+  logic [N_LINKS-1:0] rd_lane;
+  logic [N_LINKS-1:0][RXBUF_PTR_W-1:0] rd_ptr;
+  logic [N_LINKS-1:0][1:0] rd_flit_lane;
+  logic [N_LINKS-1:0][1:0] rd_flit_slot;
+
+  qh_link_order u_order (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_valid       (wr_valid),
+      .wr_sop         (wr_sop),
+      .wr_first       (wr_first),
+      .wr_vc          (wr_vc),
+      .wr_addr        (wr_addr),
+      .wr_width       (wr_width),
+      .sop_addr       (rxs.addr),
+      .free_valid     (rxbuf.free_valid),
+      .free_buf       (rxbuf.free_buf),
+      .free_flits     (rxbuf.free_flits),
+      .lane_free_valid(lane_free_valid),
+      .lane_free_vc   (lane_free_vc),
+      .lane_free_flits(lane_free_flits),
+      .rd_valid       (rxbuf.rd_valid),
+      .rd_buf         (rxbuf.rd_buf),
+      .rd_addr        (rxbuf.rd_addr),
+      .rd_lane        (rd_lane),
+      .rd_ptr         (rd_ptr),
+      .rd_flit_lane   (rd_flit_lane),
+      .rd_flit_slot   (rd_flit_slot)
+  );
+
   qh_link_rxbuf u_rxbuf (
-      .clk     (clk),
-      .wr_valid(rxs.valid),
-      .wr_vc   (rxs.vc),
-      .wr_addr (rxs.addr),
-      .wr_data (rxs.data),
-      .rd_valid(rxbuf.rd_valid),
-      .rd_buf  (rxbuf.rd_buf),
-      .rd_addr (rxbuf.rd_addr),
-      .rd_data (rxbuf.rd_data)
+      .clk         (clk),
+      .wr_valid    (wr_valid),
+      .wr_vc       (wr_vc),
+      .wr_addr     (wr_addr),
+      .wr_data     (rxs.data),
+      .rd_valid    (rxbuf.rd_valid),
+      .rd_vc       (rxbuf.rd_buf[0]),
+      .rd_lane     (rd_lane),
+      .rd_ptr      (rd_ptr),
+      .rd_flit_lane(rd_flit_lane),
+      .rd_flit_slot(rd_flit_slot),
+      .rd_data     (rxbuf.rd_data)
   );
 
   // Paths and grants

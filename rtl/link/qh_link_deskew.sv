@@ -1,8 +1,8 @@
 // Lane deskew and bundling markers. Every link pushes its data flits and markers into a small
-// FIFO, and each path takes its flits back from its lanes in the order they were striped, lane 0
-// first at every start of frame, so a late lane just holds the path until its flit arrives. A
-// marker stops its lane, and once all four lanes show a marker they are dropped together and the
-// grouping they carry takes effect.
+// FIFO, and each path takes up to a word of W flits a cycle back from its lanes in the order they
+// were dealt, from its pointer on and lane 0 first at every start of frame, so a late lane just
+// holds the path until its flit arrives. A marker stops its lane, and once all four lanes show a
+// marker they are dropped together and the grouping they carry takes effect.
 module qh_link_deskew
   import qh_pkg::*;
 #(
@@ -21,12 +21,16 @@ module qh_link_deskew
     input logic [N_LINKS-1:0]             flush,
     input logic                           mode_reset,
 
-    // One stream per path, on the index of its first lane
+    // Flits as taken, each on its own lane. first marks the first flit of the frame on its
+    // lane, and end is raised on every lane of a path in the cycle its eop is taken.
     output logic [N_LINKS-1:0]             out_valid,
     output logic [N_LINKS-1:0][FLIT_W-1:0] out_data,
     output logic [N_LINKS-1:0]             out_sop,
     output logic [N_LINKS-1:0]             out_eop,
     output logic [N_LINKS-1:0]             out_vc,
+    output logic [N_LINKS-1:0]             out_first,
+    output logic [N_LINKS-1:0]             out_end,
+    output logic [N_LINKS-1:0]             out_end_vc,
     output logic [N_LINKS-1:0][       1:0] out_width,
 
     output logic [        1:0] rx_mode,
@@ -101,56 +105,112 @@ module qh_link_deskew
     end
   end
 
-  // Path serializers
+  // Path words. A take runs from the path's pointer over lanes that show a data flit, up to the
+  // eop, and stops short of a start of frame or a change of VC so that a word holds one frame.
+  localparam int unsigned POS_W = 4;
+  localparam logic [POS_W-1:0] NO_FRAME = POS_W'(N_LINKS);
+
   logic [1:0] mask;
   logic [N_LINKS-1:0][1:0] lane_ptr;
+  logic [N_LINKS-1:0][POS_W-1:0] frame_pos;
   logic [N_LINKS-1:0] take;
-  logic [N_LINKS-1:0][1:0] take_lane;
+  logic [N_LINKS-1:0] first;
+  logic [N_LINKS-1:0] ended;
+  logic [N_LINKS-1:0] ended_vc;
+  logic [N_LINKS-1:0][1:0] ptr_next;
+  logic [N_LINKS-1:0][POS_W-1:0] pos_next;
   logic barrier;
 
   assign mask = 2'((1 << rx_mode) - 1);
   assign barrier = &at_marker;
 
   always_comb begin
-    pop = '0;
-    for (int l = 0; l < N_LINKS; l++) begin
+    take = '0;
+    first = '0;
+    ended = '0;
+    ended_vc = '0;
+    ptr_next = lane_ptr;
+    pos_next = frame_pos;
+    for (int f = 0; f < N_LINKS; f++) begin
+      logic run;
+      logic start;
+      logic lead_vc;
       logic [1:0] lane;
-      lane = 2'(l) + lane_ptr[l];
-      take_lane[l] = lane;
-      take[l] = ((2'(l) & mask) == '0) && (count[lane] != '0) && !head[lane].marker && !flush[lane];
-      if (take[l]) pop[lane] = 1'b1;
+      logic [POS_W-1:0] taken;
+      logic [POS_W-1:0] base;
+      run = ((2'(f) & mask) == '0);
+      start = 1'b0;
+      lead_vc = 1'b0;
+      taken = '0;
+      base = frame_pos[f];
+      for (int i = 0; i < N_LINKS; i++) begin
+        lane = 2'(f) + lane_ptr[f] + 2'(i);
+        if ((int'(lane_ptr[f]) + i) > int'(mask)) run = 1'b0;
+        if (count[lane] == '0 || head[lane].marker || flush[lane]) run = 1'b0;
+        if (i == 0) begin
+          start   = head[lane].sop;
+          lead_vc = head[lane].vc;
+          if (start) base = '0;
+        end else if (head[lane].sop || head[lane].vc != lead_vc) begin
+          run = 1'b0;
+        end
+        if (run) begin
+          take[lane] = 1'b1;
+          first[lane] = ((base + POS_W'(i)) < POS_W'(1 << rx_mode));
+          taken = taken + 1'b1;
+          if (head[lane].eop) begin
+            ended_vc[f] = head[lane].vc;
+            ended[f] = 1'b1;
+            run = 1'b0;
+          end
+        end
+      end
+      if (((2'(f) & mask) == '0) && take[2'(f)+lane_ptr[f]]) begin
+        ptr_next[f] = ended[f] ? '0 : (lane_ptr[f] + 2'(taken)) & mask;
+        pos_next[f] = ((base + taken) > POS_W'(N_LINKS)) ? POS_W'(N_LINKS) : base + taken;
+      end
     end
+
+    pop = take;
     if (barrier) pop = '1;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lane_ptr  <= '0;
+      frame_pos <= {N_LINKS{NO_FRAME}};
       rx_mode   <= '0;
       out_valid <= '0;
+      out_end   <= '0;
     end else begin
+      out_valid <= take;
+      lane_ptr  <= ptr_next;
+      frame_pos <= pos_next;
       for (int l = 0; l < N_LINKS; l++) begin
-        out_valid[l] <= take[l];
-        if (take[l]) lane_ptr[l] <= head[take_lane[l]].eop ? '0 : (lane_ptr[l] + 1'b1) & mask;
+        out_end[l] <= ended[2'(l)&~mask];
       end
       if (mode_reset || (|flush)) begin
-        lane_ptr <= '0;
+        lane_ptr  <= '0;
+        frame_pos <= {N_LINKS{NO_FRAME}};
       end
       if (mode_reset) begin
         rx_mode <= '0;
       end else if (barrier) begin
-        rx_mode  <= head[0].mode;
-        lane_ptr <= '0;
+        rx_mode   <= head[0].mode;
+        lane_ptr  <= '0;
+        frame_pos <= {N_LINKS{NO_FRAME}};
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < N_LINKS; l++) begin
-      out_data[l] <= head[take_lane[l]].data;
-      out_sop[l] <= head[take_lane[l]].sop;
-      out_eop[l] <= head[take_lane[l]].eop;
-      out_vc[l] <= head[take_lane[l]].vc;
+      out_data[l] <= head[l].data;
+      out_sop[l] <= head[l].sop;
+      out_eop[l] <= head[l].eop;
+      out_vc[l] <= head[l].vc;
+      out_first[l] <= first[l];
+      out_end_vc[l] <= ended_vc[2'(l)&~mask];
       out_width[l] <= rx_mode;
     end
   end

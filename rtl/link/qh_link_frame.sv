@@ -1,11 +1,13 @@
 // Framing and space of the two receive buffers (one per VC) of one link. Deskewed data flits are
 // checked against the frame rules and written at consecutive addresses, and the cumulative
 // available count that the link advertises grows with every flit freed or dropped with credit.
+// On a path of several links each lane keeps the frame rules for its own share of a frame, which
+// starts at the flit marked first and is charged like a frame of its own.
 module qh_link_frame
   import qh_pkg::*;
 #(
     // Smaller only in the formal proofs
-    parameter int unsigned BUF_FLITS = RXBUF_FLITS,
+    parameter int unsigned BUF_FLITS  = RXBUF_FLITS,
     parameter int unsigned CREDIT_MIN = FRAME_CREDIT_MIN
 ) (
     input logic clk,
@@ -16,27 +18,34 @@ module qh_link_frame
     input logic              in_sop,
     input logic              in_eop,
     input logic              in_vc,
+    input logic              in_first,
     input logic [       1:0] in_width,
     input logic              restart,
 
-    output logic                    wr_valid,
-    output logic [      FLIT_W-1:0] wr_data,
-    output logic                    wr_sop,
-    output logic                    wr_eop,
-    output logic                    wr_vc,
-    output logic [RXBUF_ADDR_W-1:0] wr_addr,
-    output logic [             1:0] wr_width,
+    // The path's frame ended on another lane, or was cut by an init on another link
+    input logic in_end,
+    input logic in_end_vc,
+    input logic cut,
+
+    output logic                   wr_valid,
+    output logic [     FLIT_W-1:0] wr_data,
+    output logic                   wr_sop,
+    output logic                   wr_eop,
+    output logic                   wr_vc,
+    output logic                   wr_first,
+    output logic [RXBUF_PTR_W-1:0] wr_addr,
+    output logic [            1:0] wr_width,
 
     input logic                     free_valid,
     input logic                     free_vc,
     input logic [FRAME_FLITS_W-1:0] free_flits,
 
-    output logic [N_VCS-1:0][  CREDIT_W-1:0] avail,
-    output logic [N_VCS-1:0][RXBUF_ADDR_W:0] occ,
-    output logic                             ev_framing
+    output logic [N_VCS-1:0][ CREDIT_W-1:0] avail,
+    output logic [N_VCS-1:0][RXBUF_PTR_W:0] occ,
+    output logic                            ev_framing
 );
 
-  localparam int unsigned OCC_W = RXBUF_ADDR_W + 1;
+  localparam int unsigned OCC_W = RXBUF_PTR_W + 1;
   localparam int unsigned COUNT_W = FRAME_FLITS_W;
 
   // Wide enough for a peer that ignores the floor and fills the buffer with 3-flit frames
@@ -46,7 +55,7 @@ module qh_link_frame
   localparam int unsigned FRAME_LIMIT = (MAX_FRAME_FLITS + N_LINKS - 1) / N_LINKS * N_LINKS;
 
   logic [N_VCS-1:0][OCC_W-1:0] occ_next;
-  logic [N_VCS-1:0][RXBUF_ADDR_W-1:0] wr_ptr;
+  logic [N_VCS-1:0][RXBUF_PTR_W-1:0] wr_ptr;
   logic [N_VCS-1:0] open;
   logic [N_VCS-1:0] skipping;
   logic [N_VCS-1:0][COUNT_W-1:0] count;
@@ -59,12 +68,14 @@ module qh_link_frame
   logic [N_VCS-1:0][HELD_W-1:0] held_next;
   logic [CHARGE_W-1:0] accept_charge;
   logic [FRAME_FLITS_W-1:0] free_charge;
+  logic [COUNT_W-1:0] limit;
 
   // Credit floor. A frame of n flits costs max(n, CREDIT_MIN), counted as it arrives and
   // given back when it is freed, so the count after an init matches what the peer will get back.
   assign free_charge = (free_flits < FRAME_FLITS_W'(CREDIT_MIN)) ?
       FRAME_FLITS_W'(CREDIT_MIN) : free_flits;
-  assign accept_charge = in_sop ? CHARGE_W'(CREDIT_MIN) : CHARGE_W'(past_floor[in_vc]);
+  assign accept_charge = in_first ? CHARGE_W'(CREDIT_MIN) : CHARGE_W'(past_floor[in_vc]);
+  assign limit = COUNT_W'(FRAME_LIMIT >> (in_width[1] ? 2'd2 : in_width));
 
   always_comb begin
     for (int v = 0; v < N_VCS; v++) begin
@@ -72,7 +83,7 @@ module qh_link_frame
       logic full;
       mine = in_valid && (in_vc == 1'(v));
       full = (occ[v] == OCC_W'(BUF_FLITS));
-      accept[v] = mine && !full && (in_sop || (open[v] && (count[v] != COUNT_W'(FRAME_LIMIT))));
+      accept[v] = mine && !full && (in_first || (open[v] && (count[v] != limit)));
       discard[v] = mine && !full && !accept[v];
       overrun[v] = mine && full;
       freed[v] = free_valid && (free_vc == 1'(v));
@@ -99,15 +110,20 @@ module qh_link_frame
         if (accept[v]) begin
           wr_ptr[v] <= wr_ptr[v] + 1'b1;
           open[v]   <= !in_eop;
-          count[v]  <= in_sop ? COUNT_W'(1) : count[v] + 1'b1;
-          if (in_sop) skipping[v] <= 1'b0;
+          count[v]  <= in_first ? COUNT_W'(1) : count[v] + 1'b1;
+          if (in_first) skipping[v] <= 1'b0;
         end
+        if (in_end && (in_end_vc == 1'(v))) open[v] <= 1'b0;
         // Dropped flits keep their place in the frame, so those inside the floor stay free
         if (discard[v]) begin
           open[v] <= 1'b0;
           skipping[v] <= 1'b1;
           if (!past_floor[v]) count[v] <= count[v] + 1'b1;
         end
+
+        // The peer did not restart this link, so its place count goes on for the flits it
+        // still sends of the cut frame
+        if (cut) open[v] <= 1'b0;
 
         // The peer restarts from zero, so we advertise only the space not yet freed
         if (restart) begin
@@ -138,6 +154,7 @@ module qh_link_frame
     wr_sop <= in_sop;
     wr_eop <= in_eop;
     wr_vc <= in_vc;
+    wr_first <= in_first;
     wr_addr <= wr_ptr[in_vc];
     wr_width <= in_width;
   end

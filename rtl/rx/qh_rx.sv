@@ -48,10 +48,9 @@ module qh_rx
   /* verilator lint_off UNUSEDSIGNAL */
   logic [N_LINKS-1:0][1:0] cap_hdr_width;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [N_LINKS-1:0] cap_opd;
+  logic [N_LINKS-1:0][1:0] cap_opd;
   logic [N_LINKS-1:0][LOCAL_W-1:0] cap_opd_slot;
-  logic [N_LINKS-1:0] cap_opd_hi;
-  logic [N_LINKS-1:0][FLIT_W-1:0] cap_opd_data;
+  logic [N_LINKS-1:0][1:0][FLIT_W-1:0] cap_opd_data;
   logic [N_LINKS-1:0] cap_end;
   logic [N_LINKS-1:0][LOCAL_W-1:0] cap_end_slot;
   logic [N_LINKS-1:0] cap_end_crc_ok;
@@ -88,6 +87,47 @@ module qh_rx
   logic [N_RXBUF-1:0] older_queued;
   logic chain_hold;
 
+  // A path's flits are taken from its lanes in order, from the first valid lane on
+  logic [N_LINKS-1:0] word_valid;
+  logic [N_LINKS-1:0][1:0] word_flits;
+  logic [N_LINKS-1:0][N_LINKS-1:0][FLIT_W-1:0] word_data;
+  logic [N_LINKS-1:0] word_sop;
+  logic [N_LINKS-1:0] word_eop;
+  logic [N_LINKS-1:0] word_vc;
+  logic [N_LINKS-1:0][RXBUF_ADDR_W-1:0] word_addr;
+
+  always_comb begin
+    for (int l = 0; l < N_LINKS; l++) begin
+      logic [1:0] mask;
+      logic [1:0] lead;
+      logic run;
+      mask = rxs.width_log2[l][1] ? 2'd3 : {1'b0, rxs.width_log2[l][0]};
+      lead = 2'(l);
+      for (int i = N_LINKS - 1; i >= 0; i--) begin
+        if (i <= int'(mask) && rxs.valid[2'(l+i)]) lead = 2'(l + i);
+      end
+      word_valid[l] = 1'b0;
+      word_flits[l] = '0;
+      word_data[l] = '0;
+      word_eop[l] = 1'b0;
+      run = ((2'(l) & mask) == '0);
+      for (int i = 0; i < N_LINKS; i++) begin
+        logic [1:0] lane;
+        lane = lead + 2'(i);
+        if ((int'(lead) + i) > (l + int'(mask)) || !rxs.valid[lane]) run = 1'b0;
+        if (run) begin
+          word_valid[l] = 1'b1;
+          word_flits[l] = 2'(i);
+          word_data[l][i] = rxs.data[lane];
+          word_eop[l] = rxs.eop[lane];
+        end
+      end
+      word_sop[l]  = rxs.sop[lead];
+      word_vc[l]   = rxs.vc[lead];
+      word_addr[l] = rxs.addr[lead];
+    end
+  end
+
   for (genvar l = 0; l < N_LINKS; l++) begin : g_cap
     qh_rx_capture #(
         .SLOTS(LINK_SLOTS),
@@ -95,13 +135,15 @@ module qh_rx
     ) u_capture (
         .clk             (clk),
         .rst_n           (rst_n),
-        .in_valid        (rxs.valid[l]),
-        .in_data         (rxs.data[l]),
-        .in_sop          (rxs.sop[l]),
-        .in_eop          (rxs.eop[l]),
-        .in_vc           (rxs.vc[l]),
-        .in_addr         (rxs.addr[l]),
+        .in_valid        (word_valid[l]),
+        .in_flits        (word_flits[l]),
+        .in_data         (word_data[l]),
+        .in_sop          (word_sop[l]),
+        .in_eop          (word_eop[l]),
+        .in_vc           (word_vc[l]),
+        .in_addr         (word_addr[l]),
         .in_width        (rxs.width_log2[l]),
+        .in_cut          (rxs.cut[l]),
         .new_valid       (cap_new[l]),
         .new_slot        (cap_new_slot[l]),
         .hdr_valid       (cap_hdr[l]),
@@ -111,7 +153,6 @@ module qh_rx
         .hdr_width       (cap_hdr_width[l]),
         .opd_valid       (cap_opd[l]),
         .opd_slot        (cap_opd_slot[l]),
-        .opd_hi          (cap_opd_hi[l]),
         .opd_data        (cap_opd_data[l]),
         .end_valid       (cap_end[l]),
         .end_slot        (cap_end_slot[l]),
@@ -546,7 +587,9 @@ module qh_rx
       end
 
       s = {LINK_W'(l), cap_opd_slot[l]};
-      if (cap_opd[l]) slot_operands[s][cap_opd_hi[l]] <= cap_opd_data[l];
+      for (int k = 0; k < 2; k++) begin
+        if (cap_opd[l][k]) slot_operands[s][k] <= cap_opd_data[l][k];
+      end
 
       s = {LINK_W'(l), cap_end_slot[l]};
       if (cap_end[l]) begin

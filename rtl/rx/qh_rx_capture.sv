@@ -3,6 +3,7 @@
 // no packet slot waits in the buffer with its credit held, and once it has closed and a slot is
 // free its header and first payload flits are read back from the buffer and handed over with the
 // end status kept in its entry. The CRC runs on the link rather than per VC because a link carries one frame at a time.
+// A striped path brings up to four flits of one frame a cycle, which are taken in frame order.
 module qh_rx_capture
   import qh_pkg::*;
 #(
@@ -13,14 +14,17 @@ module qh_rx_capture
     input logic clk,
     input logic rst_n,
 
-    // Flits as qh_link writes them
-    input logic                    in_valid,
-    input logic [      FLIT_W-1:0] in_data,
-    input logic                    in_sop,
-    input logic                    in_eop,
-    input logic                    in_vc,
-    input logic [RXBUF_ADDR_W-1:0] in_addr,
-    input logic [             1:0] in_width,
+    // Flits as qh_link writes them, in_flits + 1 of them from in_data[0] on. Only the first can be
+    // a start of frame and only the last an end.
+    input logic                                in_valid,
+    input logic [             1:0]             in_flits,
+    input logic [     N_LINKS-1:0][FLIT_W-1:0] in_data,
+    input logic                                in_sop,
+    input logic                                in_eop,
+    input logic                                in_vc,
+    input logic [RXBUF_ADDR_W-1:0]             in_addr,
+    input logic [             1:0]             in_width,
+    input logic                                in_cut,
 
     // Slot taken at sop
     output logic              new_valid,
@@ -34,10 +38,9 @@ module qh_rx_capture
     output logic    [       1:0] hdr_width,
 
     // First two payload flits, the operands of a read or atomic request
-    output logic              opd_valid,
-    output logic [SLOT_W-1:0] opd_slot,
-    output logic              opd_hi,
-    output logic [FLIT_W-1:0] opd_data,
+    output logic [       1:0]             opd_valid,
+    output logic [SLOT_W-1:0]             opd_slot,
+    output logic [       1:0][FLIT_W-1:0] opd_data,
 
     // Frame ended by its eop. A frame cut short by the next sop gets no end and stays unended.
     output logic                     end_valid,
@@ -95,20 +98,28 @@ module qh_rx_capture
   } entry_e;
 
   // Input register
-  logic                    valid_q;
-  logic [      FLIT_W-1:0] data_q;
-  logic                    sop_q;
-  logic                    eop_q;
-  logic                    vc_q;
-  logic [RXBUF_ADDR_W-1:0] addr_q;
-  logic [             1:0] width_q;
+  logic                                valid_q;
+  logic                                cut_q;
+  logic [             1:0]             flits_q;
+  logic [     N_LINKS-1:0][FLIT_W-1:0] data_q;
+  logic                                sop_q;
+  logic                                eop_q;
+  logic                                vc_q;
+  logic [RXBUF_ADDR_W-1:0]             addr_q;
+  logic [             1:0]             width_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) valid_q <= 1'b0;
-    else valid_q <= in_valid;
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+      cut_q   <= 1'b0;
+    end else begin
+      valid_q <= in_valid;
+      cut_q   <= in_cut;
+    end
   end
 
   always_ff @(posedge clk) begin
+    flits_q <= in_flits;
     data_q <= in_data;
     sop_q <= in_sop;
     eop_q <= in_eop;
@@ -178,6 +189,8 @@ module qh_rx_capture
   // Flit decode
   logic [PTR_W-1:0] last;
   logic [FRAME_FLITS_W-1:0] index;
+  logic [FRAME_FLITS_W-1:0] word_flits;
+  logic [FRAME_FLITS_W-1:0] base;
   logic last_ready;
   logic full;
   logic merge;
@@ -188,9 +201,15 @@ module qh_rx_capture
   logic extend;
   logic closing;
   logic cut;
-  logic [FLIT_W-1:0] crc_data;
+  logic word_slotted;
+  logic hdr_now;
+  logic [1:0] opd_now;
+  logic [1:0][FLIT_W-1:0] opd_flit;
+  logic [N_LINKS:0][31:0] crc_chain;
+  logic [31:0] crc_before_last;
   logic [31:0] crc_next;
   logic crc_ok;
+  logic [N_VCS-1:0] open_next;
 
   always_comb begin
     // Entries from the head up to wait_ptr are settled, the rest wait
@@ -198,6 +217,7 @@ module qh_rx_capture
 
     last = tail_ptr[vc_q] - 1'b1;
     index = entry_flits[vc_q][last];
+    word_flits = FRAME_FLITS_W'(flits_q) + 1'b1;
     last_ready = (entry_state[vc_q][last] == ENTRY_READY);
     full = (count[vc_q] == CNT_W'(DEPTH));
 
@@ -216,10 +236,39 @@ module qh_rx_capture
       older_queued[v] = (older[v] != '0);
     end
 
-    crc_data = data_q;
-    if (sop_q) crc_data[HDR_CMARK_BIT] = 1'b0;
-    crc_next = crc32_step128(sop_q ? CRC_INIT : crc, crc_data);
-    crc_ok   = (~crc == data_q[31:0]);
+    // Header and operands by their place in the frame
+    base = sop_q ? '0 : index;
+    word_slotted = push_slotted || (extend && last_ready);
+    hdr_now = word_slotted && (base <= FRAME_FLITS_W'(1)) && (base + word_flits > FRAME_FLITS_W'(1));
+    for (int k = 0; k < 2; k++) begin
+      logic [FRAME_FLITS_W-1:0] at;
+      at = FRAME_FLITS_W'(HDR_FLITS + k);
+      opd_now[k] = word_slotted && (base <= at) && (base + word_flits > at);
+      opd_flit[k] = data_q[2'(at-base)];
+    end
+
+    // The CRC runs over every flit but the trailer
+    begin
+      logic [31:0] c;
+      c = sop_q ? CRC_INIT : crc;
+      for (int i = 0; i < N_LINKS; i++) begin
+        logic [FLIT_W-1:0] d;
+        d = data_q[i];
+        if (i == 0 && sop_q) d[HDR_CMARK_BIT] = 1'b0;
+        crc_chain[i] = c;
+        c = crc32_step128(c, d);
+      end
+      crc_chain[N_LINKS] = c;
+    end
+    crc_next = crc_chain[3'(flits_q)+3'd1];
+    crc_before_last = (flits_q == '0) ? crc : crc_chain[flits_q];
+    crc_ok = (~crc_before_last == data_q[flits_q][31:0]);
+
+    open_next = open;
+    if (valid_q) begin
+      if (sop_q) open_next[vc_q] = !eop_q;
+      else if (open[vc_q] && eop_q) open_next[vc_q] = 1'b0;
+    end
   end
 
   // Read-back of waiting frames, one at a time. The slot is taken once the frame has closed.
@@ -293,13 +342,12 @@ module qh_rx_capture
         end
       end
 
+      // A cut closes the frames open after this cycle's flits
+      open <= cut_q ? '0 : open_next;
       if (valid_q) begin
         if (sop_q) begin
-          open[vc_q] <= !eop_q;
           broken[vc_q] <= 1'b0;
-          first_flit[vc_q] <= data_q;
-        end else if (open[vc_q] && eop_q) begin
-          open[vc_q] <= 1'b0;
+          first_flit[vc_q] <= data_q[0];
         end
 
         // The other VC's open frame lost its place in the link CRC
@@ -340,7 +388,7 @@ module qh_rx_capture
           push_slotted ? ENTRY_READY : ENTRY_WAIT;
       entry_slot[vc_q][tail_ptr[vc_q]] <= slot_free;
       entry_start[vc_q][tail_ptr[vc_q]] <= addr_q;
-      entry_flits[vc_q][tail_ptr[vc_q]] <= FRAME_FLITS_W'(1);
+      entry_flits[vc_q][tail_ptr[vc_q]] <= word_flits;
       entry_width[vc_q][tail_ptr[vc_q]] <= width_q;
       entry_closed[vc_q][tail_ptr[vc_q]] <= eop_q;
       entry_ended[vc_q][tail_ptr[vc_q]] <= eop_q;
@@ -349,13 +397,19 @@ module qh_rx_capture
     end
     if (cut) entry_closed[vc_q][last] <= 1'b1;
     if (merge || extend) begin
-      entry_flits[vc_q][last] <= index + 1'b1;
+      entry_flits[vc_q][last] <= index + word_flits;
     end
     if (extend && eop_q) begin
       entry_closed[vc_q][last] <= 1'b1;
       entry_ended[vc_q][last]  <= 1'b1;
       entry_crc_ok[vc_q][last] <= crc_ok;
       entry_broken[vc_q][last] <= broken[vc_q];
+    end
+
+    for (int v = 0; v < N_VCS; v++) begin
+      if (cut_q && open_next[v]) begin
+        entry_closed[v][(push&&(vc_q==1'(v)))?tail_ptr[v] : PTR_W'(tail_ptr[v]-1'b1)] <= 1'b1;
+      end
     end
 
     // The entry counts as slotted from the cycle the slot table holds its frame
@@ -380,15 +434,14 @@ module qh_rx_capture
     if (!rst_n) begin
       new_valid <= 1'b0;
       hdr_valid <= 1'b0;
-      opd_valid <= 1'b0;
+      opd_valid <= '0;
       end_valid <= 1'b0;
       late_valid <= 1'b0;
       ev_busy <= 1'b0;
     end else begin
       new_valid <= push_slotted;
-      hdr_valid <= extend && last_ready && (index == FRAME_FLITS_W'(1));
-      opd_valid <= extend && last_ready &&
-          ((index == FRAME_FLITS_W'(HDR_FLITS)) || (index == FRAME_FLITS_W'(HDR_FLITS + 1)));
+      hdr_valid <= hdr_now;
+      opd_valid <= opd_now;
       end_valid <= closing && (sop_q ? push_slotted : last_ready);
       late_valid <= fetch_data_valid && (fetch_state == FETCH_WAIT);
       ev_busy <= merge || push_drop;
@@ -397,18 +450,17 @@ module qh_rx_capture
 
   always_ff @(posedge clk) begin
     new_slot <= slot_free;
-    hdr_slot <= entry_slot[vc_q][last];
+    hdr_slot <= sop_q ? slot_free : entry_slot[vc_q][last];
     hdr_vc <= vc_q;
-    hdr <= qh_hdr_t'({data_q, first_flit[vc_q]});
-    hdr_width <= entry_width[vc_q][last];
-    opd_slot <= entry_slot[vc_q][last];
-    opd_hi <= (index != FRAME_FLITS_W'(HDR_FLITS));
-    opd_data <= data_q;
+    hdr <= sop_q ? qh_hdr_t'({data_q[1], data_q[0]}) : qh_hdr_t'({data_q[0], first_flit[vc_q]});
+    hdr_width <= sop_q ? width_q : entry_width[vc_q][last];
+    opd_slot <= sop_q ? slot_free : entry_slot[vc_q][last];
+    opd_data <= opd_flit;
 
     end_slot <= sop_q ? slot_free : entry_slot[vc_q][last];
     end_crc_ok <= crc_ok;
     end_broken <= !sop_q && broken[vc_q];
-    end_flits <= sop_q ? FRAME_FLITS_W'(1) : index + 1'b1;
+    end_flits <= sop_q ? word_flits : index + word_flits;
 
     late_slot <= fetch_slot;
     late_vc <= fetch_vc;

@@ -17,6 +17,7 @@ module tb_qh_link;
     int unsigned vc;
     int unsigned start;
     int unsigned flits;
+    int unsigned width_log2;
     logic [FLIT_W-1:0] data[$];
   } held_t;
 
@@ -198,7 +199,6 @@ module tb_qh_link;
   bit pending_model[SIDES][N_LINKS];
   bit restarting[SIDES][N_LINKS];
   bit fresh[SIDES][N_LINKS];
-  int unsigned lane_mode[SIDES][N_LINKS];
   int unsigned grace_until[SIDES];
   logic [CREDIT_W-1:0] limit_model[SIDES][N_LINKS][N_VCS];
   logic [CREDIT_W-1:0] sent_model[SIDES][N_LINKS][N_VCS];
@@ -225,7 +225,6 @@ module tb_qh_link;
       pending_model[s][l] = 1'b1;
       restarting[s][l] = 1'b0;
       fresh[s][l] = 1'b0;
-      lane_mode[s][l] = 0;
       for (int v = 0; v < N_VCS; v++) sent_model[s][l][v] = '0;
     end
   endtask
@@ -246,7 +245,6 @@ module tb_qh_link;
             restarting[s][l] = 1'b1;
             fresh[s][l] = 1'b0;
             // The whole side falls back to one-link paths within a few cycles
-            for (int k = 0; k < N_LINKS; k++) lane_mode[s][k] = 0;
             grace_until[s] = cycle + 4;
           end else if (c.kind == CTRL_INIT_ACK) begin
             pending_model[s][l] = 1'b0;
@@ -271,21 +269,18 @@ module tb_qh_link;
             restarting[s][l] = 1'b0;
             for (int v = 0; v < N_VCS; v++) sent_model[s][l][v] = '0;
           end else if (tx_ctrl[s][l] && c.kind == CTRL_MARKER) begin
-            lane_mode[s][l] = c.mode;
             markers_seen++;
           end else if (!tx_ctrl[s][l]) begin
             int unsigned v;
-            int unsigned first;
             v = tx_vc[s][l];
-            first = l & ~((1 << lane_mode[s][l]) - 1);
-            if (!restarting[s][l] && !restarting[s][first] && cycle > grace_until[s]) begin
-              if (pending_model[s][first] || !fresh[s][first] ||
-                  (CREDIT_W'(limit_model[s][first][v] - sent_model[s][first][v]) == '0)) begin
-                $display("ERROR: side %0d lane %0d buffer %0d vc %0d: data flit without credit",
-                         s, l, first, v);
+            // Every lane of a striped path spends its own credit
+            if (!restarting[s][l] && cycle > grace_until[s]) begin
+              if (pending_model[s][l] || !fresh[s][l] ||
+                  (CREDIT_W'(limit_model[s][l][v] - sent_model[s][l][v]) == '0)) begin
+                $display("ERROR: side %0d lane %0d vc %0d: data flit without credit", s, l, v);
                 errors++;
               end
-              sent_model[s][first][v] = sent_model[s][first][v] + 1'b1;
+              sent_model[s][l][v] = sent_model[s][l][v] + 1'b1;
               checked_flits++;
             end
           end
@@ -450,34 +445,40 @@ module tb_qh_link;
     got_frames[s]++;
   endtask
 
+  // A path's flits of a cycle are on its lanes in frame order, each in its own lane's buffer
   always @(posedge clk) begin
     for (int s = 0; s < SIDES; s++) begin
       if (!rst_n[s]) continue;
-      for (int l = 0; l < N_LINKS; l++) begin
-        if (vrxs[s].valid[l]) begin
+      for (int k = 0; k < N_LINKS; k++) begin
+        int unsigned l;
+        int unsigned w;
+        w = (vrxs[s].width_log2[k] >= 2) ? 2 : vrxs[s].width_log2[k];
+        l = k & ~((1 << w) - 1);
+        if (vrxs[s].valid[k]) begin
           int unsigned v;
-          v = vrxs[s].vc[l];
-          if (vrxs[s].sop[l]) begin
+          v = vrxs[s].vc[k];
+          if (vrxs[s].sop[k]) begin
             if (is_open[s][l][v]) close_frame(s, l, v, 1'b0);
             open_frame[s][l][v].link = l;
             open_frame[s][l][v].vc = v;
-            open_frame[s][l][v].start = vrxs[s].addr[l];
+            open_frame[s][l][v].start = vrxs[s].addr[k];
             open_frame[s][l][v].flits = 0;
+            open_frame[s][l][v].width_log2 = w;
             open_frame[s][l][v].data.delete();
             is_open[s][l][v] = 1'b1;
           end
           if (!is_open[s][l][v]) begin
-            $display("ERROR: side %0d link %0d vc %0d: flit outside a frame", s, l, v);
+            $display("ERROR: side %0d link %0d vc %0d: flit outside a frame", s, k, v);
             errors++;
           end else begin
-            open_frame[s][l][v].data.push_back(vrxs[s].data[l]);
+            open_frame[s][l][v].data.push_back(vrxs[s].data[k]);
             open_frame[s][l][v].flits++;
-            occupancy_model[s][l*N_VCS+v]++;
-            if (occupancy_model[s][l*N_VCS+v] > RXBUF_FLITS) begin
-              $display("ERROR: side %0d buffer %0d overrun", s, l * N_VCS + v);
+            occupancy_model[s][k*N_VCS+v]++;
+            if (occupancy_model[s][k*N_VCS+v] > RXBUF_FLITS) begin
+              $display("ERROR: side %0d buffer %0d overrun", s, k * N_VCS + v);
               errors++;
             end
-            if (vrxs[s].eop[l]) close_frame(s, l, v, 1'b1);
+            if (vrxs[s].eop[k]) close_frame(s, l, v, 1'b1);
           end
         end
       end
@@ -528,7 +529,10 @@ module tb_qh_link;
         vrxbuf[s].free_valid = 1'b1;
         vrxbuf[s].free_buf   = RXBUF_ID_W'(b);
         vrxbuf[s].free_flits = FRAME_FLITS_W'(h.flits);
-        occupancy_model[s][b] -= h.flits;
+        for (int j = 0; j < (1 << h.width_log2); j++) begin
+          occupancy_model[s][(h.link + j) * N_VCS + h.vc] -=
+              (h.flits + (1 << h.width_log2) - 1 - j) >> h.width_log2;
+        end
         @(negedge clk);
         vrxbuf[s].free_valid = 1'b0;
       end

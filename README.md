@@ -43,7 +43,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   staging and keeps four chunks of the 36 KB staging buffer for resends. Frames carry CRC-32 (zlib
   polynomial, congestion mark taken as zero).
 - Four links grouped by `LINK_MODE` into four paths of one link, two of two or one of four, with
-  byte striping and lane deskew on paths of several links. A grouping change takes effect through
+  byte striping and lane deskew on paths of several links. Every lane keeps its own credit and
+  buffer for its share of a striped frame, and the receiver takes a word of up to `W` flits a
+  cycle from a path. A grouping change takes effect through
   markers while traffic drains, and each marker carries its link number modulo the new width as
   its lane. Senders start new path chains after it, and a receiver holds its chain checks until
   the frames queued at its own switch have left their buffers. Sprayed
@@ -164,7 +166,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Target | Required | Measured | Where |
 |---|---|---|---|
 | Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 193.3, 190.6, 191.3, 190.4 and 192.5 Gb/s on five seeds with page-aligned writes of one packet, and 187.8 Gb/s with 64 KB writes from random source offsets (a miss) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
-| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.4 Gb/s against 190.8 Gb/s (26.4 %), and 100.0 Gb/s against 189.0 Gb/s (52.9 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
+| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.2 Gb/s against 190.8 Gb/s (26.3 %), and 100.4 Gb/s against 189.0 Gb/s (53.1 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 191.3 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 38 resent for 34 lost (30 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
@@ -432,17 +434,14 @@ Targets and timing:
   the macro models it instantiates 8 x 128x64, 88 x 32x46 and 1 x 64x64 (199,168 macro bits),
   while its netlist, synthesized twice on this tree, keeps 171,648. qh_reseq holds 258,048 data
   bits, of which its owed-NAK places are 31,232 and the builder's copy of the entry state 33,024.
-- Striped paths still take one flit a cycle from qh_tx and charge and fill the buffer of their
-  first link, against the specification's `W` flits a cycle and per-lane buffers: 50.4 Gb/s
-  against 190.8 Gb/s (26.4 %) in `throughput_striped` seed 99 and 100.0 Gb/s against 189.0 Gb/s
-  (52.9 %) in `throughput_2x2` seed 146. A per-lane trial (flit k of a frame charged to and
-  written into lane k mod W) passed `lane_skew` 151, `lane_padding` 152 and `throughput` 71, but
-  sent a lost NAK in `mode_cycle` 147 after the first switch to two-link paths, so it was not
-  merged. The word streams out of qh_tx, the CRC over `W` lanes and the deskew of `W` flits a
-  cycle are not built. Per-lane buffers are not built either. They need a base address per lane
-  for every frame and credit given back in write order on each lane, because after a grouping
-  change one lane buffer holds frames of two order queues, which are freed in any order
-  (microarchitecture, qh_link).
+- Striped paths still send one flit a cycle from qh_tx, against the specification's `W` flits a
+  cycle: 50.2 Gb/s against 190.8 Gb/s (26.3 %) in `throughput_striped` seed 99 and 100.4 Gb/s
+  against 189.0 Gb/s (53.1 %) in `throughput_2x2` seed 146. The word streams out of qh_tx, the
+  transmit CRC over `W` lanes and the credit flits of a wide path sent on all its lanes at once
+  are not built. Charging per lane, the per-lane buffers and the receive side's `W` flits a cycle
+  are built and pass `stripe_partner` seeds 511 to 518, where the switch sends a word a cycle.
+- The frame-record and lane-share lookups of qh_link_order sit on the buffer read path and on the
+  path from a free to the credit count, and have not been through synthesis on this tree.
 - One ring takes a send every 38.5 cycles against 4 (`ring_send_rate` seed 324). A fabric trace
   shows each sender launching a frame only every 50 to 100 cycles while it waits for
   acknowledgments, so the limit is on the sending side (read from the trace, not profiled).
@@ -486,10 +485,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 - `ring_send_rate` seed 324: the target above.
 - `throughput_striped` seed 99 and `throughput_2x2` seed 146: the striped paths above.
-- `lane_credit_stall` 150, `lane_skew` 151 and `lane_padding` 152: a striped path still charges
-  and fills the buffer of its first link. `lane_credit_stall` also holds one lane's credit for
-  6,000 cycles, longer than `RETRY_TIMEOUT` (4,096), so the timer resends two packets there even
-  with per-lane credit.
 - `link_down_pinned` seed 408: the switch port of link 1 of node 0 restarts and withholds its
   credit for 20,000 cycles, while the other connections write from a 4 MB source at random
   offsets. Most of node 0's packets then miss the 256-entry TLB (903 of 1,202 in a traced run), so
@@ -498,12 +493,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   entries (conn 1112 keeps 4 of the 8 for the whole outage), and the other connections fall to
   12,917 bytes per 1,000 cycles with a lowest window of 7,666, against the test's 90 % and 50 %.
   The same test with a 1 MB source (`+src_kb=1024`, seeds 412 and 413) passes.
-- `stripe_partner` seeds 511 to 518: against a switch that charges every flit to its own link
-  and sends a word of `W` flits a cycle, `a_deskew_no_overflow` fires on one of links 1 to 3
-  between cycles 1,860 and 2,280, on two paths of two links and on one path of four, with the
-  lanes in step or skewed by up to 16 cycles. The grouping change, init and credit balance
-  phases after it are not reached on this tree. With one-link paths (`+stripe_width=0`, not a
-  listed run) the same partner passes the credit balance, also after an init.
 - Unit testbench reseq seed 46: the mark given on path 2 of conn 0145 (entry 20) at cycle 42,582,
   in the phase with `ack_timer` 60, arms the entry's timer in the cycle after, but the timer never
   fires and no acknowledgment of that connection goes out before the testbench's limit at
@@ -613,20 +602,26 @@ Other weaknesses:
 - A send waiting for its slot number in qh_place holds every placement command behind it, and
   when a third busy ring has to take a stream, that wait is one host round trip.
 - A frame whose start-of-frame mark is lost on the wire keeps its 35-credit floor charged until
-  the next init, and a peer that breaks the credit floor leaks credit until the next init.
+  the next init, and a peer that breaks the credit floor leaks credit until the next init. A peer
+  that breaks the floor far enough to fill a buffer's 16-frame order queue makes qh_rx merge
+  frames into one dropped entry, and the frame records of qh_link_order then no longer match the
+  frees of that buffer, so its reads and credit stay wrong until reset (found by reasoning, not
+  seen in a test).
+- A data flit dropped on a full lane buffer of a striped path leaves a hole in its frame. The
+  frame fails its CRC, but qh_rx skips the flits of that word after the hole, so the frame's free
+  no longer matches what each lane holds and the credit of those lanes drifts (found by
+  reasoning, not seen in a test). A correct peer never fills a buffer.
 - A packet lost just before a switch of the receiver's grouping, whose chained successor is
   checked during the chain hold that follows, is left to the sender's timer. How long the holds
   of `mode_cycle` last was not measured.
 - An init empties the deskew FIFOs of a striped receive grouping of the flits that arrived before
   it. With skew between the links, a one-link frame that a restarted peer sends on another link
   and that arrives ahead of its init loses its first flits there and is left to the sender's
-  timer. Flits of the old grouping that arrive after the init on a link other than the first of
-  their path are orphans on that link. When the last frame that link took on its own was 35 flits
-  or longer, each of them returns a credit on that link which the peer charged to the first link
-  (both found by reasoning, not seen in a test).
-- A frame cut short by an init stays open in its order queue of `qh_rx` until the next frame on
-  its link and VC closes it, and a chain hold that counted it lasts as long. Losses in that time
-  are left to the sender's timer (found by reasoning, not seen in a test).
+  timer (found by reasoning, not seen in a test).
+- A frame cut short by an init on a one-link path stays open in its order queue of `qh_rx` until
+  the next frame on its link and VC closes it, and a chain hold that counted it lasts as long.
+  Losses in that time are left to the sender's timer (found by reasoning, not seen in a test). On
+  a striped grouping the init ends the open frames at once.
 - A refused PSN keeps a refused mark, so a lost resend of it is recovered only by the timer. A
   record of a busy refusal expires after 12,288 to 16,384 cycles.
 - Paced connections beyond eight wait for a pace entry.
