@@ -364,12 +364,49 @@ messages. Claims go to the oldest translated packet, except that packets of one 
 order. Without that rule a later packet that had all of its data would wait at launch for an
 earlier one of its message, while holding the chunks the earlier one needs.
 
-A pinned connection keeps its new packets in admission order across its messages as well, both
-for the claim and for the launch. A packet of a later message that left while an earlier one was
-still reading its payload would keep the retry timer running. If the grouping then dropped the
-path, the timer would resend the earlier PSN, and once the path came back both that resend and
-the original in its slot would leave. Resends and response packets are not part of this order,
-and packets of sprayed connections may still overtake each other between messages.
+A pinned connection keeps its new packets in admission order across its messages as well for
+the claim. A packet of a later message that left while an earlier one was still reading its
+payload would keep the retry timer running. If the grouping then dropped the path, the timer
+would resend the earlier PSN, and once the path came back both that resend and the original in
+its slot would leave.
+
+Faults found by the requester
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write whose translation or payload read fails puts its connection in error, and no later WQE of
+the connection may leave after it. Three rules keep that order.
+
+1. A message starts only once every earlier message of its connection has left the intake and
+   every new packet of the connection has claimed its chunks. The translation of those packets
+   is then done, so a key, domain, right or bounds fault is reported to ``qh_rel`` before the
+   next start, and the packets of a later message are always younger in the slot table than
+   those of an earlier one.
+2. A new packet launches only once every older new packet of its connection has all of its
+   data, so a read error is known before anything later leaves. Packets of a sprayed connection
+   that have their data may still leave in any order, and resends and response packets are not
+   held.
+3. The kill of the failing message also dooms every younger new packet of its connection and
+   cancels every other entry of the connection in the intake.
+
+A doomed packet never launches. The doomed messages are killed in turn, one a cycle like any
+kill, but without a local error, and such a kill gives back the message's pin when its last
+packet is in a slot. A cancelled entry asks for no more admissions, drops the admission answers
+still in flight and then leaves like a flushed work item, giving back its pin and window. That
+also covers a start that was on its way to ``qh_rel`` when the fault was found and is answered
+with PSNs. ``qh_rel`` completes all of these WQEs with status 3, because the connection is in
+error by the time their turn comes. A killed packet that still owes its window a copy claims its
+chunk and makes the copy before its slot is freed, since the window would otherwise stay busy.
+
+For example, W0 (100 bytes), W1 (300 bytes with a bad ``lkey``) and W2 (100 bytes) of one
+connection are rung with one doorbell. W1 starts once W0's packet has claimed. W1's packet fails
+its translation, never claims and is killed, and the local error reaches ``qh_rel`` while W2 still
+waits in the intake, so W2's start is answered with a flush. If instead the last packet of a
+three-packet W0 gets SLVERR on a payload beat, W1 may already have started and its packet may be
+ready, but it waits at launch behind W0's last packet. The kill of W0 dooms it, and W1 and W2
+complete with status 3 without leaving.
+
+A resend is not part of this order. When a resend fails its read, the later messages are stopped
+only where they are still in the intake or younger than the resend in the slot table.
 
 ========================================================= =====================================
 Step (``qh_rel`` free, translation hit)                   Cycle

@@ -140,6 +140,20 @@ module qh_tx_chk
     input logic                    done_err,
     input logic                    rsp_start,
 
+    // Connection order of new packets, and the local errors that stop a connection
+    input logic                                fill_valid,
+    input logic       [        SLOT_W-1:0]     fill_slot,
+    input logic       [         SLOTS-1:0]     slot_free,
+    input logic       [         SLOTS-1:0]     slot_fetching,
+    input logic       [         SLOTS-1:0]     slot_claimed,
+    input logic       [          MSGS-1:0]     entry_free,
+    input logic       [          MSGS-1:0]     entry_unstarted,
+    input qh_tx_msg_t [          MSGS-1:0]     entry_msg,
+    input qh_tx_pkt_t                          seg_emit_pkt,
+    input logic                                kill_valid,
+    input logic                                kill_quiet,
+    input logic       [        SLOT_W-1:0]     kill_slot,
+
     // Response frame of each stream's output flit, and error packets held for a data frame
     input logic                                rsp_error_wait,
     input logic [N_PATHS-1:0]                  s_rsp_data,
@@ -466,13 +480,22 @@ module qh_tx_chk
   c_return :
   cover property (@(posedge clk) disable iff (!rst_n) return_valid);
 
-  // Inline window copies: the window beat takes a cycle with no host beat, and a slot that still
-  // holds a window is never killed, because its window would stay busy
+  // Inline window copies: the window beat takes a cycle with no host beat, and a slot is never
+  // freed while it still owes its window a copy, killed or not, because the window would stay busy
+  logic [SLOTS-1:0] window_owed;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) window_owed[i] = win_pending[i] && pkt_table[i].from_window;
+  end
+
   a_window_beat_alone :
   assert property (@(posedge clk) disable iff (!rst_n) win_go |=> !host_beat);
 
-  a_window_not_killed :
-  assert property (@(posedge clk) disable iff (!rst_n) (win_pending & killed) == '0);
+  a_window_owed_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (window_owed & slot_free) == '0);
+
+  c_window_killed :
+  cover property (@(posedge clk) disable iff (!rst_n) |(window_owed & killed));
 
   // A window packet is ready once its copy is issued, so no staging read may reach it before the
   // copy has landed
@@ -663,6 +686,124 @@ module qh_tx_chk
   a_jobs_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) jobs_open <= (SLOT_W + 2)'(SLOTS + 2));
 
+  // Order of the new packets of a connection. Fill stamps give the admission order. A new packet
+  // is taken for launch only when no older new packet of its connection is still fetching, and a
+  // message starts only when its connection has no started entry in the intake and no new packet
+  // still to claim its chunks.
+  logic [31:0] fill_count;
+  logic [SLOTS-1:0][31:0] stamp;
+  logic [SLOTS-1:0] is_new;
+  logic take_behind;
+  logic start_unclaimed;
+  logic start_entry_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_count <= '0;
+    end else if (fill_valid) begin
+      fill_count <= fill_count + 1'b1;
+      stamp[fill_slot] <= fill_count;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      is_new[i] = !slot_free[i] && !pkt_table[i].retrans && !pkt_table[i].response;
+    end
+    take_behind = 1'b0;
+    start_unclaimed = 1'b0;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (is_new[j] && slot_fetching[j] && (32'(j) != 32'(take_slot)) &&
+          (pkt_table[j].idx == take_pkt.idx) && (stamp[j] < stamp[take_slot])) begin
+        take_behind = 1'b1;
+      end
+      if (is_new[j] && slot_fetching[j] && !slot_claimed[j] && (pkt_table[j].idx == msg_idx)) begin
+        start_unclaimed = 1'b1;
+      end
+    end
+    start_entry_open = 1'b0;
+    for (int e = 0; e < MSGS; e++) begin
+      if ((32'(e) != 32'(msg_entry)) && !entry_free[e] && !entry_unstarted[e] &&
+          (entry_msg[e].idx == msg_idx)) begin
+        start_entry_open = 1'b1;
+      end
+    end
+  end
+
+  a_take_after_older_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take_valid && !take_pkt.retrans && !take_pkt.response |-> !take_behind);
+
+  a_start_after_claims :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> !start_unclaimed);
+
+  a_start_after_intake :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> !start_entry_open);
+
+  // No new packet of a later message leaves after a new packet of its connection fails its
+  // translation or read. At that kill we mark every live new packet of the connection whose
+  // message starts after the failing PSN, and a marked packet is never taken. We also keep the
+  // last such fault, and until a start of its connection asked after it is answered without a
+  // flush, no new packet of a later message of that connection may enter the slots.
+  logic [SLOTS-1:0] barred;
+  logic fault_held;
+  logic [CTX_IDX_W-1:0] fault_idx;
+  logic [PSN_W-1:0] fault_psn;
+  logic fault_start_asked;
+  logic local_fault;
+  logic [CTX_IDX_W-1:0] lerr_idx;
+  logic [PSN_W-1:0] lerr_psn;
+  logic fill_later;
+
+  assign local_fault = kill_valid && !kill_quiet && !pkt_table[kill_slot].retrans;
+  assign lerr_idx = pkt_table[kill_slot].idx;
+  assign lerr_psn = pkt_table[kill_slot].psn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      barred <= '0;
+      fault_held <= 1'b0;
+      fault_start_asked <= 1'b0;
+    end else begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (local_fault && is_new[i] && (pkt_table[i].idx == lerr_idx) &&
+            psn_lt(lerr_psn, pkt_table[i].first_psn)) begin
+          barred[i] <= 1'b1;
+        end
+      end
+      if (fill_valid) barred[fill_slot] <= 1'b0;
+      if (local_fault) begin
+        fault_held <= 1'b1;
+        fault_idx <= lerr_idx;
+        fault_psn <= lerr_psn;
+        fault_start_asked <= 1'b0;
+      end else if (fault_held) begin
+        if (msg_valid && msg_ready && (msg_idx == fault_idx)) fault_start_asked <= 1'b1;
+        if (fault_start_asked && msg_resp_valid && msg_resp_ok && !msg_resp_flush &&
+            (entry_msg[msg_entry].idx == fault_idx)) begin
+          fault_held <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign fill_later = seg_emit_valid && !seg_emit_pkt.retrans && !seg_emit_pkt.response &&
+      ((fault_held && (seg_emit_pkt.idx == fault_idx) &&
+        psn_lt(fault_psn, seg_emit_pkt.first_psn)) ||
+       (local_fault && (seg_emit_pkt.idx == lerr_idx) && psn_lt(lerr_psn, seg_emit_pkt.first_psn)));
+
+  a_later_not_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n) !fill_later);
+
+  a_later_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> !barred[take_slot]);
+
+  c_later_barred :
+  cover property (@(posedge clk) disable iff (!rst_n) |barred);
+
+  c_quiet_kill :
+  cover property (@(posedge clk) disable iff (!rst_n) kill_quiet);
+
 endmodule
 
 bind qh_tx qh_tx_chk u_tx_chk (
@@ -780,6 +921,18 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .done_slot         (done_slot),
     .done_err          (done_err),
     .rsp_start         (rsp_end_valid),
+    .fill_valid        (fill_valid),
+    .fill_slot         (fill_slot),
+    .slot_free         (u_slots.free_vec),
+    .slot_fetching     (u_slots.fetching_vec),
+    .slot_claimed      (u_slots.claimed_vec),
+    .entry_free        (u_seg.free_vec),
+    .entry_unstarted   (u_seg.unstarted_vec),
+    .entry_msg         (u_seg.msg),
+    .seg_emit_pkt      (seg_emit_pkt),
+    .kill_valid        (kill_valid),
+    .kill_quiet        (kill_quiet),
+    .kill_slot         (u_slots.err_slot),
     .rsp_error_wait    (|(u_slots.error_wait & u_slots.slot_ready & u_slots.usable_vec)),
     .s_rsp_data        (s_rsp_data),
     .s_rsp_error       (s_rsp_error),

@@ -151,6 +151,7 @@ module qh_tx
   logic [RSP_ENTRIES-1:0] rsp_streaming;
   qh_tx_pkt_t pkt_table[SLOTS];
   logic [SLOTS-1:0] slot_live;
+  logic [SLOTS-1:0] slot_unclaimed;
   logic [SLOTS-1:0] pace_hold;
   logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx;
   logic [SLOTS-1:0][PACE_W-1:0] slot_gap;
@@ -165,6 +166,7 @@ module qh_tx
   logic [PSN_W-1:0] kill_psn;
   qh_cqe_status_e kill_status;
   logic kill_pin;
+  logic kill_quiet;
 
   // Payload path
   logic beat_valid;
@@ -267,6 +269,7 @@ module qh_tx
       .walk_load       (walk_load),
       .slot_live       (slot_live),
       .slot_idx        (slot_idx),
+      .slot_unclaimed  (slot_unclaimed),
       .pinned_up       (pinned_up),
       .kill_valid      (kill_valid),
       .kill_idx        (kill_idx),
@@ -421,11 +424,13 @@ module qh_tx
       .kill_psn        (kill_psn),
       .kill_status     (kill_status),
       .kill_pin        (kill_pin),
+      .kill_quiet      (kill_quiet),
       .seg_open        (seg_open),
       .xlate_busy      (xlate_busy),
       .slot_ready      (slot_ready),
       .copy_busy       (copy_busy),
-      .slot_live       (slot_live)
+      .slot_live       (slot_live),
+      .slot_unclaimed  (slot_unclaimed)
   );
 
   // Pacing
@@ -744,7 +749,7 @@ module qh_tx
       ev <= '0;
     end else begin
       pin.valid <= pin_push || (kill_valid && kill_pin) || inv_fire;
-      rel.lerr_valid <= kill_valid || rtx_err_fire || (inv_fire && !inv_flush);
+      rel.lerr_valid <= (kill_valid && !kill_quiet) || rtx_err_fire || (inv_fire && !inv_flush);
       ev <= '0;
       ev[EV_TX_PKT] <= ev_pkt;
       ev[EV_TX_ACK] <= ev_ack;

@@ -56,6 +56,9 @@ module qh_tx_seg
     input logic [SLOTS-1:0]                slot_live,
     input logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx,
 
+    // New packets that have not claimed their chunks yet
+    input logic [SLOTS-1:0] slot_unclaimed,
+
     // Whether the path of a connection pinned to path p is up, by p
     input logic [N_PATHS-1:0] pinned_up,
 
@@ -101,6 +104,7 @@ module qh_tx_seg
   logic [MSGS-1:0][1:0] gen;
   logic [MSGS-1:0][ADM_CNT_W-1:0] inflight;
   logic [MSGS-1:0] abort;
+  logic [MSGS-1:0] cancel;
   logic [MSGS-1:0][MSGS-1:0] older;
   logic [MSGS-1:0][MSGS-1:0] same_conn;
 
@@ -137,6 +141,7 @@ module qh_tx_seg
   logic [MSGS-1:0] invalid_vec;
   logic [MSGS-1:0] open_vec;
   logic [MSGS-1:0] kill_hit;
+  logic [MSGS-1:0] cancel_hit;
 
   // Fence buffer
   logic fence_push;
@@ -166,10 +171,12 @@ module qh_tx_seg
     for (int e = 0; e < MSGS; e++) begin
       free_vec[e] = (state[e] == M_FREE);
       unstarted_vec[e] = (state[e] == M_START) || (state[e] == M_STARTING) || (state[e] == M_WAIT);
-      open_vec[e] = (state[e] == M_WALK) && !abort[e];
+      open_vec[e] = (state[e] == M_WALK) && !abort[e] && !cancel[e];
       loading_vec[e] = unstarted_vec[e] || (open_vec[e] && (next_left[e] != '0));
       invalid_vec[e] = (state[e] == M_INVALID) || (state[e] == M_FLUSH);
       kill_hit[e] = open_vec[e] && (msg[e].idx == kill_idx) && (first_psn[e] == kill_first_psn);
+      cancel_hit[e] = kill_valid && !free_vec[e] && !abort[e] && !kill_hit[e] &&
+          (msg[e].idx == kill_idx);
       in_fence[e] = 1'b0;
       for (int k = 0; k < FENCE_DEPTH; k++) begin
         if (fence_held_valid[k] && (fence_held_idx[k] == msg[e].idx)) in_fence[e] = 1'b1;
@@ -208,11 +215,26 @@ module qh_tx_seg
     end
   end
 
+  // A message starts only once every earlier message of its connection has left the intake and
+  // every new packet of the connection has claimed its chunks. Its local checks are then done, so
+  // a fault of an earlier message is reported before the next one is started, and the packets of
+  // a later message are always younger in the slot table than those of an earlier one.
+  logic [MSGS-1:0] claim_wait;
+
+  always_comb begin
+    for (int e = 0; e < MSGS; e++) begin
+      claim_wait[e] = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_unclaimed[s] && (slot_idx[s] == msg[e].idx)) claim_wait[e] = 1'b1;
+      end
+    end
+  end
+
   // Messages of one connection start and load their packets in work order
   always_comb begin
     for (int e = 0; e < MSGS; e++) begin
-      start_vec[e] = (state[e] == M_START) && ((same_conn[e] & unstarted_vec) == '0) &&
-          (!in_fence[e] || probe_flag[e]);
+      start_vec[e] = (state[e] == M_START) && ((same_conn[e] & ~free_vec) == '0) &&
+          !claim_wait[e] && (!in_fence[e] || probe_flag[e]);
       walk_vec[e] = open_vec[e] && (next_left[e] != '0) && (gap[e] == '0) &&
           ((same_conn[e] & loading_vec) == '0) && !paced_wait[e] && !path_wait[e];
     end
@@ -258,19 +280,24 @@ module qh_tx_seg
   assign start_pick = oldest_msg(start_vec, older);
   assign start_load = (|start_vec) && !msg_valid && (!msg_wait || msg_resp_valid);
 
-  // A work item that finds nothing waiting to start, and no unstarted entry of its connection,
-  // starts in the cycle after it is taken
+  // A work item that finds nothing waiting to start, and nothing of its connection in the intake
+  // or unclaimed in the slots, starts in the cycle after it is taken
   logic fill_start;
   logic [MSGS-1:0] fill_behind;
+  logic fill_claim_wait;
 
   always_comb begin
     for (int e = 0; e < MSGS; e++) begin
-      fill_behind[e] = unstarted_vec[e] && (msg[e].idx == work_item.idx);
+      fill_behind[e] = !free_vec[e] && (msg[e].idx == work_item.idx);
+    end
+    fill_claim_wait = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_unclaimed[s] && (slot_idx[s] == work_item.idx)) fill_claim_wait = 1'b1;
     end
   end
 
-  assign fill_start = fill && !fill_fenced && !(|start_vec) && !(|fill_behind) && !msg_valid &&
-      (!msg_wait || msg_resp_valid);
+  assign fill_start = fill && !fill_fenced && !(|start_vec) && !(|fill_behind) &&
+      !fill_claim_wait && !msg_valid && (!msg_wait || msg_resp_valid);
 
   assign msg_idx = msg[msg_entry].idx;
   assign msg_conn = msg[msg_entry].conn;
@@ -356,7 +383,7 @@ module qh_tx_seg
   logic [MSG_W-1:0] load_entry;
 
   assign direct_ok = msg_resp_valid && msg_resp_ok && !msg_resp_flush &&
-      !msg[msg_entry].invalid && (msg[msg_entry].pace_gap == '0) && (gap[msg_entry] == '0) &&
+      !msg[msg_entry].invalid && !cancel[msg_entry] && (msg[msg_entry].pace_gap == '0) && (gap[msg_entry] == '0) &&
       !path_wait[msg_entry] && ((same_conn[msg_entry] & loading_vec) == '0) && !(|walk_vec);
 
   assign walk_pick = oldest_msg(walk_vec, older);
@@ -400,10 +427,11 @@ module qh_tx_seg
       .answer         (answer)
   );
 
-  // Answers of entries that were rewound, aborted or killed since their request are dropped
+  // Answers of entries that were rewound, aborted, killed or cancelled since their request are
+  // dropped
   assign answer_entry = answer.entry;
   assign answer_drop = abort[answer_entry] || (kill_valid && kill_hit[answer_entry]) ||
-      (answer.gen != gen[answer_entry]);
+      cancel[answer_entry] || cancel_hit[answer_entry] || (answer.gen != gen[answer_entry]);
   assign emit_valid = adm_resp_valid && adm_resp_ok && !answer_drop;
   assign emit_pkt = answer.pkt;
 
@@ -469,6 +497,7 @@ module qh_tx_seg
         emit_left[e] <= '0;
       end
       abort <= '0;
+      cancel <= '0;
       probe_flag <= '0;
     end else begin
       for (int e = 0; e < MSGS; e++) begin
@@ -484,6 +513,9 @@ module qh_tx_seg
 
         if (gap[e] != '0) gap[e] <= gap[e] - 1'b1;
         if (kill_valid && kill_hit[e]) abort[e] <= 1'b1;
+
+        // A fault of the connection cancels the later messages still in the intake
+        if (cancel_hit[e]) cancel[e] <= 1'b1;
 
         // Packet walk
         if (is_load) begin
@@ -505,11 +537,13 @@ module qh_tx_seg
               state[e] <= M_START;
               probe_flag[e] <= 1'b1;
               abort[e] <= 1'b0;
+              cancel[e] <= 1'b0;
               gap[e] <= '0;
             end else if (fill && (32'(fill_entry) == e)) begin
               state[e] <= fill_start ? M_STARTING : M_START;
               abort[e] <= 1'b0;
-              gap[e]   <= '0;
+              cancel[e] <= 1'b0;
+              gap[e] <= '0;
             end
           end
           M_START: begin
@@ -531,8 +565,9 @@ module qh_tx_seg
                   next_left[e] <= msg[e].npkts;
                   next_off[e]  <= '0;
                 end
-                // A flushed message takes no PSN, so it must send nothing
-                if (msg_resp_flush) state[e] <= M_FLUSH;
+                // A flushed message takes no PSN, so it must send nothing. A cancelled one took
+                // its PSNs before the fault reached qh_rel, and it leaves the same way.
+                if (msg_resp_flush || cancel[e]) state[e] <= M_FLUSH;
                 else if (msg[e].invalid) state[e] <= M_INVALID;
                 else state[e] <= M_WALK;
               end else if (probe_flag[e] || refuse_push) begin
@@ -553,6 +588,9 @@ module qh_tx_seg
             end
             if ((abort[e] || (kill_valid && kill_hit[e])) && (inflight_next == '0)) begin
               state[e] <= M_FREE;
+            end else if (cancel[e] && (inflight_next == '0)) begin
+              // Its last packet never reached the slots, so its pin and window go back here
+              state[e] <= M_FLUSH;
             end
           end
           M_INVALID, M_FLUSH: begin

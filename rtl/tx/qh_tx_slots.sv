@@ -1,9 +1,9 @@
 // Packet slot table of qh_tx. Each admitted packet holds a slot from admission until its last
 // staging read, and moves through translation, chunk claim and payload reads to ready, with
 // every choice going to the oldest candidate and resends first. A failed translation or read
-// kills every packet of its message not yet launched and reports the message once on lerr. A
-// packet launches only once every earlier packet of its message has all of its data, so nothing
-// of a message leaves after one of its packets fails.
+// kills every packet of its message not yet launched, reports the message once on lerr and dooms
+// the later messages of its connection. A new packet launches only once every earlier new packet
+// of its connection has all of its data, so nothing later leaves after a packet fails.
 module qh_tx_slots
   import qh_pkg::*;
   import qh_tx_pkg::*;
@@ -90,13 +90,15 @@ module qh_tx_slots
     output logic           [    PSN_W-1:0] kill_psn,
     output qh_cqe_status_e                 kill_status,
     output logic                           kill_pin,
+    output logic                           kill_quiet,
     input  logic                           seg_open,
 
     // For the checker
     output logic [SLOTS-1:0] xlate_busy,
     output logic [SLOTS-1:0] slot_ready,
     output logic [SLOTS-1:0] copy_busy,
-    output logic [SLOTS-1:0] slot_live
+    output logic [SLOTS-1:0] slot_live,
+    output logic [SLOTS-1:0] slot_unclaimed
 );
 
   typedef enum logic [2:0] {
@@ -115,9 +117,12 @@ module qh_tx_slots
   logic [SLOTS-1:0][SLOTS-1:0] older;
   logic [SLOTS-1:0][SLOTS-1:0] same_msg;
   logic [SLOTS-1:0][SLOTS-1:0] same_pin;
+  logic [SLOTS-1:0][SLOTS-1:0] same_conn;
   logic [SLOTS-1:0][SLOTS-1:0] same_rsp;
   logic [SLOTS-1:0][SLOTS-1:0] rsp_earlier;
   logic [SLOTS-1:0] killed;
+  logic [SLOTS-1:0] doomed;
+  logic [SLOTS-1:0] win_owed;
   logic [SLOTS-1:0] queued;
   logic [SLOTS-1:0] err;
   logic [SLOTS-1:0] err_host;
@@ -173,6 +178,7 @@ module qh_tx_slots
   logic [SLOTS-1:0] claim_behind;
   logic [SLOTS-1:0] fill_same;
   logic [SLOTS-1:0] fill_pin;
+  logic [SLOTS-1:0] fill_conn;
   logic [SLOTS-1:0] claimed_vec;
   logic [SLOTS-1:0] copy_vec;
   logic [SLOTS-1:0] fill_rsp;
@@ -192,11 +198,13 @@ module qh_tx_slots
       free_vec[i] = (state[i] == SL_FREE);
       copy_vec[i] = pkt[i].from_window || pkt[i].operands;
       failed[i] = err[i] && pkt[i].response;
-      alloc_vec[i] = (state[i] == SL_ALLOC) && !killed[i] && !queued[i] && !err[i] &&
+      win_owed[i] = win_pending[i] && pkt[i].from_window;
+      alloc_vec[i] = (state[i] == SL_ALLOC) && (!(killed[i] || doomed[i]) || win_owed[i]) &&
+          !queued[i] && !err[i] &&
           (held[i] || (xoff[i] == pkt[i].len) || copy_vec[i]) && !claim_behind[i];
       unclaimed_vec[i] = (state[i] == SL_ALLOC) && !queued[i];
       claimed_vec[i] = (state[i] == SL_CLAIM) || (state[i] == SL_FETCH);
-      ready_vec[i] = (state[i] == SL_READY) && !killed[i] &&
+      ready_vec[i] = (state[i] == SL_READY) && !killed[i] && !doomed[i] &&
           !(failed[i] && (stocked[i] || !noted[i]));
       last_vec[i] = pkt[i].last;
       need_vec[i] = ((state[i] == SL_ALLOC) || claimed_vec[i]) && !killed[i] && !err[i] &&
@@ -205,9 +213,10 @@ module qh_tx_slots
       drain_vec[i] = ((killed[i] && ((state[i] == SL_FETCH) || (state[i] == SL_READY))) ||
                       (failed[i] && stocked[i] &&
                        ((state[i] == SL_FETCH) || (state[i] == SL_READY)))) &&
-          !xlate_busy_q[i] && (pieces[i] == '0);
-      err_vec[i] = err[i] && !pkt[i].response && !killed[i] &&
-          ((state[i] == SL_ALLOC) || claimed_vec[i]);
+          !xlate_busy_q[i] && (pieces[i] == '0) && !win_owed[i];
+      err_vec[i] = !pkt[i].response && !killed[i] &&
+          ((err[i] && ((state[i] == SL_ALLOC) || claimed_vec[i])) ||
+           (doomed[i] && (state[i] != SL_FREE) && (state[i] != SL_LAUNCH)));
       live_vec[i] = (state[i] != SL_FREE) && (state[i] != SL_LAUNCH);
       rtx_vec[i] = pkt[i].retrans;
       fetching_vec[i] = (state[i] == SL_ALLOC) || (state[i] == SL_CLAIM) || (state[i] == SL_FETCH);
@@ -218,6 +227,9 @@ module qh_tx_slots
       fill_pin[i] = (state[i] != SL_FREE) && !pkt[i].retrans && !emit_pkt.retrans &&
           !pkt[i].response && !emit_pkt.response && !emit_pkt.sprayed &&
           (pkt[i].idx == emit_pkt.idx);
+      fill_conn[i] = (state[i] != SL_FREE) && !pkt[i].retrans && !emit_pkt.retrans &&
+          !pkt[i].response && !emit_pkt.response && (pkt[i].idx == emit_pkt.idx);
+      slot_unclaimed[i] = (state[i] == SL_ALLOC) && !pkt[i].retrans && !pkt[i].response;
       fill_rsp[i] = (state[i] != SL_FREE) && pkt[i].response && emit_pkt.response &&
           (pkt[i].entry == emit_pkt.entry);
       fill_rsp_earlier[i] = fill_rsp[i] && psn_lt(pkt[i].psn, emit_pkt.psn);
@@ -229,9 +241,12 @@ module qh_tx_slots
   // chunks in order, because a later packet that claimed first would wait for the earlier one at
   // launch and could hold the chunks the earlier one needs.
   //
-  // New packets of a pinned connection launch and claim in admission order across its messages
-  // too. A later message that left first would keep the retry timer running while the path is
-  // gone, and the timer would then resend a PSN whose original is still in its slot.
+  // A new packet also waits at launch until every older new packet of its connection has all of
+  // its data, so a fault found in an earlier message always comes before a later one leaves.
+  //
+  // New packets of a pinned connection claim in admission order across its messages too. A later
+  // message that left first would keep the retry timer running while the path is gone, and the
+  // timer would then resend a PSN whose original is still in its slot.
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       behind_vec[i]   = 1'b0;
@@ -239,9 +254,7 @@ module qh_tx_slots
       rsp_behind[i]   = 1'b0;
       rsp_fail[i]     = 1'b0;
       for (int j = 0; j < SLOTS; j++) begin
-        if ((same_msg[i][j] || same_pin[i][j]) && older[j][i] && fetching_vec[j]) begin
-          behind_vec[i] = 1'b1;
-        end
+        if (same_conn[i][j] && older[j][i] && fetching_vec[j]) behind_vec[i] = 1'b1;
         if ((same_msg[i][j] || same_pin[i][j]) && older[j][i] && unclaimed_vec[j]) begin
           claim_behind[i] = 1'b1;
         end
@@ -406,7 +419,8 @@ module qh_tx_slots
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      win_cand[i] = win_pending[i] && !killed[i] && ((state[i] == SL_FETCH) ||
+      win_cand[i] = win_pending[i] && (!killed[i] || pkt[i].from_window) &&
+          ((state[i] == SL_FETCH) ||
           ((state[i] == SL_CLAIM) && claim_done && (32'(claim_done_slot) == i)));
     end
   end
@@ -457,22 +471,29 @@ module qh_tx_slots
   assign cand_valid = (|launch_vec) && !kill_valid;
   assign cand_slot = slot_index(launch_pick);
 
-  // Error path: lowest failing slot first, one message per cycle
+  // Error path: oldest failing slot first, one message per cycle. A kill also dooms every younger
+  // new packet of the connection from other messages, which are the later messages. Each doomed
+  // message is then killed in turn without a local error, which gives its pin back, and a slot
+  // that still owes a window copy makes it before it is freed so that the window is released.
   logic [SLOT_W-1:0] err_slot;
   logic [SLOTS-1:0] kill_mask;
+  logic [SLOTS-1:0] doom_mask;
   logic seg_match;
 
-  assign err_slot = first_set(err_vec);
+  assign err_slot = slot_index(oldest(err_vec, older));
   assign kill_valid = (|err_vec) && kill_gnt;
   assign kill_idx = pkt[err_slot].idx;
   assign kill_first_psn = pkt[err_slot].first_psn;
   assign kill_psn = pkt[err_slot].psn;
   assign kill_status = err_host[err_slot] ? CQE_HOST_ERROR : CQE_LOCAL_ACCESS;
+  assign kill_quiet = doomed[err_slot];
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       kill_mask[i] = live_vec[i] && !pkt[i].response && (pkt[i].idx == kill_idx) &&
           (pkt[i].first_psn == kill_first_psn);
+      doom_mask[i] = live_vec[i] && !pkt[i].response && !pkt[i].retrans &&
+          (pkt[i].idx == kill_idx) && (pkt[i].first_psn != kill_first_psn) && older[err_slot][i];
     end
   end
 
@@ -541,6 +562,7 @@ module qh_tx_slots
       older <= '0;
       same_msg <= '0;
       same_pin <= '0;
+      same_conn <= '0;
       same_rsp <= '0;
       rsp_earlier <= '0;
     end else if (emit_valid) begin
@@ -551,6 +573,8 @@ module qh_tx_slots
         same_msg[j][fill_slot] <= fill_same[j] && (j != 32'(fill_slot));
         same_pin[fill_slot][j] <= fill_pin[j] && (j != 32'(fill_slot));
         same_pin[j][fill_slot] <= fill_pin[j] && (j != 32'(fill_slot));
+        same_conn[fill_slot][j] <= fill_conn[j] && (j != 32'(fill_slot));
+        same_conn[j][fill_slot] <= fill_conn[j] && (j != 32'(fill_slot));
         same_rsp[fill_slot][j] <= fill_rsp[j] && (j != 32'(fill_slot));
         same_rsp[j][fill_slot] <= fill_rsp[j] && (j != 32'(fill_slot));
         rsp_earlier[fill_slot][j] <= fill_rsp_earlier[j] && (j != 32'(fill_slot));
@@ -568,6 +592,7 @@ module qh_tx_slots
         pieces[i] <= '0;
       end
       killed <= '0;
+      doomed <= '0;
       queued <= '0;
       err <= '0;
       err_host <= '0;
@@ -615,6 +640,7 @@ module qh_tx_slots
         end
         if (rsp_fail[i] && live_vec[i]) err[i] <= 1'b1;
         if (kill_valid && kill_mask[i]) killed[i] <= 1'b1;
+        if (kill_valid && doom_mask[i]) doomed[i] <= 1'b1;
 
         // Chunks held, for the drain of a failed response
         if (alloc_valid && alloc_ready && (32'(alloc_slot) == i)) stocked[i] <= 1'b1;
@@ -632,6 +658,7 @@ module qh_tx_slots
             if (emit_valid && (32'(fill_slot) == i)) begin
               state[i] <= SL_ALLOC;
               killed[i] <= 1'b0;
+              doomed[i] <= 1'b0;
               err[i] <= fill_bad;
               err_host[i] <= 1'b0;
               stocked[i] <= 1'b0;
@@ -645,7 +672,8 @@ module qh_tx_slots
           end
           SL_ALLOC: begin
             if (alloc_valid && alloc_ready && (32'(alloc_slot) == i)) state[i] <= SL_CLAIM;
-            else if (killed[i] && !queued[i] && !xlate_busy_q[i]) state[i] <= SL_FREE;
+            else if (killed[i] && !queued[i] && !xlate_busy_q[i] && !win_owed[i])
+              state[i] <= SL_FREE;
             else if (failed[i] && !queued[i] && !xlate_busy_q[i]) state[i] <= SL_READY;
           end
           // A window copy lands in staging three cycles after it is issued, and the launch
