@@ -360,15 +360,13 @@ by entry and would otherwise fail the new connection.
 Each packet is translated by ``qh_tpt`` as soon as it is filled, and the slot number is the
 translation tag. A translated piece waits in its slot until the slot claims its chunks, so a
 page-list walk of 100 to 400 cycles holds no staging and does not hold back packets of other
-messages. Claims go to the oldest translated packet, except that packets of one message claim in
-order. Without that rule a later packet that had all of its data would wait at launch for an
-earlier one of its message, while holding the chunks the earlier one needs.
+messages. Claims go to the oldest translated packet, except that the new packets of one
+connection claim in admission order, for the reason given in the next section.
 
-A pinned connection keeps its new packets in admission order across its messages as well for
-the claim. A packet of a later message that left while an earlier one was still reading its
-payload would keep the retry timer running. If the grouping then dropped the path, the timer
-would resend the earlier PSN, and once the path came back both that resend and the original in
-its slot would leave.
+A pinned connection also depends on the launch order of the next section. A packet of a later
+message that left while an earlier one was still reading its payload would keep the retry timer
+running. If the grouping then dropped the path, the timer would resend the earlier PSN, and once
+the path came back both that resend and the original in its slot would leave.
 
 Faults found by the requester
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -376,15 +374,15 @@ Faults found by the requester
 A write whose translation or payload read fails puts its connection in error, and no later WQE of
 the connection may leave after it. Three rules keep that order.
 
-1. A message starts only once every earlier message of its connection has left the intake and
-   every new packet of the connection has claimed its chunks. The translation of those packets
-   is then done, so a key, domain, right or bounds fault is reported to ``qh_rel`` before the
-   next start, and the packets of a later message are always younger in the slot table than
-   those of an earlier one.
+1. A message starts only once every earlier message of its connection has left the intake, so
+   the packets of a later message are always younger in the slot table than those of an earlier
+   one.
 2. A new packet launches only once every older new packet of its connection has all of its
-   data, so a read error is known before anything later leaves. Packets of a sprayed connection
-   that have their data may still leave in any order, and resends and response packets are not
-   held.
+   data, so a translation or read fault is known before anything later leaves. New packets of
+   one connection also claim their chunks in that order, because a later packet that claimed
+   first would wait at launch for an earlier one while holding the chunks the earlier one needs.
+   Packets of a sprayed connection that have their data may still leave in any order, and
+   resends and response packets are not held.
 3. The kill of the failing message also dooms every younger new packet of its connection and
    cancels every other entry of the connection in the intake.
 
@@ -393,17 +391,18 @@ kill, but without a local error, and such a kill gives back the message's pin wh
 packet is in a slot. A cancelled entry asks for no more admissions, drops the admission answers
 still in flight and then leaves like a flushed work item, giving back its pin and window. That
 also covers a start that was on its way to ``qh_rel`` when the fault was found and is answered
-with PSNs. ``qh_rel`` completes all of these WQEs with status 3, because the connection is in
-error by the time their turn comes. A killed packet that still owes its window a copy claims its
-chunk and makes the copy before its slot is freed, since the window would otherwise stay busy.
+with PSNs. The PSNs that a later message took are never sent. ``qh_rel`` completes all of these
+WQEs with status 3, because the connection is in error by the time their turn comes. A killed
+packet that still owes its window a copy claims its chunk and makes the copy before its slot is
+freed, since the window would otherwise stay busy.
 
 For example, W0 (100 bytes), W1 (300 bytes with a bad ``lkey``) and W2 (100 bytes) of one
-connection are rung with one doorbell. W1 starts once W0's packet has claimed. W1's packet fails
-its translation, never claims and is killed, and the local error reaches ``qh_rel`` while W2 still
-waits in the intake, so W2's start is answered with a flush. If instead the last packet of a
-three-packet W0 gets SLVERR on a payload beat, W1 may already have started and its packet may be
-ready, but it waits at launch behind W0's last packet. The kill of W0 dooms it, and W1 and W2
-complete with status 3 without leaving.
+connection are rung with one doorbell. W2 starts as soon as W1's packet is in a slot, and its
+packet may be translated and read before W1's translation answer comes back, but it waits at
+launch behind W1's packet. W1's packet fails, is killed, and dooms W2's packet, or cancels W2's
+entry if W2 has not reached the slots yet. If instead the last packet of a three-packet W0 gets
+SLVERR on a payload beat, W1's packet waits at launch behind it in the same way. In both cases
+the later WQEs complete with status 3 without leaving.
 
 A resend is not part of this order. When a resend fails its read, the later messages are stopped
 only where they are still in the intake or younger than the resend in the slot table.

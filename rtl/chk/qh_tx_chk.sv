@@ -99,7 +99,6 @@ module qh_tx_chk
     input logic              win_go,
     input logic              host_beat,
     input logic [ SLOTS-1:0] win_pending,
-    input logic [ SLOTS-1:0] killed,
     input logic [ SLOTS-1:0] copy_busy,
     input logic              stage_rd_valid,
     input logic [SLOT_W-1:0] stage_rd_slot,
@@ -146,6 +145,9 @@ module qh_tx_chk
     input logic       [         SLOTS-1:0]     slot_free,
     input logic       [         SLOTS-1:0]     slot_fetching,
     input logic       [         SLOTS-1:0]     slot_claimed,
+    input logic                                claim_valid,
+    input logic                                claim_ready,
+    input logic       [        SLOT_W-1:0]     claim_slot,
     input logic       [          MSGS-1:0]     entry_free,
     input logic       [          MSGS-1:0]     entry_unstarted,
     input qh_tx_msg_t [          MSGS-1:0]     entry_msg,
@@ -494,9 +496,6 @@ module qh_tx_chk
   a_window_owed_live :
   assert property (@(posedge clk) disable iff (!rst_n) (window_owed & slot_free) == '0);
 
-  c_window_killed :
-  cover property (@(posedge clk) disable iff (!rst_n) |(window_owed & killed));
-
   // A window packet is ready once its copy is issued, so no staging read may reach it before the
   // copy has landed
   a_window_copy_landed :
@@ -687,15 +686,18 @@ module qh_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) jobs_open <= (SLOT_W + 2)'(SLOTS + 2));
 
   // Order of the new packets of a connection. Fill stamps give the admission order. A new packet
-  // is taken for launch only when no older new packet of its connection is still fetching, and a
-  // message starts only when its connection has no started entry in the intake and no new packet
-  // still to claim its chunks.
+  // is taken for launch only when no older new packet of its connection is still fetching, and is
+  // granted its chunks only when every older one has been. A message starts only when its
+  // connection has no started entry in the intake.
   logic [31:0] fill_count;
   logic [SLOTS-1:0][31:0] stamp;
   logic [SLOTS-1:0] is_new;
   logic take_behind;
-  logic start_unclaimed;
+  logic claim_behind;
   logic start_entry_open;
+  qh_tx_pkt_t claim_pkt;
+
+  assign claim_pkt = pkt_table[claim_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -710,15 +712,16 @@ module qh_tx_chk
     for (int i = 0; i < SLOTS; i++) begin
       is_new[i] = !slot_free[i] && !pkt_table[i].retrans && !pkt_table[i].response;
     end
-    take_behind = 1'b0;
-    start_unclaimed = 1'b0;
+    take_behind  = 1'b0;
+    claim_behind = 1'b0;
     for (int j = 0; j < SLOTS; j++) begin
       if (is_new[j] && slot_fetching[j] && (32'(j) != 32'(take_slot)) &&
           (pkt_table[j].idx == take_pkt.idx) && (stamp[j] < stamp[take_slot])) begin
         take_behind = 1'b1;
       end
-      if (is_new[j] && slot_fetching[j] && !slot_claimed[j] && (pkt_table[j].idx == msg_idx)) begin
-        start_unclaimed = 1'b1;
+      if (is_new[j] && slot_fetching[j] && !slot_claimed[j] && (32'(j) != 32'(claim_slot)) &&
+          (pkt_table[j].idx == claim_pkt.idx) && (stamp[j] < stamp[claim_slot])) begin
+        claim_behind = 1'b1;
       end
     end
     start_entry_open = 1'b0;
@@ -734,8 +737,10 @@ module qh_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    take_valid && !take_pkt.retrans && !take_pkt.response |-> !take_behind);
 
-  a_start_after_claims :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> !start_unclaimed);
+  a_claim_after_older :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   claim_valid && claim_ready && !claim_pkt.retrans && !claim_pkt.response |->
+                   !claim_behind);
 
   a_start_after_intake :
   assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> !start_entry_open);
@@ -889,7 +894,6 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .win_go            (win_go),
     .host_beat         (u_fetch.r0_valid),
     .win_pending       (u_slots.win_pending),
-    .killed            (u_slots.killed),
     .copy_busy         (copy_busy),
     .stage_rd_valid    (stage_rd_valid),
     .stage_rd_slot     (rd_slot[stage_rd_tag]),
@@ -926,6 +930,9 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .slot_free         (u_slots.free_vec),
     .slot_fetching     (u_slots.fetching_vec),
     .slot_claimed      (u_slots.claimed_vec),
+    .claim_valid       (alloc_valid),
+    .claim_ready       (alloc_ready),
+    .claim_slot        (alloc_slot),
     .entry_free        (u_seg.free_vec),
     .entry_unstarted   (u_seg.unstarted_vec),
     .entry_msg         (u_seg.msg),

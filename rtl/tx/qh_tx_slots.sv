@@ -97,8 +97,7 @@ module qh_tx_slots
     output logic [SLOTS-1:0] xlate_busy,
     output logic [SLOTS-1:0] slot_ready,
     output logic [SLOTS-1:0] copy_busy,
-    output logic [SLOTS-1:0] slot_live,
-    output logic [SLOTS-1:0] slot_unclaimed
+    output logic [SLOTS-1:0] slot_live
 );
 
   typedef enum logic [2:0] {
@@ -115,8 +114,6 @@ module qh_tx_slots
   slot_state_e [SLOTS-1:0] state;
   qh_tx_pkt_t [SLOTS-1:0] pkt;
   logic [SLOTS-1:0][SLOTS-1:0] older;
-  logic [SLOTS-1:0][SLOTS-1:0] same_msg;
-  logic [SLOTS-1:0][SLOTS-1:0] same_pin;
   logic [SLOTS-1:0][SLOTS-1:0] same_conn;
   logic [SLOTS-1:0][SLOTS-1:0] same_rsp;
   logic [SLOTS-1:0][SLOTS-1:0] rsp_earlier;
@@ -176,8 +173,6 @@ module qh_tx_slots
   logic [SLOTS-1:0] behind_vec;
   logic [SLOTS-1:0] unclaimed_vec;
   logic [SLOTS-1:0] claim_behind;
-  logic [SLOTS-1:0] fill_same;
-  logic [SLOTS-1:0] fill_pin;
   logic [SLOTS-1:0] fill_conn;
   logic [SLOTS-1:0] claimed_vec;
   logic [SLOTS-1:0] copy_vec;
@@ -221,15 +216,8 @@ module qh_tx_slots
       rtx_vec[i] = pkt[i].retrans;
       fetching_vec[i] = (state[i] == SL_ALLOC) || (state[i] == SL_CLAIM) || (state[i] == SL_FETCH);
       awaited_vec[i] = fetching_vec[i] && (!pkt[i].retrans || (state[i] == SL_FETCH));
-      fill_same[i] = (state[i] != SL_FREE) && !pkt[i].retrans && !emit_pkt.retrans &&
-          !pkt[i].response && !emit_pkt.response &&
-          (pkt[i].idx == emit_pkt.idx) && (pkt[i].first_psn == emit_pkt.first_psn);
-      fill_pin[i] = (state[i] != SL_FREE) && !pkt[i].retrans && !emit_pkt.retrans &&
-          !pkt[i].response && !emit_pkt.response && !emit_pkt.sprayed &&
-          (pkt[i].idx == emit_pkt.idx);
       fill_conn[i] = (state[i] != SL_FREE) && !pkt[i].retrans && !emit_pkt.retrans &&
           !pkt[i].response && !emit_pkt.response && (pkt[i].idx == emit_pkt.idx);
-      slot_unclaimed[i] = (state[i] == SL_ALLOC) && !pkt[i].retrans && !pkt[i].response;
       fill_rsp[i] = (state[i] != SL_FREE) && pkt[i].response && emit_pkt.response &&
           (pkt[i].entry == emit_pkt.entry);
       fill_rsp_earlier[i] = fill_rsp[i] && psn_lt(pkt[i].psn, emit_pkt.psn);
@@ -237,16 +225,15 @@ module qh_tx_slots
     end
   end
 
-  // Waiting for an earlier packet of the same message. Packets of one message also claim their
-  // chunks in order, because a later packet that claimed first would wait for the earlier one at
-  // launch and could hold the chunks the earlier one needs.
+  // A new packet waits at launch until every older new packet of its connection has all of its
+  // data, so a fault found in an earlier message always comes before a later one leaves. New
+  // packets of one connection also claim their chunks in order, because a later packet that
+  // claimed first would wait for the earlier one at launch and could hold the chunks the earlier
+  // one needs.
   //
-  // A new packet also waits at launch until every older new packet of its connection has all of
-  // its data, so a fault found in an earlier message always comes before a later one leaves.
-  //
-  // New packets of a pinned connection claim in admission order across its messages too. A later
-  // message that left first would keep the retry timer running while the path is gone, and the
-  // timer would then resend a PSN whose original is still in its slot.
+  // For a pinned connection the launch order matters for another reason. A later message that
+  // left first would keep the retry timer running while the path is gone, and the timer would
+  // then resend a PSN whose original is still in its slot.
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       behind_vec[i]   = 1'b0;
@@ -255,9 +242,7 @@ module qh_tx_slots
       rsp_fail[i]     = 1'b0;
       for (int j = 0; j < SLOTS; j++) begin
         if (same_conn[i][j] && older[j][i] && fetching_vec[j]) behind_vec[i] = 1'b1;
-        if ((same_msg[i][j] || same_pin[i][j]) && older[j][i] && unclaimed_vec[j]) begin
-          claim_behind[i] = 1'b1;
-        end
+        if (same_conn[i][j] && older[j][i] && unclaimed_vec[j]) claim_behind[i] = 1'b1;
         if (rsp_earlier[i][j] && unclaimed_vec[j]) claim_behind[i] = 1'b1;
         if (rsp_earlier[i][j] && awaited_vec[j]) rsp_behind[i] = 1'b1;
         if (same_rsp[i][j] && !rsp_earlier[j][i] && err[j] && live_vec[j]) rsp_fail[i] = 1'b1;
@@ -374,7 +359,7 @@ module qh_tx_slots
 
   assign fill_copy = emit_pkt.from_window || emit_pkt.operands;
   assign fill_claim = emit_valid && fill_copy && !(|alloc_vec) &&
-      !(|((fill_same | fill_pin | fill_rsp) & unclaimed_vec)) && !fill_bad && (!alloc_valid || alloc_ready);
+      !(|((fill_conn | fill_rsp) & unclaimed_vec)) && !fill_bad && (!alloc_valid || alloc_ready);
 
   // Translation request, oldest first. Packets are translated before they claim chunks, so a
   // page-list walk holds no staging.
@@ -560,8 +545,6 @@ module qh_tx_slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       older <= '0;
-      same_msg <= '0;
-      same_pin <= '0;
       same_conn <= '0;
       same_rsp <= '0;
       rsp_earlier <= '0;
@@ -569,10 +552,6 @@ module qh_tx_slots
       for (int j = 0; j < SLOTS; j++) begin
         older[fill_slot][j] <= 1'b0;
         if (j != 32'(fill_slot)) older[j][fill_slot] <= 1'b1;
-        same_msg[fill_slot][j] <= fill_same[j] && (j != 32'(fill_slot));
-        same_msg[j][fill_slot] <= fill_same[j] && (j != 32'(fill_slot));
-        same_pin[fill_slot][j] <= fill_pin[j] && (j != 32'(fill_slot));
-        same_pin[j][fill_slot] <= fill_pin[j] && (j != 32'(fill_slot));
         same_conn[fill_slot][j] <= fill_conn[j] && (j != 32'(fill_slot));
         same_conn[j][fill_slot] <= fill_conn[j] && (j != 32'(fill_slot));
         same_rsp[fill_slot][j] <= fill_rsp[j] && (j != 32'(fill_slot));

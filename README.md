@@ -475,12 +475,6 @@ Targets and timing:
   wall-clock limit before their cycle watchdogs fired, and proofs past their 600 s limit, so
   `make mutants` failed there. The rel testbench's watchdog is set at 20 times its stimulus
   length.
-- A write that fails its local check or a payload read (status 4 or 5) does not hold back the
-  later WQEs of its connection that have already started. They leave, are placed at the peer and
-  complete with status 3, because a sprayed packet waits at launch only for earlier packets of its
-  own message (`local_fault_next` 411 and `local_fault_last` 412 below). Holding every new packet at launch behind
-  the earlier new packets of its connection mends it, but took `throughput` to 189.5 Gb/s on seed
-  71 and 187.2 Gb/s on seed 74, under the 190 Gb/s target, so it is not in this tree.
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
@@ -516,16 +510,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   out at 29,650 with nothing new in it, and the testbench finds no cause. How the NAK left the head
   in between was not traced, so it is not settled whether the design should send that
   acknowledgment or the testbench should allow it.
-
-- `local_fault_next` seed 411: on each of four connections W0 (100 bytes), W1 (300 bytes, an
-  `lkey` that fails the key tag, protection domain, local-read right or bounds by one byte) and W2
-  (100 bytes) are rung with one doorbell. W0 completes with 0, W1 with 4 and W2 with 3, but W2
-  leaves on the links and is placed at the peer. The specification has a
-  fault the requester finds itself take effect before the next WQE of the connection starts.
-- `local_fault_last` seed 412: a write of 2 to 6 packets at `MAX_PAYLOAD` 8 whose last packet
-  fails (region end one byte short, status 4, or an SLVERR read beat, status 5), then two writes
-  of 100 bytes. In all eight cases both later writes leave, are placed at the peer and complete
-  with status 3.
 - `tx_throughput` seed 1: node 0 writes 8 MB to node 1 in 64 KB writes from random source byte
   offsets on 16 sprayed connections, six open per connection, and node 1 places 187.8 Gb/s
   against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
