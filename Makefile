@@ -155,7 +155,9 @@ $(SYN_BUILD)/%/status: $$(wildcard $(SYN_SRC) rtl/$$*/*)
 	elif [ $$rc -eq 124 ]; then echo "stopped at the limit of $(SYN_LIMIT) s" > $@; \
 	else echo "failed with exit status $$rc" > $@; fi
 
-# One unit's synthesis and timing alone, for example make synth-host
+# One unit's synthesis and timing alone, for example make synth-host. The status file is kept,
+# because make would otherwise remove it as an intermediate of this rule.
+.PRECIOUS: $(SYN_BUILD)/%/status
 synth-%: $(SYN_BUILD)/%/status
 	cat $< $(SYN_BUILD)/$*/paths.tsv
 

@@ -6,6 +6,10 @@ if { ![info exists ::timing_loaded] } {
   # Buffer high-fanout nets and resize before timing, as placement would, so that an unbuffered net
   # of a hundred loads (the resets reach thousands) does not hide the logic depth of the path
   repair_design
+
+  # Pad hold paths as the flow does after clock tree synthesis. The flops that write the register
+  # file macros are faster from clock to output than the macro's hold time.
+  repair_timing -hold
   set out_dir [file dirname [file dirname [file dirname [file dirname $::env(RESULTS_DIR)]]]]
 }
 

@@ -92,13 +92,17 @@ module qh_rel_pick
 
   assign ack_ok = ack.valid && (!(ack.nak && ack.nak_reason == NAK_LOST) || resend_space) &&
       (!(ack.nak && ack.nak_reason == NAK_RETRY_LATER) || insert_space);
-  // The tree still shows the entry picked last cycle, whose bit is already clear
-  assign complete_ok = pending_found && cqe_space &&
-      !(req.op == STEP_COMPLETE && req.idx == pending_idx);
+  // The trees still show the entry picked last cycle, whose bit is already clear, so completions
+  // and hold passes skip the cycle after one of their own. This keeps a compare with the request
+  // register out of the priority chain.
+  logic complete_last;
+  logic hold_last;
+
+  assign complete_ok = pending_found && cqe_space && !complete_last;
   assign resend_ok = resend_valid && rtx_space;
   assign wheel_ok = wheel_valid && resend_space && insert_space;
   assign chain_ok = tx.chain_valid && insert_space;
-  assign hold_ok = hold_found && !(req.op == STEP_HOLD && req.idx == hold_idx);
+  assign hold_ok = hold_found && !hold_last;
 
   // A message start waits while a local error is queued or arriving, because the error may be for
   // an earlier message of the same connection and the start must then be flushed
@@ -273,8 +277,12 @@ module qh_rel_pick
       rd_state <= 1'b0;
       rd_chain <= 1'b0;
       rd_msg <= 1'b0;
+      complete_last <= 1'b0;
+      hold_last <= 1'b0;
     end else begin
       req <= pick_req;
+      complete_last <= (op == STEP_COMPLETE);
+      hold_last <= (op == STEP_HOLD);
       rd_state <= (op != STEP_NONE);
       rd_chain <= (op == STEP_CHAIN);
       rd_msg <= (op == STEP_COMPLETE) || (op == STEP_WHEEL) || (op == STEP_RESEND) ||
