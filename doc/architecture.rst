@@ -1366,9 +1366,10 @@ anything, then gather                       state bypass, answered from the deci
 
 The lowest pending entry is picked by a registered tree of pairs (``qh_rel_lowest``), one cycle
 behind the pending bits, and the pick clears the bit. The tree therefore still shows an entry in
-the cycle after its pick, and the pick skips the entry that is in the read stage as a completion.
-Completions of different entries can go one per cycle, and those of one entry one per two cycles.
-A bit set by the decide stage wins over the clear of the same cycle.
+the cycle after its pick, so no completion is picked in the cycle after a completion, and
+completions go at most one per two cycles. A registered flag does this, because a compare of the
+tree's index with the read stage would sit ahead of the whole priority chain. A bit set by the
+decide stage wins over the clear of the same cycle.
 
 Local errors, acknowledgments and answers go ahead of completions, resend passes, wheel entries,
 progress passes and the requests of ``qh_tx``, except in the cycle after one of them was taken
@@ -1410,9 +1411,10 @@ any number of events does the same as one pass per event. An event wins over the
 the same cycle, and a fill clears the bit of its entry.
 
 Hold passes come from a third tree over the want bits of ``qh_rel_paths``, set when the stranded
-state of an entry changes or a stranded connection is filled. The pass writes nothing but the
-block or unblock, with the stranded state registered from the read stage. A change in the cycles
-between the pick and the decide sets the bit again, so the last pass always sees the final state.
+state of an entry changes or a stranded connection is filled. As with completions, no hold pass is
+picked in the cycle after one. The pass writes nothing but the block or unblock, with the stranded
+state registered from the read stage. A change in the cycles between the pick and the decide sets
+the bit again, so the last pass always sees the final state.
 
 Resends take two passes. A lost NAK, a timer expiry (for ``una``) or a refused PSN whose backoff
 has run out is matched against the eight first PSNs in the decide stage. The message is the slot whose first

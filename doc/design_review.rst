@@ -265,7 +265,7 @@ part in them, working concrete cases through the plan.
    * - P2
      - The lowest-pending tree is one cycle behind its bits, so every completion pick of an entry is followed by a wasted pick of the same entry, which also reserves a completion-queue place. Completions run at half rate.
      - minor
-     - The pick skips the entry that sits in the read stage as a completion. Different entries complete one per cycle, one entry one per two cycles.
+     - No completion is picked in the cycle after a completion, so no pick is wasted and completions run at most one per two cycles. A registered flag keeps a compare with the read stage out of the priority chain.
      - rel unit testbench (random phase)
    * - P3
      - The head pointer, count, open reads, fence, hold and chain bits are 256-way muxes at the decide stage's entry register, followed by the slot select, the compares and the write data. That is most of the old worst path, moved behind the RAM.
