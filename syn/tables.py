@@ -34,6 +34,17 @@ def read_stat(path, top):
     return cells, types
 
 
+def hold_buffers(path):
+    """Buffers that the hold repair of syn/timing.tcl inserted, from its log, or None."""
+    if not path.exists():
+        return None
+    text = path.read_text()
+    inserted = re.search(r"Inserted (\d+) hold buffers", text)
+    if inserted:
+        return int(inserted.group(1))
+    return 0 if "No hold violations found" in text else None
+
+
 def memories(path):
     """Every $mem cell of a Yosys JSON netlist as (module, cell, rows, width)."""
     data = json.loads(Path(path).read_text())
@@ -101,7 +112,10 @@ def main():
                    for kind, count in macros.items())
         listing = ", ".join(f"{count} x {kind}" for kind, count in sorted(macros.items()))
         flops = sum(count for kind, count in types.items() if "DFF" in kind)
-        sram.append((top, data_bits[unit], bits, listing, cells, flops))
+        buffers = hold_buffers(base / "timing.log")
+        if buffers is None:
+            problems.append(f"{top}: no hold repair in {base / 'timing.log'}")
+        sram.append((top, data_bits[unit], bits, listing, cells, flops, buffers))
 
         lines = tsv.read_text().splitlines()
         if len(lines) < 2 or not lines[0].startswith("unit\t"):
@@ -124,22 +138,25 @@ def main():
                               f"{rows * width:,} |")
 
     finished = [row for row in sram if isinstance(row, tuple)]
-    out = ["| Unit | Data bits | Macro bits | Macros | Cells | Flops |",
-           "|---|---:|---:|---|---:|---:|"]
+    out = ["| Unit | Data bits | Macro bits | Macros | Cells | Flops | Hold buffers |",
+           "|---|---:|---:|---|---:|---:|---:|"]
     for row in sram:
         if isinstance(row, tuple):
-            top, data, bits, listing, cells, flops = row
-            out.append(f"| {top} | {data:,} | {bits:,} | {listing} | {cells:,} | {flops:,} |")
+            top, data, bits, listing, cells, flops, buffers = row
+            shown = "" if buffers is None else f"{buffers:,}"
+            out.append(f"| {top} | {data:,} | {bits:,} | {listing} | {cells:,} | {flops:,} | "
+                       f"{shown} |")
         else:
-            out.append(row)
+            out.append(row + " |")
     total_data = sum(data_bits.values())
     total_bits = sum(row[2] for row in finished)
     total_cells = sum(row[4] for row in finished)
     total_flops = sum(row[5] for row in finished)
     scope = "" if len(finished) == len(args.units) else \
         f" ({len(finished)} of {len(args.units)} units finished)"
+    total_buffers = sum(row[6] or 0 for row in finished)
     out.append(f"| Total{scope} | {total_data:,} | {total_bits:,} of {SRAM_LIMIT:,} | | "
-               f"{total_cells:,} | {total_flops:,} |")
+               f"{total_cells:,} | {total_flops:,} | {total_buffers:,} |")
     if len(finished) == len(args.units) and total_bits > SRAM_LIMIT:
         problems.append(f"macro bits {total_bits:,} over the limit of {SRAM_LIMIT:,}")
     out += ["", "| Unit | Check | Corner | Start | End | Arrival (ps) | Slack (ps) | "
