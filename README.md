@@ -170,7 +170,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 38.5 cycles | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.4 % of branches for the design, every unit at 98.6 % or more of its lines and 94.9 % or more of its branches (qh_cq the lowest), with each unit testbench merged into its unit's instance. 64 of 64 cover points hit | `make coverage` after `make test` |
-| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). Macro bits were not measured on this tree (see Synthesis) | the elaboration step of `make synth` |
+| On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). The unit netlists hold 1,572,416 macro bits, 448 under the limit (see Synthesis) | the elaboration step of `make synth`, and its unit runs for the macro bits |
 | Gate-level run of the synthesized netlist | passes one top-level test and leaves reset from X with every control output known | the qh_host netlist passes `single_write` seed 1 in place of the unit, and from X in Icarus every valid, ready, `cfg` and `tpt_flush` is known in each of the 8 cycles after reset. No other unit's netlist was run (see Gate-level checks) | `make gates` |
 | Place and route at 2.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met by qh_host_regs alone (11,253 cells): 0 unrouted nets, 0 DRC violations, setup +684 ps and hold +22 ps at WC, setup +857 ps and hold +21 ps at BC. No unit was laid out whole (see Place and route) | `make pnr` |
 
@@ -182,11 +182,11 @@ of that elaborated design and a few odd ones, mapped to macro models and compare
 over 20,000 random cycles), and then synthesizes each
 unit on its own and flat with the OpenROAD flow for ASAP7 (`SYN_UNIT=<unit>`, three units at a
 time, each stopped after `SYN_LIMIT` seconds, 1,800 by default). Each finished netlist is timed
-at 2.5 ns with ideal clocks after `repair_design` (`syn/timing.tcl`), setup at the slow corner
-(WC) and hold at the fast corner (BC), and the paths that start at each reset are reported on
-their own. `syn/tables.py` writes the tables to `build/synth/tables.md`. The target fails when a
-unit does not finish, a report is missing, a setup or hold path is negative or the macro bits
-pass the limit.
+at 2.5 ns with ideal clocks after `repair_design` and `repair_timing -hold` (`syn/timing.tcl`),
+setup at the slow corner (WC) and hold at the fast corner (BC), and the paths that start at each
+reset are reported on their own. `syn/tables.py` writes the tables to `build/synth/tables.md`.
+The target fails when a unit does not finish, a report or the hold repair is missing, a setup or
+hold path is negative or the macro bits pass the limit.
 
 The RAM wrappers (`qh_ram_1p`, `qh_ram_1r1w`, `qh_ram_1r1w_be`) keep one read contract:
 "`rd_data` is valid in the cycle after `rd_en` and undefined after a cycle without a read." The
@@ -212,62 +212,49 @@ Run `make build/dv/top_macro/sim`, then `build/dv/top_macro/sim +test=resend_twi
 +verilator+seed+171 +verilator+rand+reset+2`.
 
 `make synth` runs at the flow's default `SYNTH_MEMORY_MAX_BITS` of 4,096, so every array over
-4,096 bits sits behind a RAM wrapper. The table below comes from one run of `make synth` over all
-twelve units (`SYN_JOBS=3 SYN_LIMIT=3600`) on the tree before the receive chain hold, the
-owed-NAK keep bit and the ack-flag pick of qh_reseq, the `head_first` rule of qh_rel and the
-fast-path debt compare of qh_sq. qh_tx and qh_reseq were killed by the machine's out-of-memory
-killer in that run and were run again on the same tree. qh_reseq was run once more on the tree
-with its own changes, and qh_tx on the tree with the launch hold of response packets, and those
-are the rows given. Every unit finished. No single run of the whole
-design as one netlist was made. The slack is the worst setup slack at the slow corner after
-`repair_design`, measured before the port budgets and reset timing below were in the
-constraints, with every port delay at zero and both resets left out of timing.
+4,096 bits sits behind a RAM wrapper. Each netlist is timed with the port budgets and both resets
+of `syn/constraint.sdc` (see Timing constraints). The hold repair pads the paths into the write
+pins of the register-file macros, which are driven by flops 48 ps from clock to output against
+the macro's 50 ps hold time. Without it every unit with such a macro misses hold at BC by 1 to
+2 ps.
 
-| Unit | Cells | Flops | Macros | Macro bits | Slack | Failing endpoints |
-|---|---:|---:|---|---:|---:|---:|
-| qh_host | 79,665 | 13,099 | | 0 | +1,541 ps | 0 |
-| qh_ctx | 98,018 | 9,583 | 3 x 128x64 | 24,576 | +878 ps | 0 |
-| qh_sq | 228,968 | 34,803 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | +735 ps | 0 |
-| qh_tx | 371,601 | 57,561 | 224 x 32x46, 2 x 64x64 | 337,920 | +42 ps | 0 |
-| qh_link | 150,583 | 28,766 | 64 x 128x64 | 524,288 | +1,355 ps | 0 |
-| qh_rx | 130,947 | 20,734 | | 0 | +1,043 ps | 0 |
-| qh_tpt | 121,465 | 22,610 | 7 x 32x46 | 10,304 | +1,332 ps | 0 |
-| qh_place | 193,228 | 26,788 | | 0 | +183 ps | 0 |
-| qh_reseq | 194,941 | 25,626 | 21 x 128x64, 57 x 32x46, 1 x 64x64 | 260,032 | +120 ps | 0 |
-| qh_rel | 109,869 | 16,363 | 5 x 128x64, 86 x 32x46, 1 x 64x64 | 171,648 | +233 ps | 0 |
-| qh_cq | 131,203 | 23,680 | 2 x 128x64 | 16,384 | +1,084 ps | 0 |
-| qh_resp | 160,905 | 18,730 | 13 x 32x46, 1 x 64x64 | 23,232 | +593 ps | 0 |
+The last column names the commit each row was measured on:
+
+- 0f1746e, `make synth` with `SYN_JOBS=2`. Ten of its netlists were timed again with the
+  `syn/timing.tcl` that adds the hold repair ("timed again"), and their setup slacks came out the
+  same in both timings. The qh_tx row is that run's own timing, without the hold repair.
+- 6a5f0de, the qh_rel pick change (completions and hold passes skip the cycle after one of their
+  own) with the hold repair, `make synth-rel SYN_LIMIT=3600`.
+
+Cells and flops are the synthesis counts, which leave out the buffers of `repair_design` and
+the hold repair.
+
+| Unit | Cells | Flops | Macros | Macro bits | Hold buffers | Setup, WC | Hold, BC | Failing endpoints | Tree |
+|---|---:|---:|---|---:|---:|---:|---:|---:|---|
+| qh_host | 80,045 | 13,100 | | 0 | 0 | +342 ps | +23 ps | 0 | 0f1746e, timed again |
+| qh_ctx | 96,943 | 9,584 | 3 x 128x64 | 24,576 | 0 | +814 ps | +23 ps | 0 | 0f1746e, timed again |
+| qh_sq | 228,660 | 35,334 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | 1,346 | +669 ps | 0 ps | 0 | 0f1746e, timed again |
+| qh_tx | 373,446 | 57,687 | 224 x 32x46, 2 x 64x64 | 337,920 | | -193 ps | -2 ps | 691 setup, 10,238 hold | 0f1746e |
+| qh_link | 145,383 | 28,769 | 64 x 128x64 | 524,288 | 4,096 | +46 ps | +1 ps | 0 | 0f1746e, timed again |
+| qh_rx | 130,608 | 20,777 | | 0 | 0 | +700 ps | +23 ps | 0 | 0f1746e, timed again |
+| qh_tpt | 125,998 | 22,912 | 7 x 32x46 | 10,304 | 282 | +850 ps | +2 ps | 0 | 0f1746e, timed again |
+| qh_place | 193,228 | 26,788 | | 0 | 0 | +125 ps | +23 ps | 0 | 0f1746e, timed again |
+| qh_reseq | 194,929 | 25,626 | 21 x 128x64, 57 x 32x46, 1 x 64x64 | 260,032 | 3,005 | +47 ps | 0 ps | 0 | 0f1746e, timed again |
+| qh_rel | 109,579 | 16,365 | 5 x 128x64, 86 x 32x46, 1 x 64x64 | 171,648 | 2,287 | +160 ps | +1 ps | 0 | 6a5f0de |
+| qh_cq | 132,886 | 23,808 | 2 x 128x64 | 16,384 | 144 | +687 ps | +1 ps | 0 | 0f1746e, timed again |
+| qh_resp | 161,457 | 19,499 | 13 x 32x46, 1 x 64x64 | 23,232 | 482 | +303 ps | +8 ps | 0 | 0f1746e, timed again |
 
 The macro bits add up to 1,572,416, 448 under the 1,572,864-bit limit, and the units hold
-1,972,682 cells and 298,310 flops in all. The worst paths of the units with the least slack run
-in qh_tx from the slot state to the segment offsets of the intake (`u_slots.state` to
-`u_seg.next_off`, 2,436 ps), in qh_reseq within the record pool (`u_pool.cand_offset_q` to
-`u_pool.pick_kind`), in qh_place from the free-list stream ring to the read address of a ring
-line (`u_ring.stream_ring` to `u_ring.rd.ar_addr`, 2,296 ps) and in qh_rel from a read of the
-state RAM to the insert queue of the timer wheel (2,245 ps).
+1,973,162 cells and 300,249 flops in all.
 
-qh_tx met 2.5 ns after a third change. A staging read now frees its chunk through a one-hot mask
-decoded in the grant cycle, so the chunk register drives only the macro addresses, where before it
-also fed the decode of the chunk to free through a net of about 200 loads (-155 ps, 134 failing
-endpoints). qh_reseq moved from -133 ps to +120 ps once the flag clear of `ack_flag` took a
-one-hot grant instead of decoding the searched index, and the read decision compared entries
-against a mask of those after the last pick.
-
-qh_ctx blew up in ABC because each of its 256 entries compared and added seven pin changes every
-cycle. Ports that name the same entry are now merged into one change first, which took the
-cone from 30,223 to 13,215 cells before mapping. The speed script of ABC was still running on the
-restructured qh_ctx after 26 minutes, against 400 s for the area script, so `ABC_AREA = 1` stays.
-qh_rel moved from -4,010 ps to +148 ps by registering its RAM writes with a two-deep merge and
-computing the entry matches and the PSN before the request a stage ahead. With 13-bit chains and
-the registered macro write port of the RAM wrapper it shows +233 ps, and its worst path runs from
-a read of the state RAM to the insert queue of the timer wheel.
-qh_sq moved from -638 ps to +735 ps. Its group stage now reads the stage copy of the group RAM a
-cycle early, in a pick stage, and takes the word through a register, and the decision works out
-the work left, the burst limits and the new `sq_fetch` for both producer indices and both skip
-choices before the late tests pick one. The worst path now runs from the emission register
-`e1_place` of the prefetch buffer into the DRR debt of a cache entry (1,757 ps). The compare of
-the debt against the quantum that the inline fast path now makes was added after that run and has
-not been synthesized.
+Outside qh_tx the least setup slack is the +46 ps of qh_link from `path.req_vc` to
+`path.gnt_path[0]`, a port-to-port path that the two 750 ps budgets leave 1,000 ps. qh_reseq has
++47 ps into `u_ack.final_more_valid`, qh_place +125 ps from the `regs.addr` input to the read
+address of a ring line (`u_ring.rd.ar_addr`), and qh_rel +160 ps from the `cfg` input to the
+insert FIFO of its timer wheel. In qh_tx every failing path starts at an input port, `cfg` (its
+`max_payload_log2` field, 8 endpoints) or `path.width_log2` (683 endpoints). The ten worst end at
+the inline window release (`inl.release_window`) and the admission request register of the
+segmenter (`u_seg.u_admit.adm_req`).
 
 ### Timing constraints
 
@@ -287,30 +274,26 @@ are gated by them in the same cycle, so the reset tree and these port-to-port pa
 any other path. The RTL has no reset pipeline that a multicycle path could describe, and the runs
 below did not need one.
 
-qh_host and qh_link are the units synthesized and timed with these constraints, each by its unit
-run of `make synth` (`make synth-host` and `make synth-link`, at ideal clocks after
-`repair_design`).
-qh_host (79,665 cells) meets 2.5 ns at both corners. qh_link (151,232 cells) meets setup but
-fails hold at the fast corner by 2 ps on 4,096 endpoints, the write pins of its receive buffer
-macros (see the known issues).
+Every unit of the synthesis table was timed with these constraints. That table gives the worst
+slack over all paths, and the rows below give the paths that start at a reset. No reset path fails
+setup or hold in any unit.
 
-| Unit | Check | Corner | Worst path | Slack | Failing endpoints |
-|---|---|---|---|---:|---:|
-| qh_host | Setup | WC | `wr_place.aw_valid` to `wr_resp.aw_ready` (1,460 ps) | +290 ps | 0 |
-| qh_host | Hold | BC | `u_regs.tpt_flush` to `tpt_flush` | +23 ps | 0 |
-| qh_host | Setup from `rst_n` | WC | `rst_n` to `wr_resp.aw_ready` | +535 ps | 0 |
-| qh_host | Hold from `rst_n` | BC | `rst_n` to `u_regs.live` | +42 ps | 0 |
-| qh_host | Setup from `por_n` | WC | `por_n` to `m_axi_arvalid` | +779 ps | 0 |
-| qh_host | Hold from `por_n` | BC | `por_n` to `u_rd_arb.rready_q` | +42 ps | 0 |
-| qh_link | Setup | WC | `path.req_vc` to `path.gnt_path[0]` (1,681 ps) | +69 ps | 0 |
-| qh_link | Hold | BC | `u_slice.wr_pend_data` to a macro `wdata_in` pin of `u_rxbuf` | -2 ps | 4,096 |
-| qh_link | Setup from `rst_n` | WC | `rst_n` to `link_tx_valid[0]` | +806 ps | 0 |
-| qh_link | Hold from `rst_n` | BC | `rst_n` to `g_port[3].u_port.live` | +42 ps | 0 |
+| Unit | Setup from `rst_n`, WC | Worst path from `rst_n` | Hold from `rst_n`, BC |
+|---|---:|---|---:|
+| qh_host | +539 ps | to `wr_resp.aw_ready` | +42 ps |
+| qh_ctx | +1,431 ps | to `u_pins.long_pins` | +42 ps |
+| qh_sq | +1,391 ps | to `u_entries.entry_debt` | +56 ps |
+| qh_tx | +669 ps | to `work.ready` | +42 ps |
+| qh_link | +763 ps | to `link_tx_valid[0]` | +42 ps |
+| qh_rx | +1,182 ps | to `slot_phase` | +89 ps |
+| qh_tpt | +850 ps | to `rx_req.req_ready` | +42 ps |
+| qh_place | +637 ps | to `rxbuf.free_valid` | +42 ps |
+| qh_reseq | +1,451 ps | to `u_ack.scan_idx` | +65 ps |
+| qh_rel | +1,333 ps | to `resends` | +73 ps |
+| qh_cq | +1,260 ps | to `cq_rdata` | +114 ps |
+| qh_resp | +979 ps | to `req.ready` | +39 ps |
 
-The synthesis table gives qh_host +1,541 ps and qh_link +1,355 ps with every port delay at zero.
-Under the budget the worst path of each is a port-to-port one. In qh_host it runs from one write
-client's address valid through the write arbitration to another client's ready, 19 cells deep,
-and in qh_link from the path request that qh_tx makes to the grant it gets back.
+qh_host also has `por_n`, with +781 ps of setup (to `m_axi_arvalid`) and +42 ps of hold.
 
 ### Place and route
 
@@ -379,40 +362,28 @@ Targets and timing:
   cycle under the 30-cycle target.
 - The qh_sq group stage writes its group on every hit, so an entry that a doorbell or promotion
   left unchanged is still marked dirty and written back when it is evicted.
-- Synthesis: the `head_first` rule of qh_rel, the debt compare of the qh_sq fast path and the
-  receive chain hold of qh_rx and qh_link were added after the synthesis run and were not
-  synthesized. The two bypasses of the qh_tx intake (admission from the
-  message answer, chunk claim at fill) were not checked on the netlist.
-- Synthesis: the registers that keep RAM read data past the cycle after the read (the context
-  note of qh_tx_rtx, the pick and emission words of qh_sq_groups, the WQE word of qh_sq_fetch)
-  and the read flag of the behavioural wrappers were added after the synthesis run and were not
-  synthesized. The WQE word of qh_sq_fetch now passes a 2:1 select on its way into the DRR
-  debt, where the worst path of qh_sq ends.
+- Synthesis: qh_tx misses setup at WC by 193 ps on 691 endpoints on main (0f1746e), every
+  failing path starting at the `cfg` or `path.width_log2` input port (see Synthesis). Its
+  netlist was not timed with the hold repair, and it missed hold by 2 ps on 10,238 macro pin
+  endpoints without it.
+- The two bypasses of the qh_tx intake (admission from the message answer, chunk claim at fill)
+  were not checked on the netlist.
 - The inverted read data of the wrappers shows a late use only in a run that takes the late path
   and whose outcome the inverse changes. Every RAM consumer was also read for the pattern, but
   that reading is no proof.
-- Synthesis: qh_reseq meets 2.5 ns with +120 ps on this tree. It missed by 133 ps with 293
-  failing endpoints while the flag clear of `ack_flag` still decoded the searched index of the
-  builder's pick, and that clear now takes a one-hot grant. Its ten worst paths now run from the
-  candidate offsets of the record pool (`cand_offset_q`) into its pick (`pick_kind`, `cand_q`).
-  Its state, window and owed-NAK RAMs still take their read address from the stage-0 pick, and
-  their read data pass through stage 1 before a flop.
+- Synthesis: qh_reseq and qh_link meet setup with +47 ps and +46 ps, the least of any unit that
+  meets. qh_reseq's state, window and owed-NAK RAMs take their read address from the stage-0
+  pick, and their read data pass through stage 1 before a flop.
 - The read data of the qh_rel state, chain, answer and message RAMs still pass through the
   two-deep write merge and the decide stage before a flop. A read register would add three cycles
   to the inline fast path and a cycle to the gather answer, which must come two cycles after its
   request. The timer wheel RAM now takes every input from a flop.
 - `make synth` synthesizes each unit as its own flat netlist. No netlist of the whole design was
   made, so paths between units are not timed.
-- Port budgets: only qh_host and qh_link were synthesized and timed with the 750 ps port budgets,
-  the minimum delays and the resets in timing. The slacks of the other ten units in the synthesis
-  table were measured with every port delay at zero and both resets left out, and those units
-  were not run again, so their port-to-port and reset paths under the budgets are not known.
-  qh_tx (+42 ps), qh_reseq (+120 ps) and qh_place (+183 ps) had the least slack then.
-- qh_link misses hold at the fast corner by 2 ps on 4,096 endpoints at ideal clocks (`make
-  synth-link`). The flops that drive the write pins of its receive buffer register
-  files (`wr_pend_data`, `wdata_q` in `qh_ram_slice`) have 48 ps from clock to output against the
-  50 ps hold time of the macro model. The hold repair that the flow runs after clock tree
-  synthesis would pad these paths, but qh_link was not placed and routed, so this is not shown.
+- Hold at the write pins of the register-file macros is met only through the buffers of the
+  hold repair (11,642 over eleven units), at ideal clocks and with 0 to 2 ps to spare (0 ps in
+  qh_sq and qh_reseq). No unit but qh_host_regs was placed and routed, so hold with a real clock
+  tree is not known.
 - Gate-level: only the qh_host netlist was simulated, in the reset check and in one top-level
   test (`single_write` seed 1, `make gates`). It is the synthesized netlist at zero delay, not a
   routed one, and no other unit's netlist was run. The Verilator step of the build took about
@@ -430,8 +401,8 @@ Targets and timing:
   reads. qh_rel holds 196,608 data bits, most of the excess over its first plan of 88,064 being
   the 328-bit state word per entry (83,968 bits), which that plan did not count. Elaborated with
   the macro models it instantiates 8 x 128x64, 88 x 32x46 and 1 x 64x64 (199,168 macro bits),
-  while its netlist, synthesized twice on this tree, keeps 171,648. qh_reseq holds 258,048 data
-  bits, of which its owed-NAK places are 31,232 and the builder's copy of the entry state 33,024.
+  while its netlist keeps 171,648. qh_reseq holds 258,048 data bits, of which its owed-NAK places
+  are 31,232 and the builder's copy of the entry state 33,024.
 - Striped paths still take one flit a cycle from qh_tx and charge and fill the buffer of their
   first link, against the specification's `W` flits a cycle and per-lane buffers: 50.4 Gb/s
   against 190.8 Gb/s (26.4 %) in `throughput_striped` seed 99 and 100.0 Gb/s against 189.0 Gb/s
