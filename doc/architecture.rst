@@ -376,7 +376,10 @@ the connection may leave after it. Three rules keep that order.
 
 1. A message starts only once every earlier message of its connection has left the intake, so
    the packets of a later message are always younger in the slot table than those of an earlier
-   one.
+   one. A message of a sprayed connection also waits until every new packet of the connection
+   has claimed its chunks. Without that, a connection whose oldest packet waits for a page-list
+   walk fills the slot table with later packets that cannot launch before it, and the other
+   connections lose their slots.
 2. A new packet launches only once every older new packet of its connection has all of its
    data, so a translation or read fault is known before anything later leaves. New packets of
    one connection also claim their chunks in that order, because a later packet that claimed
@@ -397,10 +400,11 @@ packet that still owes its window a copy claims its chunk and makes the copy bef
 freed, since the window would otherwise stay busy.
 
 For example, W0 (100 bytes), W1 (300 bytes with a bad ``lkey``) and W2 (100 bytes) of one
-connection are rung with one doorbell. W2 starts as soon as W1's packet is in a slot, and its
-packet may be translated and read before W1's translation answer comes back, but it waits at
-launch behind W1's packet. W1's packet fails, is killed, and dooms W2's packet, or cancels W2's
-entry if W2 has not reached the slots yet. If instead the last packet of a three-packet W0 gets
+connection are rung with one doorbell. W1's packet fails its translation, never claims and is
+killed, and the local error reaches ``qh_rel`` while W2 still waits in the intake, so W2's start
+is answered with a flush. On a pinned connection W2 starts as soon as W1's packet is in a slot,
+and its packet may be translated and read before W1's translation answer comes back, but it waits
+at launch behind W1's packet and is doomed by W1's kill. If instead the last packet of a three-packet W0 gets
 SLVERR on a payload beat, W1's packet waits at launch behind it in the same way. In both cases
 the later WQEs complete with status 3 without leaving.
 

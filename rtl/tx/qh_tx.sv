@@ -151,6 +151,7 @@ module qh_tx
   logic [RSP_ENTRIES-1:0] rsp_streaming;
   qh_tx_pkt_t pkt_table[SLOTS];
   logic [SLOTS-1:0] slot_live;
+  logic [SLOTS-1:0] slot_unclaimed;
   logic [SLOTS-1:0] pace_hold;
   logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx;
   logic [SLOTS-1:0][PACE_W-1:0] slot_gap;
@@ -268,6 +269,7 @@ module qh_tx
       .walk_load       (walk_load),
       .slot_live       (slot_live),
       .slot_idx        (slot_idx),
+      .slot_unclaimed  (slot_unclaimed),
       .pinned_up       (pinned_up),
       .kill_valid      (kill_valid),
       .kill_idx        (kill_idx),
@@ -427,7 +429,8 @@ module qh_tx
       .xlate_busy      (xlate_busy),
       .slot_ready      (slot_ready),
       .copy_busy       (copy_busy),
-      .slot_live       (slot_live)
+      .slot_live       (slot_live),
+      .slot_unclaimed  (slot_unclaimed)
   );
 
   // Pacing

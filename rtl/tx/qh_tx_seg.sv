@@ -56,6 +56,9 @@ module qh_tx_seg
     input logic [SLOTS-1:0]                slot_live,
     input logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx,
 
+    // New packets that have not claimed their chunks yet
+    input logic [SLOTS-1:0] slot_unclaimed,
+
     // Whether the path of a connection pinned to path p is up, by p
     input logic [N_PATHS-1:0] pinned_up,
 
@@ -214,11 +217,25 @@ module qh_tx_seg
 
   // Messages of one connection start and load their packets in work order. A message starts only
   // once every earlier message of its connection has left the intake, so that the packets of a
-  // later message are always younger in the slot table than those of an earlier one.
+  // later message are always younger in the slot table than those of an earlier one. A message of
+  // a sprayed connection also waits until every new packet of its connection has claimed its
+  // chunks, which keeps one connection from filling the slot table with packets that wait at
+  // launch for an older one.
+  logic [MSGS-1:0] claim_wait;
+
+  always_comb begin
+    for (int e = 0; e < MSGS; e++) begin
+      claim_wait[e] = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_unclaimed[s] && (slot_idx[s] == msg[e].idx)) claim_wait[e] = msg[e].sprayed;
+      end
+    end
+  end
+
   always_comb begin
     for (int e = 0; e < MSGS; e++) begin
       start_vec[e] = (state[e] == M_START) && ((same_conn[e] & ~free_vec) == '0) &&
-          (!in_fence[e] || probe_flag[e]);
+          !claim_wait[e] && (!in_fence[e] || probe_flag[e]);
       walk_vec[e] = open_vec[e] && (next_left[e] != '0) && (gap[e] == '0) &&
           ((same_conn[e] & loading_vec) == '0) && !paced_wait[e] && !path_wait[e];
     end
@@ -264,19 +281,24 @@ module qh_tx_seg
   assign start_pick = oldest_msg(start_vec, older);
   assign start_load = (|start_vec) && !msg_valid && (!msg_wait || msg_resp_valid);
 
-  // A work item that finds nothing waiting to start, and nothing of its connection in the intake,
-  // starts in the cycle after it is taken
+  // A work item that finds nothing waiting to start, and nothing of its connection in the intake
+  // or waiting to claim, starts in the cycle after it is taken
   logic fill_start;
   logic [MSGS-1:0] fill_behind;
+  logic fill_claim_wait;
 
   always_comb begin
     for (int e = 0; e < MSGS; e++) begin
       fill_behind[e] = !free_vec[e] && (msg[e].idx == work_item.idx);
     end
+    fill_claim_wait = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_unclaimed[s] && (slot_idx[s] == work_item.idx)) fill_claim_wait = item.sprayed;
+    end
   end
 
-  assign fill_start = fill && !fill_fenced && !(|start_vec) && !(|fill_behind) && !msg_valid &&
-      (!msg_wait || msg_resp_valid);
+  assign fill_start = fill && !fill_fenced && !(|start_vec) && !(|fill_behind) &&
+      !fill_claim_wait && !msg_valid && (!msg_wait || msg_resp_valid);
 
   assign msg_idx = msg[msg_entry].idx;
   assign msg_conn = msg[msg_entry].conn;

@@ -97,7 +97,8 @@ module qh_tx_slots
     output logic [SLOTS-1:0] xlate_busy,
     output logic [SLOTS-1:0] slot_ready,
     output logic [SLOTS-1:0] copy_busy,
-    output logic [SLOTS-1:0] slot_live
+    output logic [SLOTS-1:0] slot_live,
+    output logic [SLOTS-1:0] slot_unclaimed
 );
 
   typedef enum logic [2:0] {
@@ -218,6 +219,7 @@ module qh_tx_slots
       awaited_vec[i] = fetching_vec[i] && (!pkt[i].retrans || (state[i] == SL_FETCH));
       fill_conn[i] = (state[i] != SL_FREE) && !pkt[i].retrans && !emit_pkt.retrans &&
           !pkt[i].response && !emit_pkt.response && (pkt[i].idx == emit_pkt.idx);
+      slot_unclaimed[i] = (state[i] == SL_ALLOC) && !pkt[i].retrans && !pkt[i].response;
       fill_rsp[i] = (state[i] != SL_FREE) && pkt[i].response && emit_pkt.response &&
           (pkt[i].entry == emit_pkt.entry);
       fill_rsp_earlier[i] = fill_rsp[i] && psn_lt(pkt[i].psn, emit_pkt.psn);
