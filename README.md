@@ -163,7 +163,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.1, 190.5 and 191.3 Gb/s on seeds 71, 74 and 75 with page-aligned writes of one packet (seeds 72 and 73 gave 190.6 and 191.3 Gb/s on an earlier tree and were not rerun), and 187.8 Gb/s with 64 KB writes from random source offsets on an earlier tree (a miss) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.1, 190.5, 194.2, 190.5 and 191.3 Gb/s on seeds 71 to 75 with page-aligned writes of one packet, and 187.8 Gb/s with 64 KB writes from random source offsets on an earlier tree (a miss) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
 | The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.4 Gb/s against 190.8 Gb/s (26.4 %), and 100.0 Gb/s against 189.0 Gb/s (52.9 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 191.3 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 38 resent for 34 lost (30 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
