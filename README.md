@@ -490,12 +490,12 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 Other weaknesses:
 
 - `read_path_down` seed 410 fails on this tree and is not in `dv/tests/cases/known_fail.list`.
-  Node 0 places 4,096 bytes of the 1 MB read a second time from cycle 26,577. A frame trace of
-  the same seed on the tree before the merge of the qh_rel pick change showed why: response PSN 8
-  is never sent after link 2 comes back, node 0 asks for it with a NAK, and node 1 then resends
-  response PSN 0 with retrans set. Node 0 had also resent the write behind the read at cycle
-  4,371, after node 1 acknowledged it at 3,577. The same seed passed before the transmit order of
-  a connection after a local fault was changed, and why response PSN 0 is chosen was not traced.
+  Node 0 places 4,096 bytes of the 1 MB read a second time from cycle 26,577. In a frame trace
+  (`+fabric_trace`) response PSN 8 is never sent after link 2 comes back, node 0 asks for it with
+  a NAK at cycle 25,116, and node 1 resends response PSN 0 with retrans set at 26,274. Node 0 had
+  also resent the write behind the read at cycle 4,371, after node 1 acknowledged it at 3,577.
+  The same seed passed before the transmit order of a connection after a local fault was
+  changed, and why response PSN 0 is chosen was not traced.
 - Transmit staging can deadlock under many large writes from unaligned sources: a claiming
   packet's first burst heads the segment FIFO of the payload read engine and holds back the last
   bursts of older packets that own all of their chunks, while the claim waits for chunks that
