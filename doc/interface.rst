@@ -2294,17 +2294,18 @@ Measured targets
 ================================= ============ =============================================
 Target                            Required     How it is measured
 ================================= ============ =============================================
-Write payload throughput between  190 Gb/s     ``make test`` (test ``throughput``): two
-two instances                                  instances, 16 connections sprayed over four
-                                               paths, writes of any length and source
-                                               alignment, cut into 4,096-byte payloads, host
-                                               latency random from 100 to 400 cycles, 8 MB.
-                                               The far end is the other instance with
-                                               ``ACK_COUNT`` at its reset value of 8, and
-                                               the links delay 4, 9, 15 and 22 cycles.
-                                               Payload bits placed at the receiver between
-                                               the first and last placement, over the
-                                               elapsed cycles at 2.5 ns.
+Write payload throughput between  190 Gb/s     ``make test`` (``tx_throughput`` seed 1):
+two instances                                  two instances, 16 connections sprayed over
+                                               four paths, 64 KB writes from random source
+                                               byte offsets to line-aligned destinations,
+                                               six open per connection, cut into 4,096-byte
+                                               payloads, host latency random from 100 to
+                                               400 cycles, 8 MB. The far end is the other
+                                               instance with ``ACK_COUNT`` at its reset
+                                               value of 8, and the links delay 4, 9, 15 and
+                                               22 cycles. Payload bits placed at the
+                                               receiver between the first and last
+                                               placement, over the elapsed cycles at 2.5 ns.
 Throughput with loss              150 Gb/s     as above with 1 in 1,000 packets dropped and
                                                1 in 10,000 corrupted, about 124 MB (``make
                                                perf``, test ``loss_perf``). ``make test``
