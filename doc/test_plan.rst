@@ -247,9 +247,18 @@ Top-level tests
        64 KB writes (16 packets of 4,096 bytes) from random source byte offsets and keeping three
        open, ringing a new one as each completes. ``staging_deadlock`` posts 8 writes per
        connection, and ``staging_deadlock_burst`` posts 12, the first eight at once. Every write's
-       bytes and completion are checked against the model, and the run fails when nothing has
-       completed for 50,000 cycles. The listed runs take their sources from a 16 MB region
+       bytes and completion are checked against the model, and the run fails when nothing has been
+       placed or completed for 50,000 cycles. The listed runs take their sources from a 16 MB region
        (``+src_mb=16``), more pages than the TLB holds.
+   * - staging_self, staging_self_burst
+     - The traffic of ``staging_deadlock`` and ``staging_deadlock_burst`` with one instance
+       (``+nodes=1``, ``NODE_ID`` 1) as its own far end. The fabric returns every frame to the
+       receive link of the same number after 4 to 40 cycles and frees it 4 to 24 cycles after its
+       end. Connections 1, 3, ..., 31 send to 66, 68, ..., 96, and every pair has two protection
+       domains, a 1 MB source region and a 1 MB destination region of its own. Host memory
+       answers reads in 100 to 400 cycles with the beats of different IDs interleaved, and writes
+       in 20 to 60 cycles. Every byte and completion is checked against the model, and the run
+       fails when nothing has been placed or completed for 50,000 cycles.
    * - local_fault_next
      - On four sprayed connections, one doorbell for three writes at ``MAX_PAYLOAD`` 8. W0 has
        100 bytes, W1 has 300 bytes and an ``lkey`` that fails one local check (key tag,

@@ -120,6 +120,11 @@ module qh_tb_axi_mem
     return longint'($urandom_range(knobs.lat_max[NODE], knobs.lat_min[NODE]));
   endfunction
 
+  function automatic longint unsigned write_latency();
+    if (knobs.wr_lat_max[NODE] == 0) return latency();
+    return longint'($urandom_range(knobs.wr_lat_max[NODE], knobs.wr_lat_min[NODE]));
+  endfunction
+
   // Earliest due transaction whose ID has nothing older waiting
   function automatic int pick(ref qh_axi_txn q[$]);
     int best;
@@ -129,6 +134,17 @@ module qh_tb_axi_mem
       if (best < 0 || q[i].due < q[best].due) best = i;
     end
     return best;
+  endfunction
+
+  // Any due burst that is the oldest of its ID, for read data interleaved across IDs
+  function automatic int pick_any(ref qh_axi_txn q[$]);
+    int ready[$];
+    longint unsigned first_due[int];
+    foreach (q[i])
+      if (!first_due.exists(q[i].id) || q[i].due < first_due[q[i].id]) first_due[q[i].id] = q[i].due;
+    foreach (q[i]) if (q[i].due <= cycle && q[i].due == first_due[q[i].id]) ready.push_back(i);
+    if (ready.size() == 0) return -1;
+    return ready[$urandom_range(ready.size() - 1, 0)];
   endfunction
 
   initial begin
@@ -256,7 +272,7 @@ module qh_tb_axi_mem
         if (b.last || t.beat == t.beats) begin
           void'(aw_q.pop_front());
           w_bursts++;
-          t.due = cycle + latency();
+          t.due = cycle + write_latency();
           if (t.due <= b_last_due[t.id]) t.due = b_last_due[t.id] + 1;
           b_last_due[t.id] = t.due;
           b_pend.push_back(t);
@@ -291,11 +307,14 @@ module qh_tb_axi_mem
         if (r_cur.beat == r_cur.beats) begin
           rd_open[r_cur.id]--;
           r_cur = null;
+        end else if (knobs.r_interleave[NODE]) begin
+          r_pend.push_back(r_cur);
+          r_cur = null;
         end
       end
       if (r_cur == null) begin
         int i;
-        i = pick(r_pend);
+        i = knobs.r_interleave[NODE] ? pick_any(r_pend) : pick(r_pend);
         if (i >= 0) begin
           r_cur = r_pend[i];
           r_pend.delete(i);

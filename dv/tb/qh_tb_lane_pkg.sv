@@ -331,7 +331,7 @@ package qh_tb_lane_pkg;
       frame = rx_frame[f];
       rx_frame[f].delete();
       n = frame.size();
-      fr.due = cycle + $urandom_range(knobs.free_hold_max, 0);
+      fr.due = cycle + $urandom_range(knobs.free_hold_max, knobs.free_hold_min);
       fr.vc = rx_vc[f];
       if (lane_credits) begin
         for (int j = 0; j < (1 << rx_mode) && j < n; j++) begin
@@ -408,7 +408,7 @@ package qh_tb_lane_pkg;
         fabric.ack_frames++;
       end
       dst = model.node_of_id(int'(hdr.dst_node));
-      if (dst < 0 || dst == node) begin
+      if (dst < 0 || (dst == node && !fabric.loopback)) begin
         sb.error($sformatf("node %0d link %0d: frame for node %h", node, f, hdr.dst_node));
         return;
       end

@@ -41,6 +41,11 @@ package qh_tb_pkg;
     // and the knob clears itself. Zero for none.
     longint unsigned rd_once_line[MAX_NODES];
     bit [1:0] rd_once_resp[MAX_NODES];
+    // Write responses take wr_lat_min to wr_lat_max cycles when wr_lat_max is set, else the read
+    // latency. With r_interleave the read beats of bursts with different IDs are interleaved.
+    int wr_lat_min[MAX_NODES];
+    int wr_lat_max[MAX_NODES];
+    bit r_interleave[MAX_NODES];
 
     // Fabric, per link
     int path_delay[N_LINKS] = '{4, 9, 15, 22};
@@ -49,6 +54,8 @@ package qh_tb_pkg;
     int mark_ppm;
     int tx_stall_pct;
     int rx_bubble_pct;
+    int path_jitter;
+    int free_hold_min;
     int free_hold_max = 8;
     int credit_gap = 4;
     bit flit_after_reset;
@@ -172,6 +179,9 @@ package qh_tb_pkg;
     int naks_stale = 0;
     bit trace;
     qh_scoreboard board;
+
+    // Frames a node addresses to itself go back to its own receive links
+    bit loopback;
 
     // Data frames from the design and start-of-frame flits as first presented, kept for tests
     // that look at them
@@ -504,6 +514,7 @@ package qh_tb_pkg;
         if (hdr.flags.nak) nak_to[dst]++;
       end
       f.due = cycle + knobs.path_delay[link];
+      if (knobs.path_jitter != 0) f.due += $urandom_range(knobs.path_jitter, 0);
       if (f.due < last_due[p]) f.due = last_due[p];
       last_due[p] = f.due;
       port_q[p].push_back(f);
@@ -747,7 +758,9 @@ package qh_tb_pkg;
     foreach (mem_counts[n]) mem_counts[n] = new();
   endfunction
 
+  // A test may give an instance another ID in its model state before configuring it
   function automatic int node_id_of(int node);
+    if (model != null && model.nodes.exists(node)) return model.nodes[node].node_id;
     return 'h101 * (node + 1);
   endfunction
 

@@ -841,6 +841,8 @@ class qh_tb_tests;
       "stripe_partner": test_stripe_partner();
       "staging_deadlock": test_staging_deadlock(3);
       "staging_deadlock_burst": test_staging_deadlock(8);
+      "staging_self": test_staging_self(3);
+      "staging_self_burst": test_staging_self(8);
       "local_fault_next": test_local_fault_next();
       "local_fault_last": test_local_fault_last();
       "tx_throughput": test_tx_throughput();

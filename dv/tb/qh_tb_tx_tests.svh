@@ -17,7 +17,8 @@
         env.cycles(16);
         continue;
       end
-      env.post_std(0, conn, 65536, -1, dst_align);
+      if (own_src.exists(conn)) post_own(conn);
+      else env.post_std(0, conn, 65536, -1, dst_align);
       posted_of[conn]++;
     end
     posting--;
@@ -28,6 +29,7 @@
                              int dst_align);
     longint unsigned last_progress;
     int last_count;
+    int last_bytes;
     posting = conns.size();
     foreach (conns[i]) begin
       automatic int conn = conns[i];
@@ -38,23 +40,26 @@
 
     last_progress = cycle;
     last_count = sb.completions;
+    last_bytes = sb.bytes_landed;
     while (posting != 0 || sb.outstanding() != 0) begin
       env.cycles(16);
-      if (sb.completions != last_count) begin
+      if (sb.completions != last_count || sb.bytes_landed != last_bytes) begin
         last_count = sb.completions;
+        last_bytes = sb.bytes_landed;
         last_progress = cycle;
       end
       if (cycle - last_progress > HANG_CYCLES) begin
-        sb.error($sformatf("watchdog: no completion for %0d cycles, %0d writes outstanding",
+        sb.error($sformatf("watchdog: no placement or completion for %0d cycles, %0d writes outstanding",
                            HANG_CYCLES, sb.outstanding()));
+        $display("  last progress at cycle %0d, %0d cycles after the first post, %0d bytes placed",
+                 last_progress, last_progress - env.first_post, sb.bytes_landed);
         foreach (conns[i]) begin
           qh_conn_state c;
           c = model.nodes[0].conns[conns[i]];
           $display("  conn %0d: %0d writes posted, %0d completed", conns[i], posted_of[conns[i]],
                    posted_of[conns[i]] - c.pending.size());
         end
-        $display("  %0d doorbells written, last completion at cycle %0d", env.doorbells[0],
-                 last_progress);
+        $display("  %0d doorbells written", env.doorbells[0]);
         env.dump_stats();
         return;
       end
@@ -83,6 +88,74 @@
     start(12, source_bytes());
     sprayed_conns(conns);
     foreach (conns[i]) env.connect(0, conns[i], 1, 200 + 3 * i, 1);
+    run_writers(conns, first_batch, 3, writes, -1);
+  endtask
+
+  // Regions of connections that have a pair of their own, and the next free destination offset
+  qh_region own_src[int];
+  qh_region own_dst[int];
+  longint unsigned own_next[int];
+
+  // A 64 KB write from a random source byte offset into the pair's destination region
+  task automatic post_own(int conn);
+    qh_region src;
+    qh_region dst;
+    longint unsigned loff;
+    longint unsigned roff;
+    src = own_src[conn];
+    dst = own_dst[conn];
+    loff = $urandom_range(int'(src.length) - 65536, 0);
+    roff = env.align_offset(dst, own_next[conn] + 64 * $urandom_range(4, 0), -1);
+    own_next[conn] = roff + 65536;
+    if (own_next[conn] > dst.length)
+      sb.error($sformatf("test setup: destination region of conn %0d exhausted", conn));
+    env.post(0, conn, WQE_WRITE, 65536, loff, roff, src.key(), dst.key());
+  endtask
+
+  // The traffic of staging_deadlock with one instance, NODE_ID 1, as its own far end. Connections
+  // 1, 3, ..., 31 send to 66, 68, ..., 96, and every pair has two protection domains, a 1 MB
+  // source and a 1 MB destination of its own.
+  task automatic test_staging_self(int first_batch);
+    int conns[$];
+    int writes;
+    if (num_nodes != 1) sb.error($sformatf("staging_self needs +nodes=1, has %0d instances", num_nodes));
+    if (!$value$plusargs("writes=%d", writes)) writes = (first_batch > 3) ? 12 : 8;
+    model.nodes[0].node_id = 1;
+    fabric.loopback = 1;
+    foreach (knobs.path_delay[l]) knobs.path_delay[l] = 4;
+    knobs.path_jitter = 36;
+    knobs.free_hold_min = 4;
+    knobs.free_hold_max = 24;
+    knobs.wr_lat_min[0] = 20;
+    knobs.wr_lat_max[0] = 60;
+    knobs.r_interleave[0] = 1;
+    env.power_on();
+    env.configure(0, 12);
+    env.wait_links(0);
+    env.start_consumers();
+
+    for (int i = 0; i < 16; i++) begin
+      int sender;
+      int receiver;
+      bit [PSN_W-1:0] psn_s;
+      bit [PSN_W-1:0] psn_r;
+      qh_conn_state c;
+      sender = 1 + 2 * i;
+      receiver = 66 + 2 * i;
+      psn_s = PSN_W'($urandom);
+      psn_r = PSN_W'($urandom);
+      env.pd[0] = PD_W'('h200 + 2 * i);
+      own_src[sender] = env.add_region(0, 1024 * 1024, ACC_LOCAL_READ | ACC_LOCAL_WRITE);
+      env.fill_random(0, own_src[sender]);
+      c = env.add_conn(0, sender, 0, receiver, psn_s, psn_r);
+      env.pd[0] = PD_W'('h201 + 2 * i);
+      own_dst[sender] = env.add_region(0, 1024 * 1024, ACC_REMOTE_WRITE | ACC_LOCAL_READ);
+      own_next[sender] = 0;
+      c = env.add_conn(0, receiver, 0, sender, psn_r, psn_s);
+      env.invalidate(0, sender);
+      env.invalidate(0, receiver);
+      conns.push_back(sender);
+    end
     run_writers(conns, first_batch, 3, writes, -1);
   endtask
 

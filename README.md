@@ -531,18 +531,25 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
   91.7 % to 93.3 % of the cycles, idle with credit for a 4 KB frame in 6.0 % to 7.6 % and idle
   without it in under 1 %, with 21.7 read bursts (268 beats) open on average.
+- `staging_self_burst` seed 12 (`+nodes=1`): one instance with `NODE_ID` 1 is its own far end.
+  16 sprayed connections each post eight 64 KB writes at once from random source byte offsets and
+  then keep three open, 12 writes per connection. Placement stops for good at cycle 17,707, 17,311
+  cycles after the first post, with 160 of the 3,072 packets sent and 10 of the 192 writes
+  complete, and the watchdog fails the run 50,000 cycles later. `staging_self`, which keeps three
+  open from the start (8 writes per connection), did not hang in seeds 1 to 12.
 
 Other weaknesses:
 
 - Transmit staging can deadlock under many large writes from unaligned sources: a claiming
   packet's first burst heads the segment FIFO of the payload read engine and holds back the last
   bursts of older packets that own all of their chunks, while the claim waits for chunks that
-  only their launches can free (seen with an ideal far end, not in this testbench). A mend with a
+  only their launches can free (seen with an ideal far end). A mend with a
   separate queue for the claiming packet's segments was built, but it delayed the first read
   response of `read_path_down` 410 by 500 cycles and gave `mode_cycle` 145 a timer resend with
   nothing lost, so it is not in this tree. `staging_deadlock` and `staging_deadlock_burst`, with
   node 1 as the far end, have not hung (seeds 1 to 10 and 1 to 6 with a 16 MB source region, 1 to
-  8 and 1 to 6 with 2 MB), so no listed run shows the deadlock.
+  8 and 1 to 6 with 2 MB). `staging_self_burst` seed 12, with the instance as its own far end,
+  stops sending the same way (see the failing tests), but it was not traced inside the design.
 - Work items handed to the transmitter before a pinned connection is held for a path that is
   down keep their message entries of the intake until the path comes back, and its packets
   admitted before the path went down keep their slots. Neither is bounded below the eight
