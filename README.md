@@ -531,12 +531,14 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
   91.7 % to 93.3 % of the cycles, idle with credit for a 4 KB frame in 6.0 % to 7.6 % and idle
   without it in under 1 %, with 21.7 read bursts (268 beats) open on average.
-- `staging_self_burst` seed 12 (`+nodes=1`): one instance with `NODE_ID` 1 is its own far end.
-  16 sprayed connections each post eight 64 KB writes at once from random source byte offsets and
-  then keep three open, 12 writes per connection. Placement stops for good at cycle 17,707, 17,311
-  cycles after the first post, with 160 of the 3,072 packets sent and 10 of the 192 writes
-  complete, and the watchdog fails the run 50,000 cycles later. `staging_self`, which keeps three
-  open from the start (8 writes per connection), did not hang in seeds 1 to 12.
+- `staging_self_burst` seeds 12, 13 and 16 (`+nodes=1`): one instance with `NODE_ID` 1 is its
+  own far end. 16 sprayed connections each post eight 64 KB writes at once from random source byte
+  offsets and then keep three open, 12 writes per connection. The instance stops sending for good
+  and the watchdog fails the run 50,000 cycles later. Of the 3,072 packets and 192 writes, seed 12
+  sends 160 packets and completes 10 writes (last placement at cycle 17,707), seed 13 sends only
+  the 16 packets of the first write of conn 5 (cycle 4,747), and seed 16 sends 129 packets and
+  completes 8 writes (cycle 14,203). Seeds 1 to 11 and 14, 15, 17 to 20 pass. `staging_self`,
+  which keeps three open from the start (8 writes per connection), did not hang in seeds 1 to 20.
 
 Other weaknesses:
 
@@ -548,8 +550,8 @@ Other weaknesses:
   response of `read_path_down` 410 by 500 cycles and gave `mode_cycle` 145 a timer resend with
   nothing lost, so it is not in this tree. `staging_deadlock` and `staging_deadlock_burst`, with
   node 1 as the far end, have not hung (seeds 1 to 10 and 1 to 6 with a 16 MB source region, 1 to
-  8 and 1 to 6 with 2 MB). `staging_self_burst` seed 12, with the instance as its own far end,
-  stops sending the same way (see the failing tests), but it was not traced inside the design.
+  8 and 1 to 6 with 2 MB). `staging_self_burst` seeds 12, 13 and 16, with the instance as its
+  own far end, stop sending (see the failing tests), but they were not traced inside the design.
 - Work items handed to the transmitter before a pinned connection is held for a path that is
   down keep their message entries of the intake until the path comes back, and its packets
   admitted before the path went down keep their slots. Neither is bounded below the eight
