@@ -1531,7 +1531,9 @@ nothing else of its connection was unacknowledged is lost, that read is presente
 ``RETRY_TIMEOUT`` and ``RETRY_TIMEOUT + 192`` cycles after the packet's first flit was presented
 on a link, with host memory otherwise idle. Resends that fall due in one slot read their WQEs one
 after another, each at most one host read latency plus 32 cycles after the one before. A
-retry-later resend and the end of a pacing hold are timed by the same wheel.
+retry-later resend is timed by the same wheel, and with host memory otherwise idle the read of its
+WQE is presented between ``BACKOFF`` and ``BACKOFF + 192`` cycles after the last flit of its NAK
+was presented on a link.
 
 Congestion window and pacing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1561,7 +1563,10 @@ scheduler and in the transmitter, so no two of its packets are granted a path le
 still wait on its link behind one frame, so while the links have credit the first flits of two
 successive packets of a paced connection are presented at least ``pace_gap - 16`` cycles apart,
 less the flits of one frame of ``MAX_PAYLOAD`` bytes (``3 + 2^MAX_PAYLOAD / 16``, so
-``pace_gap - 83`` at a ``MAX_PAYLOAD`` of 10). The transmitter keeps at
+``pace_gap - 83`` at a ``MAX_PAYLOAD`` of 10). While a paced connection has work, window and
+credit and its links carry nothing else, the first flit of its next packet is presented at most
+``pace_gap + 192`` cycles after the first flit of the one before, for a ``pace_gap`` of at least
+600 cycles and host reads answered within 400 cycles. The transmitter keeps at
 most one packet of a paced connection between admission and launch, so that packets waiting out
 their gap leave the slot table to the other connections. It tracks 8 paced connections at once,
 and a ninth waits until one of them has been idle for its gap.

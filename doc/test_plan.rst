@@ -141,6 +141,18 @@ Top-level tests
        584 cycles apart both inside a message and between messages (16 cycles allow for control
        flits inside a frame). The unpaced connection sends 24 packets alone and then 24 beside the
        paced one, and the second batch may take at most 5 % and 64 cycles longer than the first.
+   * - retry_later_bound
+     - 36 single-packet writes, one at a time, each on a connection of its own with host latency
+       fixed at 200 cycles and ``RETRY_TIMEOUT`` raised to 1,000,000. The fabric drops the packet
+       and the testbench sends a retry-later NAK for it 0 to 300 cycles after its first flit, with
+       ``BACKOFF`` drawn from 16 to 20,000 (values on both sides of 2,048). The read of the WQE
+       that starts the resend must come between ``BACKOFF`` and ``BACKOFF + 192`` cycles after the
+       last flit of the NAK, and the packet must be resent exactly once.
+   * - pacing_bound
+     - 16 paced connections, one at a time, each sending two writes of 3 to 6 packets of 1 KB
+       posted at once, with ``pace_gap`` from 150 to 4,000. For ``pace_gap`` 600 and above, the
+       first flits of successive packets must be at most ``pace_gap + 192`` cycles apart, and
+       for every gap at least ``pace_gap - 83``. The spacing of the cases below 600 is printed.
    * - loss_ratio
      - 16 sprayed connections write 1,024 packets of 4 KB at 3 % drops and 0.3 % corruption. At
        least 20 packets must be lost, and the packets resent at most twice the packets lost.

@@ -775,6 +775,188 @@
                          alone, beside));
   endtask
 
+  // Latest cycles past BACKOFF for the WQE read of a retry-later resend, and past pace_gap for
+  // the next first flit of a paced connection. +late=N checks against another bound, to show
+  // that a tighter one fails.
+  localparam int RETRY_LATER_LATE = 192;
+  localparam int PACE_LATE = 192;
+
+  localparam int BACKOFF_VALUES[12] = '{16, 100, 640, 1024, 1500, 2047, 2048, 2112, 3000, 4500,
+                                        8191, 20000};
+
+  // Cycle at which the last flit of the first NAK towards conn of node n was presented after
+  // cycle from, or -1
+  function automatic longint nak_arrival(int n, int conn, longint unsigned from);
+    foreach (qh_tb_pkg::fabric.rx_end_at[n][i]) begin
+      qh_hdr_t hdr;
+      if (qh_tb_pkg::fabric.rx_end_at[n][i] < from) continue;
+      hdr = qh_hdr_t'({128'h0, qh_tb_pkg::fabric.rx_head[n][i]});
+      if (hdr.opcode == OP_ACK && hdr.flags.nak && int'(hdr.dst_conn) == conn)
+        return longint'(qh_tb_pkg::fabric.rx_end_at[n][i]);
+    end
+    return -1;
+  endfunction
+
+  // One case at a time, so that host memory is otherwise idle: a single-packet write whose
+  // packet the fabric drops, and a retry-later NAK for it from the testbench at a random point
+  // after its first flit. RETRY_TIMEOUT is raised so that the timer never resends first.
+  task automatic test_retry_later_bound();
+    int cases;
+    int least;
+    int most;
+    int worst_backoff;
+    int bound;
+    bit [31:0] value;
+    if (!$value$plusargs("cases=%d", cases)) cases = 36;
+    if (!$value$plusargs("late=%d", bound)) bound = RETRY_LATER_LATE;
+    for (int n = 0; n < 2; n++) begin
+      qh_tb_pkg::knobs.lat_min[n] = TIMER_HOST_LATENCY;
+      qh_tb_pkg::knobs.lat_max[n] = TIMER_HOST_LATENCY;
+    end
+    start(10);
+    check_stats = 0;
+    qh_tb_pkg::fabric.keep_frames = 1;
+    qh_tb_pkg::mem_counts[0].keep_ar = 1;
+    drv[0].write_ok(REG_RETRY_TIMEOUT, 1_000_000);
+    least = 1 << 30;
+    most = -(1 << 30);
+
+    for (int k = 0; k < cases; k++) begin
+      int conn;
+      int backoff;
+      longint unsigned wqe_at;
+      longint unsigned posted;
+      longint sop;
+      longint arrived;
+      longint ar;
+      int late;
+      qh_conn_state c;
+      qh_hdr_t h;
+      conn = 300 + k;
+      backoff = BACKOFF_VALUES[$urandom_range(11, 0)];
+      drv[0].write_ok(REG_BACKOFF, backoff);
+      drv[0].read_ok(REG_BACKOFF, value);
+      if (value != 32'(backoff)) sb.error($sformatf("BACKOFF reads %0d after %0d", value, backoff));
+      env.connect(0, conn, 1, conn + 1000, k % 2, k % 4);
+      void'(data_rule(FAULT_DROP, 0, conn, first_psn(0, conn)));
+      c = model.nodes[0].conns[conn];
+      wqe_at = c.sq_base + longint'(c.posted % (1 << c.sq_log2)) * 64;
+      posted = cycle;
+      env.post_std(0, conn, $urandom_range(1024, 1));
+      sop = -1;
+      for (int waited = 0; sop < 0 && waited < 20000; waited += 8) begin
+        env.cycles(8);
+        sop = first_sop(0, conn, first_psn(0, conn), 0);
+      end
+      if (sop < 0) begin
+        sb.error($sformatf("case %0d: conn %0d sent nothing", k, conn));
+        break;
+      end
+      env.cycles($urandom_range(300, 0));
+      h = ack_header(1, conn + 1000, 0, conn, first_psn(0, conn), NAK_RETRY_LATER,
+                     first_psn(0, conn));
+      qh_tb_pkg::fabric.inject(0, $urandom_range(N_LINKS - 1, 0), h, 0);
+      env.wait_done(backoff + 20000);
+      expect_resends(0, conn, first_psn(0, conn), 1);
+
+      arrived = nak_arrival(0, conn, longint'(sop));
+      ar = (arrived < 0) ? -1 : first_ar(0, wqe_at, longint'(arrived));
+      if (arrived < 0 || ar < 0) begin
+        sb.error($sformatf("case %0d: conn %0d has no NAK arrival (%0d) or no resend WQE read (%0d)",
+                           k, conn, arrived, ar));
+        continue;
+      end
+      late = int'(ar - arrived) - backoff;
+      $display("retry_later_bound: case %0d conn %0d BACKOFF %0d, NAK at %0d, WQE read %0d cycles after it (%0d past BACKOFF)",
+               k, conn, backoff, arrived, ar - arrived, late);
+      if (late < least) least = late;
+      if (late > most) begin
+        most = late;
+        worst_backoff = backoff;
+      end
+      if (late < 0 || late > bound)
+        sb.error($sformatf("case %0d conn %0d: resend WQE read %0d cycles after the retry-later NAK, BACKOFF %0d, bound %0d to %0d",
+                           k, conn, ar - arrived, backoff, backoff, backoff + bound));
+    end
+    check_faults(2);
+    check_lost_resent();
+    $display("retry_later_bound: %0d cases, host latency %0d, WQE read %0d to %0d cycles past BACKOFF (worst at BACKOFF %0d), bound %0d",
+             cases, TIMER_HOST_LATENCY, least, most, worst_backoff, bound);
+  endtask
+
+  // Below PACE_MIN_GAP the read of the next packet sets the spacing, so those cases are printed
+  // and not held to the bound
+  localparam int PACE_GAPS[8] = '{150, 300, 600, 1000, 1500, 2048, 2500, 4000};
+  localparam int PACE_MIN_GAP = 600;
+
+  // One paced connection at a time with two writes of 3 to 6 packets posted at once, so that it
+  // has work until its last packet, on links that carry nothing else
+  task automatic test_pacing_bound();
+    int cases;
+    int worst;
+    int worst_gap;
+    int fewest;
+    int bound;
+    if (!$value$plusargs("cases=%d", cases)) cases = 16;
+    if (!$value$plusargs("late=%d", bound)) bound = PACE_LATE;
+    start(10);
+    check_stats = 0;
+    qh_tb_pkg::fabric.keep_frames = 1;
+    worst = -(1 << 30);
+    fewest = 1 << 30;
+
+    for (int k = 0; k < cases; k++) begin
+      int conn;
+      int pace_gap;
+      int first;
+      int count;
+      int most;
+      int least;
+      longint unsigned last;
+      conn = 500 + k;
+      pace_gap = PACE_GAPS[k % 8];
+      first = qh_tb_pkg::fabric.sop_at[0].size();
+      env.connect_at(0, conn, 1, conn + 1000, PSN_W'($urandom), PSN_W'($urandom), k % 2, k % 4,
+                     pace_gap);
+      for (int m = 0; m < 2; m++) env.post_std(0, conn, $urandom_range(6144, 2049));
+      env.wait_done(200000);
+
+      count = 0;
+      most = 0;
+      least = 1 << 30;
+      for (int i = first; i < qh_tb_pkg::fabric.sop_at[0].size(); i++) begin
+        qh_hdr_t hdr;
+        hdr = qh_hdr_t'({128'h0, qh_tb_pkg::fabric.sop_flit[0][i]});
+        if (hdr.opcode == OP_ACK || int'(hdr.src_conn) != conn) continue;
+        if (count > 0) begin
+          int gap;
+          gap = int'(qh_tb_pkg::fabric.sop_at[0][i] - last);
+          if (gap > most) most = gap;
+          if (gap < least) least = gap;
+        end
+        last = qh_tb_pkg::fabric.sop_at[0][i];
+        count++;
+      end
+      $display("pacing_bound: case %0d conn %0d pace_gap %0d, %0d packets, first flits %0d to %0d cycles apart (%0d past pace_gap)",
+               k, conn, pace_gap, count, least, most, most - pace_gap);
+      if (count < 6) sb.error($sformatf("case %0d: only %0d packets of conn %0d seen", k, count, conn));
+      if (least < pace_gap - PACE_SLACK)
+        sb.error($sformatf("case %0d conn %0d: first flits %0d cycles apart, pace_gap %0d", k, conn,
+                           least, pace_gap));
+      if (pace_gap < PACE_MIN_GAP) continue;
+      if (most - pace_gap > worst) begin
+        worst = most - pace_gap;
+        worst_gap = pace_gap;
+      end
+      if (least - pace_gap < fewest) fewest = least - pace_gap;
+      if (most > pace_gap + bound)
+        sb.error($sformatf("case %0d conn %0d: first flits %0d cycles apart, pace_gap %0d, bound %0d",
+                           k, conn, most, pace_gap, pace_gap + bound));
+    end
+    $display("pacing_bound: %0d cases, at pace_gap %0d and above the next first flit %0d to %0d cycles past pace_gap (worst at pace_gap %0d), bound %0d",
+             cases, PACE_MIN_GAP, fewest, worst, worst_gap, bound);
+  endtask
+
   // Lossy stream of 4,096-byte writes on 16 sprayed connections. Sources cycle through the source
   // region and destinations never repeat, and completed messages are forgotten as we go.
   task automatic loss_run(int messages, int max_resent_per_lost, int target_gbps);

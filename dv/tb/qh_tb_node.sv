@@ -104,6 +104,20 @@ module qh_tb_node
     end
   end
 
+  // Last flit of every frame towards the design, with its first flit
+  logic [N_LINKS-1:0][FLIT_W-1:0] rx_first;
+
+  always @(posedge clk) begin
+    for (int l = 0; l < N_LINKS; l++) begin
+      if (!fabric.keep_frames || !rx_valid[l] || rx_ctrl[l]) continue;
+      if (rx_sop_dut[l]) rx_first[l] = rx_data[l];
+      if (rx_eop_dut[l]) begin
+        fabric.rx_end_at[NODE].push_back(qh_model_pkg::cycle);
+        fabric.rx_head[NODE].push_back(rx_sop_dut[l] ? rx_data[l] : rx_first[l]);
+      end
+    end
+  end
+
   // Frame marks removed for rogue frames
   initial begin
     sop_cut = '0;

@@ -189,6 +189,9 @@ package qh_tb_pkg;
     qh_frame kept[$];
     longint unsigned sop_at[MAX_NODES][$];
     bit [127:0] sop_flit[MAX_NODES][$];
+    // Frames towards the design: the cycle their last flit was presented and their first flit
+    longint unsigned rx_end_at[MAX_NODES][$];
+    bit [127:0] rx_head[MAX_NODES][$];
 
     // Resent data frames by opcode
     int resent_op[int];

@@ -767,6 +767,8 @@ class qh_tb_tests;
       "eviction_holes": test_eviction_holes();
       "cwnd_marks": test_cwnd_marks();
       "pacing": test_pacing();
+      "retry_later_bound": test_retry_later_bound();
+      "pacing_bound": test_pacing_bound();
       "loss_ratio": test_loss_ratio();
       "loss_perf": test_loss_perf();
       "four_node": test_four_node();

@@ -552,6 +552,12 @@ Other weaknesses:
   node 1 as the far end, have not hung (seeds 1 to 10 and 1 to 6 with a 16 MB source region, 1 to
   8 and 1 to 6 with 2 MB). `staging_self_burst` seeds 12, 13 and 16, with the instance as its
   own far end, stop sending (see the failing tests), but they were not traced inside the design.
+- A paced connection with a short `pace_gap` is spaced by the read of its next packet rather
+  than by its gap. In `pacing_bound` seed 112 (host latency 100 to 400 cycles, 1 KB packets, the
+  links otherwise idle) the first flits of successive packets came up to 761 cycles apart at
+  `pace_gap` 150 and up to 711 at 300, while every case from 600 to 4,000 came exactly
+  `pace_gap + 3` apart. The specification states the `pace_gap + 192` bound from 600 cycles only,
+  and that threshold is taken from these runs, not derived from the design.
 - Work items handed to the transmitter before a pinned connection is held for a path that is
   down keep their message entries of the intake until the path comes back, and its packets
   admitted before the path went down keep their slots. Neither is bounded below the eight
