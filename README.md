@@ -486,6 +486,14 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
   91.7 % to 93.3 % of the cycles, idle with credit for a 4 KB frame in 6.0 % to 7.6 % and idle
   without it in under 1 %, with 21.7 read bursts (268 beats) open on average.
+- `staging_self_burst` seeds 12, 13 and 16 (`+nodes=1`): one instance with `NODE_ID` 1 is its
+  own far end. 16 sprayed connections each post eight 64 KB writes at once from random source byte
+  offsets and then keep three open, 12 writes per connection. The instance stops sending for good
+  and the watchdog fails the run 50,000 cycles later. Of the 3,072 packets and 192 writes, seed 12
+  sends 160 packets and completes 10 writes (last placement at cycle 17,707), seed 13 sends only
+  the 16 packets of the first write of conn 5 (cycle 4,747), and seed 16 sends 129 packets and
+  completes 8 writes (cycle 14,203). Seeds 1 to 11 and 14, 15, 17 to 20 pass. `staging_self`,
+  which keeps three open from the start (8 writes per connection), did not hang in seeds 1 to 20.
 
 Other weaknesses:
 
@@ -499,12 +507,19 @@ Other weaknesses:
 - Transmit staging can deadlock under many large writes from unaligned sources: a claiming
   packet's first burst heads the segment FIFO of the payload read engine and holds back the last
   bursts of older packets that own all of their chunks, while the claim waits for chunks that
-  only their launches can free (seen with an ideal far end, not in this testbench). A mend with a
+  only their launches can free (seen with an ideal far end). A mend with a
   separate queue for the claiming packet's segments was built, but it delayed the first read
   response of `read_path_down` 410 by 500 cycles and gave `mode_cycle` 145 a timer resend with
   nothing lost, so it is not in this tree. `staging_deadlock` and `staging_deadlock_burst`, with
   node 1 as the far end, have not hung (seeds 1 to 10 and 1 to 6 with a 16 MB source region, 1 to
-  8 and 1 to 6 with 2 MB), so no listed run shows the deadlock.
+  8 and 1 to 6 with 2 MB). `staging_self_burst` seeds 12, 13 and 16, with the instance as its
+  own far end, stop sending (see the failing tests), but they were not traced inside the design.
+- A paced connection with a short `pace_gap` is spaced by the read of its next packet rather
+  than by its gap. In `pacing_bound` seed 112 (host latency 100 to 400 cycles, 1 KB packets, the
+  links otherwise idle) the first flits of successive packets came up to 761 cycles apart at
+  `pace_gap` 150 and up to 711 at 300, while every case from 600 to 4,000 came exactly
+  `pace_gap + 3` apart. The specification states the `pace_gap + 192` bound from 600 cycles only,
+  and that threshold is taken from these runs, not derived from the design.
 - Work items handed to the transmitter before a pinned connection is held for a path that is
   down keep their message entries of the intake until the path comes back, and its packets
   admitted before the path went down keep their slots. Neither is bounded below the eight
