@@ -152,6 +152,13 @@ module qh_sq
   logic do_release;
   logic debt_clear;
   logic visit_done;
+  logic g_held;
+  logic g_hold_room;
+  logic g_slot_valid;
+  logic [SLOT_W-1:0] g_slot;
+  logic hold_take;
+  logic slot_write;
+  logic [SLOT_W-1:0] slot_value;
 
   assign g_old = stage_sq;
   assign g_stranded = !g1_ro.sprayed && pinned_down[g1_ro.path];
@@ -168,6 +175,11 @@ module qh_sq
       .g_stranded    (g_stranded),
       .g_error       (g_error),
       .g_debt        (g_debt),
+      .g_pinned      (!g1_ro.sprayed),
+      .g_held        (g_held),
+      .g_hold_room   (g_hold_room),
+      .g_slot_valid  (g_slot_valid),
+      .g_slot        (g_slot),
       .fast_ok       (fast_ok),
       .places_free   (places_free),
       .slot_ok       (slot_ok),
@@ -195,7 +207,10 @@ module qh_sq
       .visit_done    (visit_done),
       .fast_take     (fast_take),
       .fast_index    (fast_index),
-      .fast_units    (fast_units)
+      .fast_units    (fast_units),
+      .hold_take     (hold_take),
+      .slot_write    (slot_write),
+      .slot_value    (slot_value)
   );
 
   // Stage outputs
@@ -362,6 +377,12 @@ module qh_sq
   logic [CTX_IDX_W-1:0] emit_load_idx;
   logic emit_skip_valid;
   logic [WQE_IDX_W-1:0] emit_skip_index;
+  logic emit_held;
+  logic emit_hold_room;
+  logic emit_hold_take;
+  logic hold_release_valid;
+  logic [CTX_IDX_W-1:0] hold_release_idx;
+  logic hold_release_pop;
 
   assign fetch_valid = g2_go && is_hit && (fetch_count != '0);
   assign fetch_req = '{
@@ -426,6 +447,9 @@ module qh_sq
       .emit_skip_index  (emit_skip_index),
       .emit_conn_error  (emit_error),
       .emit_conn_blocked(emit_blocked),
+      .emit_conn_held   (emit_held),
+      .emit_hold_room   (emit_hold_room),
+      .emit_hold_take   (emit_hold_take),
       .pinned_down      (pinned_down),
       .emit_writes_group(emit_writes_group),
       .emit_hold        (emit_hold),
@@ -447,7 +471,7 @@ module qh_sq
   );
 
   // ---------------------------------------------------------------------------
-  // Pins: acquires for fetches first, then releases
+  // Pins: acquires for fetches first, then releases, hold pins last
   // ---------------------------------------------------------------------------
 
   logic pin_valid_q;
@@ -457,6 +481,8 @@ module qh_sq
   assign acq_ready = acq_valid;
   assign e1_release_pop = !acq_valid && e1_release_valid;
   assign g2_release_pop = !acq_valid && !e1_release_valid && g2_release_valid;
+  assign hold_release_pop = !acq_valid && !e1_release_valid && !g2_release_valid &&
+      hold_release_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -464,9 +490,10 @@ module qh_sq
       pin_acquire_q <= 1'b0;
       pin_idx_q <= '0;
     end else begin
-      pin_valid_q <= acq_valid || e1_release_valid || g2_release_valid;
+      pin_valid_q <= acq_valid || e1_release_valid || g2_release_valid || hold_release_valid;
       pin_acquire_q <= acq_valid;
-      pin_idx_q <= acq_valid ? acq_idx : (e1_release_valid ? e1_release_idx : g2_release_idx);
+      pin_idx_q <= acq_valid ? acq_idx : e1_release_valid ? e1_release_idx :
+          g2_release_valid ? g2_release_idx : hold_release_idx;
     end
   end
 
@@ -515,29 +542,42 @@ module qh_sq
   );
 
   qh_sq_entries u_entries (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fill_valid   (fill.fill_valid),
-      .fill_idx     (fill.fill_idx),
-      .fill_conn    (fill.fill_conn),
-      .block_valid  (rel.block_valid),
-      .block_conn   (rel.block_conn),
-      .unblock_valid(rel.unblock_valid),
-      .unblock_conn (rel.unblock_conn),
-      .error_valid  (rel.error_valid),
-      .error_conn   (rel.error_conn),
-      .stage_idx    (g1_idx),
-      .stage_blocked(g_blocked),
-      .stage_error  (g_error),
-      .stage_debt   (g_debt),
-      .debt_clear   (g2_go && debt_clear),
-      .fast_take    (g2_go && fast_take),
-      .fast_units   (fast_units),
-      .emit_idx     (emit_idx),
-      .emit_error   (emit_error),
-      .emit_blocked (emit_blocked),
-      .debt_add     (debt_add),
-      .debt_units   (debt_units)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fill_valid      (fill.fill_valid),
+      .fill_idx        (fill.fill_idx),
+      .fill_conn       (fill.fill_conn),
+      .block_valid     (rel.block_valid),
+      .block_conn      (rel.block_conn),
+      .unblock_valid   (rel.unblock_valid),
+      .unblock_conn    (rel.unblock_conn),
+      .error_valid     (rel.error_valid),
+      .error_conn      (rel.error_conn),
+      .stage_idx       (g1_idx),
+      .stage_blocked   (g_blocked),
+      .stage_error     (g_error),
+      .stage_debt      (g_debt),
+      .debt_clear      (g2_go && debt_clear),
+      .fast_take       (g2_go && fast_take),
+      .fast_units      (fast_units),
+      .emit_idx        (emit_idx),
+      .emit_error      (emit_error),
+      .emit_blocked    (emit_blocked),
+      .debt_add        (debt_add),
+      .debt_units      (debt_units),
+      .stage_hold_take (g2_go && hold_take),
+      .emit_hold_take  (emit_hold_take),
+      .stage_held      (g_held),
+      .stage_hold_room (g_hold_room),
+      .emit_held       (emit_held),
+      .emit_hold_room  (emit_hold_room),
+      .release_valid   (hold_release_valid),
+      .release_idx     (hold_release_idx),
+      .release_ready   (hold_release_pop),
+      .slot_write      (g2_go && is_hit && slot_write),
+      .slot_value      (slot_value),
+      .stage_slot_valid(g_slot_valid),
+      .stage_slot      (g_slot)
   );
 
   qh_sq_slots u_slots (

@@ -19,6 +19,11 @@ module qh_sq_decide
     input logic                        g_stranded,
     input logic                        g_error,
     input logic           [DEBT_W-1:0] g_debt,
+    input logic                        g_pinned,
+    input logic                        g_held,
+    input logic                        g_hold_room,
+    input logic                        g_slot_valid,
+    input logic           [SLOT_W-1:0] g_slot,
 
     // Room and places
     input logic                     fast_ok,
@@ -50,7 +55,10 @@ module qh_sq_decide
     output logic                       visit_done,
     output logic                       fast_take,
     output logic       [WQE_IDX_W-1:0] fast_index,
-    output logic       [   DEBT_W-1:0] fast_units
+    output logic       [   DEBT_W-1:0] fast_units,
+    output logic                       hold_take,
+    output logic                       slot_write,
+    output logic       [   SLOT_W-1:0] slot_value
 );
 
   localparam int signed DEFICIT_MIN = -(2 ** (DEFICIT_W - 1));
@@ -89,6 +97,9 @@ module qh_sq_decide
   deficit_t credit_kept;
   deficit_t credit_carried;
   logic owes_little;
+  logic held_work;
+  logic park;
+  logic stale_visit;
 
   assign is_hit = (g1_status == CTX_HIT);
   assign is_db = (g1_req.kind == REQ_DOORBELL);
@@ -130,12 +141,21 @@ module qh_sq_decide
     assign avail_pick_cap[k] = cap_burst({1'b0, avail_pick[k]});
   end
 
-  assign avail_low  = avail_pick[pick][BURST_W-1:0];
+  assign avail_low = avail_pick[pick][BURST_W-1:0];
   assign avail_zero = g_error || (avail_small[pick] && (avail_low == '0));
-  assign avail_two  = avail_small[pick] && (avail_low == BURST_W'(2));
-  assign avail_cap  = avail_pick_cap[pick];
+  assign avail_two = avail_small[pick] && (avail_low == BURST_W'(2));
+  assign avail_cap = avail_pick_cap[pick];
 
-  assign has_work   = !avail_zero && !g_error && !g_blocked;
+  assign has_work = !avail_zero && !g_error && !g_blocked;
+
+  // A held pinned connection with work left either parks on a hold pin, which keeps its entry and
+  // its hold cached until the unblock sets it pending, or, with two hold pins in its set already,
+  // keeps or takes a list place and is visited until the unblock.
+  assign held_work = !avail_zero && g_blocked && g_pinned;
+  assign park = held_work && (g_held || g_hold_room);
+
+  // A visit through a slot other than the one the connection was listed in last
+  assign stale_visit = (g_old.state != SQ_LISTED) || (g_slot_valid && (g_slot != g1_req.slot));
 
   // Burst limits: four WQEs, the ring end and the 4 KB page, for sq_fetch and the slot after it
   for (genvar k = 0; k < 8; k++) begin : g_fetch_plus
@@ -194,6 +214,9 @@ module qh_sq_decide
     debt_clear = 1'b0;
     visit_done = is_visit;
     fetch_step = '0;
+    hold_take = 1'b0;
+    slot_write = 1'b0;
+    slot_value = g1_req.slot;
 
     if (is_hit) begin
       g_new.sq_pi = pi_next;
@@ -206,20 +229,24 @@ module qh_sq_decide
       if (fast_take) begin
         g_new.skip_valid = 1'b0;
       end else if (is_db || is_promote) begin
-        if (has_work && (is_db ? old_idle : (g_old.state != SQ_LISTED))) begin
+        if ((has_work || (held_work && !park)) &&
+            (is_db ? old_idle : (g_old.state != SQ_LISTED))) begin
           // Activation fetches at once when there is room and then finds a place for the rest
-          fetch_count = fast_count;
-          if (avail_small[pick] && (avail_low == fast_count)) begin
+          fetch_count = has_work ? fast_count : '0;
+          if (avail_small[pick] && (avail_low == fetch_count)) begin
             g_new.state  = SQ_IDLE;
             do_free_slot = is_promote;
           end else if (is_promote) begin
             do_insert   = 1'b1;
             g_new.state = SQ_LISTED;
+            slot_write  = 1'b1;
           end else if (slot_ok && !pending_any) begin
             do_alloc = 1'b1;
             do_insert = 1'b1;
             insert_slot = slot_cand;
             g_new.state = SQ_LISTED;
+            slot_write = 1'b1;
+            slot_value = slot_cand;
           end else begin
             do_set_pending = 1'b1;
             g_new.state = SQ_PENDING;
@@ -228,18 +255,23 @@ module qh_sq_decide
           do_free_slot = 1'b1;
           if (g_old.state != SQ_LISTED) g_new.state = SQ_IDLE;
         end
+        hold_take = park && !g_held && (is_db ? old_idle : (g_old.state != SQ_LISTED));
       end else begin
         do_finish = 1'b1;
-        if (g_old.state != SQ_LISTED) begin
+        if (stale_visit) begin
           // A record rewritten by software while its connection was listed loses its slot and is
-          // left as it is
+          // left as it is, and so does a second slot that its next activation took
           finish_remove = 1'b1;
           g_new = g_old;
           g_write = 1'b0;
+        end else if (!has_work && held_work && !park) begin
+          slot_write = !g_slot_valid;
         end else if (!has_work) begin
           finish_remove = 1'b1;
           g_new.state   = SQ_IDLE;
+          hold_take     = park && !g_held;
         end else begin
+          slot_write = !g_slot_valid;
           debt_clear = 1'b1;
           if (credit <= 0) begin
             finish_deficit = credit_carried;
@@ -256,7 +288,7 @@ module qh_sq_decide
 
       fetch_step = BURST_W'(consume_skip) + fetch_count + (fast_take ? BURST_W'(2) : '0);
       g_new.sq_fetch = g_error ? pi_next : fetch_plus[fetch_step];
-      do_release = (fetch_count == '0) && !fast_take;
+      do_release = (fetch_count == '0) && !fast_take && !hold_take;
     end else if (is_visit) begin
       do_finish = 1'b1;
       finish_remove = (g1_status == CTX_INVALID);

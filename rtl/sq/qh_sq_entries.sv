@@ -1,4 +1,7 @@
-// Connection, hold and error flags and DRR debt of each context cache entry in qh_sq
+// Connection, hold and error flags, DRR debt, hold pin and list slot of each context cache entry
+// in qh_sq. A held pinned connection with work left keeps the long pin of the lookup or prefetch
+// place that found it held, so its entry and its hold stay cached until the unblock, and a scan
+// gives that pin back once the entry is no longer held.
 module qh_sq_entries
   import qh_pkg::*;
   import qh_sq_pkg::*;
@@ -33,7 +36,24 @@ module qh_sq_entries
     output logic                 emit_error,
     output logic                 emit_blocked,
     input  logic                 debt_add,
-    input  logic [   DEBT_W-1:0] debt_units
+    input  logic [   DEBT_W-1:0] debt_units,
+
+    // Hold pins, taken by the group stage or the emission, never both in one cycle
+    input  logic                 stage_hold_take,
+    input  logic                 emit_hold_take,
+    output logic                 stage_held,
+    output logic                 stage_hold_room,
+    output logic                 emit_held,
+    output logic                 emit_hold_room,
+    output logic                 release_valid,
+    output logic [CTX_IDX_W-1:0] release_idx,
+    input  logic                 release_ready,
+
+    // List slot of a listed connection, unknown after a fill until a visit names one
+    input  logic              slot_write,
+    input  logic [SLOT_W-1:0] slot_value,
+    output logic              stage_slot_valid,
+    output logic [SLOT_W-1:0] stage_slot
 );
 
   logic [CTX_ENTRIES-1:0][CONN_W-1:0] entry_conn;
@@ -41,6 +61,19 @@ module qh_sq_entries
   logic [CTX_ENTRIES-1:0] entry_blocked;
   logic [CTX_ENTRIES-1:0] entry_error;
   logic [CTX_ENTRIES-1:0][DEBT_W-1:0] entry_debt;
+  logic [CTX_ENTRIES-1:0] entry_held;
+  logic [CTX_ENTRIES-1:0] entry_slot_valid;
+  logic [CTX_ENTRIES-1:0][SLOT_W-1:0] entry_slot;
+
+  function automatic logic room_of(input logic [CTX_SET_W-1:0] set,
+                                   input logic [CTX_ENTRIES-1:0] held);
+    logic [CTX_WAY_W:0] count;
+    count = '0;
+    for (int w = 0; w < CTX_WAYS; w++) begin
+      count = count + (CTX_WAY_W + 1)'(held[{set, CTX_WAY_W'(w)}]);
+    end
+    return count < (CTX_WAY_W + 1)'(HOLD_PINS);
+  endfunction
 
   function automatic logic [CTX_WAYS-1:0] ways_of(input logic [CONN_W-1:0] conn,
                                                   input logic [CTX_ENTRIES-1:0] valid,
@@ -68,9 +101,39 @@ module qh_sq_entries
   assign emit_error = entry_error[emit_idx];
   assign emit_blocked = entry_blocked[emit_idx];
   assign debt_sum = {1'b0, entry_debt[emit_idx]} + {1'b0, debt_units};
+  assign stage_held = entry_held[stage_idx];
+  assign stage_hold_room = room_of(stage_idx[CTX_IDX_W-1:CTX_WAY_W], entry_held);
+  assign emit_held = entry_held[emit_idx];
+  assign emit_hold_room = room_of(emit_idx[CTX_IDX_W-1:CTX_WAY_W], entry_held);
+  assign stage_slot_valid = entry_slot_valid[stage_idx];
+  assign stage_slot = entry_slot[stage_idx];
 
   always_ff @(posedge clk) begin
     if (fill_valid) entry_conn[fill_idx] <= fill_conn;
+    if (slot_write) entry_slot[stage_idx] <= slot_value;
+  end
+
+  // Release scan, one set a cycle. It stays on a set until every pin of the set that is due has
+  // gone to the pin port.
+  logic [CTX_SET_W-1:0] scan_set;
+  logic [ CTX_WAYS-1:0] scan_due;
+  logic [CTX_WAY_W-1:0] scan_way;
+
+  always_comb begin
+    scan_way = '0;
+    for (int w = CTX_WAYS - 1; w >= 0; w--) begin
+      scan_due[w] = entry_held[{scan_set, CTX_WAY_W'(w)}] &&
+          (!entry_blocked[{scan_set, CTX_WAY_W'(w)}] || entry_error[{scan_set, CTX_WAY_W'(w)}]);
+      if (scan_due[w]) scan_way = CTX_WAY_W'(w);
+    end
+  end
+
+  assign release_valid = |scan_due;
+  assign release_idx   = {scan_set, scan_way};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) scan_set <= '0;
+    else if (!release_valid) scan_set <= scan_set + 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -79,6 +142,8 @@ module qh_sq_entries
       entry_blocked <= '0;
       entry_error <= '0;
       entry_debt <= '0;
+      entry_held <= '0;
+      entry_slot_valid <= '0;
     end else begin
       for (int w = 0; w < CTX_WAYS; w++) begin
         if (block_ways[w]) entry_blocked[{block_conn[CTX_SET_W-1:0], CTX_WAY_W'(w)}] <= 1'b1;
@@ -98,12 +163,20 @@ module qh_sq_entries
         else entry_debt[emit_idx] <= debt_sum[DEBT_W-1:0];
       end
 
-      // A fill starts the entry afresh
+      // Hold pins
+      if (stage_hold_take) entry_held[stage_idx] <= 1'b1;
+      if (emit_hold_take) entry_held[emit_idx] <= 1'b1;
+      if (release_valid && release_ready) entry_held[release_idx] <= 1'b0;
+
+      if (slot_write) entry_slot_valid[stage_idx] <= 1'b1;
+
+      // A fill starts the entry afresh. A held entry is pinned and never filled.
       if (fill_valid) begin
         entry_valid[fill_idx] <= 1'b1;
         entry_blocked[fill_idx] <= 1'b0;
         entry_error[fill_idx] <= 1'b0;
         entry_debt[fill_idx] <= '0;
+        entry_slot_valid[fill_idx] <= 1'b0;
       end
     end
   end
