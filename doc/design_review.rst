@@ -449,8 +449,8 @@ below are the cases the two documents get wrong or leave open around it.
    * - L3
      - Connection C is listed in slot 12 of destination D with posted work when software drops it with ``CTX_CMD`` and rewrites its record with ``state`` 0, for example to rebuild it after an error before the visit that would remove it. A listed connection holds no pin, so the command succeeds. The next doorbell activates C into slot 40 of D, and C is now visited twice a round. Once a visit through one slot removes C and sets it idle, the visit through the other slot meets a connection that is not listed, and neither document says what that visit does. If it rotates, the slot stays taken by an idle connection, and each later activation of C adds another slot.
      - minor
-     - Not fixed. A visit whose connection is not listed already finishes as a removal and leaves the group as it is, so no slot stays taken by an idle connection. Until one of its visits finds no work, the connection is visited through both slots, twice a round. Recording the listing slot in the group, as proposed, was not built.
-     - none. A test needs a listed connection that holds no pin while software drops it, and in the top-level testbench its own visits keep pinning it.
+     - Each cache entry of ``qh_sq`` keeps in flops the slot its connection was last listed in, written by every insert and, after a fill, by the first visit. A visit through another slot finishes as a removal and leaves the group as it is, so the old slot is freed at its first visit and the connection is visited once a round. The slot is not written back with the record, which would have put it in the group RAMs and over the SRAM limit.
+     - top-level test listed_rewrite (seed 130)
    * - L4
      - An idle connection rings a doorbell for one WQE 100 cycles after ``rst_n`` rises. The specification says the scheduler clears its destination table in the 4,096 cycles after reset and the connection waits as pending, while the microarchitecture clears no RAM and takes inserts from the first cycle, so the documents give two different first fetches for the same case. Neither says how the pending bitmap reads a word left from before the reset. If connection 5 was pending at the reset and connection 7 of the same word is set afterwards, the read-modify-write keeps bit 5, and connection 5 is promoted with no doorbell since the reset.
      - minor
@@ -492,6 +492,11 @@ use and to wait at the send scheduler while its path is down.
      - critical
      - The emission of ``qh_sq`` drops the places of a held connection whose pinned path is down, sets ``sq_fetch`` back to the first of them and drops the later places of every fetch of that entry in flight. The promotion after the unblock fetches them again in order.
      - top-level test link_down_pinned (seed 408), where the give-back happens once. The entries still kept by work items handed over before the hold are a listed weakness.
+   * - K5
+     - A connection pinned to path 1 is held while link 1 is down, with WQEs posted or given back from the prefetch buffer and nothing in flight, so its cache entry holds no pin. Eight sprayed connections of its cache set then run writes, and its entry is evicted. The hold and the unblock are kept only with the cache entry, so when link 1 comes up nothing lists the connection or sets it pending, and none of its writes is sent until its next doorbell.
+     - critical
+     - Whatever finds a held pinned connection with work left (a visit, a promotion, a doorbell of an idle connection, or the emission of its first recalled WQE) keeps its own long pin as a hold pin, and a scan gives it back once the entry is unblocked. At most two ways of a set keep a hold pin. A connection that finds two in its set keeps or takes a list place and is visited until the unblock, and its prefetched WQEs go on to ``qh_tx`` rather than being recalled.
+     - top-level test held_evicted (seed 414, both cases)
 
 Send completions
 ----------------

@@ -82,8 +82,8 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - New packets of a pinned connection claim staging and launch in admission order across
   messages, so a later message cannot leave while an earlier one still reads its payload. A
   pinned connection sends on its path modulo the number of paths of the grouping in use. While
-  that path is down it is held at the scheduler, gives back the WQEs read but not yet handed to
-  the transmitter, and keeps at most two resends in packet slots.
+  that path is down it is held at the scheduler with its context kept cached, gives back the WQEs
+  read but not yet handed to the transmitter, and keeps at most two resends in packet slots.
 - Sends into 64 receive rings from any number of senders. A send takes the next slot of its
   ring from a free list that software refills in any order, and the block reads four slot numbers
   of each ring ahead, with a stream that reads the free list of one busy ring a 64-byte line at a
@@ -554,11 +554,11 @@ Other weaknesses:
   conn 1112 kept 4 of the 8 entries through the outage and the other connections fell from
   15,821 to 12,917 bytes per 1,000 cycles (lowest window 7,666). Without the give-back the held
   connections took every entry and the rate fell to 1,428 (lowest window 0).
-- A pinned connection held for a path that is down, with WQEs left to fetch and nothing in
-  flight, holds no pin, so its context can be evicted. It is then in no list and not pending, so
-  once the path is up nothing fetches its WQEs until its next doorbell. This applies to WQEs
-  given back from the prefetch buffer and to doorbells rung while it is held (found by reasoning,
-  not seen in a test).
+- A held pinned connection with WQEs left keeps a hold pin on its context, at most two ways of a
+  cache set. A third such connection of one set stays in its list and is visited every round
+  without fetching, one lookup per visit, and its context can be evicted and read again between
+  visits while the path is down. Its prefetched WQEs go on to the transmit intake. No test holds
+  three pinned connections of one set at once (found by reasoning).
 - Translation limits a sender whose payload misses the TLB to about four packets per host read
   latency. In `link_down_pinned` seed 408 with a 4 MB source region at random offsets, 903 of
   node 0's 1,202 packets missed, and the other connections placed 15,821 of the 20,000 bytes
@@ -580,12 +580,9 @@ Other weaknesses:
 - `desc_read_error` fails descriptor reads of writes only, whose opcode is 0, so it cannot tell
   the opcode that the completion's own WQE read returns from the 0 written when that read fails
   too. A failed descriptor read of a send, read or atomic is not tested.
-- Of the list-engine review (design review rows L1 to L4), row L3 is still open. A listed
-  connection that software drops and rewrites with `state` 0 and then rings again is visited
-  through both of its slots, twice a round, until one of those visits finds no work. No test
-  covers this case. Rows L1 and L4 needed no RTL change and are covered by `hold_single` and the
-  reset cases of the `sq_lists` and `sq_pending` testbenches, and row L2 by `drr_burst` and
-  `inline_owed`.
+- Of the list-engine review (design review rows L1 to L4), rows L1 and L4 needed no RTL change
+  and are covered by `hold_single` and the reset cases of the `sq_lists` and `sq_pending`
+  testbenches, row L2 by `drr_burst` and `inline_owed`, and row L3 by `listed_rewrite`.
 - Owed NAKs: each cached connection keeps six owed places. In the record-pool phase of the
   qh_reseq unit testbench about 640 NAKs per run found no free place and were left to the
   sender's timer, because retry-later NAKs that wait behind a refused PSN hold places. A clear
