@@ -18,8 +18,6 @@ module qh_sq_fetch_m18_miter
     input logic [   WQE_IDX_W-1:0] emit_skip_index,
     input logic                    emit_conn_error,
     input logic                    emit_conn_blocked,
-    input logic                    emit_conn_held,
-    input logic                    emit_hold_room,
     input logic [     N_PATHS-1:0] pinned_down,
     input logic                    emit_hold,
     input logic                    release_ready,
@@ -73,7 +71,6 @@ module qh_sq_fetch_m18_miter
     logic                  skip_clear;
     logic [WQE_IDX_W-1:0]  skip_index;
     logic                  fetch_rewind;
-    logic                  emit_hold_take;
     logic                  debt_add;
     logic [DEBT_W-1:0]     debt_units;
     logic                  release_valid;
@@ -111,9 +108,6 @@ module qh_sq_fetch_m18_miter
       .emit_skip_index  (emit_skip_index),
       .emit_conn_error  (emit_conn_error),
       .emit_conn_blocked(emit_conn_blocked),
-      .emit_conn_held   (emit_conn_held),
-      .emit_hold_room   (emit_hold_room),
-      .emit_hold_take   (out_gold.emit_hold_take),
       .pinned_down      (pinned_down),
       .emit_writes_group(out_gold.emit_writes_group),
       .emit_hold        (emit_hold),
@@ -154,9 +148,6 @@ module qh_sq_fetch_m18_miter
       .emit_skip_index  (emit_skip_index),
       .emit_conn_error  (emit_conn_error),
       .emit_conn_blocked(emit_conn_blocked),
-      .emit_conn_held   (emit_conn_held),
-      .emit_hold_room   (emit_hold_room),
-      .emit_hold_take   (out_gate.emit_hold_take),
       .pinned_down      (pinned_down),
       .emit_writes_group(out_gate.emit_writes_group),
       .emit_hold        (emit_hold),

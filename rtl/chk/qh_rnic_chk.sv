@@ -1,9 +1,7 @@
 // Cover points seen at the boundaries between units, bound into qh_rnic
 module qh_rnic_chk
   import qh_pkg::*;
-#(
-    parameter int unsigned LONG_PIN_W = 8
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic por_n,
@@ -38,25 +36,8 @@ module qh_rnic_chk
     input logic                        adm_resp_ok,
     input logic                        resp_answer_valid,
     input logic                        resp_accepted,
-    input qh_events_t [N_EV_UNITS-1:0] ev_units,
-
-    input logic [CTX_ENTRIES-1:0]                 sq_held,
-    input logic [CTX_ENTRIES-1:0][LONG_PIN_W-1:0] ctx_long_pins
+    input qh_events_t [N_EV_UNITS-1:0] ev_units
 );
-
-  // Every hold pin of qh_sq is one of the long pins its entry counts in qh_ctx
-  logic held_unpinned;
-
-  always_comb begin
-    held_unpinned = 1'b0;
-    for (int e = 0; e < CTX_ENTRIES; e++) begin
-      if (sq_held[e] && (ctx_long_pins[e] == '0)) held_unpinned = 1'b1;
-    end
-  end
-
-  a_hold_pinned :
-  assert property (@(posedge clk) disable iff (!rst_n) !held_unpinned);
-
 
   // Opcodes as they leave on a path and arrive on a one-link path
   logic [N_PATHS-1:0] tx_first;
@@ -295,7 +276,5 @@ bind qh_rnic qh_rnic_chk u_rnic_chk (
     .adm_resp_ok      (rel_tx.adm_resp_ok),
     .resp_answer_valid(resp.answer_valid),
     .resp_accepted    (resp.accepted),
-    .ev_units         (ev_units),
-    .sq_held          (u_sq.u_entries.entry_held),
-    .ctx_long_pins    (u_ctx.long_pins)
+    .ev_units         (ev_units)
 );

@@ -66,15 +66,12 @@ module qh_sq_chk
     input logic [WQE_IDX_W-1:0] fast_fetch,
     input logic                 do_release,
 
-    input logic [CTX_ENTRIES-1:0] entry_held,
-    input logic [CTX_ENTRIES-1:0] entry_blocked,
-    input logic [CTX_ENTRIES-1:0] entry_error,
-    input logic                   stage_hold_take,
-    input logic                   emit_hold_take,
-    input logic [  CTX_IDX_W-1:0] emit_idx,
-    input logic                   emit_release_push,
-    input logic                   hold_release,
-    input logic [  CTX_IDX_W-1:0] hold_release_idx
+    input logic       gather_pend,
+    input logic       evict_in_ready,
+    input logic       evict_valid,
+    input logic       stage_write,
+    input qh_ctx_sq_t stage_new,
+    input logic       stage_blocked
 );
 
   // Handshakes
@@ -219,44 +216,23 @@ module qh_sq_chk
   a_fast_no_fetch :
   assert property (@(posedge clk) disable iff (!rst_n) !(g2_go && fast_take && fetch_valid));
 
-  // Hold pins: at most HOLD_PINS ways of a set, one per entry, each taken from a pin that the
-  // connection's lookup or prefetch place already holds and given back only once the entry is no
-  // longer held
-  logic hold_set_full;
+  // A victim written back pending always finds room in the queue to the pending bitmap, and the
+  // group stage waits while that queue has an entry
+  a_evict_room :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_pend |-> evict_in_ready);
 
-  always_comb begin
-    hold_set_full = 1'b0;
-    for (int set = 0; set < CTX_ENTRIES / CTX_WAYS; set++) begin
-      if ($countones(entry_held[set*CTX_WAYS+:CTX_WAYS]) > HOLD_PINS) hold_set_full = 1'b1;
-    end
-  end
+  a_evict_first :
+  assert property (@(posedge clk) disable iff (!rst_n) evict_valid |-> !g2_go);
 
-  a_hold_pins_per_set :
-  assert property (@(posedge clk) disable iff (!rst_n) !hold_set_full);
-
-  a_hold_take_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !(stage_hold_take && emit_hold_take));
-
-  a_hold_stage_take :
+  // Only a held connection is left idle with WQEs to fetch, so the pending bit set for such a
+  // victim is the one its unblock would have set
+  a_idle_work_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage_hold_take |-> !entry_held[group_idx] && entry_blocked[group_idx] &&
-                   !do_release && !fetch_valid);
+                   stage_write && (stage_new.state == SQ_IDLE) &&
+                   (stage_new.sq_pi != stage_new.sq_fetch) |-> stage_blocked);
 
-  a_hold_emit_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   emit_hold_take |-> !entry_held[emit_idx] && entry_blocked[emit_idx] &&
-                   !emit_release_push);
-
-  a_hold_not_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> !entry_held[fill_idx]);
-
-  a_hold_release_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   hold_release |-> entry_held[hold_release_idx] &&
-                   (!entry_blocked[hold_release_idx] || entry_error[hold_release_idx]));
-
-  c_hold_stage_take :
-  cover property (@(posedge clk) disable iff (!rst_n) stage_hold_take);
+  c_evict_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) gather_pend);
 
   // A work item that names a window is an inline send no longer than the window
   a_window_item :
@@ -327,14 +303,11 @@ bind qh_sq qh_sq_chk u_sq_chk (
     .fast_pi         (g1_req.pi),
     .fast_fetch      (g_new.sq_fetch),
     .do_release      (do_release),
-    .entry_held      (u_entries.entry_held),
-    .entry_blocked   (u_entries.entry_blocked),
-    .entry_error     (u_entries.entry_error),
-    .stage_hold_take (g2_go && hold_take),
-    .emit_hold_take  (emit_hold_take),
-    .emit_idx        (emit_idx),
-    .emit_release_push(u_fetch.rel_push),
-    .hold_release    (hold_release_pop),
-    .hold_release_idx(hold_release_idx)
+    .gather_pend     (gather_pend),
+    .evict_in_ready  (evict_in_ready),
+    .evict_valid     (evict_valid),
+    .stage_write     (group_write),
+    .stage_new       (g_new),
+    .stage_blocked   (g_blocked)
 );
 

@@ -29,6 +29,9 @@ module qh_sq
   localparam int unsigned MAX_VISITS = 4;
   localparam int unsigned TIME_W = 16;
   localparam int unsigned RELEASE_DEPTH = 4;
+  // Gathers are at least five cycles apart, so this covers a stall of the set port of over 40
+  // cycles
+  localparam int unsigned EVICT_DEPTH = 8;
   logic [TIME_W-1:0] now;
 
   always_ff @(posedge clk) begin
@@ -152,11 +155,8 @@ module qh_sq
   logic do_release;
   logic debt_clear;
   logic visit_done;
-  logic g_held;
-  logic g_hold_room;
   logic g_slot_valid;
   logic [SLOT_W-1:0] g_slot;
-  logic hold_take;
   logic slot_write;
   logic [SLOT_W-1:0] slot_value;
 
@@ -175,9 +175,6 @@ module qh_sq
       .g_stranded    (g_stranded),
       .g_error       (g_error),
       .g_debt        (g_debt),
-      .g_pinned      (!g1_ro.sprayed),
-      .g_held        (g_held),
-      .g_hold_room   (g_hold_room),
       .g_slot_valid  (g_slot_valid),
       .g_slot        (g_slot),
       .fast_ok       (fast_ok),
@@ -208,7 +205,6 @@ module qh_sq
       .fast_take     (fast_take),
       .fast_index    (fast_index),
       .fast_units    (fast_units),
-      .hold_take     (hold_take),
       .slot_write    (slot_write),
       .slot_value    (slot_value)
   );
@@ -226,9 +222,12 @@ module qh_sq
   logic [$clog2(RELEASE_DEPTH+1)-1:0] g2_release_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A fill takes the group RAMs' write port, so the stage waits for it
+  // A fill takes the group RAMs' write port, so the stage waits for it, and a victim written back
+  // pending takes the pending bitmap's set port first
+  logic evict_valid;
+
   assign g2_go = g1_valid && insert_ready && finish_ready && set_ready && g2_release_ready &&
-      !fill.fill_valid;
+      !fill.fill_valid && !evict_valid;
 
   qh_fifo #(
       .WIDTH(CTX_IDX_W),
@@ -305,14 +304,48 @@ module qh_sq
   // The group stage allocates only for doorbells, so a take waits while one is there
   assign take_allowed = slot_ok && !promote_q_valid && !(g1_valid && is_db);
 
+  // Victims written back pending, in the order of their gathers
+  logic [CONN_W-1:0] gather_conn;
+  logic [CTX_GATHER_LAT-1:0][CONN_W-1:0] gather_conn_q;
+  logic gather_pend;
+  logic [CONN_W-1:0] evict_conn;
+  logic evict_pop;
+  // Queue levels and in_ready of queues that cannot overflow are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic evict_in_ready;
+  logic [$clog2(EVICT_DEPTH+1)-1:0] evict_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    gather_conn_q[0] <= gather_conn;
+    for (int i = 1; i < CTX_GATHER_LAT; i++) gather_conn_q[i] <= gather_conn_q[i-1];
+  end
+
+  qh_fifo #(
+      .WIDTH(CONN_W),
+      .DEPTH(EVICT_DEPTH)
+  ) u_evict_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gather_pend),
+      .in_ready (evict_in_ready),
+      .in_data  (gather_conn_q[CTX_GATHER_LAT-1]),
+      .out_valid(evict_valid),
+      .out_ready(evict_pop),
+      .out_data (evict_conn),
+      .count    (evict_count)
+  );
+
+  assign evict_pop = evict_valid && set_ready;
+
   qh_sq_pending u_pending (
       .clk          (clk),
       .rst_n        (rst_n),
       .unblock_valid(rel.unblock_valid),
       .unblock_conn (rel.unblock_conn),
-      .set_valid    (g2_go && do_set_pending),
+      .set_valid    (evict_pop || (g2_go && do_set_pending)),
       .set_ready    (set_ready),
-      .set_conn     (g1_req.conn),
+      .set_conn     (evict_valid ? evict_conn : g1_req.conn),
       .take_allowed (take_allowed),
       .take_start   (take_start),
       .result_valid (take_result_valid),
@@ -377,12 +410,6 @@ module qh_sq
   logic [CTX_IDX_W-1:0] emit_load_idx;
   logic emit_skip_valid;
   logic [WQE_IDX_W-1:0] emit_skip_index;
-  logic emit_held;
-  logic emit_hold_room;
-  logic emit_hold_take;
-  logic hold_release_valid;
-  logic [CTX_IDX_W-1:0] hold_release_idx;
-  logic hold_release_pop;
 
   assign fetch_valid = g2_go && is_hit && (fetch_count != '0);
   assign fetch_req = '{
@@ -447,9 +474,6 @@ module qh_sq
       .emit_skip_index  (emit_skip_index),
       .emit_conn_error  (emit_error),
       .emit_conn_blocked(emit_blocked),
-      .emit_conn_held   (emit_held),
-      .emit_hold_room   (emit_hold_room),
-      .emit_hold_take   (emit_hold_take),
       .pinned_down      (pinned_down),
       .emit_writes_group(emit_writes_group),
       .emit_hold        (emit_hold),
@@ -471,7 +495,7 @@ module qh_sq
   );
 
   // ---------------------------------------------------------------------------
-  // Pins: acquires for fetches first, then releases, hold pins last
+  // Pins: acquires for fetches first, then releases
   // ---------------------------------------------------------------------------
 
   logic pin_valid_q;
@@ -481,8 +505,6 @@ module qh_sq
   assign acq_ready = acq_valid;
   assign e1_release_pop = !acq_valid && e1_release_valid;
   assign g2_release_pop = !acq_valid && !e1_release_valid && g2_release_valid;
-  assign hold_release_pop = !acq_valid && !e1_release_valid && !g2_release_valid &&
-      hold_release_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -490,10 +512,9 @@ module qh_sq
       pin_acquire_q <= 1'b0;
       pin_idx_q <= '0;
     end else begin
-      pin_valid_q <= acq_valid || e1_release_valid || g2_release_valid || hold_release_valid;
+      pin_valid_q <= acq_valid || e1_release_valid || g2_release_valid;
       pin_acquire_q <= acq_valid;
-      pin_idx_q <= acq_valid ? acq_idx : e1_release_valid ? e1_release_idx :
-          g2_release_valid ? g2_release_idx : hold_release_idx;
+      pin_idx_q <= acq_valid ? acq_idx : (e1_release_valid ? e1_release_idx : g2_release_idx);
     end
   end
 
@@ -537,6 +558,7 @@ module qh_sq
       .gather_valid   (fill.gather_valid),
       .gather_idx     (fill.gather_idx),
       .gather_sq      (fill.gather_sq),
+      .gather_pend    (gather_pend),
       .dirty          (fill.sq_dirty),
       .dirty_idx      (fill.sq_dirty_idx)
   );
@@ -565,15 +587,8 @@ module qh_sq
       .emit_blocked    (emit_blocked),
       .debt_add        (debt_add),
       .debt_units      (debt_units),
-      .stage_hold_take (g2_go && hold_take),
-      .emit_hold_take  (emit_hold_take),
-      .stage_held      (g_held),
-      .stage_hold_room (g_hold_room),
-      .emit_held       (emit_held),
-      .emit_hold_room  (emit_hold_room),
-      .release_valid   (hold_release_valid),
-      .release_idx     (hold_release_idx),
-      .release_ready   (hold_release_pop),
+      .gather_idx      (fill.gather_idx),
+      .gather_conn     (gather_conn),
       .slot_write      (g2_go && is_hit && slot_write),
       .slot_value      (slot_value),
       .stage_slot_valid(g_slot_valid),

@@ -19,9 +19,6 @@ module qh_sq_decide
     input logic                        g_stranded,
     input logic                        g_error,
     input logic           [DEBT_W-1:0] g_debt,
-    input logic                        g_pinned,
-    input logic                        g_held,
-    input logic                        g_hold_room,
     input logic                        g_slot_valid,
     input logic           [SLOT_W-1:0] g_slot,
 
@@ -56,7 +53,6 @@ module qh_sq_decide
     output logic                       fast_take,
     output logic       [WQE_IDX_W-1:0] fast_index,
     output logic       [   DEBT_W-1:0] fast_units,
-    output logic                       hold_take,
     output logic                       slot_write,
     output logic       [   SLOT_W-1:0] slot_value
 );
@@ -97,8 +93,6 @@ module qh_sq_decide
   deficit_t credit_kept;
   deficit_t credit_carried;
   logic owes_little;
-  logic held_work;
-  logic park;
   logic stale_visit;
 
   assign is_hit = (g1_status == CTX_HIT);
@@ -147,12 +141,6 @@ module qh_sq_decide
   assign avail_cap = avail_pick_cap[pick];
 
   assign has_work = !avail_zero && !g_error && !g_blocked;
-
-  // A held pinned connection with work left either parks on a hold pin, which keeps its entry and
-  // its hold cached until the unblock sets it pending, or, with two hold pins in its set already,
-  // keeps or takes a list place and is visited until the unblock.
-  assign held_work = !avail_zero && g_blocked && g_pinned;
-  assign park = held_work && (g_held || g_hold_room);
 
   // A visit through a slot other than the one the connection was listed in last
   assign stale_visit = (g_old.state != SQ_LISTED) || (g_slot_valid && (g_slot != g1_req.slot));
@@ -214,7 +202,6 @@ module qh_sq_decide
     debt_clear = 1'b0;
     visit_done = is_visit;
     fetch_step = '0;
-    hold_take = 1'b0;
     slot_write = 1'b0;
     slot_value = g1_req.slot;
 
@@ -229,11 +216,10 @@ module qh_sq_decide
       if (fast_take) begin
         g_new.skip_valid = 1'b0;
       end else if (is_db || is_promote) begin
-        if ((has_work || (held_work && !park)) &&
-            (is_db ? old_idle : (g_old.state != SQ_LISTED))) begin
+        if (has_work && (is_db ? old_idle : (g_old.state != SQ_LISTED))) begin
           // Activation fetches at once when there is room and then finds a place for the rest
-          fetch_count = has_work ? fast_count : '0;
-          if (avail_small[pick] && (avail_low == fetch_count)) begin
+          fetch_count = fast_count;
+          if (avail_small[pick] && (avail_low == fast_count)) begin
             g_new.state  = SQ_IDLE;
             do_free_slot = is_promote;
           end else if (is_promote) begin
@@ -255,7 +241,6 @@ module qh_sq_decide
           do_free_slot = 1'b1;
           if (g_old.state != SQ_LISTED) g_new.state = SQ_IDLE;
         end
-        hold_take = park && !g_held && (is_db ? old_idle : (g_old.state != SQ_LISTED));
       end else begin
         do_finish = 1'b1;
         if (stale_visit) begin
@@ -264,12 +249,9 @@ module qh_sq_decide
           finish_remove = 1'b1;
           g_new = g_old;
           g_write = 1'b0;
-        end else if (!has_work && held_work && !park) begin
-          slot_write = !g_slot_valid;
         end else if (!has_work) begin
           finish_remove = 1'b1;
           g_new.state   = SQ_IDLE;
-          hold_take     = park && !g_held;
         end else begin
           slot_write = !g_slot_valid;
           debt_clear = 1'b1;
@@ -288,7 +270,7 @@ module qh_sq_decide
 
       fetch_step = BURST_W'(consume_skip) + fetch_count + (fast_take ? BURST_W'(2) : '0);
       g_new.sq_fetch = g_error ? pi_next : fetch_plus[fetch_step];
-      do_release = (fetch_count == '0) && !fast_take && !hold_take;
+      do_release = (fetch_count == '0) && !fast_take;
     end else if (is_visit) begin
       do_finish = 1'b1;
       finish_remove = (g1_status == CTX_INVALID);

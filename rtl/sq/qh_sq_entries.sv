@@ -1,7 +1,4 @@
-// Connection, hold and error flags, DRR debt, hold pin and list slot of each context cache entry
-// in qh_sq. A held pinned connection with work left keeps the long pin of the lookup or prefetch
-// place that found it held, so its entry and its hold stay cached until the unblock, and a scan
-// gives that pin back once the entry is no longer held.
+// Connection, hold and error flags, DRR debt and list slot of each context cache entry in qh_sq
 module qh_sq_entries
   import qh_pkg::*;
   import qh_sq_pkg::*;
@@ -38,16 +35,9 @@ module qh_sq_entries
     input  logic                 debt_add,
     input  logic [   DEBT_W-1:0] debt_units,
 
-    // Hold pins, taken by the group stage or the emission, never both in one cycle
-    input  logic                 stage_hold_take,
-    input  logic                 emit_hold_take,
-    output logic                 stage_held,
-    output logic                 stage_hold_room,
-    output logic                 emit_held,
-    output logic                 emit_hold_room,
-    output logic                 release_valid,
-    output logic [CTX_IDX_W-1:0] release_idx,
-    input  logic                 release_ready,
+    // Connection of an entry being gathered
+    input  logic [CTX_IDX_W-1:0] gather_idx,
+    output logic [   CONN_W-1:0] gather_conn,
 
     // List slot of a listed connection, unknown after a fill until a visit names one
     input  logic              slot_write,
@@ -61,19 +51,8 @@ module qh_sq_entries
   logic [CTX_ENTRIES-1:0] entry_blocked;
   logic [CTX_ENTRIES-1:0] entry_error;
   logic [CTX_ENTRIES-1:0][DEBT_W-1:0] entry_debt;
-  logic [CTX_ENTRIES-1:0] entry_held;
   logic [CTX_ENTRIES-1:0] entry_slot_valid;
   logic [CTX_ENTRIES-1:0][SLOT_W-1:0] entry_slot;
-
-  function automatic logic room_of(input logic [CTX_SET_W-1:0] set,
-                                   input logic [CTX_ENTRIES-1:0] held);
-    logic [CTX_WAY_W:0] count;
-    count = '0;
-    for (int w = 0; w < CTX_WAYS; w++) begin
-      count = count + (CTX_WAY_W + 1)'(held[{set, CTX_WAY_W'(w)}]);
-    end
-    return count < (CTX_WAY_W + 1)'(HOLD_PINS);
-  endfunction
 
   function automatic logic [CTX_WAYS-1:0] ways_of(input logic [CONN_W-1:0] conn,
                                                   input logic [CTX_ENTRIES-1:0] valid,
@@ -101,10 +80,7 @@ module qh_sq_entries
   assign emit_error = entry_error[emit_idx];
   assign emit_blocked = entry_blocked[emit_idx];
   assign debt_sum = {1'b0, entry_debt[emit_idx]} + {1'b0, debt_units};
-  assign stage_held = entry_held[stage_idx];
-  assign stage_hold_room = room_of(stage_idx[CTX_IDX_W-1:CTX_WAY_W], entry_held);
-  assign emit_held = entry_held[emit_idx];
-  assign emit_hold_room = room_of(emit_idx[CTX_IDX_W-1:CTX_WAY_W], entry_held);
+  assign gather_conn = entry_conn[gather_idx];
   assign stage_slot_valid = entry_slot_valid[stage_idx];
   assign stage_slot = entry_slot[stage_idx];
 
@@ -113,28 +89,6 @@ module qh_sq_entries
     if (slot_write) entry_slot[stage_idx] <= slot_value;
   end
 
-  // Release scan, one set a cycle. It stays on a set until every pin of the set that is due has
-  // gone to the pin port.
-  logic [CTX_SET_W-1:0] scan_set;
-  logic [ CTX_WAYS-1:0] scan_due;
-  logic [CTX_WAY_W-1:0] scan_way;
-
-  always_comb begin
-    scan_way = '0;
-    for (int w = CTX_WAYS - 1; w >= 0; w--) begin
-      scan_due[w] = entry_held[{scan_set, CTX_WAY_W'(w)}] &&
-          (!entry_blocked[{scan_set, CTX_WAY_W'(w)}] || entry_error[{scan_set, CTX_WAY_W'(w)}]);
-      if (scan_due[w]) scan_way = CTX_WAY_W'(w);
-    end
-  end
-
-  assign release_valid = |scan_due;
-  assign release_idx   = {scan_set, scan_way};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) scan_set <= '0;
-    else if (!release_valid) scan_set <= scan_set + 1'b1;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -142,7 +96,6 @@ module qh_sq_entries
       entry_blocked <= '0;
       entry_error <= '0;
       entry_debt <= '0;
-      entry_held <= '0;
       entry_slot_valid <= '0;
     end else begin
       for (int w = 0; w < CTX_WAYS; w++) begin
@@ -163,14 +116,9 @@ module qh_sq_entries
         else entry_debt[emit_idx] <= debt_sum[DEBT_W-1:0];
       end
 
-      // Hold pins
-      if (stage_hold_take) entry_held[stage_idx] <= 1'b1;
-      if (emit_hold_take) entry_held[emit_idx] <= 1'b1;
-      if (release_valid && release_ready) entry_held[release_idx] <= 1'b0;
-
       if (slot_write) entry_slot_valid[stage_idx] <= 1'b1;
 
-      // A fill starts the entry afresh. A held entry is pinned and never filled.
+      // A fill starts the entry afresh
       if (fill_valid) begin
         entry_valid[fill_idx] <= 1'b1;
         entry_blocked[fill_idx] <= 1'b0;

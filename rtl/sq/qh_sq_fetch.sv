@@ -33,9 +33,6 @@ module qh_sq_fetch
     input  logic [WQE_IDX_W-1:0] emit_skip_index,
     input  logic                 emit_conn_error,
     input  logic                 emit_conn_blocked,
-    input  logic                 emit_conn_held,
-    input  logic                 emit_hold_room,
-    output logic                 emit_hold_take,
     input  logic [  N_PATHS-1:0] pinned_down,
     output logic                 emit_writes_group,
     input  logic                 emit_hold,
@@ -232,16 +229,14 @@ module qh_sq_fetch
   // places still in the buffer are dropped and sq_fetch is set back to the first of them, so
   // that they are fetched again after the unblock instead of filling the transmit intake. The
   // later places of every fetch of the entry that is in flight go with it. We wait for the hold,
-  // because only a held connection is sure to be promoted again. The first dropped place keeps
-  // its pin as the entry's hold pin, so a connection is recalled only when it has one already or
-  // its set has room for one. Otherwise its work items go on to qh_tx.
+  // because only a held connection is sure to be promoted again.
   logic stranded;
   logic recall_first;
   logic recall_drop;
 
   assign stranded = !f_ro[e1_fid].sprayed && pinned_down[f_ro[e1_fid].path];
   assign recall_first = !f_recalled[e1_fid] && !emit_conn_error && !drop_skip &&
-      emit_conn_blocked && stranded && (emit_conn_held || emit_hold_room);
+      emit_conn_blocked && stranded;
   assign recall_drop = f_recalled[e1_fid] || recall_first;
   assign drop = emit_conn_error || drop_skip || recall_drop;
 
@@ -249,7 +244,6 @@ module qh_sq_fetch
   assign skip_clear = e1_go && !emit_conn_error && drop_skip;
   assign skip_index = emit_index + 1'b1;
   assign fetch_rewind = e1_go && recall_first;
-  assign emit_hold_take = fetch_rewind && !emit_conn_held;
   assign emit_writes_group = e1_valid &&
       ((!drop && wqe.inline_data) || (!emit_conn_error && drop_skip) || recall_first);
 
@@ -258,7 +252,7 @@ module qh_sq_fetch
   assign debt_units = (units_full > (MSG_LEN_W - UNIT_LOG2 + 1)'({DEBT_W{1'b1}})) ? {DEBT_W{1'b1}} :
       DEBT_W'(units_full);
 
-  assign rel_push = e1_go && drop && !emit_hold_take;
+  assign rel_push = e1_go && drop;
   assign work_push = e1_go && !drop;
 
   always_comb begin

@@ -47,6 +47,7 @@ module qh_sq_groups
     input  logic                       gather_valid,
     input  logic       [CTX_IDX_W-1:0] gather_idx,
     output qh_ctx_sq_t                 gather_sq,
+    output logic                       gather_pend,
     output logic                       dirty,
     output logic       [CTX_IDX_W-1:0] dirty_idx
 );
@@ -283,6 +284,8 @@ module qh_sq_groups
   qh_sq_state_e gather_state;
   logic gather_skip_valid;
   qh_ctx_sq_t gather_pipe[CTX_GATHER_LAT];
+  logic [CTX_GATHER_LAT-1:0] pend_pipe;
+  logic gather_read;
 
   qh_ram_1r1w_be #(
       .WIDTH(WORD_W),
@@ -305,20 +308,36 @@ module qh_sq_groups
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) gather_read <= 1'b0;
+    else gather_read <= gather_valid;
+  end
+
+  // A victim that is idle with WQEs left to fetch can only be a connection held at qh_rel, whose
+  // unblock would name an entry that is gone. It is written back pending, and qh_sq sets its
+  // pending bit, so its promotion reads it again.
+  assign pend_pipe[0] = gather_read && (gather_state == SQ_IDLE) &&
+      (gather_ram.sq_pi != gather_ram.sq_fetch);
+
   always_comb begin
     gather_pipe[0] = '0;
     gather_pipe[0].sq_pi = gather_ram.sq_pi;
     gather_pipe[0].sq_fetch = gather_ram.sq_fetch;
     gather_pipe[0].skip_index = gather_ram.skip_index;
-    gather_pipe[0].state = gather_state;
+    gather_pipe[0].state = pend_pipe[0] ? SQ_PENDING : gather_state;
     gather_pipe[0].skip_valid = gather_skip_valid;
   end
 
   for (genvar i = 1; i < CTX_GATHER_LAT; i++) begin : g_gather
     always_ff @(posedge clk) gather_pipe[i] <= gather_pipe[i-1];
+    always_ff @(posedge clk) begin
+      if (!rst_n) pend_pipe[i] <= 1'b0;
+      else pend_pipe[i] <= pend_pipe[i-1];
+    end
   end
 
-  assign gather_sq = gather_pipe[CTX_GATHER_LAT-1];
+  assign gather_sq   = gather_pipe[CTX_GATHER_LAT-1];
+  assign gather_pend = pend_pipe[CTX_GATHER_LAT-1];
 
   // Dirty marks follow the write by one cycle. The gather RAM has the new value a cycle later, which
   // is still well before the pin release lets the context cache gather the entry.

@@ -20,9 +20,6 @@ package qh_sq_pkg;
   localparam int unsigned MAX_BURST = 4;
   localparam int unsigned BURST_W = 3;
 
-  // Hold pins: held pinned connections whose entries stay cached, at most two ways of a set
-  localparam int unsigned HOLD_PINS = 2;
-
   // Outstanding lookups
   localparam int unsigned N_TAGS = 16;
   localparam int unsigned TAG_W = 4;
