@@ -189,6 +189,20 @@ Top-level tests
        pinned connection must leave on its path modulo the paths of the grouping, connections
        pinned to paths 1 to 3 must send frames under one path, eight markers must cross each
        way, and nothing may be dropped or resent.
+   * - held_evicted
+     - ``MAX_PAYLOAD`` 10, ``RETRY_TIMEOUT`` 60,000 and host latency 100 to 300 cycles. Connection
+       ``a`` of node 0 (3 to 62) is pinned to path 1, and eight sprayed connections ``a + 64k`` share
+       its cache set. The switch port of link 1 of node 0 restarts and withholds its credit. In
+       case 1 six writes of 200 to 3,200 bytes are rung on ``a`` with the link down. In case 2
+       forty are rung with the link up, the port restarts 0 to 60 cycles after the first
+       descriptor read of ``a``, and four more are rung while the link is down. The other
+       connections then run rounds of two writes of 100 to 4,100 bytes each, at least five and
+       until the record of ``a`` in host memory carries every posted WQE as ``sq_pi``, which
+       only a writeback puts there. No flit may leave on link 1 meanwhile. Once credit is back
+       every WQE of ``a`` must complete with status 0 and its bytes placed, with no further
+       doorbell, within 30,000 cycles, half of ``RETRY_TIMEOUT``, or ``RETRY_TIMEOUT`` more when
+       the restart cut a frame of ``a``, and no RETRY_EXCEEDED may count. ``+held_case`` runs
+       one case.
    * - read_path_down
      - A 1 MB read on a connection pinned to path 2, with a write behind it, ``RETRY_TIMEOUT``
        1,500 and ``RETRY_LIMIT`` 3. Once part of the response and the whole write are placed, and
@@ -284,7 +298,18 @@ Top-level tests
        more than 512 flits, and frames padded for their path. After each phase, once the links
        are quiet, every link and VC of both nodes must advertise exactly 512 credits left, the
        switch must have sent whole words in one cycle, and the design must have sent striped
-       frames. Without an init nothing may be dropped or resent.
+       frames. The 512 credits are checked once more after the return to one-link paths at the
+       end. Without an init nothing may be dropped or resent.
+   * - stripe_rx_rate
+     - Run with ``+stripe_partner``. Node 0 posts 24 writes of 4 KB, page-aligned at both ends,
+       on each of 16 sprayed connections towards node 1, on two paths of two links
+       (``+stripe_width=1``) or one path of four (``+stripe_width=2``), with ``RETRY_TIMEOUT``
+       60,000. The switch holds every frame towards node 1 until the backlog stops growing, with
+       at least 16 frames on every path, and then sends a word of ``W`` flits a cycle on each
+       path as lane credit allows. The payload node 1 places from its first placement until a
+       path towards it runs out of frames must reach 190 Gb/s, and is printed beside the 201.6
+       Gb/s that four links carry in frames of 260 flits. Credit must balance once the links are
+       quiet.
    * - axil_reset
      - ``rst_n`` of node 0 pulsed for 1 to 6 cycles, each length once in random order, in three
        cases: with the B and R of a write of ``INT_DATA`` and a read of ``VERSION`` presented
@@ -489,6 +514,16 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        turn. A probe counts the descriptor reads of ``qh_sq`` from each send queue. Every send of
        120 must be read from its send queue, because it owes its quantum, and no send of 121 may
        be, each within the 30-cycle latency target.
+   * - listed_rewrite
+     - Seventy sprayed connections of node 0 towards node 1, all of quantum 128, each post sixty
+       writes of 1 KB behind one doorbell, so every visit fetches four WQEs and a round takes
+       several thousand cycles. Once a connection ``x`` has completed what its last visit
+       fetched and nothing has completed for 1,000 cycles, its record is rewritten with
+       ``state`` 0 to go on from the next WQE (the highest send-queue slot read at the master
+       port), and one ``CTX_CMD`` drops it. A failed command puts the old record back, and the
+       drop is tried at the next quiet gap. The doorbell of ``x`` is then rung again. Until
+       ``x`` or another connection ``y`` of the list runs out of work, the WQEs each completes
+       must agree within a quarter plus four, and every WQE must complete once and in order.
    * - read_sizes
      - Reads of 1 byte to 64 KB on two connections, at random alignments of the remote source and
        the local sink across pages, with a random ``MAX_PAYLOAD`` of 10 to 12 on both instances.

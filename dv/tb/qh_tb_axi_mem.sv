@@ -217,6 +217,14 @@ module qh_tb_axi_mem
           sb.on_ctx_read(NODE, int'((araddr - CTX_BASE) / CTX_REC_BYTES));
         end
         if (araddr >= PGL_BASE && araddr < SQ_BASE) counts.pgl_reads++;
+        if (araddr >= SQ_BASE && araddr < CQ_RING_BASE) begin
+          int conn;
+          int slot_end;
+          conn = int'((araddr - SQ_BASE) >> 16);
+          slot_end = int'(araddr[15:6]) + t.beats;
+          if (!counts.sq_read_end.exists(conn) || counts.sq_read_end[conn] < slot_end)
+            counts.sq_read_end[conn] = slot_end;
+        end
         t.due = cycle + latency();
         if (t.due <= r_last_due[t.id]) t.due = r_last_due[t.id] + 1;
         r_last_due[t.id] = t.due;

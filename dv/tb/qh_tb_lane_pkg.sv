@@ -100,6 +100,8 @@ package qh_tb_lane_pkg;
     // reset. Cycles in which a path sent a whole word are counted.
     bit wide_tx;
     longint unsigned wide_words;
+    // While set no frame starts towards the design, so that a test can queue a backlog here
+    bit hold_frames;
 
     // Captured at the rising edge by the ports
     bit cap_valid[N_LINKS];
@@ -757,7 +759,7 @@ package qh_tb_lane_pkg;
         int l;
         int sent;
         width = 1 << tx_mode;
-        if (cur[f] == null && tx_state == TX_RUN) begin
+        if (cur[f] == null && tx_state == TX_RUN && !hold_frames) begin
           int best_link;
           int best_vc;
           best_link = -1;

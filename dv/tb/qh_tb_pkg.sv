@@ -189,6 +189,7 @@ package qh_tb_pkg;
     bit lost_at[int][int];
     bit refused_at[int][int];
     bit [PSN_W-1:0] sent_end[int];
+    int data_of[int];
     bit [PSN_W-1:0] acked_to[int];
     longint unsigned ack_due[int][$];
     bit [PSN_W-1:0] ack_psn[int][$];
@@ -333,6 +334,8 @@ package qh_tb_pkg;
         end
         if (!sent_end.exists(key) || PSN_W'(hdr.psn + 1 - sent_end[key]) < PSN_W'(1 << 23))
           sent_end[key] = hdr.psn + 1;
+        if (!data_of.exists(key)) data_of[key] = 0;
+        data_of[key]++;
         if (watched.exists(key)) begin
           while (ack_due[key].size() != 0 && ack_due[key][0] <= cycle) begin
             void'(ack_due[key].pop_front());
@@ -593,6 +596,9 @@ package qh_tb_pkg;
     bit keep_ar;
     longint unsigned ar_at[$];
     longint unsigned ar_addr[$];
+    // Per connection, one past the highest send-queue slot read, which is sq_fetch as long as
+    // the ring has not wrapped
+    int sq_read_end[int];
   endclass
 
   qh_knobs knobs;

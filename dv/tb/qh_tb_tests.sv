@@ -712,6 +712,7 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_field_tests.svh"
 `include "dv/tb/qh_tb_stripe_tests.svh"
 `include "dv/tb/qh_tb_tx_tests.svh"
+`include "dv/tb/qh_tb_hold_tests.svh"
 
   task automatic run();
     int value;
@@ -844,6 +845,9 @@ class qh_tb_tests;
       "local_fault_next": test_local_fault_next();
       "local_fault_last": test_local_fault_last();
       "tx_throughput": test_tx_throughput();
+      "held_evicted": test_held_evicted();
+      "listed_rewrite": test_listed_rewrite();
+      "stripe_rx_rate": test_stripe_rx_rate();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();
