@@ -236,17 +236,22 @@ long after the visit that removed the connection, so it sees the removal even wh
 came between that visit's decision and its list operation. A promotion of a connection that is
 listed already or has nothing to fetch gives its slot back.
 
-A held pinned connection with work left is the exception, because its hold lives only in its
-cache entry. Without a pin that entry could be evicted, and nothing would then set the connection
-pending when its path came up. Whatever finds such a connection held (a visit, a promotion, a
-doorbell on an idle connection, or the emission dropping its first prefetched WQE) keeps its own
-long pin as the entry's hold pin instead of giving it back, and the connection then leaves its
-list or stays idle. The entry stays cached, the unblock finds it, and a scan that looks at one
-set a cycle gives the hold pin back once the entry is no longer held. At most two ways of a set
-keep a hold pin, so with the three-way limit on long pins one way is always left for long
-lookups of other connections. A connection that finds two hold pins in its set keeps its list
-place, or takes one when it is idle, fetches nothing and is visited every round until the
-unblock. The emission then hands its prefetched WQEs on to ``qh_tx`` instead of dropping them.
+A held connection that leaves its list with WQEs left, or whose WQEs are given back while it is
+idle, is idle with work, and only the unblock takes it back. The hold lives only in its cache
+entry, and a held connection with nothing in flight holds no pin, so that entry can be evicted,
+after which no unblock would name it. The gather of a victim therefore checks the group it reads.
+An idle state with ``sq_fetch`` behind ``sq_pi`` goes into the record as pending, and the
+connection is pushed through an 8-entry queue to the set port of the pending bitmap, which it
+takes ahead of the group stage. Its promotion reads the record again. A connection that is still
+held is then listed by the fill rule below, removed by its first visit and held again, so a held
+connection with work is always either cached, listed or pending. Nothing else leaves a
+connection idle with work, which the checker asserts at every group write.
+
+For example, connection 5 is pinned to path 1, which is down, and a doorbell for six WQEs finds it
+held. Its state stays idle with ``sq_pi`` six ahead of ``sq_fetch``. Other connections of its set
+evict its entry, the record is written back with ``state`` 1, and bit 5 of the pending bitmap is
+set. When the promotion reads it, ``qh_rel`` blocks it again after the fill and its first visit
+removes it, or, once path 1 is up, the promotion or that visit fetches the six WQEs.
 
 The entry also keeps, in flops, the slot its connection was last listed in, which a fill
 leaves unknown until the next visit names one. A visit through any other slot, or of a
@@ -535,10 +540,8 @@ is not held and must still fetch the work it flushes.
 WQEs that are still in the prefetch buffer of ``qh_sq`` when the hold arrives are given back
 rather than handed on. The emission drops a place whose connection is held there and pinned to a
 path that is down, writes ``sq_fetch`` back to that place's WQE index, and marks every fetch of
-the same cache entry still in flight, so that their later places are dropped too. The first
-dropped place keeps its pin as the entry's hold pin when the entry has none yet, and the pins of
-the other dropped places go back as for a connection in error. An entry without a hold pin whose
-set already has two is not recalled, and its WQEs go on to ``qh_tx``. The unblock sets the
+the same cache entry still in flight, so that their later places are dropped too. The pins of
+the dropped places go back as for a connection in error. The unblock sets the
 connection pending, and its promotion, or its next visit if it is still listed, fetches the WQEs
 again from the rewound index, so the order of its work items is kept. We wait for the hold before
 dropping anything, because only a held connection is sure to be promoted again. The rewind uses
@@ -546,10 +549,9 @@ the group RAMs' write port like a skip write, so it waits for group writes and f
 never starts in the cycle of a rewind.
 
 For example, a connection pinned to path 1 with WQEs 40 to 43 in one fetch is held while WQE 40
-is being emitted. WQE 40 is dropped and keeps its pin as the hold pin, ``sq_fetch`` goes back to
-40, and 41 to 43 are dropped as they come up. The entry cannot be evicted while other
-connections of its set run, so when path 1 is up again the unblock finds it, and the promotion
-fetches 40 to 43 anew.
+is being emitted. WQE 40 is dropped, ``sq_fetch`` goes back to 40, and 41 to 43 are dropped as
+they come up. When path 1 is up again the promotion fetches 40 to 43 anew, also when the entry
+was evicted in between and written back pending.
 
 Work items that reached ``qh_tx`` before the hold keep their message entries until the path
 comes up. Their entries ask for no admission, so their new packets take no slots. Those items

@@ -495,7 +495,7 @@ use and to wait at the send scheduler while its path is down.
    * - K5
      - A connection pinned to path 1 is held while link 1 is down, with WQEs posted or given back from the prefetch buffer and nothing in flight, so its cache entry holds no pin. Eight sprayed connections of its cache set then run writes, and its entry is evicted. The hold and the unblock are kept only with the cache entry, so when link 1 comes up nothing lists the connection or sets it pending, and none of its writes is sent until its next doorbell.
      - critical
-     - Whatever finds a held pinned connection with work left (a visit, a promotion, a doorbell of an idle connection, or the emission of its first recalled WQE) keeps its own long pin as a hold pin, and a scan gives it back once the entry is unblocked. At most two ways of a set keep a hold pin. A connection that finds two in its set keeps or takes a list place and is visited until the unblock, and its prefetched WQEs go on to ``qh_tx`` rather than being recalled.
+     - The writeback of a victim whose group is idle with ``sq_fetch`` behind ``sq_pi``, which only a held connection can be, writes ``state`` as pending, and ``qh_sq`` sets the connection's pending bit. Its promotion reads it again, and while it is still held its first visit removes it and the hold is set again after the fill. Keeping such an entry pinned while held was also possible, but the requirement is met whatever becomes of the entry, and a pin would take a way of the set for the whole outage.
      - top-level test held_evicted (seed 414, both cases)
 
 Send completions

@@ -778,8 +778,7 @@ State of the connection                             Outcome
 =================================================== ==========================================
 cached and unpinned                                 dropped without writeback, failed clear
 cached and pinned (packets or work in flight,       failed set
-including lookups still waiting for a fill, or
-held for its path with posted WQEs left)
+including lookups still waiting for a fill)
 being fetched                                       failed set
 dirty copy being written back (until its B          failed set, because the writeback may
 response)                                           land after software's record write
@@ -1184,10 +1183,9 @@ grouping has it.
 
 While the path of a pinned connection is down or not enabled, its packets wait, and packets of
 other connections go ahead of them. The send scheduler holds the connection (see Reliability) and
-takes it back when the path comes up. While it is held with posted WQEs left, its context stays
-cached, so that eviction cannot lose the hold. At most two ways of a cache set are kept so, and
-a further held connection of that set stays in its send list instead, visited every round
-without fetching, until its path comes up. The acknowledgments it owes go on any enabled path that is
+takes it back when the path comes up. A held connection with posted WQEs left whose context is
+evicted meanwhile is written back with ``state`` 1 (pending) and waits for a free list place like
+any pending connection. It is then read again and held again, until its path is up. The acknowledgments it owes go on any enabled path that is
 up meanwhile. They must not wait, because the peer's retry timer would run out on packets that
 have arrived. Its retry timer keeps running while packets are unacknowledged, so a path that
 stays down through the retry limit ends the connection with status 2, as in any other loss.

@@ -82,8 +82,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - New packets of a pinned connection claim staging and launch in admission order across
   messages, so a later message cannot leave while an earlier one still reads its payload. A
   pinned connection sends on its path modulo the number of paths of the grouping in use. While
-  that path is down it is held at the scheduler with its context kept cached, gives back the WQEs
-  read but not yet handed to the transmitter, and keeps at most two resends in packet slots.
+  that path is down it is held at the scheduler, also across an eviction of its context, gives
+  back the WQEs read but not yet handed to the transmitter, and keeps at most two resends in packet
+  slots.
 - Sends into 64 receive rings from any number of senders. A send takes the next slot of its
   ring from a free list that software refills in any order, and the block reads four slot numbers
   of each ring ahead, with a stream that reads the free list of one busy ring a 64-byte line at a
@@ -560,11 +561,10 @@ Other weaknesses:
   conn 1112 kept 4 of the 8 entries through the outage and the other connections fell from
   15,821 to 12,917 bytes per 1,000 cycles (lowest window 7,666). Without the give-back the held
   connections took every entry and the rate fell to 1,428 (lowest window 0).
-- A held pinned connection with WQEs left keeps a hold pin on its context, at most two ways of a
-  cache set. A third such connection of one set stays in its list and is visited every round
-  without fetching, one lookup per visit, and its context can be evicted and read again between
-  visits while the path is down. Its prefetched WQEs go on to the transmit intake. No test holds
-  three pinned connections of one set at once (found by reasoning).
+- A held pinned connection with WQEs left whose context is evicted is written back pending and
+  promoted again, which reads its record once more, lists it and removes it at its first visit.
+  While its path stays down under eviction pressure in its cache set, every eviction of it costs
+  one more record read and writeback and one promotion.
 - Translation limits a sender whose payload misses the TLB to about four packets per host read
   latency. In `link_down_pinned` seed 408 with a 4 MB source region at random offsets, 903 of
   node 0's 1,202 packets missed, and the other connections placed 15,821 of the 20,000 bytes
