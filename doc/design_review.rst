@@ -450,7 +450,7 @@ below are the cases the two documents get wrong or leave open around it.
      - Connection C is listed in slot 12 of destination D with posted work when software drops it with ``CTX_CMD`` and rewrites its record with ``state`` 0, for example to rebuild it after an error before the visit that would remove it. A listed connection holds no pin, so the command succeeds. The next doorbell activates C into slot 40 of D, and C is now visited twice a round. Once a visit through one slot removes C and sets it idle, the visit through the other slot meets a connection that is not listed, and neither document says what that visit does. If it rotates, the slot stays taken by an idle connection, and each later activation of C adds another slot.
      - minor
      - Each cache entry of ``qh_sq`` keeps in flops the slot its connection was last listed in, written by every insert and, after a fill, by the first visit. A visit through another slot finishes as a removal and leaves the group as it is, so the old slot is freed at its first visit and the connection is visited once a round. The slot is not written back with the record, which would have put it in the group RAMs and over the SRAM limit.
-     - top-level test listed_rewrite (seed 130)
+     - top-level test listed_rewrite (seed 130), where the rewritten connection and another of the same quantum each completed 52 writes after the doorbell
    * - L4
      - An idle connection rings a doorbell for one WQE 100 cycles after ``rst_n`` rises. The specification says the scheduler clears its destination table in the 4,096 cycles after reset and the connection waits as pending, while the microarchitecture clears no RAM and takes inserts from the first cycle, so the documents give two different first fetches for the same case. Neither says how the pending bitmap reads a word left from before the reset. If connection 5 was pending at the reset and connection 7 of the same word is set afterwards, the read-modify-write keeps bit 5, and connection 5 is promoted with no doorbell since the reset.
      - minor
@@ -496,7 +496,7 @@ use and to wait at the send scheduler while its path is down.
      - A connection pinned to path 1 is held while link 1 is down, with WQEs posted or given back from the prefetch buffer and nothing in flight, so its cache entry holds no pin. Eight sprayed connections of its cache set then run writes, and its entry is evicted. The hold and the unblock are kept only with the cache entry, so when link 1 comes up nothing lists the connection or sets it pending, and none of its writes is sent until its next doorbell.
      - critical
      - The writeback of a victim whose group is idle with ``sq_fetch`` behind ``sq_pi``, which only a held connection can be, writes ``state`` as pending, and ``qh_sq`` sets the connection's pending bit. Its promotion reads it again, and while it is still held its first visit removes it and the hold is set again after the fill. Keeping such an entry pinned while held was also possible, but the requirement is met whatever becomes of the entry, and a pin would take a way of the set for the whole outage.
-     - top-level test held_evicted (seed 414, both cases)
+     - top-level test held_evicted (seed 414), where the record of the held connection was written back in both cases and its 6 and 44 writes completed 2,132 and 9,300 cycles after link 1 came up, against a bound of 30,000
 
 Send completions
 ----------------

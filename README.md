@@ -505,12 +505,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   lanes in step or skewed by up to 16 cycles. The grouping change, init and credit balance
   phases after it are not reached on this tree. With one-link paths (`+stripe_width=0`, not a
   listed run) the same partner passes the credit balance, also after an init.
-- `held_evicted` seed 414: connection `a` of node 0, pinned to path 1, is held while the switch
-  port of link 1 withholds its credit, and its record is written back while eight sprayed
-  connections of its cache set write. Once link 1 is up again nothing fetches the WQEs of `a`
-  until its next doorbell, in case 1 (six writes rung while the link is down) and in case 2
-  (forty rung before the restart and given back from the prefetch buffer, four rung while it is
-  down). The test has been built by lint only on this tree and has not yet been run.
 - Unit testbench reseq seed 46: the mark given on path 2 of conn 0145 (entry 20) at cycle 42,582,
   in the phase with `ack_timer` 60, arms the entry's timer in the cycle after, but the timer never
   fires and no acknowledgment of that connection goes out before the testbench's limit at
