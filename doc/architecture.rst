@@ -236,10 +236,29 @@ long after the visit that removed the connection, so it sees the removal even wh
 came between that visit's decision and its list operation. A promotion of a connection that is
 listed already or has nothing to fetch gives its slot back.
 
-A visit whose connection is not listed finishes as a removal and leaves the group as it is. This
-happens when software drops a listed connection and rewrites its record with ``state`` 0. If a
-doorbell lists the connection again before the old slot is visited, the connection is visited
-through both slots, twice a round, until one of those visits finds no work.
+A held connection that leaves its list with WQEs left, or whose WQEs are given back while it is
+idle, is idle with work, and only the unblock takes it back. The hold lives only in its cache
+entry, and a held connection with nothing in flight holds no pin, so that entry can be evicted,
+after which no unblock would name it. The gather of a victim therefore checks the group it reads.
+An idle state with ``sq_fetch`` behind ``sq_pi`` goes into the record as pending, and the
+connection is pushed through an 8-entry queue to the set port of the pending bitmap, which it
+takes ahead of the group stage. Its promotion reads the record again. A connection that is still
+held is then listed by the fill rule below, removed by its first visit and held again, so a held
+connection with work is always either cached, listed or pending. Nothing else leaves a
+connection idle with work, which the checker asserts at every group write.
+
+For example, connection 5 is pinned to path 1, which is down, and a doorbell for six WQEs finds it
+held. Its state stays idle with ``sq_pi`` six ahead of ``sq_fetch``. Other connections of its set
+evict its entry, the record is written back with ``state`` 1, and bit 5 of the pending bitmap is
+set. When the promotion reads it, ``qh_rel`` blocks it again after the fill and its first visit
+removes it, or, once path 1 is up, the promotion or that visit fetches the six WQEs.
+
+The entry also keeps, in flops, the slot its connection was last listed in, which a fill
+leaves unknown until the next visit names one. A visit through any other slot, or of a
+connection that is not listed, finishes as a removal and leaves the group as it is. This
+happens when software drops a listed connection and rewrites its record with ``state`` 0, and a
+doorbell then lists it in a second slot before the old one is visited. The old slot is freed at
+its next visit, so the connection is visited once a round.
 
 Active connections sit in 1,024 slots linked into circular lists per destination. Only the tail
 of each of the 4,096 destination lists is stored (the head is the tail's successor), and every
@@ -562,15 +581,17 @@ WQEs that are still in the prefetch buffer of ``qh_sq`` when the hold arrives ar
 rather than handed on. The emission drops a place whose connection is held there and pinned to a
 path that is down, writes ``sq_fetch`` back to that place's WQE index, and marks every fetch of
 the same cache entry still in flight, so that their later places are dropped too. The pins of
-the dropped places go back as for a connection in error. The unblock sets the connection pending,
-and its promotion, or its next visit if it is still listed, fetches the WQEs again from the
-rewound index, so the order of its work items is kept. We wait for the hold before dropping anything, because only a held connection is sure to
-be promoted again. The rewind uses the group RAMs' write port like a skip write, so it waits for
-group writes and fills, and a fetch never starts in the cycle of a rewind.
+the dropped places go back as for a connection in error. The unblock sets the
+connection pending, and its promotion, or its next visit if it is still listed, fetches the WQEs
+again from the rewound index, so the order of its work items is kept. We wait for the hold before
+dropping anything, because only a held connection is sure to be promoted again. The rewind uses
+the group RAMs' write port like a skip write, so it waits for group writes and fills, and a fetch
+never starts in the cycle of a rewind.
 
 For example, a connection pinned to path 1 with WQEs 40 to 43 in one fetch is held while WQE 40
 is being emitted. WQE 40 is dropped, ``sq_fetch`` goes back to 40, and 41 to 43 are dropped as
-they come up. When path 1 is up again the promotion fetches 40 to 43 anew.
+they come up. When path 1 is up again the promotion fetches 40 to 43 anew, also when the entry
+was evicted in between and written back pending.
 
 Work items that reached ``qh_tx`` before the hold keep their message entries until the path
 comes up. Their entries ask for no admission, so their new packets take no slots. Those items

@@ -1,4 +1,4 @@
-// Connection, hold and error flags and DRR debt of each context cache entry in qh_sq
+// Connection, hold and error flags, DRR debt and list slot of each context cache entry in qh_sq
 module qh_sq_entries
   import qh_pkg::*;
   import qh_sq_pkg::*;
@@ -33,7 +33,17 @@ module qh_sq_entries
     output logic                 emit_error,
     output logic                 emit_blocked,
     input  logic                 debt_add,
-    input  logic [   DEBT_W-1:0] debt_units
+    input  logic [   DEBT_W-1:0] debt_units,
+
+    // Connection of an entry being gathered
+    input  logic [CTX_IDX_W-1:0] gather_idx,
+    output logic [   CONN_W-1:0] gather_conn,
+
+    // List slot of a listed connection, unknown after a fill until a visit names one
+    input  logic              slot_write,
+    input  logic [SLOT_W-1:0] slot_value,
+    output logic              stage_slot_valid,
+    output logic [SLOT_W-1:0] stage_slot
 );
 
   logic [CTX_ENTRIES-1:0][CONN_W-1:0] entry_conn;
@@ -41,6 +51,8 @@ module qh_sq_entries
   logic [CTX_ENTRIES-1:0] entry_blocked;
   logic [CTX_ENTRIES-1:0] entry_error;
   logic [CTX_ENTRIES-1:0][DEBT_W-1:0] entry_debt;
+  logic [CTX_ENTRIES-1:0] entry_slot_valid;
+  logic [CTX_ENTRIES-1:0][SLOT_W-1:0] entry_slot;
 
   function automatic logic [CTX_WAYS-1:0] ways_of(input logic [CONN_W-1:0] conn,
                                                   input logic [CTX_ENTRIES-1:0] valid,
@@ -68,10 +80,15 @@ module qh_sq_entries
   assign emit_error = entry_error[emit_idx];
   assign emit_blocked = entry_blocked[emit_idx];
   assign debt_sum = {1'b0, entry_debt[emit_idx]} + {1'b0, debt_units};
+  assign gather_conn = entry_conn[gather_idx];
+  assign stage_slot_valid = entry_slot_valid[stage_idx];
+  assign stage_slot = entry_slot[stage_idx];
 
   always_ff @(posedge clk) begin
     if (fill_valid) entry_conn[fill_idx] <= fill_conn;
+    if (slot_write) entry_slot[stage_idx] <= slot_value;
   end
+
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -79,6 +96,7 @@ module qh_sq_entries
       entry_blocked <= '0;
       entry_error <= '0;
       entry_debt <= '0;
+      entry_slot_valid <= '0;
     end else begin
       for (int w = 0; w < CTX_WAYS; w++) begin
         if (block_ways[w]) entry_blocked[{block_conn[CTX_SET_W-1:0], CTX_WAY_W'(w)}] <= 1'b1;
@@ -98,12 +116,15 @@ module qh_sq_entries
         else entry_debt[emit_idx] <= debt_sum[DEBT_W-1:0];
       end
 
+      if (slot_write) entry_slot_valid[stage_idx] <= 1'b1;
+
       // A fill starts the entry afresh
       if (fill_valid) begin
         entry_valid[fill_idx] <= 1'b1;
         entry_blocked[fill_idx] <= 1'b0;
         entry_error[fill_idx] <= 1'b0;
         entry_debt[fill_idx] <= '0;
+        entry_slot_valid[fill_idx] <= 1'b0;
       end
     end
   end
