@@ -392,6 +392,37 @@ where its bytes go. A rotator stage turns each host beat into up to two byte-mas
 A failed translation or read kills every packet of its message not yet launched and reports the
 message once to ``qh_rel``. Chunks return to the free map as soon as their last word is read out.
 
+The read engine keeps two segment queues. A translated piece of a packet that is still claiming
+goes to the claim queue (4 entries), where its next burst waits until the chunks it lands in are
+claimed. Pieces of packets that hold all of their chunks go to the ready queue (8 entries), whose
+head never waits. When both heads may go, the burst of the older packet is issued first, and a
+claim head that waits for chunks never holds up the ready queue. A slot offers its piece only when
+the queue the piece goes to has room, so a full claim queue does not hold back the other slots
+either. For example, when a claim stops at the resend reserve with 12 of its 16 chunks, the last
+bursts of older packets that hold all of theirs still go, and their launches free the chunks the
+claim needs.
+
+Staging cannot deadlock, because no packet waits for a resource that a packet behind it holds.
+The resources are the following:
+
+- Chunks. One packet claims at a time, so every other packet in staging holds all of its chunks.
+  A new packet claims only while more than the reserved chunks are free, and it needs at most 16
+  of the 140 others. A resend may take all 144.
+- Segment queues and burst tags. The pieces of a packet that holds all of its chunks go to the
+  ready queue, whose bursts wait only for a tag, and a tag is held only by a burst whose data the
+  host is returning. Such a packet therefore gets all of its payload.
+- Launch order. A packet waits at launch for earlier packets of its message (or of its connection
+  when it is pinned), and for earlier PSNs of its response that hold their chunks. The packets of
+  a message or pinned connection claim in order, so the ones it waits for hold all of their
+  chunks as well, and the oldest of them can always leave once it has a path.
+- Slots. A slot is freed by the launch of its packet alone. A resend waits for a free slot, but
+  no packet in a slot waits for a resend that has not claimed its chunks.
+
+Every packet that holds chunks thus launches and frees them, and the claim in progress completes.
+``qh_tx_chk`` asserts that the head of the ready queue never belongs to the claiming slot
+(``a_ready_queue_claimed``), that it is issued whenever a burst tag and the read channel are free
+(``a_ready_queue_served``), and that payload lands only in claimed chunks (``a_write_claimed``).
+
 The launch pipeline picks a frame (acknowledgments first, then the oldest ready packet), asks
 ``qh_link`` for a path, records the packet as sent through ``qh_rel``'s chain request and starts
 the frame on the granted path. Up to four packets wait for their chain answers, which come back

@@ -73,6 +73,8 @@ module qh_tx_chk
     input logic [CHUNK_W-1:0] free_count,
     input logic               seg_valid,
     input logic               seg_in_ready,
+    input logic               seg_claim,
+    input logic               claim_in_ready,
     input logic               chain_fifo_ready,
     input logic [N_PATHS-1:0] start_valid,
     input logic [N_PATHS-1:0] stream_active,
@@ -87,6 +89,26 @@ module qh_tx_chk
     input logic [SLOT_W-1:0] return_slot,
     input logic              pkt_start,
     input logic [SLOT_W-1:0] start_slot,
+
+    // Payload read queues and the claim in staging
+    input logic                ready_head_valid,
+    input logic [  SLOT_W-1:0] ready_head_slot,
+    input logic                claim_head_valid,
+    input logic                claim_head_go,
+    input logic                claim_active,
+    input logic [  SLOT_W-1:0] claim_slot,
+    input logic [NCHUNK_W-1:0] claim_count,
+    input logic                wqe_ar_valid,
+    input logic                tag_avail,
+    input logic                win_wait,
+    input logic                burst_load,
+    input logic                burst_from_claim,
+    input logic                wr_valid,
+    input logic [  SLOT_W-1:0] wr_slot,
+    input logic [  PAIR_W-1:0] wr_even_pair,
+    input logic [  AXI_SW-1:0] wr_even_be,
+    input logic [  PAIR_W-1:0] wr_odd_pair,
+    input logic [  AXI_SW-1:0] wr_odd_be,
 
     // Intake
     input logic                 seg_emit_valid,
@@ -316,7 +338,8 @@ module qh_tx_chk
                    tpt_resp_valid && (tpt_resp_status == TPT_OK) |-> tpt_resp_seg_len != '0);
 
   a_seg_room :
-  assert property (@(posedge clk) disable iff (!rst_n) seg_valid |-> seg_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seg_valid |-> (seg_claim ? claim_in_ready : seg_in_ready));
 
   a_chain_room :
   assert property (@(posedge clk) disable iff (!rst_n) chain_resp_valid |-> chain_fifo_ready);
@@ -344,6 +367,34 @@ module qh_tx_chk
   // Staging never hands out more chunks than it has
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) free_count <= CHUNK_W'(STAGE_CHUNKS));
+
+  // The ready queue holds only segments of slots that have all of their chunks, and its head is
+  // never held back by a head of the claim queue that waits for chunks
+  a_ready_queue_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ready_head_valid |-> !(claim_active && (claim_slot == ready_head_slot)));
+
+  logic burst_free;
+  assign burst_free = !wqe_ar_valid && tag_avail && (!ar_valid || ar_ready) && !win_wait;
+
+  a_ready_queue_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ready_head_valid && burst_free |-> burst_load);
+
+  // Payload lands only in chunks its slot has claimed
+  a_write_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wr_valid && claim_active && (wr_slot == claim_slot) |->
+                   ((wr_even_be == '0) || (NCHUNK_W'(wr_even_pair[PAIR_W-1:1]) < claim_count)) &&
+                   ((wr_odd_be == '0) || (NCHUNK_W'(wr_odd_pair[PAIR_W-1:1]) < claim_count)));
+
+  c_claim_head_passed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  claim_head_valid && !claim_head_go && burst_load && !burst_from_claim);
+
+  c_claim_head_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  ready_head_valid && burst_load && burst_from_claim);
 
   // Frames start one at a time, on a stream with no frame waiting
   a_start_onehot :
@@ -728,6 +779,26 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .free_count        (free_count),
     .seg_valid         (seg_valid),
     .seg_in_ready      (seg_in_ready),
+    .seg_claim         (seg_claim),
+    .claim_in_ready    (claim_in_ready),
+    .ready_head_valid  (u_fetch.q_valid[0]),
+    .ready_head_slot   (u_fetch.q_head[0].slot),
+    .claim_head_valid  (u_fetch.q_valid[1]),
+    .claim_head_go     (u_fetch.q_go[1]),
+    .claim_active      (claim_active),
+    .claim_slot        (claim_done_slot),
+    .claim_count       (claim_count),
+    .wqe_ar_valid      (wqe_ar_valid),
+    .tag_avail         (u_fetch.tag_avail),
+    .win_wait          (win_wait),
+    .burst_load        (u_fetch.burst_load),
+    .burst_from_claim  (u_fetch.pick),
+    .wr_valid          (wr_valid),
+    .wr_slot           (wr_slot),
+    .wr_even_pair      (wr_even_pair),
+    .wr_even_be        (wr_even_be),
+    .wr_odd_pair       (wr_odd_pair),
+    .wr_odd_be         (wr_odd_be),
     .chain_fifo_ready  (chain_fifo_ready),
     .start_valid       (start_valid),
     .stream_active     (stream_active),

@@ -137,6 +137,9 @@ module qh_tx
   logic seg_valid;
   qh_tx_seg_t seg_data;
   logic seg_in_ready;
+  logic seg_claim;
+  logic claim_in_ready;
+  logic [SLOTS-1:0][SLOTS-1:0] slot_older;
   logic extra_valid;
   logic [SLOT_W-1:0] extra_slot;
   logic done_valid;
@@ -387,7 +390,10 @@ module qh_tx
       .tpt_resp_seg_len(tpt.resp_seg_len),
       .seg_valid       (seg_valid),
       .seg_data        (seg_data),
+      .seg_claim       (seg_claim),
       .seg_in_ready    (seg_in_ready),
+      .claim_in_ready  (claim_in_ready),
+      .slot_older      (slot_older),
       .win_ok          (win_ok),
       .win_go          (win_go),
       .win_slot        (win_slot),
@@ -490,7 +496,10 @@ module qh_tx
       .rst_n          (rst_n),
       .seg_valid      (seg_valid),
       .seg_data       (seg_data),
+      .seg_claim      (seg_claim),
       .seg_count      (seg_count),
+      .claim_in_ready (claim_in_ready),
+      .slot_older     (slot_older),
       .seg_in_ready   (seg_in_ready),
       .claim_active   (claim_active),
       .claim_slot     (claim_done_slot),

@@ -1,7 +1,9 @@
 // Payload reads of qh_tx. Translated segments are cut into bursts at 1 KB host boundaries, so no
 // burst is longer than 16 beats or crosses 4 KB, and each burst takes one of 32 tags whose table
 // entry tells where its bytes belong in the packet. Read data is never held up, because a burst
-// is issued only once every chunk it lands in has been claimed.
+// is issued only once every chunk it lands in has been claimed. Segments of a packet still
+// claiming its chunks queue apart from those of packets that hold all of theirs, and the older
+// head goes first, but a head that waits for chunks never holds up the other queue.
 module qh_tx_fetch
   import qh_pkg::*;
   import qh_tx_pkg::*;
@@ -9,10 +11,13 @@ module qh_tx_fetch
     input logic clk,
     input logic rst_n,
 
-    // Segments
-    input  logic                       seg_valid,
-    input  qh_tx_seg_t                 seg_data,
-    output logic       [SEG_CNT_W-1:0] seg_count,
+    // Segments, on the claim queue while their slot is claiming
+    input  logic                                  seg_valid,
+    input  qh_tx_seg_t                            seg_data,
+    input  logic                                  seg_claim,
+    output logic       [SEG_CNT_W-1:0]            seg_count,
+    output logic                                  claim_in_ready,
+    input  logic       [    SLOTS-1:0][SLOTS-1:0] slot_older,
 
     // Packet still claiming its chunks
     input  logic                claim_active,
@@ -72,10 +77,16 @@ module qh_tx_fetch
     output logic [BURSTS-1:0] burst_busy
 );
 
-  // Segment queue
-  logic seg_out_valid;
-  logic seg_pop;
-  qh_tx_seg_t head;
+  // Segment queues
+  localparam int unsigned QUEUES = 2;
+  localparam int unsigned Q_READY = 0;
+  localparam int unsigned Q_CLAIM = 1;
+  localparam int unsigned CLAIM_SEG_DEPTH = 4;
+  localparam int unsigned CLAIM_CNT_W = 3;
+
+  logic [QUEUES-1:0] q_valid;
+  logic [QUEUES-1:0] q_pop;
+  qh_tx_seg_t [QUEUES-1:0] q_head;
 
   qh_fifo #(
       .WIDTH($bits(qh_tx_seg_t)),
@@ -83,13 +94,33 @@ module qh_tx_fetch
   ) u_seg_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (seg_valid),
+      .in_valid (seg_valid && !seg_claim),
       .in_ready (seg_in_ready),
       .in_data  (seg_data),
-      .out_valid(seg_out_valid),
-      .out_ready(seg_pop),
-      .out_data (head),
+      .out_valid(q_valid[Q_READY]),
+      .out_ready(q_pop[Q_READY]),
+      .out_data (q_head[Q_READY]),
       .count    (seg_count)
+  );
+
+  // The level of the claim queue is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CLAIM_CNT_W-1:0] claim_q_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  qh_fifo #(
+      .WIDTH($bits(qh_tx_seg_t)),
+      .DEPTH(CLAIM_SEG_DEPTH)
+  ) u_claim_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (seg_valid && seg_claim),
+      .in_ready (claim_in_ready),
+      .in_data  (seg_data),
+      .out_valid(q_valid[Q_CLAIM]),
+      .out_ready(q_pop[Q_CLAIM]),
+      .out_data (q_head[Q_CLAIM]),
+      .count    (claim_q_count)
   );
 
   // Burst table
@@ -100,28 +131,58 @@ module qh_tx_fetch
   logic [3:0] tab_beat[BURSTS];
   logic [BURSTS-1:0] tab_err;
 
-  // Next burst of the head segment
-  logic [PLEN_W-1:0] consumed;
+  // Next burst of each queue head
+  logic [QUEUES-1:0][PLEN_W-1:0] consumed;
+  logic [QUEUES-1:0][AXI_AW-1:0] q_addr;
+  logic [QUEUES-1:0][BURST_BYTES_W-1:0] q_bytes;
+  logic [QUEUES-1:0][BURST_BYTES_W:0] q_end;
+  logic [QUEUES-1:0] q_final;
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      logic [PLEN_W-1:0] remaining;
+      logic [BURST_BYTES_W-1:0] to_boundary;
+      q_addr[q] = q_head[q].paddr + AXI_AW'(consumed[q]);
+      remaining = q_head[q].seg_len - consumed[q];
+      to_boundary = BURST_BYTES_W'(BURST_BYTES) - BURST_BYTES_W'(q_addr[q][9:0]);
+      q_bytes[q] = (32'(remaining) < 32'(to_boundary)) ? BURST_BYTES_W'(remaining) : to_boundary;
+      q_end[q] = (BURST_BYTES_W + 1)'(q_addr[q][5:0]) + (BURST_BYTES_W + 1)'(q_bytes[q]) - 1'b1;
+      q_final[q] = (32'(q_bytes[q]) == 32'(remaining));
+    end
+  end
+
+  // A burst of the claim queue waits until every chunk it writes has been claimed. Segments of
+  // the ready queue belong to slots whose claim is done.
+  logic [PLEN_W:0] claim_pkt_end;
+  logic [NCHUNK_W-1:0] claim_chunks;
+  logic [QUEUES-1:0] q_go;
+
+  assign claim_pkt_end = (PLEN_W + 1)'(q_head[Q_CLAIM].pkt_off) +
+      (PLEN_W + 1)'(consumed[Q_CLAIM]) + (PLEN_W + 1)'(q_bytes[Q_CLAIM]);
+  assign claim_chunks = NCHUNK_W'((32'(claim_pkt_end) + 255) >> 8);
+  assign q_go[Q_READY] = q_valid[Q_READY];
+  assign q_go[Q_CLAIM] = q_valid[Q_CLAIM] &&
+      (!claim_active || (claim_slot != q_head[Q_CLAIM].slot) || (claim_chunks <= claim_count));
+
+  // The older slot goes first when both heads may go
+  logic claim_older;
+  logic pick;
+  logic [SLOT_W-1:0] head_slot;
+  logic [PLEN_W-1:0] head_off;
   logic [AXI_AW-1:0] cur_addr;
-  logic [PLEN_W-1:0] remaining;
-  logic [BURST_BYTES_W-1:0] to_boundary;
-  logic [BURST_BYTES_W-1:0] burst_bytes;
   logic [BURST_BYTES_W:0] burst_end;
+  logic burst_final;
   logic [BURST_W-1:0] free_tag;
   logic tag_avail;
   logic burst_load;
-  logic burst_final;
-  logic [PLEN_W:0] burst_pkt_end;
-  logic [NCHUNK_W-1:0] burst_chunks;
-  logic chunks_ready;
 
-  assign cur_addr = head.paddr + AXI_AW'(consumed);
-  assign remaining = head.seg_len - consumed;
-  assign to_boundary = BURST_BYTES_W'(BURST_BYTES) - BURST_BYTES_W'(cur_addr[9:0]);
-  assign burst_bytes = (32'(remaining) < 32'(to_boundary)) ? BURST_BYTES_W'(remaining) :
-      to_boundary;
-  assign burst_end = (BURST_BYTES_W + 1)'(cur_addr[5:0]) + (BURST_BYTES_W + 1)'(burst_bytes) - 1'b1;
-  assign burst_final = (32'(burst_bytes) == 32'(remaining));
+  assign claim_older = slot_older[q_head[Q_CLAIM].slot][q_head[Q_READY].slot];
+  assign pick = q_go[Q_CLAIM] && (!q_go[Q_READY] || claim_older);
+  assign head_slot = q_head[pick].slot;
+  assign head_off = q_head[pick].pkt_off;
+  assign cur_addr = q_addr[pick];
+  assign burst_end = q_end[pick];
+  assign burst_final = q_final[pick];
 
   always_comb begin
     free_tag = '0;
@@ -130,19 +191,13 @@ module qh_tx_fetch
     end
   end
 
-  // A burst waits until every chunk it writes has been claimed
-  assign burst_pkt_end = (PLEN_W + 1)'(head.pkt_off) + (PLEN_W + 1)'(consumed) +
-      (PLEN_W + 1)'(burst_bytes);
-  assign burst_chunks = NCHUNK_W'((32'(burst_pkt_end) + 255) >> 8);
-  assign chunks_ready = !claim_active || (claim_slot != head.slot) || (burst_chunks <= claim_count);
-
   assign tag_avail = !(&burst_busy);
   assign wqe_ar_ready = !ar_valid || ar_ready;
-  assign burst_load = !wqe_ar_valid && seg_out_valid && tag_avail && chunks_ready &&
-      (!ar_valid || ar_ready) && !win_wait;
-  assign seg_pop = burst_load && burst_final;
+  assign burst_load = !wqe_ar_valid && (|q_go) && tag_avail && (!ar_valid || ar_ready) && !win_wait;
+  assign q_pop[Q_READY] = burst_load && !pick && burst_final;
+  assign q_pop[Q_CLAIM] = burst_load && pick && burst_final;
   assign extra_valid = burst_load && !burst_final;
-  assign extra_slot = head.slot;
+  assign extra_slot = head_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -151,7 +206,7 @@ module qh_tx_fetch
     end else begin
       if (burst_load || (wqe_ar_valid && wqe_ar_ready)) ar_valid <= 1'b1;
       else if (ar_ready) ar_valid <= 1'b0;
-      if (burst_load) consumed <= burst_final ? '0 : consumed + PLEN_W'(burst_bytes);
+      if (burst_load) consumed[pick] <= burst_final ? '0 : consumed[pick] + PLEN_W'(q_bytes[pick]);
     end
   end
 
@@ -270,8 +325,8 @@ module qh_tx_fetch
 
   always_ff @(posedge clk) begin
     if (burst_load) begin
-      tab_slot[free_tag] <= head.slot;
-      tab_off[free_tag] <= head.pkt_off + consumed;
+      tab_slot[free_tag] <= head_slot;
+      tab_off[free_tag] <= head_off + consumed[pick];
       tab_addr_lo[free_tag] <= cur_addr[5:0];
       tab_end_lo[free_tag] <= 7'(burst_end[5:0]) + 7'd1;
       tab_beat[free_tag] <= '0;

@@ -43,10 +43,13 @@ module qh_tx_slots
     input  logic           [AXI_AW-1:0] tpt_resp_paddr,
     input  logic           [PLEN_W-1:0] tpt_resp_seg_len,
 
-    // Segments towards the read engine
-    output logic       seg_valid,
-    output qh_tx_seg_t seg_data,
-    input  logic       seg_in_ready,
+    // Segments towards the read engine, on its claim queue while the slot is claiming
+    output logic                              seg_valid,
+    output qh_tx_seg_t                        seg_data,
+    output logic                              seg_claim,
+    input  logic                              seg_in_ready,
+    input  logic                              claim_in_ready,
+    output logic       [SLOTS-1:0][SLOTS-1:0] slot_older,
 
     // Inline window copies, one at a time, when the beat path is free in the next cycle
     input  logic                win_ok,
@@ -383,17 +386,27 @@ module qh_tx_slots
   assign xlate_slot = slot_index(xlate_pick);
   assign xlate_load = |xlate_cand;
 
-  // Translated pieces go to the read engine once their slot is claiming or has its chunks
+  // Translated pieces go to the read engine once their slot is claiming or has its chunks. A
+  // piece is offered only when its own queue has room, so a full claim queue never holds back the
+  // pieces of slots that hold all of their chunks.
   logic resp_ok;
   logic [SLOTS-1:0] push_cand;
   logic [SLOTS-1:0] push_pick;
   logic [SLOT_W-1:0] push_slot;
 
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      push_cand[i] = held[i] && !killed[i] && !failed[i] &&
+          (((state[i] == SL_FETCH) && seg_in_ready) || ((state[i] == SL_CLAIM) && claim_in_ready));
+    end
+  end
+
   assign resp_ok = tpt_resp_valid && (tpt_resp_status == TPT_OK) && !killed[tpt_resp_tag];
-  assign push_cand = held & claimed_vec & ~killed & ~failed;
   assign push_pick = oldest(push_cand, older);
   assign push_slot = slot_index(push_pick);
-  assign seg_valid = (|push_cand) && seg_in_ready;
+  assign seg_valid = |push_cand;
+  assign seg_claim = (state[push_slot] == SL_CLAIM);
+  assign slot_older = older;
 
   assign seg_data.slot = push_slot;
   assign seg_data.pkt_off = held_off[push_slot];

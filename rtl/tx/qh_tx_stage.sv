@@ -71,8 +71,9 @@ module qh_tx_stage
     if (reserve > CHUNK_W'(RESEND_CHUNKS)) reserve = CHUNK_W'(RESEND_CHUNKS);
   end
 
-  // Claiming one chunk at a time cannot deadlock, because only the packet being claimed can hold
-  // part of its chunks and every other packet in staging already has all of its own.
+  // Claiming one chunk at a time cannot deadlock. Only the packet being claimed holds part of its
+  // chunks, every other packet in staging has all of its own, and their reads never wait behind
+  // the claiming packet's bursts in qh_tx_fetch.
   assign alloc_ready = !claiming;
 
   always_comb begin

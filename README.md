@@ -40,8 +40,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   Doorbells hold at most 11 of the 16 lookup tags, so visits of cached connections go on while
   lookups wait on a busy set.
 - A transmit intake that holds eight work items, pipelines admissions, translates before it claims
-  staging and keeps four chunks of the 36 KB staging buffer for resends. Frames carry CRC-32 (zlib
-  polynomial, congestion mark taken as zero).
+  staging and keeps four chunks of the 36 KB staging buffer for resends. The payload reads of
+  packets that hold all of their chunks never wait behind those of the packet still claiming.
+  Frames carry CRC-32 (zlib polynomial, congestion mark taken as zero).
 - Four links grouped by `LINK_MODE` into four paths of one link, two of two or one of four, with
   byte striping and lane deskew on paths of several links. A grouping change takes effect through
   markers while traffic drains, and each marker carries its link number modulo the new width as
@@ -486,6 +487,13 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 - `ring_send_rate` seed 324: the target above.
 - `throughput_striped` seed 99 and `throughput_2x2` seed 146: the striped paths above.
+- `read_path_down` seed 410: after the 20,000-cycle outage of link 2, node 1 sends response PSN 0
+  of the 1 MB read again, although node 0 placed it before the outage, and node 0 places it a
+  second time (4,096 bytes reported written twice). On main the same test fails in the same way
+  on seeds 400, 401, 402, 404 and 405 and passes on 403 and 410. With the two payload read queues
+  of `qh_tx_fetch` the payload reads are issued in another order and link 2 goes down at cycle
+  4,517 instead of 4,016, which puts seed 410 on the failing side. Which unit sends or accepts
+  the duplicate has not been found.
 - `lane_credit_stall` 150, `lane_skew` 151 and `lane_padding` 152: a striped path still charges
   and fills the buffer of its first link. `lane_credit_stall` also holds one lane's credit for
   6,000 cycles, longer than `RETRY_TIMEOUT` (4,096), so the timer resends two packets there even
@@ -534,15 +542,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 Other weaknesses:
 
-- Transmit staging can deadlock under many large writes from unaligned sources: a claiming
-  packet's first burst heads the segment FIFO of the payload read engine and holds back the last
-  bursts of older packets that own all of their chunks, while the claim waits for chunks that
-  only their launches can free (seen with an ideal far end, not in this testbench). A mend with a
-  separate queue for the claiming packet's segments was built, but it delayed the first read
-  response of `read_path_down` 410 by 500 cycles and gave `mode_cycle` 145 a timer resend with
-  nothing lost, so it is not in this tree. `staging_deadlock` and `staging_deadlock_burst`, with
-  node 1 as the far end, have not hung (seeds 1 to 10 and 1 to 6 with a 16 MB source region, 1 to
-  8 and 1 to 6 with 2 MB), so no listed run shows the deadlock.
 - Work items handed to the transmitter before a pinned connection is held for a path that is
   down keep their message entries of the intake until the path comes back, and its packets
   admitted before the path went down keep their slots. Neither is bounded below the eight
