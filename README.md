@@ -539,6 +539,14 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
   91.7 % to 93.3 % of the cycles, idle with credit for a 4 KB frame in 6.0 % to 7.6 % and idle
   without it in under 1 %, with 21.7 read bursts (268 beats) open on average.
+- `staging_self_burst` seeds 12, 13 and 16 (`+nodes=1`): one instance with `NODE_ID` 1 is its
+  own far end. 16 sprayed connections each post eight 64 KB writes at once from random source byte
+  offsets and then keep three open, 12 writes per connection. The instance stops sending for good
+  and the watchdog fails the run 50,000 cycles later. Of the 3,072 packets and 192 writes, seed 12
+  sends 160 packets and completes 10 writes (last placement at cycle 17,707), seed 13 sends only
+  the 16 packets of the first write of conn 5 (cycle 4,747), and seed 16 sends 129 packets and
+  completes 8 writes (cycle 14,203). Seeds 1 to 11 and 14, 15, 17 to 20 pass. `staging_self`,
+  which keeps three open from the start (8 writes per connection), did not hang in seeds 1 to 20.
 
 Other weaknesses:
 
