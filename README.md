@@ -487,6 +487,12 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 - `ring_send_rate` seed 324: the target above.
 - `throughput_striped` seed 99 and `throughput_2x2` seed 146: the striped paths above.
+- `pinned_resend_down` seed 411: one window of 1,000 cycles during the outage places 9,216 bytes
+  for the other connections, under half of the 20,310 placed per window before it (the test asks
+  for at least half). The mean during the outage is 23,200. main places at least 13,253 in every
+  window of this seed. On seeds 412, 413 and 414 the lowest window is 16,527, 18,405 and 14,325
+  with the two payload read queues and 16,200, 16,314 and 10,334 on main, so the low window moves
+  with the timing of the run. It has not been traced.
 - `read_path_down` seed 410: after the 20,000-cycle outage of link 2, node 1 sends response PSN 0
   of the 1 MB read again, although node 0 placed it before the outage, and node 0 places it a
   second time (4,096 bytes reported written twice). On main the same test fails in the same way
