@@ -22,7 +22,6 @@ module qh_tb_stage_account
     input logic                                claiming,
     input logic                                claim_take,
     input logic       [NCHUNK_W-1:0]           claim_k,
-    input logic                                cand_valid,
     input logic       [ N_PATHS-1:0]           s_valid
 );
 
@@ -77,7 +76,6 @@ module qh_tb_stage_account
   longint unsigned claim_cycles;
   longint unsigned claim_stalled;
   longint unsigned claim_idle_waiting;
-  longint unsigned no_candidate;
   longint unsigned slots_used_sum;
   longint unsigned phase_sum[P_KINDS];
   longint unsigned phase_count[P_KINDS];
@@ -130,7 +128,6 @@ module qh_tb_stage_account
         end else if (alloc_cand != '0) begin
           claim_idle_waiting++;
         end
-        if (!cand_valid) no_candidate++;
       end
 
       // Time each packet spends between the phases of its slot
@@ -172,7 +169,6 @@ module qh_tb_stage_account
                100.0 * real'(claim_cycles) / real'(span),
                100.0 * real'(claim_stalled) / real'(span),
                100.0 * real'(claim_idle_waiting) / real'(span));
-      $display("  no packet may launch %.1f %% of cycles", 100.0 * real'(no_candidate) / real'(span));
       $display("  mean cycles per packet in each phase");
       for (int p = 0; p < P_KINDS; p++)
         $display("    %-52s %6.1f over %0d", phase_name[p],
@@ -201,6 +197,5 @@ bind qh_tb_node qh_tb_stage_account #(
     .claiming   (u_dut.u_tx.u_stage.claiming),
     .claim_take (u_dut.u_tx.u_stage.claim_take),
     .claim_k    (u_dut.u_tx.u_stage.claim_k),
-    .cand_valid (u_dut.u_tx.cand_valid),
     .s_valid    (u_dut.txpath.s_valid)
 );

@@ -164,7 +164,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 193.3, 190.6, 191.3, 190.4 and 192.5 Gb/s on five seeds with page-aligned writes of one packet, and 187.8 Gb/s with 64 KB writes from random source offsets (a miss) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 193.3, 190.6, 191.3, 190.4 and 192.5 Gb/s on five seeds with page-aligned writes of one packet, and 188.5 Gb/s with 64 KB writes from random source offsets (a miss) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
 | The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.4 Gb/s against 190.8 Gb/s (26.4 %), and 100.0 Gb/s against 189.0 Gb/s (52.9 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 191.3 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 38 resent for 34 lost (30 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
@@ -541,18 +541,19 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   of 100 bytes. In all eight cases both later writes leave, are placed at the peer and complete
   with status 3.
 - `tx_throughput` seed 1: node 0 writes 8 MB to node 1 in 64 KB writes from random source byte
-  offsets on 16 sprayed connections, six open per connection, and node 1 places 187.8 Gb/s
+  offsets on 16 sprayed connections, six open per connection, and node 1 places 188.5 Gb/s
   against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
-  91.7 % to 93.3 % of the cycles, idle with credit for a 4 KB frame in 6.0 % to 7.6 % and idle
-  without it in under 1 %, with 21.7 read bursts (268 beats) open on average.
-- `staging_self_burst` seeds 12, 13 and 16 (`+nodes=1`): one instance with `NODE_ID` 1 is its
-  own far end. 16 sprayed connections each post eight 64 KB writes at once from random source byte
-  offsets and then keep three open, 12 writes per connection. The instance stops sending for good
-  and the watchdog fails the run 50,000 cycles later. Of the 3,072 packets and 192 writes, seed 12
-  sends 160 packets and completes 10 writes (last placement at cycle 17,707), seed 13 sends only
-  the 16 packets of the first write of conn 5 (cycle 4,747), and seed 16 sends 129 packets and
-  completes 8 writes (cycle 14,203). Seeds 1 to 11 and 14, 15, 17 to 20 pass. `staging_self`,
-  which keeps three open from the start (8 writes per connection), did not hang in seeds 1 to 20.
+  91.6 % to 93.6 % of the cycles and idle with credit for a 4 KB frame in 5.8 % to 7.7 %, and the
+  host read channel returns a beat in 93.3 % of the cycles with 21.9 bursts (272 beats) open on
+  average. The stage account (`+stage_account`), taken in the runs of the two changes below,
+  shows staging at its limit in both. On average 10 of the 144 chunks are free, 7 belong to the packet claiming, 86 to packets whose reads are out, 5 to
+  ready packets and 36 to packets being sent, and the claim waits at the resend reserve in 69 %
+  of the cycles. A packet takes about 350 cycles from fill to claim, 66 in its claim, 388 from
+  its last chunk to ready (the last of its four or five bursts) and 24 from ready to launch. Two
+  changes were measured and are not in this tree: a slot that keeps two translated pieces and
+  claims only once the packet is translated whole (188.0 Gb/s), and the same two pieces with the
+  claim starting after the first piece and the next claim accepted in the cycle of the last
+  chunk of the one before (188.1 Gb/s).
 
 Other weaknesses:
 
