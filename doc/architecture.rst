@@ -236,10 +236,29 @@ long after the visit that removed the connection, so it sees the removal even wh
 came between that visit's decision and its list operation. A promotion of a connection that is
 listed already or has nothing to fetch gives its slot back.
 
-A visit whose connection is not listed finishes as a removal and leaves the group as it is. This
-happens when software drops a listed connection and rewrites its record with ``state`` 0. If a
-doorbell lists the connection again before the old slot is visited, the connection is visited
-through both slots, twice a round, until one of those visits finds no work.
+A held connection that leaves its list with WQEs left, or whose WQEs are given back while it is
+idle, is idle with work, and only the unblock takes it back. The hold lives only in its cache
+entry, and a held connection with nothing in flight holds no pin, so that entry can be evicted,
+after which no unblock would name it. The gather of a victim therefore checks the group it reads.
+An idle state with ``sq_fetch`` behind ``sq_pi`` goes into the record as pending, and the
+connection is pushed through an 8-entry queue to the set port of the pending bitmap, which it
+takes ahead of the group stage. Its promotion reads the record again. A connection that is still
+held is then listed by the fill rule below, removed by its first visit and held again, so a held
+connection with work is always either cached, listed or pending. Nothing else leaves a
+connection idle with work, which the checker asserts at every group write.
+
+For example, connection 5 is pinned to path 1, which is down, and a doorbell for six WQEs finds it
+held. Its state stays idle with ``sq_pi`` six ahead of ``sq_fetch``. Other connections of its set
+evict its entry, the record is written back with ``state`` 1, and bit 5 of the pending bitmap is
+set. When the promotion reads it, ``qh_rel`` blocks it again after the fill and its first visit
+removes it, or, once path 1 is up, the promotion or that visit fetches the six WQEs.
+
+The entry also keeps, in flops, the slot its connection was last listed in, which a fill
+leaves unknown until the next visit names one. A visit through any other slot, or of a
+connection that is not listed, finishes as a removal and leaves the group as it is. This
+happens when software drops a listed connection and rewrites its record with ``state`` 0, and a
+doorbell then lists it in a second slot before the old one is visited. The old slot is freed at
+its next visit, so the connection is visited once a round.
 
 Active connections sit in 1,024 slots linked into circular lists per destination. Only the tail
 of each of the 4,096 destination lists is stored (the head is the tail's successor), and every
@@ -360,16 +379,56 @@ by entry and would otherwise fail the new connection.
 Each packet is translated by ``qh_tpt`` as soon as it is filled, and the slot number is the
 translation tag. A translated piece waits in its slot until the slot claims its chunks, so a
 page-list walk of 100 to 400 cycles holds no staging and does not hold back packets of other
-messages. Claims go to the oldest translated packet, except that packets of one message claim in
-order. Without that rule a later packet that had all of its data would wait at launch for an
-earlier one of its message, while holding the chunks the earlier one needs.
+messages. Claims go to the oldest translated packet, except that the new packets of one
+connection claim in admission order, for the reason given in the next section.
 
-A pinned connection keeps its new packets in admission order across its messages as well, both
-for the claim and for the launch. A packet of a later message that left while an earlier one was
-still reading its payload would keep the retry timer running. If the grouping then dropped the
-path, the timer would resend the earlier PSN, and once the path came back both that resend and
-the original in its slot would leave. Resends and response packets are not part of this order,
-and packets of sprayed connections may still overtake each other between messages.
+A pinned connection also depends on the launch order of the next section. A packet of a later
+message that left while an earlier one was still reading its payload would keep the retry timer
+running. If the grouping then dropped the path, the timer would resend the earlier PSN, and once
+the path came back both that resend and the original in its slot would leave.
+
+Faults found by the requester
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write whose translation or payload read fails puts its connection in error, and no later WQE of
+the connection may leave after it. Three rules keep that order.
+
+1. A message starts only once every earlier message of its connection has left the intake, so
+   the packets of a later message are always younger in the slot table than those of an earlier
+   one. A message of a sprayed connection also waits until every new packet of the connection
+   has claimed its chunks. Without that, a connection whose oldest packet waits for a page-list
+   walk fills the slot table with later packets that cannot launch before it, and the other
+   connections lose their slots.
+2. A new packet launches only once every older new packet of its connection has all of its
+   data, so a translation or read fault is known before anything later leaves. New packets of
+   one connection also claim their chunks in that order, because a later packet that claimed
+   first would wait at launch for an earlier one while holding the chunks the earlier one needs.
+   Packets of a sprayed connection that have their data may still leave in any order, and
+   resends and response packets are not held.
+3. The kill of the failing message also dooms every younger new packet of its connection and
+   cancels every other entry of the connection in the intake.
+
+A doomed packet never launches. The doomed messages are killed in turn, one a cycle like any
+kill, but without a local error, and such a kill gives back the message's pin when its last
+packet is in a slot. A cancelled entry asks for no more admissions, drops the admission answers
+still in flight and then leaves like a flushed work item, giving back its pin and window. That
+also covers a start that was on its way to ``qh_rel`` when the fault was found and is answered
+with PSNs. The PSNs that a later message took are never sent. ``qh_rel`` completes all of these
+WQEs with status 3, because the connection is in error by the time their turn comes. A killed
+packet that still owes its window a copy claims its chunk and makes the copy before its slot is
+freed, since the window would otherwise stay busy.
+
+For example, W0 (100 bytes), W1 (300 bytes with a bad ``lkey``) and W2 (100 bytes) of one
+connection are rung with one doorbell. W1's packet fails its translation, never claims and is
+killed, and the local error reaches ``qh_rel`` while W2 still waits in the intake, so W2's start
+is answered with a flush. On a pinned connection W2 starts as soon as W1's packet is in a slot,
+and its packet may be translated and read before W1's translation answer comes back, but it waits
+at launch behind W1's packet and is doomed by W1's kill. If instead the last packet of a three-packet W0 gets
+SLVERR on a payload beat, W1's packet waits at launch behind it in the same way. In both cases
+the later WQEs complete with status 3 without leaving.
+
+A resend is not part of this order. When a resend fails its read, the later messages are stopped
+only where they are still in the intake or younger than the resend in the slot table.
 
 ========================================================= =====================================
 Step (``qh_rel`` free, translation hit)                   Cycle
@@ -391,6 +450,37 @@ are cut into bursts at 1 KB host boundaries, each taking one of 32 burst tags wh
 where its bytes go. A rotator stage turns each host beat into up to two byte-masked staging words.
 A failed translation or read kills every packet of its message not yet launched and reports the
 message once to ``qh_rel``. Chunks return to the free map as soon as their last word is read out.
+
+The read engine keeps two segment queues. A translated piece of a packet that is still claiming
+goes to the claim queue (4 entries), where its next burst waits until the chunks it lands in are
+claimed. Pieces of packets that hold all of their chunks go to the ready queue (8 entries), whose
+head never waits. When both heads may go, the burst of the older packet is issued first, and a
+claim head that waits for chunks never holds up the ready queue. A slot offers its piece only when
+the queue the piece goes to has room, so a full claim queue does not hold back the other slots
+either. For example, when a claim stops at the resend reserve with 12 of its 16 chunks, the last
+bursts of older packets that hold all of theirs still go, and their launches free the chunks the
+claim needs.
+
+Staging cannot deadlock, because no packet waits for a resource that a packet behind it holds.
+The resources are the following:
+
+- Chunks. One packet claims at a time, so every other packet in staging holds all of its chunks.
+  A new packet claims only while more than the reserved chunks are free, and it needs at most 16
+  of the 140 others. A resend may take all 144.
+- Segment queues and burst tags. The pieces of a packet that holds all of its chunks go to the
+  ready queue, whose bursts wait only for a tag, and a tag is held only by a burst whose data the
+  host is returning. Such a packet therefore gets all of its payload.
+- Launch order. A packet waits at launch for earlier packets of its message (or of its connection
+  when it is pinned), and for earlier PSNs of its response that hold their chunks. The packets of
+  a message or pinned connection claim in order, so the ones it waits for hold all of their
+  chunks as well, and the oldest of them can always leave once it has a path.
+- Slots. A slot is freed by the launch of its packet alone. A resend waits for a free slot, but
+  no packet in a slot waits for a resend that has not claimed its chunks.
+
+Every packet that holds chunks thus launches and frees them, and the claim in progress completes.
+``qh_tx_chk`` asserts that the head of the ready queue never belongs to the claiming slot
+(``a_ready_queue_claimed``), that it is issued whenever a burst tag and the read channel are free
+(``a_ready_queue_served``), and that payload lands only in claimed chunks (``a_write_claimed``).
 
 The launch pipeline picks a frame (acknowledgments first, then the oldest ready packet), asks
 ``qh_link`` for a path, records the packet as sent through ``qh_rel``'s chain request and starts
@@ -520,15 +610,17 @@ WQEs that are still in the prefetch buffer of ``qh_sq`` when the hold arrives ar
 rather than handed on. The emission drops a place whose connection is held there and pinned to a
 path that is down, writes ``sq_fetch`` back to that place's WQE index, and marks every fetch of
 the same cache entry still in flight, so that their later places are dropped too. The pins of
-the dropped places go back as for a connection in error. The unblock sets the connection pending,
-and its promotion, or its next visit if it is still listed, fetches the WQEs again from the
-rewound index, so the order of its work items is kept. We wait for the hold before dropping anything, because only a held connection is sure to
-be promoted again. The rewind uses the group RAMs' write port like a skip write, so it waits for
-group writes and fills, and a fetch never starts in the cycle of a rewind.
+the dropped places go back as for a connection in error. The unblock sets the
+connection pending, and its promotion, or its next visit if it is still listed, fetches the WQEs
+again from the rewound index, so the order of its work items is kept. We wait for the hold before
+dropping anything, because only a held connection is sure to be promoted again. The rewind uses
+the group RAMs' write port like a skip write, so it waits for group writes and fills, and a fetch
+never starts in the cycle of a rewind.
 
 For example, a connection pinned to path 1 with WQEs 40 to 43 in one fetch is held while WQE 40
 is being emitted. WQE 40 is dropped, ``sq_fetch`` goes back to 40, and 41 to 43 are dropped as
-they come up. When path 1 is up again the promotion fetches 40 to 43 anew.
+they come up. When path 1 is up again the promotion fetches 40 to 43 anew, also when the entry
+was evicted in between and written back pending.
 
 Work items that reached ``qh_tx`` before the hold keep their message entries until the path
 comes up. Their entries ask for no admission, so their new packets take no slots. Those items
@@ -1388,9 +1480,10 @@ anything, then gather                       state bypass, answered from the deci
 
 The lowest pending entry is picked by a registered tree of pairs (``qh_rel_lowest``), one cycle
 behind the pending bits, and the pick clears the bit. The tree therefore still shows an entry in
-the cycle after its pick, and the pick skips the entry that is in the read stage as a completion.
-Completions of different entries can go one per cycle, and those of one entry one per two cycles.
-A bit set by the decide stage wins over the clear of the same cycle.
+the cycle after its pick, so no completion is picked in the cycle after a completion, and
+completions go at most one per two cycles. A registered flag does this, because a compare of the
+tree's index with the read stage would sit ahead of the whole priority chain. A bit set by the
+decide stage wins over the clear of the same cycle.
 
 Local errors, acknowledgments and answers go ahead of completions, resend passes, wheel entries,
 progress passes and the requests of ``qh_tx``, except in the cycle after one of them was taken
@@ -1432,9 +1525,10 @@ any number of events does the same as one pass per event. An event wins over the
 the same cycle, and a fill clears the bit of its entry.
 
 Hold passes come from a third tree over the want bits of ``qh_rel_paths``, set when the stranded
-state of an entry changes or a stranded connection is filled. The pass writes nothing but the
-block or unblock, with the stranded state registered from the read stage. A change in the cycles
-between the pick and the decide sets the bit again, so the last pass always sees the final state.
+state of an entry changes or a stranded connection is filled. As with completions, no hold pass is
+picked in the cycle after one. The pass writes nothing but the block or unblock, with the stranded
+state registered from the read stage. A change in the cycles between the pick and the decide sets
+the bit again, so the last pass always sees the final state.
 
 Resends take two passes. A lost NAK, a timer expiry (for ``una``) or a refused PSN whose backoff
 has run out is matched against the eight first PSNs in the decide stage. The message is the slot whose first

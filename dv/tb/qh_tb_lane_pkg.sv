@@ -100,6 +100,8 @@ package qh_tb_lane_pkg;
     // reset. Cycles in which a path sent a whole word are counted.
     bit wide_tx;
     longint unsigned wide_words;
+    // While set no frame starts towards the design, so that a test can queue a backlog here
+    bit hold_frames;
 
     // Captured at the rising edge by the ports
     bit cap_valid[N_LINKS];
@@ -329,7 +331,7 @@ package qh_tb_lane_pkg;
       frame = rx_frame[f];
       rx_frame[f].delete();
       n = frame.size();
-      fr.due = cycle + $urandom_range(knobs.free_hold_max, 0);
+      fr.due = cycle + $urandom_range(knobs.free_hold_max, knobs.free_hold_min);
       fr.vc = rx_vc[f];
       if (lane_credits) begin
         for (int j = 0; j < (1 << rx_mode) && j < n; j++) begin
@@ -406,7 +408,7 @@ package qh_tb_lane_pkg;
         fabric.ack_frames++;
       end
       dst = model.node_of_id(int'(hdr.dst_node));
-      if (dst < 0 || dst == node) begin
+      if (dst < 0 || (dst == node && !fabric.loopback)) begin
         sb.error($sformatf("node %0d link %0d: frame for node %h", node, f, hdr.dst_node));
         return;
       end
@@ -755,7 +757,7 @@ package qh_tb_lane_pkg;
         int l;
         int sent;
         width = 1 << tx_mode;
-        if (cur[f] == null && tx_state == TX_RUN) begin
+        if (cur[f] == null && tx_state == TX_RUN && !hold_frames) begin
           int best_link;
           int best_vc;
           best_link = -1;

@@ -41,6 +41,11 @@ package qh_tb_pkg;
     // and the knob clears itself. Zero for none.
     longint unsigned rd_once_line[MAX_NODES];
     bit [1:0] rd_once_resp[MAX_NODES];
+    // Write responses take wr_lat_min to wr_lat_max cycles when wr_lat_max is set, else the read
+    // latency. With r_interleave the read beats of bursts with different IDs are interleaved.
+    int wr_lat_min[MAX_NODES];
+    int wr_lat_max[MAX_NODES];
+    bit r_interleave[MAX_NODES];
 
     // Fabric, per link
     int path_delay[N_LINKS] = '{4, 9, 15, 22};
@@ -49,6 +54,8 @@ package qh_tb_pkg;
     int mark_ppm;
     int tx_stall_pct;
     int rx_bubble_pct;
+    int path_jitter;
+    int free_hold_min;
     int free_hold_max = 8;
     int credit_gap = 4;
     bit flit_after_reset;
@@ -173,12 +180,18 @@ package qh_tb_pkg;
     bit trace;
     qh_scoreboard board;
 
+    // Frames a node addresses to itself go back to its own receive links
+    bit loopback;
+
     // Data frames from the design and start-of-frame flits as first presented, kept for tests
     // that look at them
     bit keep_frames;
     qh_frame kept[$];
     longint unsigned sop_at[MAX_NODES][$];
     bit [127:0] sop_flit[MAX_NODES][$];
+    // Frames towards the design: the cycle their last flit was presented and their first flit
+    longint unsigned rx_end_at[MAX_NODES][$];
+    bit [127:0] rx_head[MAX_NODES][$];
 
     // Resent data frames by opcode
     int resent_op[int];
@@ -189,6 +202,7 @@ package qh_tb_pkg;
     bit lost_at[int][int];
     bit refused_at[int][int];
     bit [PSN_W-1:0] sent_end[int];
+    int data_of[int];
     bit [PSN_W-1:0] acked_to[int];
     longint unsigned ack_due[int][$];
     bit [PSN_W-1:0] ack_psn[int][$];
@@ -333,6 +347,8 @@ package qh_tb_pkg;
         end
         if (!sent_end.exists(key) || PSN_W'(hdr.psn + 1 - sent_end[key]) < PSN_W'(1 << 23))
           sent_end[key] = hdr.psn + 1;
+        if (!data_of.exists(key)) data_of[key] = 0;
+        data_of[key]++;
         if (watched.exists(key)) begin
           while (ack_due[key].size() != 0 && ack_due[key][0] <= cycle) begin
             void'(ack_due[key].pop_front());
@@ -504,6 +520,7 @@ package qh_tb_pkg;
         if (hdr.flags.nak) nak_to[dst]++;
       end
       f.due = cycle + knobs.path_delay[link];
+      if (knobs.path_jitter != 0) f.due += $urandom_range(knobs.path_jitter, 0);
       if (f.due < last_due[p]) f.due = last_due[p];
       last_due[p] = f.due;
       port_q[p].push_back(f);
@@ -593,6 +610,9 @@ package qh_tb_pkg;
     bit keep_ar;
     longint unsigned ar_at[$];
     longint unsigned ar_addr[$];
+    // Per connection, one past the highest send-queue slot read, which is sq_fetch as long as
+    // the ring has not wrapped
+    int sq_read_end[int];
   endclass
 
   qh_knobs knobs;
@@ -747,7 +767,9 @@ package qh_tb_pkg;
     foreach (mem_counts[n]) mem_counts[n] = new();
   endfunction
 
+  // A test may give an instance another ID in its model state before configuring it
   function automatic int node_id_of(int node);
+    if (model != null && model.nodes.exists(node)) return model.nodes[node].node_id;
     return 'h101 * (node + 1);
   endfunction
 

@@ -712,6 +712,7 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_field_tests.svh"
 `include "dv/tb/qh_tb_stripe_tests.svh"
 `include "dv/tb/qh_tb_tx_tests.svh"
+`include "dv/tb/qh_tb_hold_tests.svh"
 
   task automatic run();
     int value;
@@ -767,6 +768,8 @@ class qh_tb_tests;
       "eviction_holes": test_eviction_holes();
       "cwnd_marks": test_cwnd_marks();
       "pacing": test_pacing();
+      "retry_later_bound": test_retry_later_bound();
+      "pacing_bound": test_pacing_bound();
       "loss_ratio": test_loss_ratio();
       "loss_perf": test_loss_perf();
       "four_node": test_four_node();
@@ -841,9 +844,14 @@ class qh_tb_tests;
       "stripe_partner": test_stripe_partner();
       "staging_deadlock": test_staging_deadlock(3);
       "staging_deadlock_burst": test_staging_deadlock(8);
+      "staging_self": test_staging_self(3);
+      "staging_self_burst": test_staging_self(8);
       "local_fault_next": test_local_fault_next();
       "local_fault_last": test_local_fault_last();
       "tx_throughput": test_tx_throughput();
+      "held_evicted": test_held_evicted();
+      "listed_rewrite": test_listed_rewrite();
+      "stripe_rx_rate": test_stripe_rx_rate();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();

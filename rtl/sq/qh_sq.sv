@@ -29,6 +29,9 @@ module qh_sq
   localparam int unsigned MAX_VISITS = 4;
   localparam int unsigned TIME_W = 16;
   localparam int unsigned RELEASE_DEPTH = 4;
+  // Gathers are at least five cycles apart, so this covers a stall of the set port of over 40
+  // cycles
+  localparam int unsigned EVICT_DEPTH = 8;
   logic [TIME_W-1:0] now;
 
   always_ff @(posedge clk) begin
@@ -152,6 +155,10 @@ module qh_sq
   logic do_release;
   logic debt_clear;
   logic visit_done;
+  logic g_slot_valid;
+  logic [SLOT_W-1:0] g_slot;
+  logic slot_write;
+  logic [SLOT_W-1:0] slot_value;
 
   assign g_old = stage_sq;
   assign g_stranded = !g1_ro.sprayed && pinned_down[g1_ro.path];
@@ -168,6 +175,8 @@ module qh_sq
       .g_stranded    (g_stranded),
       .g_error       (g_error),
       .g_debt        (g_debt),
+      .g_slot_valid  (g_slot_valid),
+      .g_slot        (g_slot),
       .fast_ok       (fast_ok),
       .places_free   (places_free),
       .slot_ok       (slot_ok),
@@ -195,7 +204,9 @@ module qh_sq
       .visit_done    (visit_done),
       .fast_take     (fast_take),
       .fast_index    (fast_index),
-      .fast_units    (fast_units)
+      .fast_units    (fast_units),
+      .slot_write    (slot_write),
+      .slot_value    (slot_value)
   );
 
   // Stage outputs
@@ -211,9 +222,12 @@ module qh_sq
   logic [$clog2(RELEASE_DEPTH+1)-1:0] g2_release_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A fill takes the group RAMs' write port, so the stage waits for it
+  // A fill takes the group RAMs' write port, so the stage waits for it, and a victim written back
+  // pending takes the pending bitmap's set port first
+  logic evict_valid;
+
   assign g2_go = g1_valid && insert_ready && finish_ready && set_ready && g2_release_ready &&
-      !fill.fill_valid;
+      !fill.fill_valid && !evict_valid;
 
   qh_fifo #(
       .WIDTH(CTX_IDX_W),
@@ -290,14 +304,48 @@ module qh_sq
   // The group stage allocates only for doorbells, so a take waits while one is there
   assign take_allowed = slot_ok && !promote_q_valid && !(g1_valid && is_db);
 
+  // Victims written back pending, in the order of their gathers
+  logic [CONN_W-1:0] gather_conn;
+  logic [CTX_GATHER_LAT-1:0][CONN_W-1:0] gather_conn_q;
+  logic gather_pend;
+  logic [CONN_W-1:0] evict_conn;
+  logic evict_pop;
+  // Queue levels and in_ready of queues that cannot overflow are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic evict_in_ready;
+  logic [$clog2(EVICT_DEPTH+1)-1:0] evict_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    gather_conn_q[0] <= gather_conn;
+    for (int i = 1; i < CTX_GATHER_LAT; i++) gather_conn_q[i] <= gather_conn_q[i-1];
+  end
+
+  qh_fifo #(
+      .WIDTH(CONN_W),
+      .DEPTH(EVICT_DEPTH)
+  ) u_evict_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gather_pend),
+      .in_ready (evict_in_ready),
+      .in_data  (gather_conn_q[CTX_GATHER_LAT-1]),
+      .out_valid(evict_valid),
+      .out_ready(evict_pop),
+      .out_data (evict_conn),
+      .count    (evict_count)
+  );
+
+  assign evict_pop = evict_valid && set_ready;
+
   qh_sq_pending u_pending (
       .clk          (clk),
       .rst_n        (rst_n),
       .unblock_valid(rel.unblock_valid),
       .unblock_conn (rel.unblock_conn),
-      .set_valid    (g2_go && do_set_pending),
+      .set_valid    (evict_pop || (g2_go && do_set_pending)),
       .set_ready    (set_ready),
-      .set_conn     (g1_req.conn),
+      .set_conn     (evict_valid ? evict_conn : g1_req.conn),
       .take_allowed (take_allowed),
       .take_start   (take_start),
       .result_valid (take_result_valid),
@@ -510,34 +558,41 @@ module qh_sq
       .gather_valid   (fill.gather_valid),
       .gather_idx     (fill.gather_idx),
       .gather_sq      (fill.gather_sq),
+      .gather_pend    (gather_pend),
       .dirty          (fill.sq_dirty),
       .dirty_idx      (fill.sq_dirty_idx)
   );
 
   qh_sq_entries u_entries (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fill_valid   (fill.fill_valid),
-      .fill_idx     (fill.fill_idx),
-      .fill_conn    (fill.fill_conn),
-      .block_valid  (rel.block_valid),
-      .block_conn   (rel.block_conn),
-      .unblock_valid(rel.unblock_valid),
-      .unblock_conn (rel.unblock_conn),
-      .error_valid  (rel.error_valid),
-      .error_conn   (rel.error_conn),
-      .stage_idx    (g1_idx),
-      .stage_blocked(g_blocked),
-      .stage_error  (g_error),
-      .stage_debt   (g_debt),
-      .debt_clear   (g2_go && debt_clear),
-      .fast_take    (g2_go && fast_take),
-      .fast_units   (fast_units),
-      .emit_idx     (emit_idx),
-      .emit_error   (emit_error),
-      .emit_blocked (emit_blocked),
-      .debt_add     (debt_add),
-      .debt_units   (debt_units)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fill_valid      (fill.fill_valid),
+      .fill_idx        (fill.fill_idx),
+      .fill_conn       (fill.fill_conn),
+      .block_valid     (rel.block_valid),
+      .block_conn      (rel.block_conn),
+      .unblock_valid   (rel.unblock_valid),
+      .unblock_conn    (rel.unblock_conn),
+      .error_valid     (rel.error_valid),
+      .error_conn      (rel.error_conn),
+      .stage_idx       (g1_idx),
+      .stage_blocked   (g_blocked),
+      .stage_error     (g_error),
+      .stage_debt      (g_debt),
+      .debt_clear      (g2_go && debt_clear),
+      .fast_take       (g2_go && fast_take),
+      .fast_units      (fast_units),
+      .emit_idx        (emit_idx),
+      .emit_error      (emit_error),
+      .emit_blocked    (emit_blocked),
+      .debt_add        (debt_add),
+      .debt_units      (debt_units),
+      .gather_idx      (fill.gather_idx),
+      .gather_conn     (gather_conn),
+      .slot_write      (g2_go && is_hit && slot_write),
+      .slot_value      (slot_value),
+      .stage_slot_valid(g_slot_valid),
+      .stage_slot      (g_slot)
   );
 
   qh_sq_slots u_slots (

@@ -137,6 +137,9 @@ module qh_tx
   logic seg_valid;
   qh_tx_seg_t seg_data;
   logic seg_in_ready;
+  logic seg_claim;
+  logic claim_in_ready;
+  logic [SLOTS-1:0][SLOTS-1:0] slot_older;
   logic extra_valid;
   logic [SLOT_W-1:0] extra_slot;
   logic done_valid;
@@ -151,6 +154,7 @@ module qh_tx
   logic [RSP_ENTRIES-1:0] rsp_streaming;
   qh_tx_pkt_t pkt_table[SLOTS];
   logic [SLOTS-1:0] slot_live;
+  logic [SLOTS-1:0] slot_unclaimed;
   logic [SLOTS-1:0] pace_hold;
   logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx;
   logic [SLOTS-1:0][PACE_W-1:0] slot_gap;
@@ -165,6 +169,7 @@ module qh_tx
   logic [PSN_W-1:0] kill_psn;
   qh_cqe_status_e kill_status;
   logic kill_pin;
+  logic kill_quiet;
 
   // Payload path
   logic beat_valid;
@@ -267,6 +272,7 @@ module qh_tx
       .walk_load       (walk_load),
       .slot_live       (slot_live),
       .slot_idx        (slot_idx),
+      .slot_unclaimed  (slot_unclaimed),
       .pinned_up       (pinned_up),
       .kill_valid      (kill_valid),
       .kill_idx        (kill_idx),
@@ -387,7 +393,10 @@ module qh_tx
       .tpt_resp_seg_len(tpt.resp_seg_len),
       .seg_valid       (seg_valid),
       .seg_data        (seg_data),
+      .seg_claim       (seg_claim),
       .seg_in_ready    (seg_in_ready),
+      .claim_in_ready  (claim_in_ready),
+      .slot_older      (slot_older),
       .win_ok          (win_ok),
       .win_go          (win_go),
       .win_slot        (win_slot),
@@ -421,11 +430,13 @@ module qh_tx
       .kill_psn        (kill_psn),
       .kill_status     (kill_status),
       .kill_pin        (kill_pin),
+      .kill_quiet      (kill_quiet),
       .seg_open        (seg_open),
       .xlate_busy      (xlate_busy),
       .slot_ready      (slot_ready),
       .copy_busy       (copy_busy),
-      .slot_live       (slot_live)
+      .slot_live       (slot_live),
+      .slot_unclaimed  (slot_unclaimed)
   );
 
   // Pacing
@@ -490,7 +501,10 @@ module qh_tx
       .rst_n          (rst_n),
       .seg_valid      (seg_valid),
       .seg_data       (seg_data),
+      .seg_claim      (seg_claim),
       .seg_count      (seg_count),
+      .claim_in_ready (claim_in_ready),
+      .slot_older     (slot_older),
       .seg_in_ready   (seg_in_ready),
       .claim_active   (claim_active),
       .claim_slot     (claim_done_slot),
@@ -744,7 +758,7 @@ module qh_tx
       ev <= '0;
     end else begin
       pin.valid <= pin_push || (kill_valid && kill_pin) || inv_fire;
-      rel.lerr_valid <= kill_valid || rtx_err_fire || (inv_fire && !inv_flush);
+      rel.lerr_valid <= (kill_valid && !kill_quiet) || rtx_err_fire || (inv_fire && !inv_flush);
       ev <= '0;
       ev[EV_TX_PKT] <= ev_pkt;
       ev[EV_TX_ACK] <= ev_ack;
