@@ -168,7 +168,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Target | Required | Measured | Where |
 |---|---|---|---|
 | Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 193.3, 190.6, 191.3, 190.4 and 192.5 Gb/s on five seeds with page-aligned writes of one packet, and 188.5 Gb/s with 64 KB writes from random source offsets (a miss) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
-| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.2 Gb/s against 190.8 Gb/s (26.3 %), and 100.4 Gb/s against 189.0 Gb/s (53.1 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
+| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.1 Gb/s against 191.2 Gb/s (26.2 %), and 99.9 Gb/s against 188.4 Gb/s (53.0 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 191.3 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 38 resent for 34 lost (30 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
@@ -408,8 +408,8 @@ Targets and timing:
   while its netlist keeps 171,648. qh_reseq holds 258,048 data bits, of which its owed-NAK places
   are 31,232 and the builder's copy of the entry state 33,024.
 - Striped paths still send one flit a cycle from qh_tx, against the specification's `W` flits a
-  cycle: 50.2 Gb/s against 190.8 Gb/s (26.3 %) in `throughput_striped` seed 99 and 100.4 Gb/s
-  against 189.0 Gb/s (53.1 %) in `throughput_2x2` seed 146. The word streams out of qh_tx, the
+  cycle: 50.1 Gb/s against 191.2 Gb/s (26.2 %) in `throughput_striped` seed 99 and 99.9 Gb/s
+  against 188.4 Gb/s (53.0 %) in `throughput_2x2` seed 146. The word streams out of qh_tx, the
   transmit CRC over `W` lanes and the credit flits of a wide path sent on all its lanes at once
   are not built. Charging per lane, the per-lane buffers and the receive side's `W` flits a cycle
   are built and pass `stripe_partner` seeds 511 to 518, where the switch sends a word a cycle.
