@@ -334,6 +334,9 @@ cycle 5, which had pointed B back to A.
 qh_tx
 -----
 
+``qh_tx`` takes ``MAX_PAYLOAD``, the node ID and the path enables from its own copy of ``cfg``,
+registered, so a change reaches it a cycle after the register.
+
 The intake holds up to eight work items at once, each in a message entry with its own packet walk.
 Message starts go to ``qh_rel`` one at a time, oldest entry first, and a start that ``qh_rel``
 refuses because the connection's message table is full is asked again 32 cycles later while younger
@@ -344,7 +347,11 @@ the answer's PSN beside the walk pick. An admission answer comes back three cycl
 request, and an admitted packet is written into one of 16 packet slots in that cycle. A packet
 copied from the WQE or a window needs no translation, so it asks for its staging chunks in the same
 cycle when no other slot is waiting to claim. A slot is promised to every admission request when it
-is loaded, so an answer never waits for room. Admission is only a query in ``qh_rel``, so we do not
+is loaded, so an answer never waits for room. A request is loaded only while the free slots exceed
+the promised ones by two, which leaves room for a resend or response that takes a slot in the same
+cycle, because that is decided too late to feed the load. The free count is registered, less the
+fill of the cycle after it was taken, so a slot freed is seen a cycle late and the count never runs
+ahead of the table. Admission is only a query in ``qh_rel``, so we do not
 wait for one answer before asking the next. When a packet is refused, its entry rewinds to that
 PSN, drops the answers of its message that are still in flight and asks again 32 cycles later.
 Entries of one connection start, and load their packets, in work order. A resend rebuilt from its
@@ -358,7 +365,8 @@ one that last handed a work item to that entry, because the error of a failed re
 by entry and would otherwise fail the new connection.
 
 Each packet is translated by ``qh_tpt`` as soon as it is filled, and the slot number is the
-translation tag. A translated piece waits in its slot until the slot claims its chunks, so a
+translation tag. The oldest slot waiting for translation and the oldest inline slot are both picked
+before the ready of ``qh_tpt`` is known, which then only chooses between the two. A translated piece waits in its slot until the slot claims its chunks, so a
 page-list walk of 100 to 400 cycles holds no staging and does not hold back packets of other
 messages. Claims go to the oldest translated packet, except that the new packets of one
 connection claim in admission order, for the reason given in the next section.
@@ -573,7 +581,9 @@ is being emitted. WQE 40 is dropped, ``sq_fetch`` goes back to 40, and 41 to 43 
 they come up. When path 1 is up again the promotion fetches 40 to 43 anew.
 
 Work items that reached ``qh_tx`` before the hold keep their message entries until the path
-comes up. Their entries ask for no admission, so their new packets take no slots. Those items
+comes up. Their entries ask for no admission, so their new packets take no slots. ``qh_tx``
+registers the up state of each pinned path number, as ``qh_rel`` does, so an entry sees a change
+a cycle after the link. Those items
 are what a held connection can keep in the intake, and their number is not bounded below the
 eight entries.
 

@@ -221,19 +221,34 @@ module qh_tx
   logic ev_ack;
   qh_tx_ack_t ack_fields;
 
-  // Up state of the path each pinned path number maps to in the grouping in use
+  // Configuration and the up state of the path each pinned path number maps to in the grouping
+  // in use, registered. They reach deep into the segmenter and the slot table, so they come from
+  // flops and change a cycle after the register or the link.
+  logic [3:0] max_payload_log2;
+  logic [N_PATHS-1:0] path_enable;
+  logic [NODE_W-1:0] node_id;
   logic [N_PATHS-1:0] pinned_up;
 
-  always_comb begin
-    for (int p = 0; p < N_PATHS; p++) begin
-      pinned_up[p] = path.path_up[pinned_path(PATH_W'(p), path.width_log2)];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      max_payload_log2 <= '0;
+      path_enable <= '0;
+      node_id <= '0;
+      pinned_up <= '0;
+    end else begin
+      max_payload_log2 <= cfg.max_payload_log2;
+      path_enable <= cfg.path_enable;
+      node_id <= cfg.node_id;
+      for (int p = 0; p < N_PATHS; p++) begin
+        pinned_up[p] <= path.path_up[pinned_path(PATH_W'(p), path.width_log2)];
+      end
     end
   end
 
   qh_tx_seg u_seg (
       .clk             (clk),
       .rst_n           (rst_n),
-      .max_payload_log2(cfg.max_payload_log2),
+      .max_payload_log2(max_payload_log2),
       .running         (running),
       .work_valid      (work.valid),
       .work_ready      (work.ready),
@@ -261,7 +276,6 @@ module qh_tx
       .adm_resp_valid  (rel.adm_resp_valid),
       .adm_resp_ok     (rel.adm_resp_ok),
       .slot_free_count (slot_free_count),
-      .slot_taken      (rtx_emit_valid || rsp_emit_valid),
       .emit_valid      (seg_emit_valid),
       .emit_pkt        (seg_emit_pkt),
       .slots_promised  (slots_promised),
@@ -288,7 +302,7 @@ module qh_tx
   qh_tx_rtx u_rtx (
       .clk             (clk),
       .rst_n           (rst_n),
-      .max_payload_log2(cfg.max_payload_log2),
+      .max_payload_log2(max_payload_log2),
       .running         (running),
       .note_valid      (work.valid && work.ready),
       .note_idx        (work.item.idx),
@@ -362,7 +376,7 @@ module qh_tx
   qh_tx_slots u_slots (
       .clk             (clk),
       .rst_n           (rst_n),
-      .path_enable     (cfg.path_enable),
+      .path_enable     (path_enable),
       .path_width_log2 (path.width_log2),
       .emit_valid      (fill_valid),
       .emit_pkt        (fill_pkt),
@@ -460,7 +474,7 @@ module qh_tx
   qh_tx_stage u_stage (
       .clk             (clk),
       .rst_n           (rst_n),
-      .max_payload_log2(cfg.max_payload_log2),
+      .max_payload_log2(max_payload_log2),
       .alloc_valid     (alloc_valid),
       .alloc_ready     (alloc_ready),
       .alloc_slot      (alloc_slot),
@@ -671,8 +685,8 @@ module qh_tx
   qh_tx_launch u_launch (
       .clk             (clk),
       .rst_n           (rst_n),
-      .node_id         (cfg.node_id),
-      .path_enable     (cfg.path_enable),
+      .node_id         (node_id),
+      .path_enable     (path_enable),
       .path_width_log2 (path.width_log2),
       .running         (running),
       .ack_valid       (ackreq.valid),

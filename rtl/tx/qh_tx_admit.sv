@@ -29,7 +29,6 @@ module qh_tx_admit
 
     // Room in the slot table
     input  logic [   SLOT_W:0] slot_free_count,
-    input  logic               slot_taken,
     output logic               load,
     output logic [ADM_CNT_W-1:0] count,
 
@@ -104,10 +103,11 @@ module qh_tx_admit
   assign adm_direct = admission(direct_msg, direct_entry, direct_gen, direct_psn, direct_psn,
                                 direct_msg.npkts, '0);
 
-  // Load, with a slot promised to every request between load and answer
+  // Load, with a slot promised to every request between load and answer. One more slot is kept
+  // back for a resend or response that may fill in the same cycle, whether or not one does,
+  // because that fill is decided late in the cycle.
   assign load = (walk_valid || direct_valid) && (!adm_valid || adm_ready) && running &&
-      (count < ADM_CNT_W'(ADM_DEPTH)) &&
-      ((SLOT_W + 1)'(count) + (SLOT_W + 1)'(slot_taken) < slot_free_count);
+      (count < ADM_CNT_W'(ADM_DEPTH)) && ((SLOT_W + 1)'(count) + 1'b1 < slot_free_count);
   assign adm_next = direct_valid ? adm_direct : adm_walk;
 
   always_ff @(posedge clk) begin

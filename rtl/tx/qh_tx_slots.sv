@@ -341,7 +341,22 @@ module qh_tx_slots
     end
   end
 
-  assign slot_free_count = ($bits(slot_free_count))'($countones(free_vec));
+  // Free slots for admission, from a registered count less the fill that followed it. A slot
+  // freed in the last cycle is counted a cycle late, so the count never runs ahead of the table.
+  logic [SLOT_W:0] free_count_q;
+  logic fill_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_count_q <= '0;
+      fill_q <= 1'b0;
+    end else begin
+      free_count_q <= ($bits(free_count_q))'($countones(free_vec));
+      fill_q <= emit_valid;
+    end
+  end
+
+  assign slot_free_count = free_count_q - (SLOT_W + 1)'(fill_q);
   assign slot_ready = ready_vec;
 
   // Fill
@@ -366,22 +381,26 @@ module qh_tx_slots
   // Translation request, oldest first. Packets are translated before they claim chunks, so a
   // page-list walk holds no staging.
   logic treq_free;
-  logic [SLOTS-1:0] xlate_cand;
-  logic [SLOTS-1:0] xlate_pick;
+  logic [SLOTS-1:0] inline_need;
+  logic [SLOT_W-1:0] any_slot;
+  logic [SLOT_W-1:0] inline_slot;
   logic [SLOT_W-1:0] xlate_slot;
   logic xlate_load;
+  logic treq_load;
 
   assign treq_free = !tpt_req_valid || tpt_req_ready;
 
   always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      xlate_cand[i] = need_vec[i] && (pkt[i].is_inline || treq_free);
-    end
+    for (int i = 0; i < SLOTS; i++) inline_need[i] = need_vec[i] && pkt[i].is_inline;
   end
 
-  assign xlate_pick = oldest(xlate_cand, older);
-  assign xlate_slot = slot_index(xlate_pick);
-  assign xlate_load = |xlate_cand;
+  // Both picks are made before the ready of qh_tpt is known, which then only chooses between them
+  // and enables the request register. The request takes its fields from the oldest pick.
+  assign any_slot = slot_index(oldest(need_vec, older));
+  assign inline_slot = slot_index(oldest(inline_need, older));
+  assign xlate_slot = treq_free ? any_slot : inline_slot;
+  assign xlate_load = treq_free ? (|need_vec) : (|inline_need);
+  assign treq_load = treq_free && (|need_vec) && !pkt[any_slot].is_inline;
 
   // Translated pieces go to the read engine once their slot is claiming or has its chunks
   logic resp_ok;
@@ -500,7 +519,7 @@ module qh_tx_slots
       if (alloc_load || fill_claim) alloc_valid <= 1'b1;
       else if (alloc_ready) alloc_valid <= 1'b0;
 
-      if (xlate_load && !pkt[xlate_slot].is_inline) tpt_req_valid <= 1'b1;
+      if (treq_load) tpt_req_valid <= 1'b1;
       else if (tpt_req_ready) tpt_req_valid <= 1'b0;
 
     end
@@ -516,13 +535,13 @@ module qh_tx_slots
       alloc_chunks <= NCHUNK_W'((32'(emit_pkt.len) + 255) >> 8);
       alloc_rtx <= emit_pkt.retrans;
     end
-    if (xlate_load && !pkt[xlate_slot].is_inline) begin
-      tpt_req_tag <= xlate_slot;
-      tpt_req_key <= pkt[xlate_slot].lkey;
-      tpt_req_pd <= pkt[xlate_slot].pd;
-      tpt_req_access <= pkt[xlate_slot].response ? ACC_REMOTE_READ : ACC_LOCAL_READ;
-      tpt_req_offset <= pkt[xlate_slot].loffset + ROFF_W'(xoff[xlate_slot]);
-      tpt_req_len <= pkt[xlate_slot].len - xoff[xlate_slot];
+    if (treq_load) begin
+      tpt_req_tag <= any_slot;
+      tpt_req_key <= pkt[any_slot].lkey;
+      tpt_req_pd <= pkt[any_slot].pd;
+      tpt_req_access <= pkt[any_slot].response ? ACC_REMOTE_READ : ACC_LOCAL_READ;
+      tpt_req_offset <= pkt[any_slot].loffset + ROFF_W'(xoff[any_slot]);
+      tpt_req_len <= pkt[any_slot].len - xoff[any_slot];
     end
     for (int i = 0; i < SLOTS; i++) begin
       if (resp_ok && (32'(tpt_resp_tag) == i)) begin
@@ -603,7 +622,7 @@ module qh_tx_slots
         end
 
         // Translation progress
-        if (xlate_load && !pkt[i].is_inline && (32'(xlate_slot) == i)) xlate_busy_q[i] <= 1'b1;
+        if (treq_load && (32'(any_slot) == i)) xlate_busy_q[i] <= 1'b1;
         if (is_resp) xlate_busy_q[i] <= 1'b0;
         if (resp_ok && is_resp) xoff[i] <= xoff[i] + tpt_resp_seg_len;
         if (is_inline) xoff[i] <= pkt[i].len;
