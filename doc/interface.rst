@@ -1183,7 +1183,9 @@ grouping has it.
 
 While the path of a pinned connection is down or not enabled, its packets wait, and packets of
 other connections go ahead of them. The send scheduler holds the connection (see Reliability) and
-takes it back when the path comes up. The acknowledgments it owes go on any enabled path that is
+takes it back when the path comes up. A held connection with posted WQEs left whose context is
+evicted meanwhile is written back with ``state`` 1 (pending) and waits for a free list place like
+any pending connection. It is then read again and held again, until its path is up. The acknowledgments it owes go on any enabled path that is
 up meanwhile. They must not wait, because the peer's retry timer would run out on packets that
 have arrived. Its retry timer keeps running while packets are unacknowledged, so a path that
 stays down through the retry limit ends the connection with status 2, as in any other loss.

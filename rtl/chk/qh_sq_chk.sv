@@ -64,7 +64,14 @@ module qh_sq_chk
     input logic                 fast_db,
     input logic [WQE_IDX_W-1:0] fast_pi,
     input logic [WQE_IDX_W-1:0] fast_fetch,
-    input logic                 do_release
+    input logic                 do_release,
+
+    input logic       gather_pend,
+    input logic       evict_in_ready,
+    input logic       evict_valid,
+    input logic       stage_write,
+    input qh_ctx_sq_t stage_new,
+    input logic       stage_blocked
 );
 
   // Handshakes
@@ -209,6 +216,24 @@ module qh_sq_chk
   a_fast_no_fetch :
   assert property (@(posedge clk) disable iff (!rst_n) !(g2_go && fast_take && fetch_valid));
 
+  // A victim written back pending always finds room in the queue to the pending bitmap, and the
+  // group stage waits while that queue has an entry
+  a_evict_room :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_pend |-> evict_in_ready);
+
+  a_evict_first :
+  assert property (@(posedge clk) disable iff (!rst_n) evict_valid |-> !g2_go);
+
+  // Only a held connection is left idle with WQEs to fetch, so the pending bit set for such a
+  // victim is the one its unblock would have set
+  a_idle_work_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_write && (stage_new.state == SQ_IDLE) &&
+                   (stage_new.sq_pi != stage_new.sq_fetch) |-> stage_blocked);
+
+  c_evict_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) gather_pend);
+
   // A work item that names a window is an inline send no longer than the window
   a_window_item :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -277,6 +302,12 @@ bind qh_sq qh_sq_chk u_sq_chk (
     .fast_db         (is_db && g1_req.is_inline && is_hit),
     .fast_pi         (g1_req.pi),
     .fast_fetch      (g_new.sq_fetch),
-    .do_release      (do_release)
+    .do_release      (do_release),
+    .gather_pend     (gather_pend),
+    .evict_in_ready  (evict_in_ready),
+    .evict_valid     (evict_valid),
+    .stage_write     (group_write),
+    .stage_new       (g_new),
+    .stage_blocked   (g_blocked)
 );
 
