@@ -224,9 +224,13 @@ The last column names the commit each row was measured on:
 
 - 0f1746e, `make synth` with `SYN_JOBS=2`. Ten of its netlists were timed again with the
   `syn/timing.tcl` that adds the hold repair ("timed again"), and their setup slacks came out the
-  same in both timings. The qh_tx row is that run's own timing, without the hold repair.
+  same in both timings.
 - 6a5f0de, the qh_rel pick change (completions and hold passes skip the cycle after one of their
   own) with the hold repair, `make synth-rel SYN_LIMIT=3600`.
+- b00206a, the qh_tx change (registered `cfg` fields, pinned path up state and free slot count,
+  translation picks ahead of the ready of qh_tpt) on 2af73a8, `make synth-tx SYN_LIMIT=3600`.
+  The qh_tx changes merged after 2af73a8 (the two payload read queues of qh_tx_fetch and the
+  slot table changes with them) were not synthesized.
 
 Cells and flops are the synthesis counts, which leave out the buffers of `repair_design` and
 the hold repair.
@@ -236,7 +240,7 @@ the hold repair.
 | qh_host | 80,045 | 13,100 | | 0 | 0 | +342 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_ctx | 96,943 | 9,584 | 3 x 128x64 | 24,576 | 0 | +814 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_sq | 228,660 | 35,334 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | 1,346 | +669 ps | 0 ps | 0 | 0f1746e, timed again |
-| qh_tx | 373,446 | 57,687 | 224 x 32x46, 2 x 64x64 | 337,920 | | -193 ps | -2 ps | 691 setup, 10,238 hold | 0f1746e |
+| qh_tx | 373,313 | 57,605 | 224 x 32x46, 2 x 64x64 | 337,920 | 10,238 | +54 ps | 0 ps | 0 | b00206a |
 | qh_link | 145,383 | 28,769 | 64 x 128x64 | 524,288 | 4,096 | +46 ps | +1 ps | 0 | 0f1746e, timed again |
 | qh_rx | 130,608 | 20,777 | | 0 | 0 | +700 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_tpt | 125,998 | 22,912 | 7 x 32x46 | 10,304 | 282 | +850 ps | +2 ps | 0 | 0f1746e, timed again |
@@ -247,16 +251,14 @@ the hold repair.
 | qh_resp | 161,457 | 19,499 | 13 x 32x46, 1 x 64x64 | 23,232 | 482 | +303 ps | +8 ps | 0 | 0f1746e, timed again |
 
 The macro bits add up to 1,572,416, 448 under the 1,572,864-bit limit, and the units hold
-1,973,162 cells and 300,249 flops in all.
+1,973,029 cells and 300,167 flops in all.
 
-Outside qh_tx the least setup slack is the +46 ps of qh_link from `path.req_vc` to
-`path.gnt_path[0]`, a port-to-port path that the two 750 ps budgets leave 1,000 ps. qh_reseq has
-+47 ps into `u_ack.final_more_valid`, qh_place +125 ps from the `regs.addr` input to the read
-address of a ring line (`u_ring.rd.ar_addr`), and qh_rel +160 ps from the `cfg` input to the
-insert FIFO of its timer wheel. In qh_tx every failing path starts at an input port, `cfg` (its
-`max_payload_log2` field, 8 endpoints) or `path.width_log2` (683 endpoints). The ten worst end at
-the inline window release (`inl.release_window`) and the admission request register of the
-segmenter (`u_seg.u_admit.adm_req`).
+The least setup slack is the +46 ps of qh_link from `path.req_vc` to `path.gnt_path[0]`, a
+port-to-port path that the two 750 ps budgets leave 1,000 ps. qh_reseq has +47 ps into
+`u_ack.final_more_valid`, qh_tx +54 ps from the state of its slot table to `rsp.job_ready`,
+qh_place +125 ps from the `regs.addr` input to the read address of a ring line
+(`u_ring.rd.ar_addr`), and qh_rel +160 ps from the `cfg` input to the insert FIFO of its timer
+wheel.
 
 ### Timing constraints
 
@@ -285,7 +287,7 @@ setup or hold in any unit.
 | qh_host | +539 ps | to `wr_resp.aw_ready` | +42 ps |
 | qh_ctx | +1,431 ps | to `u_pins.long_pins` | +42 ps |
 | qh_sq | +1,391 ps | to `u_entries.entry_debt` | +56 ps |
-| qh_tx | +669 ps | to `work.ready` | +42 ps |
+| qh_tx | +592 ps | to `work.ready` | +42 ps |
 | qh_link | +763 ps | to `link_tx_valid[0]` | +42 ps |
 | qh_rx | +1,182 ps | to `slot_phase` | +89 ps |
 | qh_tpt | +850 ps | to `rx_req.req_ready` | +42 ps |
@@ -364,12 +366,14 @@ Targets and timing:
   cycle under the 30-cycle target.
 - The qh_sq group stage writes its group on every hit, so an entry that a doorbell or promotion
   left unchanged is still marked dirty and written back when it is evicted.
-- Synthesis: qh_tx misses setup at WC by 193 ps on 691 endpoints on main (0f1746e), every
-  failing path starting at the `cfg` or `path.width_log2` input port (see Synthesis). Its
-  netlist was not timed with the hold repair, and it missed hold by 2 ps on 10,238 macro pin
-  endpoints without it.
+- Synthesis: the qh_tx and qh_sq changes merged after the measured trees (the two payload read
+  queues of qh_tx_fetch, the held-connection write-back of qh_sq) were not synthesized.
 - The two bypasses of the qh_tx intake (admission from the message answer, chunk claim at fill)
   were not checked on the netlist.
+- With the qh_tx timing change (b00206a on 2af73a8) `inline_latency` seed 121 gives a worst of
+  30 cycles and a mean of 29.1, at the target with no cycle to spare, and `tx_throughput` seed 1
+  gives 185.6 Gb/s. The figures of the measured results table come from other trees, and 2af73a8
+  was not run without the change, so how much of the difference the change makes is not known.
 - The inverted read data of the wrappers shows a late use only in a run that takes the late path
   and whose outcome the inverse changes. Every RAM consumer was also read for the pattern, but
   that reading is no proof.
@@ -383,9 +387,9 @@ Targets and timing:
 - `make synth` synthesizes each unit as its own flat netlist. No netlist of the whole design was
   made, so paths between units are not timed.
 - Hold at the write pins of the register-file macros is met only through the buffers of the
-  hold repair (11,642 over eleven units), at ideal clocks and with 0 to 2 ps to spare (0 ps in
-  qh_sq and qh_reseq). No unit but qh_host_regs was placed and routed, so hold with a real clock
-  tree is not known.
+  hold repair (21,880 over the twelve units), at ideal clocks and with 0 to 2 ps to spare (0 ps
+  in qh_sq, qh_reseq and qh_tx). No unit but qh_host_regs was placed and routed, so hold with a
+  real clock tree is not known.
 - Gate-level: only the qh_host netlist was simulated, in the reset check and in one top-level
   test (`single_write` seed 1, `make gates`). It is the synthesized netlist at zero delay, not a
   routed one, and no other unit's netlist was run. The Verilator step of the build took about
