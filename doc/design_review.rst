@@ -450,7 +450,7 @@ below are the cases the two documents get wrong or leave open around it.
      - Connection C is listed in slot 12 of destination D with posted work when software drops it with ``CTX_CMD`` and rewrites its record with ``state`` 0, for example to rebuild it after an error before the visit that would remove it. A listed connection holds no pin, so the command succeeds. The next doorbell activates C into slot 40 of D, and C is now visited twice a round. Once a visit through one slot removes C and sets it idle, the visit through the other slot meets a connection that is not listed, and neither document says what that visit does. If it rotates, the slot stays taken by an idle connection, and each later activation of C adds another slot.
      - minor
      - Not fixed. A visit whose connection is not listed already finishes as a removal and leaves the group as it is, so no slot stays taken by an idle connection. Until one of its visits finds no work, the connection is visited through both slots, twice a round. Recording the listing slot in the group, as proposed, was not built.
-     - none. A test needs a listed connection that holds no pin while software drops it, and in the top-level testbench its own visits keep pinning it.
+     - top-level test listed_rewrite (seed 130), a listed known failure: the connection is dropped in a quiet gap between two visits of a long list, and afterwards completes 52 writes against 28 of another connection of its quantum.
    * - L4
      - An idle connection rings a doorbell for one WQE 100 cycles after ``rst_n`` rises. The specification says the scheduler clears its destination table in the 4,096 cycles after reset and the connection waits as pending, while the microarchitecture clears no RAM and takes inserts from the first cycle, so the documents give two different first fetches for the same case. Neither says how the pending bitmap reads a word left from before the reset. If connection 5 was pending at the reset and connection 7 of the same word is set afterwards, the read-modify-write keeps bit 5, and connection 5 is promoted with no doorbell since the reset.
      - minor

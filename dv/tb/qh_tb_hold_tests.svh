@@ -51,8 +51,8 @@
       wait_conns_idle(0, others, 200000, what);
       written = host_record(0, conn).sq.sq_pi == WQE_IDX_W'(model.nodes[0].conns[conn].posted);
     end
-    $display("%s: cycle %0d, %0d rounds of the other connections, record of conn %0d %s", what,
-             cycle, rounds, conn, written ? "written back" : "not written back");
+    $display("%s: cycle %0d, %0d rounds of the other connections, record of conn %0d written back: %0d",
+             what, cycle, rounds, conn, written);
     if (!written)
       sb.error($sformatf("test setup: %s: the record of conn %0d was not written back in %0d rounds",
                          what, conn, rounds));
@@ -139,7 +139,8 @@
         while (!found && cycle - rung < 20000) begin
           env.cycles(1);
           foreach (mem_counts[0].ar_addr[i])
-            if (mem_counts[0].ar_addr[i] >= c.sq_base && mem_counts[0].ar_addr[i] < c.sq_base + 'h1_0000) begin
+            if (mem_counts[0].ar_addr[i] >= c.sq_base &&
+                mem_counts[0].ar_addr[i] < c.sq_base + 'h1_0000) begin
               found = 1;
               fetch_at = mem_counts[0].ar_at[i];
               break;
@@ -323,7 +324,8 @@
     $display("listed_rewrite: in the %0d cycles after the doorbell conn %0d completed %0d writes and conn %0d completed %0d",
              cycle - rung, x, x_count, y, y_count);
     // One fetch of four WQEs either way is a visit that fell on the other side of the window
-    if (real'(x_count) > 1.25 * real'(y_count) + 4.0 || real'(y_count) > 1.25 * real'(x_count) + 4.0)
+    if (real'(x_count) > 1.25 * real'(y_count) + 4.0 ||
+        real'(y_count) > 1.25 * real'(x_count) + 4.0)
       sb.error($sformatf("conn %0d completed %0d writes against %0d of conn %0d with the same quantum after it was rewritten",
                          x, x_count, y_count, y));
     env.wait_done(2000000);

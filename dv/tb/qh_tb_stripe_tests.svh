@@ -122,7 +122,8 @@
     int count;
     g = qh_tb_lane_pkg::group_of(n);
     count = g.cur[p << w] != null;
-    for (int l = p << w; l < (p + 1) << w; l++) count += fabric.port_q[fabric.port(n, l, VC_REQ)].size();
+    for (int l = p << w; l < (p + 1) << w; l++)
+      count += fabric.port_q[fabric.port(n, l, VC_REQ)].size();
     return count;
   endfunction
 
@@ -186,8 +187,11 @@
       if (queued_towards(1, p, width) < least) least = queued_towards(1, p, width);
     $display("stripe_rx_rate: cycle %0d, %0d frames held towards node 1, %0d on its emptiest path",
              cycle, backlog, least);
+    // Node 0 may open six writes on each connection, so fewer frames on a path mean that its
+    // transmit stopped
     if (least < 16)
-      sb.error($sformatf("test setup: only %0d frames held on a path towards node 1", least));
+      sb.error($sformatf("node 0 sent only %0d frames on a path towards node 1 before they were let go",
+                         least));
 
     words = g[1].wide_words;
     bytes_first = 0;
@@ -210,7 +214,9 @@
       sb.error($sformatf("test setup: node 1 placed from cycle %0d and a path ran dry at %0d",
                          first_at, end_at));
     ceiling = 4096.0 / (260.0 * 16.0) * 64.0 * 8.0 / 2.5;
-    gbps = end_at > first_at ? real'(bytes_end - bytes_first) * 8.0 / (real'(end_at - first_at) * 2.5) : 0.0;
+    gbps = 0.0;
+    if (end_at > first_at)
+      gbps = real'(bytes_end - bytes_first) * 8.0 / (real'(end_at - first_at) * 2.5);
     $display("stripe_rx_rate: %0d paths of %0d links, node 1 placed %0d bytes in %0d cycles from cycle %0d, %.1f Gb/s, %.2f bytes a cycle",
              paths, 1 << width, bytes_end - bytes_first, end_at - first_at, first_at, gbps,
              gbps * 2.5 / 8.0);

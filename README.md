@@ -507,9 +507,22 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 - `held_evicted` seed 414: connection `a` of node 0, pinned to path 1, is held while the switch
   port of link 1 withholds its credit, and its record is written back while eight sprayed
   connections of its cache set write. Once link 1 is up again nothing fetches the WQEs of `a`
-  until its next doorbell, in case 1 (six writes rung while the link is down) and in case 2
-  (forty rung before the restart and given back from the prefetch buffer, four rung while it is
-  down). The test has been built by lint only on this tree and has not yet been run.
+  until its next doorbell. In case 1 (conn 24, six writes rung while the link is down) and in
+  case 2 (conn 15, forty rung with the link up and the port restarted 60 cycles after the first
+  descriptor read, four rung while it is down) `a` sent no data frame in the 80,000 cycles after
+  link 1 came up, against a bound of 30,000 cycles for all its writes.
+- `listed_rewrite` seed 130: connection 516, listed with posted work, is dropped with `CTX_CMD`
+  after its record was rewritten with `state` 0 at WQE 8, and rung again. In the 63,727 cycles
+  from that doorbell until it ran out of work it completed 52 writes against 28 of connection
+  527, which has the same quantum, so it is visited about twice a round (design review row L3).
+  Every write completed once and in order.
+- `stripe_rx_rate` seeds 521 to 524: node 0 stops after two frames on each striped path, so the
+  switch holds 2 to 4 frames instead of a backlog, and once they are let go `a_deskew_no_overflow` fires at node 1 within
+  70 cycles, as in `stripe_partner`. No rate is measured on this tree. With four one-link
+  paths (`+stripe_width=0`, not a listed run, seed 521) the same measurement gives 179.1 Gb/s
+  (55.97 bytes a cycle) from 103 held frames, against the 190 Gb/s floor and the 202.4 Gb/s
+  that four links carry in unpadded 259-flit frames, so the receive side falls short of the
+  floor at full offered rate even without striping.
 - Unit testbench reseq seed 46: the mark given on path 2 of conn 0145 (entry 20) at cycle 42,582,
   in the phase with `ack_timer` 60, arms the entry's timer in the cycle after, but the timer never
   fires and no acknowledgment of that connection goes out before the testbench's limit at
@@ -563,8 +576,8 @@ Other weaknesses:
 - A pinned connection held for a path that is down, with WQEs left to fetch and nothing in
   flight, holds no pin, so its context can be evicted. It is then in no list and not pending, so
   once the path is up nothing fetches its WQEs until its next doorbell. This applies to WQEs
-  given back from the prefetch buffer and to doorbells rung while it is held (found by reasoning,
-  not seen in a test).
+  given back from the prefetch buffer and to doorbells rung while it is held (`held_evicted`
+  above).
 - Translation limits a sender whose payload misses the TLB to about four packets per host read
   latency. In `link_down_pinned` seed 408 with a 4 MB source region at random offsets, 903 of
   node 0's 1,202 packets missed, and the other connections placed 15,821 of the 20,000 bytes
@@ -588,8 +601,8 @@ Other weaknesses:
   too. A failed descriptor read of a send, read or atomic is not tested.
 - Of the list-engine review (design review rows L1 to L4), row L3 is still open. A listed
   connection that software drops and rewrites with `state` 0 and then rings again is visited
-  through both of its slots, twice a round, until one of those visits finds no work. No test
-  covers this case. Rows L1 and L4 needed no RTL change and are covered by `hold_single` and the
+  through both of its slots, twice a round, until one of those visits finds no work
+  (`listed_rewrite` above). Rows L1 and L4 needed no RTL change and are covered by `hold_single` and the
   reset cases of the `sq_lists` and `sq_pending` testbenches, and row L2 by `drr_burst` and
   `inline_owed`.
 - Owed NAKs: each cached connection keeps six owed places. In the record-pool phase of the
