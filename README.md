@@ -484,6 +484,13 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   lanes in step or skewed by up to 16 cycles. The grouping change, init and credit balance
   phases after it are not reached on this tree. With one-link paths (`+stripe_width=0`, not a
   listed run) the same partner passes the credit balance, also after an init.
+- `stripe_rx_rate` seeds 521 to 524: node 0 stops after two frames on each striped path, so the
+  switch holds 2 to 4 frames instead of a backlog, and once they are let go `a_deskew_no_overflow` fires at node 1 within
+  70 cycles, as in `stripe_partner`. No rate is measured on this tree. With four one-link
+  paths (`+stripe_width=0`, not a listed run, seed 521) the same measurement gives 179.1 Gb/s
+  (55.97 bytes a cycle) from 103 held frames, against the 190 Gb/s floor and the 202.4 Gb/s
+  that four links carry in unpadded 259-flit frames, so the receive side falls short of the
+  floor at full offered rate even without striping.
 - Unit testbench reseq seed 46: the mark given on path 2 of conn 0145 (entry 20) at cycle 42,582,
   in the phase with `ack_timer` 60, arms the entry's timer in the cycle after, but the timer never
   fires and no acknowledgment of that connection goes out before the testbench's limit at
