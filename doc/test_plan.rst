@@ -196,7 +196,8 @@ Top-level tests
        down for 20,000 cycles, longer than the retry limit takes. The read must complete with
        status 2 and the write with status 3, each node must count one RETRY_EXCEEDED (the
        requester for the read, the responder for the responses it drops), the requester one
-       CONN_ERROR, and ``CTX_CMD`` must succeed on both ends afterwards.
+       CONN_ERROR, and no byte may be placed twice. Once the links are quiet, ``CTX_CMD`` must
+       succeed on the responder and then on the requester.
    * - evict_holes
      - The middle one of three packets on a connection is lost and its NAK dropped, with
        RETRY_TIMEOUT at 20,000. Five newer connections of the receiver's context set then push

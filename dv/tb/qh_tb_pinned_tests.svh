@@ -448,6 +448,12 @@
                          behind.seen_status, CQE_FLUSHED));
     for (int n = 0; n < 2; n++) stat_delta(n, EV_RETRY_EXCEEDED, retry[n], 1);
     stat_delta(0, EV_CONN_ERROR, conn_error, 1);
-    env.invalidate(0, 760);
+
+    // Node 1 still sends responses it picked before its retry limit once the path is back, and
+    // node 0 drops them only while its cached copy is in error. CTX_CMD drops that copy without
+    // writeback and the record still holds resp_epsn 0, so node 0 is dropped last, once the links
+    // are quiet.
+    wait_quiet("read_path_down");
     env.invalidate(1, 860);
+    env.invalidate(0, 760);
   endtask

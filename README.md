@@ -489,13 +489,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 Other weaknesses:
 
-- `read_path_down` seed 410 fails on this tree and is not in `dv/tests/cases/known_fail.list`.
-  Node 0 places 4,096 bytes of the 1 MB read a second time from cycle 26,577. In a frame trace
-  (`+fabric_trace`) response PSN 8 is never sent after link 2 comes back, node 0 asks for it with
-  a NAK at cycle 25,116, and node 1 resends response PSN 0 with retrans set at 26,274. Node 0 had
-  also resent the write behind the read at cycle 4,371, after node 1 acknowledged it at 3,577.
-  The same seed passed before the transmit order of a connection after a local fault was
-  changed, and why response PSN 0 is chosen was not traced.
 - Transmit staging can deadlock under many large writes from unaligned sources: a claiming
   packet's first burst heads the segment FIFO of the payload read engine and holds back the last
   bursts of older packets that own all of their chunks, while the claim waits for chunks that
@@ -598,6 +591,13 @@ Other weaknesses:
   response entry whose first copy has not started could be resent ahead of that first copy if the
   first copies of two entries of one connection started out of PSN order (found by reasoning, not
   seen in a test).
+- Response packets that the responder picked before its retry limit are not withdrawn when it
+  drops the responses of the connection. Those in its job FIFO and in qh_tx slots still leave once
+  their path is back, stale timer resends among them, and the responder's context stays pinned
+  until they have. The requester drops them while its connection is in error. In `read_path_down`
+  seed 410, traced with `+fabric_trace` and a probe on qh_resp, node 1 reaches its retry limit
+  while link 2 is down and, once the link is back, still sends response PSNs 9 to 28 and a timer
+  resend of PSN 0, which node 0 had acknowledged before the outage.
 - A read whose responses wait for a path that is down keeps the requester's retry timer running,
   so a path that stays down through the retry limit fails the read with status 2, as the
   specification says for any loss (`read_path_down` seed 410).
