@@ -169,7 +169,7 @@ module qh_tx_chk
     input logic       [         SLOTS-1:0]     slot_claimed,
     input logic                                claim_valid,
     input logic                                claim_ready,
-    input logic       [        SLOT_W-1:0]     claim_slot,
+    input logic       [        SLOT_W-1:0]     alloc_slot,
     input logic       [          MSGS-1:0]     entry_free,
     input logic       [          MSGS-1:0]     entry_unstarted,
     input qh_tx_msg_t [          MSGS-1:0]     entry_msg,
@@ -749,7 +749,7 @@ module qh_tx_chk
   logic start_entry_open;
   qh_tx_pkt_t claim_pkt;
 
-  assign claim_pkt = pkt_table[claim_slot];
+  assign claim_pkt = pkt_table[alloc_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -775,8 +775,8 @@ module qh_tx_chk
           (pkt_table[j].idx == take_pkt.idx) && (stamp[j] < stamp[take_slot])) begin
         take_behind = 1'b1;
       end
-      if (is_new[j] && slot_fetching[j] && !slot_claimed[j] && (32'(j) != 32'(claim_slot)) &&
-          (pkt_table[j].idx == claim_pkt.idx) && (stamp[j] < stamp[claim_slot])) begin
+      if (is_new[j] && slot_fetching[j] && !slot_claimed[j] && (32'(j) != 32'(alloc_slot)) &&
+          (pkt_table[j].idx == claim_pkt.idx) && (stamp[j] < stamp[alloc_slot])) begin
         claim_behind = 1'b1;
       end
     end
@@ -1012,7 +1012,7 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .slot_claimed      (u_slots.claimed_vec),
     .claim_valid       (alloc_valid),
     .claim_ready       (alloc_ready),
-    .claim_slot        (alloc_slot),
+    .alloc_slot        (alloc_slot),
     .entry_free        (u_seg.free_vec),
     .entry_unstarted   (u_seg.unstarted_vec),
     .entry_msg         (u_seg.msg),

@@ -459,13 +459,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   window of this seed. On seeds 412, 413 and 414 the lowest window is 16,527, 18,405 and 14,325
   with the two payload read queues and 16,200, 16,314 and 10,334 on main, so the low window moves
   with the timing of the run. It has not been traced.
-- `read_path_down` seed 410: after the 20,000-cycle outage of link 2, node 1 sends response PSN 0
-  of the 1 MB read again, although node 0 placed it before the outage, and node 0 places it a
-  second time (4,096 bytes reported written twice). On main the same test fails in the same way
-  on seeds 400, 401, 402, 404 and 405 and passes on 403 and 410. With the two payload read queues
-  of `qh_tx_fetch` the payload reads are issued in another order and link 2 goes down at cycle
-  4,517 instead of 4,016, which puts seed 410 on the failing side. Which unit sends or accepts
-  the duplicate has not been found.
 - `lane_credit_stall` 150, `lane_skew` 151 and `lane_padding` 152: a striped path still charges
   and fills the buffer of its first link. `lane_credit_stall` also holds one lane's credit for
   6,000 cycles, longer than `RETRY_TIMEOUT` (4,096), so the timer resends two packets there even
@@ -615,6 +608,13 @@ Other weaknesses:
   response entry whose first copy has not started could be resent ahead of that first copy if the
   first copies of two entries of one connection started out of PSN order (found by reasoning, not
   seen in a test).
+- Response packets that the responder picked before its retry limit are not withdrawn when it
+  drops the responses of the connection. Those in its job FIFO and in qh_tx slots still leave once
+  their path is back, stale timer resends among them, and the responder's context stays pinned
+  until they have. The requester drops them while its connection is in error. In `read_path_down`
+  seed 410, traced with `+fabric_trace` and a probe on qh_resp, node 1 reaches its retry limit
+  while link 2 is down and, once the link is back, still sends response PSNs 9 to 28 and a timer
+  resend of PSN 0, which node 0 had acknowledged before the outage.
 - A read whose responses wait for a path that is down keeps the requester's retry timer running,
   so a path that stays down through the retry limit fails the read with status 2, as the
   specification says for any loss (`read_path_down` seed 410).
