@@ -470,10 +470,10 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   entries (conn 1112 keeps 4 of the 8 for the whole outage), and the other connections fall to
   12,917 bytes per 1,000 cycles with a lowest window of 7,666, against the test's 90 % and 50 %.
   The same test with a 1 MB source (`+src_kb=1024`, seeds 412 and 413) passes.
-- `stripe_rx_rate` seeds 521 to 524: on the tree before per-lane buffers, node 0 stopped after two
-  frames on each striped path, so the switch held 2 to 4 frames instead of a backlog, and once
-  they were let go `a_deskew_no_overflow` fired at node 1 within 70 cycles. These runs have not
-  been repeated with per-lane buffers. With four one-link
+- `stripe_rx_rate` seeds 521 to 524: from a backlog of 81 to 103 frames sent a word a cycle,
+  node 1 places 134.5 and 120.1 Gb/s on two paths of two links (seeds 521 and 522) and 103.5 and
+  100.7 Gb/s on one path of four (523 and 524), against the 190 Gb/s floor. No deskew FIFO
+  overflows. Where the placement rate is lost has not been traced. With four one-link
   paths (`+stripe_width=0`, not a listed run, seed 521) the same measurement gives 179.1 Gb/s
   (55.97 bytes a cycle) from 103 held frames, against the 190 Gb/s floor and the 202.4 Gb/s
   that four links carry in unpadded 259-flit frames, so the receive side falls short of the
