@@ -366,9 +366,7 @@ the answer's PSN beside the walk pick. An admission answer comes back three cycl
 request, and an admitted packet is written into one of 16 packet slots in that cycle. A packet
 copied from the WQE or a window needs no translation, so it asks for its staging chunks in the same
 cycle when no other slot is waiting to claim. A slot is promised to every admission request when it
-is loaded, so an answer never waits for room. A request is loaded only while the free slots exceed
-the promised ones by two, which leaves room for a resend or response that takes a slot in the same
-cycle, because that is decided too late to feed the load. The free count is registered, less the
+is loaded, so an answer never waits for room. A request is loaded only while the free slots exceed the promised ones, by two in a cycle in which a resend or response takes a slot. That fill is decided late, so both compares are made ahead of it and it only picks between them. The free count is registered, less the
 fill of the cycle after it was taken, so a slot freed is seen a cycle late and the count never runs
 ahead of the table. Admission is only a query in ``qh_rel``, so we do not
 wait for one answer before asking the next. When a packet is refused, its entry rewinds to that

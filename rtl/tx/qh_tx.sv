@@ -279,6 +279,7 @@ module qh_tx
       .adm_resp_valid  (rel.adm_resp_valid),
       .adm_resp_ok     (rel.adm_resp_ok),
       .slot_free_count (slot_free_count),
+      .slot_taken      (rtx_emit_valid || rsp_emit_valid),
       .emit_valid      (seg_emit_valid),
       .emit_pkt        (seg_emit_pkt),
       .slots_promised  (slots_promised),

@@ -29,6 +29,7 @@ module qh_tx_admit
 
     // Room in the slot table
     input  logic [   SLOT_W:0] slot_free_count,
+    input  logic               slot_taken,
     output logic               load,
     output logic [ADM_CNT_W-1:0] count,
 
@@ -98,16 +99,21 @@ module qh_tx_admit
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic room_spare;
+  logic room_exact;
+
   assign adm_walk = admission(walk_msg, walk_entry, walk_gen, walk_psn, walk_first, walk_left,
                               walk_offset);
   assign adm_direct = admission(direct_msg, direct_entry, direct_gen, direct_psn, direct_psn,
                                 direct_msg.npkts, '0);
 
-  // Load, with a slot promised to every request between load and answer. One more slot is kept
-  // back for a resend or response that may fill in the same cycle, whether or not one does,
-  // because that fill is decided late in the cycle.
+  // Load, with a slot promised to every request between load and answer. A resend or response
+  // that fills in the same cycle needs one more free slot. That fill is decided late in the
+  // cycle, so both compares are made ahead of it and it only picks between them.
+  assign room_spare = (SLOT_W + 1)'(count) + 1'b1 < slot_free_count;
+  assign room_exact = (SLOT_W + 1)'(count) < slot_free_count;
   assign load = (walk_valid || direct_valid) && (!adm_valid || adm_ready) && running &&
-      (count < ADM_CNT_W'(ADM_DEPTH)) && ((SLOT_W + 1)'(count) + 1'b1 < slot_free_count);
+      (count < ADM_CNT_W'(ADM_DEPTH)) && (room_spare || (room_exact && !slot_taken));
   assign adm_next = direct_valid ? adm_direct : adm_walk;
 
   always_ff @(posedge clk) begin

@@ -45,6 +45,7 @@ module qh_tx_seg
 
     // Slot table
     input  logic       [     SLOT_W:0] slot_free_count,
+    input  logic                       slot_taken,
     output logic                       emit_valid,
     output qh_tx_pkt_t                 emit_pkt,
     output logic       [ADM_CNT_W-1:0] slots_promised,
@@ -416,6 +417,7 @@ module qh_tx_seg
       .direct_gen     (gen[msg_entry]),
       .direct_psn     (msg_resp_psn),
       .slot_free_count(slot_free_count),
+      .slot_taken     (slot_taken),
       .load           (adm_load),
       .count          (adm_count),
       .adm_valid      (adm_valid),
