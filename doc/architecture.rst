@@ -629,28 +629,10 @@ comes up. Their entries ask for no admission, so their new packets take no slots
 are what a held connection can keep in the intake, and their number is not bounded below the
 eight entries.
 
-Packets admitted before the path went down keep their slots, so the intake also bounds the slots
-of each pinned path number, whether the path is up or not. ``qh_tx_seg`` counts, for every path
-number, the slots holding pinned packets that are not responses (new packets and resends), plus
-the admission requests of pinned entries still in flight. An entry whose path number has 4 or
-more asks for no admission. The resend unit places a pinned resend only while the count is below
-6, so the slots of one path number never exceed 6, which the checker asserts from the slot table.
-A resend wins no slot beyond that, so on a path that is up it waits for a launch of its path, and
-all later resends wait behind it for as long. Four slots per path number keep a one-link path
-busy with packets of 4 KB, which take 256 cycles on the link against 100 to 400 cycles for the
-host read, but not with 1 KB packets at the longest host latency.
-
-For example, a connection pinned to path 1 sends a 48 KB write, and link 1 goes down with four of
-its packets in slots waiting for their data. The connection is held at ``qh_sq``, its entry asks
-for nothing more, and the other paths and sprayed connections share the remaining 12 slots. A
-NAK resend of it can still take two more, up to 6.
-
 The timer of such a connection still resends ``una`` every ``RETRY_TIMEOUT`` cycles, and each
 resend would wait in a slot until the path came back. The resend unit therefore drops a resend of
-such a connection when a resend of the same PSN is already waiting in a slot, when the
-connection already has two resends waiting, or when its path number has no room left, and reports
-it done to ``qh_rel`` at once. A resend already built that waits for room when its path goes down
-is dropped the same way. The timer
+such a connection when a resend of the same PSN is already waiting in a slot, or when the
+connection already has two resends waiting, and reports it done to ``qh_rel`` at once. The timer
 sends the PSN again later if it is still open, and the retry limit still ends the connection.
 
 A message started on a connection in error is answered with a flush by ``qh_rel`` and takes no

@@ -1190,24 +1190,15 @@ up meanwhile. They must not wait, because the peer's retry timer would run out o
 have arrived. Its retry timer keeps running while packets are unacknowledged, so a path that
 stays down through the retry limit ends the connection with status 2, as in any other loss.
 
-The pinned connections of one path number share a bound on the 16 packet slots of the
-transmitter, whether their path is up or down. A new packet of theirs is admitted only while
-fewer than 4 slots hold or are promised to packets of that path number, and a resend is placed
-only while fewer than 6 do, so they never hold more than 6 slots. With four paths of one link, a
-path that goes down therefore leaves at least 10 slots to the other paths and to sprayed
-connections. The bound counts path numbers, not paths, so under two paths of two links a path
-that goes down can keep up to 12 slots. Response packets are not counted.
-
 While its path is down, a pinned connection holds no more than this in the transmitter:
 
 * the message entries of the work items handed to the transmitter before the hold began. WQEs
   that were read from the send queue but not yet handed on are read again once the path is up.
-* the packet slots of packets admitted before the path went down, within the bound above. Its
-  other packets are not admitted until the path is up.
-* at most two resends in packet slots, never two of one PSN, and none once its path number has
-  6 slots. A further resend is dropped and left to the timer, which resends ``una`` at every
-  deadline while it is unacknowledged, so every lost packet is still resent once the path is
-  back.
+* the packet slots of packets admitted before the path went down. Its other packets are not
+  admitted until the path is up.
+* at most two resends in packet slots, never two of one PSN. A further resend is dropped and
+  left to the timer, which resends ``una`` at every deadline while it is unacknowledged, so every
+  lost packet is still resent once the path is back.
 
 Striping
 ^^^^^^^^

@@ -869,33 +869,6 @@ module qh_tx_chk
   c_quiet_kill :
   cover property (@(posedge clk) disable iff (!rst_n) kill_quiet);
 
-  // Slots of each pinned path number, new packets and resends, counted from the slot table
-  logic [N_PATHS-1:0][SLOT_W:0] pinned_held;
-  logic [N_PATHS-1:0] pinned_down_now;
-
-  always_comb begin
-    for (int p = 0; p < N_PATHS; p++) begin
-      pinned_held[p] = '0;
-      for (int i = 0; i < SLOTS; i++) begin
-        if (!slot_free[i] && !pkt_table[i].sprayed && !pkt_table[i].response &&
-            (pkt_table[i].path == PATH_W'(p))) begin
-          pinned_held[p] = pinned_held[p] + 1'b1;
-        end
-      end
-      pinned_down_now[p] = !path_up[pinned_path(PATH_W'(p), width_log2)];
-    end
-  end
-
-  for (genvar p = 0; p < N_PATHS; p++) begin : g_pinned_slots
-    a_pinned_slots :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     pinned_held[p] <= (SLOT_W + 1)'(PINNED_SLOTS));
-
-    c_pinned_slots_down :
-    cover property (@(posedge clk) disable iff (!rst_n)
-                    pinned_down_now[p] && (pinned_held[p] >= (SLOT_W + 1)'(PINNED_NEW_SLOTS)));
-  end
-
 endmodule
 
 bind qh_tx qh_tx_chk u_tx_chk (

@@ -160,15 +160,6 @@ module qh_tx
   logic [SLOTS-1:0][PACE_W-1:0] slot_gap;
   logic [SLOTS-1:0][PSN_W-1:0] slot_psn;
   logic [SLOTS-1:0] slot_resend;
-  logic [SLOTS-1:0] slot_used;
-  logic [SLOTS-1:0] slot_pinned;
-  logic [SLOTS-1:0][PATH_W-1:0] slot_path;
-  logic [N_PATHS-1:0] pinned_room;
-  // Only the checker reads the counts
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [N_PATHS-1:0][SLOT_W:0] pinned_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic slot_spare;
   logic release_valid;
   logic [SLOT_W-1:0] release_slot;
   logic kill_gnt;
@@ -283,10 +274,6 @@ module qh_tx
       .slot_idx        (slot_idx),
       .slot_unclaimed  (slot_unclaimed),
       .pinned_up       (pinned_up),
-      .slot_pinned     (slot_pinned),
-      .slot_path       (slot_path),
-      .pinned_room     (pinned_room),
-      .pinned_count    (pinned_count),
       .kill_valid      (kill_valid),
       .kill_idx        (kill_idx),
       .kill_first_psn  (kill_first_psn),
@@ -333,7 +320,6 @@ module qh_tx
       .slot_idx        (slot_idx),
       .slot_psn        (slot_psn),
       .pinned_up       (pinned_up),
-      .pinned_room     (pinned_room),
       .err_req         (rtx_err_req),
       .err_gnt         (rtx_err_gnt),
       .err_idx         (rtx_err_idx),
@@ -342,13 +328,12 @@ module qh_tx
   );
 
   // A resend takes a free slot that no admission request has been promised, in a cycle with no
-  // admitted packet to fill, and a pinned one also needs room on its path number
-  assign slot_spare = !kill_valid && !seg_emit_valid &&
+  // admitted packet to fill
+  assign rtx_slot_ok = !kill_valid && !seg_emit_valid &&
       (slot_free_count > (SLOT_W + 1)'(slots_promised));
-  assign rtx_slot_ok = slot_spare && (rtx_emit_pkt.sprayed || pinned_room[rtx_emit_pkt.path]);
 
   // A response job takes a slot on the same terms, in a cycle with no resend to fill
-  assign rsp_slot_ok = slot_spare && !rtx_emit_valid;
+  assign rsp_slot_ok = rtx_slot_ok && !rtx_emit_valid;
 
   qh_tx_rsp u_rsp (
       .clk           (clk),
@@ -451,19 +436,16 @@ module qh_tx
       .slot_ready      (slot_ready),
       .copy_busy       (copy_busy),
       .slot_live       (slot_live),
-      .slot_unclaimed  (slot_unclaimed),
-      .slot_used       (slot_used)
+      .slot_unclaimed  (slot_unclaimed)
   );
 
-  // Slot fields
+  // Pacing
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_idx[s] = pkt_table[s].idx;
       slot_gap[s] = pkt_table[s].pace_gap;
       slot_psn[s] = pkt_table[s].psn;
       slot_resend[s] = pkt_table[s].retrans && !pkt_table[s].response;
-      slot_pinned[s] = slot_used[s] && !pkt_table[s].sprayed && !pkt_table[s].response;
-      slot_path[s] = pkt_table[s].path;
     end
   end
 

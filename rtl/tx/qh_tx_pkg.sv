@@ -43,12 +43,6 @@ package qh_tx_pkg;
   // Resends a pinned connection may keep in slots while its path is down
   localparam int unsigned PINNED_RESENDS = 2;
 
-  // Slots held by or promised to packets of the connections pinned to one path number. New
-  // packets are admitted below the first figure and resends placed below the second, so a path
-  // that goes down keeps at most PINNED_SLOTS slots from the others.
-  localparam int unsigned PINNED_NEW_SLOTS = 4;
-  localparam int unsigned PINNED_SLOTS = 6;
-
   // Work items held back by a fence
   localparam int unsigned FENCE_DEPTH = 4;
   localparam int unsigned FENCE_W = 2;

@@ -49,7 +49,6 @@ module qh_tx_rtx
     input logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx,
     input logic [SLOTS-1:0][    PSN_W-1:0] slot_psn,
     input logic [N_PATHS-1:0]              pinned_up,
-    input logic [N_PATHS-1:0]              pinned_room,
 
     // A resend that cannot be rebuilt completes its message with an error
     output logic                           err_req,
@@ -246,14 +245,12 @@ module qh_tx_rtx
   end
 
   // A pinned connection whose path is down keeps at most two resends in slots, and never two of
-  // one PSN, so that its timer does not fill the slot table while the path stays down. Nor does
-  // it wait for room on its path number then, which only a launch could make. A resend dropped
-  // here is reported done, and the timer sends it again later if it is still open.
+  // one PSN, so that its timer does not fill the slot table while the path stays down. A resend
+  // dropped here is reported done, and the timer sends it again later if it is still open.
   logic stranded;
   logic [SLOTS-1:0] waiting;
   logic [SLOTS-1:0] waiting_psn;
   logic drop;
-  logic late_drop;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -263,10 +260,7 @@ module qh_tx_rtx
   end
 
   assign stranded = !note.sprayed && !pinned_up[note.path];
-  assign drop = stranded && ((waiting_psn != '0) || ($countones(waiting) >= PINNED_RESENDS) ||
-                             !pinned_room[note.path]);
-  assign late_drop = (state == RTX_EMIT) && !emit_pkt.sprayed && !pinned_up[emit_pkt.path] &&
-      !pinned_room[emit_pkt.path] && !slot_ok;
+  assign drop = stranded && ((waiting_psn != '0) || ($countones(waiting) >= PINNED_RESENDS));
 
   assign rtx_ready = (state == RTX_IDLE) && running && rst_n;
   assign wqe_ar_valid = (state == RTX_READ);
@@ -288,10 +282,7 @@ module qh_tx_rtx
         RTX_READ: if (wqe_ar_ready) state <= RTX_WAIT;
         RTX_WAIT: if (wqe_r_valid) state <= wqe_r_err ? RTX_ERROR : RTX_BUILD;
         RTX_BUILD: state <= rebuild_ok ? RTX_EMIT : RTX_ERROR;
-        RTX_EMIT: begin
-          if (slot_ok) state <= emit_pkt.is_inline ? RTX_HOLD : RTX_IDLE;
-          else if (late_drop) state <= RTX_IDLE;
-        end
+        RTX_EMIT: if (slot_ok) state <= emit_pkt.is_inline ? RTX_HOLD : RTX_IDLE;
         RTX_HOLD: if (!slot_fetching[hold_slot]) state <= RTX_IDLE;
         RTX_ERROR: if (err_gnt) state <= RTX_IDLE;
         default: state <= RTX_IDLE;
@@ -305,7 +296,7 @@ module qh_tx_rtx
   logic leaving;
 
   assign leaving = ((state == RTX_LOOKUP) && ((note.conn != conn) || drop)) ||
-      ((state == RTX_EMIT) && slot_ok && !emit_pkt.is_inline) || late_drop ||
+      ((state == RTX_EMIT) && slot_ok && !emit_pkt.is_inline) ||
       ((state == RTX_HOLD) && !slot_fetching[hold_slot]) || ((state == RTX_ERROR) && err_gnt);
 
   always_ff @(posedge clk) begin

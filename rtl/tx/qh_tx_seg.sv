@@ -62,12 +62,6 @@ module qh_tx_seg
     // Whether the path of a connection pinned to path p is up, by p
     input logic [N_PATHS-1:0] pinned_up,
 
-    // Slots holding packets of pinned connections, and the room left for resends by path number
-    input  logic [  SLOTS-1:0]             slot_pinned,
-    input  logic [  SLOTS-1:0][PATH_W-1:0] slot_path,
-    output logic [N_PATHS-1:0]             pinned_room,
-    output logic [N_PATHS-1:0][  SLOT_W:0] pinned_count,
-
     // Message kill from the error path
     input  logic                 kill_valid,
     input  logic [CTX_IDX_W-1:0] kill_idx,
@@ -221,31 +215,6 @@ module qh_tx_seg
     end
   end
 
-  // A pinned connection loads no new packet while four slots hold or are promised to packets of
-  // its path number, so that a path going down keeps only those few from the other paths. The
-  // count takes in the requests still in flight.
-  logic [MSGS-1:0] pin_wait;
-
-  always_comb begin
-    for (int p = 0; p < N_PATHS; p++) begin
-      pinned_count[p] = '0;
-      for (int s = 0; s < SLOTS; s++) begin
-        pinned_count[p] = pinned_count[p] +
-            (SLOT_W + 1)'(slot_pinned[s] && (slot_path[s] == PATH_W'(p)));
-      end
-      for (int e = 0; e < MSGS; e++) begin
-        if (!msg[e].sprayed && (msg[e].path == PATH_W'(p))) begin
-          pinned_count[p] = pinned_count[p] + (SLOT_W + 1)'(inflight[e]);
-        end
-      end
-      pinned_room[p] = (pinned_count[p] < (SLOT_W + 1)'(PINNED_SLOTS));
-    end
-    for (int e = 0; e < MSGS; e++) begin
-      pin_wait[e] = !msg[e].sprayed &&
-          (pinned_count[msg[e].path] >= (SLOT_W + 1)'(PINNED_NEW_SLOTS));
-    end
-  end
-
   // Messages of one connection start and load their packets in work order. A message starts only
   // once every earlier message of its connection has left the intake, so that the packets of a
   // later message are always younger in the slot table than those of an earlier one. A message of
@@ -268,8 +237,7 @@ module qh_tx_seg
       start_vec[e] = (state[e] == M_START) && ((same_conn[e] & ~free_vec) == '0) &&
           !claim_wait[e] && (!in_fence[e] || probe_flag[e]);
       walk_vec[e] = open_vec[e] && (next_left[e] != '0) && (gap[e] == '0) &&
-          ((same_conn[e] & loading_vec) == '0) && !paced_wait[e] && !path_wait[e] &&
-          !pin_wait[e];
+          ((same_conn[e] & loading_vec) == '0) && !paced_wait[e] && !path_wait[e];
     end
   end
 
@@ -417,8 +385,7 @@ module qh_tx_seg
 
   assign direct_ok = msg_resp_valid && msg_resp_ok && !msg_resp_flush &&
       !msg[msg_entry].invalid && !cancel[msg_entry] && (msg[msg_entry].pace_gap == '0) && (gap[msg_entry] == '0) &&
-      !path_wait[msg_entry] && !pin_wait[msg_entry] &&
-      ((same_conn[msg_entry] & loading_vec) == '0) && !(|walk_vec);
+      !path_wait[msg_entry] && ((same_conn[msg_entry] & loading_vec) == '0) && !(|walk_vec);
 
   assign walk_pick = oldest_msg(walk_vec, older);
   assign walk_entry = msg_index(walk_pick);

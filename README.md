@@ -85,8 +85,7 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   pinned connection sends on its path modulo the number of paths of the grouping in use. While
   that path is down it is held at the scheduler, also across an eviction of its context, gives
   back the WQEs read but not yet handed to the transmitter, and keeps at most two resends in packet
-  slots. The pinned connections of one path number hold at most six of the 16 packet slots,
-  whether their path is up or down, and new packets of theirs take a slot only below four.
+  slots.
 - Sends into 64 receive rings from any number of senders. A send takes the next slot of its
   ring from a free list that software refills in any order, and the block reads four slot numbers
   of each ring ahead, with a stream that reads the free list of one busy ring a 64-byte line at a
