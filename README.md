@@ -44,7 +44,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   packets that hold all of their chunks never wait behind those of the packet still claiming.
   Frames carry CRC-32 (zlib polynomial, congestion mark taken as zero).
 - Four links grouped by `LINK_MODE` into four paths of one link, two of two or one of four, with
-  byte striping and lane deskew on paths of several links. A grouping change takes effect through
+  byte striping and lane deskew on paths of several links. Every lane keeps its own credit and
+  buffer for its share of a striped frame, and the receiver takes a word of up to `W` flits a
+  cycle from a path. A grouping change takes effect through
   markers while traffic drains, and each marker carries its link number modulo the new width as
   its lane. Senders start new path chains after it, and a receiver holds its chain checks until
   the frames queued at its own switch have left their buffers. Sprayed
@@ -166,7 +168,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Target | Required | Measured | Where |
 |---|---|---|---|
 | Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 193.3, 190.6, 191.3, 190.4 and 192.5 Gb/s on five seeds with page-aligned writes of one packet, and 188.5 Gb/s with 64 KB writes from random source offsets (a miss) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
-| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.4 Gb/s against 190.8 Gb/s (26.4 %), and 100.0 Gb/s against 189.0 Gb/s (52.9 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
+| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.1 Gb/s against 191.2 Gb/s (26.2 %), and 99.9 Gb/s against 188.4 Gb/s (53.0 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 191.3 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 38 resent for 34 lost (30 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
@@ -224,9 +226,13 @@ The last column names the commit each row was measured on:
 
 - 0f1746e, `make synth` with `SYN_JOBS=2`. Ten of its netlists were timed again with the
   `syn/timing.tcl` that adds the hold repair ("timed again"), and their setup slacks came out the
-  same in both timings. The qh_tx row is that run's own timing, without the hold repair.
+  same in both timings.
 - 6a5f0de, the qh_rel pick change (completions and hold passes skip the cycle after one of their
   own) with the hold repair, `make synth-rel SYN_LIMIT=3600`.
+- b00206a, the qh_tx change (registered `cfg` fields, pinned path up state and free slot count,
+  translation picks ahead of the ready of qh_tpt) on 2af73a8, `make synth-tx SYN_LIMIT=3600`.
+  The qh_tx changes merged after 2af73a8 (the two payload read queues of qh_tx_fetch and the
+  slot table changes with them) were not synthesized.
 
 Cells and flops are the synthesis counts, which leave out the buffers of `repair_design` and
 the hold repair.
@@ -236,7 +242,7 @@ the hold repair.
 | qh_host | 80,045 | 13,100 | | 0 | 0 | +342 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_ctx | 96,943 | 9,584 | 3 x 128x64 | 24,576 | 0 | +814 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_sq | 228,660 | 35,334 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | 1,346 | +669 ps | 0 ps | 0 | 0f1746e, timed again |
-| qh_tx | 373,446 | 57,687 | 224 x 32x46, 2 x 64x64 | 337,920 | | -193 ps | -2 ps | 691 setup, 10,238 hold | 0f1746e |
+| qh_tx | 373,313 | 57,605 | 224 x 32x46, 2 x 64x64 | 337,920 | 10,238 | +54 ps | 0 ps | 0 | b00206a |
 | qh_link | 145,383 | 28,769 | 64 x 128x64 | 524,288 | 4,096 | +46 ps | +1 ps | 0 | 0f1746e, timed again |
 | qh_rx | 130,608 | 20,777 | | 0 | 0 | +700 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_tpt | 125,998 | 22,912 | 7 x 32x46 | 10,304 | 282 | +850 ps | +2 ps | 0 | 0f1746e, timed again |
@@ -247,16 +253,14 @@ the hold repair.
 | qh_resp | 161,457 | 19,499 | 13 x 32x46, 1 x 64x64 | 23,232 | 482 | +303 ps | +8 ps | 0 | 0f1746e, timed again |
 
 The macro bits add up to 1,572,416, 448 under the 1,572,864-bit limit, and the units hold
-1,973,162 cells and 300,249 flops in all.
+1,973,029 cells and 300,167 flops in all.
 
-Outside qh_tx the least setup slack is the +46 ps of qh_link from `path.req_vc` to
-`path.gnt_path[0]`, a port-to-port path that the two 750 ps budgets leave 1,000 ps. qh_reseq has
-+47 ps into `u_ack.final_more_valid`, qh_place +125 ps from the `regs.addr` input to the read
-address of a ring line (`u_ring.rd.ar_addr`), and qh_rel +160 ps from the `cfg` input to the
-insert FIFO of its timer wheel. In qh_tx every failing path starts at an input port, `cfg` (its
-`max_payload_log2` field, 8 endpoints) or `path.width_log2` (683 endpoints). The ten worst end at
-the inline window release (`inl.release_window`) and the admission request register of the
-segmenter (`u_seg.u_admit.adm_req`).
+The least setup slack is the +46 ps of qh_link from `path.req_vc` to `path.gnt_path[0]`, a
+port-to-port path that the two 750 ps budgets leave 1,000 ps. qh_reseq has +47 ps into
+`u_ack.final_more_valid`, qh_tx +54 ps from the state of its slot table to `rsp.job_ready`,
+qh_place +125 ps from the `regs.addr` input to the read address of a ring line
+(`u_ring.rd.ar_addr`), and qh_rel +160 ps from the `cfg` input to the insert FIFO of its timer
+wheel.
 
 ### Timing constraints
 
@@ -285,7 +289,7 @@ setup or hold in any unit.
 | qh_host | +539 ps | to `wr_resp.aw_ready` | +42 ps |
 | qh_ctx | +1,431 ps | to `u_pins.long_pins` | +42 ps |
 | qh_sq | +1,391 ps | to `u_entries.entry_debt` | +56 ps |
-| qh_tx | +669 ps | to `work.ready` | +42 ps |
+| qh_tx | +592 ps | to `work.ready` | +42 ps |
 | qh_link | +763 ps | to `link_tx_valid[0]` | +42 ps |
 | qh_rx | +1,182 ps | to `slot_phase` | +89 ps |
 | qh_tpt | +850 ps | to `rx_req.req_ready` | +42 ps |
@@ -364,12 +368,14 @@ Targets and timing:
   cycle under the 30-cycle target.
 - The qh_sq group stage writes its group on every hit, so an entry that a doorbell or promotion
   left unchanged is still marked dirty and written back when it is evicted.
-- Synthesis: qh_tx misses setup at WC by 193 ps on 691 endpoints on main (0f1746e), every
-  failing path starting at the `cfg` or `path.width_log2` input port (see Synthesis). Its
-  netlist was not timed with the hold repair, and it missed hold by 2 ps on 10,238 macro pin
-  endpoints without it.
+- Synthesis: the qh_tx and qh_sq changes merged after the measured trees (the two payload read
+  queues of qh_tx_fetch, the held-connection write-back of qh_sq) were not synthesized.
 - The two bypasses of the qh_tx intake (admission from the message answer, chunk claim at fill)
   were not checked on the netlist.
+- With the qh_tx timing change (b00206a on 2af73a8) `inline_latency` seed 121 gives a worst of
+  30 cycles and a mean of 29.1, at the target with no cycle to spare, and `tx_throughput` seed 1
+  gives 185.6 Gb/s. The figures of the measured results table come from other trees, and 2af73a8
+  was not run without the change, so how much of the difference the change makes is not known.
 - The inverted read data of the wrappers shows a late use only in a run that takes the late path
   and whose outcome the inverse changes. Every RAM consumer was also read for the pattern, but
   that reading is no proof.
@@ -383,9 +389,9 @@ Targets and timing:
 - `make synth` synthesizes each unit as its own flat netlist. No netlist of the whole design was
   made, so paths between units are not timed.
 - Hold at the write pins of the register-file macros is met only through the buffers of the
-  hold repair (11,642 over eleven units), at ideal clocks and with 0 to 2 ps to spare (0 ps in
-  qh_sq and qh_reseq). No unit but qh_host_regs was placed and routed, so hold with a real clock
-  tree is not known.
+  hold repair (21,880 over the twelve units), at ideal clocks and with 0 to 2 ps to spare (0 ps
+  in qh_sq, qh_reseq and qh_tx). No unit but qh_host_regs was placed and routed, so hold with a
+  real clock tree is not known.
 - Gate-level: only the qh_host netlist was simulated, in the reset check and in one top-level
   test (`single_write` seed 1, `make gates`). It is the synthesized netlist at zero delay, not a
   routed one, and no other unit's netlist was run. The Verilator step of the build took about
@@ -405,17 +411,14 @@ Targets and timing:
   the macro models it instantiates 8 x 128x64, 88 x 32x46 and 1 x 64x64 (199,168 macro bits),
   while its netlist keeps 171,648. qh_reseq holds 258,048 data bits, of which its owed-NAK places
   are 31,232 and the builder's copy of the entry state 33,024.
-- Striped paths still take one flit a cycle from qh_tx and charge and fill the buffer of their
-  first link, against the specification's `W` flits a cycle and per-lane buffers: 50.4 Gb/s
-  against 190.8 Gb/s (26.4 %) in `throughput_striped` seed 99 and 100.0 Gb/s against 189.0 Gb/s
-  (52.9 %) in `throughput_2x2` seed 146. A per-lane trial (flit k of a frame charged to and
-  written into lane k mod W) passed `lane_skew` 151, `lane_padding` 152 and `throughput` 71, but
-  sent a lost NAK in `mode_cycle` 147 after the first switch to two-link paths, so it was not
-  merged. The word streams out of qh_tx, the CRC over `W` lanes and the deskew of `W` flits a
-  cycle are not built. Per-lane buffers are not built either. They need a base address per lane
-  for every frame and credit given back in write order on each lane, because after a grouping
-  change one lane buffer holds frames of two order queues, which are freed in any order
-  (microarchitecture, qh_link).
+- Striped paths still send one flit a cycle from qh_tx, against the specification's `W` flits a
+  cycle: 50.1 Gb/s against 191.2 Gb/s (26.2 %) in `throughput_striped` seed 99 and 99.9 Gb/s
+  against 188.4 Gb/s (53.0 %) in `throughput_2x2` seed 146. The word streams out of qh_tx, the
+  transmit CRC over `W` lanes and the credit flits of a wide path sent on all its lanes at once
+  are not built. Charging per lane, the per-lane buffers and the receive side's `W` flits a cycle
+  are built and pass `stripe_partner` seeds 511 to 518, where the switch sends a word a cycle.
+- The frame-record and lane-share lookups of qh_link_order sit on the buffer read path and on the
+  path from a free to the credit count, and have not been through synthesis on this tree.
 - One ring takes a send every 38.5 cycles against 4 (`ring_send_rate` seed 324). A fabric trace
   shows each sender launching a frame only every 50 to 100 cycles while it waits for
   acknowledgments, so the limit is on the sending side (read from the trace, not profiled).
@@ -459,17 +462,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   window of this seed. On seeds 412, 413 and 414 the lowest window is 16,527, 18,405 and 14,325
   with the two payload read queues and 16,200, 16,314 and 10,334 on main, so the low window moves
   with the timing of the run. It has not been traced.
-- `read_path_down` seed 410: after the 20,000-cycle outage of link 2, node 1 sends response PSN 0
-  of the 1 MB read again, although node 0 placed it before the outage, and node 0 places it a
-  second time (4,096 bytes reported written twice). On main the same test fails in the same way
-  on seeds 400, 401, 402, 404 and 405 and passes on 403 and 410. With the two payload read queues
-  of `qh_tx_fetch` the payload reads are issued in another order and link 2 goes down at cycle
-  4,517 instead of 4,016, which puts seed 410 on the failing side. Which unit sends or accepts
-  the duplicate has not been found.
-- `lane_credit_stall` 150, `lane_skew` 151 and `lane_padding` 152: a striped path still charges
-  and fills the buffer of its first link. `lane_credit_stall` also holds one lane's credit for
-  6,000 cycles, longer than `RETRY_TIMEOUT` (4,096), so the timer resends two packets there even
-  with per-lane credit.
 - `link_down_pinned` seed 408: the switch port of link 1 of node 0 restarts and withholds its
   credit for 20,000 cycles, while the other connections write from a 4 MB source at random
   offsets. Most of node 0's packets then miss the 256-entry TLB (903 of 1,202 in a traced run), so
@@ -478,12 +470,14 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   entries (conn 1112 keeps 4 of the 8 for the whole outage), and the other connections fall to
   12,917 bytes per 1,000 cycles with a lowest window of 7,666, against the test's 90 % and 50 %.
   The same test with a 1 MB source (`+src_kb=1024`, seeds 412 and 413) passes.
-- `stripe_partner` seeds 511 to 518: against a switch that charges every flit to its own link
-  and sends a word of `W` flits a cycle, `a_deskew_no_overflow` fires on one of links 1 to 3
-  between cycles 1,860 and 2,280, on two paths of two links and on one path of four, with the
-  lanes in step or skewed by up to 16 cycles. The grouping change, init and credit balance
-  phases after it are not reached on this tree. With one-link paths (`+stripe_width=0`, not a
-  listed run) the same partner passes the credit balance, also after an init.
+- `stripe_rx_rate` seeds 521 to 524: from a backlog of 81 to 103 frames sent a word a cycle,
+  node 1 places 134.5 and 120.1 Gb/s on two paths of two links (seeds 521 and 522) and 103.5 and
+  100.7 Gb/s on one path of four (523 and 524), against the 190 Gb/s floor. No deskew FIFO
+  overflows. Where the placement rate is lost has not been traced. With four one-link
+  paths (`+stripe_width=0`, not a listed run, seed 521) the same measurement gives 179.1 Gb/s
+  (55.97 bytes a cycle) from 103 held frames, against the 190 Gb/s floor and the 202.4 Gb/s
+  that four links carry in unpadded 259-flit frames, so the receive side falls short of the
+  floor at full offered rate even without striping.
 - Unit testbench reseq seed 46: the mark given on path 2 of conn 0145 (entry 20) at cycle 42,582,
   in the phase with `ack_timer` 60, arms the entry's timer in the cycle after, but the timer never
   fires and no acknowledgment of that connection goes out before the testbench's limit at
@@ -585,20 +579,26 @@ Other weaknesses:
 - A send waiting for its slot number in qh_place holds every placement command behind it, and
   when a third busy ring has to take a stream, that wait is one host round trip.
 - A frame whose start-of-frame mark is lost on the wire keeps its 35-credit floor charged until
-  the next init, and a peer that breaks the credit floor leaks credit until the next init.
+  the next init, and a peer that breaks the credit floor leaks credit until the next init. A peer
+  that breaks the floor far enough to fill a buffer's 16-frame order queue makes qh_rx merge
+  frames into one dropped entry, and the frame records of qh_link_order then no longer match the
+  frees of that buffer, so its reads and credit stay wrong until reset (found by reasoning, not
+  seen in a test).
+- A data flit dropped on a full lane buffer of a striped path leaves a hole in its frame. The
+  frame fails its CRC, but qh_rx skips the flits of that word after the hole, so the frame's free
+  no longer matches what each lane holds and the credit of those lanes drifts (found by
+  reasoning, not seen in a test). A correct peer never fills a buffer.
 - A packet lost just before a switch of the receiver's grouping, whose chained successor is
   checked during the chain hold that follows, is left to the sender's timer. How long the holds
   of `mode_cycle` last was not measured.
 - An init empties the deskew FIFOs of a striped receive grouping of the flits that arrived before
   it. With skew between the links, a one-link frame that a restarted peer sends on another link
   and that arrives ahead of its init loses its first flits there and is left to the sender's
-  timer. Flits of the old grouping that arrive after the init on a link other than the first of
-  their path are orphans on that link. When the last frame that link took on its own was 35 flits
-  or longer, each of them returns a credit on that link which the peer charged to the first link
-  (both found by reasoning, not seen in a test).
-- A frame cut short by an init stays open in its order queue of `qh_rx` until the next frame on
-  its link and VC closes it, and a chain hold that counted it lasts as long. Losses in that time
-  are left to the sender's timer (found by reasoning, not seen in a test).
+  timer (found by reasoning, not seen in a test).
+- A frame cut short by an init on a one-link path stays open in its order queue of `qh_rx` until
+  the next frame on its link and VC closes it, and a chain hold that counted it lasts as long.
+  Losses in that time are left to the sender's timer (found by reasoning, not seen in a test). On
+  a striped grouping the init ends the open frames at once.
 - A refused PSN keeps a refused mark, so a lost resend of it is recovered only by the timer. A
   record of a busy refusal expires after 12,288 to 16,384 cycles.
 - Paced connections beyond eight wait for a pace entry.
@@ -608,6 +608,13 @@ Other weaknesses:
   response entry whose first copy has not started could be resent ahead of that first copy if the
   first copies of two entries of one connection started out of PSN order (found by reasoning, not
   seen in a test).
+- Response packets that the responder picked before its retry limit are not withdrawn when it
+  drops the responses of the connection. Those in its job FIFO and in qh_tx slots still leave once
+  their path is back, stale timer resends among them, and the responder's context stays pinned
+  until they have. The requester drops them while its connection is in error. In `read_path_down`
+  seed 410, traced with `+fabric_trace` and a probe on qh_resp, node 1 reaches its retry limit
+  while link 2 is down and, once the link is back, still sends response PSNs 9 to 28 and a timer
+  resend of PSN 0, which node 0 had acknowledged before the outage.
 - A read whose responses wait for a path that is down keeps the requester's retry timer running,
   so a path that stays down through the retry limit fails the read with status 2, as the
   specification says for any loss (`read_path_down` seed 410).
