@@ -456,20 +456,13 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 - `ring_send_rate` seed 324: the target above.
 - `throughput_striped` seed 99 and `throughput_2x2` seed 146: the striped paths above.
-- `pinned_resend_down` seed 411: one window of 1,000 cycles during the outage places 9,216 bytes
-  for the other connections, under half of the 20,310 placed per window before it (the test asks
-  for at least half). The mean during the outage is 23,200. main places at least 13,253 in every
-  window of this seed. On seeds 412, 413 and 414 the lowest window is 16,527, 18,405 and 14,325
-  with the two payload read queues and 16,200, 16,314 and 10,334 on main, so the low window moves
-  with the timing of the run. It has not been traced.
-- `link_down_pinned` seed 408: the switch port of link 1 of node 0 restarts and withholds its
-  credit for 20,000 cycles, while the other connections write from a 4 MB source at random
-  offsets. Most of node 0's packets then miss the 256-entry TLB (903 of 1,202 in a traced run), so
-  the four page-list walks hold the sender below the 20,000 bytes offered per 1,000 cycles before
-  the outage. During it, work items of a held connection fetched before the hold keep intake
-  entries (conn 1112 keeps 4 of the 8 for the whole outage), and the other connections fall to
-  12,917 bytes per 1,000 cycles with a lowest window of 7,666, against the test's 90 % and 50 %.
-  The same test with a 1 MB source (`+src_kb=1024`, seeds 412 and 413) passes.
+- `pinned_resend_down` seed 411: the window of 1,000 cycles that ends at cycle 46,277, the last
+  full one of the outage of link 2, places 8,197 bytes for the other connections, under half of
+  the 19,989 placed per window before it. The mean during the outage is 23,499. Seed 413 passes
+  on this tree (lowest window 12,294). On the tree at 1a3057c seeds 411, 413 and 415 passed
+  (lowest 15,970, 14,476 and 12,908). The probe run described under the other weaknesses found
+  conn 1170 holding only its two resends during the outage there, so the low window is not its
+  slots, and what causes it has not been traced.
 - `stripe_rx_rate` seeds 521 to 524: from a backlog of 81 to 103 frames sent a word a cycle,
   node 1 places 134.5 and 120.1 Gb/s on two paths of two links (seeds 521 and 522) and 103.5 and
   100.7 Gb/s on one path of four (523 and 524), against the 190 Gb/s floor. No deskew FIFO
@@ -520,19 +513,29 @@ Other weaknesses:
   fills it. Only the WQEs still in the prefetch buffer of qh_sq are given back. A bound of two
   entries would need the intake to give items back to qh_sq as well, which is not built. There is
   also no total limit on resends that wait in slots for paths that are down, beyond two per
-  connection. With the 4 MB source of `link_down_pinned` seed 408 (link 1 down),
-  conn 1112 kept 4 of the 8 entries through the outage and the other connections fell from
-  15,821 to 12,917 bytes per 1,000 cycles (lowest window 7,666). Without the give-back the held
-  connections took every entry and the rate fell to 1,428 (lowest window 0).
+  connection. A probe bound into qh_tx in a scratch build of an earlier tree (1a3057c, not part
+  of this tree) counted slots and intake entries per 1,000 cycles. In `link_down_pinned` seed
+  408, conn 1112 kept no intake entry and one slot (a resend) through the outage, while the
+  slot table and the intake stayed full of the other connections' packets. In
+  `pinned_resend_down` seed 411, conn 1170 kept only its two resends through the outage.
+- Nothing bounds the slots that the pinned connections of one path take while that path is up.
+  In the probe run of `pinned_resend_down` seed 411 above, the 48 KB write of conn 1170 held up
+  to 12 of the 16 slots (10.8 on average in one window) with every intake entry taken, between
+  its post and the outage. A bound of four slots per pinned path number for new packets, and
+  one of six, each made `link_down_pinned` seed 408 fail on that tree, by its rate before or
+  during the outage, and the bound of six also made `pacing` seed 112 fail, so it is not in this
+  tree.
 - A held pinned connection with WQEs left whose context is evicted is written back pending and
   promoted again, which reads its record once more, lists it and removes it at its first visit.
   While its path stays down under eviction pressure in its cache set, every eviction of it costs
   one more record read and writeback and one promotion.
 - Translation limits a sender whose payload misses the TLB to about four packets per host read
   latency. In `link_down_pinned` seed 408 with a 4 MB source region at random offsets, 903 of
-  node 0's 1,202 packets missed, and the other connections placed 15,821 of the 20,000 bytes
-  offered per 1,000 cycles before the outage, with the slot table full and every intake entry
-  waiting for a slot. Seeds 412 and 413 read from a 1 MB source, which the TLB holds whole.
+  node 0's 1,202 packets missed in a traced run, and on this tree the other connections place
+  16,179 of the 20,000 bytes offered per 1,000 cycles before the outage, just above the test's
+  80 %. The probe run on 1a3057c found the slot table and the intake full before the outage.
+  Seeds 409 and 410, which are not listed, fail that check there (14,955 and 15,397). Seeds 412
+  and 413 read from a 1 MB source, which the TLB holds whole.
 - Timer resends of connections that fall due in one wheel slot issue their WQE reads one host
   read apart. With host latency 200 (`timer_bound` seed 114), the read of a resend alone comes
   69 to 128 cycles after `RETRY_TIMEOUT` from the first flit of the lost packet, while the second
