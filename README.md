@@ -167,13 +167,13 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 193.3, 190.6, 191.3, 190.4 and 192.5 Gb/s on five seeds with page-aligned writes of one packet, and 188.5 Gb/s with 64 KB writes from random source offsets (a miss) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
-| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.1 Gb/s against 191.2 Gb/s (26.2 %), and 99.9 Gb/s against 188.4 Gb/s (53.0 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
-| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 191.3 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
-| Packets resent over packets lost | at most 2 | 38 resent for 34 lost (30 dropped, 4 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
-| Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
-| Sends into one ring from many senders | one every 4 cycles | one every 38.5 cycles | `make test`, test `ring_send_rate` seed 324 |
-| Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.4 % of branches for the design, every unit at 98.6 % or more of its lines and 94.9 % or more of its branches (qh_cq the lowest), with each unit testbench merged into its unit's instance. 64 of 64 cover points hit | `make coverage` after `make test` |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.5, 190.1, 191.5, 192.6 and 193.0 Gb/s on seeds 71 to 75 with page-aligned writes of one packet, and 186.9 Gb/s with 64 KB writes from random source offsets (a miss) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
+| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.2 Gb/s against 193.8 Gb/s (25.9 %), and 100.5 Gb/s against 194.9 Gb/s (51.5 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
+| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 195.4 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
+| Packets resent over packets lost | at most 2 | 49 resent for 45 lost (42 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
+| Inline send, doorbell to first flit, context hit | 30 cycles | worst 30 cycles, mean 29.1, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
+| Sends into one ring from many senders | one every 4 cycles | one every 49.6 cycles | `make test`, test `ring_send_rate` seed 324 |
+| Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.5 % of branches for the design, every unit at 98.6 % or more of its lines and 94.9 % or more of its branches (qh_cq the lowest), with each unit testbench merged into its unit's instance. 69 of 69 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). The unit netlists hold 1,572,416 macro bits, 448 under the limit (see Synthesis) | the elaboration step of `make synth`, and its unit runs for the macro bits |
 | Gate-level run of the synthesized netlist | passes one top-level test and leaves reset from X with every control output known | the qh_host netlist passes `single_write` seed 1 in place of the unit, and from X in Icarus every valid, ready, `cfg` and `tpt_flush` is known in each of the 8 cycles after reset. No other unit's netlist was run (see Gate-level checks) | `make gates` |
 | Place and route at 2.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met by qh_host_regs alone (11,253 cells): 0 unrouted nets, 0 DRC violations, setup +684 ps and hold +22 ps at WC, setup +857 ps and hold +21 ps at BC. No unit was laid out whole (see Place and route) | `make pnr` |
@@ -419,7 +419,7 @@ Targets and timing:
   are built and pass `stripe_partner` seeds 511 to 518, where the switch sends a word a cycle.
 - The frame-record and lane-share lookups of qh_link_order sit on the buffer read path and on the
   path from a free to the credit count, and have not been through synthesis on this tree.
-- One ring takes a send every 38.5 cycles against 4 (`ring_send_rate` seed 324). A fabric trace
+- One ring takes a send every 49.6 cycles against 4 (`ring_send_rate` seed 324). A fabric trace
   shows each sender launching a frame only every 50 to 100 cycles while it waits for
   acknowledgments, so the limit is on the sending side (read from the trace, not profiled).
 - Coverage: NAK reason 4 is never sent, because no receive check calls for it, so its cover point
@@ -454,6 +454,15 @@ Targets and timing:
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
+- `init_groupings` seeds 154 and 158: after an init of the switch ports of link 0 under two
+  paths of two links (154) or four one-link paths (158), node 1 NAKs a packet as lost that the
+  fabric did not lose (conn 1430 at cycle 2,523 and conn 1442 at 2,719), and in 158 counts one
+  frame dropped for framing. Seed 154 failed the same way before the per-lane link change was
+  merged. Not traced yet.
+- `stripe_partner` seed 518: after an init under two paths of two links against the per-lane
+  switch, links 1 to 3 of node 1 advertise 511 credits on VC 0 while the buffer holds 512, so one
+  credit per lane is lost at the init, and it stays lost once back on one-link paths. Not traced
+  yet.
 - `ring_send_rate` seed 324: the target above.
 - `throughput_striped` seed 99 and `throughput_2x2` seed 146: the striped paths above.
 - `pinned_resend_down` seed 411: the window of 1,000 cycles that ends at cycle 46,277, the last
