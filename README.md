@@ -421,7 +421,8 @@ Targets and timing:
   path from a free to the credit count, and have not been through synthesis on this tree.
 - One ring takes a send every 49.6 cycles against 4 (`ring_send_rate` seed 324). A fabric trace
   shows each sender launching a frame only every 50 to 100 cycles while it waits for
-  acknowledgments, so the limit is on the sending side (read from the trace, not profiled).
+  acknowledgments, so the limit is on the sending side (read from a trace of an earlier tree, at
+  38.5 cycles, not profiled).
 - Coverage: NAK reason 4 is never sent, because no receive check calls for it, so its cover point
   is an assertion (`a_no_nak_invalid`).
 - Formal: `formal/resp` is bounded to depth 12 at 4 entries and 2 slots, where an atomic gets only
