@@ -856,23 +856,33 @@ write them, and frees and reads look them up, in the same cycle.
 first lane takes the valid lanes in order, up to four flits a cycle. It runs the CRC over them as
 a chain of four 128-bit steps and takes the header and operands by their place in the frame, so a
 word can bring the start, the header, both operands and the end of a short frame at once. An init
-that empties the deskew FIFOs of a striped grouping also raises ``cut`` on every lane, and the
-frames open there end as if cut by the next start of frame.
+under a striped grouping also raises ``cut`` on every lane, and the frames open there end as if
+cut by the next start of frame.
 
 A grouping change runs through a small state machine. RUN moves to DRAIN once the target width
 differs and all links have been up for 32 cycles. DRAIN blocks grants and waits for every path to
 be idle. MARK queues one marker per port and switches the grouping when the last one has left.
 The 32-cycle wait is there because a peer that was pending can still have a repeated init in
 flight on one lane, and the skew could let it overtake a marker on another lane. An init from
-the peer would empty the deskew FIFOs, so a marker must never be in one at that point.
+the peer drops every marker queued in the deskew FIFOs, so a marker must never be in one at that
+point.
 
-An init decoded on any link while the receive grouping is striped empties all four deskew FIFOs
-in that cycle. A flit that arrives on another link in the same cycle goes into its emptied FIFO,
-as do the flits after it. Without skew it is the first flit the peer sent after its restart,
-often the start of a one-link frame. Dropping it would join the rest of that frame to the frame
-the restart cut on the same link, which the frame stage of that link still holds open, and the
-joined frame would fail its CRC. With the new start kept, the cut frame ends at that start as a
-framing drop.
+An init decoded on a link empties the deskew FIFO of that link. The restart and the cut reach the
+frame stage a cycle later, behind the flits the deskew stage took in the cycle of the init,
+because under a one-link grouping such a flit arrived before the init and can be the end of a
+whole frame. A flit that arrives on the link in the same cycle as the init goes into the emptied
+FIFO, as do the flits after it. Without skew it is the first flit the peer sent after its
+restart, often the start of a one-link frame. Dropping it would join the rest of that frame to
+the frame the restart cut on the same link, and the joined frame would fail its CRC. With the new
+start kept, the cut frame ends at that start as a framing drop.
+
+The other FIFOs keep their flits, because the peer's credit counts on those links did not restart
+and every flit it sent there must come back. When the receive grouping was striped, the flits
+they hold at the init belong to frames that are swallowed. They come out one a cycle under the
+one-link grouping, marked drop, and the frame stage gives each back with the charge of its place
+without writing it (the floor for a flit that starts a frame, one for a flit past the floor). The
+markers queued at any init are dropped at the head, because they belong to a change the peer
+gave up.
 
 Frames are padded for the grouping their header leaves in. ``qh_tx`` keeps the unpadded length
 of the frame it is asking for and pads it with the width that ``qh_link`` shows on

@@ -1288,8 +1288,11 @@ with surplus flits on another link is a framing drop even when its CRC is good. 
 or 6 flits in the buffer of link 2, and only as 5 flits in the buffers of links 1 and 3.
 
 An init received on any link sends both directions back to four one-link paths at once. The
-frames in progress on a path of several links are swallowed, every deskew FIFO is emptied of the
-flits that arrived before the init, and the configured width is reached again through markers. A
+frames in progress on a path of several links are swallowed, and the configured width is reached
+again through markers. The flits of those frames that arrived on the link that carried the init
+are dropped, and its receive count restarts. Those that arrived on the other links are dropped
+and given back at once with the charge of their place, because the peer's counts on those links
+go on. Markers that arrived before the init are dropped. A
 frame that was granted on a path of several links but had not sent its first flit when the init
 arrived is not swallowed. It leaves on the one-link path of the same number, padded for one
 link. For example, a 32-byte write granted on path 1 of a two-link grouping would leave on links

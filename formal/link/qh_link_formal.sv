@@ -228,6 +228,7 @@ module qh_link_formal
       .in_eop    (far_d_eop),
       .in_vc     (far_d_vc),
       .in_first  (far_d_sop),
+      .in_drop   (1'b0),
       .in_width  (2'd0),
       .restart   (far_restart),
       .in_end    (1'b0),

@@ -41,6 +41,7 @@ module qh_link_chk
     input logic [        1:0]                            mode_state,
     input logic [N_LINKS-1:0]                            marker_sent,
     input logic [N_LINKS-1:0]                            restart,
+    input logic [N_LINKS-1:0]                            frame_restart,
     input logic                                          regroup,
     input logic [N_LINKS-1:0]                            overflow,
 
@@ -222,7 +223,7 @@ module qh_link_chk
     logic [N_VCS-1:0][CHARGE_W:0] frame_pos;
 
     always_ff @(posedge clk) begin
-      if (!rst_n || restart[l]) begin
+      if (!rst_n || frame_restart[l]) begin
         received  <= '0;
         frame_pos <= '0;
       end else if (frame_in_valid[l]) begin
@@ -316,6 +317,7 @@ bind qh_link qh_link_chk u_link_chk (
     .mode_state(mode_state),
     .marker_sent(marker_sent),
     .restart(restart),
+    .frame_restart(restart_q),
     .regroup(regroup),
     .overflow(overflow),
     .credit_left({

@@ -319,13 +319,15 @@ module qh_link
   logic [N_LINKS-1:0] ds_eop;
   logic [N_LINKS-1:0] ds_vc;
   logic [N_LINKS-1:0] ds_first;
+  logic [N_LINKS-1:0] ds_drop;
   logic [N_LINKS-1:0] ds_end;
   logic [N_LINKS-1:0] ds_end_vc;
   logic [N_LINKS-1:0][1:0] ds_width;
 
-  // Flits held for a striped path would come out as garbage once the grouping falls back to one
-  // link, and the frames open on its lanes end there
-  assign flush = (rx_mode != '0 && any_restart) ? '1 : restart;
+  // Only the lane that restarted is emptied. Under a grouping of several links the frames open
+  // on every lane end at the init, and the flits the other lanes still hold come out marked drop
+  // so that their credit goes back to the peer, whose counts on those links did not restart.
+  assign flush = restart;
   assign cut = (rx_mode != '0 && any_restart) ? '1 : '0;
 
   qh_link_deskew u_deskew (
@@ -346,6 +348,7 @@ module qh_link
       .out_eop   (ds_eop),
       .out_vc    (ds_vc),
       .out_first (ds_first),
+      .out_drop  (ds_drop),
       .out_end   (ds_end),
       .out_end_vc(ds_end_vc),
       .out_width (ds_width),
@@ -375,7 +378,22 @@ module qh_link
   logic [N_LINKS-1:0] lane_free_valid;
   logic [N_LINKS-1:0] lane_free_vc;
   logic [N_LINKS-1:0][FRAME_FLITS_W-1:0] lane_free_flits;
+  logic [N_LINKS-1:0] restart_q;
   logic [N_LINKS-1:0] cut_q;
+  logic [N_LINKS-1:0] cut_qq;
+
+  // The flits taken from the deskew in the cycle of an init reach the frame rules a cycle later,
+  // so the restart and the cut follow them. The credit flit after the init acknowledge still
+  // sees the new count.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_q <= '0;
+      cut_q <= '0;
+    end else begin
+      restart_q <= restart;
+      cut_q <= cut;
+    end
+  end
 
   for (genvar l = 0; l < N_LINKS; l++) begin : g_frame
     qh_link_frame u_frame (
@@ -387,11 +405,12 @@ module qh_link
         .in_eop    (ds_eop[l]),
         .in_vc     (ds_vc[l]),
         .in_first  (ds_first[l]),
+        .in_drop   (ds_drop[l]),
         .in_width  (ds_width[l]),
-        .restart   (restart[l]),
+        .restart   (restart_q[l]),
         .in_end    (ds_end[l]),
         .in_end_vc (ds_end_vc[l]),
-        .cut       (cut[l]),
+        .cut       (cut_q[l]),
         .wr_valid  (wr_valid[l]),
         .wr_data   (rxs.data[l]),
         .wr_sop    (wr_sop[l]),
@@ -411,15 +430,15 @@ module qh_link
 
   // The cut reaches qh_rx with the flits written before it
   always_ff @(posedge clk) begin
-    if (!rst_n) cut_q <= '0;
-    else cut_q <= cut;
+    if (!rst_n) cut_qq <= '0;
+    else cut_qq <= cut_q;
   end
 
   assign rxs.valid = wr_valid;
   assign rxs.sop = wr_sop;
   assign rxs.vc = wr_vc;
   assign rxs.width_log2 = wr_width;
-  assign rxs.cut = cut_q;
+  assign rxs.cut = cut_qq;
 
   logic [N_LINKS-1:0] rd_lane;
   logic [N_LINKS-1:0][RXBUF_PTR_W-1:0] rd_ptr;

@@ -29,6 +29,7 @@ module qh_link_deskew
     output logic [N_LINKS-1:0]             out_eop,
     output logic [N_LINKS-1:0]             out_vc,
     output logic [N_LINKS-1:0]             out_first,
+    output logic [N_LINKS-1:0]             out_drop,
     output logic [N_LINKS-1:0]             out_end,
     output logic [N_LINKS-1:0]             out_end_vc,
     output logic [N_LINKS-1:0][       1:0] out_width,
@@ -60,6 +61,9 @@ module qh_link_deskew
   logic [N_LINKS-1:0] pop;
   logic [N_LINKS-1:0] full;
   logic [N_LINKS-1:0] at_marker;
+  logic [N_LINKS-1:0][DEPTH-1:0] stale;
+  logic [N_LINKS-1:0] head_stale;
+  logic [N_LINKS-1:0] head_void;
 
   // Lane FIFOs
   always_comb begin
@@ -69,7 +73,9 @@ module qh_link_deskew
       overflow[l] = (d_valid[l] || m_valid[l]) && full[l] && !flush[l];
       wr_at[l] = flush[l] ? '0 : wr_ptr[l];
       head[l] = mem[l][rd_ptr[l]];
-      at_marker[l] = (count[l] != '0) && head[l].marker;
+      head_stale[l] = (count[l] != '0) && stale[l][rd_ptr[l]];
+      head_void[l] = head_stale[l] && head[l].marker;
+      at_marker[l] = (count[l] != '0) && head[l].marker && !head_void[l];
     end
   end
 
@@ -79,6 +85,23 @@ module qh_link_deskew
         mem[l][wr_at[l]] <= entry_t'({
           m_valid[l], m_mode[l], d_sop[l], d_eop[l], d_vc[l], d_data[l]
         });
+      end
+    end
+  end
+
+  // Entries queued before an init. Their markers belong to a change the peer gave up and are
+  // dropped at the head. After an init in a grouping of several links the data flits of a lane
+  // that did not restart come out marked drop, one a cycle, so that the frame rules give back
+  // the credit the peer charged for them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale <= '0;
+    end else begin
+      for (int l = 0; l < N_LINKS; l++) begin
+        if (mode_reset) begin
+          for (int i = 0; i < DEPTH; i++) stale[l][i] <= mem[l][i].marker || (rx_mode != '0);
+        end
+        if (push[l]) stale[l][wr_at[l]] <= 1'b0;
       end
     end
   end
@@ -146,7 +169,8 @@ module qh_link_deskew
       for (int i = 0; i < N_LINKS; i++) begin
         lane = 2'(f) + lane_ptr[f] + 2'(i);
         if ((int'(lane_ptr[f]) + i) > int'(mask)) run = 1'b0;
-        if (count[lane] == '0 || head[lane].marker || flush[lane]) run = 1'b0;
+        if (count[lane] == '0 || head[lane].marker) run = 1'b0;
+        if (flush[lane] && rx_mode != '0) run = 1'b0;
         if (i == 0) begin
           start   = head[lane].sop;
           lead_vc = head[lane].vc;
@@ -171,7 +195,7 @@ module qh_link_deskew
       end
     end
 
-    pop = take;
+    pop = take | head_void;
     if (barrier) pop = '1;
   end
 
@@ -210,6 +234,7 @@ module qh_link_deskew
       out_eop[l] <= head[l].eop;
       out_vc[l] <= head[l].vc;
       out_first[l] <= first[l];
+      out_drop[l] <= head_stale[l];
       out_end_vc[l] <= ended_vc[2'(l)&~mask];
       out_width[l] <= rx_mode;
     end

@@ -19,6 +19,7 @@ module qh_link_frame
     input logic              in_eop,
     input logic              in_vc,
     input logic              in_first,
+    input logic              in_drop,
     input logic [       1:0] in_width,
     input logic              restart,
 
@@ -63,6 +64,7 @@ module qh_link_frame
   logic [N_VCS-1:0] discard;
   logic [N_VCS-1:0] past_floor;
   logic [N_VCS-1:0] overrun;
+  logic [N_VCS-1:0] drop_first;
   logic [N_VCS-1:0] freed;
   logic [N_VCS-1:0][HELD_W-1:0] held;
   logic [N_VCS-1:0][HELD_W-1:0] held_next;
@@ -83,9 +85,10 @@ module qh_link_frame
       logic full;
       mine = in_valid && (in_vc == 1'(v));
       full = (occ[v] == OCC_W'(BUF_FLITS));
-      accept[v] = mine && !full && (in_first || (open[v] && (count[v] != limit)));
-      discard[v] = mine && !full && !accept[v];
-      overrun[v] = mine && full;
+      accept[v] = mine && !full && !in_drop && (in_first || (open[v] && (count[v] != limit)));
+      discard[v] = mine && (in_drop || !full) && !accept[v];
+      overrun[v] = mine && full && !in_drop;
+      drop_first[v] = mine && in_drop && in_first;
       freed[v] = free_valid && (free_vc == 1'(v));
       past_floor[v] = (count[v] >= COUNT_W'(CREDIT_MIN));
       occ_next[v] = occ[v] + OCC_W'(accept[v]) - (freed[v] ? OCC_W'(free_flits) : '0);
@@ -118,12 +121,16 @@ module qh_link_frame
         if (discard[v]) begin
           open[v] <= 1'b0;
           skipping[v] <= 1'b1;
-          if (!past_floor[v]) count[v] <= count[v] + 1'b1;
+          if (drop_first[v]) count[v] <= COUNT_W'(1);
+          else if (!past_floor[v]) count[v] <= count[v] + 1'b1;
         end
 
         // The peer did not restart this link, so its place count goes on for the flits it
-        // still sends of the cut frame
-        if (cut) open[v] <= 1'b0;
+        // still sends of the cut frame, and they are no further framing drop
+        if (cut) begin
+          open[v] <= 1'b0;
+          if (open[v]) skipping[v] <= 1'b1;
+        end
 
         // The peer restarts from zero, so we advertise only the space not yet freed
         if (restart) begin
@@ -134,7 +141,7 @@ module qh_link_frame
         end else begin
           // A dropped flit goes straight back to the peer with exactly the credit it was charged
           avail[v] <= avail[v] + (freed[v] ? CREDIT_W'(free_charge) : '0) +
-              CREDIT_W'(discard[v] && past_floor[v]);
+              (drop_first[v] ? CREDIT_W'(CREDIT_MIN) : CREDIT_W'(discard[v] && past_floor[v]));
         end
       end
     end
@@ -163,7 +170,7 @@ module qh_link_frame
     if (!rst_n) begin
       ev_framing <= 1'b0;
     end else begin
-      ev_framing <= (|(discard & ~open & ~skipping)) || (|overrun);
+      ev_framing <= (!in_drop && (|(discard & ~open & ~skipping))) || (|overrun);
     end
   end
 

@@ -500,6 +500,13 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 Other weaknesses:
 
+- After an init under a striped grouping, the flits that the links other than the restarted one
+  still hold in their deskew FIFOs are given back as drops under the one-link grouping. A drop
+  that starts a frame on its link is given back the 35-credit floor only when it carries the start
+  of frame, so on a lane that is not the first of its path the first flit of a frame whose start
+  arrived before the init goes back as one credit or none. That link then stays up to 35 credits
+  short until its next init. It needs a frame to start within the last few cycles before the
+  init (up to the lane skew). Found by reading the change, not seen in a run.
 - A paced connection with a short `pace_gap` is spaced by the read of its next packet rather
   than by its gap. In `pacing_bound` seed 112 (host latency 100 to 400 cycles, 1 KB packets, the
   links otherwise idle) the first flits of successive packets came up to 761 cycles apart at
