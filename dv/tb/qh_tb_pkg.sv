@@ -169,6 +169,10 @@ package qh_tb_pkg;
     int naks_unexplained;
     int unexplained_by[MAX_NODES];
     string first_unexplained[MAX_NODES];
+    // Unexplained NAKs by the connection key and PSN they name, with the node that sent them and
+    // where. A frame our restart cut may be found lost only after the NAK that names it.
+    int unexplained_src[int][int][$];
+    string unexplained_at[int][int][$];
     bit strict_naks = 1;
     // Acknowledgments without nak must carry zero in aux bits 27:0. Set by a test.
     bit check_ack_aux;
@@ -292,6 +296,32 @@ package qh_tb_pkg;
       if (!lost_of.exists(key)) lost_of[key] = 0;
       lost_of[key]++;
       lost_at[key][int'(psn)] = 1;
+      explain_naks(key, int'(psn));
+    endfunction
+
+    // NAKs counted as unexplained that name a packet now known lost are taken back
+    function void explain_naks(int key, int psn);
+      if (!unexplained_src.exists(key) || !unexplained_src[key].exists(psn)) return;
+      foreach (unexplained_src[key][psn][i]) begin
+        int src;
+        src = unexplained_src[key][psn][i];
+        naks_unexplained--;
+        unexplained_by[src]--;
+        $display("fabric @%0d: the NAK %s names a packet found lost since", cycle,
+                 unexplained_at[key][psn][i]);
+      end
+      unexplained_src[key].delete(psn);
+      unexplained_at[key].delete(psn);
+      foreach (first_unexplained[n]) first_unexplained[n] = "";
+      foreach (unexplained_src[k]) begin
+        foreach (unexplained_src[k][p]) begin
+          foreach (unexplained_src[k][p][i]) begin
+            int src;
+            src = unexplained_src[k][p][i];
+            if (first_unexplained[src] == "") first_unexplained[src] = unexplained_at[k][p][i];
+          end
+        end
+      end
     endfunction
 
     function int key_of(int src, qh_hdr_t hdr);
@@ -390,6 +420,9 @@ package qh_tb_pkg;
             first_unexplained[src] = $sformatf("@%0d conn %0d psn %h", cycle, hdr.src_conn,
                                                aux.nak_psn);
           unexplained_by[src]++;
+          unexplained_src[key][int'(aux.nak_psn)].push_back(src);
+          unexplained_at[key][int'(aux.nak_psn)].push_back(
+              $sformatf("@%0d conn %0d psn %h", cycle, hdr.src_conn, aux.nak_psn));
           if (naks_unexplained <= 3)
             $display("fabric @%0d: node %0d conn %0d NAKs psn %h lost, which the fabric did not lose",
                      cycle, src, hdr.src_conn, aux.nak_psn);
