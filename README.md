@@ -455,15 +455,6 @@ Targets and timing:
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
-- `init_groupings` seeds 154 and 158: after an init of the switch ports of link 0 under two
-  paths of two links (154) or four one-link paths (158), node 1 NAKs a packet as lost that the
-  fabric did not lose (conn 1430 at cycle 2,523 and conn 1442 at 2,719), and in 158 counts one
-  frame dropped for framing. Seed 154 failed the same way before the per-lane link change was
-  merged. Not traced yet.
-- `stripe_partner` seed 518: after an init under two paths of two links against the per-lane
-  switch, links 1 to 3 of node 1 advertise 511 credits on VC 0 while the buffer holds 512, so one
-  credit per lane is lost at the init, and it stays lost once back on one-link paths. Not traced
-  yet.
 - `ring_send_rate` seed 324: the target above.
 - `throughput_striped` seed 99 and `throughput_2x2` seed 146: the striped paths above.
 - `pinned_resend_down` seed 411: the window of 1,000 cycles that ends at cycle 46,277, the last
