@@ -444,11 +444,11 @@ Targets and timing:
   an error but does not finish in its 300 s. It leaves out eviction, the six-place limit of owed
   NAKs, NAKs built into an acknowledgment not yet taken, the responder's waiter queue and busy NAKs
   for responses whose request field falls among open request PSNs.
-- CI took 55 minutes on 8 cores in a clean clone of the tree before the init mends of the link
-  receive side, against the 30 wanted: 8 s for lint, 1,934 s for test (builds included, 243 runs
-  passed and 14 known failures), 113 s for elab, 7 s for coverage, 70 s for formal and 1,179 s
-  for the 45 mutant rows (42 killed, 2 proved, 1 waived, 0 failed), from `build/ci_times.txt`.
-  The machine also ran other simulator builds during the test step. On a machine shared with
+- CI took 56 minutes on 8 cores in a clean clone of this tree, against the 30 wanted: 10 s for
+  lint, 1,711 s for test (builds included, 246 runs passed and 11 known failures), 140 s for
+  elab, 7 s for coverage, 66 s for formal and 1,416 s for the 45 mutant rows (42 killed, 2
+  proved, 1 waived, 0 failed), from `build/ci_times.txt`.
+  On a machine shared with
   simulator builds and a synthesis run the unit-testbench rows of qh_rel and qh_resp have run past
   their 300 s wall-clock limit before their cycle watchdogs fired, and proofs past their 600 s
   limit, so
