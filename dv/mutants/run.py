@@ -152,6 +152,15 @@ def copy_tree(copy):
             shutil.copy2(name, copy / name)
 
 
+def prune(copy):
+    """A finished copy keeps only its logs: every copy with its objects takes over half a gigabyte."""
+    for path in copy.iterdir() if copy.is_dir() else []:
+        if path.is_dir():
+            shutil.rmtree(path, ignore_errors=True)
+        elif not path.name.endswith(".log"):
+            path.unlink(missing_ok=True)
+
+
 def make_env(build, cache):
     """The copy gets its own make, free of any flags or build folder of the caller."""
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
@@ -186,6 +195,13 @@ def build_base(sim, build, jobs, opt, env):
 
 
 def run_row(row, build, jobs, order_file, opt, env, all_runs):
+    try:
+        return run_copy(row, build, jobs, order_file, opt, env, all_runs)
+    finally:
+        prune(build / row["id"])
+
+
+def run_copy(row, build, jobs, order_file, opt, env, all_runs):
     copy = build / row["id"]
     copy_tree(copy)
     note = apply(row, copy) or ""
@@ -394,6 +410,8 @@ def main():
                 except Exception as error:
                     status, note = "no-run", str(error)
                 report(row, status, note, base_runs)
+        # After the pools have closed, so that no base run is still using the copy
+        prune(build / "base")
 
     summary = build / "results.tsv"
     summary.write_text("".join(f"{row['id']}\t{row['unit']}\t{results[row['id']][0]}\t{row['test']}\t"
