@@ -1203,6 +1203,15 @@ acknowledgment in flight already reports is kept in a separate register until th
 applied, because clearing the reported bit would otherwise clear it too. Busy NAKs from ``qh_rx`` wait in their
 own 4-entry queue and take turns with the built acknowledgments.
 
+The timer of an entry is a waiting bit and a 16-bit start in a 256-entry RAM. The start is
+written with a free-running cycle count when the timer starts (an advance or mark while the bit
+is clear), and later arms leave it, so the timer keeps its oldest event. A scan reads one entry a
+cycle and raises the flag when the count has moved ``ACK_TIMER`` past the start. A start written
+in the cycle the scan reads it comes back as the old word, so that one visit is skipped, which
+is harmless because that timer has only just started. A fire in the same cycle as an arm of its
+entry still clears the waiting bit, because the acknowledgment it raises reports that progress,
+or the recount after it starts the timer again.
+
 Flagged entries are picked round robin. The pick is a one-hot grant, the first flag after the last
 pick or else the first flag of all, found with prefix ORs over the 256 flags. The grant clears the
 picked flag directly, and only the read address of the builder's RAM and the registers of the

@@ -68,7 +68,9 @@ module qh_reseq_chk
     input logic tree_found,
     input logic [5:0] tree_pick,
     input logic [63:0] cand_q,
-    input logic [63:0][8:0] cand_offset_q
+    input logic [63:0][8:0] cand_offset_q,
+    input logic [CTX_ENTRIES-1:0] ack_waiting,
+    input logic [15:0] ack_timer
 );
 
   qh_hs_chk #(
@@ -232,6 +234,37 @@ module qh_reseq_chk
   c_nak_after_take :
   cover property (@(posedge clk) disable iff (!rst_n) sent_renew && s1_op == STEP_ACKSENT);
 
+  // A running ack timer that has passed ACK_TIMER fires at the next visit of the scan, which
+  // comes within 256 cycles. Both counts restart when the register changes.
+  int unsigned waited[CTX_ENTRIES];
+  int unsigned overdue[CTX_ENTRIES];
+  logic [15:0] ack_timer_q;
+  logic timer_late;
+
+  always_ff @(posedge clk) begin
+    ack_timer_q <= ack_timer;
+    if (!rst_n) begin
+      for (int i = 0; i < CTX_ENTRIES; i++) begin
+        waited[i]  <= 0;
+        overdue[i] <= 0;
+      end
+    end else begin
+      for (int i = 0; i < CTX_ENTRIES; i++) begin
+        waited[i] <= ack_waiting[i] ? waited[i] + 1 : 0;
+        overdue[i] <= (ack_waiting[i] && waited[i] > int'(ack_timer) && ack_timer == ack_timer_q) ?
+            overdue[i] + 1 : 0;
+      end
+    end
+  end
+
+  always_comb begin
+    timer_late = 1'b0;
+    for (int i = 0; i < CTX_ENTRIES; i++) if (overdue[i] > CTX_ENTRIES + 1) timer_late = 1'b1;
+  end
+
+  a_ack_timer_fires :
+  assert property (@(posedge clk) disable iff (!rst_n) !timer_late);
+
   a_direct_is_retry :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ack_valid && ack_direct |-> ack_nak && ack_nak_reason == NAK_RETRY_LATER &&
@@ -329,5 +362,7 @@ bind qh_reseq qh_reseq_chk u_reseq_chk (
     .tree_found         (u_pool.tree_found),
     .tree_pick          (u_pool.tree_pick),
     .cand_q             (u_pool.cand_q),
-    .cand_offset_q      (u_pool.cand_offset_q)
+    .cand_offset_q      (u_pool.cand_offset_q),
+    .ack_waiting        (u_ack.waiting),
+    .ack_timer          (cfg.ack_timer)
 );

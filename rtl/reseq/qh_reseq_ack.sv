@@ -137,8 +137,10 @@ module qh_reseq_ack
   logic [           15:0] scan_start;
   logic                   arm;
   logic                   raise;
+  logic                   timer_write;
   logic                   timer_fire;
   logic [  CTX_IDX_W-1:0] scan_idx_q;
+  logic                   scan_stale;
 
   always_comb begin
     arm   = 1'b0;
@@ -185,13 +187,21 @@ module qh_reseq_ack
       .rd_en  (1'b1),
       .rd_addr(scan_idx),
       .rd_data(scan_start),
-      .wr_en  (arm && !waiting[s2.idx]),
+      .wr_en  (timer_write),
       .wr_addr(s2.idx),
       .wr_data(now)
   );
 
-  assign timer_fire = waiting[scan_idx_q] && ((now - scan_start) >= cfg.ack_timer) &&
-      !(arm && s2.idx == scan_idx_q);
+  assign timer_write = arm && !waiting[s2.idx];
+
+  // A start written in the cycle it is read comes back as the old word, so that visit is skipped.
+  // The timer started in that cycle cannot have run out yet.
+  always_ff @(posedge clk) begin
+    if (!rst_n) scan_stale <= 1'b0;
+    else scan_stale <= timer_write && (s2.idx == scan_idx);
+  end
+
+  assign timer_fire = waiting[scan_idx_q] && ((now - scan_start) >= cfg.ack_timer) && !scan_stale;
 
   // Builder
   logic                                      build_valid;
@@ -241,15 +251,16 @@ module qh_reseq_ack
       scan_idx <= scan_idx + 1'b1;
       scan_idx_q <= scan_idx;
 
-      if (timer_fire) begin
-        waiting[scan_idx_q]  <= 1'b0;
-        ack_flag[scan_idx_q] <= 1'b1;
-      end
+      if (timer_fire) ack_flag[scan_idx_q] <= 1'b1;
       for (int p = 0; p < CTX_ENTRIES; p++) if (build_read && build_grant[p]) ack_flag[p] <= 1'b0;
       if (s2.op == STEP_ACKSENT && s2.sent_match && state_wr.unacked == '0 &&
           state_wr.rsp_unacked == '0)
         waiting[s2.idx] <= 1'b0;
       if (arm) waiting[s2.idx] <= 1'b1;
+
+      // A fire in the cycle of an arm of its entry ends the timer all the same, because the
+      // acknowledgment it raises is read later and reports that progress too
+      if (timer_fire) waiting[scan_idx_q] <= 1'b0;
       if (raise) begin
         ack_flag[s2.idx] <= 1'b1;
         waiting[s2.idx]  <= 1'b0;

@@ -106,6 +106,7 @@ module tb_qh_reseq;
   int evicted_seen = 0;
   logic [PSN_W-1:0] evicted_cum;
   int cfg_time = 0;
+  logic [15:0] budget_timer = 16'd0;
 
   // Busy NAKs, expected in the order given
   logic [CONN_W-1:0] b_conn[$];
@@ -371,6 +372,25 @@ module tb_qh_reseq;
   function automatic void design_nak(input int s, input qh_nak_e reason, input logic [PSN_W-1:0] psn,
                                      input logic certain);
     note_nak(s, reason, psn, certain, cycle);
+  endfunction
+
+  // A copy of a refused PSN ends the wait of the retry-later NAKs above it. The first of them
+  // becomes due and raises an acknowledgment, which may go out without it if its own copy
+  // arrives before the acknowledgment is built.
+  function automatic void take_refused_copy(input int s, input logic [PSN_W-1:0] psn);
+    int c;
+    logic gated[$];
+    c = s_conn[s];
+    for (int i = 0; i < n_wait[s].size(); i++)
+      gated.push_back(n_wait[s][i] && retry_gated(s, n_psn[s][i]));
+    c_ref[c][psn[WINDOW_W-1:0]] = 1'b0;
+    foreach (gated[i]) begin
+      if (gated[i] && !retry_gated(s, n_psn[s][i])) begin
+        if (trace) $display("%0d wait ends idx %0d psn %06h", cycle, slot_idx[s], n_psn[s][i]);
+        a_credit[s].push_back(cycle);
+        break;
+      end
+    end
   endfunction
 
   // A PSN found new withdraws the NAK owed for it, which may still go out if it was built already
@@ -715,7 +735,7 @@ module tb_qh_reseq;
 
     if (expect_result == EXPECT_NEW && !either && pool == POOL_ACCEPT) begin
       c_rcv[c][psn[WINDOW_W-1:0]] = 1'b1;
-      c_ref[c][psn[WINDOW_W-1:0]] = 1'b0;
+      take_refused_copy(s, psn);
       s_change[s] = cycle;
     end
     x_slot.push_back(s);
@@ -778,7 +798,7 @@ module tb_qh_reseq;
     if (seen == EXPECT_NEW) begin
       if (either || pool != POOL_ACCEPT) begin
         c_rcv[c][psn[WINDOW_W-1:0]] = 1'b1;
-        c_ref[c][psn[WINDOW_W-1:0]] = 1'b0;
+        take_refused_copy(s, psn);
         s_change[s] = cycle;
       end
       s_new_psn[s].push_back(psn);
@@ -1132,6 +1152,20 @@ module tb_qh_reseq;
     int c;
     logic [PSN_W-1:0] distance;
     int h;
+
+    // A new ACK_TIMER applies to timers already running, so a longer one extends their budgets.
+    // A shorter one leaves them, because the design then fires sooner.
+    if (cfg.ack_timer != budget_timer) begin
+      if (cfg.ack_timer > budget_timer) begin
+        for (int s = 0; s < N_SLOTS; s++) begin
+          if (a_timer_budget[s] > 0) a_timer_budget[s] += int'(cfg.ack_timer - budget_timer);
+          for (int p = 0; p < N_PATHS; p++)
+            if (m_budget[s][p] > 0) m_budget[s][p] += int'(cfg.ack_timer - budget_timer);
+        end
+      end
+      budget_timer = cfg.ack_timer;
+    end
+
     for (int s = 0; s < N_SLOTS; s++) begin
       if (s_conn[s] < 0 || s == rsp_slot) continue;
       c = s_conn[s];

@@ -474,18 +474,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   (55.97 bytes a cycle) from 103 held frames, against the 190 Gb/s floor and the 202.4 Gb/s
   that four links carry in unpadded 259-flit frames, so the receive side falls short of the
   floor at full offered rate even without striping.
-- Unit testbench reseq seed 46: the mark given on path 2 of conn 0145 (entry 20) at cycle 42,582,
-  in the phase with `ack_timer` 60, arms the entry's timer in the cycle after, but the timer never
-  fires and no acknowledgment of that connection goes out before the testbench's limit at
-  42,987. The entry is not gathered or refilled in that time, and two placements that advance its
-  `epsn` arm it again. Why the scan does not fire was not found, so it is not known whether the
-  RTL or the testbench is wrong.
-- Unit testbench reseq seed 50: a retry-later NAK of conn 0045 (entry 21) that waited behind a
-  refusal becomes the head in a check at cycle 29,473, which raises an acknowledgment. The builder
-  reads the entry only at 29,646, when the state holds no NAK any more, so the acknowledgment goes
-  out at 29,650 with nothing new in it, and the testbench finds no cause. How the NAK left the head
-  in between was not traced, so it is not settled whether the design should send that
-  acknowledgment or the testbench should allow it.
 - `tx_throughput` seed 1: node 0 writes 8 MB to node 1 in 64 KB writes from random source byte
   offsets on 16 sprayed connections, six open per connection, and node 1 places 188.5 Gb/s
   against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
@@ -572,6 +560,11 @@ Other weaknesses:
   the written-back record can hold that PSN as received and not placed (found by reasoning, not
   seen in a test). An evicted entry stays in the eviction queue for one acknowledgment per owed
   NAK.
+- Ack timer: an advance or mark that arrives while an acknowledgment of its entry waits in qh_tx
+  starts the entry's timer at once and not when that acknowledgment is taken, as the
+  specification has it. A timed acknowledgment can then start early by as long as the one before
+  it waited (found by reading `qh_reseq_ack`, not seen in a test, because the unit testbench
+  bounds acknowledgments only from above).
 - qh_rel message slots keep the low 20 bits of their last PSN and the low 5 bits of their WQE
   index. That relies on qh_tx starting every work item of a connection in send-queue order,
   invalid and flushed ones included, which qh_rel cannot check by itself. A start is taken only
