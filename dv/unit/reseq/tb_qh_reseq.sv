@@ -1407,6 +1407,14 @@ module tb_qh_reseq;
     return 1'b1;
   endfunction
 
+  // The bench follows one eviction per entry, so an entry is gathered again only once the
+  // acknowledgments of its last eviction have left. This matters when the final drain starts
+  // just after a refill.
+  function automatic logic eviction_queued(input int s);
+    return cycle - s_evict_cycle[s] < 16 || dut.u_ack.final_q_valid || dut.u_ack.final_more_valid ||
+        (dut.u_ack.build_valid && dut.u_ack.build_direct && !dut.u_ack.build_busy);
+  endfunction
+
   function automatic void run_entries();
     int c;
     int free_conns[$];
@@ -1432,7 +1440,7 @@ module tb_qh_reseq;
             if (trace) $display("placed hold %0d valid %0d ready %0d idx %0d psn %06h, chk hold %0d ready %0d", placed_hold, placed.valid, placed.ready, placed.idx, placed.psn, chk_hold, chk.chk_ready);
             s_drain_start[s] = cycle;
           end
-          if (drained(s) && !gathered) begin
+          if (drained(s) && !gathered && !eviction_queued(s)) begin
             if (a_cum[s] == c_epsn[s_conn[s]] && !marks_pending(s)) begin
               give_gather(s);
               gathered = 1'b1;

@@ -474,6 +474,14 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   (55.97 bytes a cycle) from 103 held frames, against the 190 Gb/s floor and the 202.4 Gb/s
   that four links carry in unpadded 259-flit frames, so the receive side falls short of the
   floor at full offered rate even without striping.
+- Unit testbench reseq seed 104: at cycle 21,085 qh_tx takes the acknowledgment of conn 0245
+  (entry 20) that names f12080 with reason retry later. One cycle later, before its ack-sent
+  update lands, a check of f1207a finds its chain predecessor f12080 lost. The place of f12080
+  still holds the retry-later NAK, so the lost NAK merges into it and the keep bit leaves it owed
+  with that reason. The acknowledgment at 21,092 names f12080 as retry later again, where the
+  interface specification (Loss recovery) has the PSN no longer owed after the take and the new
+  NAK added as lost. The seed fails with the ack timer of before this change too. It is an RTL
+  fault in the merge of `qh_reseq_owed`, not mended yet.
 - `tx_throughput` seed 1: node 0 writes 8 MB to node 1 in 64 KB writes from random source byte
   offsets on 16 sprayed connections, six open per connection, and node 1 places 188.5 Gb/s
   against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
