@@ -1208,7 +1208,7 @@ written with a free-running cycle count when the timer starts (an advance or mar
 is clear), and later arms leave it, so the timer keeps its oldest event. A scan reads one entry a
 cycle and raises the flag when the count has moved ``ACK_TIMER`` past the start. A start written
 in the cycle the scan reads it comes back as the old word, so that one visit is skipped, which
-is harmless because that timer has only just started. A fire in the same cycle as an arm of its
+is harmless because the next visit still comes within 256 cycles of the start. A fire in the same cycle as an arm of its
 entry still clears the waiting bit, because the acknowledgment it raises reports that progress,
 or the recount after it starts the timer again.
 

@@ -1370,11 +1370,11 @@ happens:
 The timer is checked by a scan that visits every cache entry once in 256 cycles, so a timed
 acknowledgment starts between ``ACK_TIMER`` and ``ACK_TIMER + 256`` cycles after its oldest
 event. The scan compares with ``ACK_TIMER`` as it stands, and a new value also applies to
-timers already running. Reasons that come together before the acknowledgment is built share it. Anything that
-arrives after it was built goes in the next one, and a congestion mark with no later progress
-still goes out on the timer. An acknowledgment built before its context was replaced reports
-the connection that left and is still sent, while one that was due but not yet built is not
-sent at all. For example, with ``ACK_COUNT`` 4, an acknowledgment that reported
+timers already running. Reasons that come together before the acknowledgment is built share it.
+Anything that arrives after it was built goes in the next one, and a congestion mark with no
+later progress still goes out on the timer. An acknowledgment built before its context was
+replaced reports the connection that left and is still sent, while one that was due but not yet
+built is not sent at all. For example, with ``ACK_COUNT`` 4, an acknowledgment that reported
 PSN 20 while the cumulative point had already reached 23 is followed by the next one as soon as
 the point reaches 24.
 

@@ -235,7 +235,7 @@ module qh_reseq_chk
   cover property (@(posedge clk) disable iff (!rst_n) sent_renew && s1_op == STEP_ACKSENT);
 
   // A running ack timer that has passed ACK_TIMER fires at the next visit of the scan, which
-  // comes within 256 cycles. Both counts restart when the register changes.
+  // comes within 256 cycles. The overdue count restarts when the register changes.
   int unsigned waited[CTX_ENTRIES];
   int unsigned overdue[CTX_ENTRIES];
   logic [15:0] ack_timer_q;

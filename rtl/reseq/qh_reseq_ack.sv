@@ -195,7 +195,7 @@ module qh_reseq_ack
   assign timer_write = arm && !waiting[s2.idx];
 
   // A start written in the cycle it is read comes back as the old word, so that visit is skipped.
-  // The timer started in that cycle cannot have run out yet.
+  // The next one still comes within 256 cycles of the start.
   always_ff @(posedge clk) begin
     if (!rst_n) scan_stale <= 1'b0;
     else scan_stale <= timer_write && (s2.idx == scan_idx);

@@ -573,6 +573,9 @@ Other weaknesses:
   specification has it. A timed acknowledgment can then start early by as long as the one before
   it waited (found by reading `qh_reseq_ack`, not seen in a test, because the unit testbench
   bounds acknowledgments only from above).
+- The qh_reseq unit testbench follows one eviction per entry, so it gathers an entry again only
+  after the acknowledgments of its last eviction have left. Two evictions of one entry waiting in
+  the eviction queue at once are therefore not generated there.
 - qh_rel message slots keep the low 20 bits of their last PSN and the low 5 bits of their WQE
   index. That relies on qh_tx starting every work item of a connection in send-queue order,
   invalid and flushed ones included, which qh_rel cannot check by itself. A start is taken only
