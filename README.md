@@ -569,9 +569,9 @@ Other weaknesses:
   seen in a test). An evicted entry stays in the eviction queue for one acknowledgment per owed
   NAK.
 - Ack timer: an advance or mark that arrives while an acknowledgment of its entry waits in qh_tx
-  starts the entry's timer at once and not when that acknowledgment is taken, as the
-  specification has it. A timed acknowledgment can then start early by as long as the one before
-  it waited (found by reading `qh_reseq_ack`, not seen in a test, because the unit testbench
+  starts the entry's timer at once, where the specification counts it from when that
+  acknowledgment is taken. A timed acknowledgment can then start early by as long as the one
+  before it waited (found by reading `qh_reseq_ack`, not seen in a test, because the unit testbench
   bounds acknowledgments only from above).
 - The qh_reseq unit testbench follows one eviction per entry, so it gathers an entry again only
   after the acknowledgments of its last eviction have left. Two evictions of one entry waiting in
