@@ -480,8 +480,8 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   still holds the retry-later NAK, so the lost NAK merges into it and the keep bit leaves it owed
   with that reason. The acknowledgment at 21,092 names f12080 as retry later again, where the
   interface specification (Loss recovery) has the PSN no longer owed after the take and the new
-  NAK added as lost. The seed fails with the ack timer of before this change too. It is an RTL
-  fault in the merge of `qh_reseq_owed`, not mended yet.
+  NAK added as lost. This is a fault of the merge in `qh_reseq_owed` and does not involve the ack
+  timer. It is not mended.
 - `tx_throughput` seed 1: node 0 writes 8 MB to node 1 in 64 KB writes from random source byte
   offsets on 16 sprayed connections, six open per connection, and node 1 places 188.5 Gb/s
   against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
