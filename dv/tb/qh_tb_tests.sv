@@ -713,6 +713,7 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_stripe_tests.svh"
 `include "dv/tb/qh_tb_tx_tests.svh"
 `include "dv/tb/qh_tb_hold_tests.svh"
+`include "dv/tb/qh_tb_fault_flush_tests.svh"
 
   task automatic run();
     int value;
@@ -852,6 +853,8 @@ class qh_tb_tests;
       "held_evicted": test_held_evicted();
       "listed_rewrite": test_listed_rewrite();
       "stripe_rx_rate": test_stripe_rx_rate();
+      "inline_flush": test_inline_flush();
+      "flush_mix": test_flush_mix();
       default: qh_tb_pkg::sb.error($sformatf("no test named %s", name));
     endcase
     finish();
