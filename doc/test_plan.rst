@@ -301,6 +301,28 @@ Top-level tests
        4) and an SLVERR on one read beat that lies wholly inside the last packet (status 5). The
        two later writes must complete with status 3, with no data frame on the links and no
        write at their destinations.
+   * - inline_flush
+     - Fifteen sprayed connections at ``MAX_PAYLOAD`` 8 and host latency 100 to 400 cycles. On
+       each, a write fails one local check (key tag, protection domain, local-read right, bounds
+       in its last packet, or an SLVERR beat in its last packet of 2 to 6), and two to four inline
+       sends follow through as many windows in one burst of register writes, in half the cases
+       with a plain write behind them. The windows are rung right behind the write's doorbell, up
+       to 300 cycles after its descriptor read, or 300 to 900 cycles after it. The write must
+       complete with 4 or 5 and everything behind it with 3. No frame of the connection at or
+       after the failing packet's PSN may reach the links, no write may reach the barred
+       destination lines, no receive entry or ring slot may be taken for a flushed send, and
+       ``DB_STATUS`` must show every window free within 200 cycles of the completions. An inline
+       send of another connection then goes through each of the eight windows and must be
+       delivered and complete with status 0.
+   * - flush_mix
+     - Ten connections of node 0 at ``MAX_PAYLOAD`` 9, sprayed and pinned, under the grouping of
+       ``+grouping`` (path width log2). Each posts 12 to 20 WQEs at random: writes of up to
+       2,500 bytes, sends of up to 512 bytes and inline sends, each through a window that
+       ``DB_STATUS`` shows free. Seven in ten connections have one WQE that fails locally, chosen
+       from the five faults of ``inline_flush`` at a random packet and a send longer than
+       ``2^MAX_PAYLOAD`` (status 6). Every WQE must complete once, in order, with the model's
+       status, nothing behind a fault may reach the links, a destination or a ring, the windows
+       must be free at the end and then carry one send each, and ``DB_OVERFLOW`` must stay 0.
    * - tx_throughput
      - Node 0 writes 8 MB to node 1 on 16 sprayed connections in 64 KB writes from random source
        byte offsets to line-aligned destinations, six open per connection, host latency 100 to

@@ -165,6 +165,8 @@
                f.status);
     end
     m = msg_of(0, conn, index);
+    $display("cycle %0d: node 0 conn %0d wqe %0d, %s, fails at packet %0d of %0d bytes, psn %h",
+             cycle, conn, index, fault_names[f.kind], f.packet, f.length, fail_psn[conn]);
     if (m == null || m.exp_status != f.status)
       sb.error($sformatf("test setup: conn %0d wqe %0d (%s) is not predicted to fail with %0d",
                          conn, index, fault_names[f.kind], f.status));
@@ -366,6 +368,8 @@
   // Random traffic
 
   int window_claimed[N_INLINE];
+  // +flush_trace prints every WQE of flush_mix as it is posted
+  bit flush_trace;
   int mix_flushed[FaultKinds];
 
   // A window that neither another poster nor the block holds
@@ -404,12 +408,18 @@
     inline_doorbells[0]++;
     axil_burst(0, writes, w_at, resp);
     window_claimed[window] = 0;
+    if (flush_trace)
+      $display("cycle %0d: node 0 conn %0d wqe %0d rung through window %0d", cycle, conn,
+               (c.posted - 2) & 16'hFFFF, window);
   endtask
 
   // count WQEs on one connection, the one at fault_at failing locally (none if negative)
   task automatic mix_poster(int conn, int count, int fault_at, int kind);
+    qh_conn_state c;
+    c = model.nodes[0].conns[conn];
     for (int i = 0; i < count; i++) begin
       int r;
+      int index;
       if (i == fault_at) begin
         fault_wqe_t f;
         qh_msg m;
@@ -419,9 +429,13 @@
         continue;
       end
       r = $urandom_range(99, 0);
+      index = c.posted & 16'hFFFF;
       if (r < 40) post_plain(conn, $urandom_range(2500, 0));
       else if (r < 55) post_send(0, conn, $urandom_range(512, 0));
       else mix_inline(conn);
+      if (flush_trace)
+        $display("cycle %0d: node 0 conn %0d wqe %0d, %s of %0d bytes posted", cycle, conn, index,
+                 r < 40 ? "write" : r < 55 ? "send" : "inline send", msg_of(0, conn, index).length);
       env.cycles($urandom_range(r < 70 ? 60 : 400, 0));
     end
   endtask
@@ -439,6 +453,7 @@
     fault_watch_start(9);
     check_rx_stats = 0;
     fault_regions();
+    flush_trace = $test$plusargs("flush_trace");
     if (!$value$plusargs("grouping=%d", width)) width = $urandom_range(2, 0);
     set_grouping(width);
     paths = N_PATHS >> width;
