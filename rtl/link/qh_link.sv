@@ -487,8 +487,7 @@ module qh_link
 
   // Paths and grants
   logic [N_PATHS-1:0] grant_up;
-  logic [FRAME_FLITS_W-1:0] grant_flits;
-  logic [FRAME_FLITS_W-1:0] grant_pad;
+  logic [1:0] grant_pad;
   logic [N_PATHS-1:0][N_VCS-1:0][SCORE_W-1:0] path_credit;
 
   always_comb begin
@@ -503,8 +502,7 @@ module qh_link
   end
 
   assign grant_up = (mode_state == MODE_RUN) ? path.path_up : '0;
-  assign grant_flits = (path.req_flits + grant_pad) & ~grant_pad;
-  assign grant_pad = FRAME_FLITS_W'((1 << tx_mode) - 1);
+  assign grant_pad = 2'((1 << tx_mode) - 1);
 
   // Grants wait in MODE_RUN, so only an init moves a granted frame to another grouping
   assign path.width_log2 = tx_mode;
@@ -519,7 +517,8 @@ module qh_link
       .req_ready   (path.req_ready),
       .req_vc      (path.req_vc),
       .req_paths   (path.req_paths),
-      .req_flits   (grant_flits),
+      .req_flits   (path.req_flits),
+      .lane_pad    (grant_pad),
       .gnt_path    (path.gnt_path),
       .path_up     (grant_up),
       .path_open   (path.path_open),

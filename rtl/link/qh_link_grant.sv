@@ -20,6 +20,7 @@ module qh_link_grant
     input  logic                                             req_vc,
     input  logic [      N_PATHS-1:0]                         req_paths,
     input  logic [FRAME_FLITS_W-1:0]                         req_flits,
+    input  logic [              1:0]                         lane_pad,
     output logic [       PATH_W-1:0]                         gnt_path,
     input  logic [      N_PATHS-1:0]                         path_up,
     input  logic [      N_PATHS-1:0]                         path_open,
@@ -33,7 +34,6 @@ module qh_link_grant
 );
 
   localparam int unsigned DECAY_W = $clog2(DECAY_PERIOD);
-  localparam int unsigned ORDER_W = 2 + CONG_W + SCORE_W;
   localparam int unsigned FRAMES_MAX = 2;
 
   // Congestion scores
@@ -60,9 +60,15 @@ module qh_link_grant
     end
   end
 
-  // Ordering key, larger is better
+  // Ordering key, larger is better. The top two bits (idle, enough credit) are the only part that
+  // depends on the request, so the compares of the rest are made for both VCs from state alone and
+  // the late inputs only steer muxes.
+  localparam int unsigned REST_W = CONG_W + SCORE_W;
+
   logic [N_PATHS-1:0] eligible;
-  logic [N_PATHS-1:0][ORDER_W-1:0] key;
+  logic [N_PATHS-1:0][1:0] top;
+  logic [N_PATHS-1:0][N_VCS-1:0][REST_W-1:0] rest;
+  logic [N_PATHS-1:0][N_VCS-1:0] enough_vc;
 
   // Frames granted and not yet through, at most two per path
   logic [N_PATHS-1:0][1:0] frames;
@@ -77,13 +83,34 @@ module qh_link_grant
 
   assign eligible = req_paths & path_up & path_open & ~full;
 
+  // A frame padded up to a multiple of the lanes fits exactly when the unpadded length fits the
+  // credit rounded down to that multiple, which keeps the adder off the request path.
   always_comb begin
     for (int p = 0; p < N_PATHS; p++) begin
-      logic [SCORE_W-1:0] credit;
-      logic enough;
-      credit = credit_score[p][req_vc];
-      enough = (credit >= SCORE_W'(req_flits)) && (credit >= SCORE_W'(FRAME_CREDIT_MIN));
-      key[p] = {!busy[p], enough, ~congestion[p], credit};
+      for (int v = 0; v < N_VCS; v++) begin
+        logic [SCORE_W-1:0] credit;
+        logic [SCORE_W-1:0] credit_floor;
+        credit = credit_score[p][v];
+        credit_floor = credit & ~SCORE_W'(lane_pad);
+        enough_vc[p][v] = (SCORE_W'(req_flits) <= credit_floor) &&
+            (credit >= SCORE_W'(FRAME_CREDIT_MIN));
+        rest[p][v] = {~congestion[p], credit};
+      end
+      top[p] = {!busy[p], enough_vc[p][req_vc]};
+    end
+  end
+
+  // Rest compares, a over b, for every pair the tree can meet
+  logic [N_VCS-1:0] gt_10;
+  logic [N_VCS-1:0] gt_32;
+  logic [N_VCS-1:0][1:0][1:0] gt_hl;
+
+  always_comb begin
+    for (int v = 0; v < N_VCS; v++) begin
+      gt_10[v] = rest[1][v] > rest[0][v];
+      gt_32[v] = rest[3][v] > rest[2][v];
+      for (int h = 0; h < 2; h++)
+      for (int l = 0; l < 2; l++) gt_hl[v][h][l] = rest[2+h][v] > rest[l][v];
     end
   end
 
@@ -92,18 +119,23 @@ module qh_link_grant
   logic high_pick;
   logic low_any;
   logic high_any;
-  logic [ORDER_W-1:0] low_key;
-  logic [ORDER_W-1:0] high_key;
+  logic [1:0] low_top;
+  logic [1:0] high_top;
+  logic rest_high_over_low;
 
   always_comb begin
-    low_pick  = !eligible[0] || (eligible[1] && (key[1] > key[0]));
-    high_pick = !eligible[2] || (eligible[3] && (key[3] > key[2]));
-    low_any   = |eligible[1:0];
-    high_any  = |eligible[3:2];
-    low_key   = low_pick ? key[1] : key[0];
-    high_key  = high_pick ? key[3] : key[2];
+    low_pick = !eligible[0] ||
+        (eligible[1] && ((top[1] > top[0]) || ((top[1] == top[0]) && gt_10[req_vc])));
+    high_pick = !eligible[2] ||
+        (eligible[3] && ((top[3] > top[2]) || ((top[3] == top[2]) && gt_32[req_vc])));
+    low_any = |eligible[1:0];
+    high_any = |eligible[3:2];
+    low_top = low_pick ? top[1] : top[0];
+    high_top = high_pick ? top[3] : top[2];
+    rest_high_over_low = gt_hl[req_vc][high_pick][low_pick];
 
-    if (!low_any || (high_any && (high_key > low_key))) begin
+    if (!low_any || (high_any && ((high_top > low_top) ||
+                                  ((high_top == low_top) && rest_high_over_low)))) begin
       gnt_path = {1'b1, high_pick};
     end else begin
       gnt_path = {1'b0, low_pick};
