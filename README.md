@@ -459,13 +459,18 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 - `ring_send_rate` seed 324: the target above.
 - `throughput_striped` seed 99 and `throughput_2x2` seed 146: the striped paths above.
-- `pinned_resend_down` seed 411: the window of 1,000 cycles that ends at cycle 46,277, the last
-  full one of the outage of link 2, places 8,197 bytes for the other connections, under half of
-  the 19,989 placed per window before it. The mean during the outage is 23,499. Seed 413 passes
-  on this tree (lowest window 12,294). On the tree at 1a3057c seeds 411, 413 and 415 passed
-  (lowest 15,970, 14,476 and 12,908). The probe run described under the other weaknesses found
-  conn 1170 holding only its two resends during the outage there, so the low window is not its
-  slots, and what causes it has not been traced.
+- `pinned_resend_down` seed 411, measured on the tree at d1dbdc1: the first window of 1,000 cycles
+  of the outage of link 2 (cycles 27,238 to 28,238) places 9,353 bytes for the other connections,
+  under half of the 20,409 placed per window before the post of the 48 KB write of conn 1170. The
+  error is printed at cycle 46,238, where the check runs, but the low window is the first of the
+  outage, not the last. The mean during the outage is 23,553. Seed 413 passes (lowest window
+  15,403). The window account (`+window_account`) shows the cause before the outage, while path 2
+  is still up. In the window from cycle 23,238 the write of conn 1170 held 11.4 of the 16 slots on
+  average, staging had 4.1 of its 144 chunks free and the claim waited in 93 % of the cycles. From
+  25,238 to 27,238 the launch request register held a packet waiting for its grant in 987 to 992 of
+  every 1,000 cycles, path 2 sent 994 to 996 flits a window, the other links sent almost nothing,
+  and node 1 placed 2 packets a window. Their backlog then leaves in the first window of the outage
+  and lands partly after its end.
 - `stripe_rx_rate` seeds 521 to 524: from a backlog of 81 to 103 frames sent a word a cycle,
   node 1 places 134.5 and 120.1 Gb/s on two paths of two links (seeds 521 and 522) and 103.5 and
   100.7 Gb/s on one path of four (523 and 524), against the 190 Gb/s floor. No deskew FIFO
@@ -535,13 +540,23 @@ Other weaknesses:
   408, conn 1112 kept no intake entry and one slot (a resend) through the outage, while the
   slot table and the intake stayed full of the other connections' packets. In
   `pinned_resend_down` seed 411, conn 1170 kept only its two resends through the outage.
-- Nothing bounds the slots that the pinned connections of one path take while that path is up.
-  In the probe run of `pinned_resend_down` seed 411 above, the 48 KB write of conn 1170 held up
-  to 12 of the 16 slots (10.8 on average in one window) with every intake entry taken, between
-  its post and the outage. A bound of four slots per pinned path number for new packets, and
-  one of six, each made `link_down_pinned` seed 408 fail on that tree, by its rate before or
-  during the outage, and the bound of six also made `pacing` seed 112 fail, so it is not in this
-  tree.
+- Nothing bounds the slots and staging that one pinned connection takes while its path is up, and
+  the launch can hold a packet of a busy pinned path for about a whole frame. On the tree at
+  d1dbdc1 a bound in the intake of four live packets per link of the path for each pinned
+  connection was tried. With it `pinned_resend_down` seeds 411 and 413 passed (lowest windows
+  11,357 and 16,474), and `pacing` 112, `pinned_down` 408, `pinned_hold` 407, `held_evicted` 414,
+  `pinned_regroup` 409, `pacing_bound` 112, `throughput` 71 and 73, `local_fault_next` 421,
+  `staging_self_burst` 12 and `random_stream` 12 passed, but `link_down_pinned` seed 408 placed
+  15,663 bytes per window before its outage against the 16,000 it needs (16,021 without the bound),
+  so it is not in this tree. Why was not traced. Its 1 KB packets wait for page walks, and the
+  bound counted them too. The same bound for packets longer than 1 KB only has not been simulated.
+  Even with the bound the window account of seed 411 showed the launch register holding a packet of
+  conn 1170 for path 2 in 665 to 740 of every 1,000 cycles from cycle 24,238 to the outage, while
+  the other connections were granted 13 or 14 frames a window of about 20 offered. Reading
+  `qh_tx_launch` against that account suggests the cause: a path counts as open while its stream is
+  idle even when a frame granted to it has not started yet, so the next packet for that path is
+  taken, and once the granted frame starts the path stays closed until that frame's last flits. No
+  change was tried, so this is not confirmed.
 - A held pinned connection with WQEs left whose context is evicted is written back pending and
   promoted again, which reads its record once more, lists it and removes it at its first visit.
   While its path stays down under eviction pressure in its cache set, every eviction of it costs
