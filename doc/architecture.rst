@@ -401,10 +401,13 @@ the connection may leave after it. Three rules keep that order.
 
 1. A message starts only once every earlier message of its connection has left the intake, so
    the packets of a later message are always younger in the slot table than those of an earlier
-   one. A message of a sprayed connection also waits until every new packet of the connection
-   has claimed its chunks. Without that, a connection whose oldest packet waits for a page-list
-   walk fills the slot table with later packets that cannot launch before it, and the other
-   connections lose their slots.
+   one. A message of a sprayed connection also waits while the connection has a new packet of
+   more than one staging chunk still to claim, or four one-chunk packets. Without that, a
+   connection whose oldest packet waits for a page-list walk fills the slot table with later
+   packets that cannot launch before it, and the other connections lose their slots. Up to four
+   one-chunk packets may wait, because a short packet spends most of its time in the slot on its
+   translation, and a connection of short sends from scattered pages would otherwise start one
+   message per page-list walk.
 2. A new packet launches only once every older new packet of its connection has all of its
    data, so a translation or read fault is known before anything later leaves. New packets of
    one connection also claim their chunks in that order, because a later packet that claimed

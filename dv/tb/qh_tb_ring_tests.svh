@@ -67,31 +67,55 @@
     for (int n = 0; n < num_nodes; n++) env.wait_links(n);
   endtask
 
-  // Three senders, two connections each, stream sends of 1 to 64 bytes into one ring of node 0.
-  // While software keeps free slots handed over, the ring takes a send every 4 cycles on average.
+  // Three senders stream sends of 1 to 64 bytes into one ring of node 0 on enough connections that
+  // the ring, not the senders, sets the pace. A connection keeps at most 8 messages between start
+  // and completion, and each of them waits a round trip through two host accesses and the
+  // fabric, so a handful of connections cannot offer a send every 4 cycles. Node 0 acknowledges
+  // every placed send at once, so the message tables turn over without the acknowledgment timer,
+  // and each connection sends from its own page, so the senders' translations hit the TLB. With
+  // +ring_scatter the sources are spread over the whole region instead. While software keeps free
+  // slots handed over, the ring must take a send every 4 cycles on average.
   task automatic test_ring_send_rate();
+    int per_node;
+    int per_conn;
+    int base[MAX_NODES];
+    bit scatter;
     int conn_s[$];
     int node_s[$];
-    bit used[MAX_NODES][int];
+    longint unsigned page_s[$];
     qh_ring_state g;
     longint unsigned gaps;
     int counted;
     int sends;
+    int first;
+    int last;
     real average;
     bit [31:0] ring_full;
     if (num_nodes != 4) begin
       sb.error($sformatf("ring_send_rate runs with +nodes=4, not with %0d instances", num_nodes));
       return;
     end
+    per_node = 16;
+    per_conn = 32;
+    void'($value$plusargs("ring_conns=%d", per_node));
+    void'($value$plusargs("ring_sends=%d", per_conn));
+    scatter = $test$plusargs("ring_scatter");
     start(12);
     check_rx_stats = 0;
+    drv[0].write_ok(REG_ACK_COUNT, 1);
     add_ring(0, 9, 8, 6, 3, 256);
     g = model.nodes[0].rings[9];
-    for (int i = 0; i < 6; i++) begin
+
+    // Consecutive numbers, so no two connections of a node share a context set
+    for (int n = 0; n < 4; n++) base[n] = CTX_SETS * $urandom_range(1000, 1);
+    for (int i = 0; i < 3 * per_node; i++) begin
       int conn;
+      int page;
       node_s.push_back(1 + i % 3);
-      conn_s.push_back(free_conn(used, node_s[i]));
-      conn = free_conn(used, 0);
+      conn_s.push_back(base[node_s[i]] + i / 3);
+      conn = base[0] + i;
+      page = $urandom_range(int'(env.src_region[node_s[i]].length / 4096) - 1, 0);
+      page_s.push_back(longint'(page) * 4096);
       env.connect(node_s[i], conn_s[i], 0, conn, 1);
       set_rring(0, conn, 9);
     end
@@ -101,12 +125,13 @@
 
     // Every send is posted before one doorbell per connection, so the senders are never short
     sends = 0;
-    for (int k = 0; k < 40; k++)
+    for (int k = 0; k < per_conn; k++)
       foreach (conn_s[i]) begin
         longint unsigned loff;
         int length;
         length = $urandom_range(64, 1);
-        loff = $urandom_range(int'(env.src_region[node_s[i]].length) - 256, 0);
+        if (scatter) loff = $urandom_range(int'(env.src_region[node_s[i]].length) - 256, 0);
+        else loff = page_s[i] + longint'($urandom_range(4096 - length, 0));
         env.post(node_s[i], conn_s[i], WQE_SEND, length, loff, 0, env.src_region[node_s[i]].key(),
                  0, 0);
         sends++;
@@ -117,24 +142,29 @@
     check_ring(0, 9);
     read_stat(0, EV_RING_FULL, ring_full);
 
-    // Gaps after a take that left at least two handed-over slots, the kept one aside
+    // Gaps after a take that left at least two handed-over slots, the kept one aside, over the
+    // middle half of the takes. The senders take a round trip to reach full rate and the last
+    // connections run dry one by one at the end.
     gaps = 0;
     counted = 0;
-    for (int i = 1; i < g.take_cycle.size(); i++)
+    first = g.take_cycle.size() / 4;
+    last = g.take_cycle.size() - g.take_cycle.size() / 4;
+    for (int i = first + 1; i < last; i++)
       if (g.free_at_take[i-1] >= 3) begin
         gaps += g.take_cycle[i] - g.take_cycle[i-1];
         counted++;
       end
     if (g.take_cycle.size() != sends)
       sb.error($sformatf("%0d slot writes seen for %0d sends", g.take_cycle.size(), sends));
-    if (counted < sends / 2) begin
+    if (counted < sends / 4) begin
       sb.error($sformatf("test setup: only %0d of %0d takes found free slots behind them", counted,
                          sends));
       return;
     end
     average = real'(gaps) / real'(counted);
-    $display("ring 9: %0d sends in %0d cycles, %.1f cycles apart on average over %0d takes with free slots, RING_FULL %0d",
-             sends, g.take_cycle[$] - g.take_cycle[0], average, counted, ring_full);
+    $display("ring 9: %0d sends on %0d connections%s in %0d cycles, %.1f cycles apart on average over %0d middle takes with free slots, RING_FULL %0d",
+             sends, conn_s.size(), scatter ? " from scattered pages" : "",
+             g.take_cycle[$] - g.take_cycle[0], average, counted, ring_full);
     if (average > 4.0)
       sb.error($sformatf("one ring took a send every %.1f cycles with free slots handed over, expected at most 4",
                          average));

@@ -9,6 +9,7 @@ dv/tb/qh_tb_sq_probe.sv
 dv/tb/qh_tb_account.sv
 dv/tb/qh_tb_port_account.sv
 dv/tb/qh_tb_stage_account.sv
+dv/tb/qh_tb_ring_account.sv
 dv/tb/qh_tb_tests.sv
 dv/tb/qh_tb_axi_mem.sv
 dv/tb/qh_tb_link_port.sv

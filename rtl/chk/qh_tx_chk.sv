@@ -739,13 +739,15 @@ module qh_tx_chk
   // Order of the new packets of a connection. Fill stamps give the admission order. A new packet
   // is taken for launch only when no older new packet of its connection is still fetching, and is
   // granted its chunks only when every older one has been. A message starts only when its
-  // connection has no started entry in the intake, and, if sprayed, no new packet still to claim.
+  // connection has no started entry in the intake, and, if sprayed, no new packet of more than one
+  // chunk and fewer than UNCLAIMED_SMALL new packets still to claim.
   logic [31:0] fill_count;
   logic [SLOTS-1:0][31:0] stamp;
   logic [SLOTS-1:0] is_new;
   logic take_behind;
   logic claim_behind;
   logic start_unclaimed;
+  logic [SLOT_W:0] start_unclaimed_count;
   logic start_entry_open;
   qh_tx_pkt_t claim_pkt;
 
@@ -767,9 +769,11 @@ module qh_tx_chk
     take_behind = 1'b0;
     claim_behind = 1'b0;
     start_unclaimed = 1'b0;
+    start_unclaimed_count = '0;
     for (int j = 0; j < SLOTS; j++) begin
       if (is_new[j] && slot_fetching[j] && !slot_claimed[j] && (pkt_table[j].idx == msg_idx)) begin
-        start_unclaimed = 1'b1;
+        if (pkt_table[j].len > PLEN_W'(STAGE_CHUNK_BYTES)) start_unclaimed = 1'b1;
+        start_unclaimed_count = start_unclaimed_count + 1'b1;
       end
       if (is_new[j] && slot_fetching[j] && (32'(j) != 32'(take_slot)) &&
           (pkt_table[j].idx == take_pkt.idx) && (stamp[j] < stamp[take_slot])) begin
@@ -800,7 +804,8 @@ module qh_tx_chk
 
   a_start_after_claims :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   msg_valid && entry_msg[msg_entry].sprayed |-> !start_unclaimed);
+                   msg_valid && entry_msg[msg_entry].sprayed |->
+                   !start_unclaimed && (start_unclaimed_count < (SLOT_W + 1)'(UNCLAIMED_SMALL)));
 
   a_start_after_intake :
   assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> !start_entry_open);

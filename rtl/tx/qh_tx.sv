@@ -155,6 +155,7 @@ module qh_tx
   qh_tx_pkt_t pkt_table[SLOTS];
   logic [SLOTS-1:0] slot_live;
   logic [SLOTS-1:0] slot_unclaimed;
+  logic [SLOTS-1:0] slot_small;
   logic [SLOTS-1:0] pace_hold;
   logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx;
   logic [SLOTS-1:0][PACE_W-1:0] slot_gap;
@@ -288,6 +289,7 @@ module qh_tx
       .slot_live       (slot_live),
       .slot_idx        (slot_idx),
       .slot_unclaimed  (slot_unclaimed),
+      .slot_small      (slot_small),
       .pinned_up       (pinned_up),
       .kill_valid      (kill_valid),
       .kill_idx        (kill_idx),
@@ -458,6 +460,7 @@ module qh_tx
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_idx[s] = pkt_table[s].idx;
+      slot_small[s] = (pkt_table[s].len <= PLEN_W'(STAGE_CHUNK_BYTES));
       slot_gap[s] = pkt_table[s].pace_gap;
       slot_psn[s] = pkt_table[s].psn;
       slot_resend[s] = pkt_table[s].retrans && !pkt_table[s].response;

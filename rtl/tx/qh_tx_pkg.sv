@@ -14,6 +14,9 @@ package qh_tx_pkg;
   localparam int unsigned WORD_W = 6;
   localparam int unsigned PAIR_W = WORD_W - 1;
   localparam int unsigned RESEND_CHUNKS = 4;
+
+  // One-chunk packets a sprayed connection may still have to claim when its next message starts
+  localparam int unsigned UNCLAIMED_SMALL = 4;
   localparam int unsigned STAGE_WORDS = STAGE_BYTES / AXI_BEAT_BYTES;
   localparam int unsigned BANK_WORDS = STAGE_WORDS / 2;
   localparam int unsigned BANK_AW = 9;

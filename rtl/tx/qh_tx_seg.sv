@@ -56,8 +56,9 @@ module qh_tx_seg
     input logic [SLOTS-1:0]                slot_live,
     input logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx,
 
-    // New packets that have not claimed their chunks yet
+    // New packets that have not claimed their chunks yet, and those that need one chunk
     input logic [SLOTS-1:0] slot_unclaimed,
+    input logic [SLOTS-1:0] slot_small,
 
     // Whether the path of a connection pinned to path p is up, by p
     input logic [N_PATHS-1:0] pinned_up,
@@ -218,17 +219,32 @@ module qh_tx_seg
   // Messages of one connection start and load their packets in work order. A message starts only
   // once every earlier message of its connection has left the intake, so that the packets of a
   // later message are always younger in the slot table than those of an earlier one. A message of
-  // a sprayed connection also waits until every new packet of its connection has claimed its
-  // chunks, which keeps one connection from filling the slot table with packets that wait at
-  // launch for an older one.
+  // a sprayed connection also waits while its connection has a packet of more than one chunk still
+  // to claim, or UNCLAIMED_SMALL one-chunk packets, which keeps one connection from filling the
+  // slot table with packets that wait at launch for an older one. Short sends from pages that miss
+  // the TLB still get several translations under way.
   logic [MSGS-1:0] claim_wait;
+
+  function automatic logic unclaimed_full(
+      input logic [SLOTS-1:0] unclaimed, input logic [SLOTS-1:0] single,
+      input logic [SLOTS-1:0][CTX_IDX_W-1:0] owner, input logic [CTX_IDX_W-1:0] idx);
+    logic longer;
+    logic [SLOT_W:0] count;
+    longer = 1'b0;
+    count  = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (unclaimed[s] && (owner[s] == idx)) begin
+        longer = longer || !single[s];
+        count  = count + 1'b1;
+      end
+    end
+    return longer || (count >= (SLOT_W + 1)'(UNCLAIMED_SMALL));
+  endfunction
 
   always_comb begin
     for (int e = 0; e < MSGS; e++) begin
-      claim_wait[e] = 1'b0;
-      for (int s = 0; s < SLOTS; s++) begin
-        if (slot_unclaimed[s] && (slot_idx[s] == msg[e].idx)) claim_wait[e] = msg[e].sprayed;
-      end
+      claim_wait[e] = msg[e].sprayed &&
+          unclaimed_full(slot_unclaimed, slot_small, slot_idx, msg[e].idx);
     end
   end
 
@@ -291,10 +307,8 @@ module qh_tx_seg
     for (int e = 0; e < MSGS; e++) begin
       fill_behind[e] = !free_vec[e] && (msg[e].idx == work_item.idx);
     end
-    fill_claim_wait = 1'b0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (slot_unclaimed[s] && (slot_idx[s] == work_item.idx)) fill_claim_wait = item.sprayed;
-    end
+    fill_claim_wait = item.sprayed &&
+        unclaimed_full(slot_unclaimed, slot_small, slot_idx, work_item.idx);
   end
 
   assign fill_start = fill && !fill_fenced && !(|start_vec) && !(|fill_behind) &&
