@@ -443,11 +443,15 @@ so such a NAK fails the test at a node that counted no DROP_BUSY, PROT_FAULT or 
        cycles, a random share at a time in a random order, and writes junk above ``SIZE`` in
        every free list entry.
    * - ring_send_rate
-     - Four instances. Nodes 1, 2 and 3 send into one 256-slot ring of node 0 on two connections
-       each, 40 sends of 1 to 64 bytes per connection, all posted before one doorbell per
-       connection. Software hands every reported slot back after 16 to 40 cycles. Over the takes
-       that left at least two handed-over slots besides the kept one, the ring must take a send
-       every 4 cycles or less on average.
+     - Four instances. Nodes 1, 2 and 3 send into one 256-slot ring of node 0 on 16 sprayed
+       connections each, 32 sends of 1 to 64 bytes per connection from one source page per
+       connection, all posted before one doorbell per connection. Node 0 has ``ACK_COUNT`` 1, and
+       its connections sit in different context sets. Software hands every reported slot back
+       after 16 to 40 cycles. Over the middle half of the takes, those that left at least two
+       handed-over slots besides the kept one must come every 4 cycles or less on average. A
+       connection holds at most 8 messages for a round trip through host memory at both ends, so
+       a few connections cannot offer a send every 4 cycles, and sources scattered over a region
+       larger than the TLB hold each sender to four page-list walks at a time.
    * - ring_full
      - A ring of 8 slots with 4 handed over, three connections sending 12 sends each of up to 1 KB,
        and slots handed back up to 2,000 cycles after their entries, out of order. RING_FULL must

@@ -57,6 +57,13 @@ module qh_tb_ring_account
     input logic [CTX_IDX_W-1:0] placed_idx,
     input logic [    PSN_W-1:0] placed_psn,
 
+    input logic [N_LINKS-1:0] rx_sop,
+    input logic               lookup_go,
+    input logic [ CONN_W-1:0] lookup_conn,
+    input logic               check_go,
+    input logic [  PSN_W-1:0] check_psn,
+    input logic               check_resp,
+
     input logic              ackreq_go,
     input logic [CONN_W-1:0] ackreq_conn,
     input logic [ PSN_W-1:0] ackreq_psn
@@ -102,6 +109,11 @@ module qh_tb_ring_account
       if (alloc_valid && alloc_wait) $display("RA %0d %0d allocwait", now, NODE);
       if (alloc_valid && alloc_take) $display("RA %0d %0d take %0d", now, NODE, alloc_ok);
       if (placed_go) $display("RA %0d %0d placed %0d %0d", now, NODE, placed_idx, placed_psn);
+      for (int l = 0; l < N_LINKS; l++)
+      if (rx_sop[l]) $display("RA %0d %0d rxsop %0d", now, NODE, l);
+      if (lookup_go) $display("RA %0d %0d lookup %0d", now, NODE, lookup_conn);
+      if (check_go) $display("RA %0d %0d check %0d", now, NODE, check_psn);
+      if (check_resp) $display("RA %0d %0d checkresp", now, NODE);
       if (ackreq_go) $display("RA %0d %0d ackreq %0d %0d", now, NODE, ackreq_conn, ackreq_psn);
     end
   end
@@ -151,6 +163,12 @@ bind qh_tb_node qh_tb_ring_account #(
     .placed_go     (u_dut.placed.valid && u_dut.placed.ready),
     .placed_idx    (u_dut.placed.idx),
     .placed_psn    (u_dut.placed.psn),
+    .rx_sop        (u_dut.rxs.valid & u_dut.rxs.sop),
+    .lookup_go     (u_dut.lk_rx.req_valid && u_dut.lk_rx.req_ready),
+    .lookup_conn   (u_dut.lk_rx.req_conn),
+    .check_go      (u_dut.chk.chk_valid && u_dut.chk.chk_ready),
+    .check_psn     (u_dut.chk.chk_psn),
+    .check_resp    (u_dut.chk.chk_resp_valid),
     .ackreq_go     (u_dut.ackreq.valid && u_dut.ackreq.ready),
     .ackreq_conn   (u_dut.ackreq.conn),
     .ackreq_psn    (u_dut.ackreq.cum_psn)

@@ -80,6 +80,7 @@
     int per_conn;
     int base[MAX_NODES];
     bit scatter;
+    string sources;
     int conn_s[$];
     int node_s[$];
     longint unsigned page_s[$];
@@ -100,6 +101,7 @@
     void'($value$plusargs("ring_conns=%d", per_node));
     void'($value$plusargs("ring_sends=%d", per_conn));
     scatter = $test$plusargs("ring_scatter");
+    sources = scatter ? "scattered pages" : "one page each";
     start(12);
     check_rx_stats = 0;
     drv[0].write_ok(REG_ACK_COUNT, 1);
@@ -162,8 +164,8 @@
       return;
     end
     average = real'(gaps) / real'(counted);
-    $display("ring 9: %0d sends on %0d connections%s in %0d cycles, %.1f cycles apart on average over %0d middle takes with free slots, RING_FULL %0d",
-             sends, conn_s.size(), scatter ? " from scattered pages" : "",
+    $display("ring 9: %0d sends on %0d connections from %s in %0d cycles, %.1f cycles apart on average over %0d middle takes with free slots, RING_FULL %0d",
+             sends, conn_s.size(), sources,
              g.take_cycle[$] - g.take_cycle[0], average, counted, ring_full);
     if (average > 4.0)
       sb.error($sformatf("one ring took a send every %.1f cycles with free slots handed over, expected at most 4",
