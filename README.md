@@ -423,11 +423,12 @@ Targets and timing:
   sprayed connections send 1,536 short sends from one source page each. Node 0 refuses 750 of
   them for its record pool (DROP_BUSY), and the retry-later backoff and 217 timer resends that
   follow set the pace. With 18 connections (`+ring_conns=6`) 7 are refused and the ring takes a
-  send every 20.1 cycles. The `+ring_account` trace of that run shows frames taking 532 cycles on
-  average from launch to their place command at node 0 and 386 from there to the placed report,
-  so the receive side paces the ring. Which receive stage holds them has not been traced. With
-  sources scattered over 2 MB (`+ring_scatter`, 48 connections) the figure is 32.3 cycles with
-  273 refused.
+  send every 20.1 cycles. In these runs no send waited at node 0 for its slot number (probe
+  `+ring_account`), so the ring waits for its sends. The trace of the 18-connection run shows
+  frames taking 532 cycles on average from their launch at the sender to their place command at
+  node 0, and 386 from there to the placed report. Where between the two links and the receive
+  pipeline the 532 cycles go has not been traced. With sources scattered over 2 MB
+  (`+ring_scatter`, 48 connections) the figure is 32.3 cycles with 273 refused.
 - A send holds a record of qh_reseq from its sequence check until it is placed, 280 cycles on
   average in the 48-connection run with host latency 100 to 400. With 64 records a node can then
   place about one send every 4.4 cycles at most, whatever its rings, so the 4-cycle ring target
