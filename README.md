@@ -172,7 +172,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 195.4 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 49 resent for 45 lost (42 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 30 cycles, mean 29.1, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
-| Sends into one ring from many senders | one every 4 cycles | one every 72.4 cycles from 48 connections (750 of 1,536 sends first refused for node 0's record pool), and one every 20.1 cycles from 18 connections with `+ring_conns=6` | `make test`, test `ring_send_rate` seed 324 |
+| Sends into one ring from many senders | one every 4 cycles | one every 72.4 cycles from 48 connections (750 of 1,536 sends first refused as busy), and one every 20.1 cycles from 18 connections with `+ring_conns=6` | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.5 % of branches for the design, every unit at 98.6 % or more of its lines and 94.9 % or more of its branches (qh_cq the lowest), with each unit testbench merged into its unit's instance. 69 of 69 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). The unit netlists hold 1,572,416 macro bits, 448 under the limit (see Synthesis) | the elaboration step of `make synth`, and its unit runs for the macro bits |
 | Gate-level run of the synthesized netlist | passes one top-level test and leaves reset from X with every control output known | the qh_host netlist passes `single_write` seed 1 in place of the unit, and from X in Icarus every valid, ready, `cfg` and `tpt_flush` is known in each of the 8 cycles after reset. No other unit's netlist was run (see Gate-level checks) | `make gates` |
@@ -421,18 +421,19 @@ Targets and timing:
   path from a free to the credit count, and have not been through synthesis on this tree.
 - One ring takes a send every 72.4 cycles against 4 in `ring_send_rate` seed 324, where 48
   sprayed connections send 1,536 short sends from one source page each. Node 0 refuses 750 of
-  them for its record pool (DROP_BUSY), and the retry-later backoff and 217 timer resends that
-  follow set the pace. With 18 connections (`+ring_conns=6`) 7 are refused and the ring takes a
+  them as busy (DROP_BUSY), and the retry-later backoff and 217 timer resends that follow set the
+  pace. With 18 connections (`+ring_conns=6`) 7 are refused and the ring takes a
   send every 20.1 cycles. In these runs no send waited at node 0 for its slot number (probe
-  `+ring_account`), so the ring waits for its sends. The trace of the 18-connection run shows
-  frames taking 532 cycles on average from their launch at the sender to their place command at
-  node 0, and 386 from there to the placed report. Where between the two links and the receive
-  pipeline the 532 cycles go has not been traced. With sources scattered over 2 MB
-  (`+ring_scatter`, 48 connections) the figure is 32.3 cycles with 273 refused.
-- A send holds a record of qh_reseq from its sequence check until it is placed, 280 cycles on
-  average in the 48-connection run with host latency 100 to 400. With 64 records a node can then
-  place about one send every 4.4 cycles at most, whatever its rings, so the 4-cycle ring target
-  is not reachable with that latency.
+  `+ring_account`), so the ring waits for its sends. In the 18-connection run with
+  `+fabric_trace` a frame reaches the fabric 14 cycles after its launch and waits 518 cycles on
+  average from there to its place command at node 0. Node 0 holds 17 or 18 sends between slot take
+  and placed report in 75 % of the cycles, so its 16 packet trackers, each held over a write
+  round trip of 100 to 400 cycles, allow about one send every 16 cycles, and the frames queue in
+  front of qh_place. With sources scattered over 2 MB (`+ring_scatter`, 48 connections) the figure
+  is 32.3 cycles with 273 refused.
+- The 16 packet trackers of qh_place and the 64 records of qh_reseq both live across a host write.
+  At one send every 4 cycles and a mean write latency of 250 cycles, about 65 of each would be
+  needed, so neither the trackers nor the pool let one node take short sends at that rate.
 - The start check of the qh_tx intake counts the unclaimed one-chunk packets of each entry's
   connection over the 16 slots. That path has not been through synthesis.
 - Coverage: NAK reason 4 is never sent, because no receive check calls for it, so its cover point
