@@ -569,8 +569,14 @@ stream holds one waiting start. A busy path is offered its next frame only in th
 of the frame going out, which covers the grant, the chain answer and the start. ``qh_tx`` shows
 these open paths to ``qh_link`` on ``path_open``, and the grant takes only open paths. Without that
 rule a ready packet was tied to a path that had just started a 4 KB frame while another path ran
-dry, and ``throughput`` seed 71 fell from 188.9 to 179.9 Gb/s. The waiting frame starts its
-staging reads once the frame ahead has issued its last one, and its words queue behind that
+dry, and ``throughput`` seed 71 fell from 188.9 to 179.9 Gb/s. A frame that has been granted and
+has not started keeps its path closed as well, even on an idle stream, because once it starts the
+path is busy until its own last flits. The launch counts a grant in the cycle after it, so while
+the request register asks for a single path, the launch pick leaves that path out. Otherwise the
+packet taken in the grant cycle could be bound to the path that has just closed, and it would hold
+the request register for a whole frame while the packets for the other paths waited.
+
+The waiting frame starts its staging reads once the frame ahead has issued its last one, and its words queue behind that
 frame's in the three-word queue. Its header is loaded in the cycle after the trailer ahead, and
 its first payload word is already there. A stream shows ``active`` from a start until its trailer is loaded and ``waiting`` while it
 holds a second start, and the launch pipeline starts a frame only on a stream that is not

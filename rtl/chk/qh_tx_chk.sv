@@ -79,6 +79,9 @@ module qh_tx_chk
     input logic [N_PATHS-1:0] start_valid,
     input logic [N_PATHS-1:0] stream_active,
     input logic [N_PATHS-1:0] stream_waiting,
+    input logic [N_PATHS-1:0] path_enable,
+    input logic [N_PATHS-1:0] path_open,
+    input logic [N_PATHS-1:0] usable_paths,
 
     // Launch of packet slots
     input logic              take_valid,
@@ -533,6 +536,45 @@ module qh_tx_chk
   c_return :
   cover property (@(posedge clk) disable iff (!rst_n) return_valid);
 
+  // A path is open to a new frame only while nothing is queued for it but a frame in its last
+  // flits. A frame granted and not yet started counts as queued even on an idle stream.
+  logic [N_PATHS-1:0][1:0] unstarted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unstarted <= '0;
+    end else begin
+      for (int p = 0; p < N_PATHS; p++) begin
+        unstarted[p] <= unstarted[p] + 2'(req_valid && req_ready && (gnt_path == PATH_W'(p))) -
+            2'(start_valid[p]);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < N_PATHS; p++) begin : g_open
+    a_open_unqueued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     path_open[p] |-> (unstarted[p] == '0) && !stream_waiting[p]);
+  end
+
+  a_usable_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (usable_paths & ~path_open) == '0);
+
+  // In the cycle a request for a single path is granted, no packet bound to that path is taken
+  logic single_grant;
+  logic [N_PATHS-1:0] take_path;
+
+  assign single_grant = req_valid && req_ready && $onehot(req_paths) && (req_paths != path_enable);
+  assign take_path = N_PATHS'(1) << pinned_path(pkt_table[take_slot].path, width_log2);
+
+  a_take_beside_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take_valid && single_grant && !pkt_table[take_slot].sprayed |->
+                   take_path != req_paths);
+
+  c_take_beside_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) take_valid && single_grant);
+
   // Inline window copies: the window beat takes a cycle with no host beat, and a slot is never
   // freed while it still owes its window a copy, killed or not, because the window would stay busy
   logic [SLOTS-1:0] window_owed;
@@ -963,6 +1005,9 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .start_valid       (start_valid),
     .stream_active     (stream_active),
     .stream_waiting    (stream_waiting),
+    .path_enable       (path_enable),
+    .path_open         (path.path_open),
+    .usable_paths      (usable_paths),
     .take_valid        (take_valid),
     .take_slot         (take_slot),
     .grant_valid       (grant_valid),

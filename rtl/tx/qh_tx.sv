@@ -145,6 +145,7 @@ module qh_tx
   logic done_valid;
   logic [SLOT_W-1:0] done_slot;
   logic done_err;
+  logic [N_PATHS-1:0] open_paths;
   logic [N_PATHS-1:0] usable_paths;
   logic cand_valid;
   logic [SLOT_W-1:0] cand_slot;
@@ -672,7 +673,7 @@ module qh_tx
     else rsp_streaming <= rsp_data_any;
   end
 
-  assign path.path_open = usable_paths;
+  assign path.path_open = open_paths;
 
   always_comb begin
     free_mask = '0;
@@ -738,6 +739,7 @@ module qh_tx
       .stream_active   (stream_active),
       .stream_waiting  (stream_waiting),
       .stream_ending   (stream_ending),
+      .open_paths      (open_paths),
       .usable_paths    (usable_paths),
       .start_valid     (start_valid),
       .start_hdr       (start_hdr),

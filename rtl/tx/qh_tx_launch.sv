@@ -66,6 +66,7 @@ module qh_tx_launch
     input  logic    [      N_PATHS-1:0] stream_active,
     input  logic    [      N_PATHS-1:0] stream_waiting,
     input  logic    [      N_PATHS-1:0] stream_ending,
+    output logic    [      N_PATHS-1:0] open_paths,
     output logic    [      N_PATHS-1:0] usable_paths,
     output logic    [      N_PATHS-1:0] start_valid,
     output qh_hdr_t                     start_hdr,
@@ -115,6 +116,7 @@ module qh_tx_launch
   logic req_done;
   logic l0_open;
   logic l0_reachable;
+  logic l0_single;
   logic [PATH_W-1:0] ack_path_now;
   logic [PATH_W-1:0] cand_path_now;
   logic ack_path_up;
@@ -161,6 +163,7 @@ module qh_tx_launch
       l0.flits <= frame_flits('0, 2'd0);
       l0.vc <= 1'b1;
       req_paths <= (ack_sprayed || !ack_path_up) ? path_enable : N_PATHS'(1) << ack_path_now;
+      l0_single <= !(ack_sprayed || !ack_path_up);
     end else if (take_valid) begin
       l0.is_ack <= 1'b0;
       l0.slot <= cand_slot;
@@ -169,8 +172,10 @@ module qh_tx_launch
       l0.flits <= frame_flits(pkt_table[cand_slot].len, 2'd0);
       l0.vc <= pkt_table[cand_slot].response;
       req_paths <= pkt_table[cand_slot].sprayed ? path_enable : N_PATHS'(1) << cand_path_now;
+      l0_single <= !pkt_table[cand_slot].sprayed;
     end else if (l0_valid && l0.is_ack && !l0_reachable) begin
       req_paths <= path_enable;
+      l0_single <= 1'b0;
     end
   end
 
@@ -274,13 +279,21 @@ module qh_tx_launch
     end
   end
 
+  // Open paths
+  // A path with a granted frame that has not started stays closed even while its stream is idle.
+  // That frame would close it again as soon as it started, so a packet taken for the path in
+  // between held the request register until the frame's last flits.
   always_comb begin
     for (int p = 0; p < N_PATHS; p++) begin
-      logic [2:0] held;
-      held = 3'(stream_active[p]) + 3'(stream_waiting[p]) + 3'(granted[p]);
-      usable_paths[p] = path_up[p] && (held < 3'd2) && (!stream_active[p] || stream_ending[p]);
+      open_paths[p] = path_up[p] && (granted[p] == '0) && !stream_waiting[p] &&
+          (!stream_active[p] || stream_ending[p]);
     end
   end
+
+  // The grant counts in the cycle after it, so the pick does not see the path of a single-path
+  // request close. That path is kept from the pick while the request is up, because a packet
+  // bound to it taken in the grant cycle would wait a whole frame.
+  assign usable_paths = open_paths & ~(req_valid && l0_single ? req_paths : '0);
 
   // Header
 
