@@ -167,7 +167,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.5, 190.1, 191.5, 192.6 and 193.0 Gb/s on seeds 71 to 75 with page-aligned writes of one packet, and 186.9 Gb/s with 64 KB writes from random source offsets (a miss) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.5, 190.1, 191.5, 192.6 and 193.0 Gb/s on seeds 71 to 75 with page-aligned writes of one packet, and 190.8 Gb/s with 64 KB writes from random source offsets | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
 | The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.2 Gb/s against 193.8 Gb/s (25.9 %), and 100.5 Gb/s against 194.9 Gb/s (51.5 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 195.4 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 49 resent for 45 lost (42 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
@@ -376,6 +376,11 @@ Targets and timing:
   30 cycles and a mean of 29.1, at the target with no cycle to spare, and `tx_throughput` seed 1
   gives 185.6 Gb/s. The figures of the measured results table come from other trees, and 2af73a8
   was not run without the change, so how much of the difference the change makes is not known.
+- `tx_throughput` seed 1, in which node 0 writes 8 MB to node 1 in 64 KB writes from random
+  source byte offsets on 16 sprayed connections, places 190.8 Gb/s, only 0.8 Gb/s over the
+  target, in the one run made on this tree. The stage account (`+stage_account`) of earlier trees
+  showed staging at its limit in this test, with 10 of the 144 chunks free on average and the
+  claim waiting at the resend reserve in 69 % of the cycles.
 - The inverted read data of the wrappers shows a late use only in a run that takes the late path
   and whose outcome the inverse changes. Every RAM consumer was also read for the pattern, but
   that reading is no proof.
@@ -472,18 +477,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
 - `ring_send_rate` seed 324: the target above.
 - `throughput_striped` seed 99 and `throughput_2x2` seed 146: the striped paths above.
-- `pinned_resend_down` seed 411, measured on the tree at d1dbdc1: the first window of 1,000 cycles
-  of the outage of link 2 (cycles 27,238 to 28,238) places 9,353 bytes for the other connections,
-  under half of the 20,409 placed per window before the post of the 48 KB write of conn 1170. The
-  error is printed at cycle 46,238, where the check runs, but the low window is the first of the
-  outage, not the last. The mean during the outage is 23,553. Seed 413 passes (lowest window
-  15,403). The window account (`+window_account`) shows the cause before the outage, while path 2
-  is still up. In the window from cycle 23,238 the write of conn 1170 held 11.4 of the 16 slots on
-  average, staging had 4.1 of its 144 chunks free and the claim waited in 93 % of the cycles. From
-  25,238 to 27,238 the launch request register held a packet waiting for its grant in 987 to 992 of
-  every 1,000 cycles, path 2 sent 994 to 996 flits a window, the other links sent almost nothing,
-  and node 1 placed 2 packets a window. Their backlog then leaves in the first window of the outage
-  and lands partly after its end.
 - `stripe_rx_rate` seeds 521 to 524: from a backlog of 81 to 103 frames sent a word a cycle,
   node 1 places 134.5 and 120.1 Gb/s on two paths of two links (seeds 521 and 522) and 103.5 and
   100.7 Gb/s on one path of four (523 and 524), against the 190 Gb/s floor. No deskew FIFO
@@ -500,20 +493,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   interface specification (Loss recovery) has the PSN no longer owed after the take and the new
   NAK added as lost. This is a fault of the merge in `qh_reseq_owed` and does not involve the ack
   timer. It is not mended.
-- `tx_throughput` seed 1: node 0 writes 8 MB to node 1 in 64 KB writes from random source byte
-  offsets on 16 sprayed connections, six open per connection, and node 1 places 188.5 Gb/s
-  against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
-  91.6 % to 93.6 % of the cycles and idle with credit for a 4 KB frame in 5.8 % to 7.7 %, and the
-  host read channel returns a beat in 93.3 % of the cycles with 21.9 bursts (272 beats) open on
-  average. The stage account (`+stage_account`), taken in the runs of the two changes below,
-  shows staging at its limit in both. On average 10 of the 144 chunks are free, 7 belong to the packet claiming, 86 to packets whose reads are out, 5 to
-  ready packets and 36 to packets being sent, and the claim waits at the resend reserve in 69 %
-  of the cycles. A packet takes about 350 cycles from fill to claim, 66 in its claim, 388 from
-  its last chunk to ready (the last of its four or five bursts) and 24 from ready to launch. Two
-  changes were measured and are not in this tree: a slot that keeps two translated pieces and
-  claims only once the packet is translated whole (188.0 Gb/s), and the same two pieces with the
-  claim starting after the first piece and the next claim accepted in the cycle of the last
-  chunk of the one before (188.1 Gb/s).
 - `inline_flush` seed 614 and `flush_mix` seeds 622 to 625: the qh_tx checker assertion
   `a_flush_release_matches` fails on node 0 and stops the run, each time after one or more
   WQEs have failed a local check. In `inline_flush` seed 614 the nine cases before it pass, and
@@ -553,23 +532,18 @@ Other weaknesses:
   408, conn 1112 kept no intake entry and one slot (a resend) through the outage, while the
   slot table and the intake stayed full of the other connections' packets. In
   `pinned_resend_down` seed 411, conn 1170 kept only its two resends through the outage.
-- Nothing bounds the slots and staging that one pinned connection takes while its path is up, and
-  the launch can hold a packet of a busy pinned path for about a whole frame. On the tree at
+- Nothing bounds the slots and staging that one pinned connection takes while its path is up.
+  In `pinned_resend_down` seed 411 the window account (`+window_account +window_phase=238
+  +window_conn=1170`) shows the claim waiting in 948 of the 1,000 cycles from cycle 24,238, while
+  the 48 KB write of conn 1170 goes out on path 1, and the other connections are granted only 4
+  frames in that window. The test passes on this tree, with a lowest window of 17,345 bytes in
+  the outage against 19,561 per window before (16,691 against 20,077 for seed 413). On the tree at
   d1dbdc1 a bound in the intake of four live packets per link of the path for each pinned
-  connection was tried. With it `pinned_resend_down` seeds 411 and 413 passed (lowest windows
-  11,357 and 16,474), and `pacing` 112, `pinned_down` 408, `pinned_hold` 407, `held_evicted` 414,
-  `pinned_regroup` 409, `pacing_bound` 112, `throughput` 71 and 73, `local_fault_next` 421,
-  `staging_self_burst` 12 and `random_stream` 12 passed, but `link_down_pinned` seed 408 placed
-  15,663 bytes per window before its outage against the 16,000 it needs (16,021 without the bound),
-  so it is not in this tree. Why was not traced. Its 1 KB packets wait for page walks, and the
-  bound counted them too. The same bound for packets longer than 1 KB only has not been simulated.
-  Even with the bound the window account of seed 411 showed the launch register holding a packet of
-  conn 1170 for path 2 in 665 to 740 of every 1,000 cycles from cycle 24,238 to the outage, while
-  the other connections were granted 13 or 14 frames a window of about 20 offered. Reading
-  `qh_tx_launch` against that account suggests the cause: a path counts as open while its stream is
-  idle even when a frame granted to it has not started yet, so the next packet for that path is
-  taken, and once the granted frame starts the path stays closed until that frame's last flits. No
-  change was tried, so this is not confirmed.
+  connection was tried. With it `pinned_resend_down` seeds 411 and 413 passed, but
+  `link_down_pinned` seed 408 placed 15,663 bytes per window before its outage against the 16,000
+  it needs, so it is not in this tree. Why was not traced. Its 1 KB packets wait for page walks,
+  and the bound counted them too. The same bound for packets longer than 1 KB only has not been
+  simulated.
 - A held pinned connection with WQEs left whose context is evicted is written back pending and
   promoted again, which reads its record once more, lists it and removes it at its first visit.
   While its path stays down under eviction pressure in its cache set, every eviction of it costs
@@ -577,7 +551,7 @@ Other weaknesses:
 - Translation limits a sender whose payload misses the TLB to about four packets per host read
   latency. In `link_down_pinned` seed 408 with a 4 MB source region at random offsets, 903 of
   node 0's 1,202 packets missed in a traced run, and on this tree the other connections place
-  16,179 of the 20,000 bytes offered per 1,000 cycles before the outage, just above the test's
+  16,790 of the 20,000 bytes offered per 1,000 cycles before the outage, just above the test's
   80 %. The probe run on 1a3057c found the slot table and the intake full before the outage.
   Seeds 409 and 410, which are not listed, fail that check there (14,955 and 15,397). Seeds 412
   and 413 read from a 1 MB source, which the TLB holds whole.
