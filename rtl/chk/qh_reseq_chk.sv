@@ -70,7 +70,23 @@ module qh_reseq_chk
     input logic [63:0] cand_q,
     input logic [63:0][8:0] cand_offset_q,
     input logic [CTX_ENTRIES-1:0] ack_waiting,
-    input logic [15:0] ack_timer
+    input logic [15:0] ack_timer,
+    input logic build_read,
+    input logic [CTX_IDX_W-1:0] build_pick,
+    input logic acksent_push,
+    input logic ack_nak_rsp,
+    input logic [PSN_W-1:0] ack_resp_psn,
+    input logic [CTX_IDX_W-1:0] s2_idx,
+    input qh_chk_result_e s2_result,
+    input logic s2_nak_set,
+    input logic s2_nak_rsp,
+    input logic [PSN_W-1:0] s2_nak_psn,
+    input logic s2_rsp,
+    input logic [PSN_W-1:0] s2_psn,
+    input logic s2_sent_match,
+    input logic s2_overflow,
+    input logic timer_hold,
+    input logic [CTX_IDX_W-1:0] hold_idx
 );
 
   qh_hs_chk #(
@@ -234,8 +250,89 @@ module qh_reseq_chk
   c_nak_after_take :
   cover property (@(posedge clk) disable iff (!rst_n) sent_renew && s1_op == STEP_ACKSENT);
 
+  // A lost NAK that a check raises at or after the take of an acknowledgment, for the PSN that
+  // acknowledgment names, leaves that PSN owed as lost once the ack-sent update has landed. We
+  // watch only reads with no refusal on the entry after them, so the place still holds the reason
+  // that was read, and drop the watch when a copy of the PSN arrives or a NAK finds no place.
+  logic                 watch_taken;
+  logic [CTX_IDX_W-1:0] watch_idx;
+  logic                 watch_nak;
+  logic                 watch_rsp;
+  logic [    PSN_W-1:0] watch_psn;
+  logic                 watch_lost;
+  logic                 watch_void;
+  logic                 watch_entry;
+  logic                 watch_after;
+  logic                 named_rsp;
+  logic [    PSN_W-1:0] named_psn;
+  logic                 found_new;
+  logic                 raised_lost;
+  logic                 raised_refusal;
+  logic                 take_in_window;
+  logic                 owed_lost;
+
+  assign watch_entry = build_read ? (s2_idx == build_pick) : (s2_idx == watch_idx);
+  assign watch_after = watch_taken || acksent_push;
+  assign named_rsp = acksent_push ? ack_nak_rsp : watch_rsp;
+  assign named_psn = acksent_push ? ack_nak_psn : watch_psn;
+  assign found_new = (s2_op == STEP_CHECK) && (s2_result == CHK_NEW);
+  assign raised_lost = found_new && s2_nak_set && s2_nak_rsp == named_rsp &&
+      s2_nak_psn == named_psn;
+  assign raised_refusal = s2_nak_set && !found_new;
+  assign take_in_window = ack_nak && (ack_nak_rsp ? (ack_nak_psn - ack_resp_psn < PSN_W'(RSP_WINDOW)) :
+                                                    (ack_nak_psn - ack_cum_psn < PSN_W'(WINDOW)));
+
+  always_comb begin
+    logic [OWED_SLOTS-1:0] hit;
+    hit = owed_match(owed_wr, watch_rsp, watch_psn);
+    owed_lost = 1'b0;
+    for (int i = 0; i < OWED_SLOTS; i++)
+      if (hit[i] && owed_wr.slot[i].reason == 2'(NAK_LOST)) owed_lost = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_taken <= 1'b0;
+      watch_nak <= 1'b0;
+      watch_lost <= 1'b0;
+      watch_void <= 1'b1;
+    end else if (build_read) begin
+      watch_idx <= build_pick;
+      watch_taken <= 1'b0;
+      watch_nak <= 1'b0;
+      watch_lost <= 1'b0;
+      watch_void <= watch_entry && raised_refusal;
+    end else begin
+      if (acksent_push) begin
+        watch_taken <= 1'b1;
+        watch_nak <= take_in_window;
+        watch_rsp <= ack_nak_rsp;
+        watch_psn <= ack_nak_psn;
+      end
+      if (watch_entry) begin
+        if (raised_refusal || s2_overflow || s2_op == STEP_GATHER || s2_op == STEP_FILL)
+          watch_void <= 1'b1;
+        if (watch_after && found_new && s2_rsp == named_rsp && s2_psn == named_psn)
+          watch_void <= 1'b1;
+        if (watch_after && raised_lost) watch_lost <= 1'b1;
+      end
+      if (s2_op == STEP_ACKSENT) watch_taken <= 1'b0;
+    end
+  end
+
+  a_renewed_nak_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_op == STEP_ACKSENT && s2_sent_match && s2_idx == watch_idx && watch_taken &&
+                   watch_nak && watch_lost && !watch_void |-> owed_lost);
+
+  c_renewed_nak_lost :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  s2_op == STEP_ACKSENT && s2_sent_match && s2_idx == watch_idx && watch_taken &&
+                  watch_nak && watch_lost && !watch_void);
+
   // A running ack timer that has passed ACK_TIMER fires at the next visit of the scan, which
-  // comes within 256 cycles. The overdue count restarts when the register changes.
+  // comes within 256 cycles. The overdue count restarts when the register changes, and a timer
+  // armed while the acknowledgment of its entry waits to be taken counts from the take.
   int unsigned waited[CTX_ENTRIES];
   int unsigned overdue[CTX_ENTRIES];
   logic [15:0] ack_timer_q;
@@ -250,7 +347,7 @@ module qh_reseq_chk
       end
     end else begin
       for (int i = 0; i < CTX_ENTRIES; i++) begin
-        waited[i] <= ack_waiting[i] ? waited[i] + 1 : 0;
+        waited[i] <= (ack_waiting[i] && !(timer_hold && i == int'(hold_idx))) ? waited[i] + 1 : 0;
         overdue[i] <= (ack_waiting[i] && waited[i] > int'(ack_timer) && ack_timer == ack_timer_q) ?
             overdue[i] + 1 : 0;
       end
@@ -364,5 +461,21 @@ bind qh_reseq qh_reseq_chk u_reseq_chk (
     .cand_q             (u_pool.cand_q),
     .cand_offset_q      (u_pool.cand_offset_q),
     .ack_waiting        (u_ack.waiting),
-    .ack_timer          (cfg.ack_timer)
+    .ack_timer          (cfg.ack_timer),
+    .build_read         (u_ack.build_read),
+    .build_pick         (u_ack.build_pick),
+    .acksent_push       (acksent_push),
+    .ack_nak_rsp        (ackreq.nak_rsp),
+    .ack_resp_psn       (ackreq.resp_epsn),
+    .s2_idx             (s2.idx),
+    .s2_result          (s2.result),
+    .s2_nak_set         (s2.nak_set),
+    .s2_nak_rsp         (s2.nak_rsp),
+    .s2_nak_psn         (s2.nak_psn),
+    .s2_rsp             (s2.rsp),
+    .s2_psn             (s2.psn),
+    .s2_sent_match      (s2.sent_match),
+    .s2_overflow        (s2_overflow),
+    .timer_hold         (u_ack.flight_armed && !sent_taken),
+    .hold_idx           (u_ack.build_idx)
 );

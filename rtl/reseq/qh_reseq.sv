@@ -50,6 +50,7 @@ module qh_reseq
   sent_t                                  acksent_in;
   logic                                   sent_taken;
   logic                                   sent_renew;
+  logic                                   sent_renew_lost;
 
   // Read only by the bound checker, apart from the ack-sent room
   /* verilator lint_off UNUSEDSIGNAL */
@@ -409,6 +410,7 @@ module qh_reseq
       .pool_held       (pool_held),
       .s1_busy_refused (s1_busy_refused),
       .sent_renew      (sent_renew),
+      .sent_renew_lost (sent_renew_lost),
       .s1_op           (s1_op),
       .s1_idx          (s1_idx),
       .s1_state        (s1_state),
@@ -472,7 +474,8 @@ module qh_reseq
       .acksent_push       (acksent_push),
       .acksent_in         (acksent_in),
       .sent_taken         (sent_taken),
-      .sent_renew         (sent_renew)
+      .sent_renew         (sent_renew),
+      .sent_renew_lost    (sent_renew_lost)
   );
 
   // Gather answers two cycles after its request, seeing the write of the stage ahead

@@ -53,7 +53,8 @@ module qh_reseq_ack
     output logic                acksent_push,
     output sent_t               acksent_in,
     output logic                sent_taken,
-    output logic                sent_renew
+    output logic                sent_renew,
+    output logic                sent_renew_lost
 );
 
   logic [RSP_UNACKED_W-1:0] rsp_ack_count;
@@ -141,6 +142,11 @@ module qh_reseq_ack
   logic                   timer_fire;
   logic [  CTX_IDX_W-1:0] scan_idx_q;
   logic                   scan_stale;
+  logic                   flight_s2;
+  logic                   flight_armed;
+  logic                   flight_gone;
+  logic                   timer_restart;
+  logic [           15:0] take_time;
 
   always_comb begin
     arm   = 1'b0;
@@ -189,10 +195,9 @@ module qh_reseq_ack
       .rd_data(scan_start),
       .wr_en  (timer_write),
       .wr_addr(s2.idx),
-      .wr_data(now)
+      .wr_data(timer_restart ? take_time : now)
   );
 
-  assign timer_write = arm && !waiting[s2.idx];
 
   // A start written in the cycle it is read comes back as the old word, so that visit is skipped.
   // The next one still comes within 256 cycles of the start.
@@ -200,8 +205,6 @@ module qh_reseq_ack
     if (!rst_n) scan_stale <= 1'b0;
     else scan_stale <= timer_write && (s2.idx == scan_idx);
   end
-
-  assign timer_fire = waiting[scan_idx_q] && ((now - scan_start) >= cfg.ack_timer) && !scan_stale;
 
   // Builder
   logic                                      build_valid;
@@ -252,7 +255,15 @@ module qh_reseq_ack
       scan_idx_q <= scan_idx;
 
       if (timer_fire) ack_flag[scan_idx_q] <= 1'b1;
-      for (int p = 0; p < CTX_ENTRIES; p++) if (build_read && build_grant[p]) ack_flag[p] <= 1'b0;
+
+      // The read reports everything so far, so it ends the timer as well
+      for (int p = 0; p < CTX_ENTRIES; p++) begin
+        if (build_read && build_grant[p]) begin
+          ack_flag[p] <= 1'b0;
+          waiting[p]  <= 1'b0;
+        end
+      end
+
       if (s2.op == STEP_ACKSENT && s2.sent_match && state_wr.unacked == '0 &&
           state_wr.rsp_unacked == '0)
         waiting[s2.idx] <= 1'b0;
@@ -356,6 +367,7 @@ module qh_reseq_ack
   // left out, and so is the acknowledgment when that read carries it.
   logic       pending_apply;
   logic       same_read;
+  logic       flight_kept;
   // Only the NAK fields of the head matter here
   /* verilator lint_off UNUSEDSIGNAL */
   owed_head_t flight_head;
@@ -367,6 +379,7 @@ module qh_reseq_ack
 
   always_comb begin
     flight_head = '0;
+    flight_kept = 1'b0;
     if (same_read) begin
       flight_head.valid = gather_state.nak;
       flight_head.rsp = gather_state.nak_rsp;
@@ -377,8 +390,9 @@ module qh_reseq_ack
       flight_head.rsp = build_state.nak_rsp;
       flight_head.reason = build_state.nak_reason;
       flight_head.psn = build_state.nak_psn;
-    end else if (pending_apply && (build_idx == s2.idx) && !sent_renew) begin
+    end else if (pending_apply && (build_idx == s2.idx)) begin
       flight_head = flight_q;
+      flight_kept = sent_renew;
     end
   end
 
@@ -394,20 +408,24 @@ module qh_reseq_ack
 
   always_comb begin
     logic [OWED_SLOTS-1:0] hit;
+    logic                  far_done;
     hit = owed_match(gather_owed, flight_head.rsp, flight_head.psn);
     final_owed = gather_owed;
-    if (flight_head.valid && flight_head.rsp && gather_owed.rsp_far_valid &&
+    far_done = !flight_kept || (hit != '0);
+    if (flight_head.valid && far_done && flight_head.rsp && gather_owed.rsp_far_valid &&
         gather_owed.rsp_far_psn == flight_head.psn)
       final_owed.rsp_far_valid = 1'b0;
-    if (flight_head.valid && !flight_head.rsp && gather_owed.far_valid &&
+    if (flight_head.valid && far_done && !flight_head.rsp && gather_owed.far_valid &&
         gather_owed.far_psn == flight_head.psn)
       final_owed.far_valid = 1'b0;
     // A refusal written over the read NAK after the read is still owed, as at an ack-sent update
     if (flight_head.valid) begin
       for (int i = 0; i < OWED_SLOTS; i++) begin
         if (hit[i] && (flight_head.reason == NAK_LOST ||
-                       gather_owed.slot[i].reason == 2'(flight_head.reason)))
-          final_owed.slot[i].valid = 1'b0;
+                       gather_owed.slot[i].reason == 2'(flight_head.reason))) begin
+          if (!flight_kept) final_owed.slot[i].valid = 1'b0;
+          else if (sent_renew_lost) final_owed.slot[i].reason = 2'(NAK_LOST);
+        end
       end
     end
   end
@@ -494,25 +512,67 @@ module qh_reseq_ack
     end
   end
 
+  // Progress or a mark that comes after the read of its entry and before the take is timed from
+  // the take. Its arm sets the waiting bit without a start, the scan passes the entry over, and
+  // the ack-sent update writes the cycle of the take as the start.
+  assign flight_s2 = !sent_taken && !flight_gone &&
+      ((pending_apply && (build_idx == s2.idx)) || (build_read && pick_at_s2));
+  assign timer_restart = (s2.op == STEP_ACKSENT) && flight_armed;
+  assign timer_write = timer_restart ? arm : (arm && !waiting[s2.idx] && !flight_s2);
+  assign timer_fire = waiting[scan_idx_q] && ((now - scan_start) >= cfg.ack_timer) && !scan_stale &&
+      !(flight_armed && (scan_idx_q == build_idx));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_armed <= 1'b0;
+      flight_gone  <= 1'b0;
+    end else begin
+      if (build_read) begin
+        flight_gone <= ((s2.op == STEP_GATHER) || (s2.op == STEP_FILL)) && pick_at_s2;
+      end else if (((s2.op == STEP_GATHER) || (s2.op == STEP_FILL)) && (s2.idx == build_idx)) begin
+        flight_gone <= 1'b1;
+      end
+
+      if ((s2.op == STEP_ACKSENT) ||
+          (((s2.op == STEP_GATHER) || (s2.op == STEP_FILL)) && (s2.idx == build_idx)))
+        flight_armed <= 1'b0;
+      else if (arm && flight_s2) flight_armed <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acksent_push) take_time <= now;
+  end
+
   // A taken acknowledgment keeps its NAK owed until the ack-sent update lands, and a NAK for the
   // same PSN raised after the take merges into it. The update then leaves that place owed. A check
   // counts as raised in stage 2, where its answer is decided, and any other NAK when it was given.
+  // The merge of a lost NAK leaves the reason of the taken NAK in the place, so the update writes
+  // lost there when no refusal came after the take.
   logic renew_now;
+  logic renew_by_loss;
 
   assign renew_now = s2.nak_set && pending_apply && (s2.idx == build_idx) && flight_q.valid &&
       (flight_q.rsp == s2.nak_rsp) && (flight_q.psn == s2.nak_psn) &&
       ((s2.op == STEP_CHECK) ? (sent_taken || acksent_push) : s2.after_take);
+  assign renew_by_loss = (s2.op == STEP_CHECK) && (s2.result == CHK_NEW);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sent_taken <= 1'b0;
       sent_renew <= 1'b0;
+      sent_renew_lost <= 1'b0;
     end else begin
       if (acksent_push) sent_taken <= 1'b1;
       else if (s1_op == STEP_ACKSENT) sent_taken <= 1'b0;
 
-      if (s1_op == STEP_ACKSENT) sent_renew <= 1'b0;
-      else if (renew_now) sent_renew <= 1'b1;
+      if (s1_op == STEP_ACKSENT) begin
+        sent_renew <= 1'b0;
+        sent_renew_lost <= 1'b0;
+      end else if (renew_now) begin
+        sent_renew <= 1'b1;
+        sent_renew_lost <= renew_by_loss && (!sent_renew || sent_renew_lost);
+      end
     end
   end
 

@@ -25,6 +25,7 @@ module qh_reseq_apply
     input logic [ HELD_W-1:0] pool_held,
     input logic               s1_busy_refused,
     input logic               sent_renew,
+    input logic               sent_renew_lost,
 
     // Stage 1, for the hold of stage 0, the gather and the refusal query
     output reseq_step_e                 s1_op,
@@ -423,6 +424,7 @@ module qh_reseq_apply
       .s1_sent_reason    (s1_sent_reason),
       .s1_sent_nak_psn   (s1_sent_nak_psn),
       .s1_sent_renew     (sent_renew),
+      .s1_sent_renew_lost(sent_renew_lost),
       .s1_epsn           (s1_state.epsn),
       .s1_resp_epsn      (s1_state.resp_epsn),
       .s1_owed           (s1_owed),

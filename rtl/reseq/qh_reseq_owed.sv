@@ -26,6 +26,7 @@ module qh_reseq_owed
     input  qh_nak_e                     s1_sent_reason,
     input  logic           [ PSN_W-1:0] s1_sent_nak_psn,
     input  logic                        s1_sent_renew,
+    input  logic                        s1_sent_renew_lost,
     input  logic           [ PSN_W-1:0] s1_epsn,
     input  logic           [ PSN_W-1:0] s1_resp_epsn,
     input  owed_t                       s1_owed,
@@ -110,12 +111,16 @@ module qh_reseq_owed
     owed_t                  mid;
     logic  [OWED_SLOTS-1:0] hit;
     logic                   full;
+    logic                   sent_in_window;
+    logic                   far_done;
     s1_owed_new = s1_owed;
     s1_nak_set = 1'b0;
     s1_overflow = 1'b0;
     mid = s1_owed;
     hit = '0;
     full = 1'b0;
+    sent_in_window = 1'b0;
+    far_done = 1'b0;
 
     unique case (s1_op)
       STEP_FILL, STEP_GATHER: s1_owed_new = '0;
@@ -172,24 +177,29 @@ module qh_reseq_owed
       // The reported NAK is done. A refusal that replaced a reported lost NAK is done as well,
       // because the resend that lost NAK asks for also answers the refusal. A refusal that
       // replaced another refusal after the read is still owed. A NAK for the reported PSN that
-      // came after the take was merged into the same place, and keeps it.
+      // came after the take was merged into the same place, and keeps it with its own reason.
+      // A reported far PSN that a later lost NAK put into a place of the window is owed there.
       STEP_ACKSENT: begin
-        if (s1_sent_match && s1_sent_nak && !s1_sent_renew) begin
+        if (s1_sent_match && s1_sent_nak) begin
+          hit = owed_match(s1_owed, s1_sent_nak_rsp, s1_sent_nak_psn);
+          sent_in_window = s1_sent_nak_rsp ? (s1_rsp_sent_offset < PSN_W'(RSP_WINDOW)) :
+              (s1_sent_offset < PSN_W'(WINDOW));
+          far_done = !s1_sent_renew || (sent_in_window && hit != '0);
           if (s1_sent_nak_rsp) begin
-            if (s1_owed.rsp_far_valid && s1_owed.rsp_far_psn == s1_sent_nak_psn)
+            if (far_done && s1_owed.rsp_far_valid && s1_owed.rsp_far_psn == s1_sent_nak_psn)
               s1_owed_new.rsp_far_valid = 1'b0;
           end else begin
-            if (s1_owed.far_valid && s1_owed.far_psn == s1_sent_nak_psn)
+            if (far_done && s1_owed.far_valid && s1_owed.far_psn == s1_sent_nak_psn)
               s1_owed_new.far_valid = 1'b0;
           end
-          hit = owed_match(s1_owed, s1_sent_nak_rsp, s1_sent_nak_psn);
-          if (s1_sent_nak_rsp ? (s1_rsp_sent_offset < PSN_W'(RSP_WINDOW)) :
-                                (s1_sent_offset < PSN_W'(WINDOW))) begin
+          if (sent_in_window) begin
             for (int i = 0; i < OWED_SLOTS; i++) begin
               if (hit[i] && (s1_sent_reason == NAK_LOST || s1_owed.slot[i].reason == owed_code(
                       s1_sent_reason
-                  )))
-                s1_owed_new.slot[i].valid = 1'b0;
+                  ))) begin
+                if (!s1_sent_renew) s1_owed_new.slot[i].valid = 1'b0;
+                else if (s1_sent_renew_lost) s1_owed_new.slot[i].reason = 2'(NAK_LOST);
+              end
             end
           end
         end

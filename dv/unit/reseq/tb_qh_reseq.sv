@@ -1769,6 +1769,30 @@ module tb_qh_reseq;
     else if (a_last[s] < start + 300 - 8 || a_last[s] > start + 300 + 256 + 40)
       fail($sformatf("directed mark: sent %0d cycles after the mark (timer 300)", a_last[s] - start));
 
+    // Progress that arrives while an acknowledgment waits in qh_tx is timed from the take
+    cfg.ack_count = 8'd200;
+    repeat (700) step();
+    epsn = c_epsn[c];
+    start_chk(s, epsn);
+    wait_chk();
+    wait_new(s, 1);
+    ackreq.ready = 1'b0;
+    give_reack(s);
+    for (int k = 0; k < 20 && !ackreq.valid; k++) step();
+    place_from_new(s, epsn);
+    repeat (700) step();
+    seen = a_seen[s];
+    ackreq.ready = 1'b1;
+    wait_ack(s, seen, 100);
+    start = a_last[s];
+    seen = a_seen[s];
+    wait_ack(s, seen, 1000);
+    if (a_seen[s] == seen) fail("directed held timer: progress never acknowledged");
+    else if (a_last[s] < start + 300 - 8 || a_last[s] > start + 300 + 256 + 40)
+      fail($sformatf("directed held timer: acknowledgment %0d cycles after the take (timer 300)",
+                     a_last[s] - start));
+    else if (a_cum[s] != PSN_W'(epsn + 1)) fail("directed held timer: wrong cumulative PSN");
+
     // Busy NAKs go out as given
     seen = busy_seen;
     give_busy_nak(24'h123456);
