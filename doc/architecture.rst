@@ -1206,7 +1206,12 @@ own 4-entry queue and take turns with the built acknowledgments.
 The timer of an entry is a waiting bit and a 16-bit start in a 256-entry RAM. The start is
 written with a free-running cycle count when the timer starts (an advance or mark while the bit
 is clear), and later arms leave it, so the timer keeps its oldest event. A scan reads one entry a
-cycle and raises the flag when the count has moved ``ACK_TIMER`` past the start. A start written
+cycle and raises the flag when the count has moved ``ACK_TIMER`` past the start. The builder's
+read of an entry clears its bit, because that acknowledgment reports everything so far. An arm
+that comes after the read and no later than the take by ``qh_tx`` sets the bit without writing a
+start. The scan then passes the entry over until the ack-sent update, and the update writes the
+cycle of the take as the start, so that progress is timed from the take. An arm after the take
+starts the timer at its own cycle as usual. A start written
 in the cycle the scan reads it comes back as the old word, so that one visit is skipped, which
 is harmless because the next visit still comes within 256 cycles of the start. A fire in the same cycle as an arm of its
 entry still clears the waiting bit, because the acknowledgment it raises reports that progress,
@@ -1285,6 +1290,18 @@ answer is decided. A NAK from ``qh_rx`` or a ring refusal counts from when it wa
 ``qh_reseq`` notes how many entries of the NAK queue were there at the take. With the keep bit set
 the update leaves the place owed, and a gather before the update keeps that NAK for the eviction
 queue.
+
+A lost NAK that merges this way leaves the reason of the taken NAK in the place, since a lost NAK
+never overwrites a reason. The builder therefore also notes whether every NAK that set the keep
+bit was lost. If so, and the take has freed the place by the rule above (the reported NAK was
+lost, or the place still holds the reported reason), the update writes lost into the place, and
+the gather does the same for the eviction queue. For example, with an acknowledgment naming 105
+as retry later taken in cycle t and a check in stage 2 at t + 1 finding 105 lost, the next
+acknowledgment names 105 as lost. A refusal after the take has already written its own reason
+into the place. A reported far PSN that such a lost NAK has put into a place of the window is
+dropped from the far register, so it is not owed twice. The bound checker asserts that a lost
+NAK raised at or after the take for the reported PSN leaves it owed as lost after the update, on
+reads with no refusal of the entry after them (``a_renewed_nak_lost``).
 
 ``formal/reseq`` checks stages 1 and 2 on one entry that is fed back its own writes, with one
 operation every other cycle as the busy test of stage 0 gives, and watches one free PSN. It
