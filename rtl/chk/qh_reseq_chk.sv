@@ -287,27 +287,27 @@ module qh_reseq_chk
     hit = owed_match(owed_wr, watch_rsp, watch_psn);
     owed_lost = 1'b0;
     for (int i = 0; i < OWED_SLOTS; i++)
-      if (hit[i] && owed_wr.slot[i].reason == 2'(NAK_LOST)) owed_lost = 1'b1;
+    if (hit[i] && owed_wr.slot[i].reason == 2'(NAK_LOST)) owed_lost = 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watch_taken <= 1'b0;
-      watch_nak <= 1'b0;
-      watch_lost <= 1'b0;
-      watch_void <= 1'b1;
+      watch_nak   <= 1'b0;
+      watch_lost  <= 1'b0;
+      watch_void  <= 1'b1;
     end else if (build_read) begin
-      watch_idx <= build_pick;
+      watch_idx   <= build_pick;
       watch_taken <= 1'b0;
-      watch_nak <= 1'b0;
-      watch_lost <= 1'b0;
-      watch_void <= watch_entry && raised_refusal;
+      watch_nak   <= 1'b0;
+      watch_lost  <= 1'b0;
+      watch_void  <= watch_entry && raised_refusal;
     end else begin
       if (acksent_push) begin
         watch_taken <= 1'b1;
-        watch_nak <= take_in_window;
-        watch_rsp <= ack_nak_rsp;
-        watch_psn <= ack_nak_psn;
+        watch_nak   <= take_in_window;
+        watch_rsp   <= ack_nak_rsp;
+        watch_psn   <= ack_nak_psn;
       end
       if (watch_entry) begin
         if (raised_refusal || s2_overflow || s2_op == STEP_GATHER || s2_op == STEP_FILL)
