@@ -475,13 +475,12 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   that four links carry in unpadded 259-flit frames, so the receive side falls short of the
   floor at full offered rate even without striping.
 - Unit testbench reseq seed 104: at cycle 21,085 qh_tx takes the acknowledgment of conn 0245
-  (entry 20) that names f12080 with reason retry later. One cycle later, before its ack-sent
-  update lands, a check of f1207a finds its chain predecessor f12080 lost. The place of f12080
-  still holds the retry-later NAK, so the lost NAK merges into it and the keep bit leaves it owed
-  with that reason. The acknowledgment at 21,092 names f12080 as retry later again, where the
-  interface specification (Loss recovery) has the PSN no longer owed after the take and the new
-  NAK added as lost. This is a fault of the merge in `qh_reseq_owed` and does not involve the ack
-  timer. It is not mended.
+  (entry 20) that names f12080 with reason retry later, and one cycle later a check of f1207a
+  finds f12080 lost. The lost NAK merges into the old place, and on the tree before the change
+  below the acknowledgment at 21,092 names f12080 as retry later again, where the interface
+  specification (Loss recovery) has it named as lost. Seed 123 fails the same way with an access
+  NAK (cycle 14,890). This tree writes lost into such a place at the ack-sent update and at a
+  gather, but the unit testbench has not yet been rebuilt and run on it, so the seed stays listed.
 - `tx_throughput` seed 1: node 0 writes 8 MB to node 1 in 64 KB writes from random source byte
   offsets on 16 sprayed connections, six open per connection, and node 1 places 188.5 Gb/s
   against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
@@ -568,11 +567,15 @@ Other weaknesses:
   the written-back record can hold that PSN as received and not placed (found by reasoning, not
   seen in a test). An evicted entry stays in the eviction queue for one acknowledgment per owed
   NAK.
-- Ack timer: an advance or mark that arrives while an acknowledgment of its entry waits in qh_tx
-  starts the entry's timer at once, where the specification counts it from when that
-  acknowledgment is taken. A timed acknowledgment can then start early by as long as the one
-  before it waited (found by reading `qh_reseq_ack`, not seen in a test, because the unit testbench
-  bounds acknowledgments only from above).
+- Ack timer: progress or a mark that arrives while an acknowledgment of its entry waits in qh_tx
+  is timed from the take, but the start is written only when the ack-sent update lands, and the
+  scan passes the entry over until then. That update waits at stage 0 behind fills, clears, NAKs,
+  re-acknowledgments and marks, so a timed acknowledgment can start later than `ACK_TIMER + 256`
+  cycles after the take when `ACK_TIMER` is shorter than that wait (found by reasoning, not seen
+  in a test).
+- The checker assertion `a_renewed_nak_lost` (a lost NAK raised after the take for the PSN the
+  taken acknowledgment names leaves that PSN owed as lost) watches only reads with no refusal of
+  the entry after them, so a refusal followed by a lost NAK for the same PSN is not checked there.
 - The qh_reseq unit testbench follows one eviction per entry, so it gathers an entry again only
   after the acknowledgments of its last eviction have left. Two evictions of one entry waiting in
   the eviction queue at once are therefore not generated there.
