@@ -474,13 +474,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   (55.97 bytes a cycle) from 103 held frames, against the 190 Gb/s floor and the 202.4 Gb/s
   that four links carry in unpadded 259-flit frames, so the receive side falls short of the
   floor at full offered rate even without striping.
-- Unit testbench reseq seed 104: at cycle 21,085 qh_tx takes the acknowledgment of conn 0245
-  (entry 20) that names f12080 with reason retry later, and one cycle later a check of f1207a
-  finds f12080 lost. The lost NAK merges into the old place, and on the tree before the change
-  below the acknowledgment at 21,092 names f12080 as retry later again, where the interface
-  specification (Loss recovery) has it named as lost. Seed 123 fails the same way with an access
-  NAK (cycle 14,890). This tree writes lost into such a place at the ack-sent update and at a
-  gather, but the unit testbench has not yet been rebuilt and run on it, so the seed stays listed.
 - `tx_throughput` seed 1: node 0 writes 8 MB to node 1 in 64 KB writes from random source byte
   offsets on 16 sprayed connections, six open per connection, and node 1 places 188.5 Gb/s
   against the 190 Gb/s target. The port account of node 0 shows each link sending a data flit in
