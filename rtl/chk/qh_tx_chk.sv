@@ -17,6 +17,7 @@ module qh_tx_chk
     input logic                     msg_resp_valid,
     input logic                     msg_resp_ok,
     input logic                     msg_resp_flush,
+    input logic     [    PSN_W-1:0] msg_resp_psn,
     input logic                     adm_valid,
     input logic                     adm_ready,
     input logic     [    PSN_W-1:0] adm_psn,
@@ -589,11 +590,49 @@ module qh_tx_chk
     end
   end
 
+  // A kill cancels every entry of its connection in the intake other than the killed message,
+  // which we tell by the PSN its start was answered with. A cancelled entry asks for no more
+  // admissions and leaves like a flushed one, also when its start was answered with PSNs.
+  logic [MSGS-1:0] started;
+  logic [MSGS-1:0][PSN_W-1:0] start_psn;
+  logic [MSGS-1:0] cancelled;
+  qh_tx_pkt_t kill_pkt;
+
+  assign kill_pkt = pkt_table[kill_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started   <= '0;
+      cancelled <= '0;
+    end else begin
+      for (int e = 0; e < MSGS; e++) begin
+        if (kill_valid && !entry_free[e] && (entry_msg[e].idx == kill_pkt.idx) &&
+            !(started[e] && (start_psn[e] == kill_pkt.first_psn))) begin
+          cancelled[e] <= 1'b1;
+        end
+        if (msg_resp_valid && msg_resp_ok && (32'(msg_entry) == e)) begin
+          started[e]   <= 1'b1;
+          start_psn[e] <= msg_resp_psn;
+        end
+        if (inv_fire && (32'(inv_entry) == e)) cancelled[e] <= 1'b0;
+        if (entry_fill && (32'(fill_entry) == e)) begin
+          started[e]   <= 1'b0;
+          cancelled[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
   a_flush_no_admission :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_load |-> !flushed[walk_entry]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   walk_load |-> !flushed[walk_entry] && !cancelled[walk_entry]);
 
   a_flush_release_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_fire && inv_flush |-> flushed[inv_entry]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   inv_fire && inv_flush |-> flushed[inv_entry] || cancelled[inv_entry]);
+
+  c_cancel_release :
+  cover property (@(posedge clk) disable iff (!rst_n) inv_fire && inv_flush && !flushed[inv_entry]);
 
   a_flush_fill_free :
   assert property (@(posedge clk) disable iff (!rst_n) entry_fill |-> !flushed[fill_entry]);
@@ -884,6 +923,7 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .msg_resp_valid    (rel.msg_resp_valid),
     .msg_resp_ok       (rel.msg_resp_ok),
     .msg_resp_flush    (rel.msg_resp_flush),
+    .msg_resp_psn      (rel.msg_resp_psn),
     .adm_valid         (rel.adm_valid),
     .adm_ready         (rel.adm_ready),
     .adm_psn           (rel.adm_psn),

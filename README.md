@@ -500,17 +500,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   claims only once the packet is translated whole (188.0 Gb/s), and the same two pieces with the
   claim starting after the first piece and the next claim accepted in the cycle of the last
   chunk of the one before (188.1 Gb/s).
-- `inline_flush` seed 614 and `flush_mix` seeds 622 to 625: the qh_tx checker assertion
-  `a_flush_release_matches` fails on node 0 and stops the run, each time after one or more
-  WQEs have failed a local check. In `inline_flush` seed 614 the nine cases before it pass, and
-  it fires at cycle 13,653, 455 cycles after conn 852 posts a write of 369 bytes (two packets at
-  `MAX_PAYLOAD` 8) whose second packet reads a source line that answers SLVERR, with two to four
-  inline sends rung within 300 cycles of its descriptor read. In `flush_mix` seeds 622 to 625 it
-  fires at cycles 9,125, 3,716, 3,683 and 3,111, after two to eight connections have failed,
-  with key tag, domain, right, bounds, SLVERR and invalid-send faults all among them. Runs that
-  are not listed failed the same way in `flush_mix` seeds 626 and 628 and passed in 621 and 627,
-  and `inline_flush` passed in seeds 611 to 613 and 615 to 617. Which flush the assertion
-  rejects was not traced, because the testbench sees only the ports.
 
 Other weaknesses:
 
