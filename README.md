@@ -485,25 +485,6 @@ Failing tests, each listed in `dv/tests/cases/known_fail.list`:
   (55.97 bytes a cycle) from 103 held frames, against the 190 Gb/s floor and the 202.4 Gb/s
   that four links carry in unpadded 259-flit frames, so the receive side falls short of the
   floor at full offered rate even without striping.
-- Unit testbench reseq seed 104: at cycle 21,085 qh_tx takes the acknowledgment of conn 0245
-  (entry 20) that names f12080 with reason retry later. One cycle later, before its ack-sent
-  update lands, a check of f1207a finds its chain predecessor f12080 lost. The place of f12080
-  still holds the retry-later NAK, so the lost NAK merges into it and the keep bit leaves it owed
-  with that reason. The acknowledgment at 21,092 names f12080 as retry later again, where the
-  interface specification (Loss recovery) has the PSN no longer owed after the take and the new
-  NAK added as lost. This is a fault of the merge in `qh_reseq_owed` and does not involve the ack
-  timer. It is not mended.
-- `inline_flush` seed 614 and `flush_mix` seeds 622 to 625: the qh_tx checker assertion
-  `a_flush_release_matches` fails on node 0 and stops the run, each time after one or more
-  WQEs have failed a local check. In `inline_flush` seed 614 the nine cases before it pass, and
-  it fires at cycle 13,653, 455 cycles after conn 852 posts a write of 369 bytes (two packets at
-  `MAX_PAYLOAD` 8) whose second packet reads a source line that answers SLVERR, with two to four
-  inline sends rung within 300 cycles of its descriptor read. In `flush_mix` seeds 622 to 625 it
-  fires at cycles 9,125, 3,716, 3,683 and 3,111, after two to eight connections have failed,
-  with key tag, domain, right, bounds, SLVERR and invalid-send faults all among them. Runs that
-  are not listed failed the same way in `flush_mix` seeds 626 and 628 and passed in 621 and 627,
-  and `inline_flush` passed in seeds 611 to 613 and 615 to 617. Which flush the assertion
-  rejects was not traced, because the testbench sees only the ports.
 
 Other weaknesses:
 
@@ -581,11 +562,15 @@ Other weaknesses:
   the written-back record can hold that PSN as received and not placed (found by reasoning, not
   seen in a test). An evicted entry stays in the eviction queue for one acknowledgment per owed
   NAK.
-- Ack timer: an advance or mark that arrives while an acknowledgment of its entry waits in qh_tx
-  starts the entry's timer at once, where the specification counts it from when that
-  acknowledgment is taken. A timed acknowledgment can then start early by as long as the one
-  before it waited (found by reading `qh_reseq_ack`, not seen in a test, because the unit testbench
-  bounds acknowledgments only from above).
+- Ack timer: progress or a mark that arrives while an acknowledgment of its entry waits in qh_tx
+  is timed from the take, but the start is written only when the ack-sent update lands, and the
+  scan passes the entry over until then. That update waits at stage 0 behind fills, clears, NAKs,
+  re-acknowledgments and marks, so a timed acknowledgment can start later than `ACK_TIMER + 256`
+  cycles after the take when `ACK_TIMER` is shorter than that wait (found by reasoning, not seen
+  in a test).
+- The checker assertion `a_renewed_nak_lost` (a lost NAK raised after the take for the PSN the
+  taken acknowledgment names leaves that PSN owed as lost) watches only reads with no refusal of
+  the entry after them, so a refusal followed by a lost NAK for the same PSN is not checked there.
 - The qh_reseq unit testbench follows one eviction per entry, so it gathers an entry again only
   after the acknowledgments of its last eviction have left. Two evictions of one entry waiting in
   the eviction queue at once are therefore not generated there.
