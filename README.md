@@ -525,6 +525,12 @@ Other weaknesses:
   it needs, so it is not in this tree. Why was not traced. Its 1 KB packets wait for page walks,
   and the bound counted them too. The same bound for packets longer than 1 KB only has not been
   simulated.
+- The launch pick leaves out the path of a request for a single path in the cycle it is granted,
+  but not the path that a sprayed request is granted, because that grant comes too late in the
+  cycle. A packet pinned to that path and taken in the same cycle waits in the request register
+  until the last flits of the sprayed frame. An acknowledgment for a pinned path enters the
+  register without looking at the open paths and can wait there in the same way. Neither case
+  was seen in a trace, and how often they happen was not measured.
 - A held pinned connection with WQEs left whose context is evicted is written back pending and
   promoted again, which reads its record once more, lists it and removes it at its first visit.
   While its path stays down under eviction pressure in its cache set, every eviction of it costs
