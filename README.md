@@ -167,12 +167,12 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.5, 190.1, 191.5, 192.6 and 193.0 Gb/s on seeds 71 to 75 with page-aligned writes of one packet, and 190.8 Gb/s with 64 KB writes from random source offsets | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
-| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.2 Gb/s against 193.8 Gb/s (25.9 %), and 100.5 Gb/s against 194.9 Gb/s (51.5 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.0, 190.9, 191.7, 193.8 and 190.9 Gb/s on seeds 71 to 75 with page-aligned writes of one packet, and 190.8 Gb/s with 64 KB writes from random source offsets | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
+| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.1 Gb/s against 193.5 Gb/s (25.9 %), and 100.8 Gb/s against 191.8 Gb/s (52.5 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 195.4 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
-| Packets resent over packets lost | at most 2 | 49 resent for 45 lost (42 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
-| Inline send, doorbell to first flit, context hit | 30 cycles | worst 30 cycles, mean 29.1, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
-| Sends into one ring from many senders | one every 4 cycles | one every 72.4 cycles from 48 connections (750 of 1,536 sends first refused as busy), and one every 20.1 cycles from 18 connections with `+ring_conns=6` | `make test`, test `ring_send_rate` seed 324 |
+| Packets resent over packets lost | at most 2 | 42 resent for 40 lost (35 dropped, 5 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
+| Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
+| Sends into one ring from many senders | one every 4 cycles | one every 66.4 cycles from 48 connections, and one every 20.1 cycles from 18 connections with `+ring_conns=6` (measured on the tree of the sending-side change, not run again) | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.5 % of branches for the design, every unit at 98.6 % or more of its lines and 94.9 % or more of its branches (qh_cq the lowest), with each unit testbench merged into its unit's instance. 69 of 69 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). The unit netlists hold 1,572,416 macro bits, 448 under the limit (see Synthesis) | the elaboration step of `make synth`, and its unit runs for the macro bits |
 | Gate-level run of the synthesized netlist | passes one top-level test and leaves reset from X with every control output known | the qh_host netlist passes `single_write` seed 1 in place of the unit, and from X in Icarus every valid, ready, `cfg` and `tpt_flush` is known in each of the 8 cycles after reset. No other unit's netlist was run (see Gate-level checks) | `make gates` |
@@ -229,10 +229,9 @@ The last column names the commit each row was measured on:
   same in both timings.
 - 6a5f0de, the qh_rel pick change (completions and hold passes skip the cycle after one of their
   own) with the hold repair, `make synth-rel SYN_LIMIT=3600`.
-- b00206a, the qh_tx change (registered `cfg` fields, pinned path up state and free slot count,
-  translation picks ahead of the ready of qh_tpt) on 2af73a8, `make synth-tx SYN_LIMIT=3600`.
-  The qh_tx changes merged after 2af73a8 (the two payload read queues of qh_tx_fetch and the
-  slot table changes with them) were not synthesized.
+- 5830645 for qh_tx, 44e0912 for qh_link (the path grant compares state ahead of the request
+  length), d1dbdc1 for qh_sq and f85811f for qh_reseq, each with `make synth-<unit>
+  SYN_LIMIT=7200`. No RTL of these units changed between those trees and 5830645.
 
 Cells and flops are the synthesis counts, which leave out the buffers of `repair_design` and
 the hold repair.
@@ -241,13 +240,13 @@ the hold repair.
 |---|---:|---:|---|---:|---:|---:|---:|---:|---|
 | qh_host | 80,045 | 13,100 | | 0 | 0 | +342 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_ctx | 96,943 | 9,584 | 3 x 128x64 | 24,576 | 0 | +814 ps | +23 ps | 0 | 0f1746e, timed again |
-| qh_sq | 228,660 | 35,334 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | 1,346 | +669 ps | 0 ps | 0 | 0f1746e, timed again |
-| qh_tx | 373,313 | 57,605 | 224 x 32x46, 2 x 64x64 | 337,920 | 10,238 | +54 ps | 0 ps | 0 | b00206a |
-| qh_link | 145,383 | 28,769 | 64 x 128x64 | 524,288 | 4,096 | +46 ps | +1 ps | 0 | 0f1746e, timed again |
+| qh_sq | 248,605 | 38,325 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | 1,344 | +660 ps | 0 ps | 0 | d1dbdc1 |
+| qh_tx | 376,852 | 57,996 | 224 x 32x46, 2 x 64x64 | 337,920 | 10,238 | +60 ps | 0 ps | 0 | 5830645 |
+| qh_link | 198,688 | 37,522 | 64 x 128x64 | 524,288 | 4,096 | +133 ps | +1 ps | 0 | 44e0912 |
 | qh_rx | 130,608 | 20,777 | | 0 | 0 | +700 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_tpt | 125,998 | 22,912 | 7 x 32x46 | 10,304 | 282 | +850 ps | +2 ps | 0 | 0f1746e, timed again |
 | qh_place | 193,228 | 26,788 | | 0 | 0 | +125 ps | +23 ps | 0 | 0f1746e, timed again |
-| qh_reseq | 194,929 | 25,626 | 21 x 128x64, 57 x 32x46, 1 x 64x64 | 260,032 | 3,005 | +47 ps | 0 ps | 0 | 0f1746e, timed again |
+| qh_reseq | 196,482 | 25,646 | 21 x 128x64, 57 x 32x46, 1 x 64x64 | 260,032 | 3,005 | +54 ps | 0 ps | 0 | f85811f |
 | qh_rel | 109,579 | 16,365 | 5 x 128x64, 86 x 32x46, 1 x 64x64 | 171,648 | 2,287 | +160 ps | +1 ps | 0 | 6a5f0de |
 | qh_cq | 132,886 | 23,808 | 2 x 128x64 | 16,384 | 144 | +687 ps | +1 ps | 0 | 0f1746e, timed again |
 | qh_resp | 161,457 | 19,499 | 13 x 32x46, 1 x 64x64 | 23,232 | 482 | +303 ps | +8 ps | 0 | 0f1746e, timed again |
@@ -288,13 +287,13 @@ setup or hold in any unit.
 |---|---:|---|---:|
 | qh_host | +539 ps | to `wr_resp.aw_ready` | +42 ps |
 | qh_ctx | +1,431 ps | to `u_pins.long_pins` | +42 ps |
-| qh_sq | +1,391 ps | to `u_entries.entry_debt` | +56 ps |
-| qh_tx | +592 ps | to `work.ready` | +42 ps |
+| qh_sq | +1,339 ps | to `_418623_/D` | +97 ps |
+| qh_tx | +556 ps | to `work.ready` | +42 ps |
 | qh_link | +763 ps | to `link_tx_valid[0]` | +42 ps |
 | qh_rx | +1,182 ps | to `slot_phase` | +89 ps |
 | qh_tpt | +850 ps | to `rx_req.req_ready` | +42 ps |
 | qh_place | +637 ps | to `rxbuf.free_valid` | +42 ps |
-| qh_reseq | +1,451 ps | to `u_ack.scan_idx` | +65 ps |
+| qh_reseq | +1,379 ps | to `u_pool.free_pick` | +65 ps |
 | qh_rel | +1,333 ps | to `resends` | +73 ps |
 | qh_cq | +1,260 ps | to `cq_rdata` | +114 ps |
 | qh_resp | +979 ps | to `req.ready` | +39 ps |
@@ -368,8 +367,6 @@ Targets and timing:
   cycle under the 30-cycle target.
 - The qh_sq group stage writes its group on every hit, so an entry that a doorbell or promotion
   left unchanged is still marked dirty and written back when it is evicted.
-- Synthesis: the qh_tx and qh_sq changes merged after the measured trees (the two payload read
-  queues of qh_tx_fetch, the held-connection write-back of qh_sq) were not synthesized.
 - The two bypasses of the qh_tx intake (admission from the message answer, chunk claim at fill)
   were not checked on the netlist.
 - With the qh_tx timing change (b00206a on 2af73a8) `inline_latency` seed 121 gives a worst of
@@ -384,7 +381,7 @@ Targets and timing:
 - The inverted read data of the wrappers shows a late use only in a run that takes the late path
   and whose outcome the inverse changes. Every RAM consumer was also read for the pattern, but
   that reading is no proof.
-- Synthesis: qh_reseq and qh_link meet setup with +47 ps and +46 ps, the least of any unit that
+- Synthesis: qh_reseq and qh_tx meet setup with +54 ps and +60 ps, the least of any unit that
   meets. qh_reseq's state, window and owed-NAK RAMs take their read address from the stage-0
   pick, and their read data pass through stage 1 before a flop.
 - The read data of the qh_rel state, chain, answer and message RAMs still pass through the
@@ -417,17 +414,15 @@ Targets and timing:
   while its netlist keeps 171,648. qh_reseq holds 258,048 data bits, of which its owed-NAK places
   are 31,232 and the builder's copy of the entry state 33,024.
 - Striped paths still send one flit a cycle from qh_tx, against the specification's `W` flits a
-  cycle: 50.1 Gb/s against 191.2 Gb/s (26.2 %) in `throughput_striped` seed 99 and 99.9 Gb/s
-  against 188.4 Gb/s (53.0 %) in `throughput_2x2` seed 146. The word streams out of qh_tx, the
+  cycle: 50.1 Gb/s against 193.5 Gb/s (25.9 %) in `throughput_striped` seed 99 and 100.8 Gb/s
+  against 191.8 Gb/s (52.5 %) in `throughput_2x2` seed 146. The word streams out of qh_tx, the
   transmit CRC over `W` lanes and the credit flits of a wide path sent on all its lanes at once
   are not built. Charging per lane, the per-lane buffers and the receive side's `W` flits a cycle
   are built and pass `stripe_partner` seeds 511 to 518, where the switch sends a word a cycle.
-- The frame-record and lane-share lookups of qh_link_order sit on the buffer read path and on the
-  path from a free to the credit count, and have not been through synthesis on this tree.
-- One ring takes a send every 72.4 cycles against 4 in `ring_send_rate` seed 324, where 48
-  sprayed connections send 1,536 short sends from one source page each. Node 0 refuses 750 of
-  them as busy (DROP_BUSY), and the retry-later backoff and 217 timer resends that follow set the
-  pace. With 18 connections (`+ring_conns=6`) 7 are refused and the ring takes a
+- One ring takes a send every 66.4 cycles against 4 in `ring_send_rate` seed 324, where 48
+  sprayed connections send 1,536 short sends from one source page each. In a traced run of the
+  sending-side change (72.4 cycles there) node 0 refused 750 of them as busy (DROP_BUSY), and
+  the retry-later backoff and 217 timer resends that followed set the pace. With 18 connections (`+ring_conns=6`) 7 are refused and the ring takes a
   send every 20.1 cycles. In these runs no send waited at node 0 for its slot number (probe
   `+ring_account`), so the ring waits for its sends. In the 18-connection run with
   `+fabric_trace` a frame reaches the fabric 14 cycles after its launch and waits 518 cycles on
