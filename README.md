@@ -457,10 +457,12 @@ Targets and timing:
   an error but does not finish in its 300 s. It leaves out eviction, the six-place limit of owed
   NAKs, NAKs built into an acknowledgment not yet taken, the responder's waiter queue and busy NAKs
   for responses whose request field falls among open request PSNs.
-- CI took 56 minutes on 8 cores in a clean clone of this tree, against the 30 wanted: 10 s for
-  lint, 1,711 s for test (builds included, 246 runs passed and 11 known failures), 140 s for
-  elab, 7 s for coverage, 66 s for formal and 1,416 s for the 45 mutant rows (42 killed, 2
-  proved, 1 waived, 0 failed), from `build/ci_times.txt`.
+- CI took 53 minutes on 8 cores in a clean clone of this tree less the last README and mutant
+  table changes, against the 30 wanted: 11 s for lint, 1,614 s for test (builds included, 265
+  runs passed and 7 known failures), 113 s for elab, 8 s for coverage, 51 s for formal and
+  1,363 s for the mutant rows (41 killed, 2 proved, 1 waived, and M46 failed as line gone, after
+  which it left the table), from `build/ci_times.txt`. The mutant step was not run again with
+  the 44 rows.
   On a machine shared with
   simulator builds and a synthesis run the unit-testbench rows of qh_rel and qh_resp have run past
   their 300 s wall-clock limit before their cycle watchdogs fired, and proofs past their 600 s

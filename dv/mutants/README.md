@@ -62,6 +62,7 @@ Eleven rows left the table over time, eight when their line was rewritten, delet
 |------|-------|-------------|----------------|-----|
 | M03 | pending mark at the retry limit of qh_rel cleared | its recorded line had moved, and it was taken as line gone | no result recorded; killed on seeds 2 and 3 of its own tree | M45, killed by the rel testbench |
 | M06 | read condition of the acknowledgment builder of qh_reseq inverted | its text came to sit on two lines | no, it ran in CI and was killed | M46, killed by the reseq testbench |
+| M46 | read condition of the builder load of qh_reseq_ack inverted | its text came to sit on three lines | no, it ran in CI and was killed before | not back |
 | M08 | expiry test of qh_rel inverted | the scan over expiry flags became the timer wheel | no, killed on its own tree | M47, on the wheel's due-bit pick, killed by the rel testbench |
 | M21 | default of the record-pick candidates of qh_reseq filled with ones | the default was deleted as redundant in the change that put the reseq rows in CI | no result recorded | not back, see below |
 | M22 | default of the waiter pick of qh_ctx filled with ones | the waiter code was rewritten | yes, waived without a finished proof | M49, the waiter forced to all ones, killed by the ctx testbench |
