@@ -24,7 +24,14 @@ module qh_sq_fetch_m18_miter
     input logic                    fast_valid,
     input qh_work_t                fast_item,
     input logic [   CTX_IDX_W-1:0] probe_idx,
-    input logic                    work_ready
+    input logic                    work_ready,
+    input logic                    back_valid,
+    input logic [   CTX_IDX_W-1:0] back_idx,
+    input logic [   WQE_IDX_W-1:0] back_index,
+    input logic [      PATH_W-1:0] back_path,
+    input logic                    back_blocked,
+    input logic                    back_error,
+    input logic                    back_hold
 );
 
   localparam int unsigned BEATS_W = 4;
@@ -54,6 +61,14 @@ module qh_sq_fetch_m18_miter
   assign rd_gate.r_tag = r_tag;
   assign work_gold.ready = work_ready;
   assign work_gate.ready = work_ready;
+  assign work_gold.back_valid = back_valid;
+  assign work_gold.back_idx = back_idx;
+  assign work_gold.back_index = back_index;
+  assign work_gold.back_path = back_path;
+  assign work_gate.back_valid = back_valid;
+  assign work_gate.back_idx = back_idx;
+  assign work_gate.back_index = back_index;
+  assign work_gate.back_path = back_path;
 
   // Outputs of the two copies
   typedef struct packed {
@@ -83,6 +98,9 @@ module qh_sq_fetch_m18_miter
     logic [CLIENT_TAG_W-1:0] ar_tag;
     logic                  work_valid;
     qh_work_t              work_item;
+    logic                  back_rewind;
+    logic                  back_done;
+    logic                  back_ok;
   } outputs_t;
 
   outputs_t out_gold;
@@ -115,6 +133,10 @@ module qh_sq_fetch_m18_miter
       .skip_clear       (out_gold.skip_clear),
       .skip_index       (out_gold.skip_index),
       .fetch_rewind     (out_gold.fetch_rewind),
+      .back_blocked     (back_blocked),
+      .back_error       (back_error),
+      .back_hold        (back_hold),
+      .back_rewind      (out_gold.back_rewind),
       .debt_add         (out_gold.debt_add),
       .debt_units       (out_gold.debt_units),
       .release_valid    (out_gold.release_valid),
@@ -155,6 +177,10 @@ module qh_sq_fetch_m18_miter
       .skip_clear       (out_gate.skip_clear),
       .skip_index       (out_gate.skip_index),
       .fetch_rewind     (out_gate.fetch_rewind),
+      .back_blocked     (back_blocked),
+      .back_error       (back_error),
+      .back_hold        (back_hold),
+      .back_rewind      (out_gate.back_rewind),
       .debt_add         (out_gate.debt_add),
       .debt_units       (out_gate.debt_units),
       .release_valid    (out_gate.release_valid),
@@ -174,12 +200,16 @@ module qh_sq_fetch_m18_miter
   assign out_gold.ar_tag = rd_gold.ar_tag;
   assign out_gold.work_valid = work_gold.valid;
   assign out_gold.work_item = work_gold.item;
+  assign out_gold.back_done = work_gold.back_done;
+  assign out_gold.back_ok = work_gold.back_ok;
   assign out_gate.ar_valid = rd_gate.ar_valid;
   assign out_gate.ar_addr = rd_gate.ar_addr;
   assign out_gate.ar_len = rd_gate.ar_len;
   assign out_gate.ar_tag = rd_gate.ar_tag;
   assign out_gate.work_valid = work_gate.valid;
   assign out_gate.work_item = work_gate.item;
+  assign out_gate.back_done = work_gate.back_done;
+  assign out_gate.back_ok = work_gate.back_ok;
 
   // AXI rule of the read port: a beat comes only for a read that was issued and still has beats
   // to come. A reset closes every open read, because the master shim in qh_host takes and drops
@@ -263,7 +293,8 @@ module qh_sq_fetch_m18_miter
         (u_gold.u_work_fifo.count == u_gate.u_work_fifo.count) &&
         (u_gold.u_release_fifo.wr_ptr == u_gate.u_release_fifo.wr_ptr) &&
         (u_gold.u_release_fifo.rd_ptr == u_gate.u_release_fifo.rd_ptr) &&
-        (u_gold.u_release_fifo.count == u_gate.u_release_fifo.count);
+        (u_gold.u_release_fifo.count == u_gate.u_release_fifo.count) &&
+        (work_gold.back_done == work_gate.back_done) && (work_gold.back_ok == work_gate.back_ok);
     for (int k = 0; k < PF_SLOTS; k++) begin
       same_state = same_state &&
           (u_gold.u_wqe_ram.g_model.mem[k] == u_gate.u_wqe_ram.g_model.mem[k]);

@@ -290,7 +290,7 @@ bind qh_sq qh_sq_chk u_sq_chk (
     .fill_idx        (fill.fill_idx),
     .group_write     (group_write),
     .group_idx       (g1_idx),
-    .emit_group_write(skip_set || skip_clear || fetch_rewind),
+    .emit_group_write(skip_set || skip_clear || fetch_rewind || back_rewind),
     .g2_go           (g2_go),
     .do_alloc        (do_alloc),
     .do_insert       (do_insert),

@@ -20,7 +20,11 @@ module qh_sq_fetch_chk
     input logic [     FID_W-1:0] beat_fid,
     input logic [PF_FETCHES-1:0] fid_busy,
     input logic                  acq_valid,
-    input logic                  ar_valid
+    input logic                  ar_valid,
+    input logic                  back_valid,
+    input logic                  back_done,
+    input logic                  back_rewind,
+    input logic                  e1_rewind
 );
 
   a_issue_room :
@@ -50,6 +54,13 @@ module qh_sq_fetch_chk
   a_acquire_first :
   assert property (@(posedge clk) disable iff (!rst_n) !(acq_valid && ar_valid));
 
+  // A give-back from qh_tx is answered in the next cycle, and its rewind never meets a recall
+  a_back_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) back_valid |=> back_done);
+
+  a_back_rewind_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(back_rewind && e1_rewind));
+
 endmodule
 
 bind qh_sq_fetch qh_sq_fetch_chk u_fetch_chk (
@@ -70,5 +81,9 @@ bind qh_sq_fetch qh_sq_fetch_chk u_fetch_chk (
     .beat_fid        (beat_fid),
     .fid_busy        (fid_busy),
     .acq_valid       (acq_valid),
-    .ar_valid        (rd.ar_valid)
+    .ar_valid        (rd.ar_valid),
+    .back_valid      (work.back_valid),
+    .back_done       (work.back_done),
+    .back_rewind     (back_rewind),
+    .e1_rewind       (fetch_rewind)
 );

@@ -186,7 +186,15 @@ module qh_tx_chk
     input logic                                rsp_error_wait,
     input logic [N_PATHS-1:0]                  s_rsp_data,
     input logic [N_PATHS-1:0]                  s_rsp_error,
-    input logic [N_PATHS-1:0][RSP_ENTRY_W-1:0] s_rsp_entry
+    input logic [N_PATHS-1:0][RSP_ENTRY_W-1:0] s_rsp_entry,
+
+    // Connections moved to error, and work items given back to qh_sq
+    input logic                 close_valid,
+    input logic [CTX_IDX_W-1:0] close_idx,
+    input logic                 back_valid,
+    input logic            back_done,
+    input logic            back_ok,
+    input logic [MSGS-1:0] entry_back
 );
 
   qh_hs_chk #(
@@ -638,6 +646,7 @@ module qh_tx_chk
   logic [MSGS-1:0] started;
   logic [MSGS-1:0][PSN_W-1:0] start_psn;
   logic [MSGS-1:0] cancelled;
+  logic [MSGS-1:0] closed;
   qh_tx_pkt_t kill_pkt;
 
   assign kill_pkt = pkt_table[kill_slot];
@@ -646,8 +655,10 @@ module qh_tx_chk
     if (!rst_n) begin
       started   <= '0;
       cancelled <= '0;
+      closed    <= '0;
     end else begin
       for (int e = 0; e < MSGS; e++) begin
+        if (close_valid && !entry_free[e] && (entry_msg[e].idx == close_idx)) closed[e] <= 1'b1;
         if (kill_valid && !entry_free[e] && (entry_msg[e].idx == kill_pkt.idx) &&
             !(started[e] && (start_psn[e] == kill_pkt.first_psn))) begin
           cancelled[e] <= 1'b1;
@@ -660,6 +671,7 @@ module qh_tx_chk
         if (entry_fill && (32'(fill_entry) == e)) begin
           started[e]   <= 1'b0;
           cancelled[e] <= 1'b0;
+          closed[e]    <= 1'b0;
         end
       end
     end
@@ -671,7 +683,9 @@ module qh_tx_chk
 
   a_flush_release_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   inv_fire && inv_flush |-> flushed[inv_entry] || cancelled[inv_entry]);
+                   inv_fire && inv_flush |->
+                   flushed[inv_entry] || cancelled[inv_entry] || entry_back[inv_entry] ||
+                   closed[inv_entry]);
 
   c_cancel_release :
   cover property (@(posedge clk) disable iff (!rst_n) inv_fire && inv_flush && !flushed[inv_entry]);
@@ -955,6 +969,70 @@ module qh_tx_chk
   c_quiet_kill :
   cover property (@(posedge clk) disable iff (!rst_n) kill_quiet);
 
+  // New packets of one pinned connection in slots, launching ones included, counted here from the
+  // table itself
+  logic [SLOTS-1:0] pinned_new;
+  logic [SLOTS-1:0][SLOT_W:0] pinned_held;
+  logic [SLOTS-1:0][SLOT_W:0] pinned_long;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      pinned_new[s] = !slot_free[s] && !pkt_table[s].sprayed && !pkt_table[s].retrans &&
+          !pkt_table[s].response;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      pinned_held[s] = '0;
+      pinned_long[s] = '0;
+      for (int t = 0; t < SLOTS; t++) begin
+        if (pinned_new[t] && (pkt_table[t].idx == pkt_table[s].idx)) begin
+          pinned_held[s] = pinned_held[s] + 1'b1;
+          if (pkt_table[t].len > PLEN_W'(PINNED_SHORT_BYTES)) pinned_long[s] = pinned_long[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_pinned
+    a_pinned_slots :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pinned_new[s] |-> pinned_held[s] <= (SLOT_W + 1)'(PINNED_SLOTS));
+
+    a_pinned_long :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pinned_new[s] |-> pinned_long[s] <= (SLOT_W + 1)'(PINNED_LONG));
+  end
+
+  c_pinned_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  (pinned_held[fill_slot] == (SLOT_W + 1)'(PINNED_SLOTS)) ||
+                  (pinned_long[fill_slot] == (SLOT_W + 1)'(PINNED_LONG)));
+
+  // A give-back asks once and waits for its answer. Only an entry that never started goes back,
+  // and only after qh_sq has agreed or when it arrives behind a given-back one.
+  logic back_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) back_open <= 1'b0;
+    else if (back_valid) back_open <= 1'b1;
+    else if (back_done) back_open <= 1'b0;
+  end
+
+  a_back_one :
+  assert property (@(posedge clk) disable iff (!rst_n) back_valid |-> !back_open);
+
+  for (genvar e = 0; e < MSGS; e++) begin : g_back
+    a_back_unstarted :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_back[e] |-> !started[e]);
+
+    a_back_agreed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     $rose(entry_back[e]) |->
+                     $past(back_done && back_ok) || $past(entry_fill && (fill_entry == MSG_W'(e))));
+  end
+
+  c_back_given :
+  cover property (@(posedge clk) disable iff (!rst_n) back_done && back_ok);
+
 endmodule
 
 bind qh_tx qh_tx_chk u_tx_chk (
@@ -1113,5 +1191,11 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .rsp_error_wait    (|(u_slots.error_wait & u_slots.slot_ready & u_slots.usable_vec)),
     .s_rsp_data        (s_rsp_data),
     .s_rsp_error       (s_rsp_error),
-    .s_rsp_entry       (s_rsp_entry)
+    .s_rsp_entry       (s_rsp_entry),
+    .close_valid       (rel.close_valid),
+    .close_idx         (rel.close_idx),
+    .back_valid        (work.back_valid),
+    .back_done         (work.back_done),
+    .back_ok           (work.back_ok),
+    .entry_back        (u_seg.back_vec)
 );

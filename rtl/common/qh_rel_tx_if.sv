@@ -66,18 +66,22 @@ interface qh_rel_tx_if;
   logic                 rtx_done;
   logic [CTX_IDX_W-1:0] rtx_done_idx;
 
+  // The connection of the entry moved to error
+  logic                 close_valid;
+  logic [CTX_IDX_W-1:0] close_idx;
+
   modport tx(output msg_valid, msg_idx, msg_conn, msg_opcode, msg_wqe_index, msg_npkts, msg_length,
              msg_cq, msg_wr_id, msg_fence, adm_valid, adm_idx, adm_psn, chain_valid, chain_idx, chain_psn,
              chain_path, chain_vc, chain_retrans, rtx_ready, rtx_done, rtx_done_idx, lerr_valid, lerr_idx,
              lerr_psn, lerr_status,
              input msg_ready, msg_resp_valid, msg_resp_ok, msg_resp_psn, msg_resp_flush, msg_resp_fence, adm_ready, adm_resp_valid,
              adm_resp_ok, chain_ready, chain_resp_valid, chain_resp_has, chain_resp_dist, rtx_valid,
-             rtx_idx, rtx_conn, rtx_psn, rtx_first_psn, rtx_wqe_index);
+             rtx_idx, rtx_conn, rtx_psn, rtx_first_psn, rtx_wqe_index, close_valid, close_idx);
   modport rel(input msg_valid, msg_idx, msg_conn, msg_opcode, msg_wqe_index, msg_npkts, msg_length,
               msg_cq, msg_wr_id, msg_fence, adm_valid, adm_idx, adm_psn, chain_valid, chain_idx, chain_psn,
               chain_path, chain_vc, chain_retrans, rtx_ready, rtx_done, rtx_done_idx, lerr_valid, lerr_idx,
               lerr_psn, lerr_status,
               output msg_ready, msg_resp_valid, msg_resp_ok, msg_resp_psn, msg_resp_flush, msg_resp_fence, adm_ready, adm_resp_valid,
               adm_resp_ok, chain_ready, chain_resp_valid, chain_resp_has, chain_resp_dist, rtx_valid,
-              rtx_idx, rtx_conn, rtx_psn, rtx_first_psn, rtx_wqe_index);
+              rtx_idx, rtx_conn, rtx_psn, rtx_first_psn, rtx_wqe_index, close_valid, close_idx);
 endinterface

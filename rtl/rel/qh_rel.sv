@@ -692,17 +692,21 @@ module qh_rel
   assign sq.error_valid = 1'b0;
   assign sq.error_conn  = '0;
 
-  // qh_reseq drops the responses of a connection from the cycle it moves to error
+  // qh_reseq drops the responses of a connection from the cycle it moves to error, and qh_tx stops
+  // the admissions of a pinned message that waits for a path that is down
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rdone.close_valid <= 1'b0;
+      tx.close_valid <= 1'b0;
     end else begin
       rdone.close_valid <= error_d;
+      tx.close_valid <= error_d;
     end
   end
 
   always_ff @(posedge clk) begin
     rdone.close_idx <= d_req.idx;
+    tx.close_idx <= d_req.idx;
   end
 
   logic error_q;

@@ -400,6 +400,9 @@ module qh_sq
   logic skip_clear;
   logic [WQE_IDX_W-1:0] skip_index;
   logic fetch_rewind;
+  logic back_rewind;
+  logic back_blocked;
+  logic back_error;
   logic emit_blocked;
   logic debt_add;
   logic [DEBT_W-1:0] debt_units;
@@ -481,6 +484,10 @@ module qh_sq
       .skip_clear       (skip_clear),
       .skip_index       (skip_index),
       .fetch_rewind     (fetch_rewind),
+      .back_blocked     (back_blocked),
+      .back_error       (back_error),
+      .back_hold        ((g2_go && g_write) || fill.fill_valid),
+      .back_rewind      (back_rewind),
       .debt_add         (debt_add),
       .debt_units       (debt_units),
       .release_valid    (e1_release_valid),
@@ -553,8 +560,9 @@ module qh_sq
       .skip_set       (skip_set),
       .skip_clear     (skip_clear),
       .skip_index     (skip_index),
-      .fetch_rewind   (fetch_rewind),
-      .rewind_index   (emit_index),
+      .fetch_rewind   (fetch_rewind || back_rewind),
+      .rewind_idx     (back_rewind ? work.back_idx : emit_idx),
+      .rewind_index   (back_rewind ? work.back_index : emit_index),
       .gather_valid   (fill.gather_valid),
       .gather_idx     (fill.gather_idx),
       .gather_sq      (fill.gather_sq),
@@ -585,6 +593,9 @@ module qh_sq
       .emit_idx        (emit_idx),
       .emit_error      (emit_error),
       .emit_blocked    (emit_blocked),
+      .back_idx        (work.back_idx),
+      .back_error      (back_error),
+      .back_blocked    (back_blocked),
       .debt_add        (debt_add),
       .debt_units      (debt_units),
       .gather_idx      (fill.gather_idx),

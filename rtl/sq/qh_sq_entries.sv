@@ -35,6 +35,11 @@ module qh_sq_entries
     input  logic                 debt_add,
     input  logic [   DEBT_W-1:0] debt_units,
 
+    // Entry of a work item that qh_tx gives back
+    input  logic [CTX_IDX_W-1:0] back_idx,
+    output logic                 back_error,
+    output logic                 back_blocked,
+
     // Connection of an entry being gathered
     input  logic [CTX_IDX_W-1:0] gather_idx,
     output logic [   CONN_W-1:0] gather_conn,
@@ -79,6 +84,8 @@ module qh_sq_entries
   assign stage_debt = entry_debt[stage_idx];
   assign emit_error = entry_error[emit_idx];
   assign emit_blocked = entry_blocked[emit_idx];
+  assign back_error = entry_error[back_idx];
+  assign back_blocked = entry_blocked[back_idx];
   assign debt_sum = {1'b0, entry_debt[emit_idx]} + {1'b0, debt_units};
   assign gather_conn = entry_conn[gather_idx];
   assign stage_slot_valid = entry_slot_valid[stage_idx];

@@ -45,6 +45,12 @@ module qh_sq_fetch
     output logic                 debt_add,
     output logic [   DEBT_W-1:0] debt_units,
 
+    // Work items that qh_tx gives back, with the flags of their entry and a busy group write port
+    input  logic back_blocked,
+    input  logic back_error,
+    input  logic back_hold,
+    output logic back_rewind,
+
     // Pins of dropped places
     output logic                 release_valid,
     output logic [CTX_IDX_W-1:0] release_idx,
@@ -247,6 +253,27 @@ module qh_sq_fetch
   assign emit_writes_group = e1_valid &&
       ((!drop && wqe.inline_data) || (!emit_conn_error && drop_skip) || recall_first);
 
+  // Work items given back by qh_tx. They are the unstarted items of a pinned connection whose
+  // path is down, and we take them on the same terms as a recall, rewinding sq_fetch to the
+  // oldest of them. Every fetch of the entry still in the buffer is marked recalled, so that none
+  // of its places rewinds sq_fetch forward again. Items of the connection already past E1 still
+  // reach qh_tx, which drops them until the rewound WQE comes back. A request that finds the group
+  // write port busy is refused, and qh_tx asks again later.
+  logic back_take;
+
+  assign back_take = work.back_valid && !back_hold && !(e1_valid && emit_writes_group);
+  assign back_rewind = back_take && back_blocked && !back_error && pinned_down[work.back_path];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work.back_done <= 1'b0;
+      work.back_ok   <= 1'b0;
+    end else begin
+      work.back_done <= work.back_valid;
+      work.back_ok   <= back_rewind;
+    end
+  end
+
   assign units_full = (MSG_LEN_W - UNIT_LOG2 + 1)'(({1'b0, wqe.length} + 33'd63) >> UNIT_LOG2);
   assign debt_add = e1_go && !drop;
   assign debt_units = (units_full > (MSG_LEN_W - UNIT_LOG2 + 1)'({DEBT_W{1'b1}})) ? {DEBT_W{1'b1}} :
@@ -388,13 +415,15 @@ module qh_sq_fetch
     if (rd.r_valid) p_error[beat_place] <= (rd.r_resp != AXI_OKAY);
   end
 
-  // A fetch never starts in the cycle of a recall, because the emission waits for group writes
+  // A fetch never starts in the cycle of a recall or a rewind for qh_tx, because both wait for
+  // group writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       f_recalled <= '0;
     end else begin
       for (int i = 0; i < PF_FETCHES; i++) begin
         if (fetch_rewind && fid_busy[i] && (f_idx[i] == emit_idx)) f_recalled[i] <= 1'b1;
+        if (back_rewind && fid_busy[i] && (f_idx[i] == work.back_idx)) f_recalled[i] <= 1'b1;
       end
       if (req_valid) f_recalled[new_fid] <= 1'b0;
     end

@@ -41,6 +41,7 @@ module qh_sq_groups
     input  logic                 skip_clear,
     input  logic [WQE_IDX_W-1:0] skip_index,
     input  logic                 fetch_rewind,
+    input  logic [CTX_IDX_W-1:0] rewind_idx,
     input  logic [WQE_IDX_W-1:0] rewind_index,
 
     // Writeback
@@ -110,7 +111,7 @@ module qh_sq_groups
       wr_be   = BE_SKIP;
       wr_word = '{skip_index: skip_index, sq_fetch: '0, sq_pi: '0};
     end else if (fetch_rewind) begin
-      wr_idx  = emit_idx;
+      wr_idx  = rewind_idx;
       wr_be   = BE_FETCH;
       wr_word = '{skip_index: '0, sq_fetch: rewind_index, sq_pi: '0};
     end else begin
@@ -347,7 +348,7 @@ module qh_sq_groups
       dirty_idx <= '0;
     end else begin
       dirty <= group_write || skip_set || skip_clear || fetch_rewind;
-      dirty_idx <= group_write ? stage_idx : emit_idx;
+      dirty_idx <= group_write ? stage_idx : fetch_rewind ? rewind_idx : emit_idx;
     end
   end
 

@@ -157,6 +157,9 @@ module qh_tx
   logic [SLOTS-1:0] slot_live;
   logic [SLOTS-1:0] slot_unclaimed;
   logic [SLOTS-1:0] slot_small;
+  logic [SLOTS-1:0] slot_used;
+  logic [SLOTS-1:0] slot_pinned;
+  logic [SLOTS-1:0] slot_long;
   logic [SLOTS-1:0] pace_hold;
   logic [SLOTS-1:0][CTX_IDX_W-1:0] slot_idx;
   logic [SLOTS-1:0][PACE_W-1:0] slot_gap;
@@ -291,11 +294,21 @@ module qh_tx
       .slot_idx        (slot_idx),
       .slot_unclaimed  (slot_unclaimed),
       .slot_small      (slot_small),
+      .slot_pinned     (slot_pinned),
+      .slot_long       (slot_long),
       .pinned_up       (pinned_up),
+      .close_valid     (rel.close_valid),
+      .close_idx       (rel.close_idx),
       .kill_valid      (kill_valid),
       .kill_idx        (kill_idx),
       .kill_first_psn  (kill_first_psn),
       .kill_open       (seg_open),
+      .back_valid      (work.back_valid),
+      .back_idx        (work.back_idx),
+      .back_index      (work.back_index),
+      .back_path       (work.back_path),
+      .back_done       (work.back_done),
+      .back_ok         (work.back_ok),
       .inv_req         (inv_req),
       .inv_gnt         (inv_gnt),
       .inv_idx         (inv_idx),
@@ -454,10 +467,11 @@ module qh_tx
       .slot_ready      (slot_ready),
       .copy_busy       (copy_busy),
       .slot_live       (slot_live),
-      .slot_unclaimed  (slot_unclaimed)
+      .slot_unclaimed  (slot_unclaimed),
+      .slot_used       (slot_used)
   );
 
-  // Pacing
+  // Slot fields
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_idx[s] = pkt_table[s].idx;
@@ -465,6 +479,9 @@ module qh_tx
       slot_gap[s] = pkt_table[s].pace_gap;
       slot_psn[s] = pkt_table[s].psn;
       slot_resend[s] = pkt_table[s].retrans && !pkt_table[s].response;
+      slot_pinned[s] = slot_used[s] && !pkt_table[s].sprayed && !pkt_table[s].retrans &&
+          !pkt_table[s].response;
+      slot_long[s] = (pkt_table[s].len > PLEN_W'(PINNED_SHORT_BYTES));
     end
   end
 

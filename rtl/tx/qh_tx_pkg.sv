@@ -46,6 +46,12 @@ package qh_tx_pkg;
   // Resends a pinned connection may keep in slots while its path is down
   localparam int unsigned PINNED_RESENDS = 2;
 
+  // New packets a pinned connection may hold in slots at any link state, and how many of them
+  // may be longer than PINNED_SHORT_BYTES
+  localparam int unsigned PINNED_SLOTS = 6;
+  localparam int unsigned PINNED_LONG = 4;
+  localparam int unsigned PINNED_SHORT_BYTES = 1024;
+
   // Work items held back by a fence
   localparam int unsigned FENCE_DEPTH = 4;
   localparam int unsigned FENCE_W = 2;

@@ -262,6 +262,14 @@ module qh_tx_rtx
   assign stranded = !note.sprayed && !pinned_up[note.path];
   assign drop = stranded && ((waiting_psn != '0) || ($countones(waiting) >= PINNED_RESENDS));
 
+  // A resend whose path is down does not wait for a slot. It is dropped like the ones above, so
+  // the unit stays free for other connections and the completions of its entry are not held.
+  logic stranded_kept;
+  logic emit_drop;
+
+  assign stranded_kept = !note_kept.sprayed && !pinned_up[note_kept.path];
+  assign emit_drop = (state == RTX_EMIT) && !slot_ok && stranded_kept;
+
   assign rtx_ready = (state == RTX_IDLE) && running && rst_n;
   assign wqe_ar_valid = (state == RTX_READ);
   assign emit_valid = (state == RTX_EMIT) && slot_ok;
@@ -282,7 +290,10 @@ module qh_tx_rtx
         RTX_READ: if (wqe_ar_ready) state <= RTX_WAIT;
         RTX_WAIT: if (wqe_r_valid) state <= wqe_r_err ? RTX_ERROR : RTX_BUILD;
         RTX_BUILD: state <= rebuild_ok ? RTX_EMIT : RTX_ERROR;
-        RTX_EMIT: if (slot_ok) state <= emit_pkt.is_inline ? RTX_HOLD : RTX_IDLE;
+        RTX_EMIT: begin
+          if (slot_ok) state <= emit_pkt.is_inline ? RTX_HOLD : RTX_IDLE;
+          else if (emit_drop) state <= RTX_IDLE;
+        end
         RTX_HOLD: if (!slot_fetching[hold_slot]) state <= RTX_IDLE;
         RTX_ERROR: if (err_gnt) state <= RTX_IDLE;
         default: state <= RTX_IDLE;
@@ -296,7 +307,7 @@ module qh_tx_rtx
   logic leaving;
 
   assign leaving = ((state == RTX_LOOKUP) && ((note.conn != conn) || drop)) ||
-      ((state == RTX_EMIT) && slot_ok && !emit_pkt.is_inline) ||
+      ((state == RTX_EMIT) && slot_ok && !emit_pkt.is_inline) || emit_drop ||
       ((state == RTX_HOLD) && !slot_fetching[hold_slot]) || ((state == RTX_ERROR) && err_gnt);
 
   always_ff @(posedge clk) begin

@@ -60,14 +60,30 @@ module qh_tx_seg
     input logic [SLOTS-1:0] slot_unclaimed,
     input logic [SLOTS-1:0] slot_small,
 
+    // New packets of pinned connections in slots, launching ones included, and the long ones
+    input logic [SLOTS-1:0] slot_pinned,
+    input logic [SLOTS-1:0] slot_long,
+
     // Whether the path of a connection pinned to path p is up, by p
     input logic [N_PATHS-1:0] pinned_up,
+
+    // The connection of an entry moved to error in qh_rel
+    input logic                 close_valid,
+    input logic [CTX_IDX_W-1:0] close_idx,
 
     // Message kill from the error path
     input  logic                 kill_valid,
     input  logic [CTX_IDX_W-1:0] kill_idx,
     input  logic [    PSN_W-1:0] kill_first_psn,
     output logic                 kill_open,
+
+    // Unstarted work items of a pinned connection whose path is down, given back to qh_sq
+    output logic                 back_valid,
+    output logic [CTX_IDX_W-1:0] back_idx,
+    output logic [WQE_IDX_W-1:0] back_index,
+    output logic [   PATH_W-1:0] back_path,
+    input  logic                 back_done,
+    input  logic                 back_ok,
 
     // Invalid or flushed work item: pin and window release, and lerr unless flushed
     output logic                 inv_req,
@@ -89,7 +105,8 @@ module qh_tx_seg
     M_WAIT,
     M_WALK,
     M_INVALID,
-    M_FLUSH
+    M_FLUSH,
+    M_BACK
   } msg_state_e;
 
   localparam int unsigned GAP_W = $clog2(RETRY_GAP + 1);
@@ -106,6 +123,7 @@ module qh_tx_seg
   logic [MSGS-1:0][ADM_CNT_W-1:0] inflight;
   logic [MSGS-1:0] abort;
   logic [MSGS-1:0] cancel;
+  logic [MSGS-1:0] closed;
   logic [MSGS-1:0][MSGS-1:0] older;
   logic [MSGS-1:0][MSGS-1:0] same_conn;
 
@@ -143,6 +161,45 @@ module qh_tx_seg
   logic [MSGS-1:0] open_vec;
   logic [MSGS-1:0] kill_hit;
   logic [MSGS-1:0] cancel_hit;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MSGS-1:0] back_vec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MSG_W-1:0] fill_entry;
+  logic fill;
+  qh_tx_msg_t item;
+
+  // Give-back to qh_sq
+  typedef enum logic [1:0] {
+    B_IDLE,
+    B_PICK,
+    B_ASK,
+    B_WAIT
+  } back_state_e;
+
+  localparam int unsigned RETURNS = 4;
+
+  back_state_e back_state;
+  logic [GAP_W-1:0] back_gap;
+  logic [CONN_W-1:0] back_conn_q;
+  logic [MSGS-1:0] back_mask;
+  logic [MSGS-1:0] back_cand;
+  logic [MSGS-1:0] back_conn;
+  logic [MSGS-1:0] back_pick;
+  logic [MSGS-1:0] back_same;
+  logic back_busy;
+  logic back_fill;
+  logic [MSGS-1:0] back_join;
+  logic back_accept;
+
+  logic [RETURNS-1:0] ret_valid;
+  logic [RETURNS-1:0][CTX_IDX_W-1:0] ret_idx;
+  logic [RETURNS-1:0][CONN_W-1:0] ret_conn;
+  logic [RETURNS-1:0][WQE_IDX_W-1:0] ret_index;
+  logic [RETURNS-1:0] ret_hit;
+  logic [RETURNS-1:0] ret_clear;
+  logic [$clog2(RETURNS)-1:0] ret_free;
+  logic fill_back;
 
   // Fence buffer
   logic fence_push;
@@ -174,7 +231,8 @@ module qh_tx_seg
       unstarted_vec[e] = (state[e] == M_START) || (state[e] == M_STARTING) || (state[e] == M_WAIT);
       open_vec[e] = (state[e] == M_WALK) && !abort[e] && !cancel[e];
       loading_vec[e] = unstarted_vec[e] || (open_vec[e] && (next_left[e] != '0));
-      invalid_vec[e] = (state[e] == M_INVALID) || (state[e] == M_FLUSH);
+      invalid_vec[e] = (state[e] == M_INVALID) || (state[e] == M_FLUSH) || (state[e] == M_BACK);
+      back_vec[e] = (state[e] == M_BACK);
       kill_hit[e] = open_vec[e] && (msg[e].idx == kill_idx) && (first_psn[e] == kill_first_psn);
       cancel_hit[e] = kill_valid && !free_vec[e] && !abort[e] && !kill_hit[e] &&
           (msg[e].idx == kill_idx);
@@ -182,7 +240,7 @@ module qh_tx_seg
       for (int k = 0; k < FENCE_DEPTH; k++) begin
         if (fence_held_valid[k] && (fence_held_idx[k] == msg[e].idx)) in_fence[e] = 1'b1;
       end
-      move_vec[e] = (state[e] == M_START) && in_fence[e] && !probe_flag[e];
+      move_vec[e] = (state[e] == M_START) && in_fence[e] && !probe_flag[e] && !back_conn[e];
     end
   end
 
@@ -213,6 +271,38 @@ module qh_tx_seg
   always_comb begin
     for (int e = 0; e < MSGS; e++) begin
       path_wait[e] = !msg[e].sprayed && !pinned_up[msg[e].path];
+    end
+  end
+
+  // A pinned connection holds at most PINNED_SLOTS new packets in slots, PINNED_LONG of them
+  // longer than 1 KB, whatever the state of its link. A link that is up but gives no credit would
+  // otherwise let it fill the slot table and staging before the link goes down. The count is
+  // registered, so it takes every admission in flight plus one more for the cycle it lags.
+  logic [MSGS-1:0] pinned_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pinned_full <= '0;
+    end else begin
+      for (int e = 0; e < MSGS; e++) begin
+        logic [SLOT_W:0] held;
+        logic [SLOT_W:0] held_long;
+        logic long_msg;
+        held = '0;
+        held_long = '0;
+        for (int s = 0; s < SLOTS; s++) begin
+          if (slot_pinned[s] && (slot_idx[s] == msg[e].idx)) begin
+            held = held + 1'b1;
+            held_long = held_long + (SLOT_W + 1)'(slot_long[s]);
+          end
+        end
+        long_msg = (msg[e].length > MSG_LEN_W'(PINNED_SHORT_BYTES)) &&
+            (msg[e].payload_log2 > 4'd10);
+        pinned_full[e] <= !msg[e].sprayed &&
+            (((held + (SLOT_W + 1)'(inflight[e])) >= (SLOT_W + 1)'(PINNED_SLOTS - 1)) ||
+             (long_msg &&
+              ((held_long + (SLOT_W + 1)'(inflight[e])) >= (SLOT_W + 1)'(PINNED_LONG - 1))));
+      end
     end
   end
 
@@ -251,9 +341,10 @@ module qh_tx_seg
   always_comb begin
     for (int e = 0; e < MSGS; e++) begin
       start_vec[e] = (state[e] == M_START) && ((same_conn[e] & ~free_vec) == '0) &&
-          !claim_wait[e] && (!in_fence[e] || probe_flag[e]);
+          !claim_wait[e] && (!in_fence[e] || probe_flag[e]) && !back_conn[e];
       walk_vec[e] = open_vec[e] && (next_left[e] != '0) && (gap[e] == '0) &&
-          ((same_conn[e] & loading_vec) == '0) && !paced_wait[e] && !path_wait[e];
+          ((same_conn[e] & loading_vec) == '0) && !paced_wait[e] && !path_wait[e] &&
+          !pinned_full[e];
     end
   end
 
@@ -264,10 +355,105 @@ module qh_tx_seg
     for (int e = 0; e < MSGS; e++) open_count = open_count + (MSG_W + 1)'(!free_vec[e]);
   end
 
+  // Give-back. The unstarted items of a pinned connection whose path is down would otherwise keep
+  // their entries until the path is back, and other connections' work could not get in. We pick
+  // such a connection, stop its starts, and ask qh_sq to rewind its sq_fetch to the oldest of
+  // those items. Once qh_sq agrees, the items leave like flushed ones, giving back their pins and
+  // windows. Items of the connection still on their way from qh_sq are dropped at the intake until
+  // the rewound WQE arrives again, which the return records keep track of.
+  assign back_busy = (back_state != B_IDLE);
+  assign back_accept = (back_state == B_WAIT) && back_done && back_ok;
+
+  always_comb begin
+    for (int e = 0; e < MSGS; e++) begin
+      back_cand[e] = ((state[e] == M_START) || (state[e] == M_WAIT)) && path_wait[e] &&
+          !probe_flag[e] && !in_fence[e];
+      back_conn[e] = back_busy && (msg[e].idx == back_idx);
+      back_same[e] = back_conn[e] && ((state[e] == M_START) || (state[e] == M_WAIT)) &&
+          !probe_flag[e] && !in_fence[e];
+    end
+  end
+
+  assign back_pick = oldest_msg((back_state == B_PICK) ? back_same : back_cand, older);
+
+  // Records of connections given back. An item of such a connection is dropped unless it is the
+  // rewound WQE, which clears the record, as does an item of another connection in that entry.
+  always_comb begin
+    ret_free = '0;
+    for (int k = RETURNS - 1; k >= 0; k--) begin
+      if (!ret_valid[k]) ret_free = ($clog2(RETURNS))'(k);
+    end
+    fill_back = 1'b0;
+    for (int k = 0; k < RETURNS; k++) begin
+      ret_hit[k] = ret_valid[k] && (ret_idx[k] == work_item.idx);
+      ret_clear[k] = fill && ret_hit[k] &&
+          ((ret_conn[k] != work_item.conn) || (ret_index[k] == work_item.wqe_index));
+      if (ret_hit[k] && !ret_clear[k]) fill_back = 1'b1;
+    end
+    back_fill = back_busy && (work_item.idx == back_idx);
+    if (back_accept && back_fill && (work_item.conn == back_conn_q)) fill_back = 1'b1;
+    back_join = '0;
+    if (fill && back_fill && !fill_back) back_join[fill_entry] = 1'b1;
+  end
+
+  assign back_valid = (back_state == B_ASK);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      back_state <= B_IDLE;
+      back_gap <= '0;
+      back_mask <= '0;
+      ret_valid <= '0;
+    end else begin
+      if (back_gap != '0) back_gap <= back_gap - 1'b1;
+      unique case (back_state)
+        B_IDLE: begin
+          if ((back_gap == '0) && (|back_cand) && !(&ret_valid)) back_state <= B_PICK;
+        end
+        B_PICK: begin
+          back_mask <= back_same | back_join;
+          if (|back_same) begin
+            back_state <= B_ASK;
+          end else begin
+            back_state <= B_IDLE;
+            back_gap <= GAP_W'(RETRY_GAP);
+          end
+        end
+        B_ASK: back_state <= B_WAIT;
+        B_WAIT: begin
+          if (back_done) begin
+            back_state <= B_IDLE;
+            back_gap <= GAP_W'(RETRY_GAP);
+          end
+        end
+        default: back_state <= B_IDLE;
+      endcase
+
+      // Items of the connection that arrive meanwhile are younger, so they go back as well
+      if ((back_state == B_ASK) || (back_state == B_WAIT)) back_mask <= back_mask | back_join;
+
+      for (int k = 0; k < RETURNS; k++) begin
+        if (ret_clear[k]) ret_valid[k] <= 1'b0;
+      end
+      if (back_accept) ret_valid[ret_free] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((back_state == B_IDLE) && (|back_cand)) begin
+      back_idx <= msg[msg_index(back_pick)].idx;
+      back_conn_q <= msg[msg_index(back_pick)].conn;
+      back_path <= msg[msg_index(back_pick)].path;
+    end
+    if (back_state == B_PICK) back_index <= msg[msg_index(back_pick)].wqe_index;
+    if (back_accept) begin
+      ret_idx[ret_free] <= back_idx;
+      ret_conn[ret_free] <= back_conn_q;
+      ret_index[ret_free] <= back_index;
+    end
+  end
+
   // Intake of a work item
-  logic [MSG_W-1:0] fill_entry;
-  logic fill;
-  qh_tx_msg_t item;
 
   always_comb begin
     fill_entry = '0;
@@ -312,7 +498,7 @@ module qh_tx_seg
   end
 
   assign fill_start = fill && !fill_fenced && !(|start_vec) && !(|fill_behind) &&
-      !fill_claim_wait && !msg_valid && (!msg_wait || msg_resp_valid);
+      !fill_claim_wait && !fill_back && !back_fill && !msg_valid && (!msg_wait || msg_resp_valid);
 
   assign msg_idx = msg[msg_entry].idx;
   assign msg_conn = msg[msg_entry].conn;
@@ -399,7 +585,8 @@ module qh_tx_seg
 
   assign direct_ok = msg_resp_valid && msg_resp_ok && !msg_resp_flush &&
       !msg[msg_entry].invalid && !cancel[msg_entry] && (msg[msg_entry].pace_gap == '0) && (gap[msg_entry] == '0) &&
-      !path_wait[msg_entry] && ((same_conn[msg_entry] & loading_vec) == '0) && !(|walk_vec);
+      !path_wait[msg_entry] && !pinned_full[msg_entry] &&
+      ((same_conn[msg_entry] & loading_vec) == '0) && !(|walk_vec);
 
   assign walk_pick = oldest_msg(walk_vec, older);
   assign walk_entry = msg_index(walk_pick);
@@ -463,7 +650,7 @@ module qh_tx_seg
   assign inv_req = |invalid_vec;
   assign inv_idx = msg[inv_entry].idx;
   assign inv_psn = first_psn[inv_entry];
-  assign inv_flush = (state[inv_entry] == M_FLUSH);
+  assign inv_flush = (state[inv_entry] == M_FLUSH) || (state[inv_entry] == M_BACK);
   assign inv_from_window = msg[inv_entry].from_window;
   assign inv_window = msg[inv_entry].window;
 
@@ -513,6 +700,7 @@ module qh_tx_seg
       end
       abort <= '0;
       cancel <= '0;
+      closed <= '0;
       probe_flag <= '0;
     end else begin
       for (int e = 0; e < MSGS; e++) begin
@@ -531,6 +719,12 @@ module qh_tx_seg
 
         // A fault of the connection cancels the later messages still in the intake
         if (cancel_hit[e]) cancel[e] <= 1'b1;
+
+        // A started message of a connection in error that waits for its pinned path sends no
+        // more packets. qh_rel completes it flushed whether they leave or not, and the work
+        // items behind it could otherwise not start and be flushed until the path is back.
+        if (close_valid && !free_vec[e] && (msg[e].idx == close_idx)) closed[e] <= 1'b1;
+        if (closed[e] && open_vec[e] && (next_left[e] != '0) && path_wait[e]) cancel[e] <= 1'b1;
 
         // Packet walk
         if (is_load) begin
@@ -553,16 +747,19 @@ module qh_tx_seg
               probe_flag[e] <= 1'b1;
               abort[e] <= 1'b0;
               cancel[e] <= 1'b0;
+              closed[e] <= 1'b0;
               gap[e] <= '0;
             end else if (fill && (32'(fill_entry) == e)) begin
-              state[e] <= fill_start ? M_STARTING : M_START;
+              state[e] <= fill_back ? M_BACK : fill_start ? M_STARTING : M_START;
               abort[e] <= 1'b0;
               cancel[e] <= 1'b0;
+              closed[e] <= 1'b0;
               gap[e] <= '0;
             end
           end
           M_START: begin
-            if (start_load && start_pick[e]) state[e] <= M_STARTING;
+            if (back_accept && back_mask[e]) state[e] <= M_BACK;
+            else if (start_load && start_pick[e]) state[e] <= M_STARTING;
             else if (move && move_pick[e]) state[e] <= M_FREE;
           end
           M_STARTING: begin
@@ -594,7 +791,8 @@ module qh_tx_seg
             end
           end
           M_WAIT: begin
-            if (gap[e] == '0) state[e] <= M_START;
+            if (back_accept && back_mask[e]) state[e] <= M_BACK;
+            else if (gap[e] == '0) state[e] <= M_START;
           end
           M_WALK: begin
             if (is_answer && emit_valid) begin
@@ -608,7 +806,7 @@ module qh_tx_seg
               state[e] <= M_FLUSH;
             end
           end
-          M_INVALID, M_FLUSH: begin
+          M_INVALID, M_FLUSH, M_BACK: begin
             if (inv_gnt && (32'(inv_entry) == e)) state[e] <= M_FREE;
           end
           default: state[e] <= M_FREE;

@@ -101,7 +101,8 @@ module qh_tx_slots
     output logic [SLOTS-1:0] slot_ready,
     output logic [SLOTS-1:0] copy_busy,
     output logic [SLOTS-1:0] slot_live,
-    output logic [SLOTS-1:0] slot_unclaimed
+    output logic [SLOTS-1:0] slot_unclaimed,
+    output logic [SLOTS-1:0] slot_used
 );
 
   typedef enum logic [2:0] {
@@ -486,6 +487,7 @@ module qh_tx_slots
       ~(rsp_resend_vec & {SLOTS{|resend_hold}}) & ~error_wait;
   assign launch_vec = (|(go_vec & rtx_vec)) ? (go_vec & rtx_vec) : (go_vec & ~behind_vec);
   assign slot_live = live_vec;
+  assign slot_used = ~free_vec;
   assign launch_pick = oldest(launch_vec, older);
   assign cand_valid = (|launch_vec) && !kill_valid;
   assign cand_slot = slot_index(launch_pick);
