@@ -201,6 +201,30 @@ Top-level tests
        pinned connection must leave on its path modulo the paths of the grouping, connections
        pinned to paths 1 to 3 must send frames under one path, eight markers must cross each
        way, and nothing may be dropped or resent.
+   * - pinned_stall, pinned_stall_retry
+     - Host reads take 100 to 300 cycles and writes 20 to 60, and node 1 acknowledges every
+       packet (``ACK_COUNT`` 1). Connection ``a`` of node 0 (3 to 62) is pinned to path 1, and four
+       sprayed connections ``a + 2`` to ``a + 5`` write between regions of their own. The switch
+       port of link 1 of node 0 frees none of the frames it takes, so no credit comes back on that
+       link. Eight to sixteen writes of 8 KB or 16 KB are rung on ``a`` with one doorbell, so the
+       first packet leaves whole and the second stops when the 512 credits are spent. 3,000 to
+       6,000 cycles after the doorbell the port restarts and never sends credit again, and STATUS
+       bit 1 must stay clear to the end. Three writes of 100 to 8,100 bytes are then rung on each
+       sprayed connection, and they must complete with status 0 within 40,000 cycles.
+
+       The retry limit must still end ``a``. Its timer start is taken as the last flit of the
+       latest acknowledgment that moved its cumulative PSN, or the first flit of its first packet.
+       The write holding ``una`` must complete with status 2 no earlier than (``RETRY_LIMIT`` + 1)
+       x ``RETRY_TIMEOUT`` after that start, and no later than 856 cycles per deadline and 728
+       cycles for the completion on top of it. Every later write of ``a`` must complete with
+       status 3. 300 cycles before the window opens, TIMEOUT must have counted ``RETRY_LIMIT``
+       deadlines and RETRY_EXCEEDED none. Afterwards one more write on every sprayed connection
+       must complete, and ``RETRY_TIMEOUT`` cycles after the failure TIMEOUT must have counted
+       ``RETRY_LIMIT`` + 1, with one RETRY_EXCEEDED and one CONN_ERROR.
+
+       pinned_stall runs with ``RETRY_TIMEOUT`` 60,000 and ``RETRY_LIMIT`` 7. pinned_stall_retry
+       draws ``RETRY_TIMEOUT`` from 10,000 to 20,000 and ``RETRY_LIMIT`` from 1 to 7, and rings
+       the sprayed writes on half of the seeds (``+sprayed_writes=0`` or ``1`` decides).
    * - held_evicted
      - ``MAX_PAYLOAD`` 10, ``RETRY_TIMEOUT`` 60,000 and host latency 100 to 300 cycles. Connection
        ``a`` of node 0 (3 to 62) is pinned to path 1, and eight sprayed connections ``a + 64k`` share

@@ -102,6 +102,9 @@ package qh_tb_lane_pkg;
     longint unsigned wide_words;
     // While set no frame starts towards the design, so that a test can queue a backlog here
     bit hold_frames;
+    // While set for a link, the frames taken from the design on it are forwarded but never freed,
+    // so no credit goes back on that link
+    bit keep_buffer[N_LINKS];
 
     // Captured at the rising edge by the ports
     bit cap_valid[N_LINKS];
@@ -697,6 +700,7 @@ package qh_tb_lane_pkg;
       while (free_q.size() != 0 && free_q[0].due <= cycle) begin
         free_t fr;
         fr = free_q.pop_front();
+        if (keep_buffer[fr.lane]) continue;
         // The design charged the frame floor, so a short frame gives the whole floor back
         if (fr.epoch == epoch[fr.lane] && fr.exact) in_count[fr.lane][fr.vc] += CREDIT_W'(fr.flits);
         else if (fr.epoch == epoch[fr.lane])

@@ -708,6 +708,7 @@ class qh_tb_tests;
 `include "dv/tb/qh_tb_lane_tests.svh"
 `include "dv/tb/qh_tb_corner_tests.svh"
 `include "dv/tb/qh_tb_pinned_tests.svh"
+`include "dv/tb/qh_tb_pinned_stall_tests.svh"
 `include "dv/tb/qh_tb_axil_reset_tests.svh"
 `include "dv/tb/qh_tb_field_tests.svh"
 `include "dv/tb/qh_tb_stripe_tests.svh"
@@ -837,6 +838,8 @@ class qh_tb_tests;
       "link_down_pinned": test_link_down_pinned();
       "pinned_resend_down": test_pinned_resend_down();
       "pinned_regroup": test_pinned_regroup();
+      "pinned_stall": test_pinned_stall(0);
+      "pinned_stall_retry": test_pinned_stall(1);
       "read_path_down": test_read_path_down();
       "axil_reset": test_axil_reset();
       "marker_lane": test_marker_lane();
