@@ -630,25 +630,62 @@ connection pending, and its promotion, or its next visit if it is still listed, 
 again from the rewound index, so the order of its work items is kept. We wait for the hold before
 dropping anything, because only a held connection is sure to be promoted again. The rewind uses
 the group RAMs' write port like a skip write, so it waits for group writes and fills, and a fetch
-never starts in the cycle of a rewind.
+never starts in the cycle of a rewind. Work items that ``qh_tx`` gives back are rewound the same
+way (see qh_tx).
 
 For example, a connection pinned to path 1 with WQEs 40 to 43 in one fetch is held while WQE 40
 is being emitted. WQE 40 is dropped, ``sq_fetch`` goes back to 40, and 41 to 43 are dropped as
 they come up. When path 1 is up again the promotion fetches 40 to 43 anew, also when the entry
 was evicted in between and written back pending.
 
-Work items that reached ``qh_tx`` before the hold keep their message entries until the path
-comes up. Their entries ask for no admission, so their new packets take no slots. ``qh_tx``
-registers the up state of each pinned path number, as ``qh_rel`` does, so an entry sees a change
-a cycle after the link. Those items
-are what a held connection can keep in the intake, and their number is not bounded below the
-eight entries.
+Work items that reached ``qh_tx`` before the hold ask for no admission while the path is down,
+so their new packets take no slots. ``qh_tx`` registers the up state of each pinned path number,
+as ``qh_rel`` does, so an entry sees a change a cycle after the link. Only the oldest item of a
+connection can have started, and we give the unstarted ones back to ``qh_sq`` so that they do not
+keep other connections' work out of the intake. The intake picks one such connection at a time,
+stops its message starts and asks ``qh_sq`` (``back_valid`` of ``qh_work_if``) to rewind
+``sq_fetch`` to the oldest of its unstarted items. ``qh_sq`` agrees on the terms of the recall
+above: the entry is held, pinned to a path that is down and not in error, and the group RAMs'
+write port is free in that cycle. It then writes the rewind, marks every fetch of the entry still
+in flight as recalled, and answers in the next cycle. On an agreement the items leave like flushed
+ones, giving back their pins and inline windows, and otherwise the intake asks again 32 cycles
+later. Items of the connection that had already left the prefetch buffer still reach the intake
+after the rewind, and they are dropped there in the same way until the rewound WQE arrives again.
+Four return records (cache entry, connection and WQE index) keep track of this, so at most four
+connections have work given back at a time. An item of another connection in the same cache entry
+also clears a record.
 
-The timer of such a connection still resends ``una`` every ``RETRY_TIMEOUT`` cycles, and each
+For example, WQEs 40 to 47 of a connection pinned to path 1 sit in the intake when path 1 goes
+down, and 40 has started. Once ``qh_sq`` holds the connection, the intake gives back 41 to 47 and
+``sq_fetch`` goes back to 41. WQE 48, which was already in the work FIFO of ``qh_sq``, is dropped
+when it arrives. When path 1 is up again, 40 is admitted and the promotion fetches 41 onwards.
+
+A pinned connection holds at most six new packets in slots, four of them longer than 1 KB,
+whatever the state of its link. Without this bound a link that stays up but gives no credit lets
+one connection fill the slot table and most of staging with packets that cannot leave, and once
+the link goes down nothing else gets a slot. Each intake entry registers a flag from the count of
+its connection's new packets in slots, launching ones included, plus its admission requests in
+flight. The flag is a cycle late, so it is raised one packet early to cover a request loaded in
+the cycle it was computed. Packets of 1 KB or less count against the six only, so a connection
+whose short packets wait for page-list walks still keeps several translations going.
+``qh_tx_chk`` counts the same packets from the slot table (``a_pinned_slots``,
+``a_pinned_long``).
+
+The timer of a stranded connection still resends ``una`` every ``RETRY_TIMEOUT`` cycles, and each
 resend would wait in a slot until the path came back. The resend unit therefore drops a resend of
-such a connection when a resend of the same PSN is already waiting in a slot, or when the
-connection already has two resends waiting, and reports it done to ``qh_rel`` at once. The timer
-sends the PSN again later if it is still open, and the retry limit still ends the connection.
+such a connection when a resend of the same PSN is already waiting in a slot, when the connection
+already has two resends waiting, or when no slot may be taken in the cycle it is ready, and
+reports it done to ``qh_rel`` at once. A resend waiting for a slot would hold the resend unit, and
+with it the resends of every other connection and the completions of its own entry, which
+``qh_rel`` holds until the resend is done. The timer sends the PSN again later if it is still
+open, and the retry limit still ends the connection.
+
+When the connection moves to error, ``qh_rel`` tells ``qh_tx`` with the pulse that closes it in
+``qh_reseq`` (``close_valid`` and ``close_idx``). A started entry of that connection that still
+has packets to admit while its path is down is then cancelled like the later messages after a
+kill. ``qh_rel`` completes that message flushed (or with status 2 when it holds ``una``) whether
+its packets leave or not, and the items behind it must start to be flushed, which they cannot do
+while it waits in the intake.
 
 A message started on a connection in error is answered with a flush by ``qh_rel`` and takes no
 PSN. Its entry asks for no admission and leaves like an invalid work item, giving back its pin and

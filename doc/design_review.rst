@@ -480,7 +480,7 @@ use and to wait at the send scheduler while its path is down.
    * - K2
      - A pinned connection's link goes down and it goes on posting. Its new work items reach the intake and take the message entries while the link stays down.
      - critical
-     - qh_rel blocks the connection at qh_sq while its path is down, through a hold pass on every change of that state, and qh_sq fetches nothing for it meanwhile. Work items fetched before the link went down still keep their entries, which is not bounded.
+     - qh_rel blocks the connection at qh_sq while its path is down, through a hold pass on every change of that state, and qh_sq fetches nothing for it meanwhile. Work items fetched before the link went down and not started are given back (K6).
      - top-level tests pinned_down (seed 408, link 2 of both nodes down for 20,000 cycles under pinned and sprayed writes) and link_down_pinned (seed 408)
    * - K3
      - A pinned connection with packets unacknowledged has its path go down. Each timer deadline rebuilds ``una`` into a packet slot, and the slot table fills with resends that cannot leave.
@@ -491,12 +491,17 @@ use and to wait at the send scheduler while its path is down.
      - A pinned connection has WQEs in the prefetch buffer of ``qh_sq`` when its path goes down. They are still handed to the intake after the hold and keep message entries that other connections need. In link_down_pinned seed 408, whose sender was behind its offer with WQEs queued, no data frame left node 0 from about 2,200 cycles into the outage until the link was back.
      - critical
      - The emission of ``qh_sq`` drops the places of a held connection whose pinned path is down, sets ``sq_fetch`` back to the first of them and drops the later places of every fetch of that entry in flight. The promotion after the unblock fetches them again in order.
-     - top-level test link_down_pinned (seed 408), where the give-back happens once. The entries still kept by work items handed over before the hold are a listed weakness.
+     - top-level test link_down_pinned (seed 408), where the give-back happens once
    * - K5
      - A connection pinned to path 1 is held while link 1 is down, with WQEs posted or given back from the prefetch buffer and nothing in flight, so its cache entry holds no pin. Eight sprayed connections of its cache set then run writes, and its entry is evicted. The hold and the unblock are kept only with the cache entry, so when link 1 comes up nothing lists the connection or sets it pending, and none of its writes is sent until its next doorbell.
      - critical
      - The writeback of a victim whose group is idle with ``sq_fetch`` behind ``sq_pi``, which only a held connection can be, writes ``state`` as pending, and ``qh_sq`` sets the connection's pending bit. Its promotion reads it again, and while it is still held its first visit removes it and the hold is set again after the fill. Keeping such an entry pinned while held was also possible, but the requirement is met whatever becomes of the entry, and a pin would take a way of the set for the whole outage.
      - top-level test held_evicted (seed 414), where the record of the held connection was written back in both cases and its 6 and 44 writes completed 2,132 and 9,300 cycles after link 1 came up, against a bound of 30,000
+   * - K6
+     - A connection pinned to path 1 posts sixteen 16 KB writes while link 1 is up but returns no credit, and the link then goes down. Its new packets hold 15 of the 16 slots, its unstarted work items hold the intake, its timer resend waits for a slot in the resend unit, which stops every other resend and the timer wheel, and the retry limit is never reached.
+     - critical
+     - A pinned connection holds at most six new packets in slots, four of them over 1 KB, at any link state. A resend of a connection whose path is down that finds no slot is dropped and left to the timer. Unstarted work items of such a connection are given back to qh_sq, which rewinds ``sq_fetch`` as for the prefetch recall, and a started message of a connection that moved to error stops asking for admission while its path is down.
+     - top-level tests pinned_stall (seeds 701 to 703) and pinned_stall_retry (seeds 704 to 709)
 
 Send completions
 ----------------

@@ -1189,16 +1189,25 @@ any pending connection. It is then read again and held again, until its path is 
 up meanwhile. They must not wait, because the peer's retry timer would run out on packets that
 have arrived. Its retry timer keeps running while packets are unacknowledged, so a path that
 stays down through the retry limit ends the connection with status 2, as in any other loss.
+Packets of a started message that are still to be admitted while the connection is in error
+and its path is down are never sent, and the message completes like the others of a connection
+in error.
+
+A pinned connection holds at most 6 new packets in the 16 packet slots, and at most 4 of them
+longer than 1 KB, whether its path is up or down. A link that is up but returns no credit
+therefore cannot let one connection fill the slots and staging.
 
 While its path is down, a pinned connection holds no more than this in the transmitter:
 
-* the message entries of the work items handed to the transmitter before the hold began. WQEs
-  that were read from the send queue but not yet handed on are read again once the path is up.
+* the message entry of the one message it has started. Work items handed to the transmitter
+  but not started are given back to the send queue, as are WQEs read but not yet handed on, and
+  they are read again once the path is up. Up to four connections can have work given back at a
+  time, and a connection in error keeps its work items, because they complete flushed.
 * the packet slots of packets admitted before the path went down. Its other packets are not
   admitted until the path is up.
-* at most two resends in packet slots, never two of one PSN. A further resend is dropped and
-  left to the timer, which resends ``una`` at every deadline while it is unacknowledged, so every
-  lost packet is still resent once the path is back.
+* at most two resends in packet slots, never two of one PSN. A further resend, or one that finds
+  no free slot, is dropped and left to the timer, which resends ``una`` at every deadline while
+  it is unacknowledged, so every lost packet is still resent once the path is back.
 
 Striping
 ^^^^^^^^
@@ -1394,8 +1403,8 @@ connection leaves its list until the last of them ends:
 * it is pinned, not in error, and its path is down or not enabled (see Paths)
 
 Work items already handed to the transmitter are not recalled, and their packets still wait for
-admission. Only a pinned connection whose path is down gives back the WQEs it has read but not
-yet handed on (see Paths).
+admission. The exception is a pinned connection whose path is down, which gives back the work
+items it has not started there as well as the WQEs read but not yet handed on (see Paths).
 
 Loss recovery
 ~~~~~~~~~~~~~

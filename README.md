@@ -84,10 +84,12 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   previous one, with the hold taken from a register.
 - New packets of a pinned connection claim staging and launch in admission order across
   messages, so a later message cannot leave while an earlier one still reads its payload. A
-  pinned connection sends on its path modulo the number of paths of the grouping in use. While
-  that path is down it is held at the scheduler, also across an eviction of its context, gives
-  back the WQEs read but not yet handed to the transmitter, and keeps at most two resends in packet
-  slots.
+  pinned connection sends on its path modulo the number of paths of the grouping in use, and holds
+  at most six new packets in slots, four of them longer than 1 KB, whatever the state of its
+  link. While that path is down it is held at the scheduler, also across an eviction of its
+  context, gives back the WQEs read but not yet handed to the transmitter and the work items it
+  has not started there, and keeps at most two resends in packet slots. A resend that finds no
+  slot is left to the timer, so the retry limit ends the connection.
 - Sends into 64 receive rings from any number of senders. A send takes the next slot of its
   ring from a free list that software refills in any order, and the block reads four slot numbers
   of each ring ahead, with a stream that reads the free list of one busy ring a 64-byte line at a
@@ -498,30 +500,21 @@ Other weaknesses:
   `pace_gap` 150 and up to 711 at 300, while every case from 600 to 4,000 came exactly
   `pace_gap + 3` apart. The specification states the `pace_gap + 192` bound from 600 cycles only,
   and that threshold is taken from these runs, not derived from the design.
-- Work items handed to the transmitter before a pinned connection is held for a path that is
-  down keep their message entries of the intake until the path comes back, and its packets
-  admitted before the path went down keep their slots. Neither is bounded below the eight
-  entries and 16 slots, so a connection with eight items in the intake at that moment still
-  fills it. Only the WQEs still in the prefetch buffer of qh_sq are given back. A bound of two
-  entries would need the intake to give items back to qh_sq as well, which is not built. There is
-  also no total limit on resends that wait in slots for paths that are down, beyond two per
-  connection. A probe bound into qh_tx in a scratch build of an earlier tree (1a3057c, not part
-  of this tree) counted slots and intake entries per 1,000 cycles. In `link_down_pinned` seed
-  408, conn 1112 kept no intake entry and one slot (a resend) through the outage, while the
-  slot table and the intake stayed full of the other connections' packets. In
-  `pinned_resend_down` seed 411, conn 1170 kept only its two resends through the outage.
-- Nothing bounds the slots and staging that one pinned connection takes while its path is up.
-  In `pinned_resend_down` seed 411 the window account (`+window_account +window_phase=238
-  +window_conn=1170`) shows the claim waiting in 948 of the 1,000 cycles from cycle 24,238, while
-  the 48 KB write of conn 1170 goes out on path 1, and the other connections are granted only 4
-  frames in that window. The test passes on this tree, with a lowest window of 17,345 bytes in
-  the outage against 19,561 per window before (16,691 against 20,077 for seed 413). On the tree at
-  d1dbdc1 a bound in the intake of four live packets per link of the path for each pinned
-  connection was tried. With it `pinned_resend_down` seeds 411 and 413 passed, but
-  `link_down_pinned` seed 408 placed 15,663 bytes per window before its outage against the 16,000
-  it needs, so it is not in this tree. Why was not traced. Its 1 KB packets wait for page walks,
-  and the bound counted them too. The same bound for packets longer than 1 KB only has not been
-  simulated.
+- The slot bound of a pinned connection (six new packets, four of them over 1 KB) is per
+  connection, and there is no total. Three pinned connections whose links are up without credit,
+  or down, can still hold all 16 slots between them, and two of them with 4 KB packets hold 128
+  of the 144 staging chunks, which stops the claim of any other 4 KB packet until one of those
+  paths moves again. Found by reasoning, not seen in a run. Resends waiting in slots for a path
+  that is down are likewise limited to two per connection only.
+- A pinned connection whose link is up but returns no credit is not held, so its work items can
+  still take every entry of the intake until the link goes down and they are given back.
+- Work items are given back to qh_sq for at most four connections at a time, because qh_tx
+  keeps a record of each until the rewound WQE comes back. A fifth connection keeps its
+  unstarted items in the intake until a record is free. A record is cleared only by that WQE or
+  by a work item of another connection in the same cache entry, so software that rebuilds such a
+  connection with `CTX_CMD` while its path is down and posts from another index would have those
+  WQEs dropped at the intake. Given-back WQEs are charged to the connection's DRR debt again
+  when they are fetched again.
 - The launch pick leaves out the path of a request for a single path in the cycle it is granted,
   but not the path that a sprayed request is granted, because that grant comes too late in the
   cycle. A packet pinned to that path and taken in the same cycle waits in the request register
@@ -535,8 +528,10 @@ Other weaknesses:
 - Translation limits a sender whose payload misses the TLB to about four packets per host read
   latency. In `link_down_pinned` seed 408 with a 4 MB source region at random offsets, 903 of
   node 0's 1,202 packets missed in a traced run, and on this tree the other connections place
-  16,790 of the 20,000 bytes offered per 1,000 cycles before the outage, just above the test's
-  80 %. The probe run on 1a3057c found the slot table and the intake full before the outage.
+  16,125 of the 20,000 bytes offered per 1,000 cycles before the outage, 125 above the test's
+  80 % (16,790 on the tree before the pinned slot bound and the give-back). Whether the bound
+  costs any of the difference was not measured, because the seed's traffic moves with any
+  change of timing. The probe run on 1a3057c found the slot table and the intake full before the outage.
   Seeds 409 and 410, which are not listed, fail that check there (14,955 and 15,397). Seeds 412
   and 413 read from a 1 MB source, which the TLB holds whole.
 - Timer resends of connections that fall due in one wheel slot issue their WQE reads one host
