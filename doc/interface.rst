@@ -2305,18 +2305,30 @@ Measured targets
 ================================= ============ =============================================
 Target                            Required     How it is measured
 ================================= ============ =============================================
-Write payload throughput between  190 Gb/s     ``make test`` (``tx_throughput`` seed 1):
-two instances                                  two instances, 16 connections sprayed over
-                                               four paths, 64 KB writes from random source
-                                               byte offsets to line-aligned destinations,
-                                               six open per connection, cut into 4,096-byte
-                                               payloads, host latency random from 100 to
-                                               400 cycles, 8 MB. The far end is the other
+Write payload throughput between  190 Gb/s     ``make test`` (``tx_throughput`` seeds 1 to
+two instances                                  6): two instances, 16 connections sprayed
+                                               over four paths, 64 KB writes from random
+                                               source byte offsets to line-aligned
+                                               destinations, six open per connection, cut
+                                               into 4,096-byte payloads, 8 MB. The sources
+                                               lie in one 2 MB region shared by the 16
+                                               connections (seeds 1 to 3,
+                                               ``+src_layout=shared``) and in a 1 MB region
+                                               of its own per connection (seeds 4 to 6,
+                                               ``+src_layout=own``). Host memory answers a
+                                               read burst a random 100 to 400 cycles after
+                                               its address and a write burst as long after
+                                               its last beat, but never ahead of the burst
+                                               before it with the same ID. Read bursts that
+                                               are due together go out one at a time, whole
+                                               and in the order they fell due, and no ready
+                                               is held low. The far end is the other
                                                instance with ``ACK_COUNT`` at its reset
                                                value of 8, and the links delay 4, 9, 15 and
                                                22 cycles. Payload bits placed at the
                                                receiver between the first and last
-                                               placement, over the elapsed cycles at 2.5 ns.
+                                               placement, over the elapsed cycles at 2.5 ns,
+                                               in every run.
 Throughput with loss              150 Gb/s     as above with 1 in 1,000 packets dropped and
                                                1 in 10,000 corrupted, about 124 MB (``make
                                                perf``, test ``loss_perf``). ``make test``

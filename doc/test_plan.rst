@@ -326,8 +326,11 @@ Top-level tests
    * - tx_throughput
      - Node 0 writes 8 MB to node 1 on 16 sprayed connections in 64 KB writes from random source
        byte offsets to line-aligned destinations, six open per connection, host latency 100 to
-       400 cycles. The payload placed at node 1 over the cycles from its first to its last
-       placement must reach 190 Gb/s. A cycle account of node 0 taken at its ports is printed at
+       400 cycles. The sources lie in one 2 MB region, or with ``+src_layout=own`` in a 1 MB
+       region per connection. The payload placed at node 1 over the cycles from its first to its
+       last placement must reach 190 Gb/s. Both host memories must also have kept every ready
+       high, sent every response once due and sent read bursts whole in the order they fell due.
+       A cycle account of node 0 taken at its ports is printed at
        the end: per link the cycles with a data flit, idle with request credit for a 4 KB frame
        and idle without, and the AXI read bursts and beats open over the run.
    * - stripe_partner

@@ -78,6 +78,12 @@ module qh_tb_axi_mem
   int max_rd_open;
   int max_wr_open;
 
+  // Due cycle of every open read burst per ID, in AR order, and the burst now on the R channel
+  longint unsigned r_due_of[1<<AXI_IDW][$];
+  bit r_on_wire;
+  int r_wire_id;
+  bit host_armed;
+
   function automatic int open_ids(int open[1<<AXI_IDW]);
     int count;
     count = 0;
@@ -147,6 +153,54 @@ module qh_tb_axi_mem
     return ready[$urandom_range(ready.size() - 1, 0)];
   endfunction
 
+  // Watch the channels as the design sees them at this edge, before the model moves on. A burst
+  // is checked against the bursts still waiting when its first beat is shown, and a response
+  // counts as held back once it has been due for a cycle with nothing on its channel.
+  function automatic void watch_host(qh_mem_counts c);
+    if (host_armed && ((awvalid && !awready) || (wvalid && !wready) || (arvalid && !arready)))
+      c.ready_stalls++;
+
+    // Read data order
+    if (rvalid && !rready) c.r_held++;
+    if (rvalid && !knobs.r_interleave[NODE]) begin
+      if (!r_on_wire) begin
+        longint unsigned due;
+        due = r_due_of[rid].size() != 0 ? r_due_of[rid][0] : 0;
+        foreach (r_pend[i])
+          if (r_pend[i].due < due) begin
+            c.rd_out_of_order++;
+            break;
+          end
+        r_on_wire = 1;
+        r_wire_id = int'(rid);
+        c.rd_bursts++;
+      end else if (int'(rid) != r_wire_id) c.rd_interleaved++;
+    end
+    if (rvalid && rready) begin
+      if (c.rd_beats == 0) c.rd_first_beat = cycle;
+      c.rd_last_beat = cycle;
+      c.rd_beats++;
+      if (rlast) begin
+        if (r_due_of[rid].size() != 0) void'(r_due_of[rid].pop_front());
+        r_on_wire = 0;
+      end
+    end
+
+    // Responses held back
+    if (!rvalid)
+      foreach (r_pend[i])
+        if (r_pend[i].due < cycle) begin
+          c.rd_idle_due++;
+          break;
+        end
+    if (!bvalid)
+      foreach (b_pend[i])
+        if (b_pend[i].due < cycle) begin
+          c.wr_idle_due++;
+          break;
+        end
+  endfunction
+
   initial begin
     make_globals();
     awready = 0;
@@ -191,7 +245,12 @@ module qh_tb_axi_mem
       foreach (r_last_due[i]) r_last_due[i] = 0;
       foreach (rd_open[i]) rd_open[i] = 0;
       foreach (wr_open[i]) wr_open[i] = 0;
+      foreach (r_due_of[i]) r_due_of[i].delete();
+      r_on_wire = 0;
+      host_armed = 0;
     end else begin
+      watch_host(counts);
+
       // Address channels
       if (awvalid && awready) begin
         qh_axi_txn t;
@@ -245,6 +304,7 @@ module qh_tb_axi_mem
         if (t.due <= r_last_due[t.id]) t.due = r_last_due[t.id] + 1;
         r_last_due[t.id] = t.due;
         r_pend.push_back(t);
+        r_due_of[t.id].push_back(t.due);
         reads++;
       end
 
@@ -345,6 +405,7 @@ module qh_tb_axi_mem
       awready <= !pct(knobs.aw_stall_pct[NODE]);
       wready <= !pct(knobs.w_stall_pct[NODE]);
       arready <= !pct(knobs.ar_stall_pct[NODE]);
+      host_armed = 1;
     end
   end
 

@@ -646,6 +646,17 @@ package qh_tb_pkg;
     // Per connection, one past the highest send-queue slot read, which is sq_fetch as long as
     // the ring has not wrapped
     int sq_read_end[int];
+    // Read data as seen on the R channel, and the cycles in which the host held anything back
+    int rd_bursts;
+    longint unsigned rd_beats;
+    longint unsigned rd_first_beat;
+    longint unsigned rd_last_beat;
+    int rd_out_of_order;
+    int rd_interleaved;
+    longint unsigned rd_idle_due;
+    longint unsigned wr_idle_due;
+    longint unsigned ready_stalls;
+    longint unsigned r_held;
   endclass
 
   qh_knobs knobs;

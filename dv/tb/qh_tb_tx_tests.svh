@@ -17,7 +17,7 @@
         env.cycles(16);
         continue;
       end
-      if (own_src.exists(conn)) post_own(conn);
+      if (own_src.exists(conn)) post_own(conn, dst_align);
       else env.post_std(0, conn, 65536, -1, dst_align);
       posted_of[conn]++;
     end
@@ -96,15 +96,21 @@
   qh_region own_dst[int];
   longint unsigned own_next[int];
 
-  // A 64 KB write from a random source byte offset into the pair's destination region
-  task automatic post_own(int conn);
+  // A 64 KB write from a random source byte offset in the connection's own source region, into
+  // the pair's destination region if it has one and node 1's standard one otherwise
+  task automatic post_own(int conn, int dst_align);
     qh_region src;
     qh_region dst;
     longint unsigned loff;
     longint unsigned roff;
     src = own_src[conn];
-    dst = own_dst[conn];
     loff = $urandom_range(int'(src.length) - 65536, 0);
+    if (!own_dst.exists(conn)) begin
+      roff = env.alloc_dst(1, 65536, dst_align);
+      env.post(0, conn, WQE_WRITE, 65536, loff, roff, src.key(), env.dst_region[1].key());
+      return;
+    end
+    dst = own_dst[conn];
     roff = env.align_offset(dst, own_next[conn] + 64 * $urandom_range(4, 0), -1);
     own_next[conn] = roff + 65536;
     if (own_next[conn] > dst.length)
@@ -159,14 +165,50 @@
     run_writers(conns, first_batch, 3, writes, -1);
   endtask
 
+  // Both host memories answered as drawn. No ready was low against a valid, no response waited
+  // once due, and read bursts went out whole in the order they fell due.
+  function automatic void check_host_answers();
+    for (int n = 0; n < 2; n++) begin
+      qh_mem_counts c;
+      real per_cycle;
+      c = mem_counts[n];
+      per_cycle = c.rd_beats == 0 ? 0.0 :
+          real'(c.rd_beats) / real'(c.rd_last_beat - c.rd_first_beat + 1);
+      $display("node %0d host: %0d read bursts, %0d beats, %.3f beats a cycle", n, c.rd_bursts,
+               c.rd_beats, per_cycle);
+      $display("node %0d host: %0d ready stalls, R idle %0d and B idle %0d cycles with one due", n,
+               c.ready_stalls, c.rd_idle_due, c.wr_idle_due);
+      $display("node %0d host: %0d bursts out of due order, %0d interleaved, rready low %0d cycles",
+               n, c.rd_out_of_order, c.rd_interleaved, c.r_held);
+      if (c.ready_stalls != 0 || c.rd_idle_due != 0 || c.wr_idle_due != 0)
+        sb.error($sformatf("node %0d: host memory held back a transfer", n));
+      if (c.rd_out_of_order != 0 || c.rd_interleaved != 0)
+        sb.error($sformatf("node %0d: read bursts not answered whole in the order they fell due", n));
+    end
+  endfunction
+
   // 8 MB in 64 KB writes from random source offsets, six open per connection, to line-aligned
-  // destinations at node 1
+  // destinations at node 1. With +src_layout=own each connection reads from a 1 MB region of its
+  // own instead of the shared one.
   task automatic test_tx_throughput();
     int conns[$];
+    string layout;
+    if (!$value$plusargs("src_layout=%s", layout)) layout = "shared";
+    if (layout != "shared" && layout != "own") begin
+      sb.error($sformatf("no source layout named %s", layout));
+      return;
+    end
     start(12, source_bytes());
     sprayed_conns(conns);
     foreach (conns[i]) env.connect(0, conns[i], 1, 200 + 3 * i, 1);
+    if (layout == "own")
+      foreach (conns[i]) begin
+        own_src[conns[i]] = env.add_region(0, 1024 * 1024, ACC_LOCAL_READ | ACC_LOCAL_WRITE);
+        env.fill_random(0, own_src[conns[i]]);
+      end
     run_writers(conns, 0, 6, 8, 0);
+    $display("source layout %s", layout);
+    check_host_answers();
     if (sb.outstanding() == 0) measure(190, 0);
   endtask
 
