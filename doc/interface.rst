@@ -1572,9 +1572,10 @@ less the flits of one frame of ``MAX_PAYLOAD`` bytes (``3 + 2^MAX_PAYLOAD / 16``
 ``pace_gap - 83`` at a ``MAX_PAYLOAD`` of 10). While a paced connection has work, window and
 credit and its links carry nothing else, the first flit of its next packet is presented at most
 ``pace_gap + 192`` cycles after the first flit of the one before, for a ``pace_gap`` of at least
-600 cycles and host reads answered within 400 cycles. The transmitter keeps at
-most one packet of a paced connection between admission and launch, so that packets waiting out
-their gap leave the slot table to the other connections. It tracks 8 paced connections at once,
+600 cycles and host reads answered within 400 cycles, and at most
+``pace_gap + 2300 + 2^MAX_PAYLOAD / 64`` cycles after it for a shorter ``pace_gap``. The
+transmitter keeps at most one packet of a paced connection between admission and launch, so that
+packets waiting out their gap leave the slot table to the other connections. It tracks 8 paced connections at once,
 and a ninth waits until one of them has been idle for its gap.
 
 Protocol models
