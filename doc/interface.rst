@@ -1570,10 +1570,11 @@ still wait on its link behind one frame, so while the links have credit the firs
 successive packets of a paced connection are presented at least ``pace_gap - 16`` cycles apart,
 less the flits of one frame of ``MAX_PAYLOAD`` bytes (``3 + 2^MAX_PAYLOAD / 16``, so
 ``pace_gap - 83`` at a ``MAX_PAYLOAD`` of 10). While a paced connection has work, window and
-credit and its links carry nothing else, the first flit of its next packet is presented at most
-``pace_gap + 192`` cycles after the first flit of the one before, for a ``pace_gap`` of at least
-600 cycles and host reads answered within 400 cycles, and at most
-``pace_gap + 2300 + 2^MAX_PAYLOAD / 64`` cycles after it for a shorter ``pace_gap``. The
+credit, fewer than four of its messages wait for acknowledgment and its links carry nothing else,
+the first flit of its next packet is presented at most ``pace_gap + 2300 + 2^MAX_PAYLOAD / 64``
+cycles after the first flit of the one before, with host reads answered within 400 cycles. When
+the WQE of that packet has already been read, its region and pages hit the region cache and the
+TLB and ``pace_gap`` is at least 600 cycles, the bound is ``pace_gap + 192`` cycles. The
 transmitter keeps at most one packet of a paced connection between admission and launch, so that
 packets waiting out their gap leave the slot table to the other connections. It tracks 8 paced connections at once,
 and a ninth waits until one of them has been idle for its gap.

@@ -494,22 +494,15 @@ Other weaknesses:
   init (up to the lane skew). Found by reading the change, not seen in a run.
 - A paced connection is spaced by the reads of its next packet whenever they take longer than
   its gap. The worst case is a write posted while the scheduler holds the connection for the gap
-  of the packet before. Its WQE is read only after the timer wheel ends that hold (67 to 161
-  cycles past `pace_gap` in our runs, and up to about 190), and then its region entry, two
-  page-list lines for a packet that crosses into a new line, and its payload are read one after
-  the other. At 400 cycles a read this chain came to 2,094 cycles from the WQE read to the next
-  first flit with 512 bytes in the last piece, so we allow `pace_gap + 2300 + 2^MAX_PAYLOAD / 64`
-  below a `pace_gap` of 600. A scratch variant of `pacing_bound` (not part of this tree) with host
-  latency fixed at 400 and the second write posted from a new region just after the first flit
-  of the last packet of the first, while the hold was still on, measured up to
-  `pace_gap + 2,255` at gaps 56, 150, 300 and 526 on seeds 1 to 3.
-  With both writes posted at once the worst was 859 cycles (one page walk and the payload read),
-  and with the late write in the old region 1,970. Only 1 KB packets were run. The same cases
-  break the `pace_gap + 192` bound that the specification gives from 600 cycles, which was taken
-  from `pacing_bound` seed 112 (host latency 100 to 400 cycles) and not derived. At 400 cycles a
-  read, `pace_gap` 600 gave up to 859 (259 past the gap) and a late write from a new region at
-  `pace_gap` 1,000 gave up to 3,226 (2,226 past). `pacing_bound` seed 112 on this tree came at
-  most 743 apart at 150, 578 at 300 and 626 at 600.
+  of the packet before: its WQE is read only after the timer wheel ends that hold (67 to 161
+  cycles past `pace_gap` in our runs), and then its region entry, two page-list lines and its
+  payload are read one after the other. The `pace_gap + 2300 + 2^MAX_PAYLOAD / 64` bound of the
+  specification is reasoned from that chain at 400 cycles a read. A scratch variant of
+  `pacing_bound` (not part of this tree, host latency fixed at 400, 1 KB packets) measured up to
+  `pace_gap + 2,255` at gaps 56, 150, 300 and 526 on seeds 1 to 3 with the second write posted
+  late from a new region, 859 cycles at gap 600 with both writes posted at once and one page walk,
+  and `pace_gap + 2,226` at gap 1,000. No run was made at a `MAX_PAYLOAD` over 10, and the
+  message-table condition of the bound was found by reading, not run.
 - Work items handed to the transmitter before a pinned connection is held for a path that is
   down keep their message entries of the intake until the path comes back, and its packets
   admitted before the path went down keep their slots. Neither is bounded below the eight
