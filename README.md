@@ -492,12 +492,17 @@ Other weaknesses:
   arrived before the init goes back as one credit or none. That link then stays up to 35 credits
   short until its next init. It needs a frame to start within the last few cycles before the
   init (up to the lane skew). Found by reading the change, not seen in a run.
-- A paced connection with a short `pace_gap` is spaced by the read of its next packet rather
-  than by its gap. In `pacing_bound` seed 112 (host latency 100 to 400 cycles, 1 KB packets, the
-  links otherwise idle) the first flits of successive packets came up to 761 cycles apart at
-  `pace_gap` 150 and up to 711 at 300, while every case from 600 to 4,000 came exactly
-  `pace_gap + 3` apart. The specification states the `pace_gap + 192` bound from 600 cycles only,
-  and that threshold is taken from these runs, not derived from the design.
+- A paced connection is spaced by the reads of its next packet whenever they take longer than
+  its gap. The worst case is a write posted while the scheduler holds the connection for the gap
+  of the packet before: its WQE is read only after the timer wheel ends that hold (67 to 161
+  cycles past `pace_gap` in our runs), and then its region entry, two page-list lines and its
+  payload are read one after the other. The `pace_gap + 2300 + 2^MAX_PAYLOAD / 64` bound of the
+  specification is reasoned from that chain at 400 cycles a read. A scratch variant of
+  `pacing_bound` (not part of this tree, host latency fixed at 400, 1 KB packets) measured up to
+  `pace_gap + 2,255` at gaps 56, 150, 300 and 526 on seeds 1 to 3 with the second write posted
+  late from a new region, 859 cycles at gap 600 with both writes posted at once and one page walk,
+  and `pace_gap + 2,226` at gap 1,000. No run was made at a `MAX_PAYLOAD` over 10, and the
+  message-table condition of the bound was found by reading, not run.
 - Work items handed to the transmitter before a pinned connection is held for a path that is
   down keep their message entries of the intake until the path comes back, and its packets
   admitted before the path went down keep their slots. Neither is bounded below the eight
