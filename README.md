@@ -167,7 +167,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.0, 190.9, 191.7, 193.8 and 190.9 Gb/s on seeds 71 to 75 with page-aligned writes of one packet, and 190.8 Gb/s with 64 KB writes from random source offsets | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.0, 190.9, 191.7, 193.8 and 190.9 Gb/s on seeds 71 to 75 with page-aligned writes of one packet, and with 64 KB writes from random source offsets 190.8, 191.5 and 191.7 Gb/s from one 2 MB source region (seeds 1 to 3) and 184.5, 188.1 and 184.9 Gb/s from a 1 MB region per connection (seeds 4 to 6) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seeds 1 to 6 |
 | The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.1 Gb/s against 193.5 Gb/s (25.9 %), and 100.8 Gb/s against 191.8 Gb/s (52.5 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 195.4 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 42 resent for 40 lost (35 dropped, 5 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
@@ -373,9 +373,13 @@ Targets and timing:
   30 cycles and a mean of 29.1, at the target with no cycle to spare, and `tx_throughput` seed 1
   gives 185.6 Gb/s. The figures of the measured results table come from other trees, and 2af73a8
   was not run without the change, so how much of the difference the change makes is not known.
-- `tx_throughput` seed 1, in which node 0 writes 8 MB to node 1 in 64 KB writes from random
-  source byte offsets on 16 sprayed connections, places 190.8 Gb/s, only 0.8 Gb/s over the
-  target, in the one run made on this tree. The stage account (`+stage_account`) of earlier trees
+- `tx_throughput`, in which node 0 writes 8 MB to node 1 in 64 KB writes from random source
+  byte offsets on 16 sprayed connections, places 184.5, 188.1 and 184.9 Gb/s when each connection
+  reads from a 1 MB source region of its own (seeds 4 to 6), under the 190 Gb/s target. With one
+  2 MB region shared by all 16 it places 190.8, 191.5 and 191.7 Gb/s (seeds 1 to 3), less than
+  2 Gb/s over the target. In all six runs both host memories kept every ready high, never left
+  a response channel idle while a response was due and sent read bursts whole in the order they
+  fell due, and node 0's read channel carried 0.90 to 0.93 beats a cycle. The stage account (`+stage_account`) of earlier trees
   showed staging at its limit in this test, with 10 of the 144 chunks free on average and the
   claim waiting at the resend reserve in 69 % of the cycles.
 - The inverted read data of the wrappers shows a late use only in a run that takes the late path
@@ -472,6 +476,7 @@ Targets and timing:
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
+- `tx_throughput` seeds 4 to 6: the sending end above.
 - `ring_send_rate` seed 324: the target above.
 - `throughput_striped` seed 99 and `throughput_2x2` seed 146: the striped paths above.
 - `stripe_rx_rate` seeds 521 to 524: from a backlog of 81 to 103 frames sent a word a cycle,
