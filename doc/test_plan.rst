@@ -149,10 +149,14 @@ Top-level tests
        that starts the resend must come between ``BACKOFF`` and ``BACKOFF + 192`` cycles after the
        last flit of the NAK, and the packet must be resent exactly once.
    * - pacing_bound
-     - 16 paced connections, one at a time, each sending two writes of 3 to 6 packets of 1 KB
-       posted at once, with ``pace_gap`` from 150 to 4,000. For ``pace_gap`` 600 and above, the
-       first flits of successive packets must be at most ``pace_gap + 192`` cycles apart, and
-       for every gap at least ``pace_gap - 83``. The spacing of the cases below 600 is printed.
+     - 20 paced connections, one at a time, each sending two writes of 3 to 6 packets of 1 KB,
+       with ``pace_gap`` from 56 to 4,000. In the first ten cases both writes are posted at
+       once. In the other ten the second write comes from a new 16 KB region and is posted once
+       the last packet of the first has started. The first flits of successive packets must be
+       at most ``pace_gap + 2316`` cycles apart and at least ``pace_gap - 83``. For ``pace_gap``
+       600 and above, two first flits with no WQE, region or page-list read of node 0 between
+       them must be at most ``pace_gap + 192`` apart. The worst spacing of each gap is printed.
+       ``+host_latency=N`` fixes the latency of both host memories.
    * - loss_ratio
      - 16 sprayed connections write 1,024 packets of 4 KB at 3 % drops and 0.3 % corruption. At
        least 20 packets must be lost, and the packets resent at most twice the packets lost.

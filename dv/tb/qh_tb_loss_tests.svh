@@ -884,25 +884,61 @@
              cases, TIMER_HOST_LATENCY, least, most, worst_backoff, bound);
   endtask
 
-  // Below PACE_MIN_GAP the read of the next packet sets the spacing, so those cases are printed
-  // and not held to the bound
-  localparam int PACE_GAPS[8] = '{150, 300, 600, 1000, 1500, 2048, 2500, 4000};
+  // Every spacing is held to pace_gap + PACE_ANY_LATE + 2^MAX_PAYLOAD / 64. The tighter
+  // pace_gap + PACE_LATE holds from PACE_MIN_GAP only for a packet with nothing left to fetch, which
+  // we take to be one with no WQE, region or page-list read at node 0 between the two first
+  // flits. Only one connection sends at a time, so every such read belongs to it.
+  localparam int PACE_GAPS[10] = '{56, 150, 300, 526, 600, 1000, 1500, 2048, 2500, 4000};
   localparam int PACE_MIN_GAP = 600;
+  localparam int PACE_ANY_LATE = 2300;
+  localparam int PACE_PAYLOAD_LOG2 = 10;
 
-  // One paced connection at a time with two writes of 3 to 6 packets posted at once, so that it
-  // has work until its last packet, on links that carry nothing else
+  // Whether node 0 read a WQE, a region entry or a page-list line after from_cycle, up to to_cycle
+  function automatic bit fetched_between(longint unsigned from_cycle, longint unsigned to_cycle);
+    qh_mem_counts c;
+    c = qh_tb_pkg::mem_counts[0];
+    for (int i = c.ar_at.size() - 1; i >= 0 && c.ar_at[i] > from_cycle; i--)
+      if (c.ar_at[i] <= to_cycle && c.ar_addr[i] >= RGN_BASE && c.ar_addr[i] < CQ_RING_BASE)
+        return 1;
+    return 0;
+  endfunction
+
+  // Whether the first flit of the last packet of a write on conn has been seen since index first
+  function automatic bit last_packet_started(int conn, int first);
+    for (int i = first; i < qh_tb_pkg::fabric.sop_at[0].size(); i++) begin
+      qh_hdr_t hdr;
+      hdr = qh_hdr_t'({128'h0, qh_tb_pkg::fabric.sop_flit[0][i]});
+      if (hdr.opcode != OP_ACK && int'(hdr.src_conn) == conn && hdr.flags.last) return 1;
+    end
+    return 0;
+  endfunction
+
+  // One paced connection at a time with two writes of 3 to 6 packets, on links that carry nothing
+  // else. In the first half of the cases both writes are posted at once. In the second half the
+  // second one is posted from a new region once the last packet of the first has started, while
+  // the scheduler still holds the connection for its gap, which is the slowest way to the next
+  // packet. +host_latency=N fixes the latency of both host memories.
   task automatic test_pacing_bound();
     int cases;
-    int worst;
-    int worst_gap;
+    int latency;
     int fewest;
     int bound;
-    if (!$value$plusargs("cases=%d", cases)) cases = 16;
+    int any_bound;
+    int most_any[int];
+    int most_tight[int];
+    if (!$value$plusargs("cases=%d", cases)) cases = 2 * $size(PACE_GAPS);
     if (!$value$plusargs("late=%d", bound)) bound = PACE_LATE;
-    start(10);
+    if (!$value$plusargs("any_late=%d", any_bound)) any_bound = PACE_ANY_LATE;
+    any_bound += (1 << PACE_PAYLOAD_LOG2) / 64;
+    if ($value$plusargs("host_latency=%d", latency))
+      for (int n = 0; n < 2; n++) begin
+        knobs.lat_min[n] = latency;
+        knobs.lat_max[n] = latency;
+      end
+    start(PACE_PAYLOAD_LOG2);
     check_stats = 0;
     qh_tb_pkg::fabric.keep_frames = 1;
-    worst = -(1 << 30);
+    qh_tb_pkg::mem_counts[0].keep_ar = 1;
     fewest = 1 << 30;
 
     for (int k = 0; k < cases; k++) begin
@@ -912,49 +948,78 @@
       int count;
       int most;
       int least;
+      int tight;
+      bit late_post;
       longint unsigned last;
       conn = 500 + k;
-      pace_gap = PACE_GAPS[k % 8];
+      pace_gap = PACE_GAPS[k % $size(PACE_GAPS)];
+      late_post = (k / $size(PACE_GAPS)) % 2 == 1;
       first = qh_tb_pkg::fabric.sop_at[0].size();
       env.connect_at(0, conn, 1, conn + 1000, PSN_W'($urandom), PSN_W'($urandom), k % 2, k % 4,
                      pace_gap);
-      for (int m = 0; m < 2; m++) env.post_std(0, conn, $urandom_range(6144, 2049));
+      env.post_std(0, conn, $urandom_range(6144, 2049));
+      if (late_post) begin
+        qh_region source;
+        int length;
+        longint unsigned loff;
+        while (!last_packet_started(conn, first)) env.cycles(1);
+        length = $urandom_range(6144, 2049);
+        source = env.add_region(0, 16384, ACC_LOCAL_READ);
+        env.fill_random(0, source);
+        loff = $urandom_range(16384 - length, 0);
+        env.post(0, conn, WQE_WRITE, length, loff, env.alloc_dst(1, length), source.key(),
+                 env.dst_region[1].key());
+      end else begin
+        env.post_std(0, conn, $urandom_range(6144, 2049));
+      end
       env.wait_done(200000);
 
       count = 0;
       most = 0;
       least = 1 << 30;
+      tight = -1;
       for (int i = first; i < qh_tb_pkg::fabric.sop_at[0].size(); i++) begin
         qh_hdr_t hdr;
+        longint unsigned at;
         hdr = qh_hdr_t'({128'h0, qh_tb_pkg::fabric.sop_flit[0][i]});
         if (hdr.opcode == OP_ACK || int'(hdr.src_conn) != conn) continue;
+        at = qh_tb_pkg::fabric.sop_at[0][i];
         if (count > 0) begin
           int gap;
-          gap = int'(qh_tb_pkg::fabric.sop_at[0][i] - last);
+          gap = int'(at - last);
           if (gap > most) most = gap;
           if (gap < least) least = gap;
+          if (!fetched_between(last, at) && gap > tight) tight = gap;
         end
-        last = qh_tb_pkg::fabric.sop_at[0][i];
+        last = at;
         count++;
       end
-      $display("pacing_bound: case %0d conn %0d pace_gap %0d, %0d packets, first flits %0d to %0d cycles apart (%0d past pace_gap)",
-               k, conn, pace_gap, count, least, most, most - pace_gap);
+      $display("pacing_bound: case %0d conn %0d pace_gap %0d%s, %0d packets, first flits %0d to %0d cycles apart (%0d past pace_gap), %0d with nothing to fetch",
+               k, conn, pace_gap, late_post ? " late write" : "", count, least, most,
+               most - pace_gap, tight);
       if (count < 6) sb.error($sformatf("case %0d: only %0d packets of conn %0d seen", k, count, conn));
       if (least < pace_gap - PACE_SLACK)
         sb.error($sformatf("case %0d conn %0d: first flits %0d cycles apart, pace_gap %0d", k, conn,
                            least, pace_gap));
-      if (pace_gap < PACE_MIN_GAP) continue;
-      if (most - pace_gap > worst) begin
-        worst = most - pace_gap;
-        worst_gap = pace_gap;
-      end
       if (least - pace_gap < fewest) fewest = least - pace_gap;
-      if (most > pace_gap + bound)
+      if (!most_any.exists(pace_gap) || most > most_any[pace_gap]) most_any[pace_gap] = most;
+      if (!most_tight.exists(pace_gap) || tight > most_tight[pace_gap])
+        most_tight[pace_gap] = tight;
+      if (most > pace_gap + any_bound)
         sb.error($sformatf("case %0d conn %0d: first flits %0d cycles apart, pace_gap %0d, bound %0d",
-                           k, conn, most, pace_gap, pace_gap + bound));
+                           k, conn, most, pace_gap, pace_gap + any_bound));
+      if (pace_gap >= PACE_MIN_GAP && tight > pace_gap + bound)
+        sb.error($sformatf("case %0d conn %0d: first flits %0d cycles apart with nothing to fetch, pace_gap %0d, bound %0d",
+                           k, conn, tight, pace_gap, pace_gap + bound));
     end
-    $display("pacing_bound: %0d cases, at pace_gap %0d and above the next first flit %0d to %0d cycles past pace_gap (worst at pace_gap %0d), bound %0d",
-             cases, PACE_MIN_GAP, fewest, worst, worst_gap, bound);
+
+    // Worst spacing per gap
+    foreach (most_any[gap])
+      $display("pacing_bound: pace_gap %0d, worst %0d cycles (%0d past, bound %0d past), worst with nothing to fetch %0d%s",
+               gap, most_any[gap], most_any[gap] - gap, any_bound, most_tight[gap],
+               gap >= PACE_MIN_GAP ? $sformatf(" (bound %0d)", gap + bound) : "");
+    $display("pacing_bound: %0d cases, the next first flit at least %0d cycles past pace_gap", cases,
+             fewest);
   endtask
 
   // Lossy stream of 4,096-byte writes on 16 sprayed connections. Sources cycle through the source
