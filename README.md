@@ -506,7 +506,12 @@ Other weaknesses:
   `pacing_bound` (not part of this tree, host latency fixed at 400, 1 KB packets) measured up to
   `pace_gap + 2,255` at gaps 56, 150, 300 and 526 on seeds 1 to 3 with the second write posted
   late from a new region, 859 cycles at gap 600 with both writes posted at once and one page walk,
-  and `pace_gap + 2,226` at gap 1,000. No run was made at a `MAX_PAYLOAD` over 10, and the
+  and `pace_gap + 2,226` at gap 1,000. `pacing_bound` itself posts the second write that way in
+  half of its cases, from a new 16 KB region. Its worst
+  spacing was `pace_gap + 1,462` on seeds 112 and 115 (host latency 100 to 400) and
+  `pace_gap + 1,834` on seed 116 (`+host_latency=400`), against the 2,316 of the bound at a
+  `MAX_PAYLOAD` of 10. From 600 cycles the spacings with no read of node 0 between the two first
+  flits came at most `pace_gap + 4`. No run was made at a `MAX_PAYLOAD` over 10, and the
   message-table condition of the bound was found by reading, not run.
 - Work items handed to the transmitter before a pinned connection is held for a path that is
   down keep their message entries of the intake until the path comes back, and its packets
