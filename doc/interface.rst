@@ -1579,11 +1579,13 @@ still wait on its link behind one frame, so while the links have credit the firs
 successive packets of a paced connection are presented at least ``pace_gap - 16`` cycles apart,
 less the flits of one frame of ``MAX_PAYLOAD`` bytes (``3 + 2^MAX_PAYLOAD / 16``, so
 ``pace_gap - 83`` at a ``MAX_PAYLOAD`` of 10). While a paced connection has work, window and
-credit and its links carry nothing else, the first flit of its next packet is presented at most
-``pace_gap + 192`` cycles after the first flit of the one before, for a ``pace_gap`` of at least
-600 cycles and host reads answered within 400 cycles. The transmitter keeps at
-most one packet of a paced connection between admission and launch, so that packets waiting out
-their gap leave the slot table to the other connections. It tracks 8 paced connections at once,
+credit, fewer than four of its messages wait for acknowledgment and its links carry nothing else,
+the first flit of its next packet is presented at most ``pace_gap + 2300 + 2^MAX_PAYLOAD / 64``
+cycles after the first flit of the one before, with host reads answered within 400 cycles. When
+the WQE of that packet has already been read, its region and pages hit the region cache and the
+TLB and ``pace_gap`` is at least 600 cycles, the bound is ``pace_gap + 192`` cycles. The
+transmitter keeps at most one packet of a paced connection between admission and launch, so that
+packets waiting out their gap leave the slot table to the other connections. It tracks 8 paced connections at once,
 and a ninth waits until one of them has been idle for its gap.
 
 Protocol models
@@ -2314,18 +2316,30 @@ Measured targets
 ================================= ============ =============================================
 Target                            Required     How it is measured
 ================================= ============ =============================================
-Write payload throughput between  190 Gb/s     ``make test`` (``tx_throughput`` seed 1):
-two instances                                  two instances, 16 connections sprayed over
-                                               four paths, 64 KB writes from random source
-                                               byte offsets to line-aligned destinations,
-                                               six open per connection, cut into 4,096-byte
-                                               payloads, host latency random from 100 to
-                                               400 cycles, 8 MB. The far end is the other
+Write payload throughput between  190 Gb/s     ``make test`` (``tx_throughput`` seeds 1 to
+two instances                                  6): two instances, 16 connections sprayed
+                                               over four paths, 64 KB writes from random
+                                               source byte offsets to line-aligned
+                                               destinations, six open per connection, cut
+                                               into 4,096-byte payloads, 8 MB. The sources
+                                               lie in one 2 MB region shared by the 16
+                                               connections (seeds 1 to 3,
+                                               ``+src_layout=shared``) and in a 1 MB region
+                                               of its own per connection (seeds 4 to 6,
+                                               ``+src_layout=own``). Host memory answers a
+                                               read burst a random 100 to 400 cycles after
+                                               its address and a write burst as long after
+                                               its last beat, but never ahead of the burst
+                                               before it with the same ID. Read bursts that
+                                               are due together go out one at a time, whole
+                                               and in the order they fell due, and no ready
+                                               is held low. The far end is the other
                                                instance with ``ACK_COUNT`` at its reset
                                                value of 8, and the links delay 4, 9, 15 and
                                                22 cycles. Payload bits placed at the
                                                receiver between the first and last
-                                               placement, over the elapsed cycles at 2.5 ns.
+                                               placement, over the elapsed cycles at 2.5 ns,
+                                               in every run.
 Throughput with loss              150 Gb/s     as above with 1 in 1,000 packets dropped and
                                                1 in 10,000 corrupted, about 124 MB (``make
                                                perf``, test ``loss_perf``). ``make test``
