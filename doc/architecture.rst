@@ -407,7 +407,11 @@ the connection may leave after it. Three rules keep that order.
    packets that cannot launch before it, and the other connections lose their slots. Up to four
    one-chunk packets may wait, because a short packet spends most of its time in the slot on its
    translation, and a connection of short sends from scattered pages would otherwise start one
-   message per page-list walk.
+   message per page-list walk. A started message of a sprayed connection also stops
+   loading packets while its connection has three of them still to claim. When the first packet of
+   a message waits for a page-list walk, the later ones cannot claim before it, and without the
+   stop they take every free slot while the claim has nothing to do. The count is taken a cycle
+   late, and admissions already on their way still land, so a connection can hold a few more.
 2. A new packet launches only once every older new packet of its connection has all of its
    data, so a translation or read fault is known before anything later leaves. New packets of
    one connection also claim their chunks in that order, because a later packet that claimed
@@ -453,8 +457,11 @@ translation request of the slot                           slot write + 2
 The staging buffer is 36 KB, 144 chunks of 256 bytes in two banks of 512-bit words, with even and
 odd packet words in separate banks so that one realigned beat can write both words it touches in
 the same cycle. Packets claim chunks one at a time, and a payload burst is issued only once the
-chunks it lands in are claimed, so read data is never held up. Four chunks are kept back for
-resends, which is enough for a resend to issue its first burst at once. Translated segments
+chunks it lands in are claimed, so read data is never held up. While a resend waits in the claim
+request, the new packet claiming ahead of it stops with four chunks free, which is enough for the
+resend to issue its first burst at once. At other times a new packet may claim the last free
+chunk, because staging is what limits the write rate and chunks held back would sit idle.
+Translated segments
 are cut into bursts at 1 KB host boundaries, each taking one of 32 burst tags whose entry says
 where its bytes go. A rotator stage turns each host beat into up to two byte-masked staging words.
 A failed translation or read kills every packet of its message not yet launched and reports the
@@ -466,7 +473,7 @@ claimed. Pieces of packets that hold all of their chunks go to the ready queue (
 head never waits. When both heads may go, the burst of the older packet is issued first, and a
 claim head that waits for chunks never holds up the ready queue. A slot offers its piece only when
 the queue the piece goes to has room, so a full claim queue does not hold back the other slots
-either. For example, when a claim stops at the resend reserve with 12 of its 16 chunks, the last
+either. For example, when a claim stops with 12 of its 16 chunks because staging is full, the last
 bursts of older packets that hold all of theirs still go, and their launches free the chunks the
 claim needs.
 
@@ -474,8 +481,8 @@ Staging cannot deadlock, because no packet waits for a resource that a packet be
 The resources are the following:
 
 - Chunks. One packet claims at a time, so every other packet in staging holds all of its chunks.
-  A new packet claims only while more than the reserved chunks are free, and it needs at most 16
-  of the 140 others. A resend may take all 144.
+  A new packet needs at most 16 of the 144, and one claiming while a resend waits stops at four
+  free. A resend may take all 144.
 - Segment queues and burst tags. The pieces of a packet that holds all of its chunks go to the
   ready queue, whose bursts wait only for a tag, and a tag is held only by a burst whose data the
   host is returning. Such a packet therefore gets all of its payload.

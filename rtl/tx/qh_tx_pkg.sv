@@ -17,6 +17,8 @@ package qh_tx_pkg;
 
   // One-chunk packets a sprayed connection may still have to claim when its next message starts
   localparam int unsigned UNCLAIMED_SMALL = 4;
+  // Packets a sprayed message may leave unclaimed before it stops loading more
+  localparam int unsigned WALK_UNCLAIMED = 3;
   localparam int unsigned STAGE_WORDS = STAGE_BYTES / AXI_BEAT_BYTES;
   localparam int unsigned BANK_WORDS = STAGE_WORDS / 2;
   localparam int unsigned BANK_AW = 9;

@@ -248,11 +248,40 @@ module qh_tx_seg
     end
   end
 
+  // A sprayed message stops loading packets while its connection has WALK_UNCLAIMED of them still
+  // to claim. Otherwise a message whose first packet waits for a page walk fills the free slots
+  // with packets that cannot claim before it, and the claim runs dry. The count is registered,
+  // because the walk pick feeds the ready of the response jobs.
+  logic [MSGS-1:0] walk_full;
+
+  function automatic logic [SLOT_W:0] unclaimed_count(
+      input logic [SLOTS-1:0] unclaimed, input logic [SLOTS-1:0][CTX_IDX_W-1:0] owner,
+      input logic [CTX_IDX_W-1:0] idx);
+    logic [SLOT_W:0] count;
+    count = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (unclaimed[s] && (owner[s] == idx)) count = count + 1'b1;
+    end
+    return count;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_full <= '0;
+    end else begin
+      for (int e = 0; e < MSGS; e++) begin
+        walk_full[e] <= msg[e].sprayed &&
+            (unclaimed_count(slot_unclaimed, slot_idx, msg[e].idx) >=
+             (SLOT_W + 1)'(WALK_UNCLAIMED));
+      end
+    end
+  end
+
   always_comb begin
     for (int e = 0; e < MSGS; e++) begin
       start_vec[e] = (state[e] == M_START) && ((same_conn[e] & ~free_vec) == '0) &&
           !claim_wait[e] && (!in_fence[e] || probe_flag[e]);
-      walk_vec[e] = open_vec[e] && (next_left[e] != '0) && (gap[e] == '0) &&
+      walk_vec[e] = open_vec[e] && (next_left[e] != '0) && (gap[e] == '0) && !walk_full[e] &&
           ((same_conn[e] & loading_vec) == '0) && !paced_wait[e] && !path_wait[e];
     end
   end

@@ -1,8 +1,9 @@
 // Staging buffer of qh_tx: 144 chunks of 256 bytes in two banks of 512-bit words, even and odd
 // packet words in separate banks so that one realigned beat can write both words it touches in
 // the same cycle. Packets claim chunks one at a time, and a burst is issued only once the chunks
-// it lands in are claimed. Four chunks are kept back so that a resend can issue its first burst
-// at once. A chunk is freed as soon as its last word has been read out.
+// it lands in are claimed. While a resend waits to claim, the packet claiming stops four chunks
+// short of empty, so the resend can issue its first burst at once. A chunk is freed as soon as its
+// last word has been read out.
 module qh_tx_stage
   import qh_pkg::*;
   import qh_tx_pkg::*;
@@ -62,6 +63,7 @@ module qh_tx_stage
   logic [CHUNK_W-1:0] claim_chunk;
   logic [3:0] payload_log2;
   logic [CHUNK_W-1:0] reserve;
+  logic [CHUNK_W-1:0] hold_back;
 
   always_comb begin
     payload_log2 = max_payload_log2;
@@ -83,8 +85,12 @@ module qh_tx_stage
     end
   end
 
+  // A new packet leaves the reserve free only while a resend waits in the claim request. Chunks
+  // held back at other times would sit idle while the payload reads wait for them.
+  assign hold_back = (alloc_valid && alloc_rtx) ? reserve : '0;
+
   assign claim_take = claiming && (claim_left != '0) &&
-      (free_count > (claim_rtx ? CHUNK_W'(0) : reserve));
+      (free_count > (claim_rtx ? CHUNK_W'(0) : hold_back));
   assign claim_done = claiming && ((claim_left == '0) || ((claim_left == NCHUNK_W'(1)) && claim_take));
   assign claim_done_slot = claim_slot;
   assign claim_active = claiming;
