@@ -40,7 +40,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
   Doorbells hold at most 11 of the 16 lookup tags, so visits of cached connections go on while
   lookups wait on a busy set.
 - A transmit intake that holds eight work items, pipelines admissions, translates before it claims
-  staging and keeps four chunks of the 36 KB staging buffer for resends. The payload reads of
+  staging and leaves four chunks of the 36 KB staging buffer free for a resend waiting to claim.
+  A sprayed message stops loading packets while three of its connection's packets wait to claim,
+  so a page-list walk does not fill the slot table. The payload reads of
   packets that hold all of their chunks never wait behind those of the packet still claiming.
   Frames carry CRC-32 (zlib polynomial, congestion mark taken as zero).
 - Four links grouped by `LINK_MODE` into four paths of one link, two of two or one of four, with
@@ -167,7 +169,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.0, 190.9, 191.7, 193.8 and 190.9 Gb/s on seeds 71 to 75 with page-aligned writes of one packet, and 190.8 Gb/s with 64 KB writes from random source offsets | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seed 1 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.0, 190.9, 191.7, 193.8 and 190.9 Gb/s on seeds 71 to 75 with page-aligned writes of one packet, and with 64 KB writes from random source offsets 193.9, 194.1 and 194.7 Gb/s from one shared 2 MB region (seeds 1 to 3) and 190.8, 190.7 and 191.8 Gb/s from a 1 MB region per connection (seeds 4 to 6) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seeds 1 to 6 |
 | The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.1 Gb/s against 193.5 Gb/s (25.9 %), and 100.8 Gb/s against 191.8 Gb/s (52.5 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 195.4 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 42 resent for 40 lost (35 dropped, 5 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
@@ -370,14 +372,16 @@ Targets and timing:
 - The two bypasses of the qh_tx intake (admission from the message answer, chunk claim at fill)
   were not checked on the netlist.
 - With the qh_tx timing change (b00206a on 2af73a8) `inline_latency` seed 121 gives a worst of
-  30 cycles and a mean of 29.1, at the target with no cycle to spare, and `tx_throughput` seed 1
-  gives 185.6 Gb/s. The figures of the measured results table come from other trees, and 2af73a8
-  was not run without the change, so how much of the difference the change makes is not known.
-- `tx_throughput` seed 1, in which node 0 writes 8 MB to node 1 in 64 KB writes from random
-  source byte offsets on 16 sprayed connections, places 190.8 Gb/s, only 0.8 Gb/s over the
-  target, in the one run made on this tree. The stage account (`+stage_account`) of earlier trees
-  showed staging at its limit in this test, with 10 of the 144 chunks free on average and the
-  claim waiting at the resend reserve in 69 % of the cycles.
+  30 cycles and a mean of 29.1, at the target with no cycle to spare. The figures of the measured
+  results table come from other trees, and 2af73a8 was not run without the change, so how much of the difference the change makes is not known.
+- `tx_throughput` with a 1 MB source region per connection (`+src_layout=own`, seeds 4 to 6)
+  places 190.7 to 191.8 Gb/s, less than 2 Gb/s over the target, against 193.9 to 194.7 Gb/s from
+  one shared region. The read channel carries 0.93 beats a cycle there against 0.95. Every
+  message starts with a page-list walk in that layout. A probe of the slot states in a scratch
+  build (not part of this tree) found the claim with no packet to claim in 6 % of the cycles of
+  seed 4, often while slots were free, so the intake does not load
+  packets fast enough behind the walks. Which of its start rules holds them was not traced.
+  Staging stays at its limit in both layouts.
 - The inverted read data of the wrappers shows a late use only in a run that takes the late path
   and whose outcome the inverse changes. Every RAM consumer was also read for the pattern, but
   that reading is no proof.
