@@ -169,10 +169,10 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 192.0, 190.9, 191.7, 193.8 and 190.9 Gb/s on seeds 71 to 75 with page-aligned writes of one packet, and with 64 KB writes from random source offsets 193.9, 194.1 and 194.7 Gb/s from one shared 2 MB region (seeds 1 to 3) and 190.8, 190.7 and 191.8 Gb/s from a 1 MB region per connection (seeds 4 to 6) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seeds 1 to 6 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 194.6 and 191.1 Gb/s on seeds 71 and 72 with page-aligned writes of one packet (191.7, 193.8 and 190.9 Gb/s on seeds 73 to 75 on an earlier tree), and with 64 KB writes from random source offsets 193.9, 194.1 and 194.7 Gb/s from one shared 2 MB region (seeds 1 to 3) and 190.8, 190.7 and 191.8 Gb/s from a 1 MB region per connection (seeds 4 to 6) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seeds 1 to 6 |
 | The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.1 Gb/s against 193.5 Gb/s (25.9 %), and 100.8 Gb/s against 191.8 Gb/s (52.5 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
-| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 195.4 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
-| Packets resent over packets lost | at most 2 | 42 resent for 40 lost (35 dropped, 5 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
+| Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 188.6 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
+| Packets resent over packets lost | at most 2 | 40 resent for 39 lost (36 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 66.4 cycles from 48 connections, and one every 20.1 cycles from 18 connections with `+ring_conns=6` (measured on the tree of the sending-side change, not run again) | `make test`, test `ring_send_rate` seed 324 |
 | Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.5 % of branches for the design, every unit at 98.6 % or more of its lines and 94.9 % or more of its branches (qh_cq the lowest), with each unit testbench merged into its unit's instance. 69 of 69 cover points hit | `make coverage` after `make test` |
