@@ -1585,8 +1585,8 @@ cycles after the first flit of the one before, with host reads answered within 4
 the WQE of that packet has already been read, its region and pages hit the region cache and the
 TLB and ``pace_gap`` is at least 600 cycles, the bound is ``pace_gap + 192`` cycles. The
 transmitter keeps at most one packet of a paced connection between admission and launch, so that
-packets waiting out their gap leave the slot table to the other connections. It tracks 8 paced connections at once,
-and a ninth waits until one of them has been idle for its gap.
+packets waiting out their gap leave the slot table to the other connections. It tracks 8 paced
+connections at once, and a ninth waits until one of them has been idle for its gap.
 
 Protocol models
 ~~~~~~~~~~~~~~~
