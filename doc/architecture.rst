@@ -385,7 +385,12 @@ Each packet is translated by ``qh_tpt`` as soon as it is filled, and the slot nu
 translation tag. The oldest slot waiting for translation and the oldest inline slot are both picked
 before the ready of ``qh_tpt`` is known, which then only chooses between the two. A translated piece waits in its slot until the slot claims its chunks, so a
 page-list walk of 100 to 400 cycles holds no staging and does not hold back packets of other
-messages. Claims go to the oldest translated packet, except that the new packets of one
+messages. The pieces of a packet are translated one at a time, and the next piece is asked for
+only once the one before has gone to the read engine, which for the first piece is after the
+claim. To keep the walk of the second page off the time a packet holds its chunks, a new packet
+whose first piece waits to claim asks once for its remaining bytes ahead and drops the answer.
+That walk fills the TLB, and the real request made after the first push usually hits. Resends and
+response packets do not ask ahead. Claims go to the oldest translated packet, except that the new packets of one
 connection claim in admission order, for the reason given in the next section.
 
 A pinned connection also depends on the launch order of the next section. A packet of a later

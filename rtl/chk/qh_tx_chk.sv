@@ -70,6 +70,7 @@ module qh_tx_chk
 
     // Internal
     input logic [  SLOTS-1:0] xlate_busy,
+    input logic [  SLOTS-1:0] ahead_busy,
     input logic [ BURSTS-1:0] burst_busy,
     input logic [CHUNK_W-1:0] free_count,
     input logic               seg_valid,
@@ -364,6 +365,13 @@ module qh_tx_chk
   a_tpt_resp_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
                    tpt_resp_valid && (tpt_resp_status == TPT_OK) |-> tpt_resp_seg_len != '0);
+
+  // A request ahead holds the slot's one translation tag like any other
+  a_ahead_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (ahead_busy & ~xlate_busy) == '0);
+
+  c_ahead_answered :
+  cover property (@(posedge clk) disable iff (!rst_n) tpt_resp_valid && ahead_busy[tpt_resp_tag]);
 
   a_seg_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1095,6 +1103,7 @@ bind qh_tx qh_tx_chk u_tx_chk (
     .s_eop             (path.s_eop),
     .s_vc              (path.s_vc),
     .xlate_busy        (xlate_busy),
+    .ahead_busy        (u_slots.asking_ahead),
     .burst_busy        (burst_busy),
     .free_count        (free_count),
     .seg_valid         (seg_valid),

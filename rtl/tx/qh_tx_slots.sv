@@ -139,6 +139,8 @@ module qh_tx_slots
   logic [SLOTS-1:0][PLEN_W-1:0] held_len;
 
   logic [SLOTS-1:0] xlate_busy_q;
+  logic [SLOTS-1:0] asking_ahead;
+  logic [SLOTS-1:0] asked_ahead;
   logic [SLOTS-1:0] failed;
   logic [SLOTS-1:0] stocked;
   logic [SLOTS-1:0] noted;
@@ -169,6 +171,8 @@ module qh_tx_slots
   logic [SLOTS-1:0] ready_vec;
   logic [SLOTS-1:0] last_vec;
   logic [SLOTS-1:0] need_vec;
+  logic [SLOTS-1:0] ahead_vec;
+  logic [SLOTS-1:0] ask_vec;
   logic [SLOTS-1:0] usable_vec;
   logic [SLOTS-1:0] drain_vec;
   logic [SLOTS-1:0] err_vec;
@@ -209,6 +213,10 @@ module qh_tx_slots
       last_vec[i] = pkt[i].last;
       need_vec[i] = ((state[i] == SL_ALLOC) || claimed_vec[i]) && !killed[i] && !err[i] &&
           !xlate_busy_q[i] && !held[i] && (xoff[i] != pkt[i].len) && !copy_vec[i];
+      ahead_vec[i] = (state[i] == SL_ALLOC) && held[i] && !asked_ahead[i] && !xlate_busy_q[i] &&
+          !killed[i] && !err[i] && (xoff[i] != pkt[i].len) && !copy_vec[i] && !pkt[i].is_inline &&
+          !pkt[i].retrans && !pkt[i].response;
+      ask_vec[i] = need_vec[i] || ahead_vec[i];
       usable_vec[i] = |(paths & usable_paths);
       drain_vec[i] = ((killed[i] && ((state[i] == SL_FETCH) || (state[i] == SL_READY))) ||
                       (failed[i] && stocked[i] &&
@@ -383,7 +391,9 @@ module qh_tx_slots
       !(|((fill_conn | fill_rsp) & unclaimed_vec)) && !fill_bad && (!alloc_valid || alloc_ready);
 
   // Translation request, oldest first. Packets are translated before they claim chunks, so a
-  // page-list walk holds no staging.
+  // page-list walk holds no staging. A new packet whose first piece waits to claim also asks once
+  // for its next piece and drops the answer. That starts the walk of the next page before the
+  // packet holds chunks, so the request after the first push usually finds the page in the TLB.
   logic treq_free;
   logic [SLOTS-1:0] inline_need;
   logic [SLOT_W-1:0] any_slot;
@@ -400,11 +410,11 @@ module qh_tx_slots
 
   // Both picks are made before the ready of qh_tpt is known, which then only chooses between them
   // and enables the request register. The request takes its fields from the oldest pick.
-  assign any_slot = slot_index(oldest(need_vec, older));
+  assign any_slot = slot_index(oldest(ask_vec, older));
   assign inline_slot = slot_index(oldest(inline_need, older));
   assign xlate_slot = treq_free ? any_slot : inline_slot;
-  assign xlate_load = treq_free ? (|need_vec) : (|inline_need);
-  assign treq_load = treq_free && (|need_vec) && !pkt[any_slot].is_inline;
+  assign xlate_load = treq_free ? (|ask_vec) : (|inline_need);
+  assign treq_load = treq_free && (|ask_vec) && !pkt[any_slot].is_inline;
 
   // Translated pieces go to the read engine once their slot is claiming or has its chunks. A
   // piece is offered only when its own queue has room, so a full claim queue never holds back the
@@ -421,7 +431,8 @@ module qh_tx_slots
     end
   end
 
-  assign resp_ok = tpt_resp_valid && (tpt_resp_status == TPT_OK) && !killed[tpt_resp_tag];
+  assign resp_ok = tpt_resp_valid && (tpt_resp_status == TPT_OK) && !killed[tpt_resp_tag] &&
+      !asking_ahead[tpt_resp_tag];
   assign push_pick = oldest(push_cand, older);
   assign push_slot = slot_index(push_pick);
   assign seg_valid = |push_cand;
@@ -614,6 +625,8 @@ module qh_tx_slots
       stocked <= '0;
       noted <= '0;
       xlate_busy_q <= '0;
+      asking_ahead <= '0;
+      asked_ahead <= '0;
       held <= '0;
       win_pending <= '0;
     end else begin
@@ -639,13 +652,18 @@ module qh_tx_slots
         // Translation progress
         if (treq_load && (32'(any_slot) == i)) xlate_busy_q[i] <= 1'b1;
         if (is_resp) xlate_busy_q[i] <= 1'b0;
+        if (treq_load && (32'(any_slot) == i) && ahead_vec[i]) asking_ahead[i] <= 1'b1;
+        if (is_resp && asking_ahead[i]) begin
+          asking_ahead[i] <= 1'b0;
+          asked_ahead[i]  <= 1'b1;
+        end
         if (resp_ok && is_resp) xoff[i] <= xoff[i] + tpt_resp_seg_len;
         if (is_inline) xoff[i] <= pkt[i].len;
         if ((resp_ok && is_resp) || is_inline) held[i] <= 1'b1;
         if (is_push) held[i] <= 1'b0;
 
-        // Errors
-        if (is_resp && (tpt_resp_status != TPT_OK) && !err[i]) begin
+        // Errors, where a request ahead reports none because the real one asks again
+        if (is_resp && !asking_ahead[i] && (tpt_resp_status != TPT_OK) && !err[i]) begin
           err[i] <= 1'b1;
           err_host[i] <= (tpt_resp_status == TPT_HOST);
         end
@@ -681,6 +699,8 @@ module qh_tx_slots
               xoff[i] <= '0;
               pieces[i] <= '0;
               xlate_busy_q[i] <= 1'b0;
+              asking_ahead[i] <= 1'b0;
+              asked_ahead[i] <= 1'b0;
               held[i] <= 1'b0;
               win_pending[i] <= emit_pkt.from_window || emit_pkt.operands;
             end

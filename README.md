@@ -42,7 +42,9 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - A transmit intake that holds eight work items, pipelines admissions, translates before it claims
   staging and leaves four chunks of the 36 KB staging buffer free for a resend waiting to claim.
   A sprayed message stops loading packets while three of its connection's packets wait to claim,
-  so a page-list walk does not fill the slot table. The payload reads of
+  so a page-list walk does not fill the slot table. A new packet that waits to claim asks for the
+  translation of its second piece ahead, so the page-list walk of that page seldom runs while the
+  packet holds staging. The payload reads of
   packets that hold all of their chunks never wait behind those of the packet still claiming.
   Frames carry CRC-32 (zlib polynomial, congestion mark taken as zero).
 - Four links grouped by `LINK_MODE` into four paths of one link, two of two or one of four, with
@@ -478,7 +480,6 @@ Targets and timing:
 
 Failing tests, each listed in `dv/tests/cases/known_fail.list`:
 
-- `tx_throughput` seeds 4 to 6: the sending end above.
 - `ring_send_rate` seed 324: the target above.
 - `throughput_striped` seed 99 and `throughput_2x2` seed 146: the striped paths above.
 - `stripe_rx_rate` seeds 521 to 524: from a backlog of 81 to 103 frames sent a word a cycle,
