@@ -388,9 +388,11 @@ page-list walk of 100 to 400 cycles holds no staging and does not hold back pack
 messages. The pieces of a packet are translated one at a time, and the next piece is asked for
 only once the one before has gone to the read engine, which for the first piece is after the
 claim. To keep the walk of the second page off the time a packet holds its chunks, a new packet
-whose first piece waits to claim asks once for its remaining bytes ahead and drops the answer.
-That walk fills the TLB, and the real request made after the first push usually hits. Resends and
-response packets do not ask ahead. Claims go to the oldest translated packet, except that the new packets of one
+of more than 1 KB whose first piece waits to claim asks once for its remaining bytes ahead and
+drops the answer. That walk fills the TLB, and the real request made after the first push usually
+hits. A packet of 1 KB or less holds at most four chunks meanwhile, and with sources scattered over
+more pages than the TLB holds its line can be gone again by the real request, which would cost a
+second walk where the walks already set the rate. Resends and response packets do not ask ahead. Claims go to the oldest translated packet, except that the new packets of one
 connection claim in admission order, for the reason given in the next section.
 
 A pinned connection also depends on the launch order of the next section. A packet of a later

@@ -19,6 +19,8 @@ package qh_tx_pkg;
   localparam int unsigned UNCLAIMED_SMALL = 4;
   // Packets a sprayed message may leave unclaimed before it stops loading more
   localparam int unsigned WALK_UNCLAIMED = 3;
+  // Packets longer than this ask for the translation of their second piece ahead of the claim
+  localparam int unsigned AHEAD_BYTES = 1024;
   localparam int unsigned STAGE_WORDS = STAGE_BYTES / AXI_BEAT_BYTES;
   localparam int unsigned BANK_WORDS = STAGE_WORDS / 2;
   localparam int unsigned BANK_AW = 9;

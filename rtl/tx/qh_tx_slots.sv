@@ -215,7 +215,7 @@ module qh_tx_slots
           !xlate_busy_q[i] && !held[i] && (xoff[i] != pkt[i].len) && !copy_vec[i];
       ahead_vec[i] = (state[i] == SL_ALLOC) && held[i] && !asked_ahead[i] && !xlate_busy_q[i] &&
           !killed[i] && !err[i] && (xoff[i] != pkt[i].len) && !copy_vec[i] && !pkt[i].is_inline &&
-          !pkt[i].retrans && !pkt[i].response;
+          !pkt[i].retrans && !pkt[i].response && (pkt[i].len > PLEN_W'(AHEAD_BYTES));
       ask_vec[i] = need_vec[i] || ahead_vec[i];
       usable_vec[i] = |(paths & usable_paths);
       drain_vec[i] = ((killed[i] && ((state[i] == SL_FETCH) || (state[i] == SL_READY))) ||
@@ -391,9 +391,11 @@ module qh_tx_slots
       !(|((fill_conn | fill_rsp) & unclaimed_vec)) && !fill_bad && (!alloc_valid || alloc_ready);
 
   // Translation request, oldest first. Packets are translated before they claim chunks, so a
-  // page-list walk holds no staging. A new packet whose first piece waits to claim also asks once
-  // for its next piece and drops the answer. That starts the walk of the next page before the
-  // packet holds chunks, so the request after the first push usually finds the page in the TLB.
+  // page-list walk holds no staging. A new packet of more than AHEAD_BYTES whose first piece waits
+  // to claim also asks once for its next piece and drops the answer. That starts the walk of the
+  // next page before the packet holds chunks, so the request after the first push usually finds
+  // the page in the TLB. Shorter packets hold few chunks, and from scattered pages the TLB may
+  // lose the line before the real request, which would then walk a second time.
   logic treq_free;
   logic [SLOTS-1:0] inline_need;
   logic [SLOT_W-1:0] any_slot;
