@@ -42,10 +42,10 @@ and the review of the plan `doc/design_review.rst`. Software sees the registers 
 - A transmit intake that holds eight work items, pipelines admissions, translates before it claims
   staging and leaves four chunks of the 36 KB staging buffer free for a resend waiting to claim.
   A sprayed message stops loading packets while three of its connection's packets wait to claim,
-  so a page-list walk does not fill the slot table. A new packet that waits to claim asks for the
-  translation of its second piece ahead, so the page-list walk of that page seldom runs while the
-  packet holds staging. The payload reads of
-  packets that hold all of their chunks never wait behind those of the packet still claiming.
+  so a page-list walk does not fill the slot table. A new packet of more than 1 KB that waits to
+  claim asks for the translation of its second piece ahead, so the page-list walk of that page
+  seldom runs while the packet holds staging. The payload reads of packets that hold all of their
+  chunks never wait behind those of the packet still claiming.
   Frames carry CRC-32 (zlib polynomial, congestion mark taken as zero).
 - Four links grouped by `LINK_MODE` into four paths of one link, two of two or one of four, with
   byte striping and lane deskew on paths of several links. Every lane keeps its own credit and
@@ -173,7 +173,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 194.6 and 191.1 Gb/s on seeds 71 and 72 with page-aligned writes of one packet (191.7, 193.8 and 190.9 Gb/s on seeds 73 to 75 on an earlier tree), and with 64 KB writes from random source offsets 193.9, 194.1 and 194.7 Gb/s from one shared 2 MB region (seeds 1 to 3) and 190.8, 190.7 and 191.8 Gb/s from a 1 MB region per connection (seeds 4 to 6) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seeds 1 to 6 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 194.6 and 191.1 Gb/s on seeds 71 and 72 with page-aligned writes of one packet (191.7, 193.8 and 190.9 Gb/s on seeds 73 to 75 on an earlier tree), and with 64 KB writes from random source offsets 194.2, 195.0 and 194.4 Gb/s from one shared 2 MB region (seeds 1 to 3) and 194.3, 192.9 and 193.6 Gb/s from a 1 MB region per connection (seeds 4 to 6) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seeds 1 to 6 |
 | The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.1 Gb/s against 193.5 Gb/s (25.9 %), and 100.8 Gb/s against 191.8 Gb/s (52.5 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 188.6 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 40 resent for 39 lost (36 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
@@ -378,14 +378,15 @@ Targets and timing:
 - With the qh_tx timing change (b00206a on 2af73a8) `inline_latency` seed 121 gives a worst of
   30 cycles and a mean of 29.1, at the target with no cycle to spare. The figures of the measured
   results table come from other trees, and 2af73a8 was not run without the change, so how much of the difference the change makes is not known.
-- `tx_throughput` with a 1 MB source region per connection (`+src_layout=own`, seeds 4 to 6)
-  places 190.7 to 191.8 Gb/s, less than 2 Gb/s over the target, against 193.9 to 194.7 Gb/s from
-  one shared region. The read channel carries 0.93 beats a cycle there against 0.95. Every
-  message starts with a page-list walk in that layout. A probe of the slot states in a scratch
-  build (not part of this tree) found the claim with no packet to claim in 6 % of the cycles of
-  seed 4, often while slots were free, so the intake does not load
-  packets fast enough behind the walks. Which of its start rules holds them was not traced.
-  Staging stays at its limit in both layouts.
+- `tx_throughput` keeps 2.3 Gb/s over the target at its least, with a 1 MB source region per
+  connection (`+src_layout=own`). Seeds 4 to 9 of that layout give 192.3 to 194.3 Gb/s. Seeds 7
+  to 9 are not listed runs and were run on a scratch build whose logic is the same for 4 KB
+  packets. Staging and the
+  read channel set the rate in both layouts. The claim waits for a free chunk in about 70 % of
+  the cycles, and the read channel carries 0.97 beats a cycle in the steady part of seed 4, where
+  a 4 KB payload from a random offset takes 65 beats. The intake runs empty in the drain at the
+  end of a run, when the claim has no packet in about 4 % of the cycles. A host that answers due
+  bursts in random order, which AXI allows, was not measured.
 - The inverted read data of the wrappers shows a late use only in a run that takes the late path
   and whose outcome the inverse changes. Every RAM consumer was also read for the pattern, but
   that reading is no proof.
