@@ -233,11 +233,11 @@ The last column names the commit each row was measured on:
 - 0f1746e, `make synth` with `SYN_JOBS=2`. Ten of its netlists were timed again with the
   `syn/timing.tcl` that adds the hold repair ("timed again"), and their setup slacks came out the
   same in both timings.
-- 6a5f0de, the qh_rel pick change (completions and hold passes skip the cycle after one of their
-  own) with the hold repair, `make synth-rel SYN_LIMIT=3600`.
 - 5830645 for qh_tx, 44e0912 for qh_link (the path grant compares state ahead of the request
-  length), d1dbdc1 for qh_sq and f85811f for qh_reseq, each with `make synth-<unit>
-  SYN_LIMIT=7200`. No RTL of these units changed between those trees and 5830645.
+  length) and f85811f for qh_reseq, each with `make synth-<unit> SYN_LIMIT=7200`. No RTL of
+  these units changed between those trees and 5830645.
+- af389f7 for qh_sq and qh_rel, with the give-back of work items and the error report to qh_tx,
+  `make synth-sq synth-rel SYN_LIMIT=7200`.
 
 Cells and flops are the synthesis counts, which leave out the buffers of `repair_design` and
 the hold repair.
@@ -246,14 +246,14 @@ the hold repair.
 |---|---:|---:|---|---:|---:|---:|---:|---:|---|
 | qh_host | 80,045 | 13,100 | | 0 | 0 | +342 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_ctx | 96,943 | 9,584 | 3 x 128x64 | 24,576 | 0 | +814 ps | +23 ps | 0 | 0f1746e, timed again |
-| qh_sq | 248,605 | 38,325 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | 1,344 | +660 ps | 0 ps | 0 | d1dbdc1 |
+| qh_sq | 249,225 | 38,327 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | 1,344 | +550 ps | 0 ps | 0 | af389f7 |
 | qh_tx | 376,852 | 57,996 | 224 x 32x46, 2 x 64x64 | 337,920 | 10,238 | +60 ps | 0 ps | 0 | 5830645 |
 | qh_link | 198,688 | 37,522 | 64 x 128x64 | 524,288 | 4,096 | +133 ps | +1 ps | 0 | 44e0912 |
 | qh_rx | 130,608 | 20,777 | | 0 | 0 | +700 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_tpt | 125,998 | 22,912 | 7 x 32x46 | 10,304 | 282 | +850 ps | +2 ps | 0 | 0f1746e, timed again |
 | qh_place | 193,228 | 26,788 | | 0 | 0 | +125 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_reseq | 196,482 | 25,646 | 21 x 128x64, 57 x 32x46, 1 x 64x64 | 260,032 | 3,005 | +54 ps | 0 ps | 0 | f85811f |
-| qh_rel | 109,579 | 16,365 | 5 x 128x64, 86 x 32x46, 1 x 64x64 | 171,648 | 2,287 | +160 ps | +1 ps | 0 | 6a5f0de |
+| qh_rel | 108,853 | 16,365 | 5 x 128x64, 86 x 32x46, 1 x 64x64 | 171,648 | 2,287 | +146 ps | +1 ps | 0 | af389f7 |
 | qh_cq | 132,886 | 23,808 | 2 x 128x64 | 16,384 | 144 | +687 ps | +1 ps | 0 | 0f1746e, timed again |
 | qh_resp | 161,457 | 19,499 | 13 x 32x46, 1 x 64x64 | 23,232 | 482 | +303 ps | +8 ps | 0 | 0f1746e, timed again |
 
@@ -293,14 +293,14 @@ setup or hold in any unit.
 |---|---:|---|---:|
 | qh_host | +539 ps | to `wr_resp.aw_ready` | +42 ps |
 | qh_ctx | +1,431 ps | to `u_pins.long_pins` | +42 ps |
-| qh_sq | +1,339 ps | to `_418623_/D` | +97 ps |
+| qh_sq | +1,352 ps | to `u_entries.entry_debt[871]` | +73 ps |
 | qh_tx | +556 ps | to `work.ready` | +42 ps |
 | qh_link | +763 ps | to `link_tx_valid[0]` | +42 ps |
 | qh_rx | +1,182 ps | to `slot_phase` | +89 ps |
 | qh_tpt | +850 ps | to `rx_req.req_ready` | +42 ps |
 | qh_place | +637 ps | to `rxbuf.free_valid` | +42 ps |
 | qh_reseq | +1,379 ps | to `u_pool.free_pick` | +65 ps |
-| qh_rel | +1,333 ps | to `resends` | +73 ps |
+| qh_rel | +1,387 ps | to `cnt[1]` | +99 ps |
 | qh_cq | +1,260 ps | to `cq_rdata` | +114 ps |
 | qh_resp | +979 ps | to `req.ready` | +39 ps |
 
@@ -315,6 +315,14 @@ module. We run it on qh_host_regs, the AXI4-Lite slave with the block's register
 because it holds the reset-gated AXI4-Lite readys. The flow runs to the end (`finish`) with a core
 utilization of 40 % and a placement density of 0.6, and `syn/pnr_check.tcl` then reads the final
 database with the extracted parasitics and propagated clocks.
+
+A layout of the whole qh_host unit (`make pnr PNR_UNIT=host`) was tried and did not finish. Its
+9,509 ports need a die perimeter of 913 um, so at the default 40 % utilization the pin placement
+fails. At `CORE_UTILIZATION=15` (11,310 um^2 of cells, 16 %) placement finished, but the timing
+repair after clock tree synthesis stayed at -591 ps worst setup slack, into the read-data
+register of the AXI arbiter (`u_rd_arb.r_data[485]`) from the `m_axi_rdata` pins across the
+die, for over an hour and 5,870 iterations, and the run was stopped there. A unit with this many
+ports needs a floorplan that places its pins by interface, which `make pnr` does not do.
 
 | Check (qh_host_regs, `make pnr`) | Result |
 |---|---:|
@@ -660,6 +668,6 @@ Other weaknesses:
   that term removed in a scratch copy, `inline_flush` seeds 611 and 612 and `flush_mix` seeds 621
   and 627 still pass with no frame after a fault, so an inline doorbell on a connection already in
   error is stopped further on and the term's own effect is not seen at the ports.
-- Long files: qh_rx, qh_tx, qh_tx_chk and qh_rel are past the split guideline.
+- Long files: qh_rx, qh_tx, qh_tx_seg, qh_tx_chk and qh_rel are past the split guideline.
 - The message model took 79 s of its 300 s limit (270,325 states) on eight threads of a loaded
   machine (`make model`).
