@@ -419,7 +419,8 @@ Targets and timing:
   Verilated with `--binary`, had its build stopped, and compiled the same class files one by one
   with the same settings.
 - Place and route: `make pnr` was run on qh_host_regs alone (11,253 cells), which passes every
-  release check. No unit was placed and routed whole and no other block was laid out, so routing,
+  release check. A layout of the whole qh_host stopped at -591 ps of setup slack after clock
+  tree synthesis, with its 9,509 ports around a die sized for them (see Place and route). No unit was placed and routed whole and no other block was laid out, so routing,
   DRC and slack at both corners are shown for that block only. Its ports take the same 750 ps
   budgets although most of them face other parts of qh_host.
 - SRAM: the netlists hold 1,572,416 macro bits, 448 under the 1,572,864-bit limit, so the design
