@@ -233,11 +233,14 @@ The last column names the commit each row was measured on:
 - 0f1746e, `make synth` with `SYN_JOBS=2`. Ten of its netlists were timed again with the
   `syn/timing.tcl` that adds the hold repair ("timed again"), and their setup slacks came out the
   same in both timings.
-- 5830645 for qh_tx, 44e0912 for qh_link (the path grant compares state ahead of the request
-  length) and f85811f for qh_reseq, each with `make synth-<unit> SYN_LIMIT=7200`. No RTL of
-  these units changed between those trees and 5830645.
+- 44e0912 for qh_link (the path grant compares state ahead of the request length) and f85811f
+  for qh_reseq, each with `make synth-<unit> SYN_LIMIT=7200`. No RTL of these units changed
+  between those trees and this one.
 - af389f7 for qh_sq and qh_rel, with the give-back of work items and the error report to qh_tx,
-  `make synth-sq synth-rel SYN_LIMIT=7200`.
+  `make synth-sq synth-rel SYN_LIMIT=7200`, and 814fc3d for qh_tx with the pinned slot bound,
+  the give-back and the intake stop at three unclaimed packets, `make synth-tx SYN_LIMIT=7200`.
+  The translation ahead of the claim in qh_tx_slots came after that tree and has not been
+  through synthesis.
 
 Cells and flops are the synthesis counts, which leave out the buffers of `repair_design` and
 the hold repair.
@@ -247,7 +250,7 @@ the hold repair.
 | qh_host | 80,045 | 13,100 | | 0 | 0 | +342 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_ctx | 96,943 | 9,584 | 3 x 128x64 | 24,576 | 0 | +814 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_sq | 249,225 | 38,327 | 15 x 128x64, 44 x 32x46, 4 x 64x64 | 204,032 | 1,344 | +550 ps | 0 ps | 0 | af389f7 |
-| qh_tx | 376,852 | 57,996 | 224 x 32x46, 2 x 64x64 | 337,920 | 10,238 | +60 ps | 0 ps | 0 | 5830645 |
+| qh_tx | 382,239 | 58,242 | 224 x 32x46, 2 x 64x64 | 337,920 | 10,238 | +70 ps | 0 ps | 0 | 814fc3d |
 | qh_link | 198,688 | 37,522 | 64 x 128x64 | 524,288 | 4,096 | +133 ps | +1 ps | 0 | 44e0912 |
 | qh_rx | 130,608 | 20,777 | | 0 | 0 | +700 ps | +23 ps | 0 | 0f1746e, timed again |
 | qh_tpt | 125,998 | 22,912 | 7 x 32x46 | 10,304 | 282 | +850 ps | +2 ps | 0 | 0f1746e, timed again |
@@ -258,14 +261,12 @@ the hold repair.
 | qh_resp | 161,457 | 19,499 | 13 x 32x46, 1 x 64x64 | 23,232 | 482 | +303 ps | +8 ps | 0 | 0f1746e, timed again |
 
 The macro bits add up to 1,572,416, 448 under the 1,572,864-bit limit, and the units hold
-1,973,029 cells and 300,167 flops in all.
+1,978,310 cells and 300,415 flops in all.
 
-The least setup slack is the +46 ps of qh_link from `path.req_vc` to `path.gnt_path[0]`, a
-port-to-port path that the two 750 ps budgets leave 1,000 ps. qh_reseq has +47 ps into
-`u_ack.final_more_valid`, qh_tx +54 ps from the state of its slot table to `rsp.job_ready`,
-qh_place +125 ps from the `regs.addr` input to the read address of a ring line
-(`u_ring.rd.ar_addr`), and qh_rel +160 ps from the `cfg` input to the insert FIFO of its timer
-wheel.
+The least setup slack is the +54 ps of qh_reseq, then qh_tx with +70 ps from the `work.item`
+input to the message entries of its intake (`u_seg.msg`), qh_place with +125 ps from the
+`regs.addr` input to the read address of a ring line (`u_ring.rd.ar_addr`), qh_link with +133 ps
+and qh_rel with +146 ps from the `cfg` input to the insert FIFO of its timer wheel.
 
 ### Timing constraints
 
@@ -294,7 +295,7 @@ setup or hold in any unit.
 | qh_host | +539 ps | to `wr_resp.aw_ready` | +42 ps |
 | qh_ctx | +1,431 ps | to `u_pins.long_pins` | +42 ps |
 | qh_sq | +1,352 ps | to `u_entries.entry_debt[871]` | +73 ps |
-| qh_tx | +556 ps | to `work.ready` | +42 ps |
+| qh_tx | +592 ps | to `work.ready` | +42 ps |
 | qh_link | +763 ps | to `link_tx_valid[0]` | +42 ps |
 | qh_rx | +1,182 ps | to `slot_phase` | +89 ps |
 | qh_tpt | +850 ps | to `rx_req.req_ready` | +42 ps |
@@ -398,7 +399,7 @@ Targets and timing:
 - The inverted read data of the wrappers shows a late use only in a run that takes the late path
   and whose outcome the inverse changes. Every RAM consumer was also read for the pattern, but
   that reading is no proof.
-- Synthesis: qh_reseq and qh_tx meet setup with +54 ps and +60 ps, the least of any unit that
+- Synthesis: qh_reseq and qh_tx meet setup with +54 ps and +70 ps, the least of any unit that
   meets. qh_reseq's state, window and owed-NAK RAMs take their read address from the stage-0
   pick, and their read data pass through stage 1 before a flop.
 - The read data of the qh_rel state, chain, answer and message RAMs still pass through the
