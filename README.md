@@ -173,7 +173,7 @@ a reason given below, are still run and reported, and do not fail `make test`.
 
 | Target | Required | Measured | Where |
 |---|---|---|---|
-| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 194.6 and 191.1 Gb/s on seeds 71 and 72 with page-aligned writes of one packet (191.7, 193.8 and 190.9 Gb/s on seeds 73 to 75 on an earlier tree), and with 64 KB writes from random source offsets 194.2, 195.0 and 194.4 Gb/s from one shared 2 MB region (seeds 1 to 3) and 194.3, 192.9 and 193.6 Gb/s from a 1 MB region per connection (seeds 4 to 6) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seeds 1 to 6 |
+| Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 194.6, 191.1, 195.7, 194.8 and 195.6 Gb/s on seeds 71 to 75 with page-aligned writes of one packet, and with 64 KB writes from random source offsets 194.2, 195.0 and 194.4 Gb/s from one shared 2 MB region (seeds 1 to 3) and 194.3, 192.9 and 193.6 Gb/s from a 1 MB region per connection (seeds 4 to 6) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seeds 1 to 6 |
 | The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.1 Gb/s against 193.5 Gb/s (25.9 %), and 100.8 Gb/s against 191.8 Gb/s (52.5 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 188.6 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 40 resent for 39 lost (36 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
