@@ -174,12 +174,12 @@ a reason given below, are still run and reported, and do not fail `make test`.
 | Target | Required | Measured | Where |
 |---|---|---|---|
 | Write payload between two instances, 16 sprayed connections, 4,096-byte payloads, host latency 100 to 400 cycles, 8 MB | 190 Gb/s | 194.6, 191.1, 195.7, 194.8 and 195.6 Gb/s on seeds 71 to 75 with page-aligned writes of one packet, and with 64 KB writes from random source offsets 194.2, 195.0 and 194.4 Gb/s from one shared 2 MB region (seeds 1 to 3) and 194.3, 192.9 and 193.6 Gb/s from a 1 MB region per connection (seeds 4 to 6) | `make test`, tests `throughput` seeds 71 to 75 and `tx_throughput` seeds 1 to 6 |
-| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.1 Gb/s against 193.5 Gb/s (25.9 %), and 100.8 Gb/s against 191.8 Gb/s (52.5 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
+| The same traffic on one striped path of four links, and on two paths of two links | within 5 % of four one-link paths in the same run | 50.0 Gb/s against 192.3 Gb/s (26.0 %), and 100.6 Gb/s against 190.7 Gb/s (52.8 %) | `make test`, tests `throughput_striped` seed 99 and `throughput_2x2` seed 146 |
 | Writes with 1 in 1,000 dropped and 1 in 10,000 corrupted | 150 Gb/s | 188.6 Gb/s over 1.5 MB in the short run. The long run (192.8 Gb/s over 124.5 MB, 33 lost and 35 resent, no data error) was made on an earlier tree and not repeated | `make test`, test `loss_throughput` seed 81, and `make perf` |
 | Packets resent over packets lost | at most 2 | 40 resent for 39 lost (36 dropped, 3 corrupted) at 3 % dropped and 0.3 % corrupted, and at most 2 per lost in `random_stream` seeds 11 to 20 | `make test`, tests `loss_ratio` seed 113 and `random_stream` |
 | Inline send, doorbell to first flit, context hit | 30 cycles | worst 29 cycles, mean 29.0, over 32 sends on 32 cached connections and all 8 windows | `make test`, test `inline_latency` seed 121 |
 | Sends into one ring from many senders | one every 4 cycles | one every 66.4 cycles from 48 connections, and one every 20.1 cycles from 18 connections with `+ring_conns=6` (measured on the tree of the sending-side change, not run again) | `make test`, test `ring_send_rate` seed 324 |
-| Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.5 % of branches for the design, every unit at 98.6 % or more of its lines and 94.9 % or more of its branches (qh_cq the lowest), with each unit testbench merged into its unit's instance. 69 of 69 cover points hit | `make coverage` after `make test` |
+| Line and branch coverage of the RTL | 90 % each | 99.6 % of lines and 98.5 % of branches for the design, every unit at 98.6 % or more of its lines and 94.9 % or more of its branches (qh_cq the lowest), with each unit testbench merged into its unit's instance. 75 of 75 cover points hit | `make coverage` after `make test` |
 | On-chip SRAM | 1.5 Mbit (1,572,864 bits) | 1,612,896 data bits in the RAM wrappers over 4,096 bits of the elaborated design (qh_link 524,288, qh_tx 332,800, qh_reseq 258,048, qh_sq 200,704, qh_rel 196,608, qh_ctx 49,152, qh_resp 20,960, qh_cq 20,224, qh_tpt 10,112). The unit netlists hold 1,572,416 macro bits, 448 under the limit (see Synthesis) | the elaboration step of `make synth`, and its unit runs for the macro bits |
 | Gate-level run of the synthesized netlist | passes one top-level test and leaves reset from X with every control output known | the qh_host netlist passes `single_write` seed 1 in place of the unit, and from X in Icarus every valid, ready, `cfg` and `tpt_flush` is known in each of the 8 cycles after reset. No other unit's netlist was run (see Gate-level checks) | `make gates` |
 | Place and route at 2.5 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | met by qh_host_regs alone (11,253 cells): 0 unrouted nets, 0 DRC violations, setup +684 ps and hold +22 ps at WC, setup +857 ps and hold +21 ps at BC. No unit was laid out whole (see Place and route) | `make pnr` |
@@ -433,7 +433,7 @@ Targets and timing:
   while its netlist keeps 171,648. qh_reseq holds 258,048 data bits, of which its owed-NAK places
   are 31,232 and the builder's copy of the entry state 33,024.
 - Striped paths still send one flit a cycle from qh_tx, against the specification's `W` flits a
-  cycle: 50.1 Gb/s against 193.5 Gb/s (25.9 %) in `throughput_striped` seed 99 and 100.8 Gb/s
+  cycle: 50.0 Gb/s against 192.3 Gb/s (26.0 %) in `throughput_striped` seed 99 and 100.8 Gb/s
   against 191.8 Gb/s (52.5 %) in `throughput_2x2` seed 146. The word streams out of qh_tx, the
   transmit CRC over `W` lanes and the credit flits of a wide path sent on all its lanes at once
   are not built. Charging per lane, the per-lane buffers and the receive side's `W` flits a cycle
