@@ -433,8 +433,8 @@ Targets and timing:
   while its netlist keeps 171,648. qh_reseq holds 258,048 data bits, of which its owed-NAK places
   are 31,232 and the builder's copy of the entry state 33,024.
 - Striped paths still send one flit a cycle from qh_tx, against the specification's `W` flits a
-  cycle: 50.0 Gb/s against 192.3 Gb/s (26.0 %) in `throughput_striped` seed 99 and 100.8 Gb/s
-  against 191.8 Gb/s (52.5 %) in `throughput_2x2` seed 146. The word streams out of qh_tx, the
+  cycle: 50.0 Gb/s against 192.3 Gb/s (26.0 %) in `throughput_striped` seed 99 and 100.6 Gb/s
+  against 190.7 Gb/s (52.8 %) in `throughput_2x2` seed 146. The word streams out of qh_tx, the
   transmit CRC over `W` lanes and the credit flits of a wide path sent on all its lanes at once
   are not built. Charging per lane, the per-lane buffers and the receive side's `W` flits a cycle
   are built and pass `stripe_partner` seeds 511 to 518, where the switch sends a word a cycle.
