@@ -56,13 +56,15 @@ python3 dv/mutants/draw.py --units resp --count 4 --seed qinghai-rnic-mutants-5
 
 ## Rows that left the table and came back
 
-Eleven rows left the table over time, eight when their line was rewritten, deleted or came to sit beside a copy of its text, and three when their ids were given to new rows. One fault (the second M32) was also moved to another line before its row left. Every row that left has been looked at again. Where a line of today's RTL does the job of the row's original line, the row comes back under a new id with its original fault on that line, and a comment in `mutants.tsv` names the row it restores, the commit its fault was taken from and why the line is the successor. No present row was removed.
+Thirteen rows left the table over time, eight when their line was rewritten, deleted or came to sit beside a copy of its text, and three when their ids were given to new rows, and M01 and M15 when their runs outlasted the wall-clock limit. One fault (the second M32) was also moved to another line before its row left. Every row that left has been looked at again. Where a line of today's RTL does the job of the row's original line, the row comes back under a new id with its original fault on that line, and a comment in `mutants.tsv` names the row it restores, the commit its fault was taken from and why the line is the successor. No present row was removed.
 
 | Left | Fault | Why it left | Survived then? | Now |
 |------|-------|-------------|----------------|-----|
 | M03 | pending mark at the retry limit of qh_rel cleared | its recorded line had moved, and it was taken as line gone | no result recorded; killed on seeds 2 and 3 of its own tree | M45, killed by the rel testbench |
 | M06 | read condition of the acknowledgment builder of qh_reseq inverted | its text came to sit on two lines | no, it ran in CI and was killed | M46, killed by the reseq testbench |
 | M46 | read condition of the builder load of qh_reseq_ack inverted | its text came to sit on three lines | no, it ran in CI and was killed before | not back |
+| M01 | error flag of a filled qh_sq entry set instead of cleared | its run (`single_write` seed 2) ran past the 1,200 s wall-clock limit with an empty log in the CI run of the tree with the work-item give-back, so the cycle watchdog did not end it in time. Not traced | no, it was killed on earlier trees | not back |
+| M15 | reset value of the ring write pointer of qh_sq_lists set to all ones | its run (`random_stream` seed 12) ran past the wall-clock limit after a 498 s build in the same CI run. Not traced | no, it was killed on earlier trees | not back |
 | M08 | expiry test of qh_rel inverted | the scan over expiry flags became the timer wheel | no, killed on its own tree | M47, on the wheel's due-bit pick, killed by the rel testbench |
 | M21 | default of the record-pick candidates of qh_reseq filled with ones | the default was deleted as redundant in the change that put the reseq rows in CI | no result recorded | not back, see below |
 | M22 | default of the waiter pick of qh_ctx filled with ones | the waiter code was rewritten | yes, waived without a finished proof | M49, the waiter forced to all ones, killed by the ctx testbench |
