@@ -396,6 +396,7 @@ module qh_sq
   /* verilator lint_on UNUSEDSIGNAL */
   logic emit_writes_group;
   logic emit_hold;
+  logic port_busy;
   logic skip_set;
   logic skip_clear;
   logic [WQE_IDX_W-1:0] skip_index;
@@ -454,8 +455,10 @@ module qh_sq
     inl.drop_window <= g1_req.window;
   end
 
-  // The group write, a fill and the emission's skip update each need the group RAMs' write port
-  assign emit_hold = ((g2_go && g_write) || fill.fill_valid) && emit_writes_group;
+  // The group write, a fill and the emission's skip update or a give-back each need the group
+  // RAMs' write port
+  assign port_busy = (g2_go && g_write) || fill.fill_valid;
+  assign emit_hold = port_busy && emit_writes_group;
 
   qh_sq_fetch u_fetch (
       .clk              (clk),
@@ -486,7 +489,7 @@ module qh_sq
       .fetch_rewind     (fetch_rewind),
       .back_blocked     (back_blocked),
       .back_error       (back_error),
-      .back_hold        ((g2_go && g_write) || fill.fill_valid),
+      .back_hold        (port_busy),
       .back_rewind      (back_rewind),
       .debt_add         (debt_add),
       .debt_units       (debt_units),
